@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. A second review of the
+plan followed. Each row below gives the failing case they showed, its
+severity, the fix that went into the specification, and the test or run that
+covers it. A row whose test does not exist yet says so, and the test plan
+lists it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The DQS tree slows by one tap and holds. Tracking added the absolute
+       offset to the codes in every window, so they ran away by one tap per
+       window.
+     - High
+     - The target code is the trained code plus the rounded product of the
+       count delta and the gain, and the active code moves toward it. The
+       baseline never moves.
+     - Not yet. Planned: a drift step that then holds, residual checked for
+       200 us and codes matched to the reference model.
+   * - Each rank's oscillator was read every 16 us from a run 16 us old, and
+       the gate moved one tap per 16 us, equal to the drift rate, so the
+       large build lagged about three taps.
+     - High
+     - Every window reads and restarts every rank's oscillator and samples
+       every rank's DQS edge with its own tracking sampler.
+     - Not yet. Planned: the tracking residual target at the maximum drift
+       rate on both ranks of every channel, both builds.
+   * - A REFab or WRITE just before the acknowledge holds the first command of
+       the window, which the window budget ignored.
+     - High
+     - The timing counters see the controller's commands. At the acknowledge
+       the pending wait plus the program's worst case is compared with the
+       limit, and the window is released at once when it does not fit.
+     - The class-gap timers are in ``pgw_dfi`` now and checked by the device
+       model on every test. The windows themselves are not built. Planned:
+       windows after REFab, WRITE and READ, both builds.
+   * - No pass at any VREF, or a watchdog expiry at a row outside the CA
+       eye, left the CA codes and VREF(CA) at sweep values, so the exit
+       commands were not decodable and the device stayed in CBT.
+     - High
+     - While CKE is still low, cleanup restores the CA and CS codes, drives
+       and strobes the saved VREF(CA) and waits ``T_VREFCA_LONG`` before the
+       exit commands.
+     - ``abort_worst`` and ``watchdog_worst``, both builds.
+   * - ``rst_n`` pulses in mid-CBT with ``dfi_init_start`` held high, the
+       table flops clear and training restarts with zero timings while table
+       writes are refused.
+     - High
+     - A ``TABLE_VALID`` bit that reset clears. No initialization is accepted
+       until it is set, and the table is writable while no channel trains.
+     - ``reset_mid_cbt`` and ``first_clock``, both builds.
+   * - The training budget left out device power-up and paced CBT probes
+       faster than ``tCACD`` allows.
+     - High
+     - The default test table keeps JEDEC-derived values for every repeated
+       time and lists its shortened power-up waits. CBT pulses are paced by
+       ``T_CACD`` from the table.
+     - ``cbt_one_bit`` prints the DFI clocks of each run. The full-sequence
+       target needs the remaining steps.
+   * - Two-dimensional sweeps set every bit to one absolute delay, so the
+       composite eye of skewed bits shrank to their overlap.
+     - Medium
+     - Every 2-D sweep follows a per-bit deskew and sweeps a common offset.
+     - Not yet. Planned: eyes with 30 taps of per-bit skew in every group.
+   * - The argmax picked the VREF row by the single longest run, so noise
+       chose the row on flat-topped eyes.
+     - Medium
+     - Rows within a run margin of the best form a tie set, and the chosen
+       row is the middle of its first and last rows.
+     - Not yet. Planned: the accuracy target on elliptical, diamond and
+       flat-topped eyes with 5% edge noise.
+   * - A retrain at 4x refresh stopped refresh for hundreds of microseconds.
+     - Medium
+     - A warm start issues REFab at the scaled ``tREFI`` between probes and
+       leaves CBT or write leveling to refresh when the owed count nears the
+       postponement limit.
+     - Not yet. Planned: a warm retrain at 4x refresh with the device model
+       checking refresh intervals.
+   * - A late phyupd acknowledge held the stagger grant with no bound, and a
+       ctrlupd window could leave a phyupd request behind.
+     - Medium
+     - A request is withdrawn after ``T_PHYUPD_RESP`` with a protocol error,
+       a ctrlupd is not acknowledged while the channel's own request is
+       pending, and a late acknowledge is ignored and flagged.
+     - The withdrawal is in ``pgw_dfi`` but no unit asks for windows yet.
+       Planned: acknowledge delays up to and past the limit on one channel
+       while the others track.
+   * - A window asked for at once to finish a step-limited change re-read the
+       oscillator before its run had ended.
+     - Medium
+     - Such a window applies the remainder only.
+     - Not yet. Planned: a drift step larger than the step limit with the
+       device model checking the oscillator run time.
+   * - Smaller cases without a worked example: tracking state per set point,
+       an abort that must cancel a queued eye job, saturation of tracked
+       codes, and APB reads with at least one wait state.
+     - Low
+     - Each is in the specification.
+     - APB wait states in ``regs``. The others are not built yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - First training of the 4266 MT/s set point with the CA eye far from
+       the default codes. The MRW that enters CBT is sent at full rate over
+       the untrained bus and is misread, and so is the cleanup's exit.
+     - High
+     - Not fixed in the current release. The device model applies the CA eye
+       to every command, so the case is visible.
+     - ``cbt_far_eye``, a listed known issue.
+   * - The block sent commands while the controller was still changing the
+       clock after dropping ``dfi_init_complete``.
+     - High
+     - Every initialization follows the DFI frequency-change sequence. The
+       block sends nothing while ``dfi_init_start`` is high and starts work
+       only after it falls.
+     - The controller model holds ``dfi_init_start`` high for a random time
+       in every test and checks that no command is sent meanwhile.
+   * - On return to a tracked set point after a long stay at the other one,
+       traffic resumes with stale drift correction.
+     - High
+     - A restore of a tracked set point runs each rank's oscillator, applies
+       the full write offset and searches the read DQS edge again before
+       ``dfi_init_complete``. The rule is in the unit specification.
+     - Not yet, tracking is not built. Planned: a 320 us stay at the other
+       set point under drift.
+   * - After a cleanup timeout the devices were reset but later treated as
+       initialized, and the other set point was restored onto them.
+     - High
+     - The reset fallback runs the full device initialization and clears the
+       trained flags of both set points.
+     - ``cleanup_timeout``, both builds.
+   * - A failed warm retrain restored untrained defaults and let traffic
+       resume on them.
+     - High
+     - A failed or aborted run restores the set point's last complete result
+       set when one exists, and uses defaults only when none does.
+     - ``retrain_fail``, both builds.
+   * - The read gate's tracked edge stops at fine tap 127 although the coarse
+       field could carry it.
+     - Medium
+     - Taps per CK are a table value per set point. Tracking carries and
+       borrows between the coarse and fine fields of the gate and the
+       tracking sampler and saturates only at the ends of the combined range.
+     - Not yet, tracking is not built. Planned: a tracked edge starting at
+       fine tap 125 and drifting later.

@@ -1,0 +1,599 @@
+Pungwe-CBT interface
+====================
+
+Pungwe-CBT sits on the DFI of every channel, between the memory controller
+and the PHY. Controller traffic passes through it with a constant delay of one
+clock. During initialization and inside granted update windows it takes the
+command path, drives training codes into the PHY and reads the PHY's sampled
+levels back. You configure it and read its results over APB4.
+
+This page gives everything that is seen at the ports and registers. The
+algorithms behind the results (edge search, patterns, the command engine and
+the training steps) are given in the unit specification.
+
+Builds and parameters
+---------------------
+
+Both builds are one RTL with two top parameters.
+
+============  ===========  ============  ===================
+Build         ``NUM_CH``   ``NUM_RANK``  File list
+============  ===========  ============  ===================
+large         4            2             ``rtl/pgw_large.f``
+small         2            1             ``rtl/pgw_small.f``
+============  ===========  ============  ===================
+
+In the tables below, ``C`` stands for ``NUM_CH`` and ``R`` for ``NUM_RANK``.
+Every per-channel signal is a flat vector, and channel ``c`` occupies the
+slice ``[c*W +: W]`` for a per-channel width ``W``.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, the DFI clock. It runs at 533 MHz at the high set
+point, which is one quarter of CK at 4266 MT/s. APB runs on the same clock, so
+there is no clock-domain crossing inside the block.
+
+There is one reset, ``rst_n``. It is asserted asynchronously and released
+through a two-flop synchronizer, so the block leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises. While the block is in reset:
+
+* ``pready`` is low, so no APB transfer completes,
+* ``irq``, ``mc_dfi_init_complete``, ``mc_dfi_phyupd_req`` and
+  ``mc_dfi_ctrlupd_ack`` are low, and ``mc_dfi_rddata_valid`` is all zero,
+* ``phy_dfi_reset_n`` is low, every ``phy_dfi_cs``, ``phy_dfi_cke``,
+  ``phy_dfi_wrdata_en`` and ``phy_dfi_rddata_en`` bit is low,
+* every PHY code output holds its reset value (the ``DEFAULT_CODE`` reset
+  value for delays, zero for the gate coarse field, and the VREF map start for
+  the host VREF code), and ``phy_train_dq_oe`` and ``phy_train_dqs`` are low.
+
+Because ``phy_dfi_reset_n`` is low, a reset of the block also resets the
+LPDDR4 devices, which leaves them out of CBT mode with default mode registers.
+
+Reset clears the ``TABLE_VALID`` bit. Until software sets it again, no channel
+starts an initialization, and ``mc_dfi_init_complete`` stays low even when the
+controller holds ``mc_dfi_init_start`` high through the reset. The table and
+every configuration register can always be written while ``TABLE_VALID`` is
+clear, because no channel can be training.
+
+In the first clock after reset ends, the block accepts an APB transfer and
+samples ``mc_dfi_init_start`` normally.
+
+Ports
+-----
+
+Clock, reset, APB and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====  =====  ==========================================
+Port           Dir    Width  Description
+=============  =====  =====  ==========================================
+``clk``        in     1      DFI clock
+``rst_n``      in     1      asynchronous reset, active low
+``paddr``      in     16     byte address, bits [1:0] are ignored
+``psel``       in     1      APB select
+``penable``    in     1      APB enable
+``pwrite``     in     1      write when high
+``pwdata``     in     32     write data
+``pstrb``      in     4      byte strobes
+``pprot``      in     3      protection, accepted and ignored
+``prdata``     out    32     read data, valid while ``pready`` is high
+``pready``     out    1      transfer complete
+``pslverr``    out    1      transfer refused, valid while ``pready`` is high
+``irq``        out    1      level interrupt, ``IRQ_STATUS & IRQ_MASK``
+=============  =====  =====  ==========================================
+
+DFI, controller side
+~~~~~~~~~~~~~~~~~~~~
+
+The DFI runs at a 1:4 frequency ratio, so each DFI clock carries four phases
+of the command bus and eight beats of data.
+
+=========================  =====  =========  =====================================
+Port                       Dir    Width      Layout per channel
+=========================  =====  =========  =====================================
+``mc_dfi_address``         in     C*24       phase ``p``: bits ``[p*6 +: 6]`` (CA)
+``mc_dfi_cs``              in     C*4*R      phase ``p``, rank ``r``: bit ``p*R+r``
+``mc_dfi_cke``             in     C*4*R      as ``mc_dfi_cs``
+``mc_dfi_reset_n``         in     C          device reset, active low
+``mc_dfi_wrdata``          in     C*128      beat ``b``, DQ ``d``: bit ``b*16+d``
+``mc_dfi_wrdata_mask``     in     C*16       beat ``b``, byte ``y``: bit ``b*2+y``
+``mc_dfi_wrdata_en``       in     C*4        one bit per phase
+``mc_dfi_rddata_en``       in     C*4        one bit per phase
+``mc_dfi_rddata``          out    C*128      as ``mc_dfi_wrdata``
+``mc_dfi_rddata_dbi``      out    C*16       as ``mc_dfi_wrdata_mask``
+``mc_dfi_rddata_valid``    out    C*4        one bit per phase
+``mc_dfi_init_start``      in     C          initialization or frequency change
+``mc_dfi_frequency``       in     C          set point (0 or 1), stable while
+                                             ``mc_dfi_init_start`` is high
+``mc_dfi_init_complete``   out    C          PHY side ready
+``mc_dfi_phyupd_req``      out    C          PHY update request
+``mc_dfi_phyupd_type``     out    C*2        always 2'b00, the DRAM-access type
+``mc_dfi_phyupd_ack``      in     C          controller grants the window
+``mc_dfi_ctrlupd_req``     in     C          controller offers a window
+``mc_dfi_ctrlupd_ack``     out    C          block takes the offered window
+=========================  =====  =========  =====================================
+
+DFI, PHY side
+~~~~~~~~~~~~~
+
+These carry the same layouts as the controller side.
+
+=========================  =====  =========
+Port                       Dir    Width
+=========================  =====  =========
+``phy_dfi_address``        out    C*24
+``phy_dfi_cs``             out    C*4*R
+``phy_dfi_cke``            out    C*4*R
+``phy_dfi_reset_n``        out    C
+``phy_dfi_wrdata``         out    C*128
+``phy_dfi_wrdata_mask``    out    C*16
+``phy_dfi_wrdata_en``      out    C*4
+``phy_dfi_rddata_en``      out    C*4
+``phy_dfi_rddata``         in     C*128
+``phy_dfi_rddata_dbi``     in     C*16
+``phy_dfi_rddata_valid``   in     C*4
+=========================  =====  =========
+
+PHY delay and VREF codes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every delay code is 7 bits (0 to 127 taps). Each rank has its own set of codes,
+and the PHY applies the set of the rank that a command or burst addresses. The
+set of rank ``r`` of channel ``c`` has the index ``k = c*R + r``. Lanes 0 to 15
+of the DQ groups are DQ0 to DQ15, lane 16 is DBI0 and lane 17 is DBI1. Every
+code output is driven from a flop.
+
+=====================  =====  ===========  ==============================================
+Port                   Dir    Width        Layout
+=====================  =====  ===========  ==============================================
+``phy_ca_code``        out    C*R*6*7      set ``k``, CA bit ``i``: ``[(k*6+i)*7 +: 7]``
+``phy_cs_code``        out    C*R*7        set ``k``: ``[k*7 +: 7]``
+``phy_wdqs_code``      out    C*R*2*7      set ``k``, byte ``y``: ``[(k*2+y)*7 +: 7]``
+``phy_gate_code``      out    C*R*2*7      as ``phy_wdqs_code``, fine taps
+``phy_gate_coarse``    out    C*R*2*4      set ``k``, byte ``y``: ``[(k*2+y)*4 +: 4]``, whole CK
+``phy_trk_code``       out    C*R*2*7      as ``phy_wdqs_code``, tracking sampler
+``phy_rdq_code``       out    C*R*18*7     set ``k``, lane ``l``: ``[(k*18+l)*7 +: 7]``
+``phy_wdq_code``       out    C*R*18*7     as ``phy_rdq_code``
+``phy_hvref_code``     out    C*7          host read VREF code of channel ``c``
+=====================  =====  ===========  ==============================================
+
+PHY training sideband
+~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ========  ==================================================
+Port                   Dir    Width     Description
+=====================  =====  ========  ==================================================
+``phy_train_dq_oe``    out    C*16      per DQ lane: the PHY drives the lane statically
+``phy_train_dq``       out    C*16      static level of each driven DQ lane
+``phy_train_dqs``      out    C*2       per byte: while high, the PHY pulses DQS of
+                                        the byte at least twice in that clock
+``phy_dq_sample``      in     C*16      DQ levels sampled by the PHY every clock
+``phy_gate_dqs``       in     C*2       per byte: DQS level at the read gate
+``phy_trk_dqs``        in     C*R*2     per rank and byte: DQS level at the tracking
+                                        sampler
+``phy_trk_valid``      in     C         the tracking sampler levels are valid
+=====================  =====  ========  ==================================================
+
+``phy_gate_dqs``, ``phy_trk_dqs`` and ``phy_trk_valid`` are inputs for read gate
+training and tracking. The current release does not use them.
+
+DFI ownership
+-------------
+
+Each channel is always in one of four ownership states.
+
+========  ============================================================================
+State     Meaning
+========  ============================================================================
+RESET     after reset until the first initialization starts. The block owns the
+          channel, ``phy_dfi_reset_n`` is low and the command bus is idle
+INIT      from the acceptance of ``mc_dfi_init_start`` to ``mc_dfi_init_complete``.
+          The block owns the channel
+MC        the controller owns the channel and its traffic passes through
+UPD       inside a granted update window. The block owns the channel
+========  ============================================================================
+
+Every controller-to-PHY signal passes through exactly one register stage in
+every state. In MC the register takes the controller's value, so every
+``phy_dfi_*`` output equals the matching ``mc_dfi_*`` input of the previous
+clock. In the other states the register takes the block's command engine, and
+the controller's inputs are ignored. Read data, DBI and valid from the PHY pass
+through one register stage to the controller side in MC, so
+``mc_dfi_rddata_valid`` equals ``phy_dfi_rddata_valid`` of the previous clock.
+
+A read return belongs to whoever issued the read. The block counts the
+controller's read-enable phases that have not yet returned a valid phase. Until
+that count is zero, returns go to the controller, even after the channel has
+left MC, and the block issues no read of its own. Returns of the block's own
+reads are never passed to the controller, so ``mc_dfi_rddata_valid`` stays low
+for them.
+
+Outside MC the block drives the command bus with ``phy_dfi_cke`` high on every
+rank, except where a step holds it low (CBT) or the devices are in reset.
+``phy_dfi_reset_n`` follows ``mc_dfi_reset_n`` in MC and is driven by the block
+otherwise.
+
+Initialization and frequency change
+-----------------------------------
+
+Every initialization follows the DFI frequency-change sequence, whether or not
+the frequency changes.
+
+1. The controller raises ``mc_dfi_init_start`` with ``mc_dfi_frequency`` valid
+   and stable. It may do so in any state.
+2. The block accepts the request in the next clock if ``TABLE_VALID`` is set,
+   and otherwise as soon as it is set. On acceptance it drops
+   ``mc_dfi_init_complete`` (if high) and enters INIT. If a command of its own
+   is in progress (an update window), it finishes that command first and
+   accepts afterwards.
+3. While ``mc_dfi_init_start`` stays high, the block sends no command. The
+   controller may change the clock in this time.
+4. The controller lowers ``mc_dfi_init_start``. From the next clock the block
+   works at the new set point.
+5. The block initializes the devices (cold start only), then trains the set
+   point or restores it from the results store, and raises
+   ``mc_dfi_init_complete``. The channel enters MC in the same clock.
+
+The first initialization after reset is a cold start. Software can ask for
+another cold start with ``CTRL.COLD_START``. A cold start runs the device
+initialization (reset, CKE, the initial mode registers of the set point and ZQ
+calibration) before training. A set point that has a complete result set in the
+store (slot 63 holds the valid mark) is restored instead of trained, unless
+``CTRL.RETRAIN`` is set. A channel whose training fails still raises
+``mc_dfi_init_complete``, with its default codes restored, a failure status and
+the interrupt, so the controller is never left waiting.
+
+If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
+step is aborted and cleaned up, and the sequence above starts over at step 2.
+
+Update windows
+--------------
+
+The ownership state machine already has the UPD state, and the blackout meter
+counts its clocks. Drift tracking, which asks for update windows, is not part
+of the current release, so ``mc_dfi_phyupd_req`` stays low and
+``mc_dfi_ctrlupd_ack`` stays low. A ``mc_dfi_ctrlupd_req`` is therefore never
+acknowledged, which the DFI allows.
+
+The blackout meter counts the clocks of every UPD window. It keeps the longest
+window of each channel and the number of windows, and flags a window longer than
+``BLACKOUT_LIMIT``.
+
+Registers
+---------
+
+Every register is 32 bits wide. Reserved bits read as zero and must be written
+as zero.
+
+Access and wait states
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write completes in the first access cycle (no wait state). A read of a
+register takes exactly one wait state, so ``pready`` rises in the second access
+cycle. A read of the results window takes at least two wait states, because it
+shares the results store's port with the channels.
+
+A transfer is refused with ``pslverr`` high in its last cycle in these cases,
+and a refused write changes nothing:
+
+* the address is not in the map below,
+* a write to a read-only register or to the results window,
+* a write with ``pstrb`` other than ``4'b1111``,
+* a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, the watchdog registers or
+  the table window while any channel is busy (``CH_STATE.BUSY``),
+* a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
+  larger than the trial count,
+* an access to the per-channel block or the results window of a channel that
+  the build does not have.
+
+``ABORT``, ``IRQ_STATUS`` and ``IRQ_MASK`` can be written at any time, and every
+register can be read at any time.
+
+Register map
+~~~~~~~~~~~~
+
+==========  ==================  ======  ==============  =============================================
+Offset      Name                Access  Reset           Fields
+==========  ==================  ======  ==============  =============================================
+0x0000      ``ID``              RO      0x50470001      identification
+0x0004      ``BUILD``           RO      build           [3:0] ``NUM_CH``, [7:4] ``NUM_RANK``,
+                                                        [15:8] table entries (176)
+0x0008      ``CTRL``            RW      0               [0] ``TABLE_VALID``, [1] ``COLD_START``,
+                                                        [2] ``RETRAIN``
+0x000C      ``ABORT``           WO      0               [C-1:0] write 1 to abort a channel's step
+0x0010      ``IRQ_STATUS``      W1C     0               [C-1:0] done, [8+C-1:8] failed,
+                                                        [16+C-1:16] retrain request,
+                                                        [24+C-1:24] protocol error
+0x0014      ``IRQ_MASK``        RW      0               same bits, 1 enables the interrupt
+0x0018      ``STEP_EN``         RW      0x1FF           [8:0] one enable per training step
+0x001C      ``TRIAL_CFG``       RW      0x00403888      [3:0] ``TRIALS`` (N), [7:4] ``THRESH`` (T),
+                                                        [11:8] ``COARSE`` (S), [14:12] ``HYST`` (k),
+                                                        [23:16] ``BOUND`` (B)
+0x0020      ``PAT_CFG``         RW      0x00005A02      [1:0] ``MODE``, [30:8] ``SEED``
+0x0024      ``RETRY_CFG``       RW      2               [3:0] retries after a failed attempt
+0x0028      ``CBT_CFG``         RW      0x00402000      [2:0] ``BIT`` (CA bit trained),
+                                                        [13:8] ``ROW`` (VREF(CA) row),
+                                                        [22:16] ``SEED`` (starting code)
+0x002C      ``VREF_CA_MAP``     RW      0x00000100      [6:0] ``START`` code, [9:8] ``STEP``
+0x0030      ``VREF_DQ_MAP``     RW      0x00000100      as ``VREF_CA_MAP``
+0x0034      ``HVREF_MAP``       RW      0x00000100      as ``VREF_CA_MAP``
+0x0038      ``DEFAULT_CODE``    RW      0x40            [6:0] default for every delay code
+0x003C      ``BLACKOUT_LIMIT``  RW      0x40            [7:0] longest allowed window in clocks
+0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
+0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
+                                                        (0 to 8), ``i`` = 9 for cleanup
+0x0100+32c  ``CH_STATE[c]``     RO      0               see below
+0x0104+32c  ``CH_STEP_STATUS``  RO      0               [2s+1:2s] status of step ``s``
+0x0108+32c  ``CH_BLACKOUT[c]``  RO      0               [7:0] longest window, [8] over limit,
+                                                        [31:16] window count (saturating)
+0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
+0x0110+32c  ``CH_EDGE[c]``      RO      0               last CBT search: [6:0] left, [14:8] right,
+                                                        [22:16] centre, [27:24] status flags
+0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
+0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
+==========  ==================  ======  ==============  =============================================
+
+Writing 1 to ``CTRL.COLD_START`` or ``CTRL.RETRAIN`` marks the request for
+every channel, and each channel consumes its mark when it accepts its next
+initialization. The bit reads as one while any channel still holds the mark.
+Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
+software clears it. Bits of ``STEP_EN`` for steps that the current release does
+not build always read as zero and are reported as disabled, and writes to them
+are ignored.
+
+The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
+walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must
+stay within 7 bits. ``STEP`` = 0 holds every row at ``START``.
+
+``CH_STATE`` fields:
+
+=========  ===============  ===========================================================
+Bits       Name             Meaning
+=========  ===============  ===========================================================
+[1:0]      ``OWN``          ownership state: 0 RESET, 1 INIT, 2 MC, 3 UPD
+[7:4]      ``STEP``         running step, 15 when idle
+[8]        ``BUSY``         training, restoring or initializing
+[9]        ``DONE``         the last initialization completed
+[10]       ``FAILED``       the last initialization failed a step
+[11]       ``ABORTED``      the last initialization was aborted by software
+[15:12]    ``RETRIES``      retries used in the last initialization
+[19:16]    ``ERR``          error code of the last failure
+[23:20]    ``FAIL_STEP``    step of the last failure
+[25:24]    ``TRAINED``      one bit per set point: a complete result set is stored
+[26]       ``SP``           set point of the last accepted initialization
+=========  ===============  ===========================================================
+
+Step numbers and status values:
+
+====  ==================================  ====  ============================
+Step  Name                                Code  Step status
+====  ==================================  ====  ============================
+0     device initialization               0     not run
+1     command bus training                1     passed
+2     write leveling                      2     failed
+3     read gate training                  3     disabled or not built
+4     read DQ deskew
+5     host read VREF sweep
+6     write DQ deskew
+7     DRAM DQ VREF sweep
+8     oscillator baseline
+====  ==================================  ====  ============================
+
+Error codes in ``CH_STATE.ERR``:
+
+====  ====================  ===================================================
+Code  Name                  Cause
+====  ====================  ===================================================
+0     none
+1     watchdog              a step exceeded its ``WDOG`` bound
+2     no pass               every searched lane found no passing code
+3     no eye                the eye job found no eye (2-D sweeps)
+4     aborted               software abort
+5     cleanup timeout       cleanup exceeded ``WDOG[9]``, the devices were reset
+6     bound                 every searched lane hit the probe bound
+7     protocol              an update handshake timed out or was acknowledged late
+====  ====================  ===================================================
+
+The interrupt bit ``done`` of a channel is set when it raises
+``mc_dfi_init_complete`` after a successful run, and ``failed`` when it raises it
+after a failed or aborted run.
+
+Timing and mode-register table
+------------------------------
+
+The table holds every timing value, mode-register address, opcode field, lane
+and MPC operand that the block uses. None of them is built into the RTL. The
+LPDDR4 command encodings on CA are part of the protocol and are fixed in the
+RTL. Software loads the table over APB while ``TABLE_VALID`` is clear (or while
+no channel is busy), then sets ``TABLE_VALID``. Each entry is 24 bits.
+
+===========  =========================  ==================================================
+Index        Entries                    Format
+===========  =========================  ==================================================
+0x00-0x1F    timing, set point 0        DFI clocks at that set point
+0x20-0x3F    timing, set point 1        DFI clocks at that set point
+0x40-0x4F    field descriptors          [5:0] MR address, [10:8] lowest bit,
+                                        [14:12] width minus one
+0x50-0x5F    field bases, set point 0   [7:0] full MR value that a field write starts from
+0x60-0x6F    field bases, set point 1   as above
+0x70-0x7F    initial MRW list, sp 0     [7:0] value, [13:8] MR address, [16] valid
+0x80-0x8F    initial MRW list, sp 1     as above
+0x90-0x95    CA feedback lanes          DQ lane that returns CA bit 0 to 5 in CBT
+0x96-0x9C    VREF(CA) lanes             DQ lane that carries VREF(CA) bit 0 to 6 in CBT
+0x9D         CBT mode lane              DQ lane held high while in CBT
+0x9E         VREF(CA) strobe            [0] byte whose DQS latches VREF(CA)
+0x9F-0xA0    write-leveling feedback    DQ lane of byte 0 and byte 1
+0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
+                                        start, oscillator stop, read FIFO, write FIFO,
+                                        read DQ calibration
+===========  =========================  ==================================================
+
+All other indices below 176 are reserved, read back what was written and are
+not used.
+
+Timing entries (offset within a set point's block, in DFI clocks of that set
+point). The block waits at least this long. Where an entry is a gap "to the
+block's next command", the block also applies it to the controller's last
+command before a window.
+
+======  ==================  ========================================================
+Offset  Name                Minimum time
+======  ==================  ========================================================
+0       ``T_INIT1``         ``RESET_n`` low
+1       ``T_INIT3``         ``RESET_n`` high to CKE high
+2       ``T_INIT5``         CKE high to the first MRW
+3       ``T_ZQCAL``         ZQ start to ZQ latch
+4       ``T_ZQLAT``         ZQ latch to the next command
+5       ``T_MRW``           MRW to the next MRW
+6       ``T_MRD``           MRW to any other command
+7       ``T_MRR``           MRR to the next command
+8       ``T_RDLAT``         read command to its first valid phase at ``phy_dfi_rddata_valid``
+9       ``T_CACKEL``        CBT-entry MRW to CKE low
+10      ``T_CAENT``         CKE low to the first VREF(CA) strobe or CS pulse
+11      ``T_DSTRAIN``       VREF(CA) value on DQ to the strobe
+12      ``T_DHTRAIN``       strobe to a change of the VREF(CA) value
+13      ``T_VREFCA_LONG``   strobe to the next CS pulse or to CKE high
+14      ``T_VREFCA_SHORT``  as above, for a change of one VREF step
+15      ``T_CACD``          CS pulse to the next CS pulse in CBT
+16      ``T_ADR``           CS pulse to valid feedback on DQ
+17      ``T_XCBT``          CKE high to the CBT-exit MRW
+18      ``T_CAEXT``         CBT-exit MRW to the next command
+19      ``T_CKE``           minimum CKE high or low time
+20      ``T_XP``            CKE high to the next command outside CBT
+21      ``T_RFCAB``         REFab to the next command
+22      ``T_REFI``          refresh interval
+23      ``T_RD_GAP``        controller READ to the block's next command
+24      ``T_WR_GAP``        controller WRITE to the block's next command
+25      ``T_ACT_GAP``       controller ACT to the block's next command
+26      ``T_PRE_GAP``       controller PRE to the block's next command
+27      ``T_MPC``           MPC to the next command
+28      ``T_PHYUPD_RESP``   longest wait for ``mc_dfi_phyupd_ack``
+29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
+                            gate's coarse carry in tracking
+======  ==================  ========================================================
+
+Field descriptors (offset within 0x40):
+
+======  ==================  =========================================
+Offset  Field               Use
+======  ==================  =========================================
+0       ``F_CBT``           CBT mode enable
+1       ``F_FSP_WR``        frequency set point written
+2       ``F_FSP_OP``        frequency set point operated
+3       ``F_VRCG``          VREF current generator
+4       ``F_WRLEV``         write leveling enable
+5       ``F_VREF_CA``       VREF(CA) setting and range
+6       ``F_VREF_DQ``       VREF(DQ) setting and range
+7       ``F_OSC_LSB``       DQS oscillator count, low byte
+8       ``F_OSC_MSB``       DQS oscillator count, high byte
+9       ``F_REF_RATE``      refresh rate
+10-13   ``F_RDQ_*``         read DQ calibration patterns and inversion
+14      ``F_OSC_RUNTIME``   DQS oscillator run time
+======  ==================  =========================================
+
+To write a field at set point ``s``, the block sends MRW to the field's MR
+address with the data ``(BASE_s & ~mask) | ((value << lowest) & mask)``, where
+``mask`` covers the field's bits and ``BASE_s`` is the field's base entry.
+
+File format
+~~~~~~~~~~~
+
+The testbench and the device model read the table from a text file. Each
+non-empty line holds an index and a value in hexadecimal, separated by white
+space, optionally followed by ``#`` and a comment. Lines that start with ``#``
+are comments. Entries that the file omits are zero. The default test table is
+``dv/tests/cases/table_default.txt``.
+
+The default test table carries JEDEC-derived LPDDR4X values at 4266 MT/s for
+set point 1 and at 1600 MT/s for set point 0 for every time that the training
+loops repeat. It shortens the power-up waits ``T_INIT1``, ``T_INIT3`` and
+``T_INIT5`` to a few hundred clocks so that simulations stay short. With
+production values (200 us, 2 ms and 2 us) a cold start takes about 1.17
+million more DFI clocks at 533 MHz. Production values come from the JEDEC
+LPDDR4 specification.
+
+Results store
+-------------
+
+The results store holds one set of 64 slots of 16 bits for every channel, rank
+and set point. You read it through the ``RESULTS`` window, where word ``a`` is
+``{channel[1:0], rank, set point, slot[5:0]}``. In the small build the rank bit
+must be zero.
+
+=======  ================================  ===========================================
+Slot     Contents                          Format
+=======  ================================  ===========================================
+0-5      CA bit 0 to 5 delay               [6:0] code
+6        CS delay                          [6:0] code
+7-8      write DQS, byte 0 and 1           [6:0] code
+9-10     read gate fine, byte 0 and 1      [6:0] code
+11-12    read gate coarse, byte 0 and 1    [3:0] whole CK
+13-14    tracking sampler, byte 0 and 1    [6:0] code
+15-32    read DQ lanes 0 to 17             [6:0] code
+33-50    write DQ lanes 0 to 17            [6:0] code
+51       VREF(CA)                          [6:0] MR12 code
+52       VREF(DQ)                          [6:0] MR14 code
+53       host read VREF                    [6:0] code
+54       CBT search edges                  [6:0] left, [14:8] right
+55       CBT search status                 [3:0] flags, [14:8] centre
+56-62    reserved                          zero
+63       valid mark                        0xA5C3 when the set is complete
+=======  ================================  ===========================================
+
+A channel writes its result set when its training completes and writes the
+valid mark last. On a failed run it writes nothing, so an earlier complete set
+stays valid. Setting ``CTRL.RETRAIN`` erases nothing. It only makes the next
+start train instead of restore.
+
+The edge search status flags are bit 0 no pass, bit 1 clipped low, bit 2
+clipped high and bit 3 probe bound reached.
+
+Where requests meet
+-------------------
+
+=============================================  ==============================================
+Requests on one resource                       Outcome
+=============================================  ==============================================
+APB read of ``RESULTS``, channel writes and    One port, served round-robin over APB and the
+restore reads of the results store             channels, one request per clock. APB waits,
+                                               and the order among channels is free
+Two channels ask for the eye engine            Round-robin, one job at a time (eye engine
+                                               not in the current release)
+Two channels ask for the stagger grant in      The lower channel number wins in that clock,
+one clock                                      then the grant rotates (tracking not in the
+                                               current release)
+``mc_dfi_ctrlupd_req`` while the channel's     Not acknowledged. The channel keeps its own
+own phyupd request is pending                  request
+``mc_dfi_init_start`` during an update         The window's command in flight finishes,
+window                                         the window ends, then INIT starts
+``mc_dfi_init_start`` during a step            The step is aborted with cleanup, then the
+                                               sequence restarts
+Software abort in the same clock as the        The step's completion wins and the abort is
+step's completion                              ignored. An abort with no running step is
+                                               ignored
+Software abort while the channel's eye job     The job is cancelled (eye engine not in the
+is queued                                      current release)
+APB write to the table or configuration        Refused with ``pslverr``
+while a channel is busy
+APB write of ``TABLE_VALID`` and a channel     A channel is busy only once ``TABLE_VALID``
+accepting ``mc_dfi_init_start`` in one clock   is set, so the write completes first
+Two channels finish in one clock               Both ``IRQ_STATUS`` bits are set
+Software clears an ``IRQ_STATUS`` bit in the   The bit stays set
+clock the block sets it
+=============================================  ==============================================
+
+Invariants
+----------
+
+The testbench checks these at all times.
+
+* No command on the PHY side violates the table, the controller's commands
+  included.
+* Delay and VREF codes at the PHY change only while the channel is in INIT or
+  UPD.
+* Exactly one engine owner exists per channel, and at most one channel holds
+  an update window.
+* Every step ends within its watchdog bound plus the cleanup bound.
+* Every abort or reset path leaves the devices out of CBT with VREF(CA) at
+  the value saved before the step, or at the device default after a reset.

@@ -1,0 +1,299 @@
+Pungwe-CBT units
+================
+
+Each channel has one ``pgw_chan``, which holds one instance of every
+per-channel unit. ``pgw_top`` holds ``pgw_csr``, the stagger arbiter
+``pgw_seq_arb`` and the channels. This page gives each unit's behaviour exactly
+enough for a reference model to match it bit for bit. Signals and registers
+named here are defined in the interface specification.
+
+Engine ownership
+----------------
+
+Inside a channel, the sequencer ``pgw_seq`` grants the channel's engines to one
+step unit at a time: itself (device initialization, restore and the reset
+fallback) or ``pgw_cbt``. The engines are the command port of ``pgw_dfi``, the
+probe port between ``pgw_edge`` and the owner, and the write and apply port of
+``pgw_dly``. ``pgw_chan`` routes each engine port to the owner named by
+``pgw_seq`` and holds every other unit's requests off. The owner changes only
+while no command, probe or code write is in flight.
+
+Command engine (pgw_dfi)
+------------------------
+
+The owner sends commands on a valid/ready port. Each command has an operation,
+a rank, a mode-register address or MPC operand, data, a CA pattern and a wait
+index. The engine issues every command in one DFI clock, in the clock after it
+is accepted, on all four phases as below. ``CS`` is raised for the addressed
+rank only. Phases not listed carry ``CS`` low and CA zero.
+
+=============  =====  ====  =============================================
+Operation      Phase  CS    CA[5:0]
+=============  =====  ====  =============================================
+MRW            0      1     ``000110`` with CA5 = OP[7]
+               1      0     MA[5:0]
+               2      1     ``010110`` with CA5 = OP[6]
+               3      0     OP[5:0]
+MRR            0      1     ``001110``
+               1      0     MA[5:0]
+               2      1     ``010010`` (CAS-2, C8 = 0)
+               3      0     ``000000``
+MPC            0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
+REFAB          0      1     ``101000`` (all banks)
+               1      0     ``000000``
+CBT pulse      0      1     pattern
+               1-3    0     pattern
+=============  =====  ====  =============================================
+
+CA bit ``i`` is bit ``i`` of the 6-bit value, so ``000110`` means CA1 and CA2
+high. ``CKE_LO`` and ``CKE_HI`` set the addressed rank's CKE on all phases from
+their issue clock on. ``RST_LO`` drives ``phy_dfi_reset_n`` low and every CKE
+low, and ``RST_HI`` drives ``phy_dfi_reset_n`` high. ``WAIT`` issues nothing.
+MRR also drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue clock.
+
+The engine decodes every command on the PHY side, the controller's included,
+by the first-edge CA of each phase whose ``CS`` is high. ACT-1, RD-1, WR-1 and
+MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
+CAS-2 and MRW-2 continue one.
+
+Two kinds of timer hold a command back.
+
+* The class gap. After a command of class MRW, MRR, MPC, REF, PRE, ACT, RD or
+  WR appears on the PHY side, the block's next command other than ``WAIT``
+  issues at least ``T_MRD``, ``T_MRR``, ``T_MPC``, ``T_RFCAB``, ``T_PRE_GAP``,
+  ``T_ACT_GAP``, ``T_RD_GAP`` or ``T_WR_GAP`` clocks later, in that order. The
+  gap runs from the clock in which the command appears and keeps the largest
+  remainder when commands follow each other.
+* The wait index. A command whose wait index names a timing entry issues at
+  least that many clocks after the issue clock of the block's previous
+  command. ``WAIT`` is issued in the clock that it ends, so a chain of waits
+  adds up. Index 31 means no wait.
+
+Both timers use the timing block of the channel's current set point. A
+command's issue clock is the clock in which it appears at the ``phy_dfi_*``
+outputs.
+
+Every command returns exactly one response, in order. ``WAIT``, MRW, MPC,
+REFAB, ``CKE_*`` and ``RST_*`` respond in their issue clock with zero data.
+MRR responds when its data returns, with ``[7:0]`` taken from DQ[7:0] of the
+first beat of the first valid phase. A CBT pulse responds ``T_ADR`` clocks
+after its issue clock, with ``phy_dq_sample`` of that clock as ``[15:0]``. The
+engine accepts a command while fewer than four responses are pending, so CBT
+pulses can be issued every ``T_CACD`` clocks while their feedback is on the
+way.
+
+The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly
+``T_RDLAT`` clocks later, in the same phase.
+
+Pattern generator and compare (pgw_pat)
+---------------------------------------
+
+A run is ``N`` trials (``TRIAL_CFG.TRIALS``). Each trial is a burst of ``B``
+beats (1 for CA, 8 for DQ) on ``L`` lanes (6 for CA, 18 for DQ). The word of a
+trial holds beat ``b`` of lane ``l`` at bit ``b*18 + l``.
+
+Every lane has its own linear feedback shift register of the selected length
+``n``. The register shifts once per beat.
+
+=========  ====  ========  =================
+Mode       n     Tap t     Polynomial
+=========  ====  ========  =================
+PRBS7      7     6         x^7 + x^6 + 1
+PRBS15     15    14        x^15 + x^14 + 1
+PRBS23     23    18        x^23 + x^18 + 1
+=========  ====  ========  =================
+
+At each beat the new bit is ``s[n-1] ^ s[t-1]``, it is the lane's data bit for
+that beat, and the state becomes ``{s[n-2:0], new}``. At the start of a run,
+lane ``l`` is loaded with ``SEED[n-1:0] ^ ((37*l + 1) mod 2^n)``, and a zero
+result is replaced by 1.
+
+In walking-one mode, beat ``j`` of the run (counting beats from zero over all
+trials) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
+
+Every generated trial is pushed into an expected-data FIFO of eight entries,
+and generation stalls while the FIFO is full. Each returned trial is compared
+with the oldest entry. A lane passes a trial when every one of its ``B`` beats
+matches. The unit counts the passing trials of each lane, and the composite
+count of trials in which every enabled lane passed. After ``N`` compares it
+returns the counts.
+
+Edge search (pgw_edge)
+----------------------
+
+The engine searches up to 18 lanes at once. All lanes probe together: one
+probe applies one code per searching lane and returns one pass count per lane.
+A lane passes a probe when its count is at least ``T``. ``S`` = 0 acts as 1,
+and ``k`` = 0 acts as 1. Each lane starts at its seed ``s`` and runs the
+following search on its own, with its own codes.
+
+1. Seed. Probe ``s``. On a pass, let ``p = s`` and go to step 3.
+2. Scan. Probe 0, ``S``, ``2S`` and so on, and 127 after the last multiple of
+   ``S`` below it, until a probe passes. Let ``p`` be that code. If 127 fails,
+   the lane ends with no pass.
+3. Right coarse. Let ``a = p``. While ``a`` < 127, probe
+   ``x = min(a + S, 127)``. On a pass let ``a = x``. On a fail let ``b = x`` and
+   go to step 4. If ``a`` reaches 127 with a pass, the right edge is 127, the
+   lane is flagged clipped high and goes to step 6.
+4. Right binary. While ``b - a`` > 1, probe ``m = (a + b) >> 1`` and set
+   ``a = m`` on a pass or ``b = m`` on a fail.
+5. Right linear. Let ``c = a`` and a run count of zero. Probe ``c``. A pass
+   adds one to the run, and when the run reaches ``k`` the right edge is
+   ``c + k - 1``. A fail clears the run. While the edge is not found, ``c``
+   drops by one after every probe. If code 0 is probed without finding the
+   edge, the lane ends with no pass.
+6. Left coarse. Let ``a = p``. While ``a`` > 0, probe ``x = max(a - S, 0)``. On a
+   pass let ``a = x``. On a fail let ``b = x`` and go to step 7. If ``a``
+   reaches 0 with a pass, the left edge is 0, the lane is flagged clipped low
+   and ends.
+7. Left binary. While ``a - b`` > 1, probe ``m = (a + b) >> 1`` and set
+   ``a = m`` on a pass or ``b = m`` on a fail.
+8. Left linear. As step 5 in the other direction: ``c`` starts at ``a`` and
+   rises by one after every probe, and the left edge is ``c - (k - 1)``. If
+   code 127 is probed without finding the edge, the lane ends with no pass.
+
+The lane ends when its left edge is found or clipped. Its centre is
+``(left + right) >> 1``. Every probe that includes the lane counts toward its
+bound ``B``. When a lane has been probed ``B`` times without ending, it ends
+with the bound flag, and any edge not yet found reads as the seed. A lane that
+ends with no pass reports the seed as both edges and centre.
+
+The result of a lane is its left edge, right edge, centre and four status
+flags (bit 0 no pass, bit 1 clipped low, bit 2 clipped high, bit 3 bound). A
+probe includes exactly the lanes that are enabled and have not ended, and only
+their codes are written for the probe. The search is done when every enabled
+lane has ended.
+
+Delay and VREF registers (pgw_dly)
+----------------------------------
+
+For each rank the unit holds 54 codes in the order of the results slots 0 to
+53, each in a shadow, an active and a snapshot register. The gate coarse
+fields are 4 bits and the others 7 bits. The active registers drive the PHY
+code outputs. The host VREF code output is slot 53 of rank 0. Slots 51 and 52
+mirror the VREF(CA) and VREF(DQ) codes that the devices hold.
+
+========================  ==================================================
+Request                   Effect
+========================  ==================================================
+write                     shadow codes of one group of one rank, lane mask
+apply                     active takes shadow for every code
+apply with step limit     every active code moves toward its shadow by at
+                          most ``STEP_LIMIT`` and reports whether all arrived
+snapshot                  snapshot takes active for every code of every rank
+restore                   shadow and active take the snapshot
+defaults                  shadow and active take ``DEFAULT_CODE`` for every
+                          delay, zero for the coarse fields, and the map's
+                          ``START`` codes for the three VREF slots
+read                      one active code by rank and slot, a clock later
+========================  ==================================================
+
+Apply, restore and defaults wait while the channel is in MC or RESET, so an
+active code can change only in INIT or UPD. The unit accepts one request at a
+time.
+
+Sequencer (pgw_seq)
+-------------------
+
+The sequencer starts when ``pgw_dfi`` reports an accepted initialization whose
+``mc_dfi_init_start`` has fallen. It samples the configuration, records the set
+point and takes these steps.
+
+1. Device initialization, on a cold start only: ``RST_LO``, wait ``T_INIT1``,
+   ``RST_HI``, wait ``T_INIT3``, ``CKE_HI`` on every rank, wait ``T_INIT5``. Then
+   for each rank in turn, every valid entry of the set point's initial MRW list
+   in index order, an MPC with the ZQ start operand, wait ``T_ZQCAL``, an MPC
+   with the ZQ latch operand and wait ``T_ZQLAT``. Then the defaults request to
+   ``pgw_dly``.
+2. If the set point is trained and ``RETRAIN`` was not set: restore. For each
+   rank, slots 0 to 53 are read from the results store into the shadow
+   registers and applied, then VREF(CA) and VREF(DQ) are written to the rank's
+   devices as field writes with the stored codes. Then go to step 5.
+3. Training: the enabled and built steps 1 to 8 in order, command bus training
+   for rank 0 and then rank 1. A step that fails (watchdog, no pass, bound, no
+   eye) is cleaned up and tried again up to ``RETRY_CFG`` times. A step that
+   still fails, or a software abort, ends the training as failed.
+4. On success, the result set of every rank (slots 0 to 53 from
+   ``pgw_dly``, slots 54 and 55 from the last CBT search, zero in 56 to 62, and
+   the valid mark in 63 last) is written to the results store, and the set
+   point is marked trained. On failure, the set point's stored set is restored
+   as in step 2 when it is trained, and the defaults request is used when it
+   is not.
+5. ``mc_dfi_init_complete`` rises and the status and interrupt are updated.
+
+Trained flags are cleared by reset, so the first start of each set point after
+reset trains it.
+
+Every step, cleanup and restore runs under a cycle watchdog. The bound of step
+``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the
+sequencer asks the step unit to abort, and the step unit runs its cleanup under
+the bound ``WDOG[9]``. If the cleanup does not end in time, the sequencer takes
+the engines back, restores the snapshot, drives ``RST_LO`` for ``T_INIT1`` and
+``RST_HI``, runs the device initialization of step 1, clears the trained flags
+of both set points and ends the run as failed with the cleanup timeout code.
+
+Command bus training (pgw_cbt)
+------------------------------
+
+The current release trains the delay of one CA bit (``CBT_CFG.BIT``) at one
+VREF(CA) row (``CBT_CFG.ROW``) for each rank. VREF(CA) rows map to codes
+through ``VREF_CA_MAP``. Field writes use the set point's base entries.
+
+1. Snapshot the codes. Keep the rank's current VREF(CA) mirror as the saved
+   value.
+2. Write ``F_CBT`` = 1. Drive the CBT mode lane high. After ``T_CACKEL``,
+   ``CKE_LO`` for the rank.
+3. After ``T_CAENT``, drive the VREF(CA) code of the row on the VREF(CA) lanes
+   (bit ``i`` on the lane of entry ``0x96+i``). After ``T_DSTRAIN``, raise
+   ``phy_train_dqs`` of the strobe byte for one clock. Wait ``T_DHTRAIN`` and
+   then ``T_VREFCA_LONG``.
+4. Search the bit with ``pgw_edge``, seeded at ``CBT_CFG.SEED``. For each
+   probe, write the CA code, apply it, and send ``N`` CBT pulses with the
+   patterns of ``pgw_pat`` (``B`` = 1, ``L`` = 6), each after ``T_CACD``. The
+   feedback of CA bit ``i`` is DQ lane ``entry 0x90+i`` of the response.
+5. If the lane ended with no pass or the bound flag, the step fails. Otherwise
+   write and apply the centre as the bit's code, and record the VREF(CA) code
+   of the row in the rank's mirror.
+6. Exit. ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write
+   ``F_CBT`` = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the mirror's code.
+   Release every driven DQ lane.
+
+Cleanup after an abort or a watchdog expiry first waits for every response in
+flight. If CKE of the rank is low, the CA and CS codes are restored from the
+snapshot, the saved VREF(CA) code is driven and strobed as in step 3 and
+``T_VREFCA_LONG`` is waited. Then, if CBT was entered, the exit of step 6
+follows with the saved VREF(CA) code. Last, every code is restored from the
+snapshot and the DQ lanes are released.
+
+Configuration and status (pgw_csr)
+----------------------------------
+
+The table sits in flops and is broadcast to every channel. The results store is
+a 1024 by 16-bit logical memory held in one 256 by 64-bit single-port RAM.
+Word ``a`` is bits ``[16*a[1:0] +: 16]`` of RAM word ``a[9:2]``. A write reads
+the RAM word, merges the slot and writes the word back. The store's port serves
+one request at a time, round-robin over APB and the channels.
+
+Rules for units not yet built
+-----------------------------
+
+These rules bind the tracking, eye and remaining training units, which the
+current release does not contain. They are fixed here so that the finished
+units and their tests follow them.
+
+* A restore of a set point that was tracked before the controller left it
+  runs each rank's DQS oscillator once, applies the full write DQ offset
+  from that count, and searches each byte's read DQS edge again with the
+  tracking sampler, moving the gate to match, before
+  ``mc_dfi_init_complete`` rises. Traffic therefore never resumes with the
+  drift correction of the time the set point was left.
+* The read gate and the tracking sampler are tracked as one combined
+  position, ``coarse * T_TAPS_PER_CK + fine``. A move past fine tap 127 or
+  below 0 carries into or borrows from the coarse field, and the position
+  saturates (with its flag) only at the ends of the combined range.
+* The write DQ target code is the trained code plus
+  ``round((count - baseline) * gain)``. The baseline never moves, and the
+  active code moves toward the target by at most ``STEP_LIMIT`` per window.
+* A window asked for only to finish a step-limited change applies the
+  remainder and issues no MRR, MPC or read.

@@ -1,0 +1,89 @@
+// Register map
+
+localparam integer PGW_APB_ADDR_W = 16;
+localparam integer PGW_APB_DATA_W = 32;
+
+// Global registers
+localparam [15:0] PGW_REG_ID = 16'h0000;
+localparam [15:0] PGW_REG_BUILD = 16'h0004;
+localparam [15:0] PGW_REG_CTRL = 16'h0008;
+localparam [15:0] PGW_REG_ABORT = 16'h000C;
+localparam [15:0] PGW_REG_IRQ_STATUS = 16'h0010;
+localparam [15:0] PGW_REG_IRQ_MASK = 16'h0014;
+localparam [15:0] PGW_REG_STEP_EN = 16'h0018;
+localparam [15:0] PGW_REG_TRIAL_CFG = 16'h001C;
+localparam [15:0] PGW_REG_PAT_CFG = 16'h0020;
+localparam [15:0] PGW_REG_RETRY_CFG = 16'h0024;
+localparam [15:0] PGW_REG_CBT_CFG = 16'h0028;
+localparam [15:0] PGW_REG_VREF_CA_MAP = 16'h002C;
+localparam [15:0] PGW_REG_VREF_DQ_MAP = 16'h0030;
+localparam [15:0] PGW_REG_HVREF_MAP = 16'h0034;
+localparam [15:0] PGW_REG_DEFAULT_CODE = 16'h0038;
+localparam [15:0] PGW_REG_BLACKOUT_LIMIT = 16'h003C;
+localparam [15:0] PGW_REG_STEP_LIMIT = 16'h0040;
+localparam [15:0] PGW_REG_WDOG_BASE = 16'h0080;
+
+// Per-channel status block
+localparam [15:0] PGW_REG_CH_BASE = 16'h0100;
+localparam [15:0] PGW_REG_CH_STRIDE = 16'h0020;
+localparam [15:0] PGW_REG_CH_STATE = 16'h0000;
+localparam [15:0] PGW_REG_CH_STEP_STATUS = 16'h0004;
+localparam [15:0] PGW_REG_CH_BLACKOUT = 16'h0008;
+localparam [15:0] PGW_REG_CH_TIME = 16'h000C;
+localparam [15:0] PGW_REG_CH_EDGE = 16'h0010;
+
+// Windows
+localparam [15:0] PGW_REG_TABLE_BASE = 16'h1000;
+localparam [15:0] PGW_REG_RESULTS_BASE = 16'h2000;
+localparam integer PGW_RES_ADDR_W = 10;
+
+// Fixed values
+localparam [31:0] PGW_ID_VALUE = 32'h5047_0001;
+
+// CTRL bits
+localparam integer PGW_CTRL_TABLE_VALID = 0;
+localparam integer PGW_CTRL_COLD_START = 1;
+localparam integer PGW_CTRL_RETRAIN = 2;
+
+// IRQ_STATUS bit groups, each NUM_CH wide at these offsets
+localparam integer PGW_IRQ_DONE_LSB = 0;
+localparam integer PGW_IRQ_FAIL_LSB = 8;
+localparam integer PGW_IRQ_RETRAIN_LSB = 16;
+localparam integer PGW_IRQ_PROTO_LSB = 24;
+
+// TRIAL_CFG fields
+localparam integer PGW_TC_TRIALS_LSB = 0;
+localparam integer PGW_TC_THRESH_LSB = 4;
+localparam integer PGW_TC_COARSE_LSB = 8;
+localparam integer PGW_TC_HYST_LSB = 12;
+localparam integer PGW_TC_HYST_W = 3;
+localparam integer PGW_TC_BOUND_LSB = 16;
+localparam integer PGW_TC_BOUND_W = 8;
+
+// PAT_CFG fields
+localparam integer PGW_PC_MODE_LSB = 0;
+localparam integer PGW_PC_SEED_LSB = 8;
+localparam integer PGW_PC_SEED_W = 23;
+
+// CBT_CFG fields
+localparam integer PGW_CC_BIT_LSB = 0;
+localparam integer PGW_CC_BIT_W = 3;
+localparam integer PGW_CC_ROW_LSB = 8;
+localparam integer PGW_CC_SEED_LSB = 16;
+
+// VREF map fields
+localparam integer PGW_VM_START_LSB = 0;
+localparam integer PGW_VM_STEP_LSB = 8;
+localparam integer PGW_VM_STEP_W = 2;
+
+// Reset values
+localparam [31:0] PGW_RST_STEP_EN = 32'h0000_01FF;
+localparam [31:0] PGW_RST_TRIAL_CFG = 32'h0040_3888;
+localparam [31:0] PGW_RST_PAT_CFG = 32'h0000_5A02;
+localparam [31:0] PGW_RST_RETRY_CFG = 32'h0000_0002;
+localparam [31:0] PGW_RST_CBT_CFG = 32'h0040_2000;
+localparam [31:0] PGW_RST_VREF_MAP = 32'h0000_0100;
+localparam [31:0] PGW_RST_DEFAULT_CODE = 32'h0000_0040;
+localparam [31:0] PGW_RST_BLACKOUT_LIMIT = 32'h0000_0040;
+localparam [31:0] PGW_RST_STEP_LIMIT = 32'h0000_0001;
+localparam [31:0] PGW_RST_WDOG = 32'h0010_0000;

@@ -1,0 +1,57 @@
+# Pungwe-CBT build
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD_DIR := build
+BUILDS := large small
+JOBS ?= $(shell nproc)
+
+ifneq ($(CURDIR),$(ROOT))
+$(error run make in $(ROOT), for example make -C $(ROOT))
+endif
+
+include $(ROOT)/tools/flow.mk
+
+.PHONY: help lint lint-waivers test elab mutants mutants-ci versions clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "Targets:"
+	@echo "  lint        Verilator -Wall and slang on the large and small builds"
+	@echo "  elab        synthesis lint of the whole design, both builds"
+	@echo "  test        simulation tests of dv/tests/tests.txt (JOBS=$(JOBS))"
+	@echo "  mutants     every planted fault of dv/mutants/mutants.tsv"
+	@echo "  mutants-ci  the planted faults of the units in dv/mutants/units_ci.txt"
+	@echo "  versions    versions of the tools"
+	@echo "  clean       remove build/lint, build/elab, build/test and build/mutants"
+
+lint: lint-waivers $(addprefix lint-,$(BUILDS))
+
+lint-waivers:
+	$(call flow_lint_waivers)
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(call flow_lint,$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call flow_elab,$*)
+
+test:
+	python3 dv/run_tests.py -j $(JOBS)
+
+mutants:
+	python3 dv/mutants/run.py -j $(JOBS)
+
+mutants-ci:
+	python3 dv/mutants/run.py -j $(JOBS) --units dv/mutants/units_ci.txt
+
+versions:
+	$(call flow_versions)
+
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants

@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+# Run planted faults against their tests
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, HERE)
+import draw  # noqa: E402
+
+RUNNER = os.path.join(REPO, "dv", "run_tests.py")
+TESTS = os.path.join(REPO, "dv", "tests", "tests.txt")
+MIN_TIMEOUT_S = 60
+TIMEOUT_FACTOR = 5
+
+
+def read_units(path):
+    with open(path, encoding="utf-8") as handle:
+        words = [line.split("#", 1)[0].strip() for line in handle]
+    return [word for word in words if word]
+
+
+def run_runner(root, out, test, timeout):
+    """Run one test through the runner; return (result, seconds, reason)."""
+    command = [
+        sys.executable,
+        RUNNER,
+        "--tests",
+        TESTS,
+        "--root",
+        root,
+        "--out",
+        out,
+        "--only",
+        test,
+        "-j",
+        "1",
+        "--timeout",
+        str(timeout),
+    ]
+    with open(os.path.join(os.path.dirname(out), "runner.out"), "w", encoding="utf-8") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
+    results = os.path.join(out, "results.tsv")
+    if not os.path.exists(results):
+        return "error", 0.0, "the runner wrote no results"
+    with open(results, encoding="utf-8") as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if len(rows) != 1:
+        return "error", 0.0, f"the runner gave {len(rows)} results"
+    return rows[0]["result"], float(rows[0]["seconds"]), rows[0]["reason"]
+
+
+def plant(row, folder):
+    """Copy rtl/ into folder and plant the fault; return an error or ''."""
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    shutil.copytree(os.path.join(REPO, "rtl"), os.path.join(folder, "rtl"), symlinks=False)
+    os.symlink(os.path.join(REPO, "dv"), os.path.join(folder, "dv"))
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return f"{row['file']} is missing"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+
+    # Find the line, also where it has moved
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return f"line {row['line']} no longer reads {row['old']!r} ({len(matches)} matches elsewhere)"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Plant each fault of dv/mutants/mutants.tsv and run its test.")
+    parser.add_argument("--units", help="file naming the units to run, one a line; default all")
+    parser.add_argument("--only", nargs="*", help="run these mutant ids alone")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
+    parser.add_argument("--update", action="store_true", help="write the results into the status column")
+    args = parser.parse_args()
+
+    rows = draw.read_table()
+    if args.units:
+        units = read_units(args.units)
+        if not units:
+            print(f"mutants: no unit listed in {os.path.relpath(args.units, REPO)}, nothing to run", flush=True)
+            return 0
+        known = {row["unit"] for row in rows}
+        for unit in units:
+            if unit not in known:
+                print(f"ERROR: unit {unit} has no rows in the mutant table", flush=True)
+                return 1
+        rows = [row for row in rows if row["unit"] in units]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        print("ERROR: no mutant selected", flush=True)
+        return 1
+    out_root = os.path.join(REPO, "build", "mutants")
+    os.makedirs(out_root, exist_ok=True)
+
+    # Run each named test on the clean RTL first
+    tests = sorted({row["test"] for row in rows})
+    baseline = {}
+    print(f"mutants: {len(rows)} faults, baseline of {len(tests)} tests", flush=True)
+    for test in tests:
+        folder = os.path.join(out_root, "baseline", test)
+        shutil.rmtree(folder, ignore_errors=True)
+        os.makedirs(folder)
+        result, seconds, reason = run_runner(REPO, os.path.join(folder, "test"), test, mutant_timeout(None))
+        baseline[test] = (result, seconds)
+        print(f"mutants: baseline {test}: {result} in {seconds:.1f} s {reason}".rstrip(), flush=True)
+
+    lock = threading.Lock()
+    done = [0]
+
+    def run_row(row):
+        base_result, base_seconds = baseline[row["test"]]
+        folder = os.path.join(out_root, row["id"])
+        if base_result != "pass":
+            row["result"], row["reason"] = "baseline-fail", f"{row['test']} fails without the fault"
+        else:
+            error = plant(row, folder)
+            if error:
+                row["result"], row["reason"] = "stale", error
+            else:
+                result, _, reason = run_runner(folder, os.path.join(folder, "test"), row["test"], mutant_timeout(base_seconds))
+                row["result"] = {"pass": "survived", "fail": "killed"}.get(result, result)
+                row["reason"] = reason
+        with lock:
+            done[0] += 1
+            print(f"[{done[0]}/{len(rows)}] {row['id']} {row['file']}:{row['line']} {row['result']} {row['reason']}".rstrip(), flush=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(run_row, rows))
+
+    # Report and judge
+    print()
+    print(f"{'id':<6}  {'unit':<10}  {'result':<13}  {'status':<10}  fault")
+    failures = 0
+    for row in rows:
+        waived = row["status"].startswith("waived:") and row["status"][len("waived:"):].strip() != ""
+        bad = row["result"] not in ("killed", "nobuild") and not waived
+        failures += bad
+        mark = f" <- {row['result']} without a waiver" if bad else ""
+        print(f"{row['id']:<6}  {row['unit']:<10}  {row['result']:<13}  {row['status'][:10]:<10}  {row['file']}:{row['line']} {row['new']}{mark}")
+    counts = {}
+    for row in rows:
+        counts[row["result"]] = counts.get(row["result"], 0) + 1
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    print(f"\nmutants: {summary}; {failures} neither killed, nobuild nor waived", flush=True)
+
+    if args.update:
+        by_id = {row["id"]: row for row in rows}
+        table = draw.read_table()
+        for row in table:
+            if row["id"] in by_id and not row["status"].startswith("waived:"):
+                row["status"] = by_id[row["id"]]["result"]
+        draw.write_table(table)
+        print(f"mutants: status column updated in {os.path.relpath(draw.TABLE, REPO)}", flush=True)
+    return 1 if failures else 0
+
+
+def mutant_timeout(base_seconds):
+    limit = float(os.environ.get("TEST_TIMEOUT", 900))
+    if base_seconds is None:
+        return limit
+    return min(limit, max(MIN_TIMEOUT_S, TIMEOUT_FACTOR * base_seconds))
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,218 @@
+#!/usr/bin/env python3
+# Simulation test runner
+
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILDS = ("large", "small")
+STATUSES = ("pass", "known")
+DEFAULT_TIMEOUT_S = 900
+
+
+class Test:
+    def __init__(self, name, build, top, filelist, seed, status, plusargs, where):
+        self.name = name
+        self.build = build
+        self.top = top
+        self.filelist = filelist
+        self.seed = seed
+        self.status = status
+        self.plusargs = plusargs
+        self.where = where
+        self.result = "notrun"
+        self.reason = ""
+        self.seconds = 0.0
+
+
+def parse_tests(path):
+    tests = []
+    errors = []
+    names = set()
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, start=1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            where = f"{path}:{number}"
+            fields = line.split()
+            if len(fields) < 6:
+                errors.append(f"{where}: expected name build top filelist seed status, got {line!r}")
+                continue
+            name, build, top, filelist, seed, status = fields[:6]
+            plusargs = fields[6:]
+            if build not in BUILDS:
+                errors.append(f"{where}: build {build!r} is not one of {', '.join(BUILDS)}")
+            if status not in STATUSES:
+                errors.append(f"{where}: status {status!r} is not one of {', '.join(STATUSES)}")
+            if not seed.isdigit():
+                errors.append(f"{where}: seed {seed!r} is not a whole number")
+            if name in names:
+                errors.append(f"{where}: test {name!r} is listed twice")
+            for plusarg in plusargs:
+                if not plusarg.startswith("+"):
+                    errors.append(f"{where}: extra field {plusarg!r} is not a plusarg")
+            names.add(name)
+            tests.append(Test(name, build, top, filelist, seed, status, plusargs, where))
+    return tests, errors
+
+
+def judge_log(log_path):
+    """Return the reason a finished run fails, or an empty string."""
+    try:
+        with open(log_path, encoding="utf-8", errors="replace") as handle:
+            lines = handle.read().splitlines()
+    except OSError as error:
+        return f"no log ({error.strerror})"
+    bad = [line for line in lines if line.startswith("ERROR") or line.startswith("FATAL")]
+    if bad:
+        return bad[0].strip()[:100]
+    if not any(line.strip() == "TEST PASSED" for line in lines):
+        return "no TEST PASSED line"
+    return ""
+
+
+def run_one(test, args, counter, lock, total):
+    out = os.path.join(args.out, test.name)
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
+    command = [
+        os.path.join(REPO, "tools", "sim.sh"),
+        args.root,
+        out,
+        test.build,
+        test.top,
+        test.filelist,
+        test.seed,
+    ] + test.plusargs
+    with lock:
+        counter[0] += 1
+        index = counter[0]
+        print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed})", flush=True)
+    start = time.monotonic()
+    with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log:
+        process = subprocess.Popen(command, stdout=runner_log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    test.seconds = time.monotonic() - start
+
+    # Judge the run
+    if code is None:
+        test.result = "timeout"
+        test.reason = f"no end within {args.timeout} s"
+    elif code == 3:
+        test.result = "nobuild"
+        test.reason = judge_log(os.path.join(out, "sim.log")) or "build failed"
+    else:
+        reason = judge_log(os.path.join(out, "sim.log"))
+        if code != 0:
+            test.result = "fail"
+            test.reason = reason or f"simulator exit {code}"
+        elif reason:
+            test.result = "fail"
+            test.reason = reason
+        else:
+            test.result = "pass"
+    with lock:
+        tag = "PASS" if test.result == "pass" else test.result.upper()
+        known = " (known issue)" if test.status == "known" else ""
+        print(f"[{index}/{total}] {tag} {test.name}{known} {test.seconds:.1f} s {test.reason}".rstrip(), flush=True)
+
+
+def write_results(tests, path):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("name\tbuild\tseed\tstatus\tresult\tseconds\treason\n")
+        for test in tests:
+            handle.write(
+                f"{test.name}\t{test.build}\t{test.seed}\t{test.status}\t{test.result}\t"
+                f"{test.seconds:.1f}\t{test.reason}\n"
+            )
+
+
+def print_table(tests):
+    width = max([len(test.name) for test in tests] + [4])
+    print()
+    print(f"{'test':<{width}}  {'build':<5}  {'seed':>6}  {'status':<6}  {'result':<8}  {'time':>7}  reason")
+    for test in tests:
+        print(
+            f"{test.name:<{width}}  {test.build:<5}  {test.seed:>6}  {test.status:<6}  "
+            f"{test.result:<8}  {test.seconds:>6.1f}s  {test.reason}"
+        )
+    print()
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the simulation tests listed in a test list.")
+    parser.add_argument("--tests", default=os.path.join(REPO, "dv", "tests", "tests.txt"), help="test list")
+    parser.add_argument("--root", default=REPO, help="folder holding rtl/ and dv/")
+    parser.add_argument("--out", default=os.path.join(REPO, "build", "test"), help="results folder")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="tests at once")
+    parser.add_argument(
+        "--timeout",
+        type=float,
+        default=float(os.environ.get("TEST_TIMEOUT", DEFAULT_TIMEOUT_S)),
+        help="wall-clock seconds a test",
+    )
+    parser.add_argument("--only", nargs="*", default=None, help="run these tests alone")
+    args = parser.parse_args()
+    args.root = os.path.abspath(args.root)
+    args.out = os.path.abspath(args.out)
+
+    # Read the list
+    tests, errors = parse_tests(args.tests)
+    for error in errors:
+        print(f"ERROR: {error}", flush=True)
+    if errors:
+        return 1
+    if args.only is not None:
+        missing = sorted(set(args.only) - {test.name for test in tests})
+        for name in missing:
+            print(f"ERROR: no test named {name} in {args.tests}", flush=True)
+        if missing:
+            return 1
+        tests = [test for test in tests if test.name in args.only]
+    if not tests:
+        print("ERROR: no test to run", flush=True)
+        print("0 passed, 0 failed")
+        return 1
+
+    # Run in parallel
+    jobs = max(1, min(args.jobs, len(tests)))
+    print(f"running {len(tests)} tests, {jobs} at once, {args.timeout:.0f} s limit each", flush=True)
+    os.makedirs(args.out, exist_ok=True)
+    lock = threading.Lock()
+    counter = [0]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, test, args, counter, lock, len(tests)) for test in tests]
+        for future in futures:
+            future.result()
+
+    # Report
+    write_results(tests, os.path.join(args.out, "results.tsv"))
+    print_table(tests)
+    print(f"logs: {os.path.relpath(args.out)}/NAME/sim.log")
+    required = [test for test in tests if test.status == "pass"]
+    known = [test for test in tests if test.status == "known"]
+    passed = sum(1 for test in required if test.result == "pass")
+    failed = len(required) - passed
+    known_failed = sum(1 for test in known if test.result != "pass")
+    print(f"known issues: {len(known)} ran, {known_failed} failed")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    if failed or not required and not known:
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+dv/tests/tb_ram_sp.sv

@@ -1,0 +1,1 @@
+dv/tests/tb_smoke.sv

@@ -1,0 +1,16 @@
++incdir+rtl/include
+-GNUM_CH=4
+-GNUM_RANK=2
+rtl/pgw_rst_sync.v
+rtl/pgw_ram_sp.v
+rtl/pgw_dly.v
+rtl/pgw_edge_lane.v
+rtl/pgw_edge.v
+rtl/pgw_pat.v
+rtl/pgw_dfi.v
+rtl/pgw_seq.v
+rtl/pgw_seq_arb.v
+rtl/pgw_cbt.v
+rtl/pgw_csr.v
+rtl/pgw_chan.v
+rtl/pgw_top.v

@@ -15,7 +15,7 @@ endif
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: help lint lint-waivers test elab mutants mutants-ci versions clean
+.PHONY: help lint lint-waivers test test-model elab mutants mutants-ci versions clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -41,8 +41,15 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call flow_elab,$*)
 
-test:
+test: test-model
 	python3 dv/run_tests.py -j $(JOBS)
+
+test-model:
+	@mkdir -p $(BUILD_DIR)/model
+	@echo "test: reference model self-test"
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD_DIR)/model/pgw_ref_selftest \
+	  dv/model/pgw_ref_selftest.c dv/model/pgw_ref.c
+	$(BUILD_DIR)/model/pgw_ref_selftest
 
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS)

@@ -1,0 +1,2 @@
+dv/unit/tb_edge.sv
+dv/model/pgw_ref.c

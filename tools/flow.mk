@@ -31,6 +31,13 @@ define flow_elab
 	bash tools/elab.sh $(1) $(BUILD_DIR)/elab/$(1)
 endef
 
+# Synthesis and timing of one build
+# $(1): build
+define flow_synth
+	@echo "synth: synthesis and timing, $(1) build"
+	bash tools/synth.sh $(1) $(BUILD_DIR)/synth/$(1)
+endef
+
 # Tool versions
 define flow_versions
 	@bash tools/check_tools.sh

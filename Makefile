@@ -15,18 +15,19 @@ endif
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: help lint lint-waivers test test-model elab mutants mutants-ci versions clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: help lint lint-waivers test test-model elab synth mutants mutants-ci versions clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 help:
 	@echo "Targets:"
 	@echo "  lint        Verilator -Wall and slang on the large and small builds"
 	@echo "  elab        synthesis lint of the whole design, both builds"
+	@echo "  synth       synthesis and timing of the large and small builds (synth-BUILD for one)"
 	@echo "  test        simulation tests of dv/tests/tests.txt (JOBS=$(JOBS))"
 	@echo "  mutants     every planted fault of dv/mutants/mutants.tsv"
 	@echo "  mutants-ci  the planted faults of the units in dv/mutants/units_ci.txt"
 	@echo "  versions    versions of the tools"
-	@echo "  clean       remove build/lint, build/elab, build/test and build/mutants"
+	@echo "  clean       remove build/lint, build/elab, build/synth, build/test and build/mutants"
 
 lint: lint-waivers $(addprefix lint-,$(BUILDS))
 
@@ -40,6 +41,11 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call flow_elab,$*)
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	$(call flow_synth,$*)
 
 test: test-model
 	python3 dv/run_tests.py -j $(JOBS)
@@ -61,4 +67,4 @@ versions:
 	$(call flow_versions)
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/mutants

@@ -1,0 +1,3 @@
+dv/models/tb_pkg.sv
+dv/models/tb_lpddr4.sv
+dv/models/tb_phy.sv

@@ -1,0 +1,717 @@
+// LPDDR4X device model
+
+`timescale 1ns / 1ps
+
+module tb_lpddr4 #(
+    parameter integer CH   = 0,
+    parameter integer RANK = 0
+) (
+    input  wire         clk,
+    input  wire         reset_n,
+    input  wire [ 23:0] ca,
+    input  wire [  3:0] cs,
+    input  wire [  3:0] cke,
+    input  wire [167:0] ca_code,
+    input  wire [  6:0] cs_code,
+    input  wire [ 15:0] train_dq_oe,
+    input  wire [ 15:0] train_dq,
+    input  wire [  1:0] train_dqs,
+    output reg  [ 15:0] dq_oe,
+    output reg  [ 15:0] dq_out
+);
+
+  import tb_pkg::*;
+
+  localparam longint NEVER = -(64'sd1 <<< 40);
+  localparam integer CODE_SET_W = 42;
+
+  // Command parts by their first cycle
+  localparam int P_MPC = 0;
+  localparam int P_PRE = 1;
+  localparam int P_REF = 2;
+  localparam int P_SRE = 3;
+  localparam int P_WR1 = 4;
+  localparam int P_SRX = 5;
+  localparam int P_MWR1 = 6;
+  localparam int P_RD1 = 7;
+  localparam int P_CAS2 = 8;
+  localparam int P_MRW1 = 9;
+  localparam int P_MRW2 = 10;
+  localparam int P_MRR1 = 11;
+  localparam int P_ACT1 = 12;
+  localparam int P_ACT2 = 13;
+  localparam int P_RFU = 14;
+  localparam int P_NONE = 15;
+
+  tb_dev_state st;
+
+  // Decoder
+  bit want_second;
+  int part;
+  logic [5:0] part_ca1;
+  longint part_t;
+  bit part_mangled;
+  int open_part;
+  logic [5:0] open_ca1;
+  logic [5:0] open_ca2;
+  longint open_t;
+  bit open_mangled;
+  int row_open[8];
+
+  // Event times in CK phases
+  longint t_mrw;
+  longint t_mrr;
+  longint t_mpc;
+  longint t_ref;
+  longint t_zq_start;
+  longint t_zq_latch;
+  longint t_cbt_entry;
+  longint t_cbt_exit;
+  longint t_xp;
+  longint t_cke_rise;
+  longint t_cke_fall;
+  longint t_reset_fall;
+  longint t_reset_rise;
+  longint t_init_cke;
+  longint t_strobe;
+  longint t_vref_change;
+  longint t_pulse;
+  int strobe_rule;
+  bit seen_reset;
+  bit want_init3;
+  bit want_init5;
+  bit cbt_cke_low;
+  bit cke_prev;
+  bit reset_cke_reported;
+  bit reset_cs_reported;
+  logic [13:0] vref_lanes_prev;
+
+  // Feedback of CBT captures
+  longint fb_due[$];
+  logic [5:0] fb_value[$];
+  logic [15:0] fb_oe;
+  logic [15:0] fb_level;
+
+  function automatic string rule_name(int index);
+    case (index)
+      T_INIT1: return "T_INIT1";
+      T_INIT3: return "T_INIT3";
+      T_INIT5: return "T_INIT5";
+      T_ZQCAL: return "T_ZQCAL";
+      T_ZQLAT: return "T_ZQLAT";
+      T_MRW: return "T_MRW";
+      T_MRD: return "T_MRD";
+      T_MRR: return "T_MRR";
+      T_CACKEL: return "T_CACKEL";
+      T_CAENT: return "T_CAENT";
+      T_DSTRAIN: return "T_DSTRAIN";
+      T_DHTRAIN: return "T_DHTRAIN";
+      T_VREFCA_LONG: return "T_VREFCA_LONG";
+      T_VREFCA_SHORT: return "T_VREFCA_SHORT";
+      T_CACD: return "T_CACD";
+      T_XCBT: return "T_XCBT";
+      T_CAEXT: return "T_CAEXT";
+      T_CKE: return "T_CKE";
+      T_XP: return "T_XP";
+      T_RFCAB: return "T_RFCAB";
+      T_MPC: return "T_MPC";
+      default: return $sformatf("timing %0d", index);
+    endcase
+  endfunction
+
+  function automatic string part_name(int p);
+    case (p)
+      P_MPC:   return "MPC";
+      P_PRE:   return "PRE";
+      P_REF:   return "REF";
+      P_SRE:   return "SRE";
+      P_WR1:   return "WR-1";
+      P_SRX:   return "SRX";
+      P_MWR1:  return "MWR-1";
+      P_RD1:   return "RD-1";
+      P_CAS2:  return "CAS-2";
+      P_MRW1:  return "MRW-1";
+      P_MRW2:  return "MRW-2";
+      P_MRR1:  return "MRR-1";
+      P_ACT1:  return "ACT-1";
+      P_ACT2:  return "ACT-2";
+      default: return "RFU";
+    endcase
+  endfunction
+
+  // Classify the first cycle of a command part
+  function automatic int classify(logic [5:0] value);
+    if (value[0]) begin
+      return value[1] ? P_ACT2 : P_ACT1;
+    end
+    case (value[4:1])
+      4'b0000: return P_MPC;
+      4'b1000: return P_PRE;
+      4'b0100: return P_REF;
+      4'b1100: return P_SRE;
+      4'b0010: return P_WR1;
+      4'b1010: return P_SRX;
+      4'b0110: return P_MWR1;
+      4'b0001: return P_RD1;
+      4'b1001: return P_CAS2;
+      4'b0011: return P_MRW1;
+      4'b1011: return P_MRW2;
+      4'b0111: return P_MRR1;
+      default: return P_RFU;
+    endcase
+  endfunction
+
+  // Check a minimum gap in DFI clocks between two event times
+  function automatic void gap(longint t, longint mark, int index, string what);
+    longint need;
+    if (mark == NEVER) begin
+      return;
+    end
+    need = 4 * longint'(tbl_timing(st.sp, index));
+    if (t - mark < need) begin
+      st.violation(rule_name(index), $sformatf(
+                   "%s %0d CK after the previous event, minimum %0d DFI clocks (%0d CK)",
+                   what,
+                   t - mark,
+                   need / 4,
+                   need
+                   ));
+    end
+  endfunction
+
+  function automatic void gap_strobe(longint t, string what);
+    if (t_strobe != NEVER && t_strobe >= t_cke_fall) begin
+      gap(t, t_strobe, strobe_rule, what);
+    end
+  endfunction
+
+  function automatic string codes_text(int p);
+    return $sformatf(
+        "codes %0d %0d %0d %0d %0d %0d cs %0d",
+        ca_code[p*CODE_SET_W+0*7+:7],
+        ca_code[p*CODE_SET_W+1*7+:7],
+        ca_code[p*CODE_SET_W+2*7+:7],
+        ca_code[p*CODE_SET_W+3*7+:7],
+        ca_code[p*CODE_SET_W+4*7+:7],
+        ca_code[p*CODE_SET_W+5*7+:7],
+        cs_code
+    );
+  endfunction
+
+  // Capture CA of one phase through the eye
+  function automatic logic [5:0] capture(int p, int vref);
+    logic [5:0] value;
+    for (int i = 0; i < CA_BITS; i++) begin
+      if (st.eye_pass(st.sp, i, int'(ca_code[p*CODE_SET_W+i*7+:7]), vref, 1'b1)) begin
+        value[i] = ca[p*6+i];
+      end else begin
+        value[i] = ~ca[p*6+i];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic void eye_error(string detail);
+    if (st.cmd_eye_check) begin
+      st.violation("CMD_EYE", detail);
+    end
+  endfunction
+
+  // Report a protocol error unless a capture error caused it
+  function automatic void protocol(bit mangled, string detail);
+    if (!mangled) begin
+      st.violation("PROTOCOL", detail);
+    end
+  endfunction
+
+  function automatic void feedback_stop();
+    fb_due.delete();
+    fb_value.delete();
+    fb_oe = '0;
+    fb_level = '0;
+  endfunction
+
+  function automatic void clear_marks();
+    t_mrw = NEVER;
+    t_mrr = NEVER;
+    t_mpc = NEVER;
+    t_ref = NEVER;
+    t_zq_start = NEVER;
+    t_zq_latch = NEVER;
+    t_cbt_entry = NEVER;
+    t_cbt_exit = NEVER;
+    t_xp = NEVER;
+    t_cke_rise = NEVER;
+    t_cke_fall = NEVER;
+    t_init_cke = NEVER;
+    t_strobe = NEVER;
+    t_pulse = NEVER;
+    want_second = 1'b0;
+    open_part = P_NONE;
+  endfunction
+
+  // Assert the reset state
+  function automatic void check_reset_state(string when);
+    assert (!st.cbt && st.vref_ca() == st.vref_default)
+    else
+      st.violation(
+          "RESET", $sformatf(
+          "%s: in CBT %0d, VREF(CA) %0d, default %0d", when, st.cbt, st.vref_ca(), st.vref_default
+          ));
+  endfunction
+
+  function automatic void enter_reset(longint t);
+    st.in_reset = 1'b1;
+    st.reset_registers();
+    st.cbt = 1'b0;
+    st.reads.delete();
+    feedback_stop();
+    clear_marks();
+    cbt_cke_low = 1'b0;
+    t_reset_fall = t;
+    seen_reset = 1'b1;
+    want_init3 = 1'b0;
+    want_init5 = 1'b0;
+    reset_cke_reported = 1'b0;
+    reset_cs_reported = 1'b0;
+    check_reset_state("reset entry");
+  endfunction
+
+  function automatic void leave_reset(longint t);
+    st.in_reset = 1'b0;
+    gap(t, t_reset_fall, T_INIT1, "RESET_n high");
+    t_reset_rise = t;
+    want_init3   = 1'b1;
+    check_reset_state("reset release");
+  endfunction
+
+  function automatic void cke_rise(longint t);
+    gap(t, t_cke_fall, T_CKE, "CKE high");
+    if (want_init3) begin
+      gap(t, t_reset_rise, T_INIT3, "CKE high");
+      want_init3 = 1'b0;
+      want_init5 = 1'b1;
+      t_init_cke = t;
+    end
+    if (st.cbt) begin
+      gap_strobe(t, "CKE high");
+      feedback_stop();
+    end else begin
+      t_xp = t;
+    end
+    t_cke_rise = t;
+  endfunction
+
+  function automatic void cke_fall(longint t);
+    gap(t, t_cke_rise, T_CKE, "CKE low");
+    if (st.cbt) begin
+      gap(t, t_cbt_entry, T_CACKEL, "CKE low");
+      cbt_cke_low = 1'b1;
+    end
+    t_cke_fall  = t;
+    want_second = 1'b0;
+    open_part   = P_NONE;
+  endfunction
+
+  function automatic void check_mode_lane(string what);
+    int lane;
+    lane = tbl_lane_cbt_mode();
+    if (!(train_dq_oe[lane] && train_dq[lane])) begin
+      st.violation("CBT_MODE_LANE", $sformatf("DQ%0d is not held high at a %s", lane, what));
+    end
+  endfunction
+
+  // Capture one CS pulse in CBT
+  function automatic void cbt_pulse(int p, longint t);
+    cbt_trial_t trial;
+    logic [5:0] value;
+    int vref;
+    gap(t, t_cke_fall, T_CAENT, "CS pulse");
+    gap_strobe(t, "CS pulse");
+    gap(t, t_pulse, T_CACD, "CS pulse");
+    check_mode_lane("CS pulse");
+    t_pulse = t;
+    vref = st.vref_at(t);
+    if (!st.eye_pass(st.sp, EYE_CS, int'(cs_code), vref, 1'b1)) begin
+      eye_error($sformatf(
+                "CS pulse missed in CBT, phase %0d, %s, VREF(CA) %0d", p, codes_text(p), vref));
+      return;
+    end
+    value = capture(p, vref);
+    trial.ch = CH;
+    trial.rank = RANK;
+    for (int i = 0; i < CA_BITS; i++) begin
+      trial.codes[i] = int'(ca_code[p*CODE_SET_W+i*7+:7]);
+    end
+    trial.vref = vref;
+    trial.pass_mask = int'(6'(~(value ^ ca[p*6+:6])));
+    trial.captured = int'(value);
+    trial.cycle = st.cycle;
+    cbt_trials.push_back(trial);
+    fb_due.push_back(st.cycle + longint'(tbl_timing(st.sp, T_ADR)) - 1);
+    fb_value.push_back(value);
+  endfunction
+
+  // Latch VREF(CA) from the lanes at a strobe
+  function automatic void strobe(longint t);
+    logic [6:0] value;
+    logic [6:0] driven;
+    int previous;
+    for (int i = 0; i < 7; i++) begin
+      value[i]  = train_dq[tbl_lane_vref(i)];
+      driven[i] = train_dq_oe[tbl_lane_vref(i)];
+    end
+    gap(t, t_cke_fall, T_CAENT, "VREF(CA) strobe");
+    gap(t, t_vref_change, T_DSTRAIN, "VREF(CA) strobe");
+    check_mode_lane("VREF(CA) strobe");
+    if (driven != 7'h7F) begin
+      st.violation("VREF_CA", $sformatf("VREF(CA) lanes driven 0x%02h at the strobe", driven));
+    end
+    previous = st.vref_at(t);
+    if (int'(value) - previous <= 1 && previous - int'(value) <= 1) begin
+      strobe_rule = T_VREFCA_SHORT;
+    end else begin
+      strobe_rule = T_VREFCA_LONG;
+    end
+    st.vref_pending = 1'b1;
+    st.vref_pending_code = int'(value);
+    st.vref_effect_t = t + 4 * longint'(tbl_timing(st.sp, strobe_rule));
+    t_strobe = t;
+  endfunction
+
+  // Track the VREF(CA) lanes for the setup and hold rules
+  function automatic void watch_vref_lanes(longint t);
+    logic [13:0] lanes;
+    for (int i = 0; i < 7; i++) begin
+      lanes[i]   = train_dq[tbl_lane_vref(i)] & train_dq_oe[tbl_lane_vref(i)];
+      lanes[7+i] = train_dq_oe[tbl_lane_vref(i)];
+    end
+    if (lanes != vref_lanes_prev) begin
+      if (st.cbt && cbt_cke_low && t_strobe != NEVER && t_strobe >= t_cke_fall) begin
+        gap(t, t_strobe, T_DHTRAIN, "VREF(CA) change");
+      end
+      t_vref_change = t;
+    end
+    vref_lanes_prev = lanes;
+  endfunction
+
+  function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t);
+    tb_read_t entry;
+    entry.rank = RANK;
+    entry.cycle = st.cycle;
+    entry.t = t;
+    entry.is_mrr = is_mrr;
+    entry.value = value;
+    entry.bank = bank;
+    entry.row = row;
+    entry.col = col;
+    st.reads.push_back(entry);
+  endfunction
+
+  // Check the gaps before a command
+  function automatic void command_timing(int p, longint t, bit zq_latch);
+    bit is_mrw;
+    is_mrw = p == P_MRW1;
+    gap(t, t_mrw, is_mrw ? T_MRW : T_MRD, part_name(p));
+    gap(t, t_mrr, T_MRR, part_name(p));
+    gap(t, t_mpc, T_MPC, part_name(p));
+    gap(t, t_ref, T_RFCAB, part_name(p));
+    gap(t, t_zq_latch, T_ZQLAT, part_name(p));
+    gap(t, t_cbt_exit, T_CAEXT, part_name(p));
+    gap(t, t_xp, T_XP, part_name(p));
+    if (want_init5) begin
+      gap(t, t_init_cke, T_INIT5, part_name(p));
+    end
+    if (st.cbt && is_mrw && cbt_cke_low) begin
+      gap(t, t_cke_rise, T_XCBT, "MRW in CBT");
+    end
+    if (zq_latch) begin
+      if (t_zq_start == NEVER) begin
+        st.violation("T_ZQCAL", "ZQ latch without a ZQ start");
+      end else begin
+        gap(t, t_zq_start, T_ZQCAL, "ZQ latch");
+      end
+    end
+  endfunction
+
+  // Carry out a whole command
+  function automatic void finish_command(int p, logic [5:0] a1, logic [5:0] a2, logic [5:0] b1,
+                                         logic [5:0] b2, longint t, bit mangled);
+    int op;
+    int ma;
+    bit cbt_field;
+    bit nop;
+    bit zq_latch;
+    op = 0;
+    nop = 1'b0;
+    zq_latch = 1'b0;
+    if (p == P_MPC) begin
+      op = int'({a1[5], a2});
+      nop = op == 0;
+      zq_latch = op == tbl_mpc(MPC_ZQ_LATCH);
+    end
+    if (nop) begin
+      return;
+    end
+    if (!mangled) begin
+      if (st.cbt && p != P_MRW1) begin
+        st.violation("CBT", $sformatf("%s while in CBT", part_name(p)));
+      end
+      command_timing(p, t, zq_latch);
+    end
+    want_init5 = 1'b0;
+    case (p)
+      P_MRW1: begin
+        ma = int'(a2);
+        op = int'({a1[5], b1[5], b2});
+        st.mr_write(ma, op);
+        cbt_field = st.field(0, F_CBT) != 0;
+        if (!st.cbt && cbt_field) begin
+          st.cbt = 1'b1;
+          t_cbt_entry = t;
+          cbt_cke_low = 1'b0;
+          t_strobe = NEVER;
+          t_pulse = NEVER;
+        end else if (st.cbt && !cbt_field) begin
+          st.cbt = 1'b0;
+          t_cbt_exit = t;
+          cbt_cke_low = 1'b0;
+          feedback_stop();
+        end
+        t_mrw = t;
+      end
+      P_MRR1: begin
+        push_read(1'b1, st.mr_read(int'(a2)), 0, 0, 0, t);
+        t_mrr = t;
+      end
+      P_MPC: begin
+        if (op == tbl_mpc(MPC_ZQ_START)) begin
+          t_zq_start = t;
+        end
+        if (zq_latch) begin
+          t_zq_latch = t;
+        end
+        t_mpc = t;
+      end
+      P_REF: begin
+        if (a1[5]) begin
+          t_ref = t;
+        end
+      end
+      P_ACT1: begin
+        row_open[a2[2:0]] = int'({a1[5:2], a2[4], a2[5], b1[5:2], b2});
+      end
+      P_RD1: begin
+        push_read(1'b0, 0, int'(a2[2:0]), row_open[a2[2:0]], int'({a2[4], b1[5], b2, 2'b00}), t);
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // Join command parts into commands
+  function automatic void complete_part(int p, logic [5:0] c1, logic [5:0] c2, longint t,
+                                        bit mangled);
+    int expected;
+    if (open_part != P_NONE) begin
+      if (open_part == P_MRW1) begin
+        expected = P_MRW2;
+      end else if (open_part == P_ACT1) begin
+        expected = P_ACT2;
+      end else begin
+        expected = P_CAS2;
+      end
+      if (p == expected) begin
+        finish_command(open_part, open_ca1, open_ca2, c1, c2, open_t, open_mangled | mangled);
+        open_part = P_NONE;
+        return;
+      end
+      protocol(open_mangled | mangled, $sformatf(
+               "%s is followed by %s instead of %s",
+               part_name(
+                   open_part
+               ),
+               part_name(
+                   p
+               ),
+               part_name(
+                   expected
+               )
+               ));
+      open_part = P_NONE;
+    end
+    case (p)
+      P_MRW2, P_CAS2, P_ACT2: begin
+        protocol(mangled, $sformatf("%s without a first part", part_name(p)));
+      end
+      P_RFU: begin
+        protocol(mangled, $sformatf("undecodable command, CA 0x%02h", c1));
+      end
+      P_MRW1, P_MRR1, P_RD1, P_WR1, P_MWR1, P_ACT1: begin
+        open_part = p;
+        open_ca1 = c1;
+        open_ca2 = c2;
+        open_t = t;
+        open_mangled = mangled;
+      end
+      default: begin
+        finish_command(p, c1, c2, 6'd0, 6'd0, t, mangled);
+      end
+    endcase
+  endfunction
+
+  // Take one CK phase
+  function automatic void step_phase(int p, longint t);
+    logic [5:0] value;
+    int vref;
+    if (cke[p] && !cke_prev) begin
+      cke_rise(t);
+    end else if (!cke[p] && cke_prev) begin
+      cke_fall(t);
+    end
+    cke_prev = cke[p];
+    st.cke   = cke[p];
+    if (!cs[p] && !want_second) begin
+      return;
+    end
+
+    // Take pulses and stray CS while CKE is low
+    if (!cke[p]) begin
+      if (st.cbt) begin
+        cbt_pulse(p, t);
+      end else begin
+        st.violation("CKE", $sformatf("CS high in phase %0d while CKE is low outside CBT", p));
+      end
+      return;
+    end
+    vref = st.vref_at(t);
+
+    // Take the second cycle of a part
+    if (want_second) begin
+      if (cs[p]) begin
+        st.violation("PROTOCOL", $sformatf("CS high in the second cycle of %s", part_name(part)));
+      end
+      value = capture(p, vref);
+      if (value != ca[p*6+:6]) begin
+        eye_error($sformatf(
+                  "second cycle of %s captured 0x%02h, bus 0x%02h, phase %0d, %s, VREF(CA) %0d",
+                  part_name(
+                      part
+                  ),
+                  value,
+                  ca[p*6+:6],
+                  p,
+                  codes_text(
+                      p
+                  ),
+                  vref
+                  ));
+      end
+      want_second = 1'b0;
+      complete_part(part, part_ca1, value, part_t, part_mangled | (value != ca[p*6+:6]));
+      return;
+    end
+
+    // Take the first cycle of a part
+    if (!st.eye_pass(st.sp, EYE_CS, int'(cs_code), vref, 1'b1)) begin
+      eye_error(
+          $sformatf(
+          "CS missed, phase %0d, CA 0x%02h, %s, VREF(CA) %0d", p, ca[p*6+:6], codes_text(p), vref));
+      return;
+    end
+    value = capture(p, vref);
+    if (value != ca[p*6+:6]) begin
+      eye_error($sformatf(
+                "command captured 0x%02h, bus 0x%02h, phase %0d, %s, VREF(CA) %0d",
+                value,
+                ca[p*6+:6],
+                p,
+                codes_text(
+                    p
+                ),
+                vref
+                ));
+    end
+    part = classify(value);
+    part_ca1 = value;
+    part_t = t;
+    part_mangled = value != ca[p*6+:6];
+    want_second = 1'b1;
+  endfunction
+
+  initial begin
+    st = dev_get(CH, RANK);
+    clear_marks();
+    t_reset_fall = NEVER;
+    t_reset_rise = NEVER;
+    t_vref_change = NEVER;
+    strobe_rule = T_VREFCA_LONG;
+    seen_reset = 1'b0;
+    want_init3 = 1'b0;
+    want_init5 = 1'b0;
+    cbt_cke_low = 1'b0;
+    cke_prev = 1'b0;
+    vref_lanes_prev = '0;
+    foreach (row_open[i]) begin
+      row_open[i] = 0;
+    end
+    feedback_stop();
+    dq_oe  = '0;
+    dq_out = '0;
+    if (tbl_timing(0, T_ADR) == 0 || tbl_timing(1, T_ADR) == 0) begin
+      st.violation("TABLE", "T_ADR is zero, feedback needs at least one clock");
+    end
+    for (int i = 0; i < 7; i++) begin
+      if ((tbl[TBL_LANE_VREF+i] | tbl[TBL_LANE_CAFB+(i%6)]) > 15) begin
+        st.violation("TABLE", "a CBT lane entry is not a DQ lane of 0 to 15");
+      end
+    end
+  end
+
+  // Take one DFI clock
+  always @(posedge clk) begin : clock_step
+    longint t0;
+    st.cycle = st.cycle + 1;
+    t0 = 4 * st.cycle;
+    if (reset_n !== 1'b1) begin
+      if (!st.in_reset) begin
+        enter_reset(t0);
+      end
+      if (cke != 4'd0 && !reset_cke_reported) begin
+        st.violation("RESET", "CKE high while RESET_n is low");
+        reset_cke_reported = 1'b1;
+      end
+      if (cs != 4'd0 && !reset_cs_reported) begin
+        st.violation("RESET", "CS high while RESET_n is low");
+        reset_cs_reported = 1'b1;
+      end
+      cke_prev = cke[3];
+      st.cke   = cke[3];
+    end else begin
+      if (st.in_reset) begin
+        leave_reset(t0);
+      end
+      watch_vref_lanes(t0);
+      if (train_dqs[tbl_vref_strobe_byte()] && st.cbt && !cke[0]) begin
+        strobe(t0);
+      end
+      for (int p = 0; p < 4; p++) begin
+        step_phase(p, t0 + longint'(p));
+      end
+    end
+
+    // Drive feedback that is due
+    while (fb_due.size() > 0 && fb_due[0] <= st.cycle) begin
+      logic [5:0] value;
+      value = fb_value.pop_front();
+      void'(fb_due.pop_front());
+      for (int i = 0; i < CA_BITS; i++) begin
+        fb_oe[tbl_lane_cafb(i)] = 1'b1;
+        fb_level[tbl_lane_cafb(i)] = value[i];
+      end
+    end
+    dq_oe  <= fb_oe;
+    dq_out <= fb_level;
+  end
+
+endmodule

@@ -1,0 +1,364 @@
+// PHY model of one channel
+
+`timescale 1ns / 1ps
+
+module tb_phy #(
+    parameter integer NUM_RANK = 2,
+    parameter integer CH       = 0
+) (
+    input  wire                  clk,
+    input  wire [          23:0] dfi_address,
+    input  wire [4*NUM_RANK-1:0] dfi_cs,
+    input  wire [4*NUM_RANK-1:0] dfi_cke,
+    input  wire                  dfi_reset_n,
+    input  wire [         127:0] dfi_wrdata,
+    input  wire [          15:0] dfi_wrdata_mask,
+    input  wire [           3:0] dfi_wrdata_en,
+    input  wire [           3:0] dfi_rddata_en,
+    output reg  [         127:0] dfi_rddata,
+    output reg  [          15:0] dfi_rddata_dbi,
+    output reg  [           3:0] dfi_rddata_valid,
+
+    input wire [ NUM_RANK*42-1:0] ca_code,
+    input wire [  NUM_RANK*7-1:0] cs_code,
+    input wire [ NUM_RANK*14-1:0] wdqs_code,
+    input wire [ NUM_RANK*14-1:0] gate_code,
+    input wire [  NUM_RANK*8-1:0] gate_coarse,
+    input wire [ NUM_RANK*14-1:0] trk_code,
+    input wire [NUM_RANK*126-1:0] rdq_code,
+    input wire [NUM_RANK*126-1:0] wdq_code,
+    input wire [             6:0] hvref_code,
+
+    input  wire [          15:0] train_dq_oe,
+    input  wire [          15:0] train_dq,
+    input  wire [           1:0] train_dqs,
+    output wire [          15:0] dq_sample,
+    output wire [           1:0] gate_dqs,
+    output wire [NUM_RANK*2-1:0] trk_dqs,
+    output wire                  trk_valid
+);
+
+  import tb_pkg::*;
+
+  localparam integer CODE_SET_W = 42;
+
+  // Read enables waiting for their return clock
+  typedef struct {
+    longint due;
+    longint cycle;
+    int phase;
+  } rd_slot_t;
+
+  longint cycle;
+  int phy_errors;
+  int phy_rule_hits[string];
+  int last_rank;
+  int phase3_rank;
+  reg [4*CODE_SET_W-1:0] phase_code;
+  wire [NUM_RANK*16-1:0] dev_oe;
+  wire [NUM_RANK*16-1:0] dev_dq;
+  reg [15:0] dev_level;
+  reg [15:0] contention_prev;
+  rd_slot_t rd_slots[$];
+  tb_read_t burst;
+  bit burst_valid;
+  int burst_used;
+  bit rdlat_reported;
+
+  // Select the code set of the addressed rank per phase
+  always @* begin : code_select
+    int sel;
+    int previous;
+    previous = last_rank;
+    for (int p = 0; p < 4; p++) begin
+      sel = -1;
+      for (int r = NUM_RANK - 1; r >= 0; r--) begin
+        if (dfi_cs[p*NUM_RANK+r]) begin
+          sel = r;
+        end
+      end
+      if (sel < 0) begin
+        sel = previous;
+      end
+      phase_code[p*CODE_SET_W+:CODE_SET_W] = ca_code[sel*CODE_SET_W+:CODE_SET_W];
+      previous = sel;
+    end
+    phase3_rank = previous;
+  end
+
+  // Devices
+  genvar g;
+  genvar q;
+  generate
+    for (g = 0; g < NUM_RANK; g = g + 1) begin : g_rank
+      wire [3:0] rank_cs;
+      wire [3:0] rank_cke;
+      for (q = 0; q < 4; q = q + 1) begin : g_phase
+        assign rank_cs[q]  = dfi_cs[q*NUM_RANK+g];
+        assign rank_cke[q] = dfi_cke[q*NUM_RANK+g];
+      end
+      tb_lpddr4 #(
+          .CH  (CH),
+          .RANK(g)
+      ) u_dev (
+          .clk        (clk),
+          .reset_n    (dfi_reset_n),
+          .ca         (dfi_address),
+          .cs         (rank_cs),
+          .cke        (rank_cke),
+          .ca_code    (phase_code),
+          .cs_code    (cs_code[g*7+:7]),
+          .train_dq_oe(train_dq_oe),
+          .train_dq   (train_dq),
+          .train_dqs  (train_dqs),
+          .dq_oe      (dev_oe[g*16+:16]),
+          .dq_out     (dev_dq[g*16+:16])
+      );
+    end
+  endgenerate
+
+  // Mix the PHY's own drive with the devices'
+  always @* begin : device_level
+    dev_level = 16'd0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      dev_level = dev_level | (dev_oe[r*16+:16] & dev_dq[r*16+:16]);
+    end
+  end
+
+  assign dq_sample = (train_dq_oe & train_dq) | (~train_dq_oe & dev_level);
+  assign gate_dqs  = 2'b00;
+  assign trk_dqs   = '0;
+  assign trk_valid = 1'b0;
+
+  function automatic void phy_violation(string rule, string detail);
+    phy_errors++;
+    if (phy_rule_hits.exists(rule)) begin
+      phy_rule_hits[rule]++;
+    end else begin
+      phy_rule_hits[rule] = 1;
+    end
+    report(CH, -1, rule, detail, dev_get(CH, 0).expect_violations);
+  endfunction
+
+  // Take the oldest read burst decoded by any rank up to a clock
+  function automatic bit next_burst(longint upto);
+    int best_rank;
+    longint best_t;
+    best_rank = -1;
+    best_t = 0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev_get(CH, r);
+      if (st.reads.size() > 0 && st.reads[0].cycle <= upto) begin
+        if (best_rank < 0 || st.reads[0].t < best_t) begin
+          best_rank = r;
+          best_t = st.reads[0].t;
+        end
+      end
+    end
+    if (best_rank < 0) begin
+      return 1'b0;
+    end
+    burst = dev_get(CH, best_rank).reads.pop_front();
+    return 1'b1;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    phy_errors = 0;
+    last_rank = 0;
+    contention_prev = 16'd0;
+    burst_valid = 1'b0;
+    burst_used = 0;
+    rdlat_reported = 1'b0;
+    dfi_rddata = '0;
+    dfi_rddata_dbi = '0;
+    dfi_rddata_valid = '0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      void'(dev_get(CH, r));
+    end
+  end
+
+  // Return read data and watch the DQ lanes
+  always @(posedge clk) begin : clock_step
+    logic [127:0] data;
+    logic [3:0] valid;
+    logic [15:0] contention;
+    int rdlat;
+    int sp;
+    cycle = cycle + 1;
+    last_rank <= phase3_rank;
+    sp = dev_get(CH, 0).sp;
+
+    // Queue the read enables
+    rdlat = tbl_timing(sp, T_RDLAT);
+    if (rdlat < 2 && !rdlat_reported) begin
+      phy_violation("TABLE", $sformatf("T_RDLAT %0d is below the model's minimum of 2", rdlat));
+      rdlat_reported = 1'b1;
+    end
+    for (int p = 0; p < 4; p++) begin
+      if (dfi_rddata_en[p]) begin
+        rd_slot_t slot;
+        slot.due   = cycle + longint'(rdlat) - 1;
+        slot.cycle = cycle;
+        slot.phase = p;
+        rd_slots.push_back(slot);
+      end
+    end
+
+    // Fill the phases that are due
+    data  = '0;
+    valid = '0;
+    while (rd_slots.size() > 0 && rd_slots[0].due <= cycle) begin
+      rd_slot_t slot;
+      slot = rd_slots.pop_front();
+      valid[slot.phase] = 1'b1;
+      if (!burst_valid || burst_used == 4) begin
+        burst_valid = next_burst(slot.cycle);
+        burst_used  = 0;
+      end
+      if (!burst_valid) begin
+        phy_violation("READ", $sformatf(
+                      "read enable in phase %0d without a read command", slot.phase));
+        continue;
+      end
+      for (int j = 0; j < 2; j++) begin
+        logic [15:0] word;
+        if (burst.is_mrr) begin
+          word = {8'h00, burst.value[7:0]};
+        end else begin
+          word = tb_read_word(CH, burst.rank, burst.bank, burst.row, burst.col, 2 * burst_used + j);
+        end
+        data[(2*slot.phase+j)*16+:16] = word;
+      end
+      burst_used++;
+    end
+    dfi_rddata <= data;
+    dfi_rddata_valid <= valid;
+    dfi_rddata_dbi <= '0;
+
+    // Report a lane driven from both ends
+    contention = 16'd0;
+    for (int l = 0; l < 16; l++) begin
+      int drivers;
+      drivers = train_dq_oe[l] ? 1 : 0;
+      for (int r = 0; r < NUM_RANK; r++) begin
+        drivers += dev_oe[r*16+l] ? 1 : 0;
+      end
+      contention[l] = drivers > 1;
+    end
+    if ((contention & ~contention_prev) != 16'd0) begin
+      phy_violation("DQ", $sformatf(
+                    "lanes 0x%04h driven by more than one side", contention & ~contention_prev));
+    end
+    contention_prev = contention;
+  end
+
+  // Test API
+  function automatic tb_dev_state dev(int rank);
+    if (rank < 0 || rank >= NUM_RANK) begin
+      $display("FATAL: channel %0d has no rank %0d", CH, rank);
+      $fatal(1, "rank out of range");
+    end
+    return dev_get(CH, rank);
+  endfunction
+
+  function automatic void set_ca_eye(int rank, int bit_index, int sp, int centre, int width,
+                                     int vref_centre, int half_height);
+    dev(rank).set_eye(sp, bit_index, centre, width, vref_centre, half_height);
+  endfunction
+
+  function automatic void set_island(int rank, int bit_index, int sp, int start, int length);
+    dev(rank).set_island(sp, bit_index, start, length);
+  endfunction
+
+  function automatic void set_drift(int rank, int bit_index, int sp, real taps_per_us);
+    dev(rank).set_drift(sp, bit_index, taps_per_us);
+  endfunction
+
+  function automatic int true_ca_centre(int rank, int bit_index);
+    return dev(rank).true_centre(bit_index);
+  endfunction
+
+  function automatic int true_ca_left(int rank, int bit_index);
+    return dev(rank).true_left(bit_index);
+  endfunction
+
+  function automatic int true_ca_right(int rank, int bit_index);
+    return dev(rank).true_right(bit_index);
+  endfunction
+
+  function automatic bit eye_pass(int rank, int bit_index, int code, int vref);
+    return dev(rank).eye_pass(dev(rank).sp, bit_index, code, vref, 1'b0);
+  endfunction
+
+  function automatic bit in_cbt(int rank);
+    return dev(rank).cbt;
+  endfunction
+
+  function automatic int vref_ca(int rank);
+    return dev(rank).vref_ca();
+  endfunction
+
+  function automatic int mr(int rank, int fsp, int ma);
+    tb_dev_state st;
+    st = dev(rank);
+    return st.mr[fsp&1][ma&'h3F];
+  endfunction
+
+  function automatic bit cke(int rank);
+    return dev(rank).cke;
+  endfunction
+
+  function automatic int error_count();
+    int total;
+    total = phy_errors;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      total += dev(r).errors;
+    end
+    return total;
+  endfunction
+
+  // Count the violations of one rule on this channel
+  function automatic int violation_count(string rule);
+    int total;
+    total = phy_rule_hits.exists(rule) ? phy_rule_hits[rule] : 0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev(r);
+      if (st.rule_hits.exists(rule)) begin
+        total += st.rule_hits[rule];
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic void set_cmd_eye_check(bit enable);
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev(r);
+      st.cmd_eye_check = enable;
+    end
+  endfunction
+
+  function automatic void set_expect_violations(bit enable);
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev(r);
+      st.expect_violations = enable;
+    end
+  endfunction
+
+  function automatic void set_sp(int sp);
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev(r);
+      st.sp = sp & 1;
+    end
+  endfunction
+
+  function automatic int get_sp();
+    return dev(0).sp;
+  endfunction
+
+endmodule

@@ -1,0 +1,702 @@
+// Testbench types and table
+
+package tb_pkg;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  // Sizes
+  localparam int TBL_ENTRIES = 176;
+  localparam int TBL_VALUE_MAX = 32'h00FF_FFFF;
+  localparam int MAX_CH = 4;
+  localparam int MAX_RANK = 2;
+  localparam int NUM_SP = 2;
+  localparam int NUM_MR = 64;
+  localparam int CA_BITS = 6;
+  localparam int EYE_BITS = 7;
+  localparam int EYE_CS = 6;
+  localparam int TAP_MAX = 127;
+
+  // Table blocks
+  localparam int TBL_TIMING_STRIDE = 'h20;
+  localparam int TBL_FIELD = 'h40;
+  localparam int TBL_FIELD_BASE_SP0 = 'h50;
+  localparam int TBL_FIELD_BASE_SP1 = 'h60;
+  localparam int TBL_INIT_SP0 = 'h70;
+  localparam int TBL_INIT_SP1 = 'h80;
+  localparam int TBL_LANE_CAFB = 'h90;
+  localparam int TBL_LANE_VREF = 'h96;
+  localparam int TBL_LANE_CBT_MODE = 'h9D;
+  localparam int TBL_LANE_VREF_STROBE = 'h9E;
+  localparam int TBL_LANE_WLFB0 = 'h9F;
+  localparam int TBL_MPC = 'hA8;
+
+  // Timing offsets
+  localparam int T_INIT1 = 0;
+  localparam int T_INIT3 = 1;
+  localparam int T_INIT5 = 2;
+  localparam int T_ZQCAL = 3;
+  localparam int T_ZQLAT = 4;
+  localparam int T_MRW = 5;
+  localparam int T_MRD = 6;
+  localparam int T_MRR = 7;
+  localparam int T_RDLAT = 8;
+  localparam int T_CACKEL = 9;
+  localparam int T_CAENT = 10;
+  localparam int T_DSTRAIN = 11;
+  localparam int T_DHTRAIN = 12;
+  localparam int T_VREFCA_LONG = 13;
+  localparam int T_VREFCA_SHORT = 14;
+  localparam int T_CACD = 15;
+  localparam int T_ADR = 16;
+  localparam int T_XCBT = 17;
+  localparam int T_CAEXT = 18;
+  localparam int T_CKE = 19;
+  localparam int T_XP = 20;
+  localparam int T_RFCAB = 21;
+  localparam int T_REFI = 22;
+  localparam int T_RD_GAP = 23;
+  localparam int T_WR_GAP = 24;
+  localparam int T_ACT_GAP = 25;
+  localparam int T_PRE_GAP = 26;
+  localparam int T_MPC = 27;
+  localparam int T_PHYUPD_RESP = 28;
+
+  // Field descriptors
+  localparam int F_CBT = 0;
+  localparam int F_FSP_WR = 1;
+  localparam int F_FSP_OP = 2;
+  localparam int F_VRCG = 3;
+  localparam int F_WRLEV = 4;
+  localparam int F_VREF_CA = 5;
+  localparam int F_VREF_DQ = 6;
+
+  // MPC operands
+  localparam int MPC_ZQ_START = 0;
+  localparam int MPC_ZQ_LATCH = 1;
+  localparam int MPC_OSC_START = 2;
+  localparam int MPC_OSC_STOP = 3;
+  localparam int MPC_RD_FIFO = 4;
+  localparam int MPC_WR_FIFO = 5;
+  localparam int MPC_RD_DQCAL = 6;
+
+  // Device defaults
+  localparam int VREF_DEFAULT = 'h4D;
+  localparam int DEFAULT_CODE = 'h40;
+
+  // Table
+  int unsigned tbl[TBL_ENTRIES];
+  bit tbl_loaded;
+
+  // CBT trials
+  typedef struct {
+    int ch;
+    int rank;
+    int codes[6];
+    int vref;
+    int pass_mask;
+    int captured;
+    longint cycle;
+  } cbt_trial_t;
+
+  cbt_trial_t cbt_trials[$];
+
+  // Read bursts
+  typedef struct {
+    int rank;
+    longint cycle;
+    longint t;
+    bit is_mrr;
+    int value;
+    int bank;
+    int row;
+    int col;
+  } tb_read_t;
+
+  // Violations over every model
+  int unsigned model_errors;
+
+  function automatic bit hex_digit(byte c, output int value);
+    if (c >= "0" && c <= "9") begin
+      value = int'(c) - 48;
+      return 1'b1;
+    end
+    if (c >= "a" && c <= "f") begin
+      value = int'(c) - 87;
+      return 1'b1;
+    end
+    if (c >= "A" && c <= "F") begin
+      value = int'(c) - 55;
+      return 1'b1;
+    end
+    value = 0;
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_space(byte c);
+    return c == " " || c == "\t" || c == "\n" || c == "\r";
+  endfunction
+
+  // Parse one hexadecimal word, with an optional 0x prefix
+  function automatic bit parse_hex(string word, output longint unsigned value);
+    int digit;
+    int start;
+    value = 0;
+    start = 0;
+    if (word.len() > 2 && word.getc(0) == "0" && (word.getc(1) == "x" || word.getc(1) == "X")) begin
+      start = 2;
+    end
+    if (word.len() <= start || word.len() - start > 8) begin
+      return 1'b0;
+    end
+    for (int i = start; i < word.len(); i++) begin
+      if (!hex_digit(word.getc(i), digit)) begin
+        return 1'b0;
+      end
+      value = (value << 4) | longint'(digit);
+    end
+    return 1'b1;
+  endfunction
+
+  // Load a table file, entries it omits are zero
+  function automatic void load_table(string file);
+    int fd;
+    int line_number;
+    int count;
+    string line;
+    string words[$];
+    string word;
+    longint unsigned index;
+    longint unsigned value;
+    bit seen[TBL_ENTRIES];
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      $display("FATAL: table file %s cannot be opened", file);
+      $fatal(1, "table file %s cannot be opened", file);
+    end
+    foreach (tbl[i]) begin
+      tbl[i]  = 0;
+      seen[i] = 1'b0;
+    end
+    line_number = 0;
+    count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) begin
+        break;
+      end
+      line_number++;
+
+      // Split into words up to a comment
+      words.delete();
+      word = "";
+      for (int i = 0; i < line.len(); i++) begin
+        byte c;
+        c = line.getc(i);
+        if (c == "#") begin
+          break;
+        end
+        if (is_space(c)) begin
+          if (word.len() > 0) begin
+            words.push_back(word);
+          end
+          word = "";
+        end else begin
+          word = {word, string'(c)};
+        end
+      end
+      if (word.len() > 0) begin
+        words.push_back(word);
+      end
+      if (words.size() == 0) begin
+        continue;
+      end
+
+      // Take an index and a value
+      if (words.size() != 2 || !parse_hex(words[0], index) || !parse_hex(words[1], value)) begin
+        $display("FATAL: %s:%0d: unparsed table line: %s", file, line_number, line);
+        $fatal(1, "unparsed table line");
+      end
+      if (index >= longint'(TBL_ENTRIES)) begin
+        $display("FATAL: %s:%0d: table index 0x%0h is not below %0d", file, line_number, index,
+                 TBL_ENTRIES);
+        $fatal(1, "table index out of range");
+      end
+      if (value > longint'(TBL_VALUE_MAX)) begin
+        $display("FATAL: %s:%0d: table value 0x%0h is wider than 24 bits", file, line_number,
+                 value);
+        $fatal(1, "table value out of range");
+      end
+      if (seen[int'(index)]) begin
+        $display("FATAL: %s:%0d: table index 0x%0h is listed twice", file, line_number, index);
+        $fatal(1, "table index listed twice");
+      end
+      seen[int'(index)] = 1'b1;
+      tbl[int'(index)]  = 32'(value);
+      count++;
+    end
+    $fclose(fd);
+    tbl_loaded = 1'b1;
+    $display("tb_pkg: loaded %0d table entries from %s", count, file);
+  endfunction
+
+  // Load the table once, from +table=FILE or the default file
+  function automatic void table_init();
+    string file;
+    if (tbl_loaded) begin
+      return;
+    end
+    if (!$value$plusargs("table=%s", file)) begin
+      file = "dv/tests/cases/table_default.txt";
+    end
+    load_table(file);
+  endfunction
+
+  // Table accessors
+  function automatic int tbl_timing(int sp, int offset);
+    return int'(tbl[sp*TBL_TIMING_STRIDE+offset]);
+  endfunction
+
+  function automatic int tbl_field_ma(int field);
+    return int'(tbl[TBL_FIELD+field] & 'h3F);
+  endfunction
+
+  function automatic int tbl_field_lsb(int field);
+    return int'((tbl[TBL_FIELD+field] >> 8) & 'h7);
+  endfunction
+
+  function automatic int tbl_field_width(int field);
+    return int'((tbl[TBL_FIELD+field] >> 12) & 'h7) + 1;
+  endfunction
+
+  function automatic int tbl_field_mask(int field);
+    return (((1 << tbl_field_width(field)) - 1) << tbl_field_lsb(field)) & 'hFF;
+  endfunction
+
+  function automatic int tbl_field_base(int sp, int field);
+    return int'(tbl[(sp==0?TBL_FIELD_BASE_SP0 : TBL_FIELD_BASE_SP1)+field] & 'hFF);
+  endfunction
+
+  function automatic int tbl_field_get(int field, int mr_value);
+    return (mr_value & tbl_field_mask(field)) >> tbl_field_lsb(field);
+  endfunction
+
+  function automatic int tbl_field_put(int field, int mr_value, int value);
+    int mask;
+    mask = tbl_field_mask(field);
+    return (mr_value & ~mask & 'hFF) | ((value << tbl_field_lsb(field)) & mask);
+  endfunction
+
+  // Value an MRW carries for a field write at a set point
+  function automatic int tbl_field_write(int sp, int field, int value);
+    return tbl_field_put(field, tbl_field_base(sp, field), value);
+  endfunction
+
+  function automatic int tbl_lane_cafb(int ca_bit);
+    return int'(tbl[TBL_LANE_CAFB+ca_bit] & 'hF);
+  endfunction
+
+  function automatic int tbl_lane_vref(int vref_bit);
+    return int'(tbl[TBL_LANE_VREF+vref_bit] & 'hF);
+  endfunction
+
+  function automatic int tbl_lane_cbt_mode();
+    return int'(tbl[TBL_LANE_CBT_MODE] & 'hF);
+  endfunction
+
+  function automatic int tbl_vref_strobe_byte();
+    return int'(tbl[TBL_LANE_VREF_STROBE] & 'h1);
+  endfunction
+
+  function automatic int tbl_mpc(int operand);
+    return int'(tbl[TBL_MPC+operand] & 'h7F);
+  endfunction
+
+  function automatic int tbl_init_entry(int sp, int index);
+    return int'(tbl[(sp==0?TBL_INIT_SP0 : TBL_INIT_SP1)+index]);
+  endfunction
+
+  // Mix 64 bits, the splitmix64 finalizer
+  function automatic longint unsigned mix64(longint unsigned x);
+    longint unsigned z;
+    z = x;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic longint unsigned seed_of(int seed, int ch, int rank, int stream);
+    return mix64(
+        mix64(
+            longint'(seed) ^ 64'h5047_4342_0000_0000) ^ (longint'(ch) << 16) ^
+                 (longint'(rank) << 8) ^ longint'(stream)
+    );
+  endfunction
+
+  // Read data of an ordinary read, a fixed function of the address
+  function automatic logic [15:0] tb_read_word(int ch, int rank, int bank, int row, int col,
+                                               int beat);
+    longint unsigned key;
+    key = ((longint'(ch) & 3) << 60) | ((longint'(rank) & 1) << 59) | ((longint'(bank) & 7) << 56) |
+        ((longint'(row) & 'hFFFF) << 24) | ((longint'(col) & 'h3FF) << 8) | (longint'(beat) & 'hFF);
+    return mix64(key) [15:0];
+  endfunction
+
+  // Print and count one violation
+  function automatic void report(int ch, int rank, string rule, string detail, bit expected);
+    model_errors++;
+    if (expected) begin
+      $display("EXPECTED violation t=%0.3fns ch=%0d rank=%0d %s: %s", $realtime, ch, rank, rule,
+               detail);
+    end else begin
+      $display("ERROR t=%0.3fns ch=%0d rank=%0d %s: %s", $realtime, ch, rank, rule, detail);
+    end
+  endfunction
+
+  // Device state, eyes and mode registers of one rank
+  class tb_dev_state;
+    int ch;
+    int rank;
+    int seed;
+    int sp;
+    longint cycle;
+    int errors;
+    int rule_hits[string];
+    bit cmd_eye_check;
+    bit expect_violations;
+
+    // Eye of each set point and bit, CS last
+    real eye_c0[NUM_SP][EYE_BITS];
+    real eye_w[NUM_SP][EYE_BITS];
+    real eye_v0[NUM_SP][EYE_BITS];
+    real eye_h[NUM_SP][EYE_BITS];
+    real eye_drift[NUM_SP][EYE_BITS];
+    real eye_tref[NUM_SP][EYE_BITS];
+    int island_start[NUM_SP][EYE_BITS];
+    int island_len[NUM_SP][EYE_BITS];
+    real noise_pct;
+    longint unsigned rng_eye;
+    longint unsigned rng_noise;
+
+    // Mode registers, one copy per FSP
+    int mr[2][NUM_MR];
+    int vref_default;
+    bit cbt;
+    bit cke;
+    bit in_reset;
+
+    // Latched VREF(CA) waiting to take effect
+    bit vref_pending;
+    int vref_pending_code;
+    longint vref_effect_t;
+
+    // Read bursts decoded and not yet returned
+    tb_read_t reads[$];
+
+    function new(int ch_index, int rank_index);
+      int  guard_code;
+      real drift;
+      ch   = ch_index;
+      rank = rank_index;
+      table_init();
+      if (!$value$plusargs("seed=%d", seed)) begin
+        seed = 1;
+      end
+      if (!$value$plusargs("edge_noise_pct=%f", noise_pct)) begin
+        noise_pct = 5.0;
+      end
+      if (!$value$plusargs("default_code=%d", guard_code)) begin
+        guard_code = DEFAULT_CODE;
+      end
+      if (!$value$plusargs("vref_ca_default=%d", vref_default)) begin
+        vref_default = VREF_DEFAULT;
+      end
+      if (!$value$plusargs("drift=%f", drift)) begin
+        drift = 0.0;
+      end
+      sp = 1;
+      void'($value$plusargs("sp=%d", sp));
+      cmd_eye_check = !$test$plusargs("no_cmd_eye_check");
+      expect_violations = 1'b0;
+      rng_eye = seed_of(seed, ch, rank, 1);
+      rng_noise = seed_of(seed, ch, rank, 2);
+      draw_eyes(guard_code, $test$plusargs("no_eye_guard"), $test$plusargs("ca_islands"), drift);
+      reset_registers();
+      cbt = 1'b0;
+      cke = 1'b0;
+      in_reset = 1'b0;
+      cycle = 0;
+      errors = 0;
+    endfunction
+
+    // Draw from the eye stream or the noise stream, splitmix64
+    function longint unsigned next64(bit noise_stream);
+      if (noise_stream) begin
+        rng_noise += 64'h9E37_79B9_7F4A_7C15;
+        return mix64(rng_noise);
+      end
+      rng_eye += 64'h9E37_79B9_7F4A_7C15;
+      return mix64(rng_eye);
+    endfunction
+
+    function real rand_unit(bit noise_stream);
+      longint unsigned z;
+      z = next64(noise_stream);
+      return real'(longint'(z >> 11)) / 9007199254740992.0;
+    endfunction
+
+    function int rand_range(bit noise_stream, int lo, int hi);
+      longint unsigned z;
+      longint span;
+      z = next64(noise_stream);
+      span = longint'(hi) - longint'(lo) + 1;
+      return lo + int'(z % span);
+    endfunction
+
+    // Draw the default eyes
+    function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift);
+      real half;
+      real factor;
+      real limit;
+      int  tries;
+      for (int s = 0; s < NUM_SP; s++) begin
+        for (int b = 0; b < EYE_BITS; b++) begin
+          eye_w[s][b] = real'(rand_range(1'b0, 36, 56));
+          if (s == 0) begin
+            eye_w[s][b] = eye_w[s][b] * 2.5;
+          end
+          eye_v0[s][b] = real'(rand_range(1'b0, 52, 76));
+          eye_h[s][b]  = real'(rand_range(1'b0, 100, 127));
+          eye_c0[s][b] = real'(rand_range(1'b0, 44, 84));
+
+          // Keep the reset code inside the eye over VREF(CA) 24 to 104
+          if (!no_guard) begin
+            factor = (eye_v0[s][b] - 24.0 > 104.0 - eye_v0[s][b]) ? eye_v0[s][b] - 24.0 :
+                104.0 - eye_v0[s][b];
+            factor = $sqrt(1.0 - (factor / eye_h[s][b]) * (factor / eye_h[s][b]));
+            half = eye_w[s][b] / 2.0 * factor;
+            limit = half - eye_w[s][b] * noise_pct / 100.0 - 1.0;
+            tries = 0;
+            while ((eye_c0[s][b] - real'(guard_code) > limit ||
+                    real'(guard_code) - eye_c0[s][b] > limit) && tries < 64) begin
+              eye_c0[s][b] = real'(rand_range(1'b0, 44, 84));
+              tries++;
+            end
+            if (eye_c0[s][b] - real'(guard_code) > limit) begin
+              eye_c0[s][b] = real'(guard_code) + $floor(limit);
+            end
+            if (real'(guard_code) - eye_c0[s][b] > limit) begin
+              eye_c0[s][b] = real'(guard_code) - $floor(limit);
+            end
+          end
+
+          // Place an island beside one edge
+          island_start[s][b] = 0;
+          island_len[s][b]   = 0;
+          if (islands && rand_range(1'b0, 0, 1) == 1) begin
+            int len;
+            int gap;
+            len = rand_range(1'b0, 1, 3);
+            gap = rand_range(1'b0, 3, 10);
+            if (rand_range(1'b0, 0, 1) == 0) begin
+              island_start[s][b] = int'($floor(eye_c0[s][b] - eye_w[s][b] / 2.0)) - gap - len;
+            end else begin
+              island_start[s][b] = int'($ceil(eye_c0[s][b] + eye_w[s][b] / 2.0)) + gap;
+            end
+            if (island_start[s][b] >= 0 && island_start[s][b] + len - 1 <= TAP_MAX) begin
+              island_len[s][b] = len;
+            end else begin
+              island_start[s][b] = 0;
+            end
+          end
+          eye_drift[s][b] = drift;
+          eye_tref[s][b]  = 0.0;
+        end
+      end
+    endfunction
+
+    // Eye centre at a time, drift included
+    function real centre_at(int s, int b, real t_ns);
+      return eye_c0[s][b] + eye_drift[s][b] * (t_ns - eye_tref[s][b]) / 1000.0;
+    endfunction
+
+    // Half width at a VREF(CA) code, negative when the eye is closed
+    function real half_width(int s, int b, int vref);
+      real d;
+      d = (real'(vref) - eye_v0[s][b]) / eye_h[s][b];
+      if (d >= 1.0 || d <= -1.0) begin
+        return -1.0;
+      end
+      return eye_w[s][b] / 2.0 * $sqrt(1.0 - d * d);
+    endfunction
+
+    // Decide whether a code captures its bit, with fresh edge noise when noisy
+    function bit eye_pass(int s, int b, int code, int vref, bit noisy);
+      real c;
+      real half;
+      real left;
+      real right;
+      real noise;
+      half = half_width(s, b, vref);
+      if (half < 0.0) begin
+        return 1'b0;
+      end
+      if (island_len[s][b] > 0 && code >= island_start[s][b] &&
+          code < island_start[s][b] + island_len[s][b]) begin
+        return 1'b1;
+      end
+      c = centre_at(s, b, $realtime);
+      left = c - half;
+      right = c + half;
+      if (noisy) begin
+        noise = eye_w[s][b] * noise_pct / 100.0;
+        left  = left + (2.0 * rand_unit(1'b1) - 1.0) * noise;
+        right = right + (2.0 * rand_unit(1'b1) - 1.0) * noise;
+      end
+      return real'(code) >= left && real'(code) <= right;
+    endfunction
+
+    // Set one eye, its centre taking effect now
+    function void set_eye(int s, int b, int centre, int width, int vref_centre, int half_height);
+      eye_c0[s][b] = real'(centre);
+      eye_tref[s][b] = $realtime;
+      eye_w[s][b] = real'(width);
+      eye_v0[s][b] = real'(vref_centre);
+      eye_h[s][b] = real'(half_height > 0 ? half_height : 1);
+    endfunction
+
+    function void set_island(int s, int b, int start, int length);
+      island_start[s][b] = start;
+      island_len[s][b]   = length;
+    endfunction
+
+    // Change the drift rate, the centre continuing from where it is now
+    function void set_drift(int s, int b, real taps_per_us);
+      eye_c0[s][b] = centre_at(s, b, $realtime);
+      eye_tref[s][b] = $realtime;
+      eye_drift[s][b] = taps_per_us;
+    endfunction
+
+    function int true_centre(int b);
+      return int'($floor(centre_at(sp, b, $realtime) + 0.5));
+    endfunction
+
+    // Lowest and highest code inside the eye at the current VREF(CA), no noise
+    function int true_left(int b);
+      real half;
+      half = half_width(sp, b, vref_ca());
+      if (half < 0.0) begin
+        return -1;
+      end
+      return int'($ceil(centre_at(sp, b, $realtime) - half));
+    endfunction
+
+    function int true_right(int b);
+      real half;
+      half = half_width(sp, b, vref_ca());
+      if (half < 0.0) begin
+        return -1;
+      end
+      return int'($floor(centre_at(sp, b, $realtime) + half));
+    endfunction
+
+    // Mode registers
+    function bit mr_shared(int ma);
+      return ma == tbl_field_ma(F_CBT) || ma == tbl_field_ma(F_FSP_WR) ||
+          ma == tbl_field_ma(F_FSP_OP);
+    endfunction
+
+    function int fsp_wr();
+      return tbl_field_get(F_FSP_WR, mr[0][tbl_field_ma(F_FSP_WR)]) & 1;
+    endfunction
+
+    function int fsp_op();
+      return tbl_field_get(F_FSP_OP, mr[0][tbl_field_ma(F_FSP_OP)]) & 1;
+    endfunction
+
+    function void mr_write(int ma, int value);
+      if (mr_shared(ma)) begin
+        mr[0][ma] = value & 'hFF;
+        mr[1][ma] = value & 'hFF;
+      end else begin
+        mr[fsp_wr()][ma] = value & 'hFF;
+      end
+    endfunction
+
+    function int mr_read(int ma);
+      return mr[fsp_wr()][ma];
+    endfunction
+
+    function int field(int fsp, int f);
+      return tbl_field_get(f, mr[fsp][tbl_field_ma(f)]);
+    endfunction
+
+    function void set_field(int fsp, int f, int value);
+      int ma;
+      ma = tbl_field_ma(f);
+      mr[fsp][ma] = tbl_field_put(f, mr[fsp][ma], value);
+    endfunction
+
+    // Clear the mode registers to their defaults
+    function void reset_registers();
+      for (int f = 0; f < 2; f++) begin
+        for (int a = 0; a < NUM_MR; a++) begin
+          mr[f][a] = 0;
+        end
+        set_field(f, F_VREF_CA, vref_default);
+        set_field(f, F_VREF_DQ, VREF_DEFAULT);
+      end
+      vref_pending = 1'b0;
+    endfunction
+
+    // Move a latched VREF(CA) into the FSP_WR copy once its time has come
+    function void vref_commit(longint t);
+      if (vref_pending && t >= vref_effect_t) begin
+        if (mr_shared(tbl_field_ma(F_VREF_CA))) begin
+          set_field(0, F_VREF_CA, vref_pending_code);
+          set_field(1, F_VREF_CA, vref_pending_code);
+        end else begin
+          set_field(fsp_wr(), F_VREF_CA, vref_pending_code);
+        end
+        vref_pending = 1'b0;
+      end
+    endfunction
+
+    // VREF(CA) code in effect, the FSP_WR copy while in CBT
+    function int vref_at(longint t);
+      vref_commit(t);
+      return field(cbt ? fsp_wr() : fsp_op(), F_VREF_CA);
+    endfunction
+
+    function int vref_ca();
+      return vref_at(4 * cycle);
+    endfunction
+
+    // Print and count one violation of this rank
+    function void violation(string rule, string detail);
+      errors++;
+      if (rule_hits.exists(rule)) begin
+        rule_hits[rule]++;
+      end else begin
+        rule_hits[rule] = 1;
+      end
+      report(ch, rank, rule, detail, expect_violations);
+    endfunction
+  endclass
+
+  tb_dev_state dev_states[MAX_CH][MAX_RANK];
+
+  // State of one rank, made on first use
+  function automatic tb_dev_state dev_get(int ch, int rank);
+    if (ch < 0 || ch >= MAX_CH || rank < 0 || rank >= MAX_RANK) begin
+      $display("FATAL: no device state for channel %0d rank %0d", ch, rank);
+      $fatal(1, "device index out of range");
+    end
+    if (dev_states[ch][rank] == null) begin
+      dev_states[ch][rank] = new(ch, rank);
+    end
+    return dev_states[ch][rank];
+  endfunction
+
+endpackage

@@ -1,0 +1,339 @@
+// Shadow, active and snapshot codes
+
+module pgw_dly (
+    clk,
+    rst_n,
+    dfi_window_open,
+    csr_default_code,
+    csr_step_limit,
+    csr_vref_ca_start,
+    csr_vref_dq_start,
+    csr_hvref_start,
+    dly_req_valid,
+    dly_req_ready,
+    dly_req_op,
+    dly_req_rank,
+    dly_req_group,
+    dly_req_mask,
+    dly_req_codes,
+    dly_rsp_valid,
+    dly_rsp_at_target,
+    dly_rd_rank,
+    dly_rd_slot,
+    dly_rd_data,
+    dly_ca_code,
+    dly_cs_code,
+    dly_wdqs_code,
+    dly_gate_code,
+    dly_gate_coarse,
+    dly_trk_code,
+    dly_rdq_code,
+    dly_wdq_code,
+    dly_hvref_code,
+    dly_vref_ca,
+    dly_vref_dq
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration
+  input wire dfi_window_open;
+  input wire [PGW_TAP_W-1:0] csr_default_code;
+  input wire [3:0] csr_step_limit;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
+  input wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
+  input wire [PGW_VCODE_W-1:0] csr_hvref_start;
+
+  // Request port
+  input wire dly_req_valid;
+  output wire dly_req_ready;
+  input wire [2:0] dly_req_op;
+  input wire dly_req_rank;
+  input wire [PGW_GRP_W-1:0] dly_req_group;
+  input wire [PGW_LANES-1:0] dly_req_mask;
+  input wire [PGW_LANE_CODES_W-1:0] dly_req_codes;
+  output wire dly_rsp_valid;
+  output wire dly_rsp_at_target;
+
+  // Read port
+  input wire dly_rd_rank;
+  input wire [PGW_SLOT_W-1:0] dly_rd_slot;
+  output wire [PGW_TAP_W-1:0] dly_rd_data;
+
+  // PHY codes
+  output wire [NUM_RANK*PGW_CA_W*PGW_TAP_W-1:0] dly_ca_code;
+  output wire [NUM_RANK*PGW_TAP_W-1:0] dly_cs_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] dly_wdqs_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] dly_gate_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] dly_gate_coarse;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] dly_trk_code;
+  output wire [NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] dly_rdq_code;
+  output wire [NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] dly_wdq_code;
+  output wire [PGW_VCODE_W-1:0] dly_hvref_code;
+  output wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
+  output wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_dq;
+
+  localparam integer SLOTS = PGW_NUM_DLY_SLOTS;
+  localparam integer RANK_CODES_W = SLOTS * PGW_TAP_W;
+  localparam integer STEP_W = 4;
+  localparam integer READ_RANKS = 2;
+  localparam integer READ_SLOTS = 1 << PGW_SLOT_W;
+
+  // Slot kinds
+  localparam integer KIND_DELAY = 0;
+  localparam integer KIND_COARSE = 1;
+  localparam integer KIND_VREF_CA = 2;
+  localparam integer KIND_VREF_DQ = 3;
+  localparam integer KIND_HVREF = 4;
+
+  // Group of a slot
+  function automatic [PGW_GRP_W-1:0] slot_group;
+    input integer slot;
+    begin
+      if (slot >= PGW_SLOT_HVREF) slot_group = PGW_GRP_HVREF;
+      else if (slot >= PGW_SLOT_VREF_DQ) slot_group = PGW_GRP_VREF_DQ;
+      else if (slot >= PGW_SLOT_VREF_CA) slot_group = PGW_GRP_VREF_CA;
+      else if (slot >= PGW_SLOT_WDQ) slot_group = PGW_GRP_WDQ;
+      else if (slot >= PGW_SLOT_RDQ) slot_group = PGW_GRP_RDQ;
+      else if (slot >= PGW_SLOT_TRK) slot_group = PGW_GRP_TRK;
+      else if (slot >= PGW_SLOT_GATE_COARSE) slot_group = PGW_GRP_GATE_COARSE;
+      else if (slot >= PGW_SLOT_GATE) slot_group = PGW_GRP_GATE;
+      else if (slot >= PGW_SLOT_WDQS) slot_group = PGW_GRP_WDQS;
+      else if (slot >= PGW_SLOT_CS) slot_group = PGW_GRP_CS;
+      else slot_group = PGW_GRP_CA;
+    end
+  endfunction
+
+  // Lane of a slot within its group
+  function automatic integer slot_lane;
+    input integer slot;
+    begin
+      if (slot >= PGW_SLOT_HVREF) slot_lane = slot - PGW_SLOT_HVREF;
+      else if (slot >= PGW_SLOT_VREF_DQ) slot_lane = slot - PGW_SLOT_VREF_DQ;
+      else if (slot >= PGW_SLOT_VREF_CA) slot_lane = slot - PGW_SLOT_VREF_CA;
+      else if (slot >= PGW_SLOT_WDQ) slot_lane = slot - PGW_SLOT_WDQ;
+      else if (slot >= PGW_SLOT_RDQ) slot_lane = slot - PGW_SLOT_RDQ;
+      else if (slot >= PGW_SLOT_TRK) slot_lane = slot - PGW_SLOT_TRK;
+      else if (slot >= PGW_SLOT_GATE_COARSE) slot_lane = slot - PGW_SLOT_GATE_COARSE;
+      else if (slot >= PGW_SLOT_GATE) slot_lane = slot - PGW_SLOT_GATE;
+      else if (slot >= PGW_SLOT_WDQS) slot_lane = slot - PGW_SLOT_WDQS;
+      else if (slot >= PGW_SLOT_CS) slot_lane = slot - PGW_SLOT_CS;
+      else slot_lane = slot - PGW_SLOT_CA;
+    end
+  endfunction
+
+  // Kind of a slot
+  function automatic integer slot_kind;
+    input integer slot;
+    begin
+      if (slot == PGW_SLOT_HVREF) slot_kind = KIND_HVREF;
+      else if (slot == PGW_SLOT_VREF_DQ) slot_kind = KIND_VREF_DQ;
+      else if (slot == PGW_SLOT_VREF_CA) slot_kind = KIND_VREF_CA;
+      else if (slot_group(slot) == PGW_GRP_GATE_COARSE) slot_kind = KIND_COARSE;
+      else slot_kind = KIND_DELAY;
+    end
+  endfunction
+
+  reg dly_busy_q;
+  reg dly_rsp_valid_q;
+  reg dly_at_target_q;
+  reg [PGW_TAP_W-1:0] dly_rd_data_q;
+
+  wire [NUM_RANK*RANK_CODES_W-1:0] dly_active_flat;
+  wire [NUM_RANK*RANK_CODES_W-1:0] dly_shadow_flat;
+  wire op_waits;
+  wire req_fire;
+  wire rank_ok;
+  wire do_write;
+  wire do_apply;
+  wire do_limit;
+  wire do_snapshot;
+  wire do_restore;
+  wire do_defaults;
+  wire [READ_RANKS*READ_SLOTS*PGW_TAP_W-1:0] read_flat;
+
+  // Accept one request at a time, and hold code changes until the window opens
+  assign op_waits = (dly_req_op == PGW_DLY_APPLY) || (dly_req_op == PGW_DLY_APPLY_LIMIT) ||
+      (dly_req_op == PGW_DLY_RESTORE) || (dly_req_op == PGW_DLY_DEFAULTS);
+  assign dly_req_ready = !dly_busy_q && !dly_rsp_valid_q && (!op_waits || dfi_window_open);
+  assign req_fire = dly_req_valid && dly_req_ready;
+
+  // Ignore requests for a rank the build does not have
+  assign rank_ok = (NUM_RANK > 1) || !dly_req_rank;
+
+  // Decode the operation
+  assign do_write = req_fire && rank_ok && (dly_req_op == PGW_DLY_WRITE);
+  assign do_apply = req_fire && rank_ok && (dly_req_op == PGW_DLY_APPLY);
+  assign do_limit = req_fire && rank_ok && (dly_req_op == PGW_DLY_APPLY_LIMIT);
+  assign do_snapshot = req_fire && rank_ok && (dly_req_op == PGW_DLY_SNAPSHOT);
+  assign do_restore = req_fire && rank_ok && (dly_req_op == PGW_DLY_RESTORE);
+  assign do_defaults = req_fire && rank_ok && (dly_req_op == PGW_DLY_DEFAULTS);
+
+  // Code registers
+  genvar r;
+  genvar s;
+  generate
+    for (r = 0; r < NUM_RANK; r = r + 1) begin : g_rank
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+        localparam [PGW_GRP_W-1:0] GROUP = slot_group(s);
+        localparam integer LANE = slot_lane(s);
+        localparam integer KIND = slot_kind(s);
+        localparam integer WIDTH = (KIND == KIND_COARSE) ? PGW_COARSE_W : PGW_TAP_W;
+        localparam [PGW_TAP_W-1:0] RESET_CODE = (KIND == KIND_DELAY) ?
+            PGW_RST_DEFAULT_CODE[PGW_TAP_W-1:0] : (KIND == KIND_COARSE) ? {PGW_TAP_W{1'b0}} :
+            PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
+
+        reg [WIDTH-1:0] shadow_q;
+        reg [WIDTH-1:0] active_q;
+        reg [WIDTH-1:0] snap_q;
+
+        wire [WIDTH-1:0] default_code;
+        wire [WIDTH-1:0] write_code;
+        wire [WIDTH:0] rise;
+        wire [WIDTH:0] fall;
+        wire [WIDTH:0] limit;
+        wire [WIDTH-1:0] limit_code;
+        wire write_hit;
+
+        // Select the defaults value
+        if (KIND == KIND_VREF_CA) begin : g_default_vref_ca
+          assign default_code = csr_vref_ca_start;
+        end else if (KIND == KIND_VREF_DQ) begin : g_default_vref_dq
+          assign default_code = csr_vref_dq_start;
+        end else if (KIND == KIND_HVREF) begin : g_default_hvref
+          assign default_code = csr_hvref_start;
+        end else if (KIND == KIND_COARSE) begin : g_default_coarse
+          assign default_code = {WIDTH{1'b0}};
+        end else begin : g_default_delay
+          assign default_code = csr_default_code;
+        end
+
+        // Match the write to this slot
+        assign write_hit = do_write && (dly_req_rank == r) && (dly_req_group == GROUP) &&
+            dly_req_mask[LANE];
+        assign write_code = dly_req_codes[LANE*PGW_TAP_W+:WIDTH];
+
+        // Step toward the shadow code by at most the limit
+        if (WIDTH > STEP_W) begin : g_wide_limit
+          assign limit = {{(WIDTH + 1 - STEP_W) {1'b0}}, csr_step_limit};
+        end else begin : g_narrow_limit
+          assign limit = {1'b0, csr_step_limit[WIDTH-1:0]};
+        end
+        assign rise = {1'b0, shadow_q} - {1'b0, active_q};
+        assign fall = {1'b0, active_q} - {1'b0, shadow_q};
+        assign limit_code = (shadow_q > active_q) ?
+            ((rise <= limit) ? shadow_q : active_q + limit[WIDTH-1:0]) :
+            ((fall <= limit) ? shadow_q : active_q - limit[WIDTH-1:0]);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            shadow_q <= RESET_CODE[WIDTH-1:0];
+            active_q <= RESET_CODE[WIDTH-1:0];
+            snap_q   <= RESET_CODE[WIDTH-1:0];
+          end else begin
+            if (write_hit) begin
+              shadow_q <= write_code;
+            end
+            if (do_apply) begin
+              active_q <= shadow_q;
+            end
+            if (do_limit) begin
+              active_q <= limit_code;
+            end
+            if (do_snapshot) begin
+              snap_q <= active_q;
+            end
+            if (do_restore) begin
+              shadow_q <= snap_q;
+              active_q <= snap_q;
+            end
+            if (do_defaults) begin
+              shadow_q <= default_code;
+              active_q <= default_code;
+            end
+          end
+        end
+
+        // Drive the PHY code of this slot
+        if (GROUP == PGW_GRP_CA) begin : g_ca
+          assign dly_ca_code[(r*PGW_CA_W+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_CS) begin : g_cs
+          assign dly_cs_code[r*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_WDQS) begin : g_wdqs
+          assign dly_wdqs_code[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_GATE) begin : g_gate
+          assign dly_gate_code[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_GATE_COARSE) begin : g_gate_coarse
+          assign dly_gate_coarse[(r*PGW_BYTES+LANE)*PGW_COARSE_W+:PGW_COARSE_W] = active_q;
+        end else if (GROUP == PGW_GRP_TRK) begin : g_trk
+          assign dly_trk_code[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_RDQ) begin : g_rdq
+          assign dly_rdq_code[(r*PGW_LANES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_WDQ) begin : g_wdq
+          assign dly_wdq_code[(r*PGW_LANES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
+        end else if (GROUP == PGW_GRP_VREF_CA) begin : g_vref_ca
+          assign dly_vref_ca[r*PGW_VCODE_W+:PGW_VCODE_W] = active_q;
+        end else if (GROUP == PGW_GRP_VREF_DQ) begin : g_vref_dq
+          assign dly_vref_dq[r*PGW_VCODE_W+:PGW_VCODE_W] = active_q;
+        end else if (r == 0) begin : g_hvref
+          assign dly_hvref_code = active_q;
+        end
+
+        assign dly_active_flat[(r*SLOTS+s)*PGW_TAP_W+:PGW_TAP_W] = {
+          {(PGW_TAP_W - WIDTH) {1'b0}}, active_q
+        };
+        assign dly_shadow_flat[(r*SLOTS+s)*PGW_TAP_W+:PGW_TAP_W] = {
+          {(PGW_TAP_W - WIDTH) {1'b0}}, shadow_q
+        };
+      end
+    end
+  endgenerate
+
+  // Respond one clock after the change, with the arrival of every code
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_busy_q <= 1'b0;
+      dly_rsp_valid_q <= 1'b0;
+      dly_at_target_q <= 1'b0;
+    end else begin
+      dly_busy_q <= req_fire;
+      dly_rsp_valid_q <= dly_busy_q;
+      if (dly_busy_q) begin
+        dly_at_target_q <= (dly_active_flat == dly_shadow_flat);
+      end
+    end
+  end
+
+  // Pad the read table to every rank and slot address with zero codes
+  genvar a;
+  generate
+    for (a = 0; a < READ_RANKS * READ_SLOTS; a = a + 1) begin : g_read
+      if ((a / READ_SLOTS < NUM_RANK) && (a % READ_SLOTS < SLOTS)) begin : g_code
+        assign read_flat[a*PGW_TAP_W+:PGW_TAP_W] =
+            dly_active_flat[((a/READ_SLOTS)*SLOTS+(a%READ_SLOTS))*PGW_TAP_W+:PGW_TAP_W];
+      end else begin : g_zero
+        assign read_flat[a*PGW_TAP_W+:PGW_TAP_W] = {PGW_TAP_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Read one active code
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_rd_data_q <= {PGW_TAP_W{1'b0}};
+    end else begin
+      dly_rd_data_q <= read_flat[{dly_rd_rank, dly_rd_slot}*PGW_TAP_W+:PGW_TAP_W];
+    end
+  end
+
+  assign dly_rsp_valid = dly_rsp_valid_q;
+  assign dly_rsp_at_target = dly_at_target_q;
+  assign dly_rd_data = dly_rd_data_q;
+
+endmodule

@@ -1,0 +1,458 @@
+// DFI owner and command engine checker
+
+module pgw_dfi_chk (
+    clk,
+    rst_n,
+    csr_table_valid,
+    csr_blackout_limit,
+    mc_dfi_address,
+    mc_dfi_cs,
+    mc_dfi_cke,
+    mc_dfi_reset_n,
+    mc_dfi_wrdata,
+    mc_dfi_wrdata_mask,
+    mc_dfi_wrdata_en,
+    mc_dfi_rddata_en,
+    mc_dfi_rddata,
+    mc_dfi_rddata_dbi,
+    mc_dfi_rddata_valid,
+    mc_dfi_init_start,
+    mc_dfi_init_complete,
+    mc_dfi_phyupd_req,
+    mc_dfi_phyupd_type,
+    mc_dfi_phyupd_ack,
+    mc_dfi_ctrlupd_ack,
+    phy_dfi_address,
+    phy_dfi_cs,
+    phy_dfi_cke,
+    phy_dfi_reset_n,
+    phy_dfi_wrdata,
+    phy_dfi_wrdata_mask,
+    phy_dfi_wrdata_en,
+    phy_dfi_rddata_en,
+    phy_dfi_rddata,
+    phy_dfi_rddata_dbi,
+    phy_dfi_rddata_valid,
+    dfi_init_req,
+    dfi_init_restart,
+    seq_init_done,
+    dfi_own_state,
+    cmd_valid,
+    cmd_ready,
+    cmd_op,
+    cmd_rank,
+    cmd_addr,
+    cmd_data,
+    cmd_ca,
+    cmd_wait_idx,
+    rsp_valid,
+    rsp_data,
+    dfi_cmd_idle,
+    dfi_upd_open,
+    dfi_blk_max,
+    dfi_blk_over,
+    dfi_blk_count
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_table_valid;
+  input wire [7:0] csr_blackout_limit;
+  input wire [PGW_ADDR_W-1:0] mc_dfi_address;
+  input wire [PGW_PHASES*NUM_RANK-1:0] mc_dfi_cs;
+  input wire [PGW_PHASES*NUM_RANK-1:0] mc_dfi_cke;
+  input wire mc_dfi_reset_n;
+  input wire [PGW_DATA_W-1:0] mc_dfi_wrdata;
+  input wire [PGW_MASK_W-1:0] mc_dfi_wrdata_mask;
+  input wire [PGW_PHASES-1:0] mc_dfi_wrdata_en;
+  input wire [PGW_PHASES-1:0] mc_dfi_rddata_en;
+  input wire [PGW_DATA_W-1:0] mc_dfi_rddata;
+  input wire [PGW_MASK_W-1:0] mc_dfi_rddata_dbi;
+  input wire [PGW_PHASES-1:0] mc_dfi_rddata_valid;
+  input wire mc_dfi_init_start;
+  input wire mc_dfi_init_complete;
+  input wire mc_dfi_phyupd_req;
+  input wire [1:0] mc_dfi_phyupd_type;
+  input wire mc_dfi_phyupd_ack;
+  input wire mc_dfi_ctrlupd_ack;
+  input wire [PGW_ADDR_W-1:0] phy_dfi_address;
+  input wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cs;
+  input wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cke;
+  input wire phy_dfi_reset_n;
+  input wire [PGW_DATA_W-1:0] phy_dfi_wrdata;
+  input wire [PGW_MASK_W-1:0] phy_dfi_wrdata_mask;
+  input wire [PGW_PHASES-1:0] phy_dfi_wrdata_en;
+  input wire [PGW_PHASES-1:0] phy_dfi_rddata_en;
+  input wire [PGW_DATA_W-1:0] phy_dfi_rddata;
+  input wire [PGW_MASK_W-1:0] phy_dfi_rddata_dbi;
+  input wire [PGW_PHASES-1:0] phy_dfi_rddata_valid;
+  input wire dfi_init_req;
+  input wire dfi_init_restart;
+  input wire seq_init_done;
+  input wire [1:0] dfi_own_state;
+  input wire cmd_valid;
+  input wire cmd_ready;
+  input wire [PGW_OP_W-1:0] cmd_op;
+  input wire cmd_rank;
+  input wire [5:0] cmd_addr;
+  input wire [7:0] cmd_data;
+  input wire [PGW_CA_W-1:0] cmd_ca;
+  input wire [PGW_TIDX_W-1:0] cmd_wait_idx;
+  input wire rsp_valid;
+  input wire [15:0] rsp_data;
+  input wire dfi_cmd_idle;
+  input wire dfi_upd_open;
+  input wire [7:0] dfi_blk_max;
+  input wire dfi_blk_over;
+  input wire [15:0] dfi_blk_count;
+
+  localparam integer MAX_PENDING = 4;
+
+  wire own_reset = (dfi_own_state == PGW_OWN_RESET);
+  wire own_init = (dfi_own_state == PGW_OWN_INIT);
+  wire own_mc = (dfi_own_state == PGW_OWN_MC);
+  wire own_upd = (dfi_own_state == PGW_OWN_UPD);
+  wire accept = cmd_valid && cmd_ready;
+
+  // Count responses owed
+  integer pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pending <= 0;
+    else pending <= pending + (accept ? 1 : 0) - (rsp_valid ? 1 : 0);
+  end
+
+  // Count read phases in flight by owner, seen at the PHY side
+  logic [1:0] own_prev;
+  integer ctrl_reads;
+  integer blk_reads;
+  integer ctrl_issued;
+  integer blk_issued;
+  integer ctrl_returned;
+  integer blk_returned;
+
+  // Give returns to the block first, whose reads are always the older
+  always_comb begin
+    ctrl_issued  = (own_prev == PGW_OWN_MC) ? $countones(phy_dfi_rddata_en) : 0;
+    blk_issued   = (own_prev == PGW_OWN_MC) ? 0 : $countones(phy_dfi_rddata_en);
+    blk_returned = (blk_reads == 0) ? 0 : $countones(phy_dfi_rddata_valid);
+    if (blk_returned > blk_reads) blk_returned = blk_reads;
+    ctrl_returned = (blk_reads == 0) ? $countones(phy_dfi_rddata_valid) : 0;
+    if (ctrl_returned > ctrl_reads) ctrl_returned = ctrl_reads;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_prev   <= PGW_OWN_RESET;
+      ctrl_reads <= 0;
+      blk_reads  <= 0;
+    end else begin
+      own_prev   <= dfi_own_state;
+      ctrl_reads <= ctrl_reads + ctrl_issued - ctrl_returned;
+      blk_reads  <= blk_reads + blk_issued - blk_returned;
+    end
+  end
+
+  wire blk_issue_rd = (own_prev != PGW_OWN_MC) && (phy_dfi_rddata_en != 4'b0000);
+  wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT);
+
+  // Pass controller traffic through one register stage
+  a_mc_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_mc
+  ) |-> (phy_dfi_address == $past(
+      mc_dfi_address
+  )) && (phy_dfi_cs == $past(
+      mc_dfi_cs
+  )))
+  else $error("pgw_dfi_chk: command bus differs from the controller's previous clock");
+
+  a_mc_levels :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_mc
+  ) |-> (phy_dfi_cke == $past(
+      mc_dfi_cke
+  )) && (phy_dfi_reset_n == $past(
+      mc_dfi_reset_n
+  )))
+  else $error("pgw_dfi_chk: CKE or reset differs from the controller's previous clock");
+
+  a_mc_data :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_mc
+  ) |-> (phy_dfi_wrdata == $past(
+      mc_dfi_wrdata
+  )) && (phy_dfi_wrdata_mask == $past(
+      mc_dfi_wrdata_mask
+  )) && (phy_dfi_wrdata_en == $past(
+      mc_dfi_wrdata_en
+  )) && (phy_dfi_rddata_en == $past(
+      mc_dfi_rddata_en
+  )))
+  else $error("pgw_dfi_chk: data enables differ from the controller's previous clock");
+
+  a_rd_data :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (mc_dfi_rddata == $past(
+      phy_dfi_rddata
+  )) && (mc_dfi_rddata_dbi == $past(
+      phy_dfi_rddata_dbi
+  )))
+  else $error("pgw_dfi_chk: read data is not the PHY's previous clock");
+
+  a_rd_valid_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_mc && blk_reads == 0
+  ) |-> (mc_dfi_rddata_valid == $past(
+      phy_dfi_rddata_valid
+  )))
+  else $error("pgw_dfi_chk: controller read valid lost in MC");
+
+  a_rd_valid_blk :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      blk_reads != 0
+  ) |-> (mc_dfi_rddata_valid == 4'b0000))
+  else $error("pgw_dfi_chk: a block read returned to the controller");
+
+  a_rd_valid_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      !own_mc && ctrl_reads == 0
+  ) |-> (mc_dfi_rddata_valid == 4'b0000))
+  else $error("pgw_dfi_chk: read valid to the controller outside MC with no read in flight");
+
+  // Keep the reset levels until the first initialization
+  a_reset_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) own_reset && $past(
+      own_reset
+  ) |-> !phy_dfi_reset_n && (phy_dfi_cke == '0) && (phy_dfi_cs == '0) && (phy_dfi_rddata_en == '0))
+  else $error("pgw_dfi_chk: bus not idle in reset with the devices in reset");
+
+  // Issue nothing while the controller holds the initialization start
+  a_hold_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (own_init || own_upd) && mc_dfi_init_start |-> !accept)
+  else $error("pgw_dfi_chk: command accepted while init start is high");
+
+  a_hold_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_init && mc_dfi_init_start
+  ) |-> (phy_dfi_cs == '0) && (phy_dfi_rddata_en == '0))
+  else $error("pgw_dfi_chk: block command on the bus while init start is high");
+
+  a_hold_levels :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      own_init && mc_dfi_init_start
+  ) && $past(
+      own_init, 2
+  ) |-> $stable(
+      phy_dfi_cke
+  ) && $stable(
+      phy_dfi_reset_n
+  ))
+  else $error("pgw_dfi_chk: CKE or reset changed while init start is high");
+
+  // Accept commands only while the block owns the bus
+  a_ready_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> own_init || own_upd)
+  else $error("pgw_dfi_chk: command ready while the block does not own the bus");
+
+  // Hold a command until it is taken
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid &&
+        $stable(
+      {cmd_op, cmd_rank, cmd_addr, cmd_data, cmd_ca, cmd_wait_idx}
+  ))
+  else $error("pgw_dfi_chk: command withdrawn or changed before it was taken");
+
+  // Owe at most four responses and never answer unasked
+  a_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= MAX_PENDING)
+  else $error("pgw_dfi_chk: %0d responses pending", pending);
+
+  a_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pending > 0)
+  else $error("pgw_dfi_chk: response without a command");
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_cmd_idle == (pending == 0))
+  else $error("pgw_dfi_chk: idle is %b with %0d responses pending", dfi_cmd_idle, pending);
+
+  a_rsp_immediate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && (pending == 0) && immediate_op |=> rsp_valid && (rsp_data == 16'h0000))
+  else $error("pgw_dfi_chk: immediate response missing in the issue clock");
+
+  // Read nothing of the block's own while controller reads are in flight
+  a_mrr_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_issue_rd |-> ctrl_reads == 0)
+  else $error("pgw_dfi_chk: block read issued with %0d controller phases in flight", ctrl_reads);
+
+  // Keep the ownership states and their outputs consistent
+  a_complete_init :
+  assert property (@(posedge clk) disable iff (!rst_n) own_init |-> !mc_dfi_init_complete)
+  else $error("pgw_dfi_chk: init complete high in INIT");
+
+  a_complete_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) own_mc |-> mc_dfi_init_complete)
+  else $error("pgw_dfi_chk: init complete low in MC");
+
+  a_enter_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) own_reset |-> $past(own_reset))
+  else $error("pgw_dfi_chk: RESET entered without a reset");
+
+  a_enter_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) own_mc && !$past(
+      own_mc
+  ) |-> $past(
+      own_init && seq_init_done
+  ) || $past(
+      own_upd
+  ))
+  else $error("pgw_dfi_chk: MC entered from %0d", $past(dfi_own_state));
+
+  a_enter_upd :
+  assert property (@(posedge clk) disable iff (!rst_n) own_upd && !$past(
+      own_upd
+  ) |-> $past(
+      own_mc && mc_dfi_phyupd_req && mc_dfi_phyupd_ack
+  ))
+  else $error("pgw_dfi_chk: UPD entered without a granted request");
+
+  a_enter_init :
+  assert property (@(posedge clk) disable iff (!rst_n) own_init && !$past(
+      own_init
+  ) |-> $past(
+      mc_dfi_init_start && csr_table_valid
+  ))
+  else $error("pgw_dfi_chk: INIT entered without an accepted start");
+
+  a_enter_init_upd :
+  assert property (@(posedge clk) disable iff (!rst_n) own_init && $past(
+      own_upd
+  ) |-> $past(
+      dfi_cmd_idle
+  ))
+  else $error("pgw_dfi_chk: window left for INIT with responses pending");
+
+  a_init_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_init_req |-> own_init)
+  else $error("pgw_dfi_chk: init request outside INIT");
+
+  a_init_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_init_req |=> !dfi_init_req)
+  else $error("pgw_dfi_chk: init request longer than one clock");
+
+  a_init_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_init_restart |-> own_init && $past(
+      own_init && mc_dfi_init_start
+  ))
+  else $error("pgw_dfi_chk: restart without a new start in INIT");
+
+  // Keep the update handshake inside its states
+  a_upd_open :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_upd_open |-> own_upd)
+  else $error("pgw_dfi_chk: update window open outside UPD");
+
+  a_upd_req :
+  assert property (@(posedge clk) disable iff (!rst_n) own_upd |-> mc_dfi_phyupd_req)
+  else $error("pgw_dfi_chk: UPD without a held request");
+
+  a_upd_req_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) own_reset || own_init |-> !mc_dfi_phyupd_req)
+  else $error("pgw_dfi_chk: update request outside MC and UPD");
+
+  a_upd_type :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_dfi_phyupd_type == 2'b00)
+  else $error("pgw_dfi_chk: update type is not the DRAM-access type");
+
+  a_ctrlupd :
+  assert property (@(posedge clk) disable iff (!rst_n) !mc_dfi_ctrlupd_ack)
+  else $error("pgw_dfi_chk: controller update acknowledged");
+
+  // Let the blackout meter only grow
+  a_blk_grow :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (dfi_blk_max >= $past(
+      dfi_blk_max
+  )) && (dfi_blk_count >= $past(
+      dfi_blk_count
+  )) && (dfi_blk_over || !$past(
+      dfi_blk_over
+  )))
+  else $error("pgw_dfi_chk: blackout meter went back");
+
+  a_blk_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (dfi_blk_max != $past(
+      dfi_blk_max
+  )) && (dfi_blk_max > $past(
+      csr_blackout_limit
+  )) |-> dfi_blk_over)
+  else $error("pgw_dfi_chk: window over the limit not flagged");
+
+endmodule
+
+bind pgw_dfi pgw_dfi_chk #(
+    .NUM_RANK(NUM_RANK)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr_table_valid(csr_table_valid),
+    .csr_blackout_limit(csr_blackout_limit),
+    .mc_dfi_address(mc_dfi_address),
+    .mc_dfi_cs(mc_dfi_cs),
+    .mc_dfi_cke(mc_dfi_cke),
+    .mc_dfi_reset_n(mc_dfi_reset_n),
+    .mc_dfi_wrdata(mc_dfi_wrdata),
+    .mc_dfi_wrdata_mask(mc_dfi_wrdata_mask),
+    .mc_dfi_wrdata_en(mc_dfi_wrdata_en),
+    .mc_dfi_rddata_en(mc_dfi_rddata_en),
+    .mc_dfi_rddata(mc_dfi_rddata),
+    .mc_dfi_rddata_dbi(mc_dfi_rddata_dbi),
+    .mc_dfi_rddata_valid(mc_dfi_rddata_valid),
+    .mc_dfi_init_start(mc_dfi_init_start),
+    .mc_dfi_init_complete(mc_dfi_init_complete),
+    .mc_dfi_phyupd_req(mc_dfi_phyupd_req),
+    .mc_dfi_phyupd_type(mc_dfi_phyupd_type),
+    .mc_dfi_phyupd_ack(mc_dfi_phyupd_ack),
+    .mc_dfi_ctrlupd_ack(mc_dfi_ctrlupd_ack),
+    .phy_dfi_address(phy_dfi_address),
+    .phy_dfi_cs(phy_dfi_cs),
+    .phy_dfi_cke(phy_dfi_cke),
+    .phy_dfi_reset_n(phy_dfi_reset_n),
+    .phy_dfi_wrdata(phy_dfi_wrdata),
+    .phy_dfi_wrdata_mask(phy_dfi_wrdata_mask),
+    .phy_dfi_wrdata_en(phy_dfi_wrdata_en),
+    .phy_dfi_rddata_en(phy_dfi_rddata_en),
+    .phy_dfi_rddata(phy_dfi_rddata),
+    .phy_dfi_rddata_dbi(phy_dfi_rddata_dbi),
+    .phy_dfi_rddata_valid(phy_dfi_rddata_valid),
+    .dfi_init_req(dfi_init_req),
+    .dfi_init_restart(dfi_init_restart),
+    .seq_init_done(seq_init_done),
+    .dfi_own_state(dfi_own_state),
+    .cmd_valid(cmd_valid),
+    .cmd_ready(cmd_ready),
+    .cmd_op(cmd_op),
+    .cmd_rank(cmd_rank),
+    .cmd_addr(cmd_addr),
+    .cmd_data(cmd_data),
+    .cmd_ca(cmd_ca),
+    .cmd_wait_idx(cmd_wait_idx),
+    .rsp_valid(rsp_valid),
+    .rsp_data(rsp_data),
+    .dfi_cmd_idle(dfi_cmd_idle),
+    .dfi_upd_open(dfi_upd_open),
+    .dfi_blk_max(dfi_blk_max),
+    .dfi_blk_over(dfi_blk_over),
+    .dfi_blk_count(dfi_blk_count)
+);

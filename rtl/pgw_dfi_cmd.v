@@ -1,0 +1,539 @@
+// DFI command engine
+
+module pgw_dfi_cmd (
+    clk,
+    rst_n,
+    tbl_cur,
+    own_state,
+    eng_run,
+    mc_dfi_init_start,
+    mc_cke_last,
+    mc_dfi_reset_n,
+    phy_dfi_address,
+    phy_dfi_cs,
+    phy_dfi_rddata,
+    phy_dfi_rddata_valid,
+    phy_dq_sample,
+    ctrl_rd_zero,
+    cmd_valid,
+    cmd_ready,
+    cmd_op,
+    cmd_rank,
+    cmd_addr,
+    cmd_data,
+    cmd_ca,
+    cmd_wait_idx,
+    rsp_valid,
+    rsp_data,
+    cmd_idle,
+    eng_address,
+    eng_cs,
+    eng_cke,
+    eng_reset_n,
+    eng_rddata_en,
+    blk_rd_busy
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  // Local sizes
+  localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
+  localparam integer RSP_W = 16;
+  localparam integer RSP_DEPTH = 4;
+  localparam integer RSP_PTR_W = 2;
+  localparam integer RSP_CNT_W = 3;
+  localparam integer MRR_BYTE_W = 8;
+  localparam integer BEATS_PER_PHASE = PGW_BEATS / PGW_PHASES;
+  localparam integer NUM_GAPS = 8;
+
+  // First-edge CA fields: CA5 carries a parameter, ACT is told by CA1:CA0
+  localparam integer CA_CMD_W = PGW_CA_W - 1;
+  localparam integer CA_ACT_W = 2;
+  localparam [PGW_CA_W-1:0] CA_REFAB = {1'b1, PGW_CA_REF_A[CA_CMD_W-1:0]};
+
+  // The block's own command is decoded in its issue clock and can be followed
+  // by another decision one clock later, so a class gap loads two less.
+  localparam [PGW_TBL_W-1:0] GAP_LAG = 2;
+
+  // The gap counter takes its load one clock after the hit, one less again
+  localparam [PGW_TBL_W-1:0] GAP_LATE = GAP_LAG + 1;
+
+  // The wait age holds clocks since the previous issue plus the same lag
+  localparam [PGW_TBL_W-1:0] AGE_AT_ISSUE = 2;
+
+  // Class gaps and their timing entries
+  localparam [NUM_GAPS*PGW_CLASS_W-1:0] GAP_CLASS = {
+    PGW_CLASS_WR,
+    PGW_CLASS_RD,
+    PGW_CLASS_ACT,
+    PGW_CLASS_PRE,
+    PGW_CLASS_REF,
+    PGW_CLASS_MPC,
+    PGW_CLASS_MRR,
+    PGW_CLASS_MRW
+  };
+  localparam [NUM_GAPS*PGW_TIDX_W-1:0] GAP_TIDX = {
+    PGW_T_WR_GAP,
+    PGW_T_RD_GAP,
+    PGW_T_ACT_GAP,
+    PGW_T_PRE_GAP,
+    PGW_T_RFCAB,
+    PGW_T_MPC,
+    PGW_T_MRR,
+    PGW_T_MRD
+  };
+
+  input wire clk;
+  input wire rst_n;
+
+  // Timing block of the current set point
+  input wire [TIMING_BUS_W-1:0] tbl_cur;
+
+  // Ownership
+  input wire [1:0] own_state;
+  input wire eng_run;
+  input wire mc_dfi_init_start;
+  input wire [NUM_RANK-1:0] mc_cke_last;
+  input wire mc_dfi_reset_n;
+
+  // PHY side
+  input wire [PGW_ADDR_W-1:0] phy_dfi_address;
+  input wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cs;
+  input wire [PGW_DATA_W-1:0] phy_dfi_rddata;
+  input wire [PGW_PHASES-1:0] phy_dfi_rddata_valid;
+  input wire [PGW_DQ_W-1:0] phy_dq_sample;
+  input wire ctrl_rd_zero;
+
+  // Command port
+  input wire cmd_valid;
+  output wire cmd_ready;
+  input wire [PGW_OP_W-1:0] cmd_op;
+  input wire cmd_rank;
+  input wire [5:0] cmd_addr;
+  input wire [7:0] cmd_data;
+  input wire [PGW_CA_W-1:0] cmd_ca;
+  input wire [PGW_TIDX_W-1:0] cmd_wait_idx;
+  output wire rsp_valid;
+  output wire [RSP_W-1:0] rsp_data;
+  output wire cmd_idle;
+
+  // Engine bus for the next clock
+  output reg [PGW_ADDR_W-1:0] eng_address;
+  output wire [PGW_PHASES*NUM_RANK-1:0] eng_cs;
+  output wire [PGW_PHASES*NUM_RANK-1:0] eng_cke;
+  output wire eng_reset_n;
+  output reg [PGW_PHASES-1:0] eng_rddata_en;
+  output wire blk_rd_busy;
+
+  integer i;
+  integer p;
+  genvar g;
+
+  // Decode the first-edge CA of a phase into a command class
+  function automatic [PGW_CLASS_W-1:0] ca_class;
+    input [CA_CMD_W-1:0] ca;
+    begin
+      ca_class = PGW_CLASS_NONE;
+      if (ca[0]) begin
+        if (ca[CA_ACT_W-1:0] == PGW_CA_ACT1_A[CA_ACT_W-1:0]) ca_class = PGW_CLASS_ACT;
+      end else begin
+        case (ca[CA_CMD_W-1:0])
+          PGW_CA_MRW1_A[CA_CMD_W-1:0]: ca_class = PGW_CLASS_MRW;
+          PGW_CA_MRR1_A[CA_CMD_W-1:0]: ca_class = PGW_CLASS_MRR;
+          PGW_CA_MPC_A[CA_CMD_W-1:0]:  ca_class = PGW_CLASS_MPC;
+          PGW_CA_REF_A[CA_CMD_W-1:0]:  ca_class = PGW_CLASS_REF;
+          PGW_CA_PRE_A[CA_CMD_W-1:0]:  ca_class = PGW_CLASS_PRE;
+          PGW_CA_RD1_A[CA_CMD_W-1:0]:  ca_class = PGW_CLASS_RD;
+          PGW_CA_WR1_A[CA_CMD_W-1:0]:  ca_class = PGW_CLASS_WR;
+          PGW_CA_MWR1_A[CA_CMD_W-1:0]: ca_class = PGW_CLASS_WR;
+          default:                     ca_class = PGW_CLASS_NONE;
+        endcase
+      end
+    end
+  endfunction
+
+  // Command register
+  reg cmd_seen_q;
+  reg [PGW_OP_W-1:0] op_q;
+  reg rank_q;
+  reg [5:0] addr_q;
+  reg [7:0] data_q;
+  reg [PGW_CA_W-1:0] ca_q;
+
+  // Timers
+  reg [PGW_TBL_W-1:0] issue_age_q;
+  reg [PGW_TBL_W-1:0] wait_need_q;
+  reg wait_zero_q;
+  reg [NUM_GAPS-1:0] gap_zero_q;
+  reg [NUM_GAPS-1:0] gap_hit_q;
+  reg dec_en_q;
+
+  // Engine levels
+  reg [NUM_RANK-1:0] cke_lvl_q;
+  reg rst_lvl_q;
+  reg [NUM_RANK-1:0] cke_lvl_next;
+  reg rst_lvl_next;
+
+  // Response queue
+  reg [RSP_PTR_W-1:0] rsp_head_q;
+  reg [RSP_PTR_W-1:0] rsp_tail_q;
+  reg [RSP_CNT_W-1:0] rsp_count_q;
+  reg rsp_full_q;
+  reg rsp_idle_q;
+  reg [RSP_DEPTH-1:0] slot_done_q;
+  reg [RSP_DEPTH-1:0] slot_cbt_q;
+  reg [RSP_DEPTH-1:0] slot_mrr_q;
+  reg [RSP_DEPTH-1:0] slot_due_q;
+  reg [RSP_DEPTH*RSP_W-1:0] slot_data_q;
+  reg [RSP_DEPTH*PGW_TBL_W-1:0] slot_timer_q;
+
+  // Accept a command only when it can issue in the next clock
+  wire op_wait = (op_q == PGW_OP_WAIT);
+  wire op_mrr = (op_q == PGW_OP_MRR);
+  wire op_cbt = (op_q == PGW_OP_CBT);
+  wire gap_clear = &gap_zero_q;
+
+  assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) & (~op_mrr | ctrl_rd_zero) &
+      ~rsp_full_q & eng_run & ~mc_dfi_init_start;
+
+  wire cmd_go = cmd_valid & cmd_ready;
+  wire cmd_take = cmd_valid & ~cmd_seen_q;
+
+  // Capture the command in its first valid clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_seen_q <= 1'b0;
+      op_q <= PGW_OP_WAIT;
+      rank_q <= 1'b0;
+      addr_q <= 6'd0;
+      data_q <= 8'd0;
+      ca_q <= {PGW_CA_W{1'b0}};
+    end else begin
+      cmd_seen_q <= cmd_valid & ~cmd_go;
+      if (cmd_take) begin
+        op_q   <= cmd_op;
+        rank_q <= cmd_rank;
+        addr_q <= cmd_addr;
+        data_q <= cmd_data;
+        ca_q   <= cmd_ca;
+      end
+    end
+  end
+
+  // Compare the wait with the age of the previous issue
+  wire wait_none = (cmd_wait_idx == PGW_T_NONE);
+  wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[cmd_wait_idx*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] wait_need = wait_none ? {PGW_TBL_W{1'b0}} : wait_entry;
+  wire wait_new_met = wait_none | (wait_entry <= issue_age_q);
+  wire wait_held_met = (wait_need_q <= issue_age_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_need_q <= {PGW_TBL_W{1'b0}};
+      wait_zero_q <= 1'b1;
+    end else if (cmd_take) begin
+      wait_need_q <= wait_need;
+      wait_zero_q <= wait_new_met;
+    end else begin
+      if (cmd_go) wait_need_q <= {PGW_TBL_W{1'b0}};
+      wait_zero_q <= wait_held_met;
+    end
+  end
+
+  // Count the age of the previous issue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_age_q <= {PGW_TBL_W{1'b1}};
+    end else if (cmd_go) begin
+      issue_age_q <= AGE_AT_ISSUE;
+    end else if (~&issue_age_q) begin
+      issue_age_q <= issue_age_q + 1'b1;
+    end
+  end
+
+  // Decode every command on the PHY side except CBT pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_en_q <= 1'b1;
+    end else begin
+      dec_en_q <= ~(cmd_go & op_cbt);
+    end
+  end
+
+  reg [NUM_GAPS-1:0] gap_hit;
+  reg [PGW_CLASS_W-1:0] phase_class;
+
+  always @* begin
+    gap_hit = {NUM_GAPS{1'b0}};
+    for (p = 0; p < PGW_PHASES; p = p + 1) begin
+      phase_class = ca_class(phy_dfi_address[p*PGW_CA_W+:CA_CMD_W]);
+      if (dec_en_q && |phy_dfi_cs[p*NUM_RANK+:NUM_RANK]) begin
+        for (i = 0; i < NUM_GAPS; i = i + 1) begin
+          if (phase_class == GAP_CLASS[i*PGW_CLASS_W+:PGW_CLASS_W]) gap_hit[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Delay the class hits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_hit_q <= {NUM_GAPS{1'b0}};
+    end else begin
+      gap_hit_q <= gap_hit;
+    end
+  end
+
+  // Run one gap counter per class and keep the largest remainder. A hit loads
+  // its counter one clock late from a registered value, so that no table read
+  // or compare lies behind the counter. The zero flag adds the hit of this
+  // clock back in and so stays exact.
+  generate
+    for (g = 0; g < NUM_GAPS; g = g + 1) begin : g_gap
+      wire [PGW_TIDX_W-1:0] gap_tidx = GAP_TIDX[g*PGW_TIDX_W+:PGW_TIDX_W];
+      wire [PGW_TBL_W-1:0] gap_entry = tbl_cur[gap_tidx*PGW_TBL_W+:PGW_TBL_W];
+      wire gap_load_some = (gap_entry > GAP_LAG);
+      wire gap_late_some = (gap_entry > GAP_LATE);
+      wire [PGW_TBL_W-1:0] gap_late = gap_late_some ? gap_entry - GAP_LATE : {PGW_TBL_W{1'b0}};
+      reg [PGW_TBL_W-1:0] gap_late_q;
+      reg gap_late_some_q;
+      reg [PGW_TBL_W-1:0] gap_q;
+
+      // Take the late load when it is not below the count
+      wire gap_take = gap_hit_q[g] & (gap_late_q >= gap_q);
+      wire [PGW_TBL_W-1:0] gap_dec = (|gap_q) ? gap_q - 1'b1 : {PGW_TBL_W{1'b0}};
+      wire [PGW_TBL_W-1:0] gap_next = gap_take ? gap_late_q : gap_dec;
+
+      // Find the count zero after this clock
+      wire gap_low = ~|gap_q[PGW_TBL_W-1:1];
+      wire gap_late_pending = gap_hit_q[g] & gap_late_some_q;
+      wire gap_hit_pending = gap_hit[g] & gap_load_some;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gap_late_q <= {PGW_TBL_W{1'b0}};
+          gap_late_some_q <= 1'b0;
+          gap_q <= {PGW_TBL_W{1'b0}};
+          gap_zero_q[g] <= 1'b1;
+        end else begin
+          gap_late_q <= gap_late;
+          gap_late_some_q <= gap_late_some;
+          gap_q <= gap_next;
+          gap_zero_q[g] <= gap_low & ~gap_late_pending & ~gap_hit_pending;
+        end
+      end
+    end
+  endgenerate
+
+  // Encode the command for its issue clock
+  wire [  NUM_RANK-1:0] rank_hot;
+  reg  [PGW_PHASES-1:0] phase_cs;
+
+  always @* begin
+    phase_cs = {PGW_PHASES{1'b0}};
+    eng_address = {PGW_ADDR_W{1'b0}};
+    eng_rddata_en = {PGW_PHASES{1'b0}};
+    if (cmd_go) begin
+      case (op_q)
+        PGW_OP_MRW: begin
+          phase_cs[0] = 1'b1;
+          phase_cs[2] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[7], PGW_CA_MRW1_A[CA_CMD_W-1:0]};
+          eng_address[1*PGW_CA_W+:PGW_CA_W] = addr_q;
+          eng_address[2*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MRW2_A[CA_CMD_W-1:0]};
+          eng_address[3*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
+        end
+        PGW_OP_MRR: begin
+          phase_cs[0] = 1'b1;
+          phase_cs[2] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = PGW_CA_MRR1_A;
+          eng_address[1*PGW_CA_W+:PGW_CA_W] = addr_q;
+          eng_address[2*PGW_CA_W+:PGW_CA_W] = PGW_CA_CAS2_A;
+          eng_rddata_en = {PGW_PHASES{1'b1}};
+        end
+        PGW_OP_MPC: begin
+          phase_cs[0] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
+          eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
+        end
+        PGW_OP_REFAB: begin
+          phase_cs[0] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = CA_REFAB;
+        end
+        PGW_OP_CBT: begin
+          phase_cs[0] = 1'b1;
+          eng_address = {PGW_PHASES{ca_q}};
+        end
+        default: begin
+          phase_cs = {PGW_PHASES{1'b0}};
+        end
+      endcase
+    end
+  end
+
+  generate
+    for (g = 0; g < NUM_RANK; g = g + 1) begin : g_rank
+      assign rank_hot[g] = rank_q ? (g == 1) : (g == 0);
+    end
+    for (g = 0; g < PGW_PHASES; g = g + 1) begin : g_cs
+      assign eng_cs[g*NUM_RANK+:NUM_RANK] = phase_cs[g] ? rank_hot : {NUM_RANK{1'b0}};
+    end
+  endgenerate
+
+  // Follow the controller's levels in MC and the block's commands otherwise
+  always @* begin
+    cke_lvl_next = cke_lvl_q;
+    rst_lvl_next = rst_lvl_q;
+    if (own_state == PGW_OWN_MC) begin
+      cke_lvl_next = mc_cke_last;
+      rst_lvl_next = mc_dfi_reset_n;
+    end else if (cmd_go) begin
+      case (op_q)
+        PGW_OP_CKE_LO: cke_lvl_next = cke_lvl_q & ~rank_hot;
+        PGW_OP_CKE_HI: cke_lvl_next = cke_lvl_q | rank_hot;
+        PGW_OP_RST_LO: begin
+          cke_lvl_next = {NUM_RANK{1'b0}};
+          rst_lvl_next = 1'b0;
+        end
+        PGW_OP_RST_HI: rst_lvl_next = 1'b1;
+        default: begin
+          cke_lvl_next = cke_lvl_q;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cke_lvl_q <= {NUM_RANK{1'b0}};
+      rst_lvl_q <= 1'b0;
+    end else begin
+      cke_lvl_q <= cke_lvl_next;
+      rst_lvl_q <= rst_lvl_next;
+    end
+  end
+
+  assign eng_cke = {PGW_PHASES{cke_lvl_next}};
+  assign eng_reset_n = rst_lvl_next;
+
+  // Pick the oldest MRR that waits for data
+  reg [RSP_DEPTH-1:0] mrr_pick;
+  reg mrr_found;
+  reg [RSP_PTR_W-1:0] mrr_slot;
+
+  always @* begin
+    mrr_pick  = {RSP_DEPTH{1'b0}};
+    mrr_found = 1'b0;
+    mrr_slot  = rsp_head_q;
+    for (i = 0; i < RSP_DEPTH; i = i + 1) begin
+      mrr_slot = rsp_head_q + i[RSP_PTR_W-1:0];
+      if (!mrr_found && slot_mrr_q[mrr_slot]) begin
+        mrr_pick[mrr_slot] = 1'b1;
+        mrr_found = 1'b1;
+      end
+    end
+  end
+
+  // Take beat 0 of the first valid phase
+  reg [MRR_BYTE_W-1:0] mrr_byte;
+
+  always @* begin
+    mrr_byte = {MRR_BYTE_W{1'b0}};
+    for (p = PGW_PHASES - 1; p >= 0; p = p - 1) begin
+      if (phy_dfi_rddata_valid[p]) begin
+        mrr_byte = phy_dfi_rddata[p*BEATS_PER_PHASE*PGW_DQ_W+:MRR_BYTE_W];
+      end
+    end
+  end
+
+  // Complete responses
+  wire rd_return = |phy_dfi_rddata_valid;
+  wire [RSP_W-1:0] mrr_word = {{(RSP_W - MRR_BYTE_W) {1'b0}}, mrr_byte};
+  wire [RSP_DEPTH-1:0] mrr_fill = rd_return ? mrr_pick : {RSP_DEPTH{1'b0}};
+  wire [RSP_DEPTH-1:0] cbt_fill = slot_cbt_q & slot_due_q;
+  wire [PGW_TBL_W-1:0] adr_entry = tbl_cur[PGW_T_ADR*PGW_TBL_W+:PGW_TBL_W];
+
+  // Deliver the head in order, bypassing data that completes in this clock
+  wire head_done = slot_done_q[rsp_head_q];
+  wire head_cbt = cbt_fill[rsp_head_q];
+  wire head_mrr = mrr_fill[rsp_head_q];
+  wire [RSP_W-1:0] head_data = slot_data_q[rsp_head_q*RSP_W+:RSP_W];
+
+  assign rsp_valid = head_done | head_cbt | head_mrr;
+  assign rsp_data  = head_done ? head_data : (head_cbt ? phy_dq_sample : mrr_word);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done_q  <= {RSP_DEPTH{1'b0}};
+      slot_cbt_q   <= {RSP_DEPTH{1'b0}};
+      slot_mrr_q   <= {RSP_DEPTH{1'b0}};
+      slot_due_q   <= {RSP_DEPTH{1'b0}};
+      slot_data_q  <= {RSP_DEPTH * RSP_W{1'b0}};
+      slot_timer_q <= {RSP_DEPTH * PGW_TBL_W{1'b0}};
+    end else begin
+      for (i = 0; i < RSP_DEPTH; i = i + 1) begin
+
+        // Retire, fill or count down
+        if (rsp_valid && rsp_head_q == i[RSP_PTR_W-1:0]) begin
+          slot_done_q[i] <= 1'b0;
+          slot_cbt_q[i]  <= 1'b0;
+          slot_mrr_q[i]  <= 1'b0;
+          slot_due_q[i]  <= 1'b0;
+        end else if (cbt_fill[i]) begin
+          slot_done_q[i] <= 1'b1;
+          slot_cbt_q[i] <= 1'b0;
+          slot_due_q[i] <= 1'b0;
+          slot_data_q[i*RSP_W+:RSP_W] <= phy_dq_sample;
+        end else if (mrr_fill[i]) begin
+          slot_done_q[i] <= 1'b1;
+          slot_mrr_q[i] <= 1'b0;
+          slot_data_q[i*RSP_W+:RSP_W] <= mrr_word;
+        end else if (slot_cbt_q[i]) begin
+          slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] - 1'b1;
+          slot_due_q[i] <= ~|slot_timer_q[i*PGW_TBL_W+1+:PGW_TBL_W-1];
+        end
+
+        // Open the slot of an issued command
+        if (cmd_go && rsp_tail_q == i[RSP_PTR_W-1:0]) begin
+          if (op_cbt) begin
+            slot_cbt_q[i] <= 1'b1;
+            slot_due_q[i] <= ~|adr_entry;
+            slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
+          end else if (op_mrr) begin
+            slot_mrr_q[i] <= 1'b1;
+          end else begin
+            slot_done_q[i] <= 1'b1;
+            slot_data_q[i*RSP_W+:RSP_W] <= {RSP_W{1'b0}};
+          end
+        end
+      end
+    end
+  end
+
+  // Track queue pointers and fill
+  wire [RSP_CNT_W-1:0] rsp_count_next = rsp_count_q + {{(RSP_CNT_W - 1) {1'b0}}, cmd_go} -
+      {{(RSP_CNT_W - 1) {1'b0}}, rsp_valid};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_head_q  <= {RSP_PTR_W{1'b0}};
+      rsp_tail_q  <= {RSP_PTR_W{1'b0}};
+      rsp_count_q <= {RSP_CNT_W{1'b0}};
+      rsp_full_q  <= 1'b0;
+      rsp_idle_q  <= 1'b1;
+    end else begin
+      if (rsp_valid) rsp_head_q <= rsp_head_q + 1'b1;
+      if (cmd_go) rsp_tail_q <= rsp_tail_q + 1'b1;
+      rsp_count_q <= rsp_count_next;
+      rsp_full_q  <= (rsp_count_next == RSP_DEPTH[RSP_CNT_W-1:0]);
+      rsp_idle_q  <= (rsp_count_next == {RSP_CNT_W{1'b0}});
+    end
+  end
+
+  assign cmd_idle = rsp_idle_q;
+  assign blk_rd_busy = |slot_mrr_q;
+
+endmodule

@@ -1,0 +1,795 @@
+// Per-channel step sequencer
+
+module pgw_seq (
+    clk,
+    rst_n,
+    csr_table,
+    csr_step_en,
+    csr_retry,
+    csr_wdog,
+    csr_cold_start,
+    csr_retrain,
+    csr_abort,
+    dfi_init_req,
+    dfi_init_sp,
+    dfi_init_restart,
+    seq_init_done,
+    seq_init_accept,
+    dfi_own_state,
+    dfi_cmd_idle,
+    seq_owner,
+    seq_step_start,
+    seq_step_id,
+    seq_step_rank,
+    seq_step_sp,
+    seq_step_abort,
+    seq_step_kill,
+    step_done,
+    step_ok,
+    step_err,
+    cbt_edge_info,
+    seq_cmd_valid,
+    cmd_ready,
+    seq_cmd_op,
+    seq_cmd_rank,
+    seq_cmd_addr,
+    seq_cmd_data,
+    seq_cmd_ca,
+    seq_cmd_wait_idx,
+    rsp_valid,
+    rsp_data,
+    seq_dly_req_valid,
+    dly_req_ready,
+    seq_dly_req_op,
+    seq_dly_req_rank,
+    seq_dly_req_group,
+    seq_dly_req_mask,
+    seq_dly_req_codes,
+    dly_rsp_valid,
+    seq_dly_rd_rank,
+    seq_dly_rd_slot,
+    dly_rd_data,
+    seq_res_valid,
+    res_ready,
+    seq_res_we,
+    seq_res_addr,
+    seq_res_wdata,
+    res_rvalid,
+    res_rdata,
+    seq_busy,
+    seq_step,
+    seq_done,
+    seq_failed,
+    seq_aborted,
+    seq_retries,
+    seq_err,
+    seq_fail_step,
+    seq_trained,
+    seq_sp,
+    seq_step_status,
+    seq_time,
+    seq_evt_done,
+    seq_evt_fail
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
+  input wire [PGW_NUM_STEPS-1:0] csr_step_en;
+  input wire [3:0] csr_retry;
+  input wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
+  input wire csr_cold_start;
+  input wire csr_retrain;
+  input wire csr_abort;
+
+  // Initialization handshake
+  input wire dfi_init_req;
+  input wire dfi_init_sp;
+  input wire dfi_init_restart;
+  output reg seq_init_done;
+  output wire seq_init_accept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The initialization handshake already tells the sequencer when the channel is in INIT
+  input wire [1:0] dfi_own_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dfi_cmd_idle;
+
+  // Engine ownership and step control
+  output reg [PGW_OWNER_W-1:0] seq_owner;
+  output reg seq_step_start;
+  output reg [PGW_STEP_W-1:0] seq_step_id;
+  output reg seq_step_rank;
+  output wire seq_step_sp;
+  output reg seq_step_abort;
+  output reg seq_step_kill;
+  input wire step_done;
+  input wire step_ok;
+  input wire [PGW_ERR_W-1:0] step_err;
+  input wire [31:0] cbt_edge_info;
+
+  // Command port while the sequencer owns the engines
+  output wire seq_cmd_valid;
+  input wire cmd_ready;
+  output wire [PGW_OP_W-1:0] seq_cmd_op;
+  output wire seq_cmd_rank;
+  output wire [5:0] seq_cmd_addr;
+  output wire [7:0] seq_cmd_data;
+  output wire [PGW_CA_W-1:0] seq_cmd_ca;
+  output wire [PGW_TIDX_W-1:0] seq_cmd_wait_idx;
+  input wire rsp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // No sequencer command returns data that it uses
+  input wire [15:0] rsp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Delay register port while the sequencer owns the engines
+  output wire seq_dly_req_valid;
+  input wire dly_req_ready;
+  output wire [2:0] seq_dly_req_op;
+  output wire seq_dly_req_rank;
+  output wire [PGW_GRP_W-1:0] seq_dly_req_group;
+  output wire [PGW_LANES-1:0] seq_dly_req_mask;
+  output wire [PGW_LANE_CODES_W-1:0] seq_dly_req_codes;
+  input wire dly_rsp_valid;
+  output wire seq_dly_rd_rank;
+  output wire [PGW_SLOT_W-1:0] seq_dly_rd_slot;
+  input wire [PGW_TAP_W-1:0] dly_rd_data;
+
+  // Results store port
+  output wire seq_res_valid;
+  input wire res_ready;
+  output wire seq_res_we;
+  output wire [7:0] seq_res_addr;
+  output wire [15:0] seq_res_wdata;
+  input wire res_rvalid;
+  input wire [15:0] res_rdata;
+
+  // Status
+  output wire seq_busy;
+  output reg [PGW_STEP_W-1:0] seq_step;
+  output reg seq_done;
+  output reg seq_failed;
+  output reg seq_aborted;
+  output reg [3:0] seq_retries;
+  output reg [PGW_ERR_W-1:0] seq_err;
+  output reg [PGW_STEP_W-1:0] seq_fail_step;
+  output wire [1:0] seq_trained;
+  output reg seq_sp;
+  output reg [2*PGW_NUM_STEPS-1:0] seq_step_status;
+  output reg [31:0] seq_time;
+  output reg seq_evt_done;
+  output reg seq_evt_fail;
+
+  // Sequencer states
+  localparam integer ST_W = 5;
+  localparam [ST_W-1:0] ST_IDLE = 5'd0;
+  localparam [ST_W-1:0] ST_INIT = 5'd1;
+  localparam [ST_W-1:0] ST_INIT_DRAIN = 5'd2;
+  localparam [ST_W-1:0] ST_DLY = 5'd3;
+  localparam [ST_W-1:0] ST_BRANCH = 5'd4;
+  localparam [ST_W-1:0] ST_STEP_NEXT = 5'd5;
+  localparam [ST_W-1:0] ST_STEP_OWN = 5'd6;
+  localparam [ST_W-1:0] ST_STEP_RUN = 5'd7;
+  localparam [ST_W-1:0] ST_STEP_CLEAN = 5'd8;
+  localparam [ST_W-1:0] ST_STEP_RET = 5'd9;
+  localparam [ST_W-1:0] ST_KILL = 5'd10;
+  localparam [ST_W-1:0] ST_FALLBACK = 5'd11;
+  localparam [ST_W-1:0] ST_STORE = 5'd12;
+  localparam [ST_W-1:0] ST_STORE_DRAIN = 5'd13;
+  localparam [ST_W-1:0] ST_FAIL = 5'd14;
+  localparam [ST_W-1:0] ST_END = 5'd15;
+
+  // Abort causes
+  localparam integer WHY_W = 2;
+  localparam [WHY_W-1:0] WHY_NONE = 2'd0;
+  localparam [WHY_W-1:0] WHY_WDOG = 2'd1;
+  localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
+  localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
+
+  localparam integer OUT_W = 3;
+  localparam integer WDOG_SEL_W = 16 * PGW_TIME_W;
+  localparam integer LAST_RANK_I = NUM_RANK - 1;
+  localparam [0:0] LAST_RANK = LAST_RANK_I[0:0];
+  localparam [PGW_STEP_W-1:0] STEP_END = PGW_NUM_STEPS[PGW_STEP_W-1:0];
+
+  reg [ST_W-1:0] state_q;
+  reg [ST_W-1:0] after_q;
+
+  // Run configuration
+  reg sp_q;
+  reg retrain_q;
+  reg [PGW_NUM_STEPS-1:0] en_q;
+  reg [3:0] retry_limit_q;
+  reg need_init_q;
+  reg [1:0] trained_q;
+  reg busy_q;
+  reg run_fail_q;
+  reg req_pend_q;
+  reg req_pend_sp_q;
+  reg restart_q;
+
+  // Step progress
+  reg [PGW_STEP_W-1:0] cur_step_q;
+  reg cur_rank_q;
+  reg [3:0] attempt_q;
+  reg [WHY_W-1:0] why_q;
+  reg done_ok_q;
+  reg [PGW_ERR_W-1:0] done_err_q;
+  reg [NUM_RANK*32-1:0] edge_q;
+
+  // Watchdog
+  reg wd_on_q;
+  reg [PGW_TIME_W-1:0] wd_rem_q;
+
+  // Engine bookkeeping
+  reg [OUT_W-1:0] out_cnt_q;
+  reg dly_pend_q;
+  reg own_dly_valid_q;
+  reg [PGW_DLY_OP_W-1:0] own_dly_op_q;
+
+  // Submodule control
+  reg init_go_q;
+  reg init_fallback_q;
+  reg init_stop_q;
+  reg store_go_write_q;
+  reg store_go_restore_q;
+  reg store_write_q;
+  reg store_stop_q;
+
+  wire init_busy;
+  wire init_cmd_valid;
+  wire [PGW_OP_W-1:0] init_cmd_op;
+  wire init_cmd_rank;
+  wire [5:0] init_cmd_addr;
+  wire [7:0] init_cmd_data;
+  wire [PGW_TIDX_W-1:0] init_cmd_wait_idx;
+
+  wire store_busy;
+  wire store_cmd_valid;
+  wire [PGW_OP_W-1:0] store_cmd_op;
+  wire store_cmd_rank;
+  wire [5:0] store_cmd_addr;
+  wire [7:0] store_cmd_data;
+  wire store_dly_valid;
+  wire [PGW_DLY_OP_W-1:0] store_dly_op;
+  wire store_dly_rank;
+  wire [PGW_GRP_W-1:0] store_dly_group;
+  wire [PGW_LANES-1:0] store_dly_mask;
+  wire [PGW_LANE_CODES_W-1:0] store_dly_codes;
+
+  // Merge the command sources
+  assign seq_cmd_valid = init_cmd_valid || store_cmd_valid;
+  assign seq_cmd_op = store_cmd_valid ? store_cmd_op : init_cmd_op;
+  assign seq_cmd_rank = store_cmd_valid ? store_cmd_rank : init_cmd_rank;
+  assign seq_cmd_addr = store_cmd_valid ? store_cmd_addr : init_cmd_addr;
+  assign seq_cmd_data = store_cmd_valid ? store_cmd_data : init_cmd_data;
+  assign seq_cmd_ca = {PGW_CA_W{1'b0}};
+  assign seq_cmd_wait_idx = store_cmd_valid ? PGW_T_NONE : init_cmd_wait_idx;
+
+  // Merge the delay register sources
+  assign seq_dly_req_valid = own_dly_valid_q || store_dly_valid;
+  assign seq_dly_req_op = store_dly_valid ? store_dly_op : own_dly_op_q;
+  assign seq_dly_req_rank = store_dly_valid ? store_dly_rank : 1'b0;
+  assign seq_dly_req_group = store_dly_valid ? store_dly_group : PGW_GRP_CA;
+  assign seq_dly_req_mask = store_dly_valid ? store_dly_mask : {PGW_LANES{1'b0}};
+  assign seq_dly_req_codes = store_dly_valid ? store_dly_codes : {PGW_LANE_CODES_W{1'b0}};
+
+  wire cmd_fire = seq_cmd_valid && cmd_ready;
+  wire dly_fire = seq_dly_req_valid && dly_req_ready;
+
+  // Count own commands whose response is due
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cnt_q  <= {OUT_W{1'b0}};
+      dly_pend_q <= 1'b0;
+    end else begin
+      if (cmd_fire && !(rsp_valid && out_cnt_q != 0)) out_cnt_q <= out_cnt_q + 1'b1;
+      else if (!cmd_fire && rsp_valid && out_cnt_q != 0) out_cnt_q <= out_cnt_q - 1'b1;
+      if (dly_fire) dly_pend_q <= 1'b1;
+      else if (dly_rsp_valid) dly_pend_q <= 1'b0;
+    end
+  end
+
+  wire cmds_clear = (out_cnt_q == 0) && !seq_cmd_valid && dfi_cmd_idle;
+  wire dly_clear = !dly_pend_q && !seq_dly_req_valid;
+  wire engines_idle = cmds_clear && dly_clear;
+
+  // Select the watchdog bounds
+  wire [WDOG_SEL_W-1:0] wdog_wide = {{(WDOG_SEL_W - PGW_NUM_WDOG * PGW_TIME_W) {1'b0}}, csr_wdog};
+  wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[cur_step_q*PGW_TIME_W+:PGW_TIME_W];
+  wire [PGW_TIME_W-1:0] wdog_init = csr_wdog[PGW_STEP_DEVINIT*PGW_TIME_W+:PGW_TIME_W];
+  wire [PGW_TIME_W-1:0] wdog_cleanup = csr_wdog[PGW_STEP_CLEANUP*PGW_TIME_W+:PGW_TIME_W];
+  wire wd_expired = wd_on_q && (wd_rem_q[PGW_TIME_W-1:1] == 0);
+
+  // Look up the current step
+  wire [15:0] en_wide = {{(16 - PGW_NUM_STEPS) {1'b0}}, en_q};
+  wire step_enabled = en_wide[cur_step_q];
+  wire step_last_rank = (cur_rank_q == LAST_RANK);
+  wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT : PGW_OWNER_SEQ;
+
+  // Accept a request
+  wire start_req = dfi_init_req || req_pend_q;
+  wire start_sp = dfi_init_req ? dfi_init_sp : req_pend_sp_q;
+  wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
+  wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
+  wire restart_now = restart_q || dfi_init_restart;
+  wire [3:0] retries_next = (seq_retries == 4'hF) ? seq_retries : seq_retries + 1'b1;
+
+  reg [2*PGW_NUM_STEPS-1:0] status_init;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < PGW_NUM_STEPS; s = s + 1) begin
+      status_init[2*s+:2] = en_run[s] ? PGW_SST_NOT_RUN : PGW_SST_DISABLED;
+    end
+  end
+
+  assign seq_init_accept = (state_q == ST_IDLE) && start_req;
+  assign seq_busy = busy_q || seq_init_accept;
+  assign seq_step_sp = sp_q;
+  assign seq_trained = trained_q;
+
+  // Main sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      after_q <= ST_IDLE;
+      sp_q <= 1'b0;
+      retrain_q <= 1'b0;
+      en_q <= {PGW_NUM_STEPS{1'b0}};
+      retry_limit_q <= 4'd0;
+      need_init_q <= 1'b1;
+      trained_q <= 2'b00;
+      busy_q <= 1'b0;
+      run_fail_q <= 1'b0;
+      req_pend_q <= 1'b0;
+      req_pend_sp_q <= 1'b0;
+      restart_q <= 1'b0;
+      cur_step_q <= PGW_STEP_IDLE;
+      cur_rank_q <= 1'b0;
+      attempt_q <= 4'd0;
+      why_q <= WHY_NONE;
+      done_ok_q <= 1'b0;
+      done_err_q <= PGW_ERR_NONE;
+      edge_q <= {NUM_RANK * 32{1'b0}};
+      wd_on_q <= 1'b0;
+      wd_rem_q <= {PGW_TIME_W{1'b0}};
+      own_dly_valid_q <= 1'b0;
+      own_dly_op_q <= PGW_DLY_DEFAULTS;
+      init_go_q <= 1'b0;
+      init_fallback_q <= 1'b0;
+      init_stop_q <= 1'b0;
+      store_go_write_q <= 1'b0;
+      store_go_restore_q <= 1'b0;
+      store_write_q <= 1'b0;
+      store_stop_q <= 1'b0;
+      seq_owner <= PGW_OWNER_SEQ;
+      seq_step_start <= 1'b0;
+      seq_step_id <= PGW_STEP_IDLE;
+      seq_step_rank <= 1'b0;
+      seq_step_abort <= 1'b0;
+      seq_step_kill <= 1'b0;
+      seq_init_done <= 1'b0;
+      seq_step <= PGW_STEP_IDLE;
+      seq_done <= 1'b0;
+      seq_failed <= 1'b0;
+      seq_aborted <= 1'b0;
+      seq_retries <= 4'd0;
+      seq_err <= PGW_ERR_NONE;
+      seq_fail_step <= PGW_STEP_DEVINIT;
+      seq_sp <= 1'b0;
+      seq_step_status <= {2 * PGW_NUM_STEPS{1'b0}};
+      seq_time <= 32'd0;
+      seq_evt_done <= 1'b0;
+      seq_evt_fail <= 1'b0;
+    end else begin
+      // Clear the one-clock pulses
+      init_go_q <= 1'b0;
+      store_go_write_q <= 1'b0;
+      store_go_restore_q <= 1'b0;
+      seq_step_start <= 1'b0;
+      seq_step_kill <= 1'b0;
+      seq_init_done <= 1'b0;
+      seq_evt_done <= 1'b0;
+      seq_evt_fail <= 1'b0;
+
+      // Run the watchdog and the run timer
+      if (wd_on_q && wd_rem_q != 0) wd_rem_q <= wd_rem_q - 1'b1;
+      if (busy_q) seq_time <= seq_time + 1'b1;
+
+      // Remember requests that arrive while busy
+      if (state_q != ST_IDLE) begin
+        if (dfi_init_req) begin
+          req_pend_q <= 1'b1;
+          req_pend_sp_q <= dfi_init_sp;
+        end
+        if (dfi_init_restart) restart_q <= 1'b1;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (start_req) begin
+            req_pend_q <= 1'b0;
+            restart_q <= 1'b0;
+            busy_q <= 1'b1;
+            seq_time <= 32'd1;
+            sp_q <= start_sp;
+            seq_sp <= start_sp;
+            retrain_q <= csr_retrain;
+            en_q <= en_run;
+            retry_limit_q <= csr_retry;
+            run_fail_q <= 1'b0;
+            edge_q <= {NUM_RANK * 32{1'b0}};
+            seq_done <= 1'b0;
+            seq_failed <= 1'b0;
+            seq_aborted <= 1'b0;
+            seq_retries <= 4'd0;
+            seq_err <= PGW_ERR_NONE;
+            seq_fail_step <= PGW_STEP_DEVINIT;
+            seq_step_status <= status_init;
+            // A cold start stays due until a device initialization completes
+            need_init_q <= cold_run;
+            if (cold_run) begin
+              init_go_q <= 1'b1;
+              init_fallback_q <= 1'b0;
+              init_stop_q <= 1'b0;
+              why_q <= WHY_NONE;
+              cur_step_q <= PGW_STEP_DEVINIT;
+              seq_step <= PGW_STEP_DEVINIT;
+              wd_rem_q <= wdog_init;
+              wd_on_q <= 1'b1;
+              state_q <= ST_INIT;
+            end else begin
+              state_q <= ST_BRANCH;
+            end
+          end
+        end
+
+        // Device initialization, or the reset fallback without a watchdog
+        ST_INIT: begin
+          if (!init_fallback_q && !init_stop_q) begin
+            if (restart_now) begin
+              init_stop_q <= 1'b1;
+              why_q <= WHY_RESTART;
+            end else if (csr_abort) begin
+              init_stop_q <= 1'b1;
+              why_q <= WHY_SOFT;
+            end else if (wd_expired) begin
+              init_stop_q <= 1'b1;
+              why_q <= WHY_WDOG;
+            end
+          end
+          if (!init_busy) begin
+            wd_on_q <= 1'b0;
+            state_q <= ST_INIT_DRAIN;
+          end
+        end
+
+        ST_INIT_DRAIN: begin
+          if (cmds_clear) begin
+            if (init_fallback_q) begin
+              trained_q <= 2'b00;
+              need_init_q <= 1'b0;
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              after_q <= ST_END;
+              state_q <= ST_DLY;
+            end else if (!init_stop_q) begin
+              need_init_q <= 1'b0;
+              seq_step <= PGW_STEP_IDLE;
+              seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_OK;
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              after_q <= ST_BRANCH;
+              state_q <= ST_DLY;
+            end else if (why_q == WHY_RESTART) begin
+              seq_step <= PGW_STEP_IDLE;
+              state_q  <= ST_END;
+            end else begin
+              seq_step <= PGW_STEP_IDLE;
+              run_fail_q <= 1'b1;
+              seq_failed <= 1'b1;
+              seq_aborted <= (why_q == WHY_SOFT);
+              seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG;
+              seq_fail_step <= PGW_STEP_DEVINIT;
+              seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_FAILED;
+              state_q <= ST_FAIL;
+            end
+          end
+        end
+
+        // One request to the delay registers, then continue
+        ST_DLY: begin
+          if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
+          if (!own_dly_valid_q && !dly_pend_q) state_q <= after_q;
+        end
+
+        // Restore a trained set point or train it
+        ST_BRANCH: begin
+          if (restart_now) begin
+            state_q <= ST_END;
+          end else if (trained_q[sp_q] && !retrain_q) begin
+            store_go_restore_q <= 1'b1;
+            store_write_q <= 1'b0;
+            store_stop_q <= 1'b0;
+            seq_step <= PGW_STEP_RESTORE;
+            wd_rem_q <= wdog_cleanup;
+            wd_on_q <= 1'b1;
+            state_q <= ST_STORE;
+          end else begin
+            cur_step_q <= PGW_STEP_CBT;
+            cur_rank_q <= 1'b0;
+            attempt_q <= 4'd0;
+            state_q <= ST_STEP_NEXT;
+          end
+        end
+
+        ST_STEP_NEXT: begin
+          if (restart_now) begin
+            state_q <= ST_END;
+          end else if (cur_step_q == STEP_END) begin
+            store_go_write_q <= 1'b1;
+            store_write_q <= 1'b1;
+            store_stop_q <= 1'b0;
+            state_q <= ST_STORE;
+          end else if (step_enabled) begin
+            state_q <= ST_STEP_OWN;
+          end else begin
+            cur_step_q <= cur_step_q + 1'b1;
+          end
+        end
+
+        // Hand the engines over and start the step
+        ST_STEP_OWN: begin
+          if (restart_now) begin
+            state_q <= ST_END;
+          end else if (engines_idle) begin
+            seq_owner <= step_owner;
+            seq_step_start <= 1'b1;
+            seq_step_id <= cur_step_q;
+            seq_step_rank <= cur_rank_q;
+            seq_step <= cur_step_q;
+            why_q <= WHY_NONE;
+            wd_rem_q <= wdog_step;
+            wd_on_q <= 1'b1;
+            state_q <= ST_STEP_RUN;
+          end
+        end
+
+        ST_STEP_RUN: begin
+          if (step_done) begin
+            wd_on_q <= 1'b0;
+            done_ok_q <= step_ok;
+            done_err_q <= step_err;
+            state_q <= ST_STEP_RET;
+          end else if (restart_now || csr_abort || wd_expired) begin
+            seq_step_abort <= 1'b1;
+            why_q <= restart_now ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
+            seq_step <= PGW_STEP_CLEANUP;
+            wd_rem_q <= wdog_cleanup;
+            state_q <= ST_STEP_CLEAN;
+          end
+        end
+
+        // The step unit cleans up under the cleanup bound
+        ST_STEP_CLEAN: begin
+          if (step_done) begin
+            seq_step_abort <= 1'b0;
+            wd_on_q <= 1'b0;
+            done_ok_q <= 1'b0;
+            done_err_q <= step_err;
+            state_q <= ST_STEP_RET;
+          end else if (wd_expired) begin
+            seq_step_kill <= 1'b1;
+            wd_on_q <= 1'b0;
+            run_fail_q <= 1'b1;
+            seq_failed <= 1'b1;
+            seq_aborted <= (why_q == WHY_SOFT);
+            seq_err <= PGW_ERR_CLEANUP_TIMEOUT;
+            seq_fail_step <= cur_step_q;
+            seq_step_status[2*cur_step_q+:2] <= PGW_SST_FAILED;
+            state_q <= ST_KILL;
+          end
+        end
+
+        // Take the engines back and judge the attempt
+        ST_STEP_RET: begin
+          if (dfi_cmd_idle && dly_clear) begin
+            seq_owner <= PGW_OWNER_SEQ;
+            seq_step  <= PGW_STEP_IDLE;
+            attempt_q <= 4'd0;
+            if (restart_now) begin
+              state_q <= ST_END;
+            end else if (done_ok_q) begin
+              if (step_last_rank) begin
+                seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
+                cur_step_q <= cur_step_q + 1'b1;
+                cur_rank_q <= 1'b0;
+              end else begin
+                cur_rank_q <= cur_rank_q + 1'b1;
+              end
+              state_q <= ST_STEP_NEXT;
+            end else if (why_q != WHY_SOFT && attempt_q < retry_limit_q) begin
+              attempt_q <= attempt_q + 1'b1;
+              seq_retries <= retries_next;
+              state_q <= ST_STEP_OWN;
+            end else begin
+              run_fail_q <= 1'b1;
+              seq_failed <= 1'b1;
+              seq_aborted <= (why_q == WHY_SOFT);
+              seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED :
+                  ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
+              seq_fail_step <= cur_step_q;
+              seq_step_status[2*cur_step_q+:2] <= PGW_SST_FAILED;
+              state_q <= ST_FAIL;
+            end
+          end
+        end
+
+        // Reset the devices after a cleanup timeout
+        ST_KILL: begin
+          seq_step_abort <= 1'b0;
+          if (!seq_step_kill && dfi_cmd_idle) begin
+            seq_owner <= PGW_OWNER_SEQ;
+            own_dly_valid_q <= 1'b1;
+            own_dly_op_q <= PGW_DLY_RESTORE;
+            after_q <= ST_FALLBACK;
+            state_q <= ST_DLY;
+          end
+        end
+
+        ST_FALLBACK: begin
+          init_go_q <= 1'b1;
+          init_fallback_q <= 1'b1;
+          init_stop_q <= 1'b0;
+          state_q <= ST_INIT;
+        end
+
+        // Write the result set or restore the stored one
+        ST_STORE: begin
+          if (!store_write_q && wd_expired) begin
+            store_stop_q <= 1'b1;
+            wd_on_q <= 1'b0;
+          end
+          if (!store_busy) begin
+            wd_on_q <= 1'b0;
+            state_q <= ST_STORE_DRAIN;
+          end
+        end
+
+        ST_STORE_DRAIN: begin
+          if (engines_idle) begin
+            seq_step <= PGW_STEP_IDLE;
+            if (store_write_q) begin
+              trained_q[sp_q] <= 1'b1;
+              state_q <= ST_END;
+            end else if (store_stop_q) begin
+              if (!run_fail_q) begin
+                run_fail_q <= 1'b1;
+                seq_failed <= 1'b1;
+                seq_err <= PGW_ERR_WATCHDOG;
+                seq_fail_step <= PGW_STEP_RESTORE;
+              end
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              after_q <= ST_END;
+              state_q <= ST_DLY;
+            end else begin
+              state_q <= ST_END;
+            end
+          end
+        end
+
+        // Fall back to the stored set or to the defaults
+        ST_FAIL: begin
+          if (restart_now) begin
+            state_q <= ST_END;
+          end else if (trained_q[sp_q]) begin
+            store_go_restore_q <= 1'b1;
+            store_write_q <= 1'b0;
+            store_stop_q <= 1'b0;
+            seq_step <= PGW_STEP_RESTORE;
+            wd_rem_q <= wdog_cleanup;
+            wd_on_q <= 1'b1;
+            state_q <= ST_STORE;
+          end else begin
+            own_dly_valid_q <= 1'b1;
+            own_dly_op_q <= PGW_DLY_DEFAULTS;
+            after_q <= ST_END;
+            state_q <= ST_DLY;
+          end
+        end
+
+        // Complete the run, or wait for the restarted request
+        ST_END: begin
+          wd_on_q  <= 1'b0;
+          busy_q   <= 1'b0;
+          seq_step <= PGW_STEP_IDLE;
+          state_q  <= ST_IDLE;
+          if (restart_now) begin
+            restart_q <= 1'b0;
+          end else begin
+            seq_init_done <= 1'b1;
+            seq_done <= 1'b1;
+            seq_evt_done <= !run_fail_q;
+            seq_evt_fail <= run_fail_q;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+
+      // Keep the edges of each rank's last search
+      if (step_done && (state_q == ST_STEP_RUN || state_q == ST_STEP_CLEAN) &&
+          cur_step_q == PGW_STEP_CBT) begin
+        edge_q[cur_rank_q*32+:32] <= cbt_edge_info;
+      end
+    end
+  end
+
+  pgw_seq_init #(
+      .NUM_RANK(NUM_RANK)
+  ) u_init (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .init_go(init_go_q),
+      .init_fallback(init_fallback_q),
+      .init_sp(sp_q),
+      .init_stop(init_stop_q),
+      .init_busy(init_busy),
+      .init_cmd_valid(init_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .init_cmd_op(init_cmd_op),
+      .init_cmd_rank(init_cmd_rank),
+      .init_cmd_addr(init_cmd_addr),
+      .init_cmd_data(init_cmd_data),
+      .init_cmd_wait_idx(init_cmd_wait_idx)
+  );
+
+  pgw_seq_res #(
+      .NUM_RANK(NUM_RANK)
+  ) u_res (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .store_go_write(store_go_write_q),
+      .store_go_restore(store_go_restore_q),
+      .store_sp(sp_q),
+      .store_stop(store_stop_q),
+      .store_edge(edge_q),
+      .store_busy(store_busy),
+      .store_cmd_valid(store_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .store_cmd_op(store_cmd_op),
+      .store_cmd_rank(store_cmd_rank),
+      .store_cmd_addr(store_cmd_addr),
+      .store_cmd_data(store_cmd_data),
+      .store_dly_valid(store_dly_valid),
+      .dly_req_ready(dly_req_ready),
+      .store_dly_op(store_dly_op),
+      .store_dly_rank(store_dly_rank),
+      .store_dly_group(store_dly_group),
+      .store_dly_mask(store_dly_mask),
+      .store_dly_codes(store_dly_codes),
+      .dly_rsp_valid(dly_rsp_valid),
+      .seq_dly_rd_rank(seq_dly_rd_rank),
+      .seq_dly_rd_slot(seq_dly_rd_slot),
+      .dly_rd_data(dly_rd_data),
+      .seq_res_valid(seq_res_valid),
+      .res_ready(res_ready),
+      .seq_res_we(seq_res_we),
+      .seq_res_addr(seq_res_addr),
+      .seq_res_wdata(seq_res_wdata),
+      .res_rvalid(res_rvalid),
+      .res_rdata(res_rdata)
+  );
+
+endmodule

@@ -1,0 +1,245 @@
+// Command bus training assertions
+
+module pgw_cbt_chk #(
+    parameter integer OP_W = 4,
+    parameter integer CA_W = 6,
+    parameter integer TIDX_W = 5,
+    parameter integer GRP_W = 4,
+    parameter integer LANES = 18,
+    parameter integer CODES_W = 126,
+    parameter integer DQ_W = 16,
+    parameter integer BYTES = 2,
+    parameter [OP_W-1:0] OP_CBT = 4,
+    parameter [GRP_W-1:0] GRP_CA = 0,
+    parameter [GRP_W-1:0] GRP_CS = 1,
+    parameter [2:0] DLY_WRITE = 0,
+    parameter [2:0] DLY_APPLY = 1,
+    parameter [2:0] DLY_APPLY_LIMIT = 2,
+    parameter [2:0] DLY_RESTORE = 4,
+    parameter [2:0] DLY_DEFAULTS = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire seq_step_kill,
+    input wire cbt_done,
+    input wire cbt_busy,
+    input wire cbt_cmd_valid,
+    input wire cmd_ready,
+    input wire [OP_W-1:0] cbt_cmd_op,
+    input wire cbt_cmd_rank,
+    input wire [5:0] cbt_cmd_addr,
+    input wire [7:0] cbt_cmd_data,
+    input wire [CA_W-1:0] cbt_cmd_ca,
+    input wire [TIDX_W-1:0] cbt_cmd_wait_idx,
+    input wire rsp_valid,
+    input wire cbt_dly_req_valid,
+    input wire dly_req_ready,
+    input wire [2:0] cbt_dly_req_op,
+    input wire cbt_dly_req_rank,
+    input wire [GRP_W-1:0] cbt_dly_req_group,
+    input wire [LANES-1:0] cbt_dly_req_mask,
+    input wire [CODES_W-1:0] cbt_dly_req_codes,
+    input wire prb_req_valid,
+    input wire cbt_prb_req_ready,
+    input wire cbt_prb_rsp_valid,
+    input wire [DQ_W-1:0] cbt_dq_oe,
+    input wire [DQ_W-1:0] cbt_dq,
+    input wire [BYTES-1:0] cbt_dqs
+);
+
+  localparam integer SLOTS = 8;
+  localparam integer SLOT_W = 4;
+
+  // Track the commands in flight and which of them are CBT pulses
+  reg [SLOTS-1:0] pulse_flags;
+  reg [SLOT_W-1:0] in_flight;
+  reg probe_open;
+
+  wire cmd_hs = cbt_cmd_valid && cmd_ready;
+  wire dly_hs = cbt_dly_req_valid && dly_req_ready;
+  wire prb_hs = prb_req_valid && cbt_prb_req_ready;
+  wire [SLOT_W-1:0] pulses_in_flight = SLOT_W'($countones(pulse_flags));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_flags <= '0;
+      in_flight   <= '0;
+    end else if (seq_step_kill) begin
+      pulse_flags <= '0;
+      in_flight   <= '0;
+    end else begin
+      case ({
+        cmd_hs, rsp_valid && (in_flight != '0)
+      })
+        2'b10: begin
+          pulse_flags[in_flight[2:0]] <= (cbt_cmd_op == OP_CBT);
+          in_flight <= in_flight + 1'b1;
+        end
+        2'b01: begin
+          pulse_flags <= pulse_flags >> 1;
+          in_flight   <= in_flight - 1'b1;
+        end
+        2'b11: begin
+          pulse_flags <= (pulse_flags >> 1) | (SLOTS'(cbt_cmd_op == OP_CBT) << (in_flight - 1'b1));
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_open <= 1'b0;
+    end else if (seq_step_kill || cbt_done) begin
+      probe_open <= 1'b0;
+    end else if (prb_hs) begin
+      probe_open <= 1'b1;
+    end else if (cbt_prb_rsp_valid) begin
+      probe_open <= 1'b0;
+    end
+  end
+
+  // Command port handshake
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && (cbt_cmd_valid && !cmd_ready) |=> cbt_cmd_valid)
+  else $error("pgw_cbt: command valid dropped before ready");
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && (cbt_cmd_valid && !cmd_ready) |=> $stable(
+      {cbt_cmd_op, cbt_cmd_rank, cbt_cmd_addr, cbt_cmd_data, cbt_cmd_ca, cbt_cmd_wait_idx}
+  ))
+  else $error("pgw_cbt: command payload changed while waiting for ready");
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && rsp_valid |-> (in_flight != '0))
+  else $error("pgw_cbt: response without a command in flight");
+
+  a_in_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 4)
+  else $error("pgw_cbt: %0d commands in flight", in_flight);
+
+  // Delay register port handshake
+  a_dly_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && (cbt_dly_req_valid && !dly_req_ready) |=> cbt_dly_req_valid)
+  else $error("pgw_cbt: delay request valid dropped before ready");
+
+  a_dly_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && (cbt_dly_req_valid && !dly_req_ready) |=> $stable(
+      {cbt_dly_req_op, cbt_dly_req_rank, cbt_dly_req_group, cbt_dly_req_mask, cbt_dly_req_codes}
+  ))
+  else $error("pgw_cbt: delay request payload changed while waiting for ready");
+
+  // Change no CA code while a CBT pulse is in flight or waiting
+  wire ca_change = dly_hs && (
+      ((cbt_dly_req_op == DLY_WRITE) && ((cbt_dly_req_group == GRP_CA) ||
+      (cbt_dly_req_group == GRP_CS))) || (cbt_dly_req_op == DLY_APPLY) ||
+      (cbt_dly_req_op == DLY_APPLY_LIMIT) || (cbt_dly_req_op == DLY_RESTORE) ||
+      (cbt_dly_req_op == DLY_DEFAULTS));
+
+  a_no_code_change_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && ca_change |-> ((pulses_in_flight == '0) && !(cbt_cmd_valid && (cbt_cmd_op == OP_CBT))))
+  else
+    $error("pgw_cbt: CA code written or applied with %0d CBT pulses in flight", pulses_in_flight);
+
+  // Answer each accepted probe once
+  a_probe_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && cbt_prb_rsp_valid |-> probe_open)
+  else $error("pgw_cbt: probe response without a probe");
+
+  a_probe_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_step_kill && prb_hs |-> !probe_open)
+  else $error("pgw_cbt: probe accepted while another is open");
+
+  // Drive the sideband only while busy
+  a_dq_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (cbt_dq_oe != '0) |-> cbt_busy)
+  else $error("pgw_cbt: DQ lanes driven while idle");
+
+  a_dq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) (cbt_dq & ~cbt_dq_oe) == '0)
+  else $error("pgw_cbt: DQ level on a lane that is not driven");
+
+  a_dqs_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (cbt_dqs != '0) |-> cbt_busy)
+  else $error("pgw_cbt: strobe while idle");
+
+  a_dqs_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (cbt_dqs != '0) |=> (cbt_dqs == '0))
+  else $error("pgw_cbt: strobe held longer than one clock");
+
+  // Finish with the lanes released and nothing in flight
+  a_done_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_done |-> ((cbt_dq_oe == '0) && (cbt_dqs == '0)))
+  else $error("pgw_cbt: step done with DQ lanes still driven");
+
+  a_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_done |-> ((in_flight == '0) && !cbt_cmd_valid && !cbt_dly_req_valid))
+  else $error("pgw_cbt: step done with requests in flight");
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_done |-> !cbt_busy)
+  else $error("pgw_cbt: busy in the clock of done");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cbt_busy |-> (!cbt_cmd_valid && !cbt_dly_req_valid && !cbt_prb_req_ready))
+  else $error("pgw_cbt: request while idle");
+
+endmodule
+
+bind pgw_cbt pgw_cbt_chk #(
+    .OP_W(PGW_OP_W),
+    .CA_W(PGW_CA_W),
+    .TIDX_W(PGW_TIDX_W),
+    .GRP_W(PGW_GRP_W),
+    .LANES(PGW_LANES),
+    .CODES_W(PGW_LANE_CODES_W),
+    .DQ_W(PGW_DQ_W),
+    .BYTES(PGW_BYTES),
+    .OP_CBT(PGW_OP_CBT),
+    .GRP_CA(PGW_GRP_CA),
+    .GRP_CS(PGW_GRP_CS),
+    .DLY_WRITE(PGW_DLY_WRITE),
+    .DLY_APPLY(PGW_DLY_APPLY),
+    .DLY_APPLY_LIMIT(PGW_DLY_APPLY_LIMIT),
+    .DLY_RESTORE(PGW_DLY_RESTORE),
+    .DLY_DEFAULTS(PGW_DLY_DEFAULTS)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_step_kill(seq_step_kill),
+    .cbt_done(cbt_done),
+    .cbt_busy(cbt_busy),
+    .cbt_cmd_valid(cbt_cmd_valid),
+    .cmd_ready(cmd_ready),
+    .cbt_cmd_op(cbt_cmd_op),
+    .cbt_cmd_rank(cbt_cmd_rank),
+    .cbt_cmd_addr(cbt_cmd_addr),
+    .cbt_cmd_data(cbt_cmd_data),
+    .cbt_cmd_ca(cbt_cmd_ca),
+    .cbt_cmd_wait_idx(cbt_cmd_wait_idx),
+    .rsp_valid(rsp_valid),
+    .cbt_dly_req_valid(cbt_dly_req_valid),
+    .dly_req_ready(dly_req_ready),
+    .cbt_dly_req_op(cbt_dly_req_op),
+    .cbt_dly_req_rank(cbt_dly_req_rank),
+    .cbt_dly_req_group(cbt_dly_req_group),
+    .cbt_dly_req_mask(cbt_dly_req_mask),
+    .cbt_dly_req_codes(cbt_dly_req_codes),
+    .prb_req_valid(prb_req_valid),
+    .cbt_prb_req_ready(cbt_prb_req_ready),
+    .cbt_prb_rsp_valid(cbt_prb_rsp_valid),
+    .cbt_dq_oe(cbt_dq_oe),
+    .cbt_dq(cbt_dq),
+    .cbt_dqs(cbt_dqs)
+);

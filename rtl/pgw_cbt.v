@@ -1,0 +1,1059 @@
+// Command bus training
+
+module pgw_cbt (
+    clk,
+    rst_n,
+    csr_table,
+    csr_cbt_bit,
+    csr_cbt_row,
+    csr_cbt_seed,
+    csr_vref_ca_start,
+    csr_vref_ca_step,
+    csr_trials,
+    csr_thresh,
+    csr_coarse,
+    csr_hyst,
+    csr_bound,
+    csr_pat_mode,
+    csr_pat_seed,
+    seq_step_start,
+    seq_step_id,
+    seq_step_rank,
+    seq_step_sp,
+    seq_step_abort,
+    seq_step_kill,
+    cbt_done,
+    cbt_ok,
+    cbt_err,
+    cbt_busy,
+    cbt_edge_info,
+    cbt_cmd_valid,
+    cmd_ready,
+    cbt_cmd_op,
+    cbt_cmd_rank,
+    cbt_cmd_addr,
+    cbt_cmd_data,
+    cbt_cmd_ca,
+    cbt_cmd_wait_idx,
+    rsp_valid,
+    rsp_data,
+    cbt_dly_req_valid,
+    dly_req_ready,
+    cbt_dly_req_op,
+    cbt_dly_req_rank,
+    cbt_dly_req_group,
+    cbt_dly_req_mask,
+    cbt_dly_req_codes,
+    dly_rsp_valid,
+    dly_vref_ca,
+    cbt_edge_start,
+    cbt_edge_abort,
+    cbt_edge_lane_en,
+    cbt_edge_seed,
+    cbt_edge_coarse,
+    cbt_edge_hyst,
+    cbt_edge_thresh,
+    cbt_edge_bound,
+    edge_busy,
+    prb_req_valid,
+    cbt_prb_req_ready,
+    prb_req_mask,
+    prb_req_codes,
+    cbt_prb_rsp_valid,
+    cbt_prb_rsp_count,
+    edge_done,
+    edge_left,
+    edge_right,
+    edge_centre,
+    edge_status,
+    cbt_pat_start,
+    cbt_pat_clear,
+    cbt_pat_mode,
+    cbt_pat_seed,
+    cbt_pat_trials,
+    cbt_pat_beats,
+    cbt_pat_lanes,
+    cbt_pat_lane_en,
+    gen_valid,
+    cbt_gen_ready,
+    gen_data,
+    cbt_cmp_valid,
+    cbt_cmp_data,
+    res_valid,
+    res_count,
+    cbt_dq_oe,
+    cbt_dq,
+    cbt_dqs
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration, sampled at step start
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
+  input wire [2:0] csr_cbt_bit;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row;
+  input wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
+  input wire [1:0] csr_vref_ca_step;
+  input wire [PGW_CNT_W-1:0] csr_trials;
+  input wire [PGW_CNT_W-1:0] csr_thresh;
+  input wire [3:0] csr_coarse;
+  input wire [2:0] csr_hyst;
+  input wire [7:0] csr_bound;
+  input wire [1:0] csr_pat_mode;
+  input wire [22:0] csr_pat_seed;
+
+  // Step control
+  input wire seq_step_start;
+  input wire [PGW_STEP_W-1:0] seq_step_id;
+  input wire seq_step_rank;
+  input wire seq_step_sp;
+  input wire seq_step_abort;
+  input wire seq_step_kill;
+  output wire cbt_done;
+  output wire cbt_ok;
+  output wire [PGW_ERR_W-1:0] cbt_err;
+  output wire cbt_busy;
+  output wire [31:0] cbt_edge_info;
+
+  // Command port
+  output wire cbt_cmd_valid;
+  input wire cmd_ready;
+  output wire [PGW_OP_W-1:0] cbt_cmd_op;
+  output wire cbt_cmd_rank;
+  output wire [5:0] cbt_cmd_addr;
+  output wire [7:0] cbt_cmd_data;
+  output wire [PGW_CA_W-1:0] cbt_cmd_ca;
+  output wire [PGW_TIDX_W-1:0] cbt_cmd_wait_idx;
+  input wire rsp_valid;
+  input wire [15:0] rsp_data;
+
+  // Delay register port
+  output wire cbt_dly_req_valid;
+  input wire dly_req_ready;
+  output wire [2:0] cbt_dly_req_op;
+  output wire cbt_dly_req_rank;
+  output wire [PGW_GRP_W-1:0] cbt_dly_req_group;
+  output wire [PGW_LANES-1:0] cbt_dly_req_mask;
+  output wire [PGW_LANE_CODES_W-1:0] cbt_dly_req_codes;
+  input wire dly_rsp_valid;
+  input wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
+
+  // Edge search
+  output wire cbt_edge_start;
+  output wire cbt_edge_abort;
+  output wire [PGW_LANES-1:0] cbt_edge_lane_en;
+  output wire [PGW_LANE_CODES_W-1:0] cbt_edge_seed;
+  output wire [3:0] cbt_edge_coarse;
+  output wire [2:0] cbt_edge_hyst;
+  output wire [PGW_CNT_W-1:0] cbt_edge_thresh;
+  output wire [7:0] cbt_edge_bound;
+  input wire edge_busy;
+  input wire prb_req_valid;
+  output wire cbt_prb_req_ready;
+  input wire [PGW_LANES-1:0] prb_req_mask;
+  input wire [PGW_LANE_CODES_W-1:0] prb_req_codes;
+  output wire cbt_prb_rsp_valid;
+  output wire [PGW_LANE_CNT_W-1:0] cbt_prb_rsp_count;
+  input wire edge_done;
+  input wire [PGW_LANE_CODES_W-1:0] edge_left;
+  input wire [PGW_LANE_CODES_W-1:0] edge_right;
+  input wire [PGW_LANE_CODES_W-1:0] edge_centre;
+  input wire [PGW_LANE_STAT_W-1:0] edge_status;
+
+  // Pattern generator
+  output wire cbt_pat_start;
+  output wire cbt_pat_clear;
+  output wire [1:0] cbt_pat_mode;
+  output wire [22:0] cbt_pat_seed;
+  output wire [PGW_CNT_W-1:0] cbt_pat_trials;
+  output wire [3:0] cbt_pat_beats;
+  output wire [4:0] cbt_pat_lanes;
+  output wire [PGW_LANES-1:0] cbt_pat_lane_en;
+  input wire gen_valid;
+  output wire cbt_gen_ready;
+  // A CA trial uses only beat 0 of lanes 0 to 5
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PGW_BEATS*PGW_LANES-1:0] gen_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire cbt_cmp_valid;
+  output wire [PGW_BEATS*PGW_LANES-1:0] cbt_cmp_data;
+  input wire res_valid;
+  input wire [PGW_LANE_CNT_W-1:0] res_count;
+
+  // Training sideband
+  output wire [PGW_DQ_W-1:0] cbt_dq_oe;
+  output wire [PGW_DQ_W-1:0] cbt_dq;
+  output wire [PGW_BYTES-1:0] cbt_dqs;
+
+  localparam integer FIELD_W = 8;
+  localparam integer PEND_W = 3;
+  localparam [3:0] CA_BEATS = 4'd1;
+  localparam [4:0] CA_LANES = PGW_CA_W[4:0];
+  localparam integer FIELD_TOP_INT = FIELD_W - 1;
+  localparam [PGW_FD_WID_W-1:0] FIELD_TOP = FIELD_TOP_INT[PGW_FD_WID_W-1:0];
+  localparam integer IDX_CBT_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_CBT};
+  localparam integer IDX_VREF_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_VREF_CA};
+  localparam integer CBT_DESC_LSB = IDX_CBT_DESC * PGW_TBL_W;
+  localparam integer VREF_DESC_LSB = IDX_VREF_DESC * PGW_TBL_W;
+  localparam integer IDX_CBT_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_CBT};
+  localparam integer IDX_CBT_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_CBT};
+  localparam integer IDX_VREF_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_VREF_CA};
+  localparam integer IDX_VREF_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_VREF_CA};
+  localparam integer VREF_BITS = PGW_VCODE_W;
+
+  // Step states
+  localparam integer STATE_W = 5;
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_SNAP = 5'd1;
+  localparam [4:0] S_ENTRY_MRW = 5'd2;
+  localparam [4:0] S_CKE_LO = 5'd3;
+  localparam [4:0] S_VREF_CAENT = 5'd4;
+  localparam [4:0] S_VREF_DS = 5'd5;
+  localparam [4:0] S_VREF_DH = 5'd6;
+  localparam [4:0] S_VREF_LONG = 5'd7;
+  localparam [4:0] S_EDGE_START = 5'd8;
+  localparam [4:0] S_SEARCH = 5'd9;
+  localparam [4:0] S_PRB_WRITE = 5'd10;
+  localparam [4:0] S_PRB_APPLY = 5'd11;
+  localparam [4:0] S_PRB_PAT = 5'd12;
+  localparam [4:0] S_PRB_PULSE = 5'd13;
+  localparam [4:0] S_RESULT = 5'd14;
+  localparam [4:0] S_CTR_WRITE = 5'd15;
+  localparam [4:0] S_MIR_WRITE = 5'd16;
+  localparam [4:0] S_CTR_APPLY = 5'd17;
+  localparam [4:0] S_EXIT_CKE = 5'd18;
+  localparam [4:0] S_EXIT_MRW_CBT = 5'd19;
+  localparam [4:0] S_EXIT_MRW_VREF = 5'd20;
+  localparam [4:0] S_DRAIN = 5'd21;
+  localparam [4:0] S_CL_RESTORE = 5'd22;
+  localparam [4:0] S_CL_WAIT_DH = 5'd23;
+  localparam [4:0] S_CL_VREF_MRW = 5'd24;
+  localparam [4:0] S_CL_RESTORE_ALL = 5'd25;
+  localparam [4:0] S_FINISH = 5'd26;
+
+  // Command tags for the mode flags
+  localparam [1:0] TAG_NONE = 2'd0;
+  localparam [1:0] TAG_ENTRY = 2'd1;
+  localparam [1:0] TAG_EXIT = 2'd2;
+  localparam [1:0] TAG_VREF_SAVED = 2'd3;
+
+  // Mode lane levels
+  localparam [1:0] MODE_OFF = 2'd0;
+  localparam [1:0] MODE_HIGH = 2'd1;
+  localparam [1:0] MODE_LOW = 2'd2;
+
+  // Build the MRW data of a field write
+  function automatic [FIELD_W-1:0] field_data;
+    input [PGW_FD_OFS_W-1:0] lowest;
+    input [PGW_FD_WID_W-1:0] width_m1;
+    input [FIELD_W-1:0] base;
+    input [FIELD_W-1:0] value;
+    reg [FIELD_W-1:0] mask;
+    begin
+      mask = ({FIELD_W{1'b1}} >> (FIELD_TOP - width_m1)) << lowest;
+      field_data = (base & ~mask) | ((value << lowest) & mask);
+    end
+  endfunction
+
+  integer i;
+
+  // Sampled configuration
+  reg rank_q;
+  reg [2:0] bit_q;
+  reg [PGW_TAP_W-1:0] seed_q;
+  reg [PGW_VROW_W-1:0] row_q;
+  reg [PGW_VCODE_W-1:0] vref_start_q;
+  reg [1:0] vref_step_q;
+  reg [PGW_CNT_W-1:0] trials_q;
+  reg [PGW_CNT_W-1:0] thresh_q;
+  reg [3:0] coarse_q;
+  reg [2:0] hyst_q;
+  reg [7:0] bound_q;
+  reg [1:0] pat_mode_q;
+  reg [22:0] pat_seed_q;
+  reg [PGW_VCODE_W-1:0] saved_vref_q;
+  reg [PGW_LANE_IDX_W-1:0] fb_lane_q[0:PGW_CA_W-1];
+  reg [PGW_LANE_IDX_W-1:0] vref_lane_q[0:VREF_BITS-1];
+  reg [PGW_LANE_IDX_W-1:0] mode_lane_q;
+  reg strobe_byte_q;
+  reg [PGW_FD_MA_W-1:0] cbt_ma_q;
+  reg [PGW_FD_OFS_W-1:0] cbt_lowest_q;
+  reg [PGW_FD_WID_W-1:0] cbt_width_q;
+  reg [FIELD_W-1:0] cbt_base_q;
+  reg [PGW_FD_MA_W-1:0] vref_ma_q;
+  reg [PGW_FD_OFS_W-1:0] vref_lowest_q;
+  reg [PGW_FD_WID_W-1:0] vref_width_q;
+  reg [FIELD_W-1:0] vref_base_q;
+
+  // Row code, START + ROW*STEP over two stages
+  reg [PGW_VCODE_W-1:0] row_step_q;
+  reg [PGW_VCODE_W-1:0] row_code_q;
+
+  // Step state
+  reg [STATE_W-1:0] state_q;
+  reg act_q;
+  reg cleanup_q;
+  reg entered_q;
+  reg cke_low_q;
+  reg vref_dirty_q;
+  reg [PGW_VCODE_W-1:0] vref_value_q;
+  reg [1:0] mode_level_q;
+
+  // Command port
+  reg cmd_valid_q;
+  reg [PGW_OP_W-1:0] cmd_op_q;
+  reg [5:0] cmd_addr_q;
+  reg [7:0] cmd_data_q;
+  reg [PGW_CA_W-1:0] cmd_ca_q;
+  reg [PGW_TIDX_W-1:0] cmd_wait_q;
+  reg [1:0] cmd_tag_q;
+  reg [PEND_W-1:0] pending_q;
+
+  // Delay register port
+  reg dly_valid_q;
+  reg dly_wait_q;
+  reg [2:0] dly_op_q;
+  reg [PGW_GRP_W-1:0] dly_group_q;
+  reg [PGW_LANES-1:0] dly_mask_q;
+  reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
+
+  // Edge search and probes
+  reg edge_start_q;
+  reg edge_abort_q;
+  reg [PGW_LANES-1:0] prb_mask_q;
+  reg [PGW_LANE_CODES_W-1:0] prb_codes_q;
+  reg prb_rsp_valid_q;
+  reg [PGW_LANE_CNT_W-1:0] prb_rsp_count_q;
+  reg [PGW_TAP_W-1:0] left_q;
+  reg [PGW_TAP_W-1:0] right_q;
+  reg [PGW_TAP_W-1:0] centre_q;
+  reg [PGW_STAT_W-1:0] flags_q;
+
+  // Pattern run
+  reg pat_start_q;
+  reg pat_clear_q;
+  reg cmp_valid_q;
+  reg [PGW_CA_W-1:0] cmp_ca_q;
+
+  // Sideband and completion
+  reg [PGW_DQ_W-1:0] dq_oe_q;
+  reg [PGW_DQ_W-1:0] dq_q;
+  reg [PGW_BYTES-1:0] dqs_q;
+  reg done_q;
+  reg ok_q;
+  reg [PGW_ERR_W-1:0] err_q;
+
+  wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
+  wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH);
+  wire cmd_hs = cmd_valid_q && cmd_ready;
+  wire dly_hs = dly_valid_q && dly_req_ready;
+  wire cmd_idle = !cmd_valid_q && (pending_q == {PEND_W{1'b0}});
+  wire dly_idle = !dly_valid_q && !dly_wait_q;
+  wire gen_ready = (state_q == S_PRB_PULSE) && !cmd_valid_q && !abort_now;
+  wire gen_hs = gen_ready && gen_valid;
+  wire prb_ready = (state_q == S_SEARCH) && !edge_start_q && !abort_now;
+  wire prb_hs = prb_ready && prb_req_valid;
+  wire search_end = (state_q == S_SEARCH) && !edge_start_q && !abort_now && edge_done;
+
+  // Pick the rank's current VREF(CA) mirror
+  wire [PGW_VCODE_W-1:0] vref_now;
+  generate
+    if (NUM_RANK > 1) begin : g_vref_rank
+      wire [PGW_VCODE_W-1:0] vref_rank0 = dly_vref_ca[0+:PGW_VCODE_W];
+      wire [PGW_VCODE_W-1:0] vref_rank1 = dly_vref_ca[PGW_VCODE_W+:PGW_VCODE_W];
+      assign vref_now = seq_step_rank ? vref_rank1 : vref_rank0;
+    end else begin : g_vref_one
+      assign vref_now = dly_vref_ca[0+:PGW_VCODE_W];
+    end
+  endgenerate
+
+  // Sample the configuration and the table at the start
+  wire [PGW_FD_MA_W-1:0] cbt_ma = csr_table[CBT_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] cbt_lowest = csr_table[CBT_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] cbt_width = csr_table[CBT_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [PGW_FD_MA_W-1:0] vref_ma = csr_table[VREF_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] vref_lowest = csr_table[VREF_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] vref_width = csr_table[VREF_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [FIELD_W-1:0] cbt_base_sp0 = csr_table[IDX_CBT_BASE0*PGW_TBL_W+:FIELD_W];
+  wire [FIELD_W-1:0] cbt_base_sp1 = csr_table[IDX_CBT_BASE1*PGW_TBL_W+:FIELD_W];
+  wire [FIELD_W-1:0] vref_base_sp0 = csr_table[IDX_VREF_BASE0*PGW_TBL_W+:FIELD_W];
+  wire [FIELD_W-1:0] vref_base_sp1 = csr_table[IDX_VREF_BASE1*PGW_TBL_W+:FIELD_W];
+  wire [PGW_LANE_IDX_W-1:0] mode_lane = csr_table[PGW_TBL_LANE_CBT_MODE*PGW_TBL_W+:PGW_LANE_IDX_W];
+  wire strobe_byte = csr_table[PGW_TBL_LANE_VREF_STROBE*PGW_TBL_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_q <= 1'b0;
+      bit_q <= 3'd0;
+      seed_q <= {PGW_TAP_W{1'b0}};
+      row_q <= {PGW_VROW_W{1'b0}};
+      vref_start_q <= {PGW_VCODE_W{1'b0}};
+      vref_step_q <= 2'd0;
+      trials_q <= {PGW_CNT_W{1'b0}};
+      thresh_q <= {PGW_CNT_W{1'b0}};
+      coarse_q <= 4'd0;
+      hyst_q <= 3'd0;
+      bound_q <= 8'd0;
+      pat_mode_q <= 2'd0;
+      pat_seed_q <= 23'd0;
+      saved_vref_q <= {PGW_VCODE_W{1'b0}};
+      mode_lane_q <= {PGW_LANE_IDX_W{1'b0}};
+      strobe_byte_q <= 1'b0;
+      cbt_ma_q <= {PGW_FD_MA_W{1'b0}};
+      cbt_lowest_q <= {PGW_FD_OFS_W{1'b0}};
+      cbt_width_q <= {PGW_FD_WID_W{1'b0}};
+      cbt_base_q <= {FIELD_W{1'b0}};
+      vref_ma_q <= {PGW_FD_MA_W{1'b0}};
+      vref_lowest_q <= {PGW_FD_OFS_W{1'b0}};
+      vref_width_q <= {PGW_FD_WID_W{1'b0}};
+      vref_base_q <= {FIELD_W{1'b0}};
+      for (i = 0; i < PGW_CA_W; i = i + 1) begin
+        fb_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
+      end
+      for (i = 0; i < VREF_BITS; i = i + 1) begin
+        vref_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
+      end
+    end else if (step_start) begin
+      rank_q <= (NUM_RANK > 1) ? seq_step_rank : 1'b0;
+      bit_q <= csr_cbt_bit;
+      seed_q <= csr_cbt_seed;
+      row_q <= csr_cbt_row;
+      vref_start_q <= csr_vref_ca_start;
+      vref_step_q <= csr_vref_ca_step;
+      trials_q <= csr_trials;
+      thresh_q <= csr_thresh;
+      coarse_q <= csr_coarse;
+      hyst_q <= csr_hyst;
+      bound_q <= csr_bound;
+      pat_mode_q <= csr_pat_mode;
+      pat_seed_q <= csr_pat_seed;
+      saved_vref_q <= vref_now;
+      mode_lane_q <= mode_lane;
+      strobe_byte_q <= strobe_byte;
+      cbt_ma_q <= cbt_ma;
+      cbt_lowest_q <= cbt_lowest;
+      cbt_width_q <= cbt_width;
+      cbt_base_q <= seq_step_sp ? cbt_base_sp1 : cbt_base_sp0;
+      vref_ma_q <= vref_ma;
+      vref_lowest_q <= vref_lowest;
+      vref_width_q <= vref_width;
+      vref_base_q <= seq_step_sp ? vref_base_sp1 : vref_base_sp0;
+      for (i = 0; i < PGW_CA_W; i = i + 1) begin
+        fb_lane_q[i] <= csr_table[(PGW_TBL_LANE_CAFB+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
+      end
+      for (i = 0; i < VREF_BITS; i = i + 1) begin
+        vref_lane_q[i] <= csr_table[(PGW_TBL_LANE_VREF+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
+      end
+    end
+  end
+
+  // Map the row to its VREF(CA) code
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_step_q <= {PGW_VCODE_W{1'b0}};
+      row_code_q <= {PGW_VCODE_W{1'b0}};
+    end else begin
+      row_step_q <= (vref_step_q[0] ? {1'b0, row_q} : {PGW_VCODE_W{1'b0}}) +
+          (vref_step_q[1] ? {row_q, 1'b0} : {PGW_VCODE_W{1'b0}});
+      row_code_q <= vref_start_q + row_step_q;
+    end
+  end
+
+  // Field write data
+  wire [FIELD_W-1:0] cbt_on_data = field_data(
+      cbt_lowest_q, cbt_width_q, cbt_base_q, {{(FIELD_W - 1) {1'b0}}, 1'b1}
+  );
+  wire [FIELD_W-1:0] cbt_off_data = field_data(
+      cbt_lowest_q, cbt_width_q, cbt_base_q, {FIELD_W{1'b0}}
+  );
+  wire [PGW_VCODE_W-1:0] exit_vref = cleanup_q ? saved_vref_q : row_code_q;
+  wire [FIELD_W-1:0] exit_vref_data = field_data(
+      vref_lowest_q, vref_width_q, vref_base_q, {1'b0, exit_vref}
+  );
+  wire [FIELD_W-1:0] saved_vref_data = field_data(
+      vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
+  );
+
+  // Map the DQ sample back to CA bits
+  reg [PGW_CA_W-1:0] fb_ca;
+  always @(*) begin
+    for (i = 0; i < PGW_CA_W; i = i + 1) begin
+      fb_ca[i] = rsp_data[fb_lane_q[i]];
+    end
+  end
+
+  // Count responses in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= {PEND_W{1'b0}};
+    end else if (seq_step_kill) begin
+      pending_q <= {PEND_W{1'b0}};
+    end else if (cmd_hs && !rsp_valid) begin
+      pending_q <= pending_q + 1'b1;
+    end else if (!cmd_hs && rsp_valid && (pending_q != {PEND_W{1'b0}})) begin
+      pending_q <= pending_q - 1'b1;
+    end
+  end
+
+  // Track the device mode as commands are accepted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= 1'b0;
+      cke_low_q <= 1'b0;
+      vref_dirty_q <= 1'b0;
+    end else if (seq_step_kill || step_start) begin
+      entered_q <= 1'b0;
+      cke_low_q <= 1'b0;
+      vref_dirty_q <= 1'b0;
+    end else if (cmd_hs) begin
+      if (cmd_op_q == PGW_OP_CKE_LO) begin
+        cke_low_q <= 1'b1;
+      end
+      if (cmd_op_q == PGW_OP_CKE_HI) begin
+        cke_low_q <= 1'b0;
+      end
+      if (cmd_tag_q == TAG_ENTRY) begin
+        entered_q <= 1'b1;
+        vref_dirty_q <= 1'b1;
+      end
+      if (cmd_tag_q == TAG_EXIT) begin
+        entered_q <= 1'b0;
+      end
+      if (cmd_tag_q == TAG_VREF_SAVED) begin
+        vref_dirty_q <= 1'b0;
+      end
+    end
+  end
+
+  // Wait for the delay unit's response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_wait_q <= 1'b0;
+    end else if (seq_step_kill) begin
+      dly_wait_q <= 1'b0;
+    end else begin
+      dly_wait_q <= (dly_wait_q || dly_hs) && !dly_rsp_valid;
+    end
+  end
+
+  // Step sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      act_q <= 1'b0;
+      cleanup_q <= 1'b0;
+      vref_value_q <= {PGW_VCODE_W{1'b0}};
+      mode_level_q <= MODE_OFF;
+      cmd_valid_q <= 1'b0;
+      cmd_op_q <= PGW_OP_WAIT;
+      cmd_addr_q <= 6'd0;
+      cmd_data_q <= 8'd0;
+      cmd_ca_q <= {PGW_CA_W{1'b0}};
+      cmd_wait_q <= PGW_T_NONE;
+      cmd_tag_q <= TAG_NONE;
+      dly_valid_q <= 1'b0;
+      dly_op_q <= PGW_DLY_WRITE;
+      dly_group_q <= PGW_GRP_CA;
+      dly_mask_q <= {PGW_LANES{1'b0}};
+      dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
+      edge_start_q <= 1'b0;
+      edge_abort_q <= 1'b0;
+      prb_mask_q <= {PGW_LANES{1'b0}};
+      prb_codes_q <= {PGW_LANE_CODES_W{1'b0}};
+      prb_rsp_valid_q <= 1'b0;
+      prb_rsp_count_q <= {PGW_LANE_CNT_W{1'b0}};
+      left_q <= {PGW_TAP_W{1'b0}};
+      right_q <= {PGW_TAP_W{1'b0}};
+      centre_q <= {PGW_TAP_W{1'b0}};
+      flags_q <= {PGW_STAT_W{1'b0}};
+      pat_start_q <= 1'b0;
+      pat_clear_q <= 1'b0;
+      cmp_valid_q <= 1'b0;
+      cmp_ca_q <= {PGW_CA_W{1'b0}};
+      dq_oe_q <= {PGW_DQ_W{1'b0}};
+      dq_q <= {PGW_DQ_W{1'b0}};
+      dqs_q <= {PGW_BYTES{1'b0}};
+      done_q <= 1'b0;
+      ok_q <= 1'b0;
+      err_q <= PGW_ERR_NONE;
+    end else begin
+      edge_start_q <= 1'b0;
+      edge_abort_q <= 1'b0;
+      prb_rsp_valid_q <= 1'b0;
+      pat_start_q <= 1'b0;
+      pat_clear_q <= 1'b0;
+      cmp_valid_q <= 1'b0;
+      dqs_q <= {PGW_BYTES{1'b0}};
+      done_q <= 1'b0;
+      if (cmd_hs) begin
+        cmd_valid_q <= 1'b0;
+      end
+      if (dly_hs) begin
+        dly_valid_q <= 1'b0;
+      end
+
+      // Drive the CBT mode lane
+      if (mode_level_q != MODE_OFF) begin
+        dq_oe_q[mode_lane_q] <= 1'b1;
+        dq_q[mode_lane_q] <= (mode_level_q == MODE_HIGH);
+      end
+
+      if (seq_step_kill) begin
+        // Give the engines back at once
+        state_q <= S_IDLE;
+        act_q <= 1'b0;
+        cleanup_q <= 1'b0;
+        mode_level_q <= MODE_OFF;
+        cmd_valid_q <= 1'b0;
+        dly_valid_q <= 1'b0;
+        edge_abort_q <= 1'b1;
+        pat_clear_q <= 1'b1;
+        dq_oe_q <= {PGW_DQ_W{1'b0}};
+        dq_q <= {PGW_DQ_W{1'b0}};
+        dqs_q <= {PGW_BYTES{1'b0}};
+      end else if (abort_now) begin
+        // Stop the search and drain what is in flight
+        state_q <= S_DRAIN;
+        act_q <= 1'b0;
+        cleanup_q <= 1'b1;
+        err_q <= PGW_ERR_ABORTED;
+        edge_abort_q <= 1'b1;
+        pat_clear_q <= 1'b1;
+      end else begin
+        case (state_q)
+          S_IDLE: begin
+            if (step_start) begin
+              state_q <= S_SNAP;
+              act_q <= 1'b0;
+              cleanup_q <= 1'b0;
+              mode_level_q <= MODE_OFF;
+              ok_q <= 1'b0;
+              err_q <= PGW_ERR_NONE;
+            end
+          end
+
+          // Snapshot the codes
+          S_SNAP: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_SNAPSHOT;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_ENTRY_MRW;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Enter CBT mode
+          S_ENTRY_MRW: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_MRW;
+              cmd_addr_q <= cbt_ma_q;
+              cmd_data_q <= cbt_on_data;
+              cmd_wait_q <= PGW_T_NONE;
+              cmd_tag_q <= TAG_ENTRY;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              mode_level_q <= MODE_HIGH;
+              state_q <= S_CKE_LO;
+              act_q <= 1'b0;
+            end
+          end
+
+          S_CKE_LO: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_CKE_LO;
+              cmd_wait_q <= PGW_T_CACKEL;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              vref_value_q <= row_code_q;
+              state_q <= S_VREF_CAENT;
+              act_q <= 1'b0;
+            end
+          end
+
+          // Load VREF(CA) through the DQ lanes
+          S_VREF_CAENT: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_CAENT;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              for (i = 0; i < VREF_BITS; i = i + 1) begin
+                dq_oe_q[vref_lane_q[i]] <= 1'b1;
+                dq_q[vref_lane_q[i]] <= vref_value_q[i];
+              end
+              state_q <= S_VREF_DS;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_VREF_DS: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_DSTRAIN;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              dqs_q[strobe_byte_q] <= 1'b1;
+              state_q <= S_VREF_DH;
+              act_q <= 1'b0;
+            end
+          end
+
+          S_VREF_DH: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_DHTRAIN;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              state_q <= S_VREF_LONG;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_VREF_LONG: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_VREFCA_LONG;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              state_q <= cleanup_q ? S_EXIT_CKE : S_EDGE_START;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Search the bit
+          S_EDGE_START: begin
+            edge_start_q <= 1'b1;
+            state_q <= S_SEARCH;
+          end
+
+          S_SEARCH: begin
+            if (prb_hs) begin
+              prb_mask_q <= prb_req_mask;
+              prb_codes_q <= prb_req_codes;
+              state_q <= S_PRB_WRITE;
+              act_q <= 1'b0;
+            end else if (search_end) begin
+              left_q   <= edge_left[bit_q*PGW_TAP_W+:PGW_TAP_W];
+              right_q  <= edge_right[bit_q*PGW_TAP_W+:PGW_TAP_W];
+              centre_q <= edge_centre[bit_q*PGW_TAP_W+:PGW_TAP_W];
+              flags_q  <= edge_status[bit_q*PGW_STAT_W+:PGW_STAT_W];
+              state_q  <= S_RESULT;
+            end
+          end
+
+          // Write and apply the probe codes
+          S_PRB_WRITE: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_group_q <= PGW_GRP_CA;
+              dly_mask_q <= prb_mask_q & {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
+              dly_codes_q <= prb_codes_q;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_PRB_APPLY;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_PRB_APPLY: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_APPLY;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_PRB_PAT;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_PRB_PAT: begin
+            pat_start_q <= 1'b1;
+            state_q <= S_PRB_PULSE;
+          end
+
+          // Send one pulse per generated trial and compare the feedback
+          S_PRB_PULSE: begin
+            if (gen_hs) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_CBT;
+              cmd_ca_q <= gen_data[PGW_CA_W-1:0];
+              cmd_wait_q <= PGW_T_CACD;
+              cmd_tag_q <= TAG_NONE;
+            end
+            if (rsp_valid) begin
+              cmp_valid_q <= 1'b1;
+              cmp_ca_q <= fb_ca;
+            end
+            if (res_valid) begin
+              prb_rsp_valid_q <= 1'b1;
+              prb_rsp_count_q <= res_count;
+              state_q <= S_SEARCH;
+            end
+          end
+
+          // Judge the trained bit
+          S_RESULT: begin
+            act_q <= 1'b0;
+            if (flags_q[PGW_EST_NO_PASS]) begin
+              err_q <= PGW_ERR_NO_PASS;
+              cleanup_q <= 1'b1;
+              state_q <= S_DRAIN;
+            end else if (flags_q[PGW_EST_BOUND]) begin
+              err_q <= PGW_ERR_BOUND;
+              cleanup_q <= 1'b1;
+              state_q <= S_DRAIN;
+            end else begin
+              state_q <= S_CTR_WRITE;
+            end
+          end
+
+          // Write the centre and the VREF(CA) mirror, then apply both
+          S_CTR_WRITE: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_group_q <= PGW_GRP_CA;
+              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1} << bit_q;
+              dly_codes_q <= {PGW_LANES{centre_q}};
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_MIR_WRITE;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_MIR_WRITE: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_group_q <= PGW_GRP_VREF_CA;
+              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1};
+              dly_codes_q <= {PGW_LANES{row_code_q}};
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_CTR_APPLY;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_CTR_APPLY: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_APPLY;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_EXIT_CKE;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Leave CBT mode
+          S_EXIT_CKE: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_CKE_HI;
+              cmd_wait_q <= PGW_T_CKE;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              mode_level_q <= MODE_LOW;
+              state_q <= S_EXIT_MRW_CBT;
+              act_q <= 1'b0;
+            end
+          end
+
+          S_EXIT_MRW_CBT: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_MRW;
+              cmd_addr_q <= cbt_ma_q;
+              cmd_data_q <= cbt_off_data;
+              cmd_wait_q <= PGW_T_XCBT;
+              cmd_tag_q <= TAG_EXIT;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              state_q <= S_EXIT_MRW_VREF;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_EXIT_MRW_VREF: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_MRW;
+              cmd_addr_q <= vref_ma_q;
+              cmd_data_q <= exit_vref_data;
+              cmd_wait_q <= PGW_T_CAEXT;
+              cmd_tag_q <= cleanup_q ? TAG_VREF_SAVED : TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              state_q <= cleanup_q ? S_CL_RESTORE_ALL : S_FINISH;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Let every request in flight finish before the cleanup
+          S_DRAIN: begin
+            if (cmd_idle && dly_idle && !edge_busy && !edge_abort_q) begin
+              act_q <= 1'b0;
+              if (cke_low_q) begin
+                state_q <= S_CL_RESTORE;
+              end else if (entered_q) begin
+                state_q <= S_EXIT_CKE;
+              end else if (vref_dirty_q) begin
+                state_q <= S_CL_VREF_MRW;
+              end else begin
+                state_q <= S_CL_RESTORE_ALL;
+              end
+            end
+          end
+
+          // Restore the codes, then load the saved VREF(CA) while CKE is low
+          S_CL_RESTORE: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_RESTORE;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_CL_WAIT_DH;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Hold the last strobed value before it changes
+          S_CL_WAIT_DH: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_DHTRAIN;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              vref_value_q <= saved_vref_q;
+              state_q <= S_VREF_CAENT;
+              act_q <= 1'b0;
+            end
+          end
+
+          // Put back the saved VREF(CA) after CBT was left
+          S_CL_VREF_MRW: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_MRW;
+              cmd_addr_q <= vref_ma_q;
+              cmd_data_q <= saved_vref_data;
+              cmd_wait_q <= PGW_T_CAEXT;
+              cmd_tag_q <= TAG_VREF_SAVED;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              state_q <= S_CL_RESTORE_ALL;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_CL_RESTORE_ALL: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_RESTORE;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_FINISH;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Release the lanes and report
+          S_FINISH: begin
+            mode_level_q <= MODE_OFF;
+            dq_oe_q <= {PGW_DQ_W{1'b0}};
+            dq_q <= {PGW_DQ_W{1'b0}};
+            done_q <= 1'b1;
+            ok_q <= !cleanup_q;
+            cleanup_q <= 1'b0;
+            state_q <= S_IDLE;
+          end
+
+          default: begin
+            state_q <= S_IDLE;
+            act_q   <= 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Step outputs
+  assign cbt_done = done_q;
+  assign cbt_ok = ok_q;
+  assign cbt_err = err_q;
+  assign cbt_busy = (state_q != S_IDLE);
+  assign cbt_edge_info = {4'd0, flags_q, 1'b0, centre_q, 1'b0, right_q, 1'b0, left_q};
+
+  // Command port outputs
+  assign cbt_cmd_valid = cmd_valid_q;
+  assign cbt_cmd_op = cmd_op_q;
+  assign cbt_cmd_rank = rank_q;
+  assign cbt_cmd_addr = cmd_addr_q;
+  assign cbt_cmd_data = cmd_data_q;
+  assign cbt_cmd_ca = cmd_ca_q;
+  assign cbt_cmd_wait_idx = cmd_wait_q;
+
+  // Delay register port outputs
+  assign cbt_dly_req_valid = dly_valid_q;
+  assign cbt_dly_req_op = dly_op_q;
+  assign cbt_dly_req_rank = rank_q;
+  assign cbt_dly_req_group = dly_group_q;
+  assign cbt_dly_req_mask = dly_mask_q;
+  assign cbt_dly_req_codes = dly_codes_q;
+
+  // Edge search outputs
+  assign cbt_edge_start = edge_start_q;
+  assign cbt_edge_abort = edge_abort_q;
+  assign cbt_edge_lane_en = {{(PGW_LANES - 1) {1'b0}}, 1'b1} << bit_q;
+  assign cbt_edge_seed = {PGW_LANES{seed_q}};
+  assign cbt_edge_coarse = coarse_q;
+  assign cbt_edge_hyst = hyst_q;
+  assign cbt_edge_thresh = thresh_q;
+  assign cbt_edge_bound = bound_q;
+  assign cbt_prb_req_ready = prb_ready;
+  assign cbt_prb_rsp_valid = prb_rsp_valid_q;
+  assign cbt_prb_rsp_count = prb_rsp_count_q;
+
+  // Pattern outputs
+  assign cbt_pat_start = pat_start_q;
+  assign cbt_pat_clear = pat_clear_q;
+  assign cbt_pat_mode = pat_mode_q;
+  assign cbt_pat_seed = pat_seed_q;
+  assign cbt_pat_trials = trials_q;
+  assign cbt_pat_beats = CA_BEATS;
+  assign cbt_pat_lanes = CA_LANES;
+  assign cbt_pat_lane_en = {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
+  assign cbt_gen_ready = gen_ready;
+  assign cbt_cmp_valid = cmp_valid_q;
+  assign cbt_cmp_data = {{(PGW_BEATS * PGW_LANES - PGW_CA_W) {1'b0}}, cmp_ca_q};
+
+  // Training sideband outputs
+  assign cbt_dq_oe = dq_oe_q;
+  assign cbt_dq = dq_q;
+  assign cbt_dqs = dqs_q;
+
+
+endmodule

@@ -1,0 +1,761 @@
+// Registers, table and results store
+
+module pgw_csr (
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    csr_table_valid,
+    csr_table,
+    csr_step_en,
+    csr_retry,
+    csr_wdog,
+    csr_cold_start,
+    csr_retrain,
+    csr_abort,
+    csr_trials,
+    csr_thresh,
+    csr_coarse,
+    csr_hyst,
+    csr_bound,
+    csr_pat_mode,
+    csr_pat_seed,
+    csr_cbt_bit,
+    csr_cbt_row,
+    csr_cbt_seed,
+    csr_vref_ca_start,
+    csr_vref_ca_step,
+    csr_vref_dq_start,
+    csr_vref_dq_step,
+    csr_hvref_start,
+    csr_hvref_step,
+    csr_default_code,
+    csr_blackout_limit,
+    csr_step_limit,
+    ch_own,
+    ch_busy,
+    ch_step,
+    ch_done,
+    ch_failed,
+    ch_aborted,
+    ch_retries,
+    ch_err,
+    ch_fail_step,
+    ch_trained,
+    ch_sp,
+    ch_step_status,
+    ch_time,
+    ch_blk_max,
+    ch_blk_over,
+    ch_blk_count,
+    ch_edge,
+    ch_evt_done,
+    ch_evt_fail,
+    ch_evt_retrain,
+    ch_evt_proto,
+    ch_init_accept,
+    ch_res_valid,
+    csr_res_ready,
+    ch_res_we,
+    ch_res_addr,
+    ch_res_wdata,
+    csr_res_rvalid,
+    csr_res_rdata
+);
+
+  parameter integer NUM_CH = 4;
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+  `include "pgw_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire [PGW_APB_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PGW_APB_DATA_W-1:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [PGW_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // Table and configuration
+  output wire csr_table_valid;
+  output wire [PGW_TBL_BUS_W-1:0] csr_table;
+  output wire [PGW_NUM_STEPS-1:0] csr_step_en;
+  output wire [3:0] csr_retry;
+  output wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
+  output wire [NUM_CH-1:0] csr_cold_start;
+  output wire [NUM_CH-1:0] csr_retrain;
+  output wire [NUM_CH-1:0] csr_abort;
+  output wire [PGW_CNT_W-1:0] csr_trials;
+  output wire [PGW_CNT_W-1:0] csr_thresh;
+  output wire [3:0] csr_coarse;
+  output wire [2:0] csr_hyst;
+  output wire [7:0] csr_bound;
+  output wire [1:0] csr_pat_mode;
+  output wire [22:0] csr_pat_seed;
+  output wire [2:0] csr_cbt_bit;
+  output wire [PGW_VROW_W-1:0] csr_cbt_row;
+  output wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  output wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
+  output wire [1:0] csr_vref_ca_step;
+  output wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
+  output wire [1:0] csr_vref_dq_step;
+  output wire [PGW_VCODE_W-1:0] csr_hvref_start;
+  output wire [1:0] csr_hvref_step;
+  output wire [PGW_TAP_W-1:0] csr_default_code;
+  output wire [7:0] csr_blackout_limit;
+  output wire [3:0] csr_step_limit;
+
+  // Channel status
+  input wire [NUM_CH*2-1:0] ch_own;
+  input wire [NUM_CH-1:0] ch_busy;
+  input wire [NUM_CH*PGW_STEP_W-1:0] ch_step;
+  input wire [NUM_CH-1:0] ch_done;
+  input wire [NUM_CH-1:0] ch_failed;
+  input wire [NUM_CH-1:0] ch_aborted;
+  input wire [NUM_CH*4-1:0] ch_retries;
+  input wire [NUM_CH*PGW_ERR_W-1:0] ch_err;
+  input wire [NUM_CH*PGW_STEP_W-1:0] ch_fail_step;
+  input wire [NUM_CH*2-1:0] ch_trained;
+  input wire [NUM_CH-1:0] ch_sp;
+  input wire [NUM_CH*2*PGW_NUM_STEPS-1:0] ch_step_status;
+  input wire [NUM_CH*32-1:0] ch_time;
+  input wire [NUM_CH*8-1:0] ch_blk_max;
+  input wire [NUM_CH-1:0] ch_blk_over;
+  input wire [NUM_CH*16-1:0] ch_blk_count;
+  input wire [NUM_CH*32-1:0] ch_edge;
+
+  // Channel events
+  input wire [NUM_CH-1:0] ch_evt_done;
+  input wire [NUM_CH-1:0] ch_evt_fail;
+  input wire [NUM_CH-1:0] ch_evt_retrain;
+  input wire [NUM_CH-1:0] ch_evt_proto;
+  input wire [NUM_CH-1:0] ch_init_accept;
+
+  // Results store ports of the channels
+  input wire [NUM_CH-1:0] ch_res_valid;
+  output wire [NUM_CH-1:0] csr_res_ready;
+  input wire [NUM_CH-1:0] ch_res_we;
+  input wire [NUM_CH*8-1:0] ch_res_addr;
+  input wire [NUM_CH*16-1:0] ch_res_wdata;
+  output wire [NUM_CH-1:0] csr_res_rvalid;
+  output wire [15:0] csr_res_rdata;
+
+  // Local sizes
+  localparam integer SEL_W = 5;
+  localparam integer IDX_W = PGW_RES_ADDR_W;
+  localparam integer IRQ_W = 32;
+  localparam integer WORD_W = 16;
+  localparam integer CH_NUM_W = 2;
+
+  // Address fields
+  localparam integer WORD_LSB = 2;
+  localparam integer WDOG_BLOCK_LSB = 6;
+  localparam integer CH_BLOCK_LSB = 8;
+  localparam integer CH_STRIDE_LSB = 5;
+  localparam integer WINDOW_LSB = 12;
+
+  // Register selects
+  localparam [SEL_W-1:0] SEL_NONE = 5'd0;
+  localparam [SEL_W-1:0] SEL_ID = 5'd1;
+  localparam [SEL_W-1:0] SEL_BUILD = 5'd2;
+  localparam [SEL_W-1:0] SEL_CTRL = 5'd3;
+  localparam [SEL_W-1:0] SEL_ABORT = 5'd4;
+  localparam [SEL_W-1:0] SEL_IRQ_STATUS = 5'd5;
+  localparam [SEL_W-1:0] SEL_IRQ_MASK = 5'd6;
+  localparam [SEL_W-1:0] SEL_STEP_EN = 5'd7;
+  localparam [SEL_W-1:0] SEL_TRIAL_CFG = 5'd8;
+  localparam [SEL_W-1:0] SEL_PAT_CFG = 5'd9;
+  localparam [SEL_W-1:0] SEL_RETRY_CFG = 5'd10;
+  localparam [SEL_W-1:0] SEL_CBT_CFG = 5'd11;
+  localparam [SEL_W-1:0] SEL_VREF_CA_MAP = 5'd12;
+  localparam [SEL_W-1:0] SEL_VREF_DQ_MAP = 5'd13;
+  localparam [SEL_W-1:0] SEL_HVREF_MAP = 5'd14;
+  localparam [SEL_W-1:0] SEL_DEFAULT_CODE = 5'd15;
+  localparam [SEL_W-1:0] SEL_BLACKOUT_LIMIT = 5'd16;
+  localparam [SEL_W-1:0] SEL_STEP_LIMIT = 5'd17;
+  localparam [SEL_W-1:0] SEL_WDOG = 5'd18;
+  localparam [SEL_W-1:0] SEL_CH_STATE = 5'd19;
+  localparam [SEL_W-1:0] SEL_CH_STEP_STATUS = 5'd20;
+  localparam [SEL_W-1:0] SEL_CH_BLACKOUT = 5'd21;
+  localparam [SEL_W-1:0] SEL_CH_TIME = 5'd22;
+  localparam [SEL_W-1:0] SEL_CH_EDGE = 5'd23;
+  localparam [SEL_W-1:0] SEL_TABLE = 5'd24;
+  localparam [SEL_W-1:0] SEL_RESULTS = 5'd25;
+  localparam integer SEL_COUNT = 26;
+  localparam [SEL_COUNT-1:0] SEL_ONE = 1;
+
+  // Fixed read values
+  localparam [7:0] BUILD_ENTRIES = PGW_TBL_ENTRIES[7:0];
+  localparam [3:0] BUILD_RANKS = NUM_RANK[3:0];
+  localparam [3:0] BUILD_CHANNELS = NUM_CH[3:0];
+  localparam [31:0] BUILD_VALUE = {16'd0, BUILD_ENTRIES, BUILD_RANKS, BUILD_CHANNELS};
+  localparam [2:0] CH_LIMIT = NUM_CH[2:0];
+  localparam [IDX_W-1:0] TBL_LIMIT = PGW_TBL_ENTRIES[IDX_W-1:0];
+  localparam [3:0] WDOG_LIMIT = PGW_NUM_WDOG[3:0];
+  localparam [PGW_NUM_STEPS-1:0] STEP_EN_RESET =
+      PGW_RST_STEP_EN[PGW_NUM_STEPS-1:0] & PGW_STEPS_BUILT;
+  localparam [31:0] CH_EDGE_MASK = 32'h0F7F_7F7F;
+
+  // Read arrays padded to a power of two so that every index reads a defined value
+  localparam integer WDOG_SLOTS = 16;
+  localparam integer TBL_SLOTS = 1 << PGW_TBL_IDX_W;
+
+  // APB phases
+  wire apb_setup = psel & ~penable;
+  wire apb_access = psel & penable;
+  wire any_busy = |ch_busy;
+
+  // Ignore the byte offset and the protection attributes
+  wire unused_apb = &{1'b0, paddr[WORD_LSB-1:0], pprot};
+
+  // Address decode in the setup cycle
+  reg [SEL_W-1:0] dec_sel;
+  reg [IDX_W-1:0] dec_idx;
+  reg dec_unit_bad;
+  reg dec_read_only;
+  reg dec_guarded;
+  reg dec_trial_bad;
+  wire dec_err;
+
+  wire [2:0] dec_chan = paddr[CH_BLOCK_LSB-1:CH_STRIDE_LSB];
+  wire [4:0] dec_chan_ofs = {paddr[CH_STRIDE_LSB-1:WORD_LSB], 2'b00};
+  wire [3:0] dec_wdog = paddr[WDOG_BLOCK_LSB-1:WORD_LSB];
+  wire [IDX_W-1:0] dec_word = paddr[WINDOW_LSB-1:WORD_LSB];
+  wire [PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB] addr_wdog_block = paddr[PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB];
+  wire [PGW_APB_ADDR_W-1:CH_BLOCK_LSB] addr_page = paddr[PGW_APB_ADDR_W-1:CH_BLOCK_LSB];
+  wire [PGW_APB_ADDR_W-1:WINDOW_LSB] addr_window = paddr[PGW_APB_ADDR_W-1:WINDOW_LSB];
+  wire in_wdog_block = addr_wdog_block == PGW_REG_WDOG_BASE[PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB];
+  wire in_chan_block = addr_page == PGW_REG_CH_BASE[PGW_APB_ADDR_W-1:CH_BLOCK_LSB];
+  wire in_table_window = addr_window == PGW_REG_TABLE_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
+  wire in_results_window = addr_window == PGW_REG_RESULTS_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
+
+  always @(*) begin
+    dec_sel = SEL_NONE;
+    dec_idx = {IDX_W{1'b0}};
+    dec_unit_bad = 1'b0;
+
+    if (in_wdog_block) begin
+      if (dec_wdog < WDOG_LIMIT) begin
+        dec_sel = SEL_WDOG;
+        dec_idx = {{(IDX_W - 4) {1'b0}}, dec_wdog};
+      end
+    end else if (in_chan_block) begin
+      dec_idx = {{(IDX_W - 3) {1'b0}}, dec_chan};
+      dec_unit_bad = dec_chan >= CH_LIMIT;
+      case (dec_chan_ofs)
+        PGW_REG_CH_STATE[4:0]: dec_sel = SEL_CH_STATE;
+        PGW_REG_CH_STEP_STATUS[4:0]: dec_sel = SEL_CH_STEP_STATUS;
+        PGW_REG_CH_BLACKOUT[4:0]: dec_sel = SEL_CH_BLACKOUT;
+        PGW_REG_CH_TIME[4:0]: dec_sel = SEL_CH_TIME;
+        PGW_REG_CH_EDGE[4:0]: dec_sel = SEL_CH_EDGE;
+        default: dec_sel = SEL_NONE;
+      endcase
+    end else if (in_table_window) begin
+      if (dec_word < TBL_LIMIT) begin
+        dec_sel = SEL_TABLE;
+        dec_idx = dec_word;
+      end
+    end else if (in_results_window) begin
+      dec_sel = SEL_RESULTS;
+      dec_idx = dec_word;
+      dec_unit_bad = ({1'b0, dec_word[IDX_W-1-:CH_NUM_W]} >= CH_LIMIT) ||
+          (NUM_RANK == 1 && dec_word[PGW_SLOT_W+1]);
+    end else begin
+      case ({
+        paddr[PGW_APB_ADDR_W-1:WORD_LSB], 2'b00
+      })
+        PGW_REG_ID: dec_sel = SEL_ID;
+        PGW_REG_BUILD: dec_sel = SEL_BUILD;
+        PGW_REG_CTRL: dec_sel = SEL_CTRL;
+        PGW_REG_ABORT: dec_sel = SEL_ABORT;
+        PGW_REG_IRQ_STATUS: dec_sel = SEL_IRQ_STATUS;
+        PGW_REG_IRQ_MASK: dec_sel = SEL_IRQ_MASK;
+        PGW_REG_STEP_EN: dec_sel = SEL_STEP_EN;
+        PGW_REG_TRIAL_CFG: dec_sel = SEL_TRIAL_CFG;
+        PGW_REG_PAT_CFG: dec_sel = SEL_PAT_CFG;
+        PGW_REG_RETRY_CFG: dec_sel = SEL_RETRY_CFG;
+        PGW_REG_CBT_CFG: dec_sel = SEL_CBT_CFG;
+        PGW_REG_VREF_CA_MAP: dec_sel = SEL_VREF_CA_MAP;
+        PGW_REG_VREF_DQ_MAP: dec_sel = SEL_VREF_DQ_MAP;
+        PGW_REG_HVREF_MAP: dec_sel = SEL_HVREF_MAP;
+        PGW_REG_DEFAULT_CODE: dec_sel = SEL_DEFAULT_CODE;
+        PGW_REG_BLACKOUT_LIMIT: dec_sel = SEL_BLACKOUT_LIMIT;
+        PGW_REG_STEP_LIMIT: dec_sel = SEL_STEP_LIMIT;
+        default: dec_sel = SEL_NONE;
+      endcase
+    end
+  end
+
+  // Classify the access
+  always @(*) begin
+    dec_read_only = 1'b0;
+    dec_guarded   = 1'b0;
+    case (dec_sel)
+      SEL_ID, SEL_BUILD, SEL_RESULTS: dec_read_only = 1'b1;
+      SEL_CH_STATE, SEL_CH_STEP_STATUS, SEL_CH_BLACKOUT, SEL_CH_TIME, SEL_CH_EDGE:
+      dec_read_only = 1'b1;
+      SEL_CTRL, SEL_STEP_EN, SEL_TRIAL_CFG, SEL_PAT_CFG, SEL_RETRY_CFG, SEL_CBT_CFG:
+      dec_guarded = 1'b1;
+      SEL_VREF_CA_MAP, SEL_VREF_DQ_MAP, SEL_HVREF_MAP, SEL_DEFAULT_CODE: dec_guarded = 1'b1;
+      SEL_BLACKOUT_LIMIT, SEL_STEP_LIMIT, SEL_WDOG, SEL_TABLE: dec_guarded = 1'b1;
+      default: dec_guarded = 1'b0;
+    endcase
+    dec_trial_bad = (dec_sel == SEL_TRIAL_CFG) &&
+        ((pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W] == {PGW_CNT_W{1'b0}}) ||
+         (pwdata[PGW_TC_THRESH_LSB+:PGW_CNT_W] > pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W]));
+  end
+
+  assign dec_err = (dec_sel == SEL_NONE) || dec_unit_bad ||
+      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad));
+
+  // Setup stage registers
+  reg [SEL_W-1:0] apb_sel_q;
+  reg [IDX_W-1:0] apb_idx_q;
+  reg apb_err_q;
+  reg apb_guarded_q;
+  reg [PGW_APB_DATA_W-1:0] apb_wdata_q;
+  reg apb_wr_q;
+  reg apb_rd_q;
+  reg [1:0] apb_res_err_q;
+  reg apb_res_req_q;
+  reg apb_done_q;
+  reg [PGW_APB_DATA_W-1:0] apb_rdata_q;
+  wire res_apb_grant;
+  wire res_apb_rvalid;
+  wire [WORD_W-1:0] res_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_sel_q <= SEL_NONE;
+      apb_idx_q <= {IDX_W{1'b0}};
+      apb_err_q <= 1'b0;
+      apb_guarded_q <= 1'b0;
+      apb_wdata_q <= {PGW_APB_DATA_W{1'b0}};
+      apb_wr_q <= 1'b0;
+      apb_rd_q <= 1'b0;
+      apb_res_err_q <= 2'b00;
+    end else begin
+      apb_wr_q <= apb_setup & pwrite;
+      apb_rd_q <= apb_setup & ~pwrite & (dec_sel != SEL_RESULTS);
+      // A refused results read still takes the two wait states of the window
+      apb_res_err_q <= {apb_res_err_q[0], apb_setup & ~pwrite & (dec_sel == SEL_RESULTS) & dec_err};
+      if (apb_setup) begin
+        apb_sel_q <= dec_sel;
+        apb_idx_q <= dec_idx;
+        apb_err_q <= dec_err;
+        apb_guarded_q <= pwrite & dec_guarded;
+        apb_wdata_q <= pwdata;
+      end
+    end
+  end
+
+  // Hold the results read until the store takes it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_res_req_q <= 1'b0;
+    end else if (apb_setup && !pwrite && dec_sel == SEL_RESULTS && !dec_err) begin
+      apb_res_req_q <= 1'b1;
+    end else if (res_apb_grant) begin
+      apb_res_req_q <= 1'b0;
+    end
+  end
+
+  // Write strobes in the access cycle
+  wire wr_fire = apb_access & apb_wr_q;
+  wire wr_refuse = apb_err_q | (apb_guarded_q & any_busy);
+  wire wr_commit = wr_fire & ~wr_refuse;
+
+  assign pready  = apb_access & (apb_wr_q | apb_done_q);
+  assign pslverr = pready & (apb_wr_q ? wr_refuse : apb_err_q);
+  assign prdata  = apb_rdata_q;
+
+  // One write enable per register select
+  wire [SEL_COUNT-1:0] wr_en = wr_commit ? (SEL_ONE << apb_sel_q) : {SEL_COUNT{1'b0}};
+
+  // Control and configuration registers
+  reg table_valid_q;
+  reg [NUM_CH-1:0] cold_mark_q;
+  reg [NUM_CH-1:0] retrain_mark_q;
+  reg [NUM_CH-1:0] abort_q;
+  reg [PGW_NUM_STEPS-1:0] step_en_q;
+  reg [PGW_CNT_W-1:0] trials_q;
+  reg [PGW_CNT_W-1:0] thresh_q;
+  reg [3:0] coarse_q;
+  reg [PGW_TC_HYST_W-1:0] hyst_q;
+  reg [PGW_TC_BOUND_W-1:0] bound_q;
+  reg [1:0] pat_mode_q;
+  reg [PGW_PC_SEED_W-1:0] pat_seed_q;
+  reg [3:0] retry_q;
+  reg [PGW_CC_BIT_W-1:0] cbt_bit_q;
+  reg [PGW_VROW_W-1:0] cbt_row_q;
+  reg [PGW_TAP_W-1:0] cbt_seed_q;
+  reg [PGW_VCODE_W-1:0] vref_ca_start_q;
+  reg [PGW_VM_STEP_W-1:0] vref_ca_step_q;
+  reg [PGW_VCODE_W-1:0] vref_dq_start_q;
+  reg [PGW_VM_STEP_W-1:0] vref_dq_step_q;
+  reg [PGW_VCODE_W-1:0] hvref_start_q;
+  reg [PGW_VM_STEP_W-1:0] hvref_step_q;
+  reg [PGW_TAP_W-1:0] default_code_q;
+  reg [7:0] blackout_limit_q;
+  reg [3:0] step_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_q <= 1'b0;
+      step_en_q <= STEP_EN_RESET;
+      trials_q <= PGW_RST_TRIAL_CFG[PGW_TC_TRIALS_LSB+:PGW_CNT_W];
+      thresh_q <= PGW_RST_TRIAL_CFG[PGW_TC_THRESH_LSB+:PGW_CNT_W];
+      coarse_q <= PGW_RST_TRIAL_CFG[PGW_TC_COARSE_LSB+:4];
+      hyst_q <= PGW_RST_TRIAL_CFG[PGW_TC_HYST_LSB+:PGW_TC_HYST_W];
+      bound_q <= PGW_RST_TRIAL_CFG[PGW_TC_BOUND_LSB+:PGW_TC_BOUND_W];
+      pat_mode_q <= PGW_RST_PAT_CFG[PGW_PC_MODE_LSB+:2];
+      pat_seed_q <= PGW_RST_PAT_CFG[PGW_PC_SEED_LSB+:PGW_PC_SEED_W];
+      retry_q <= PGW_RST_RETRY_CFG[3:0];
+      cbt_bit_q <= PGW_RST_CBT_CFG[PGW_CC_BIT_LSB+:PGW_CC_BIT_W];
+      cbt_row_q <= PGW_RST_CBT_CFG[PGW_CC_ROW_LSB+:PGW_VROW_W];
+      cbt_seed_q <= PGW_RST_CBT_CFG[PGW_CC_SEED_LSB+:PGW_TAP_W];
+      vref_ca_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
+      vref_ca_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      vref_dq_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
+      vref_dq_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      hvref_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
+      hvref_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      default_code_q <= PGW_RST_DEFAULT_CODE[PGW_TAP_W-1:0];
+      blackout_limit_q <= PGW_RST_BLACKOUT_LIMIT[7:0];
+      step_limit_q <= PGW_RST_STEP_LIMIT[3:0];
+    end else begin
+      if (wr_en[SEL_CTRL]) begin
+        table_valid_q <= apb_wdata_q[PGW_CTRL_TABLE_VALID];
+      end
+      if (wr_en[SEL_STEP_EN]) begin
+        step_en_q <= apb_wdata_q[PGW_NUM_STEPS-1:0] & PGW_STEPS_BUILT;
+      end
+      if (wr_en[SEL_TRIAL_CFG]) begin
+        trials_q <= apb_wdata_q[PGW_TC_TRIALS_LSB+:PGW_CNT_W];
+        thresh_q <= apb_wdata_q[PGW_TC_THRESH_LSB+:PGW_CNT_W];
+        coarse_q <= apb_wdata_q[PGW_TC_COARSE_LSB+:4];
+        hyst_q   <= apb_wdata_q[PGW_TC_HYST_LSB+:PGW_TC_HYST_W];
+        bound_q  <= apb_wdata_q[PGW_TC_BOUND_LSB+:PGW_TC_BOUND_W];
+      end
+      if (wr_en[SEL_PAT_CFG]) begin
+        pat_mode_q <= apb_wdata_q[PGW_PC_MODE_LSB+:2];
+        pat_seed_q <= apb_wdata_q[PGW_PC_SEED_LSB+:PGW_PC_SEED_W];
+      end
+      if (wr_en[SEL_RETRY_CFG]) begin
+        retry_q <= apb_wdata_q[3:0];
+      end
+      if (wr_en[SEL_CBT_CFG]) begin
+        cbt_bit_q  <= apb_wdata_q[PGW_CC_BIT_LSB+:PGW_CC_BIT_W];
+        cbt_row_q  <= apb_wdata_q[PGW_CC_ROW_LSB+:PGW_VROW_W];
+        cbt_seed_q <= apb_wdata_q[PGW_CC_SEED_LSB+:PGW_TAP_W];
+      end
+      if (wr_en[SEL_VREF_CA_MAP]) begin
+        vref_ca_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
+        vref_ca_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      end
+      if (wr_en[SEL_VREF_DQ_MAP]) begin
+        vref_dq_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
+        vref_dq_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      end
+      if (wr_en[SEL_HVREF_MAP]) begin
+        hvref_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
+        hvref_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      end
+      if (wr_en[SEL_DEFAULT_CODE]) begin
+        default_code_q <= apb_wdata_q[PGW_TAP_W-1:0];
+      end
+      if (wr_en[SEL_BLACKOUT_LIMIT]) begin
+        blackout_limit_q <= apb_wdata_q[7:0];
+      end
+      if (wr_en[SEL_STEP_LIMIT]) begin
+        step_limit_q <= apb_wdata_q[3:0];
+      end
+    end
+  end
+
+  // Start requests, consumed per channel on acceptance
+  wire ctrl_wr = wr_en[SEL_CTRL];
+  wire [NUM_CH-1:0] cold_set = {NUM_CH{ctrl_wr & apb_wdata_q[PGW_CTRL_COLD_START]}};
+  wire [NUM_CH-1:0] retrain_set = {NUM_CH{ctrl_wr & apb_wdata_q[PGW_CTRL_RETRAIN]}};
+
+  // A new mark wins over the acceptance in the same clock, because the channel saw the old value.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cold_mark_q <= {NUM_CH{1'b0}};
+      retrain_mark_q <= {NUM_CH{1'b0}};
+      abort_q <= {NUM_CH{1'b0}};
+    end else begin
+      cold_mark_q <= (cold_mark_q & ~ch_init_accept) | cold_set;
+      retrain_mark_q <= (retrain_mark_q & ~ch_init_accept) | retrain_set;
+      abort_q <= wr_en[SEL_ABORT] ? apb_wdata_q[NUM_CH-1:0] : {NUM_CH{1'b0}};
+    end
+  end
+
+  // Watchdog bounds
+  wire [PGW_TIME_W-1:0] wdog_entry[0:WDOG_SLOTS-1];
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < PGW_NUM_WDOG; gw = gw + 1) begin : g_wdog
+      reg [PGW_TIME_W-1:0] wdog_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wdog_q <= PGW_RST_WDOG[PGW_TIME_W-1:0];
+        end else if (wr_en[SEL_WDOG] && apb_idx_q == gw) begin
+          wdog_q <= apb_wdata_q[PGW_TIME_W-1:0];
+        end
+      end
+      assign wdog_entry[gw] = wdog_q;
+      assign csr_wdog[gw*PGW_TIME_W+:PGW_TIME_W] = wdog_q;
+    end
+
+    for (gw = PGW_NUM_WDOG; gw < WDOG_SLOTS; gw = gw + 1) begin : g_wdog_pad
+      assign wdog_entry[gw] = {PGW_TIME_W{1'b0}};
+    end
+  endgenerate
+
+  // Timing and mode-register table
+  wire [PGW_TBL_W-1:0] table_entry[0:TBL_SLOTS-1];
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < PGW_TBL_ENTRIES; gt = gt + 1) begin : g_table
+      reg [PGW_TBL_W-1:0] entry_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_q <= {PGW_TBL_W{1'b0}};
+        end else if (wr_en[SEL_TABLE] && apb_idx_q == gt) begin
+          entry_q <= apb_wdata_q[PGW_TBL_W-1:0];
+        end
+      end
+      assign table_entry[gt] = entry_q;
+      assign csr_table[gt*PGW_TBL_W+:PGW_TBL_W] = entry_q;
+    end
+
+    for (gt = PGW_TBL_ENTRIES; gt < TBL_SLOTS; gt = gt + 1) begin : g_table_pad
+      assign table_entry[gt] = {PGW_TBL_W{1'b0}};
+    end
+  endgenerate
+
+  // Interrupt status and mask
+  reg [IRQ_W-1:0] irq_status_q;
+  reg [IRQ_W-1:0] irq_mask_q;
+  reg irq_q;
+  reg [IRQ_W-1:0] irq_event;
+  reg [IRQ_W-1:0] irq_bits;
+  integer ie;
+
+  always @(*) begin
+    irq_event = {IRQ_W{1'b0}};
+    irq_bits  = {IRQ_W{1'b0}};
+    for (ie = 0; ie < NUM_CH; ie = ie + 1) begin
+      irq_event[PGW_IRQ_DONE_LSB+ie] = ch_evt_done[ie];
+      irq_event[PGW_IRQ_FAIL_LSB+ie] = ch_evt_fail[ie];
+      irq_event[PGW_IRQ_RETRAIN_LSB+ie] = ch_evt_retrain[ie];
+      irq_event[PGW_IRQ_PROTO_LSB+ie] = ch_evt_proto[ie];
+      irq_bits[PGW_IRQ_DONE_LSB+ie] = 1'b1;
+      irq_bits[PGW_IRQ_FAIL_LSB+ie] = 1'b1;
+      irq_bits[PGW_IRQ_RETRAIN_LSB+ie] = 1'b1;
+      irq_bits[PGW_IRQ_PROTO_LSB+ie] = 1'b1;
+    end
+  end
+
+  wire [IRQ_W-1:0] irq_clear = wr_en[SEL_IRQ_STATUS] ? apb_wdata_q : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irq_status_d = ((irq_status_q & ~irq_clear) | irq_event) & irq_bits;
+  wire [IRQ_W-1:0] irq_mask_d = wr_en[SEL_IRQ_MASK] ? (apb_wdata_q & irq_bits) : irq_mask_q;
+
+  // Drive the interrupt from the next status so it never lags the register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {IRQ_W{1'b0}};
+      irq_mask_q <= {IRQ_W{1'b0}};
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_mask_q <= irq_mask_d;
+      irq_q <= |(irq_status_d & irq_mask_d);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Channel status words
+  reg [31:0] chan_state_rd;
+  reg [31:0] chan_step_rd;
+  reg [31:0] chan_blackout_rd;
+  reg [31:0] chan_time_rd;
+  reg [31:0] chan_edge_rd;
+  integer ic;
+
+  always @(*) begin
+    chan_state_rd = 32'd0;
+    chan_step_rd = 32'd0;
+    chan_blackout_rd = 32'd0;
+    chan_time_rd = 32'd0;
+    chan_edge_rd = 32'd0;
+    for (ic = 0; ic < NUM_CH; ic = ic + 1) begin
+      if (apb_idx_q[2:0] == ic[2:0]) begin
+        chan_state_rd[1:0] = ch_own[ic*2+:2];
+        chan_state_rd[7:4] = ch_step[ic*PGW_STEP_W+:PGW_STEP_W];
+        chan_state_rd[8] = ch_busy[ic];
+        chan_state_rd[9] = ch_done[ic];
+        chan_state_rd[10] = ch_failed[ic];
+        chan_state_rd[11] = ch_aborted[ic];
+        chan_state_rd[15:12] = ch_retries[ic*4+:4];
+        chan_state_rd[19:16] = ch_err[ic*PGW_ERR_W+:PGW_ERR_W];
+        chan_state_rd[23:20] = ch_fail_step[ic*PGW_STEP_W+:PGW_STEP_W];
+        chan_state_rd[25:24] = ch_trained[ic*2+:2];
+        chan_state_rd[26] = ch_sp[ic];
+        chan_step_rd[2*PGW_NUM_STEPS-1:0] = ch_step_status[ic*2*PGW_NUM_STEPS+:2*PGW_NUM_STEPS];
+        chan_blackout_rd[7:0] = ch_blk_max[ic*8+:8];
+        chan_blackout_rd[8] = ch_blk_over[ic];
+        chan_blackout_rd[31:16] = ch_blk_count[ic*16+:16];
+        chan_time_rd = ch_time[ic*32+:32];
+        chan_edge_rd = ch_edge[ic*32+:32] & CH_EDGE_MASK;
+      end
+    end
+  end
+
+  // Read mux from the registered select
+  reg [PGW_APB_DATA_W-1:0] rd_mux;
+
+  always @(*) begin
+    rd_mux = {PGW_APB_DATA_W{1'b0}};
+    case (apb_sel_q)
+      SEL_ID: rd_mux = PGW_ID_VALUE;
+      SEL_BUILD: rd_mux = BUILD_VALUE;
+      SEL_CTRL: begin
+        rd_mux[PGW_CTRL_TABLE_VALID] = table_valid_q;
+        rd_mux[PGW_CTRL_COLD_START] = |cold_mark_q;
+        rd_mux[PGW_CTRL_RETRAIN] = |retrain_mark_q;
+      end
+      SEL_IRQ_STATUS: rd_mux = irq_status_q;
+      SEL_IRQ_MASK: rd_mux = irq_mask_q;
+      SEL_STEP_EN: rd_mux[PGW_NUM_STEPS-1:0] = step_en_q;
+      SEL_TRIAL_CFG: begin
+        rd_mux[PGW_TC_TRIALS_LSB+:PGW_CNT_W] = trials_q;
+        rd_mux[PGW_TC_THRESH_LSB+:PGW_CNT_W] = thresh_q;
+        rd_mux[PGW_TC_COARSE_LSB+:4] = coarse_q;
+        rd_mux[PGW_TC_HYST_LSB+:PGW_TC_HYST_W] = hyst_q;
+        rd_mux[PGW_TC_BOUND_LSB+:PGW_TC_BOUND_W] = bound_q;
+      end
+      SEL_PAT_CFG: begin
+        rd_mux[PGW_PC_MODE_LSB+:2] = pat_mode_q;
+        rd_mux[PGW_PC_SEED_LSB+:PGW_PC_SEED_W] = pat_seed_q;
+      end
+      SEL_RETRY_CFG: rd_mux[3:0] = retry_q;
+      SEL_CBT_CFG: begin
+        rd_mux[PGW_CC_BIT_LSB+:PGW_CC_BIT_W] = cbt_bit_q;
+        rd_mux[PGW_CC_ROW_LSB+:PGW_VROW_W]   = cbt_row_q;
+        rd_mux[PGW_CC_SEED_LSB+:PGW_TAP_W]   = cbt_seed_q;
+      end
+      SEL_VREF_CA_MAP: begin
+        rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = vref_ca_start_q;
+        rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = vref_ca_step_q;
+      end
+      SEL_VREF_DQ_MAP: begin
+        rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = vref_dq_start_q;
+        rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = vref_dq_step_q;
+      end
+      SEL_HVREF_MAP: begin
+        rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = hvref_start_q;
+        rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = hvref_step_q;
+      end
+      SEL_DEFAULT_CODE: rd_mux[PGW_TAP_W-1:0] = default_code_q;
+      SEL_BLACKOUT_LIMIT: rd_mux[7:0] = blackout_limit_q;
+      SEL_STEP_LIMIT: rd_mux[3:0] = step_limit_q;
+      SEL_WDOG: rd_mux[PGW_TIME_W-1:0] = wdog_entry[apb_idx_q[3:0]];
+      SEL_CH_STATE: rd_mux = chan_state_rd;
+      SEL_CH_STEP_STATUS: rd_mux = chan_step_rd;
+      SEL_CH_BLACKOUT: rd_mux = chan_blackout_rd;
+      SEL_CH_TIME: rd_mux = chan_time_rd;
+      SEL_CH_EDGE: rd_mux = chan_edge_rd;
+      SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_entry[apb_idx_q[PGW_TBL_IDX_W-1:0]];
+      default: rd_mux = {PGW_APB_DATA_W{1'b0}};
+    endcase
+  end
+
+  // Register read data and completion
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_rdata_q <= {PGW_APB_DATA_W{1'b0}};
+      apb_done_q  <= 1'b0;
+    end else begin
+      apb_done_q <= apb_rd_q | apb_res_err_q[1] | res_apb_rvalid;
+      if (apb_rd_q) begin
+        apb_rdata_q <= apb_err_q ? {PGW_APB_DATA_W{1'b0}} : rd_mux;
+      end else if (apb_res_err_q[1]) begin
+        apb_rdata_q <= {PGW_APB_DATA_W{1'b0}};
+      end else if (res_apb_rvalid) begin
+        apb_rdata_q <= {{(PGW_APB_DATA_W - WORD_W) {1'b0}}, res_word};
+      end
+    end
+  end
+
+  // Configuration outputs
+  assign csr_table_valid = table_valid_q;
+  assign csr_step_en = step_en_q;
+  assign csr_retry = retry_q;
+  assign csr_cold_start = cold_mark_q;
+  assign csr_retrain = retrain_mark_q;
+  assign csr_abort = abort_q;
+  assign csr_trials = trials_q;
+  assign csr_thresh = thresh_q;
+  assign csr_coarse = coarse_q;
+  assign csr_hyst = hyst_q;
+  assign csr_bound = bound_q;
+  assign csr_pat_mode = pat_mode_q;
+  assign csr_pat_seed = pat_seed_q;
+  assign csr_cbt_bit = cbt_bit_q;
+  assign csr_cbt_row = cbt_row_q;
+  assign csr_cbt_seed = cbt_seed_q;
+  assign csr_vref_ca_start = vref_ca_start_q;
+  assign csr_vref_ca_step = vref_ca_step_q;
+  assign csr_vref_dq_start = vref_dq_start_q;
+  assign csr_vref_dq_step = vref_dq_step_q;
+  assign csr_hvref_start = hvref_start_q;
+  assign csr_hvref_step = hvref_step_q;
+  assign csr_default_code = default_code_q;
+  assign csr_blackout_limit = blackout_limit_q;
+  assign csr_step_limit = step_limit_q;
+
+  // Results store
+  pgw_csr_res #(
+      .NUM_CH(NUM_CH)
+  ) u_res (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_res_req(apb_res_req_q),
+      .apb_res_addr(apb_idx_q),
+      .res_apb_grant(res_apb_grant),
+      .res_apb_rvalid(res_apb_rvalid),
+      .res_apb_rdata(res_word),
+      .ch_res_valid(ch_res_valid),
+      .csr_res_ready(csr_res_ready),
+      .ch_res_we(ch_res_we),
+      .ch_res_addr(ch_res_addr),
+      .ch_res_wdata(ch_res_wdata),
+      .csr_res_rvalid(csr_res_rvalid),
+      .csr_res_rdata(csr_res_rdata)
+  );
+
+endmodule

@@ -7,10 +7,15 @@ rtl/pgw_dly.v
 rtl/pgw_edge_lane.v
 rtl/pgw_edge.v
 rtl/pgw_pat.v
+rtl/pgw_dfi_cmd.v
+rtl/pgw_dfi_mux.v
 rtl/pgw_dfi.v
+rtl/pgw_seq_init.v
+rtl/pgw_seq_res.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
+rtl/pgw_csr_res.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v
 rtl/pgw_top.v

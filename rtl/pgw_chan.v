@@ -1,0 +1,701 @@
+// One channel
+
+module pgw_chan (
+    clk,
+    rst_n,
+    csr_table_valid,
+    csr_table,
+    csr_step_en,
+    csr_retry,
+    csr_wdog,
+    csr_cold_start,
+    csr_retrain,
+    csr_abort,
+    csr_trials,
+    csr_thresh,
+    csr_coarse,
+    csr_hyst,
+    csr_bound,
+    csr_pat_mode,
+    csr_pat_seed,
+    csr_cbt_bit,
+    csr_cbt_row,
+    csr_cbt_seed,
+    csr_vref_ca_start,
+    csr_vref_ca_step,
+    csr_vref_dq_start,
+    csr_hvref_start,
+    csr_default_code,
+    csr_blackout_limit,
+    csr_step_limit,
+    mc_dfi_address,
+    mc_dfi_cs,
+    mc_dfi_cke,
+    mc_dfi_reset_n,
+    mc_dfi_wrdata,
+    mc_dfi_wrdata_mask,
+    mc_dfi_wrdata_en,
+    mc_dfi_rddata_en,
+    mc_dfi_rddata,
+    mc_dfi_rddata_dbi,
+    mc_dfi_rddata_valid,
+    mc_dfi_init_start,
+    mc_dfi_frequency,
+    mc_dfi_init_complete,
+    mc_dfi_phyupd_req,
+    mc_dfi_phyupd_type,
+    mc_dfi_phyupd_ack,
+    mc_dfi_ctrlupd_req,
+    mc_dfi_ctrlupd_ack,
+    phy_dfi_address,
+    phy_dfi_cs,
+    phy_dfi_cke,
+    phy_dfi_reset_n,
+    phy_dfi_wrdata,
+    phy_dfi_wrdata_mask,
+    phy_dfi_wrdata_en,
+    phy_dfi_rddata_en,
+    phy_dfi_rddata,
+    phy_dfi_rddata_dbi,
+    phy_dfi_rddata_valid,
+    phy_ca_code,
+    phy_cs_code,
+    phy_wdqs_code,
+    phy_gate_code,
+    phy_gate_coarse,
+    phy_trk_code,
+    phy_rdq_code,
+    phy_wdq_code,
+    phy_hvref_code,
+    phy_train_dq_oe,
+    phy_train_dq,
+    phy_train_dqs,
+    phy_dq_sample,
+    phy_gate_dqs,
+    phy_trk_dqs,
+    phy_trk_valid,
+    chan_upd_req,
+    arb_upd_grant,
+    chan_own,
+    chan_busy,
+    chan_step,
+    chan_done,
+    chan_failed,
+    chan_aborted,
+    chan_retries,
+    chan_err,
+    chan_fail_step,
+    chan_trained,
+    chan_sp,
+    chan_step_status,
+    chan_time,
+    chan_blk_max,
+    chan_blk_over,
+    chan_blk_count,
+    chan_edge,
+    chan_evt_done,
+    chan_evt_fail,
+    chan_evt_retrain,
+    chan_evt_proto,
+    chan_init_accept,
+    chan_res_valid,
+    res_ready,
+    chan_res_we,
+    chan_res_addr,
+    chan_res_wdata,
+    res_rvalid,
+    res_rdata
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Table and configuration
+  input wire csr_table_valid;
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
+  input wire [PGW_NUM_STEPS-1:0] csr_step_en;
+  input wire [3:0] csr_retry;
+  input wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
+  input wire csr_cold_start;
+  input wire csr_retrain;
+  input wire csr_abort;
+  input wire [PGW_CNT_W-1:0] csr_trials;
+  input wire [PGW_CNT_W-1:0] csr_thresh;
+  input wire [3:0] csr_coarse;
+  input wire [2:0] csr_hyst;
+  input wire [7:0] csr_bound;
+  input wire [1:0] csr_pat_mode;
+  input wire [22:0] csr_pat_seed;
+  input wire [2:0] csr_cbt_bit;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row;
+  input wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
+  input wire [1:0] csr_vref_ca_step;
+  input wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
+  input wire [PGW_VCODE_W-1:0] csr_hvref_start;
+  input wire [PGW_TAP_W-1:0] csr_default_code;
+  input wire [7:0] csr_blackout_limit;
+  input wire [3:0] csr_step_limit;
+
+  // Controller side
+  input wire [PGW_ADDR_W-1:0] mc_dfi_address;
+  input wire [PGW_PHASES*NUM_RANK-1:0] mc_dfi_cs;
+  input wire [PGW_PHASES*NUM_RANK-1:0] mc_dfi_cke;
+  input wire mc_dfi_reset_n;
+  input wire [PGW_DATA_W-1:0] mc_dfi_wrdata;
+  input wire [PGW_MASK_W-1:0] mc_dfi_wrdata_mask;
+  input wire [PGW_PHASES-1:0] mc_dfi_wrdata_en;
+  input wire [PGW_PHASES-1:0] mc_dfi_rddata_en;
+  output wire [PGW_DATA_W-1:0] mc_dfi_rddata;
+  output wire [PGW_MASK_W-1:0] mc_dfi_rddata_dbi;
+  output wire [PGW_PHASES-1:0] mc_dfi_rddata_valid;
+  input wire mc_dfi_init_start;
+  input wire mc_dfi_frequency;
+  output wire mc_dfi_init_complete;
+  output wire mc_dfi_phyupd_req;
+  output wire [1:0] mc_dfi_phyupd_type;
+  input wire mc_dfi_phyupd_ack;
+  input wire mc_dfi_ctrlupd_req;
+  output wire mc_dfi_ctrlupd_ack;
+
+  // PHY side
+  output wire [PGW_ADDR_W-1:0] phy_dfi_address;
+  output wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cs;
+  output wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cke;
+  output wire phy_dfi_reset_n;
+  output wire [PGW_DATA_W-1:0] phy_dfi_wrdata;
+  output wire [PGW_MASK_W-1:0] phy_dfi_wrdata_mask;
+  output wire [PGW_PHASES-1:0] phy_dfi_wrdata_en;
+  output wire [PGW_PHASES-1:0] phy_dfi_rddata_en;
+  input wire [PGW_DATA_W-1:0] phy_dfi_rddata;
+  input wire [PGW_MASK_W-1:0] phy_dfi_rddata_dbi;
+  input wire [PGW_PHASES-1:0] phy_dfi_rddata_valid;
+
+  // PHY codes
+  output wire [NUM_RANK*PGW_CA_W*PGW_TAP_W-1:0] phy_ca_code;
+  output wire [NUM_RANK*PGW_TAP_W-1:0] phy_cs_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_wdqs_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_gate_code;
+  output wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] phy_gate_coarse;
+  output wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_trk_code;
+  output wire [NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] phy_rdq_code;
+  output wire [NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] phy_wdq_code;
+  output wire [PGW_VCODE_W-1:0] phy_hvref_code;
+
+  // PHY training sideband
+  output wire [PGW_DQ_W-1:0] phy_train_dq_oe;
+  output wire [PGW_DQ_W-1:0] phy_train_dq;
+  output wire [PGW_BYTES-1:0] phy_train_dqs;
+  input wire [PGW_DQ_W-1:0] phy_dq_sample;
+  input wire [PGW_BYTES-1:0] phy_gate_dqs;
+  input wire [NUM_RANK*PGW_BYTES-1:0] phy_trk_dqs;
+  input wire phy_trk_valid;
+
+  // Update window stagger
+  output wire chan_upd_req;
+  input wire arb_upd_grant;
+
+  // Status
+  output wire [1:0] chan_own;
+  output wire chan_busy;
+  output wire [PGW_STEP_W-1:0] chan_step;
+  output wire chan_done;
+  output wire chan_failed;
+  output wire chan_aborted;
+  output wire [3:0] chan_retries;
+  output wire [PGW_ERR_W-1:0] chan_err;
+  output wire [PGW_STEP_W-1:0] chan_fail_step;
+  output wire [1:0] chan_trained;
+  output wire chan_sp;
+  output wire [2*PGW_NUM_STEPS-1:0] chan_step_status;
+  output wire [31:0] chan_time;
+  output wire [7:0] chan_blk_max;
+  output wire chan_blk_over;
+  output wire [15:0] chan_blk_count;
+  output wire [31:0] chan_edge;
+  output wire chan_evt_done;
+  output wire chan_evt_fail;
+  output wire chan_evt_retrain;
+  output wire chan_evt_proto;
+  output wire chan_init_accept;
+
+  // Results store port
+  output wire chan_res_valid;
+  input wire res_ready;
+  output wire chan_res_we;
+  output wire [7:0] chan_res_addr;
+  output wire [15:0] chan_res_wdata;
+  input wire res_rvalid;
+  input wire [15:0] res_rdata;
+
+  // Engine port wires
+  wire dfi_init_req;
+  wire dfi_init_sp;
+  wire dfi_init_restart;
+  wire seq_init_done;
+  wire [1:0] dfi_own_state;
+  wire dfi_cmd_idle;
+  wire dfi_upd_open;
+  wire dfi_proto_err;
+  wire dfi_window_open;
+
+  wire cmd_valid;
+  wire cmd_ready;
+  wire [PGW_OP_W-1:0] cmd_op;
+  wire cmd_rank;
+  wire [5:0] cmd_addr;
+  wire [7:0] cmd_data;
+  wire [PGW_CA_W-1:0] cmd_ca;
+  wire [PGW_TIDX_W-1:0] cmd_wait_idx;
+  wire rsp_valid;
+  wire [15:0] rsp_data;
+
+  wire dly_req_valid;
+  wire dly_req_ready;
+  wire [2:0] dly_req_op;
+  wire dly_req_rank;
+  wire [PGW_GRP_W-1:0] dly_req_group;
+  wire [PGW_LANES-1:0] dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] dly_req_codes;
+  wire dly_rsp_valid;
+  wire dly_rsp_at_target;
+  wire [PGW_TAP_W-1:0] dly_rd_data;
+  wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
+  wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_dq;
+
+  // Sequencer wires
+  wire [PGW_OWNER_W-1:0] seq_owner;
+  wire seq_step_start;
+  wire [PGW_STEP_W-1:0] seq_step_id;
+  wire seq_step_rank;
+  wire seq_step_sp;
+  wire seq_step_abort;
+  wire seq_step_kill;
+  wire seq_cmd_valid;
+  wire [PGW_OP_W-1:0] seq_cmd_op;
+  wire seq_cmd_rank;
+  wire [5:0] seq_cmd_addr;
+  wire [7:0] seq_cmd_data;
+  wire [PGW_CA_W-1:0] seq_cmd_ca;
+  wire [PGW_TIDX_W-1:0] seq_cmd_wait_idx;
+  wire seq_dly_req_valid;
+  wire [2:0] seq_dly_req_op;
+  wire seq_dly_req_rank;
+  wire [PGW_GRP_W-1:0] seq_dly_req_group;
+  wire [PGW_LANES-1:0] seq_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] seq_dly_req_codes;
+  wire seq_dly_rd_rank;
+  wire [PGW_SLOT_W-1:0] seq_dly_rd_slot;
+
+  // Command bus training wires
+  wire cbt_done;
+  wire cbt_ok;
+  wire [PGW_ERR_W-1:0] cbt_err;
+  wire cbt_busy;
+  wire [31:0] cbt_edge_info;
+  wire cbt_cmd_valid;
+  wire [PGW_OP_W-1:0] cbt_cmd_op;
+  wire cbt_cmd_rank;
+  wire [5:0] cbt_cmd_addr;
+  wire [7:0] cbt_cmd_data;
+  wire [PGW_CA_W-1:0] cbt_cmd_ca;
+  wire [PGW_TIDX_W-1:0] cbt_cmd_wait_idx;
+  wire cbt_dly_req_valid;
+  wire [2:0] cbt_dly_req_op;
+  wire cbt_dly_req_rank;
+  wire [PGW_GRP_W-1:0] cbt_dly_req_group;
+  wire [PGW_LANES-1:0] cbt_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] cbt_dly_req_codes;
+  wire [PGW_DQ_W-1:0] cbt_dq_oe;
+  wire [PGW_DQ_W-1:0] cbt_dq;
+  wire [PGW_BYTES-1:0] cbt_dqs;
+
+  // Edge search wires
+  wire cbt_edge_start;
+  wire cbt_edge_abort;
+  wire [PGW_LANES-1:0] cbt_edge_lane_en;
+  wire [PGW_LANE_CODES_W-1:0] cbt_edge_seed;
+  wire [3:0] cbt_edge_coarse;
+  wire [2:0] cbt_edge_hyst;
+  wire [PGW_CNT_W-1:0] cbt_edge_thresh;
+  wire [7:0] cbt_edge_bound;
+  wire edge_busy;
+  wire prb_req_valid;
+  wire cbt_prb_req_ready;
+  wire [PGW_LANES-1:0] prb_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] prb_req_codes;
+  wire cbt_prb_rsp_valid;
+  wire [PGW_LANE_CNT_W-1:0] cbt_prb_rsp_count;
+  wire edge_done;
+  wire [PGW_LANE_CODES_W-1:0] edge_left;
+  wire [PGW_LANE_CODES_W-1:0] edge_right;
+  wire [PGW_LANE_CODES_W-1:0] edge_centre;
+  wire [PGW_LANE_STAT_W-1:0] edge_status;
+
+  // Pattern wires
+  wire cbt_pat_start;
+  wire cbt_pat_clear;
+  wire [1:0] cbt_pat_mode;
+  wire [22:0] cbt_pat_seed;
+  wire [PGW_CNT_W-1:0] cbt_pat_trials;
+  wire [3:0] cbt_pat_beats;
+  wire [4:0] cbt_pat_lanes;
+  wire [PGW_LANES-1:0] cbt_pat_lane_en;
+  wire gen_valid;
+  wire cbt_gen_ready;
+  wire [PGW_BEATS*PGW_LANES-1:0] gen_data;
+  wire cbt_cmp_valid;
+  wire [PGW_BEATS*PGW_LANES-1:0] cbt_cmp_data;
+  wire res_valid;
+  wire [PGW_LANE_CNT_W-1:0] res_count;
+  wire [PGW_CNT_W-1:0] res_all_count;
+
+  // Select the engine owner
+  wire owner_is_cbt = (seq_owner == PGW_OWNER_CBT);
+
+  assign cmd_valid = owner_is_cbt ? cbt_cmd_valid : seq_cmd_valid;
+  assign cmd_op = owner_is_cbt ? cbt_cmd_op : seq_cmd_op;
+  assign cmd_rank = owner_is_cbt ? cbt_cmd_rank : seq_cmd_rank;
+  assign cmd_addr = owner_is_cbt ? cbt_cmd_addr : seq_cmd_addr;
+  assign cmd_data = owner_is_cbt ? cbt_cmd_data : seq_cmd_data;
+  assign cmd_ca = owner_is_cbt ? cbt_cmd_ca : seq_cmd_ca;
+  assign cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx : seq_cmd_wait_idx;
+
+  assign dly_req_valid = owner_is_cbt ? cbt_dly_req_valid : seq_dly_req_valid;
+  assign dly_req_op = owner_is_cbt ? cbt_dly_req_op : seq_dly_req_op;
+  assign dly_req_rank = owner_is_cbt ? cbt_dly_req_rank : seq_dly_req_rank;
+  assign dly_req_group = owner_is_cbt ? cbt_dly_req_group : seq_dly_req_group;
+  assign dly_req_mask = owner_is_cbt ? cbt_dly_req_mask : seq_dly_req_mask;
+  assign dly_req_codes = owner_is_cbt ? cbt_dly_req_codes : seq_dly_req_codes;
+
+  // Drive the training sideband only while training owns it
+  assign phy_train_dq_oe = owner_is_cbt ? cbt_dq_oe : {PGW_DQ_W{1'b0}};
+  assign phy_train_dq = owner_is_cbt ? cbt_dq : {PGW_DQ_W{1'b0}};
+  assign phy_train_dqs = owner_is_cbt ? cbt_dqs : {PGW_BYTES{1'b0}};
+
+  assign dfi_window_open = (dfi_own_state == PGW_OWN_INIT) || (dfi_own_state == PGW_OWN_UPD);
+
+  // Tracking is not built, so no window is asked for
+  assign chan_upd_req = 1'b0;
+  assign chan_evt_retrain = 1'b0;
+  assign chan_evt_proto = dfi_proto_err;
+
+  // Status
+  assign chan_own = dfi_own_state;
+  assign chan_edge = cbt_edge_info;
+
+  pgw_dfi #(
+      .NUM_RANK(NUM_RANK)
+  ) u_dfi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table_valid(csr_table_valid),
+      .csr_table(csr_table),
+      .csr_blackout_limit(csr_blackout_limit),
+      .mc_dfi_address(mc_dfi_address),
+      .mc_dfi_cs(mc_dfi_cs),
+      .mc_dfi_cke(mc_dfi_cke),
+      .mc_dfi_reset_n(mc_dfi_reset_n),
+      .mc_dfi_wrdata(mc_dfi_wrdata),
+      .mc_dfi_wrdata_mask(mc_dfi_wrdata_mask),
+      .mc_dfi_wrdata_en(mc_dfi_wrdata_en),
+      .mc_dfi_rddata_en(mc_dfi_rddata_en),
+      .mc_dfi_rddata(mc_dfi_rddata),
+      .mc_dfi_rddata_dbi(mc_dfi_rddata_dbi),
+      .mc_dfi_rddata_valid(mc_dfi_rddata_valid),
+      .mc_dfi_init_start(mc_dfi_init_start),
+      .mc_dfi_frequency(mc_dfi_frequency),
+      .mc_dfi_init_complete(mc_dfi_init_complete),
+      .mc_dfi_phyupd_req(mc_dfi_phyupd_req),
+      .mc_dfi_phyupd_type(mc_dfi_phyupd_type),
+      .mc_dfi_phyupd_ack(mc_dfi_phyupd_ack),
+      .mc_dfi_ctrlupd_req(mc_dfi_ctrlupd_req),
+      .mc_dfi_ctrlupd_ack(mc_dfi_ctrlupd_ack),
+      .phy_dfi_address(phy_dfi_address),
+      .phy_dfi_cs(phy_dfi_cs),
+      .phy_dfi_cke(phy_dfi_cke),
+      .phy_dfi_reset_n(phy_dfi_reset_n),
+      .phy_dfi_wrdata(phy_dfi_wrdata),
+      .phy_dfi_wrdata_mask(phy_dfi_wrdata_mask),
+      .phy_dfi_wrdata_en(phy_dfi_wrdata_en),
+      .phy_dfi_rddata_en(phy_dfi_rddata_en),
+      .phy_dfi_rddata(phy_dfi_rddata),
+      .phy_dfi_rddata_dbi(phy_dfi_rddata_dbi),
+      .phy_dfi_rddata_valid(phy_dfi_rddata_valid),
+      .phy_dq_sample(phy_dq_sample),
+      .dfi_init_req(dfi_init_req),
+      .dfi_init_sp(dfi_init_sp),
+      .dfi_init_restart(dfi_init_restart),
+      .seq_init_done(seq_init_done),
+      .dfi_own_state(dfi_own_state),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd_op(cmd_op),
+      .cmd_rank(cmd_rank),
+      .cmd_addr(cmd_addr),
+      .cmd_data(cmd_data),
+      .cmd_ca(cmd_ca),
+      .cmd_wait_idx(cmd_wait_idx),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data),
+      .dfi_cmd_idle(dfi_cmd_idle),
+      .upd_req(1'b0),
+      .upd_grant(arb_upd_grant),
+      .dfi_upd_open(dfi_upd_open),
+      .upd_done(1'b0),
+      .dfi_proto_err(dfi_proto_err),
+      .dfi_blk_max(chan_blk_max),
+      .dfi_blk_over(chan_blk_over),
+      .dfi_blk_count(chan_blk_count)
+  );
+
+  pgw_seq #(
+      .NUM_RANK(NUM_RANK)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_step_en(csr_step_en),
+      .csr_retry(csr_retry),
+      .csr_wdog(csr_wdog),
+      .csr_cold_start(csr_cold_start),
+      .csr_retrain(csr_retrain),
+      .csr_abort(csr_abort),
+      .dfi_init_req(dfi_init_req),
+      .dfi_init_sp(dfi_init_sp),
+      .dfi_init_restart(dfi_init_restart),
+      .seq_init_done(seq_init_done),
+      .seq_init_accept(chan_init_accept),
+      .dfi_own_state(dfi_own_state),
+      .dfi_cmd_idle(dfi_cmd_idle),
+      .seq_owner(seq_owner),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_sp(seq_step_sp),
+      .seq_step_abort(seq_step_abort),
+      .seq_step_kill(seq_step_kill),
+      .step_done(cbt_done),
+      .step_ok(cbt_ok),
+      .step_err(cbt_err),
+      .cbt_edge_info(cbt_edge_info),
+      .seq_cmd_valid(seq_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .seq_cmd_op(seq_cmd_op),
+      .seq_cmd_rank(seq_cmd_rank),
+      .seq_cmd_addr(seq_cmd_addr),
+      .seq_cmd_data(seq_cmd_data),
+      .seq_cmd_ca(seq_cmd_ca),
+      .seq_cmd_wait_idx(seq_cmd_wait_idx),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data),
+      .seq_dly_req_valid(seq_dly_req_valid),
+      .dly_req_ready(dly_req_ready),
+      .seq_dly_req_op(seq_dly_req_op),
+      .seq_dly_req_rank(seq_dly_req_rank),
+      .seq_dly_req_group(seq_dly_req_group),
+      .seq_dly_req_mask(seq_dly_req_mask),
+      .seq_dly_req_codes(seq_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid),
+      .seq_dly_rd_rank(seq_dly_rd_rank),
+      .seq_dly_rd_slot(seq_dly_rd_slot),
+      .dly_rd_data(dly_rd_data),
+      .seq_res_valid(chan_res_valid),
+      .res_ready(res_ready),
+      .seq_res_we(chan_res_we),
+      .seq_res_addr(chan_res_addr),
+      .seq_res_wdata(chan_res_wdata),
+      .res_rvalid(res_rvalid),
+      .res_rdata(res_rdata),
+      .seq_busy(chan_busy),
+      .seq_step(chan_step),
+      .seq_done(chan_done),
+      .seq_failed(chan_failed),
+      .seq_aborted(chan_aborted),
+      .seq_retries(chan_retries),
+      .seq_err(chan_err),
+      .seq_fail_step(chan_fail_step),
+      .seq_trained(chan_trained),
+      .seq_sp(chan_sp),
+      .seq_step_status(chan_step_status),
+      .seq_time(chan_time),
+      .seq_evt_done(chan_evt_done),
+      .seq_evt_fail(chan_evt_fail)
+  );
+
+  pgw_cbt #(
+      .NUM_RANK(NUM_RANK)
+  ) u_cbt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_cbt_bit(csr_cbt_bit),
+      .csr_cbt_row(csr_cbt_row),
+      .csr_cbt_seed(csr_cbt_seed),
+      .csr_vref_ca_start(csr_vref_ca_start),
+      .csr_vref_ca_step(csr_vref_ca_step),
+      .csr_trials(csr_trials),
+      .csr_thresh(csr_thresh),
+      .csr_coarse(csr_coarse),
+      .csr_hyst(csr_hyst),
+      .csr_bound(csr_bound),
+      .csr_pat_mode(csr_pat_mode),
+      .csr_pat_seed(csr_pat_seed),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_sp(seq_step_sp),
+      .seq_step_abort(seq_step_abort),
+      .seq_step_kill(seq_step_kill),
+      .cbt_done(cbt_done),
+      .cbt_ok(cbt_ok),
+      .cbt_err(cbt_err),
+      .cbt_busy(cbt_busy),
+      .cbt_edge_info(cbt_edge_info),
+      .cbt_cmd_valid(cbt_cmd_valid),
+      .cmd_ready(cmd_ready & owner_is_cbt),
+      .cbt_cmd_op(cbt_cmd_op),
+      .cbt_cmd_rank(cbt_cmd_rank),
+      .cbt_cmd_addr(cbt_cmd_addr),
+      .cbt_cmd_data(cbt_cmd_data),
+      .cbt_cmd_ca(cbt_cmd_ca),
+      .cbt_cmd_wait_idx(cbt_cmd_wait_idx),
+      .rsp_valid(rsp_valid & owner_is_cbt),
+      .rsp_data(rsp_data),
+      .cbt_dly_req_valid(cbt_dly_req_valid),
+      .dly_req_ready(dly_req_ready & owner_is_cbt),
+      .cbt_dly_req_op(cbt_dly_req_op),
+      .cbt_dly_req_rank(cbt_dly_req_rank),
+      .cbt_dly_req_group(cbt_dly_req_group),
+      .cbt_dly_req_mask(cbt_dly_req_mask),
+      .cbt_dly_req_codes(cbt_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid & owner_is_cbt),
+      .dly_vref_ca(dly_vref_ca),
+      .cbt_edge_start(cbt_edge_start),
+      .cbt_edge_abort(cbt_edge_abort),
+      .cbt_edge_lane_en(cbt_edge_lane_en),
+      .cbt_edge_seed(cbt_edge_seed),
+      .cbt_edge_coarse(cbt_edge_coarse),
+      .cbt_edge_hyst(cbt_edge_hyst),
+      .cbt_edge_thresh(cbt_edge_thresh),
+      .cbt_edge_bound(cbt_edge_bound),
+      .edge_busy(edge_busy),
+      .prb_req_valid(prb_req_valid),
+      .cbt_prb_req_ready(cbt_prb_req_ready),
+      .prb_req_mask(prb_req_mask),
+      .prb_req_codes(prb_req_codes),
+      .cbt_prb_rsp_valid(cbt_prb_rsp_valid),
+      .cbt_prb_rsp_count(cbt_prb_rsp_count),
+      .edge_done(edge_done),
+      .edge_left(edge_left),
+      .edge_right(edge_right),
+      .edge_centre(edge_centre),
+      .edge_status(edge_status),
+      .cbt_pat_start(cbt_pat_start),
+      .cbt_pat_clear(cbt_pat_clear),
+      .cbt_pat_mode(cbt_pat_mode),
+      .cbt_pat_seed(cbt_pat_seed),
+      .cbt_pat_trials(cbt_pat_trials),
+      .cbt_pat_beats(cbt_pat_beats),
+      .cbt_pat_lanes(cbt_pat_lanes),
+      .cbt_pat_lane_en(cbt_pat_lane_en),
+      .gen_valid(gen_valid),
+      .cbt_gen_ready(cbt_gen_ready),
+      .gen_data(gen_data),
+      .cbt_cmp_valid(cbt_cmp_valid),
+      .cbt_cmp_data(cbt_cmp_data),
+      .res_valid(res_valid),
+      .res_count(res_count),
+      .cbt_dq_oe(cbt_dq_oe),
+      .cbt_dq(cbt_dq),
+      .cbt_dqs(cbt_dqs)
+  );
+
+  pgw_edge u_edge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .edge_start(cbt_edge_start),
+      .edge_abort(cbt_edge_abort),
+      .edge_lane_en(cbt_edge_lane_en),
+      .edge_seed(cbt_edge_seed),
+      .edge_coarse(cbt_edge_coarse),
+      .edge_hyst(cbt_edge_hyst),
+      .edge_thresh(cbt_edge_thresh),
+      .edge_bound(cbt_edge_bound),
+      .edge_busy(edge_busy),
+      .prb_req_valid(prb_req_valid),
+      .prb_req_ready(cbt_prb_req_ready),
+      .prb_req_mask(prb_req_mask),
+      .prb_req_codes(prb_req_codes),
+      .prb_rsp_valid(cbt_prb_rsp_valid),
+      .prb_rsp_count(cbt_prb_rsp_count),
+      .edge_done(edge_done),
+      .edge_left(edge_left),
+      .edge_right(edge_right),
+      .edge_centre(edge_centre),
+      .edge_status(edge_status)
+  );
+
+  pgw_pat u_pat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pat_start(cbt_pat_start),
+      .pat_clear(cbt_pat_clear),
+      .pat_mode(cbt_pat_mode),
+      .pat_seed(cbt_pat_seed),
+      .pat_trials(cbt_pat_trials),
+      .pat_beats(cbt_pat_beats),
+      .pat_lanes(cbt_pat_lanes),
+      .pat_lane_en(cbt_pat_lane_en),
+      .gen_valid(gen_valid),
+      .gen_ready(cbt_gen_ready),
+      .gen_data(gen_data),
+      .cmp_valid(cbt_cmp_valid),
+      .cmp_data(cbt_cmp_data),
+      .res_valid(res_valid),
+      .res_count(res_count),
+      .res_all_count(res_all_count)
+  );
+
+  pgw_dly #(
+      .NUM_RANK(NUM_RANK)
+  ) u_dly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dfi_window_open(dfi_window_open),
+      .csr_default_code(csr_default_code),
+      .csr_step_limit(csr_step_limit),
+      .csr_vref_ca_start(csr_vref_ca_start),
+      .csr_vref_dq_start(csr_vref_dq_start),
+      .csr_hvref_start(csr_hvref_start),
+      .dly_req_valid(dly_req_valid),
+      .dly_req_ready(dly_req_ready),
+      .dly_req_op(dly_req_op),
+      .dly_req_rank(dly_req_rank),
+      .dly_req_group(dly_req_group),
+      .dly_req_mask(dly_req_mask),
+      .dly_req_codes(dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid),
+      .dly_rsp_at_target(dly_rsp_at_target),
+      .dly_rd_rank(seq_dly_rd_rank),
+      .dly_rd_slot(seq_dly_rd_slot),
+      .dly_rd_data(dly_rd_data),
+      .dly_ca_code(phy_ca_code),
+      .dly_cs_code(phy_cs_code),
+      .dly_wdqs_code(phy_wdqs_code),
+      .dly_gate_code(phy_gate_code),
+      .dly_gate_coarse(phy_gate_coarse),
+      .dly_trk_code(phy_trk_code),
+      .dly_rdq_code(phy_rdq_code),
+      .dly_wdq_code(phy_wdq_code),
+      .dly_hvref_code(phy_hvref_code),
+      .dly_vref_ca(dly_vref_ca),
+      .dly_vref_dq(dly_vref_dq)
+  );
+
+endmodule

@@ -344,7 +344,11 @@ are ignored.
 
 The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
 walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must
-stay within 7 bits. ``STEP`` = 0 holds every row at ``START``.
+stay within 7 bits. ``STEP`` = 0 holds every row at ``START``. The block takes
+``START`` as the devices' VREF value after initialization, so it must equal the
+VREF(CA) and VREF(DQ) values that the initial MRW list writes (or the device
+default when the list writes none). A cleanup restores the VREF value that the
+block last wrote or, before any write, ``START``.
 
 ``CH_STATE`` fields:
 
@@ -448,7 +452,7 @@ Offset  Name                Minimum time
 5       ``T_MRW``           MRW to the next MRW
 6       ``T_MRD``           MRW to any other command
 7       ``T_MRR``           MRR to the next command
-8       ``T_RDLAT``         read command to its first valid phase at ``phy_dfi_rddata_valid``
+8       ``T_RDLAT``         a phase of ``phy_dfi_rddata_en`` to the same phase of ``phy_dfi_rddata_valid``
 9       ``T_CACKEL``        CBT-entry MRW to CKE low
 10      ``T_CAENT``         CKE low to the first VREF(CA) strobe or CS pulse
 11      ``T_DSTRAIN``       VREF(CA) value on DQ to the strobe

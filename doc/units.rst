@@ -52,8 +52,10 @@ their issue clock on. ``RST_LO`` drives ``phy_dfi_reset_n`` low and every CKE
 low, and ``RST_HI`` drives ``phy_dfi_reset_n`` high. ``WAIT`` issues nothing.
 MRR also drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue clock.
 
-The engine decodes every command on the PHY side, the controller's included,
-by the first-edge CA of each phase whose ``CS`` is high. ACT-1, RD-1, WR-1 and
+The MPC operand is taken from ``data[6:0]``. The engine decodes every
+command on the PHY side, the controller's included, by the first-edge CA of
+each phase whose ``CS`` is high. The block's own CBT pulses are left out,
+because the device does not decode commands in CBT. ACT-1, RD-1, WR-1 and
 MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
 CAS-2 and MRW-2 continue one.
 
@@ -112,6 +114,10 @@ result is replaced by 1.
 In walking-one mode, beat ``j`` of the run (counting beats from zero over all
 trials) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
 
+``N`` = 0 ends the run at once with zero counts. ``B`` = 0 acts as 1 and a
+larger ``B`` than 8 as 8, and ``L`` = 0 acts as 1 and a larger ``L`` than 18 as
+18. Lanes at or above ``L`` carry zero and never count.
+
 Every generated trial is pushed into an expected-data FIFO of eight entries,
 and generation stalls while the FIFO is full. Each returned trial is compared
 with the oldest entry. A lane passes a trial when every one of its ``B`` beats
@@ -160,7 +166,12 @@ with the bound flag, and any edge not yet found reads as the seed. A lane that
 ends with no pass reports the seed as both edges and centre.
 
 The result of a lane is its left edge, right edge, centre and four status
-flags (bit 0 no pass, bit 1 clipped low, bit 2 clipped high, bit 3 bound). A
+flags (bit 0 no pass, bit 1 clipped low, bit 2 clipped high, bit 3 bound).
+A flag set earlier in the search stays set, so clipped high can come with no
+pass or bound. A bound of zero ends every lane at once with the bound flag and
+no probe. A lane's centre after the bound is ``(left + right) >> 1`` with any
+missing edge read as the seed. A disabled lane reports zero for its edges,
+centre and flags. A
 probe includes exactly the lanes that are enabled and have not ended, and only
 their codes are written for the probe. The search is done when every enabled
 lane has ended.
@@ -252,9 +263,10 @@ through ``VREF_CA_MAP``. Field writes use the set point's base entries.
    probe, write the CA code, apply it, and send ``N`` CBT pulses with the
    patterns of ``pgw_pat`` (``B`` = 1, ``L`` = 6), each after ``T_CACD``. The
    feedback of CA bit ``i`` is DQ lane ``entry 0x90+i`` of the response.
-5. If the lane ended with no pass or the bound flag, the step fails. Otherwise
-   write and apply the centre as the bit's code, and record the VREF(CA) code
-   of the row in the rank's mirror.
+5. If the lane ended with no pass or the bound flag, the step runs the
+   cleanup below and fails with that error, because the last probed code may
+   lie outside the eye. Otherwise write and apply the centre as the bit's
+   code, and record the VREF(CA) code of the row in the rank's mirror.
 6. Exit. ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write
    ``F_CBT`` = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the mirror's code.
    Release every driven DQ lane.

@@ -1,0 +1,1290 @@
+// Top-level tests
+
+// Test configuration
+integer cfg_sp;
+integer cfg_bit;
+integer cfg_row;
+integer cfg_seed_code;
+integer cfg_trials;
+integer cfg_thresh;
+integer cfg_coarse;
+integer cfg_hyst;
+integer cfg_bound;
+integer cfg_pat_mode;
+integer cfg_pat_seed;
+integer cfg_vca_start;
+integer cfg_vca_step;
+integer cfg_vdq_start;
+integer cfg_hv_start;
+integer cfg_default_code;
+integer cfg_retry;
+integer cfg_wdog[PGW_NUM_WDOG];
+integer trained_sp[MAX_CH];
+integer vref_power_on[MAX_CH][MAX_RANK];
+reg [NUM_CH-1:0] forbid_complete;
+
+localparam integer KIND_RO = 1;
+localparam integer EYE_CS = PGW_CA_W;
+localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
+localparam integer KIND_RW = 2;
+
+typedef struct packed {
+  int left;
+  int right;
+  int centre;
+  int flags;
+  int probes;
+  int ended;
+  int sessions;
+  int trials;
+  int last_code;
+  int mismatches;
+} search_t;
+
+initial forbid_complete = '0;
+
+// Count a failed check
+task automatic fail(input string what);
+  $display("ERROR %0s (cycle %0d, %0t)", what, cyc, $time);
+  errors = errors + 1;
+endtask
+
+task automatic check_eq(input string what, input longint seen, input longint expected);
+  if (seen != expected) fail($sformatf("%0s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+endtask
+
+// Flag init_complete while it must stay low
+always @(negedge clk) begin
+  if (rst_n && (forbid_complete & mc_dfi_init_complete) != '0) begin
+    $display("ERROR init_complete %b high while it must stay low at %0t", mc_dfi_init_complete,
+             $time);
+    errors = errors + 1;
+  end
+end
+
+// Reset and register access
+
+// Hold reset, release it between edges and return at the first edge after the release
+task automatic reset_to_first_edge(input integer clocks);
+  rst_n = 1'b0;
+  repeat (clocks) @(posedge clk);
+  #(0.3);
+  rst_n = 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic do_reset(input integer clocks);
+  integer c;
+  reset_to_first_edge(clocks);
+  repeat (3) @(posedge clk);
+  for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
+endtask
+
+task automatic reg_write(input [15:0] addr, input [31:0] data);
+  bit err;
+  apb.write(addr, data, err);
+  if (err) fail($sformatf("APB write 0x%04h = 0x%08h refused", addr, data));
+endtask
+
+task automatic reg_read(input [15:0] addr, output [31:0] data);
+  bit err;
+  apb.read(addr, data, err);
+  if (err) fail($sformatf("APB read 0x%04h refused", addr));
+endtask
+
+function automatic [15:0] ch_reg(input integer c, input [15:0] ofs);
+  return PGW_REG_CH_BASE + 16'(c) * PGW_REG_CH_STRIDE + ofs;
+endfunction
+
+function automatic [15:0] results_addr(input integer c, input integer r, input integer sp,
+                                       input integer slot);
+  return PGW_REG_RESULTS_BASE + 16'(4 * ((c << 8) | (r << 7) | (sp << 6) | slot));
+endfunction
+
+// Configuration
+
+function automatic [31:0] trial_cfg_value();
+  return 32'(cfg_trials | (cfg_thresh << 4) | (cfg_coarse << 8) | (cfg_hyst << 12) | (cfg_bound << 16));
+endfunction
+
+function automatic [31:0] pat_cfg_value();
+  return 32'(cfg_pat_mode | (cfg_pat_seed << 8));
+endfunction
+
+function automatic [31:0] cbt_cfg_value();
+  return 32'(cfg_bit | (cfg_row << 8) | (cfg_seed_code << 16));
+endfunction
+
+function automatic integer row_code();
+  return cfg_vca_start + cfg_row * cfg_vca_step;
+endfunction
+
+task automatic config_defaults();
+  integer i;
+  cfg_sp = 1;
+  cfg_bit = PGW_RST_CBT_CFG[2:0];
+  cfg_row = PGW_RST_CBT_CFG[13:8];
+  cfg_seed_code = PGW_RST_CBT_CFG[22:16];
+  cfg_trials = PGW_RST_TRIAL_CFG[3:0];
+  cfg_thresh = PGW_RST_TRIAL_CFG[7:4];
+  cfg_coarse = PGW_RST_TRIAL_CFG[11:8];
+  cfg_hyst = PGW_RST_TRIAL_CFG[14:12];
+  cfg_bound = PGW_RST_TRIAL_CFG[23:16];
+  cfg_pat_mode = PGW_RST_PAT_CFG[1:0];
+  cfg_pat_seed = PGW_RST_PAT_CFG[30:8];
+  cfg_vca_start = PGW_RST_VREF_MAP[6:0];
+  cfg_vca_step = PGW_RST_VREF_MAP[9:8];
+  cfg_vdq_start = PGW_RST_VREF_MAP[6:0];
+  cfg_hv_start = PGW_RST_VREF_MAP[6:0];
+  cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
+  cfg_retry = PGW_RST_RETRY_CFG[3:0];
+  for (i = 0; i < PGW_NUM_WDOG; i = i + 1) cfg_wdog[i] = PGW_RST_WDOG;
+endtask
+
+// Draw a legal configuration around the reset values
+task automatic config_random();
+  config_defaults();
+  cfg_pat_mode = $urandom_range(0, 3);
+  cfg_pat_seed = $urandom_range(1, 32'h7F_FFFF);
+  cfg_vca_start = $urandom_range(4, 24);
+  cfg_row = $urandom_range(16, 36);
+  cfg_hv_start = $urandom_range(0, 40);
+  cfg_vdq_start = $urandom_range(0, 40);
+  cfg_default_code = $urandom_range(62, 66);
+  cfg_coarse = $urandom_range(4, 10);
+  cfg_hyst = $urandom_range(1, 3);
+  cfg_trials = $urandom_range(6, 10);
+  cfg_thresh = cfg_trials - $urandom_range(0, 1);
+  cfg_seed_code = ($urandom_range(0, 1) == 0) ? cfg_default_code : $urandom_range(0, 127);
+endtask
+
+task automatic write_config();
+  integer i;
+  reg_write(PGW_REG_TRIAL_CFG, trial_cfg_value());
+  reg_write(PGW_REG_PAT_CFG, pat_cfg_value());
+  reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
+  reg_write(PGW_REG_VREF_CA_MAP, 32'(cfg_vca_start | (cfg_vca_step << 8)));
+  reg_write(PGW_REG_VREF_DQ_MAP, 32'(cfg_vdq_start | (1 << 8)));
+  reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
+  reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
+  reg_write(PGW_REG_RETRY_CFG, 32'(cfg_retry));
+  for (i = 0; i < PGW_NUM_WDOG; i = i + 1)
+    reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
+  $display(
+      "config: bit %0d row %0d (VREF(CA) code %0d) seed code %0d, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
+      cfg_bit, cfg_row, row_code(), cfg_seed_code, cfg_trials, cfg_thresh, cfg_coarse, cfg_hyst,
+      cfg_bound, cfg_pat_mode, cfg_pat_seed, cfg_default_code, cfg_retry);
+endtask
+
+task automatic load_table();
+  integer i;
+  for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1)
+    reg_write(PGW_REG_TABLE_BASE + 16'(4 * i), 32'(table_entry(i)));
+  $display("table: %0d entries written", PGW_TBL_ENTRIES);
+endtask
+
+task automatic set_table_valid();
+  reg_write(PGW_REG_CTRL, 32'h1 << PGW_CTRL_TABLE_VALID);
+endtask
+
+// Device models
+
+task automatic phy_query();
+  ->phy_query_ev;
+  #(0.01);
+endtask
+
+task automatic add_eye(input integer c, input integer r, input integer b, input integer sp,
+                       input integer centre, input integer width, input integer vref_centre,
+                       input integer half_height);
+  eye_t e;
+  e.ch = 8'(c);
+  e.rank = 8'(r);
+  e.bit_index = 8'(b);
+  e.sp = 8'(sp);
+  e.centre = 8'(centre);
+  e.width = 8'(width);
+  e.vref_centre = 8'(vref_centre);
+  e.half_height = 8'(half_height);
+  eye_cmds.push_back(e);
+endtask
+
+task automatic apply_eyes();
+  q_phy_sp = cfg_sp;
+  ->phy_setup_ev;
+  #(0.01);
+  eye_cmds.delete();
+endtask
+
+// Centre the eyes between the device's VREF(CA) default and the trained row
+function automatic integer eye_vref_centre();
+  return (row_code() + VREF_CA_DEVICE_DEFAULT) / 2;
+endfunction
+
+// Put the trained bit's eye around the default code with a random centre, the others wide
+task automatic eyes_normal();
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  integer width;
+  integer centre;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (sp = 0; sp < 2; sp = sp + 1) begin
+        for (b = 0; b < PGW_CA_W; b = b + 1) begin
+          if (b == cfg_bit) begin
+            width  = $urandom_range(26, 40);
+            centre = cfg_default_code - width / 2 + 6 + $urandom_range(0, width - 12);
+          end else begin
+            width  = 44;
+            centre = cfg_default_code - 2 + $urandom_range(0, 4);
+          end
+          add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
+        end
+        add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+// Keep both the reset code and the configured default inside the eye, with codes below far outside
+function automatic integer high_eye_centre();
+  return ((cfg_default_code > PGW_RST_DEFAULT_CODE) ? cfg_default_code : PGW_RST_DEFAULT_CODE) + 8;
+endfunction
+
+// Place the trained bit's eye just above the default code, so that codes below it are far outside
+task automatic eyes_high_for_bit(input integer centre, input integer width);
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (sp = 0; sp < 2; sp = sp + 1) begin
+        for (b = 0; b < PGW_CA_W; b = b + 1) begin
+          if (b == cfg_bit) add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
+          else add_eye(c, r, b, sp, cfg_default_code, 44, eye_vref_centre(), 127);
+        end
+        add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+task automatic record_power_on_vref();
+  integer c;
+  integer r;
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) vref_power_on[c][r] = q_vref_ca[c][r];
+  end
+endtask
+
+// Controller requests
+
+task automatic request_init(input integer c, input integer sp);
+  mc_freq[c] <= sp[0];
+  @(posedge clk);
+  mc_init_req[c*16+:16] = mc_init_req[c*16+:16] + 16'd1;
+endtask
+
+task automatic request_init_all(input integer sp);
+  integer c;
+  for (c = 0; c < NUM_CH; c = c + 1) request_init(c, sp);
+endtask
+
+task automatic wait_inits();
+  integer c;
+  repeat (4) @(posedge clk);
+  while (mc_init_busy != '0) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (mc_init_result[c*2+:2] != 2'd1) fail($sformatf("ch%0d initialization did not complete", c));
+  end
+endtask
+
+// Wait for init_complete of every channel without the controller model's sequence
+task automatic wait_complete_all(input integer timeout);
+  integer n;
+  n = 0;
+  while (mc_dfi_init_complete != {NUM_CH{1'b1}}) begin
+    @(posedge clk);
+    n = n + 1;
+    if (n > timeout) begin
+      fail($sformatf("init_complete %b after %0d clocks", mc_dfi_init_complete, timeout));
+      break;
+    end
+  end
+endtask
+
+task automatic print_times();
+  integer c;
+  reg [31:0] v;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    $display("ch%0d: training run took %0d DFI clocks (CH_TIME)", c, v);
+  end
+endtask
+
+// Drop recorded pulses and device trials
+task automatic clear_monitor(input bit drop_pending);
+  integer n;
+  n = 0;
+  while (!drop_pending && fb_ptr < pulses.size() && n < 1000) begin
+    @(negedge clk);
+    n = n + 1;
+  end
+  pulses.delete();
+  pulse_fb.delete();
+  fb_ptr = 0;
+  tb_pkg::cbt_trials.delete();
+endtask
+
+// Start every channel cold after a reset
+task automatic cold_start_all(input bit eyes);
+  do_reset(8);
+  record_power_on_vref();
+  if (eyes) eyes_normal();
+  write_config();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  clear_monitor(1'b1);
+  request_init_all(cfg_sp);
+endtask
+
+// Expected status
+
+function automatic [31:0] ch_state_value(
+    input integer own, input integer step, input bit busy, input bit done, input bit failed,
+    input bit aborted, input integer retries, input integer err, input integer fail_step,
+    input integer trained, input integer sp);
+  return 32'(own | (step << 4) | (busy << 8) | (done << 9) | (failed << 10) | (aborted << 11) | (retries << 12) |
+             (err << 16) | (fail_step << 20) | (trained << 24) | (sp << 26));
+endfunction
+
+function automatic [31:0] step_status_value(input integer s0, input integer s1, input integer rest);
+  integer s;
+  reg [31:0] v;
+  v = 32'(s0 | (s1 << 2));
+  for (s = 2; s < PGW_NUM_STEPS; s = s + 1) v = v | 32'(rest << (2 * s));
+  return v;
+endfunction
+
+// Replay the CBT trials of one channel and rank through the reference model
+task automatic analyse_cbt(input integer c, input integer r, input integer bit_sel,
+                           output search_t res);
+  integer idx[$];
+  integer tix[$];
+  integer i;
+  integer k;
+  integer n;
+  integer id;
+  integer cur_session;
+  integer in_session;
+  integer code;
+  integer expected;
+  integer exp_pat;
+  integer captured;
+  integer pass;
+  integer rc;
+  integer lane;
+  integer bad;
+  pulse_t pl;
+  res = '0;
+  res.last_code = -1;
+  for (i = 0; i < pulses.size(); i = i + 1) begin
+    if (integer'(pulses[i].ch) == c && integer'(pulses[i].rank) == r) idx.push_back(i);
+  end
+  for (i = 0; i < tb_pkg::cbt_trials.size(); i = i + 1) begin
+    if (integer'(tb_pkg::cbt_trials[i].ch) == c && integer'(tb_pkg::cbt_trials[i].rank) == r)
+      tix.push_back(i);
+  end
+  if (idx.size() != tix.size())
+    fail($sformatf(
+         "ch%0d rank%0d: %0d CBT pulses at the PHY outputs, %0d trials captured by the device",
+         c,
+         r,
+         idx.size(),
+         tix.size()
+         ));
+  n = (idx.size() < tix.size()) ? idx.size() : tix.size();
+  if (n > pulse_fb.size()) n = pulse_fb.size();
+  res.trials = n;
+  id = c * MAX_RANK + r;
+  cur_session = -1;
+  in_session = 0;
+  bad = 0;
+  for (k = 0; k < n && bad < 10; k = k + 1) begin
+    pl = pulses[idx[k]];
+
+    // Start the model at every CBT entry
+    if (integer'(pl.session) != cur_session) begin
+      cur_session = integer'(pl.session);
+      res.sessions = res.sessions + 1;
+      res.ended = 0;
+      in_session = 0;
+      void'(ref_edge_init(
+          id, cfg_seed_code, cfg_coarse, cfg_hyst, cfg_thresh, cfg_bound, cfg_trials
+      ));
+    end
+
+    // Compare the pattern, restarted at every probe
+    if (in_session % cfg_trials == 0) void'(ref_pat_init(id, cfg_pat_mode, cfg_pat_seed));
+    exp_pat = ref_pat_next_ca(id) & 6'h3F;
+    if (exp_pat != integer'(pl.pattern)) begin
+      fail($sformatf(
+           "ch%0d rank%0d trial %0d: CA pattern %b, model %b", c, r, k, pl.pattern, 6'(exp_pat)));
+      bad = bad + 1;
+    end
+
+    // Cross-check the device's view with the PHY outputs and the DQ feedback
+    code = integer'(pl.codes[bit_sel*7+:7]);
+    if (integer'(tb_pkg::cbt_trials[tix[k]].codes[bit_sel]) != code) begin
+      fail($sformatf(
+           "ch%0d rank%0d trial %0d: device saw code %0d, phy_ca_code %0d",
+           c,
+           r,
+           k,
+           integer'(tb_pkg::cbt_trials[tix[k]].codes[bit_sel]),
+           code
+           ));
+      bad = bad + 1;
+    end
+    captured = integer'(tb_pkg::cbt_trials[tix[k]].captured) & 6'h3F;
+    for (i = 0; i < PGW_CA_W; i = i + 1) begin
+      lane = table_entry(PGW_TBL_LANE_CAFB + i) & 15;
+      if (pulse_fb[idx[k]][lane] !== captured[i]) begin
+        fail($sformatf(
+             "ch%0d rank%0d trial %0d: DQ%0d feedback %b, device captured CA%0d %b",
+             c,
+             r,
+             k,
+             lane,
+             pulse_fb[idx[k]][lane],
+             i,
+             captured[i]
+             ));
+        bad = bad + 1;
+      end
+    end
+
+    // Feed the trial
+    pass = (captured[bit_sel] == pl.pattern[bit_sel]) ? 1 : 0;
+    if (res.ended != 0) begin
+      fail($sformatf("ch%0d rank%0d trial %0d: CBT pulse after the search ended", c, r, k));
+      bad = bad + 1;
+    end
+    expected = ref_edge_expected(id);
+    rc = ref_edge_trial(id, code, pass);
+    res.last_code = code;
+    if (rc < 0) begin
+      fail($sformatf(
+           "ch%0d rank%0d trial %0d: probed code %0d, model expected %0d", c, r, k, code, expected
+           ));
+      res.mismatches = res.mismatches + 1;
+      bad = 10;
+    end else if (rc == 1) begin
+      res.ended  = 1;
+      res.left   = ref_edge_result(id, 0);
+      res.right  = ref_edge_result(id, 1);
+      res.centre = ref_edge_result(id, 2);
+      res.flags  = ref_edge_result(id, 3);
+      res.probes = ref_edge_result(id, 4);
+    end
+    in_session = in_session + 1;
+  end
+endtask
+
+// Check every code of a channel against the trained values
+task automatic check_phy_codes(input integer c, input integer trained_bit,
+                               input integer centre[MAX_RANK]);
+  integer r;
+  integer i;
+  integer k;
+  integer expected;
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    k = c * NUM_RANK + r;
+    for (i = 0; i < PGW_CA_W; i = i + 1) begin
+      expected = (i == trained_bit && centre[r] >= 0) ? centre[r] : cfg_default_code;
+      check_eq($sformatf("ch%0d rank%0d phy_ca_code bit %0d", c, r, i), phy_ca_code[(k*6+i)*7+:7],
+               expected);
+    end
+    check_eq($sformatf("ch%0d rank%0d phy_cs_code", c, r), phy_cs_code[k*7+:7], cfg_default_code);
+    for (i = 0; i < PGW_BYTES; i = i + 1) begin
+      check_eq($sformatf("ch%0d rank%0d phy_wdqs_code byte %0d", c, r, i),
+               phy_wdqs_code[(k*2+i)*7+:7], cfg_default_code);
+      check_eq($sformatf("ch%0d rank%0d phy_gate_code byte %0d", c, r, i),
+               phy_gate_code[(k*2+i)*7+:7], cfg_default_code);
+      check_eq($sformatf("ch%0d rank%0d phy_gate_coarse byte %0d", c, r, i),
+               phy_gate_coarse[(k*2+i)*4+:4], 0);
+      check_eq($sformatf("ch%0d rank%0d phy_trk_code byte %0d", c, r, i),
+               phy_trk_code[(k*2+i)*7+:7], cfg_default_code);
+    end
+    for (i = 0; i < PGW_LANES; i = i + 1) begin
+      check_eq($sformatf("ch%0d rank%0d phy_rdq_code lane %0d", c, r, i),
+               phy_rdq_code[(k*18+i)*7+:7], cfg_default_code);
+      check_eq($sformatf("ch%0d rank%0d phy_wdq_code lane %0d", c, r, i),
+               phy_wdq_code[(k*18+i)*7+:7], cfg_default_code);
+    end
+  end
+  check_eq($sformatf("ch%0d phy_hvref_code", c), phy_hvref_code[c*7+:7], cfg_hv_start);
+  check_eq($sformatf("ch%0d phy_train_dq_oe", c), phy_train_dq_oe[c*16+:16], 0);
+  check_eq($sformatf("ch%0d phy_train_dqs", c), phy_train_dqs[c*2+:2], 0);
+endtask
+
+// Expected results store word of a complete set
+function automatic integer expected_slot(input integer slot, input search_t res);
+  if (slot < PGW_CA_W) return (slot == cfg_bit) ? res.centre : cfg_default_code;
+  if (slot == PGW_SLOT_GATE_COARSE || slot == PGW_SLOT_GATE_COARSE + 1) return 0;
+  if (slot < PGW_SLOT_VREF_CA) return cfg_default_code;
+  if (slot == PGW_SLOT_VREF_CA) return row_code();
+  if (slot == PGW_SLOT_VREF_DQ) return cfg_vdq_start;
+  if (slot == PGW_SLOT_HVREF) return cfg_hv_start;
+  if (slot == PGW_SLOT_CBT_EDGE) return res.left | (res.right << 8);
+  if (slot == PGW_SLOT_CBT_STATUS) return res.flags | (res.centre << 8);
+  if (slot == PGW_SLOT_VALID) return PGW_SLOT_VALID_MARK;
+  return 0;
+endfunction
+
+task automatic check_results_set(input integer c, input integer r, input integer sp,
+                                 input search_t res, input bit complete);
+  integer slot;
+  reg [31:0] v;
+  for (slot = 0; slot < 64; slot = slot + 1) begin
+    reg_read(results_addr(c, r, sp, slot), v);
+    if (apb.last_waits < 2) fail($sformatf("results read with %0d wait states", apb.last_waits));
+    if (complete)
+      check_eq($sformatf("ch%0d rank%0d sp%0d results slot %0d", c, r, sp, slot), v, expected_slot(
+               slot, res));
+    else if (slot == PGW_SLOT_VALID)
+      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
+  end
+endtask
+
+// Check a channel and its devices after a successful training from a cold start
+task automatic check_trained(input integer sp, input bit cold);
+  integer c;
+  integer r;
+  integer centre[MAX_RANK];
+  integer offset;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  search_t res;
+  search_t last;
+  phy_query();
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    trained_sp[c] = trained_sp[c] | (1 << sp);
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], sp));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
+             cold ? PGW_SST_OK : PGW_SST_NOT_RUN, PGW_SST_OK, PGW_SST_DISABLED));
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    $display("ch%0d: training run took %0d DFI clocks (CH_TIME)", c, v);
+    if (v == 0) fail($sformatf("ch%0d CH_TIME is zero after a training run", c));
+    if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
+    if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      analyse_cbt(c, r, cfg_bit, res);
+      $display(
+          "ch%0d rank%0d: %0d trials in %0d sessions, model left %0d right %0d centre %0d flags %b probes %0d, true centre %0d",
+          c, r, res.trials, res.sessions, res.left, res.right, res.centre, 4'(res.flags),
+          res.probes, q_true_centre[c][r][cfg_bit]);
+      if (res.sessions != 1)
+        fail($sformatf("ch%0d rank%0d: %0d CBT sessions, expected 1", c, r, res.sessions));
+      if (res.ended == 0)
+        fail($sformatf("ch%0d rank%0d: the search did not end in the model", c, r));
+      if ((res.flags & 4'b1001) != 0)
+        fail($sformatf("ch%0d rank%0d: search flags %b", c, r, 4'(res.flags)));
+      centre[r] = res.centre;
+      offset = res.centre - q_true_centre[c][r][cfg_bit];
+      if (offset > 2 || offset < -2)
+        fail($sformatf(
+             "ch%0d rank%0d: trained code %0d is %0d taps from the true centre %0d",
+             c,
+             r,
+             res.centre,
+             offset,
+             q_true_centre[c][r][cfg_bit]
+             ));
+      check_results_set(c, r, sp, res, 1'b1);
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r], row_code());
+      last = res;
+    end
+    check_phy_codes(c, cfg_bit, centre);
+    reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
+    check_eq($sformatf("ch%0d CH_EDGE", c), v,
+             last.left | (last.right << 8) | (last.centre << 16) | (last.flags << 24));
+  end
+endtask
+
+// Check a channel and its devices after a failed or aborted cold-start training
+task automatic check_failed(input integer sp, input integer err, input integer retries,
+                            input bit aborted, input integer far_limit);
+  integer c;
+  integer r;
+  integer centre[MAX_RANK];
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  search_t res;
+  phy_query();
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    $display("ch%0d: failed training run took %0d DFI clocks (CH_TIME)", c, v);
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq(
+        $sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+        PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, aborted, retries, err, PGW_STEP_CBT, trained_sp[c], sp
+        ));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS steps 0 and 1", c), v & 32'hF,
+             PGW_SST_OK | (PGW_SST_FAILED << 2));
+    if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
+    if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      analyse_cbt(c, r, cfg_bit, res);
+      $display("ch%0d rank%0d: %0d trials in %0d sessions, last code %0d, ended %0d", c, r,
+               res.trials, res.sessions, res.last_code, res.ended);
+      if (r == 0) begin
+        if (res.sessions != retries + 1)
+          fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, res.sessions, retries + 1
+               ));
+        if (res.ended != 0)
+          fail($sformatf("ch%0d rank0: the search ended before the step was stopped", c));
+        if (res.last_code < 0 || res.last_code > far_limit)
+          fail($sformatf(
+               "ch%0d rank0: the step was stopped at code %0d, not far outside the eye (limit %0d)",
+               c,
+               res.last_code,
+               far_limit
+               ));
+      end else if (res.trials != 0) begin
+        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+      end
+      check_results_set(c, r, sp, res, 1'b0);
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+    end
+    // The saved VREF(CA) of a cold start is the map's start code
+    check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0], cfg_vca_start);
+    check_phy_codes(c, cfg_bit, centre);
+  end
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+endtask
+
+// Tests
+
+task automatic pick_bit_and_sp();
+  if (!$value$plusargs("cbt_bit=%d", cfg_bit)) cfg_bit = $urandom_range(0, 5);
+  if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
+endtask
+
+task automatic test_cbt_one_bit();
+  config_random();
+  pick_bit_and_sp();
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+task automatic test_passthrough();
+  integer c;
+  integer cmds_before[MAX_CH];
+  reg [RANK_CODES_W-1:0] trained_codes[MAX_CH];
+  integer pulses_before;
+  reg [31:0] v;
+  config_random();
+  pick_bit_and_sp();
+  do_reset(8);
+  record_power_on_vref();
+  eyes_normal();
+
+  // Traffic in RESET is not forwarded
+  $display("passthrough: traffic before the first initialization");
+  mc_traffic_en = '1;
+  repeat (800) @(posedge clk);
+  mc_traffic_en = '0;
+  repeat (20) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d: %0d commands sent in RESET", c, mc_reset_cmds[c*32+:32]);
+    if (mc_reset_cmds[c*32+:32] < 20)
+      fail($sformatf("ch%0d sent only %0d commands in RESET", c, mc_reset_cmds[c*32+:32]));
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.OWN before the first initialization", c), v[1:0],
+             PGW_OWN_RESET);
+  end
+
+  // Train, then pass traffic through
+  write_config();
+  load_table();
+  set_table_valid();
+  clear_monitor(1'b1);
+  request_init_all(cfg_sp);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+  $display("passthrough: traffic after training");
+  for (c = 0; c < NUM_CH; c = c + 1) cmds_before[c] = mc_cmds[c*32+:32];
+  mc_ctrlupd_en = '1;
+  mc_traffic_en = '1;
+  repeat (4000) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d: %0d commands, %0d read phases returned, %0d ctrlupd requests", c,
+             mc_cmds[c*32+:32] - cmds_before[c], mc_rd_phases[c*32+:32], mc_ctrlupds[c*32+:32]);
+    if (mc_cmds[c*32+:32] - cmds_before[c] < 100)
+      fail($sformatf("ch%0d sent too few commands in MC", c));
+    if (mc_rd_phases[c*32+:32] == 0) fail($sformatf("ch%0d got no read data back", c));
+    if (mc_ctrlupds[c*32+:32] == 0) fail($sformatf("ch%0d offered no ctrlupd window", c));
+  end
+
+  // Restore the trained set point with traffic around it
+  $display("passthrough: second initialization restores the set point");
+  pulses_before = pulses.size();
+  for (c = 0; c < NUM_CH; c = c + 1) trained_codes[c] = channel_codes(c);
+  request_init_all(cfg_sp);
+  wait_inits();
+  if (pulses.size() != pulses_before) fail("CBT pulses during a restore");
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (channel_codes(c) !== trained_codes[c])
+      fail($sformatf("ch%0d PHY codes after the restore differ from the trained codes", c));
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.OWN after the restore", c), v[1:0], PGW_OWN_MC);
+    check_eq($sformatf("ch%0d CH_STATE.DONE after the restore", c), v[9], 1);
+    check_eq($sformatf("ch%0d CH_STATE.FAILED after the restore", c), v[10], 0);
+    check_eq($sformatf("ch%0d device VREF(CA) after the restore", c), q_vref_ca[c][0], row_code());
+  end
+  repeat (3000) @(posedge clk);
+  mc_traffic_en = '0;
+  mc_ctrlupd_en = '0;
+  repeat (200) @(posedge clk);
+endtask
+
+task automatic test_reset_mid_cbt();
+  integer c;
+  integer r;
+  integer n;
+  reg [31:0] v;
+  config_random();
+  pick_bit_and_sp();
+  cold_start_all(1'b1);
+
+  // Wait for CBT pulses on every channel
+  n = 0;
+  while (pulses.size() < 12 * NUM_CH && n < 500000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (q_in_cbt[c][0] != 1)
+      fail($sformatf("ch%0d rank0 device not in CBT when the reset comes", c));
+    else check_eq($sformatf("ch%0d rank0 device VREF(CA) in CBT", c), q_vref_ca[c][0], row_code());
+  end
+
+  // Reset with init_start held high
+  $display("reset_mid_cbt: reset during CBT after %0d pulses", pulses.size());
+  mc_force_start <= '1;
+  forbid_complete = '1;
+  reset_to_first_edge(5);
+  repeat (20) @(posedge clk);
+  clear_monitor(1'b1);
+  for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      check_eq($sformatf("ch%0d rank%0d device in CBT after reset", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA) after reset", c, r), q_vref_ca[c][r],
+               vref_power_on[c][r]);
+    end
+  end
+  reg_read(PGW_REG_CTRL, v);
+  check_eq("CTRL.TABLE_VALID after reset", v[PGW_CTRL_TABLE_VALID], 0);
+  repeat (1000) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.OWN with TABLE_VALID clear", c), v[1:0], PGW_OWN_RESET);
+  end
+
+  // Reload and let the held request through
+  write_config();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  repeat (4) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.OWN with init_start held", c), v[1:0], PGW_OWN_INIT);
+  end
+  repeat ($urandom_range(0, 50)) @(posedge clk);
+  forbid_complete = '0;
+  mc_force_start <= '0;
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+// Check a transfer made in the first clock after reset
+task automatic first_clock_part(input bit write_first);
+  integer c;
+  reg [31:0] v;
+  reg [31:0] value;
+  bit err;
+  value = 32'(table_entry(PGW_TBL_LANE_CAFB));
+  reset_to_first_edge(6);
+  if (pready !== 1'b0) fail("pready high before reset ends");
+  if (mc_dfi_init_complete !== '0) fail("init_complete high before reset ends");
+
+  // Start the transfer and raise init_start in the clock that the next edge begins
+  fork
+    begin
+      @(posedge clk);
+      mc_force_start <= '1;
+    end
+    begin
+      if (write_first) begin
+        apb.write(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_LANE_CAFB), value, err);
+        if (err) fail("first-clock write refused");
+        check_eq("first-clock write wait states", apb.last_waits, 0);
+      end else begin
+        apb.read(PGW_REG_ID, v, err);
+        if (err) fail("first-clock read refused");
+        check_eq("first-clock read of ID", v, PGW_ID_VALUE);
+        check_eq("first-clock read wait states", apb.last_waits, 1);
+      end
+    end
+  join
+  if (write_first) begin
+    apb.read(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_LANE_CAFB), v, err);
+    if (err) fail("read after the first-clock write refused");
+    check_eq("table entry written in the first clock", v, value);
+    check_eq("register read wait states", apb.last_waits, 1);
+  end else begin
+    reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  end
+
+  // Load and release the held request
+  forbid_complete = '1;
+  write_config();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  clear_monitor(1'b1);
+  set_table_valid();
+  repeat (4) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.OWN with init_start held from the first clock", c), v[1:0],
+             PGW_OWN_INIT);
+  end
+  repeat ($urandom_range(0, 50)) @(posedge clk);
+  forbid_complete = '0;
+  @(posedge clk);
+  mc_force_start <= '0;
+  wait_complete_all(1000000);
+  for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+task automatic test_first_clock();
+  integer c;
+  config_random();
+  pick_bit_and_sp();
+  for (c = 0; c < NUM_CH; c = c + 1) mc_freq[c] = cfg_sp[0];
+  repeat (4) @(posedge clk);
+  do_reset(4);
+  record_power_on_vref();
+  eyes_normal();
+  $display("first_clock: write in the first clock after reset");
+  first_clock_part(1'b1);
+  $display("first_clock: read in the first clock after reset");
+  first_clock_part(1'b0);
+endtask
+
+// Stop the search with a software abort while the code is far below the eye
+task automatic test_abort_worst();
+  integer c;
+  integer n;
+  integer code;
+  integer target[MAX_CH];
+  reg [NUM_CH-1:0] aborted;
+  config_random();
+  pick_bit_and_sp();
+  cfg_seed_code = 0;
+  cfg_coarse = 8;
+  cfg_retry = $urandom_range(0, 2);
+  eyes_high_for_bit(high_eye_centre(), 28);
+  for (c = 0; c < NUM_CH; c = c + 1) target[c] = 8 * $urandom_range(0, 3);
+  cold_start_all(1'b0);
+
+  // Abort each channel while its rank 0 probes its target code
+  n = 0;
+  aborted = '0;
+  while (aborted != {NUM_CH{1'b1}} && n < 500000) begin
+    @(negedge clk);
+    n = n + 1;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      code = integer'(last_pulse_codes[c][0][cfg_bit*7+:7]);
+      if (!aborted[c] && code == target[c]) begin
+        $display("abort_worst: abort ch%0d while rank 0 probes code %0d", c, code);
+        reg_write(PGW_REG_ABORT, 32'(1 << c));
+        aborted[c] = 1'b1;
+      end
+    end
+  end
+  if (aborted != {NUM_CH{1'b1}})
+    fail($sformatf("abort_worst: target codes not reached, aborted %b", aborted));
+  wait_inits();
+  check_failed(cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, 40);
+endtask
+
+// Let the step watchdog expire while the code is far below the eye
+task automatic test_watchdog_worst();
+  integer entry;
+  integer probe;
+  config_random();
+  pick_bit_and_sp();
+  cfg_seed_code = 0;
+  cfg_coarse = 8;
+  if (!$value$plusargs("retry=%d", cfg_retry)) cfg_retry = $urandom_range(0, 2);
+  entry = timing(cfg_sp, PGW_T_MRD) + timing(cfg_sp, PGW_T_CACKEL) + timing(cfg_sp, PGW_T_CAENT) +
+      timing(cfg_sp, PGW_T_DSTRAIN) + timing(cfg_sp, PGW_T_DHTRAIN) +
+      timing(cfg_sp, PGW_T_VREFCA_LONG) + 20;
+  probe = cfg_trials * (timing(cfg_sp, PGW_T_CACD) + 1) + timing(cfg_sp, PGW_T_ADR) + 10;
+  cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
+  $display("watchdog_worst: WDOG[1] %0d clocks (entry about %0d, probe about %0d), %0d retries",
+           cfg_wdog[PGW_STEP_CBT], entry, probe, cfg_retry);
+  eyes_high_for_bit(high_eye_centre(), 28);
+  cold_start_all(1'b0);
+  wait_inits();
+  check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, 40);
+endtask
+
+// Refuse configuration writes while the channels train
+task automatic test_cfg_refused();
+  integer i;
+  integer n;
+  integer k;
+  reg [15:0] addr;
+  reg [15:0] locked[$];
+  reg [31:0] old_value;
+  reg [31:0] after;
+  reg [31:0] v;
+  bit err;
+  config_random();
+  pick_bit_and_sp();
+  cold_start_all(1'b1);
+
+  // Wait until channel 0 is busy
+  n = 0;
+  v = 0;
+  while (!v[8] && n < 2000) begin
+    reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+    n = n + 1;
+  end
+  if (!v[8]) fail("channel 0 never reported BUSY");
+  $display("cfg_refused: channel 0 busy, step %0d", v[7:4]);
+
+  locked.push_back(PGW_REG_CTRL);
+  for (addr = PGW_REG_STEP_EN; addr <= PGW_REG_STEP_LIMIT; addr = addr + 4) locked.push_back(addr);
+  for (i = 0; i < PGW_NUM_WDOG; i = i + 1) locked.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
+  locked.push_back(PGW_REG_TABLE_BASE);
+  locked.push_back(PGW_REG_TABLE_BASE + 16'(4 * (PGW_TBL_ENTRIES - 1)));
+  for (i = 0; i < 6; i = i + 1)
+    locked.push_back(PGW_REG_TABLE_BASE + 16'(4 * $urandom_range(0, PGW_TBL_ENTRIES - 1)));
+
+  // Refused writes change nothing
+  for (k = 0; k < locked.size(); k = k + 1) begin
+    addr = locked[k];
+    reg_read(addr, old_value);
+    v = (old_value ^ 32'($urandom)) & apb.field_mask(addr);
+    if (addr == PGW_REG_TRIAL_CFG) v = 32'h0040_3444;
+    if (addr == PGW_REG_CTRL) v = 32'h0;
+    apb.write(addr, v, err);
+    if (!err) fail($sformatf("write 0x%04h = 0x%08h accepted while busy", addr, v));
+    reg_read(addr, after);
+    check_eq($sformatf("register 0x%04h after a refused write", addr), after, old_value);
+  end
+
+  // Status reads and the always-writable registers
+  reg_read(PGW_REG_ID, v);
+  reg_read(PGW_REG_BUILD, v);
+  reg_read(PGW_REG_IRQ_STATUS, v);
+  for (i = 0; i < NUM_CH; i = i + 1) begin
+    reg_read(ch_reg(i, PGW_REG_CH_STATE), v);
+    reg_read(ch_reg(i, PGW_REG_CH_STEP_STATUS), v);
+    reg_read(ch_reg(i, PGW_REG_CH_BLACKOUT), v);
+    reg_read(ch_reg(i, PGW_REG_CH_TIME), v);
+    reg_read(ch_reg(i, PGW_REG_CH_EDGE), v);
+    reg_read(results_addr(i, 0, cfg_sp, 0), v);
+  end
+  v = apb.group_mask() & 32'($urandom);
+  reg_write(PGW_REG_IRQ_MASK, v);
+  reg_read(PGW_REG_IRQ_MASK, after);
+  check_eq("IRQ_MASK written while busy", after, v);
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  reg_write(PGW_REG_IRQ_STATUS, 32'h0);
+  reg_write(PGW_REG_ABORT, 32'h0);
+  reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+  if (!v[8]) fail("channel 0 finished before the refusal checks ended; lengthen the training");
+
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+// Check reset values, access types, refusals and wait states
+task automatic test_regs();
+  integer i;
+  integer k;
+  reg [15:0] addr;
+  reg [15:0] list[$];
+  reg [15:0] bad[$];
+  reg [31:0] v;
+  reg [31:0] w;
+  reg [31:0] expected;
+  reg [3:0] strb;
+  bit err;
+  config_defaults();
+  do_reset(8);
+  record_power_on_vref();
+
+  // Every mapped register
+  for (addr = 16'h0000; addr <= PGW_REG_STEP_LIMIT; addr = addr + 4) list.push_back(addr);
+  for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
+  for (i = 0; i < NUM_CH; i = i + 1) begin
+    for (addr = 0; addr <= PGW_REG_CH_EDGE; addr = addr + 4) list.push_back(ch_reg(i, addr));
+  end
+  for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1) list.push_back(PGW_REG_TABLE_BASE + 16'(4 * i));
+
+  // Reset values and read wait states
+  $display("regs: reset values of %0d registers", list.size());
+  for (k = 0; k < list.size(); k = k + 1) begin
+    addr = list[k];
+    reg_read(addr, v);
+    expected = apb.reset_value(addr);
+    // CH_STATE.STEP reads 15 while the channel is idle
+    if (addr >= PGW_REG_CH_BASE && addr < PGW_REG_TABLE_BASE && ((addr - PGW_REG_CH_BASE) % PGW_REG_CH_STRIDE) == 0)
+      expected = 32'(PGW_STEP_IDLE) << 4;
+    check_eq($sformatf("reset value of 0x%04h", addr), v, expected);
+    check_eq($sformatf("read wait states of 0x%04h", addr), apb.last_waits, 1);
+  end
+  check_eq("BUILD.NUM_CH", apb.reset_value(PGW_REG_BUILD) & 32'hF, NUM_CH);
+  for (i = 0; i < NUM_CH; i = i + 1) begin
+    reg_read(results_addr(i, NUM_RANK - 1, 1, 63), v);
+    check_eq($sformatf("reset value of ch%0d results slot 63", i), v, 0);
+    if (apb.last_waits < 2) fail($sformatf("results read with %0d wait states", apb.last_waits));
+  end
+
+  // Read-write registers
+  $display("regs: read-write registers");
+  for (k = 0; k < list.size(); k = k + 1) begin
+    addr = list[k];
+    if (apb.kind(addr) != KIND_RW || addr == PGW_REG_CTRL) continue;
+    v = 32'($urandom) & apb.field_mask(addr);
+    if (addr == PGW_REG_STEP_EN) v = 32'($urandom) & 32'h1FF;
+    if (addr == PGW_REG_TRIAL_CFG) begin
+      v[3:0] = 4'($urandom_range(1, 15));
+      v[7:4] = 4'($urandom_range(0, v[3:0]));
+    end
+    apb.write(addr, v, err);
+    if (err) fail($sformatf("write 0x%04h = 0x%08h refused", addr, v));
+    check_eq($sformatf("write wait states of 0x%04h", addr), apb.last_waits, 0);
+    reg_read(addr, w);
+    check_eq($sformatf("read-back of 0x%04h", addr), w, apb.rw_readback(addr, v));
+  end
+  reg_write(PGW_REG_STEP_EN, 32'h1FF);
+  reg_read(PGW_REG_STEP_EN, w);
+  check_eq("STEP_EN after writing every bit", w, 32'(PGW_STEPS_BUILT));
+
+  // CTRL marks
+  reg_write(PGW_REG_CTRL, 32'h1);
+  reg_read(PGW_REG_CTRL, w);
+  check_eq("CTRL after setting TABLE_VALID", w, 32'h1);
+  reg_write(PGW_REG_CTRL, 32'h2);
+  reg_read(PGW_REG_CTRL, w);
+  check_eq("CTRL after marking COLD_START", w, 32'h2);
+  reg_write(PGW_REG_CTRL, 32'h4);
+  reg_read(PGW_REG_CTRL, w);
+  check_eq("CTRL after marking RETRAIN and writing COLD_START 0", w, 32'h6);
+  reg_write(PGW_REG_CTRL, 32'h0);
+  reg_read(PGW_REG_CTRL, w);
+  check_eq("CTRL after writing 0", w, 32'h6);
+
+  // Refused transfers
+  $display("regs: refused transfers");
+  for (k = 0; k < list.size(); k = k + 1) begin
+    addr = list[k];
+    if (apb.kind(addr) != KIND_RO) continue;
+    reg_read(addr, v);
+    apb.write(addr, ~v, err);
+    if (!err) fail($sformatf("write to read-only 0x%04h accepted", addr));
+    reg_read(addr, w);
+    check_eq($sformatf("read-only 0x%04h after a refused write", addr), w, v);
+  end
+  apb.write(results_addr(0, 0, 0, 5), 32'h1234, err);
+  if (!err) fail("write to the results window accepted");
+  reg_read(results_addr(0, 0, 0, 5), w);
+  check_eq("results word after a refused write", w, 0);
+  bad.push_back(16'h0044);
+  bad.push_back(16'h007C);
+  bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
+  bad.push_back(16'h00FC);
+  bad.push_back(ch_reg(0, 16'h0014));
+  bad.push_back(ch_reg(0, 16'h001C));
+  bad.push_back(16'h0180);
+  bad.push_back(16'h0200);
+  bad.push_back(16'h0FFC);
+  bad.push_back(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_ENTRIES));
+  bad.push_back(16'h1FFC);
+  bad.push_back(16'h3000);
+  bad.push_back(16'hFFFC);
+  if (NUM_CH < MAX_CH) begin
+    bad.push_back(ch_reg(NUM_CH, PGW_REG_CH_STATE));
+    bad.push_back(ch_reg(MAX_CH - 1, PGW_REG_CH_EDGE));
+    bad.push_back(results_addr(NUM_CH, 0, 0, 0));
+    bad.push_back(results_addr(MAX_CH - 1, 0, 1, 63));
+  end
+  for (k = 0; k < bad.size(); k = k + 1) begin
+    apb.read(bad[k], v, err);
+    if (!err) fail($sformatf("read of unmapped 0x%04h accepted", bad[k]));
+    apb.write(bad[k], 32'h0000_0001, err);
+    if (!err) fail($sformatf("write to unmapped 0x%04h accepted", bad[k]));
+  end
+  for (k = 0; k < 12; k = k + 1) begin
+    addr = (k < 4) ? PGW_REG_TRIAL_CFG : (k < 8) ? PGW_REG_IRQ_MASK : PGW_REG_TABLE_BASE + 16'(4 * k);
+    reg_read(addr, v);
+    strb = 4'($urandom_range(0, 14));
+    w = v ^ apb.field_mask(addr);
+    if (addr == PGW_REG_TRIAL_CFG) w = 32'h0040_3222;
+    apb.write_strb(addr, w, strb, err);
+    if (!err) fail($sformatf("write 0x%04h with pstrb %b accepted", addr, strb));
+    reg_read(addr, w);
+    check_eq($sformatf("0x%04h after a refused pstrb %b write", addr, strb), w, v);
+  end
+  reg_write(PGW_REG_TRIAL_CFG, 32'h0040_3888);
+  apb.write(PGW_REG_TRIAL_CFG, 32'h0040_3880, err);
+  if (!err) fail("TRIAL_CFG with TRIALS 0 accepted");
+  apb.write(PGW_REG_TRIAL_CFG, 32'h0040_3896, err);
+  if (!err) fail("TRIAL_CFG with THRESH above TRIALS accepted");
+  reg_read(PGW_REG_TRIAL_CFG, w);
+  check_eq("TRIAL_CFG after refused writes", w, 32'h0040_3888);
+  apb.write(PGW_REG_TRIAL_CFG, 32'h0040_3866, err);
+  if (err) fail("TRIAL_CFG with THRESH equal to TRIALS refused");
+
+  // Write-only ABORT with no running step
+  reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
+  reg_read(PGW_REG_ABORT, w);
+  check_eq("ABORT read", w, 0);
+
+  // Write-one-to-clear status after a training run
+  $display("regs: interrupt status after a training run");
+  reg_write(PGW_REG_IRQ_MASK, 32'h0);
+  reg_write(PGW_REG_CTRL, 32'h0);
+  config_defaults();
+  cfg_row = 20;
+  cfg_vca_start = 10;
+  eyes_normal();
+  write_config();
+  for (i = 0; i < PGW_NUM_WDOG; i = i + 1) reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), PGW_RST_WDOG);
+  reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
+  reg_write(PGW_REG_STEP_LIMIT, PGW_RST_STEP_LIMIT);
+  reg_write(PGW_REG_BLACKOUT_LIMIT, PGW_RST_BLACKOUT_LIMIT);
+  load_table();
+  set_table_valid();
+  clear_monitor(1'b1);
+  request_init_all(cfg_sp);
+  wait_inits();
+  reg_read(PGW_REG_CTRL, w);
+  check_eq("CTRL after the marks were consumed", w, 32'h1);
+  check_trained(cfg_sp, 1'b1);
+  reg_read(PGW_REG_IRQ_STATUS, v);
+  check_eq("IRQ_STATUS after training", v, 32'((1 << NUM_CH) - 1));
+  @(negedge clk);
+  if (irq !== 1'b0) fail("irq high with IRQ_MASK zero");
+  reg_write(PGW_REG_IRQ_MASK, 32'h1);
+  @(negedge clk);
+  if (irq !== 1'b1) fail("irq low with done bit 0 set and unmasked");
+  reg_write(PGW_REG_IRQ_STATUS, 32'h0);
+  reg_read(PGW_REG_IRQ_STATUS, w);
+  check_eq("IRQ_STATUS after writing 0", w, v);
+  reg_write(PGW_REG_IRQ_STATUS, 32'h1);
+  reg_read(PGW_REG_IRQ_STATUS, w);
+  check_eq("IRQ_STATUS after clearing bit 0", w, v & ~32'h1);
+  @(negedge clk);
+  if (irq !== 1'b0) fail("irq high after its status bit was cleared");
+  reg_write(PGW_REG_IRQ_STATUS, apb.group_mask());
+  reg_read(PGW_REG_IRQ_STATUS, w);
+  check_eq("IRQ_STATUS after clearing every bit", w, 0);
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  @(negedge clk);
+  if (irq !== 1'b0) fail("irq high with no status bit set");
+endtask
+
+// Every CA bit centred far from the default code at set point 1
+task automatic test_cbt_far_eye();
+  integer c;
+  integer r;
+  integer b;
+  config_random();
+  pick_bit_and_sp();
+  cfg_sp = 1;
+  cfg_seed_code = cfg_default_code;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < PGW_CA_W; b = b + 1) begin
+        add_eye(c, r, b, 0, cfg_default_code, 44, eye_vref_centre(), 127);
+        add_eye(c, r, b, 1, 104, 30, eye_vref_centre(), 127);
+      end
+      add_eye(c, r, EYE_CS, 0, cfg_default_code, 44, eye_vref_centre(), 127);
+      add_eye(c, r, EYE_CS, 1, cfg_default_code, 44, eye_vref_centre(), 127);
+    end
+  end
+  apply_eyes();
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "cbt_one_bit": test_cbt_one_bit();
+    "passthrough": test_passthrough();
+    "reset_mid_cbt": test_reset_mid_cbt();
+    "first_clock": test_first_clock();
+    "abort_worst": test_abort_worst();
+    "watchdog_worst": test_watchdog_worst();
+    "cfg_refused": test_cfg_refused();
+    "regs": test_regs();
+    "cbt_far_eye": test_cbt_far_eye();
+    default: fail($sformatf("unknown test '%0s'", name));
+  endcase
+endtask
+
+// Sum every error source and end the run
+task automatic finish_test();
+  integer c;
+  integer total;
+  repeat (10) @(posedge clk);
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (q_dev_errors[c] != 0)
+      fail($sformatf("device model of ch%0d reported %0d errors", c, q_dev_errors[c]));
+  end
+  total = errors + apb.errors + monitor_errors + code_errors;
+  for (c = 0; c < NUM_CH; c = c + 1) total = total + integer'(mc_errors[c*32+:32]);
+  $display("tb_top: test %0s ended at cycle %0d with %0d errors (test %0d, APB %0d, monitors %0d)",
+           test_name, cyc, total, errors, apb.errors, monitor_errors + code_errors);
+  if (total == 0) begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $display("TEST FAILED");
+    $fatal(1, "%0d errors", total);
+  end
+endtask

@@ -1,0 +1,595 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_top #(
+    parameter integer NUM_CH   = 4,
+    parameter integer NUM_RANK = 2
+);
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+  `include "pgw_regs.vh"
+
+  localparam real CLK_HALF_NS = 0.938;
+  localparam real CLK_START_NS = 4.0;
+  localparam integer CMD_W = PGW_PHASES * NUM_RANK;
+  localparam integer RANK_CODES_W = 1024;
+  localparam integer MAX_CH = 4;
+  localparam integer MAX_RANK = 2;
+
+  // Clock, reset and counters
+  reg clk = 1'b0;
+  reg rst_n = 1'b1;
+  integer cyc;
+  integer errors;
+  integer seed;
+  integer max_cycles;
+  string test_name;
+  string table_file;
+
+  // Start the clock after reset is asserted
+  initial begin
+    #(CLK_START_NS);
+    forever #(CLK_HALF_NS) clk = ~clk;
+  end
+
+  // Clock the device models only once the block has seen edges in reset, because a random
+  // start state stays at the outputs until the first edge
+  reg  phy_clk_en = 1'b0;
+  wire phy_clk = clk & phy_clk_en;
+
+  initial begin
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    phy_clk_en = 1'b1;
+  end
+
+  initial cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // APB
+  wire [PGW_APB_ADDR_W-1:0] paddr;
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [PGW_APB_DATA_W-1:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire [PGW_APB_DATA_W-1:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  // DFI, controller side
+  wire [NUM_CH*PGW_ADDR_W-1:0] mc_dfi_address;
+  wire [NUM_CH*CMD_W-1:0] mc_dfi_cs;
+  wire [NUM_CH*CMD_W-1:0] mc_dfi_cke;
+  wire [NUM_CH-1:0] mc_dfi_reset_n;
+  wire [NUM_CH*PGW_DATA_W-1:0] mc_dfi_wrdata;
+  wire [NUM_CH*PGW_MASK_W-1:0] mc_dfi_wrdata_mask;
+  wire [NUM_CH*PGW_PHASES-1:0] mc_dfi_wrdata_en;
+  wire [NUM_CH*PGW_PHASES-1:0] mc_dfi_rddata_en;
+  wire [NUM_CH*PGW_DATA_W-1:0] mc_dfi_rddata;
+  wire [NUM_CH*PGW_MASK_W-1:0] mc_dfi_rddata_dbi;
+  wire [NUM_CH*PGW_PHASES-1:0] mc_dfi_rddata_valid;
+  wire [NUM_CH-1:0] mc_dfi_init_start;
+  wire [NUM_CH-1:0] mc_dfi_frequency;
+  wire [NUM_CH-1:0] mc_dfi_init_complete;
+  wire [NUM_CH-1:0] mc_dfi_phyupd_req;
+  wire [NUM_CH*2-1:0] mc_dfi_phyupd_type;
+  wire [NUM_CH-1:0] mc_dfi_phyupd_ack;
+  wire [NUM_CH-1:0] mc_dfi_ctrlupd_req;
+  wire [NUM_CH-1:0] mc_dfi_ctrlupd_ack;
+
+  // DFI, PHY side
+  wire [NUM_CH*PGW_ADDR_W-1:0] phy_dfi_address;
+  wire [NUM_CH*CMD_W-1:0] phy_dfi_cs;
+  wire [NUM_CH*CMD_W-1:0] phy_dfi_cke;
+  wire [NUM_CH-1:0] phy_dfi_reset_n;
+  wire [NUM_CH*PGW_DATA_W-1:0] phy_dfi_wrdata;
+  wire [NUM_CH*PGW_MASK_W-1:0] phy_dfi_wrdata_mask;
+  wire [NUM_CH*PGW_PHASES-1:0] phy_dfi_wrdata_en;
+  wire [NUM_CH*PGW_PHASES-1:0] phy_dfi_rddata_en;
+  wire [NUM_CH*PGW_DATA_W-1:0] phy_dfi_rddata;
+  wire [NUM_CH*PGW_MASK_W-1:0] phy_dfi_rddata_dbi;
+  wire [NUM_CH*PGW_PHASES-1:0] phy_dfi_rddata_valid;
+
+  // PHY codes and training sideband
+  wire [NUM_CH*NUM_RANK*PGW_CA_W*PGW_TAP_W-1:0] phy_ca_code;
+  wire [NUM_CH*NUM_RANK*PGW_TAP_W-1:0] phy_cs_code;
+  wire [NUM_CH*NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_wdqs_code;
+  wire [NUM_CH*NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_gate_code;
+  wire [NUM_CH*NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] phy_gate_coarse;
+  wire [NUM_CH*NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] phy_trk_code;
+  wire [NUM_CH*NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] phy_rdq_code;
+  wire [NUM_CH*NUM_RANK*PGW_LANES*PGW_TAP_W-1:0] phy_wdq_code;
+  wire [NUM_CH*PGW_VCODE_W-1:0] phy_hvref_code;
+  wire [NUM_CH*PGW_DQ_W-1:0] phy_train_dq_oe;
+  wire [NUM_CH*PGW_DQ_W-1:0] phy_train_dq;
+  wire [NUM_CH*PGW_BYTES-1:0] phy_train_dqs;
+  wire [NUM_CH*PGW_DQ_W-1:0] phy_dq_sample;
+  wire [NUM_CH*PGW_BYTES-1:0] phy_gate_dqs;
+  wire [NUM_CH*NUM_RANK*PGW_BYTES-1:0] phy_trk_dqs;
+  wire [NUM_CH-1:0] phy_trk_valid;
+
+  pgw_top #(
+      .NUM_CH  (NUM_CH),
+      .NUM_RANK(NUM_RANK)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .irq                 (irq),
+      .mc_dfi_address      (mc_dfi_address),
+      .mc_dfi_cs           (mc_dfi_cs),
+      .mc_dfi_cke          (mc_dfi_cke),
+      .mc_dfi_reset_n      (mc_dfi_reset_n),
+      .mc_dfi_wrdata       (mc_dfi_wrdata),
+      .mc_dfi_wrdata_mask  (mc_dfi_wrdata_mask),
+      .mc_dfi_wrdata_en    (mc_dfi_wrdata_en),
+      .mc_dfi_rddata_en    (mc_dfi_rddata_en),
+      .mc_dfi_rddata       (mc_dfi_rddata),
+      .mc_dfi_rddata_dbi   (mc_dfi_rddata_dbi),
+      .mc_dfi_rddata_valid (mc_dfi_rddata_valid),
+      .mc_dfi_init_start   (mc_dfi_init_start),
+      .mc_dfi_frequency    (mc_dfi_frequency),
+      .mc_dfi_init_complete(mc_dfi_init_complete),
+      .mc_dfi_phyupd_req   (mc_dfi_phyupd_req),
+      .mc_dfi_phyupd_type  (mc_dfi_phyupd_type),
+      .mc_dfi_phyupd_ack   (mc_dfi_phyupd_ack),
+      .mc_dfi_ctrlupd_req  (mc_dfi_ctrlupd_req),
+      .mc_dfi_ctrlupd_ack  (mc_dfi_ctrlupd_ack),
+      .phy_dfi_address     (phy_dfi_address),
+      .phy_dfi_cs          (phy_dfi_cs),
+      .phy_dfi_cke         (phy_dfi_cke),
+      .phy_dfi_reset_n     (phy_dfi_reset_n),
+      .phy_dfi_wrdata      (phy_dfi_wrdata),
+      .phy_dfi_wrdata_mask (phy_dfi_wrdata_mask),
+      .phy_dfi_wrdata_en   (phy_dfi_wrdata_en),
+      .phy_dfi_rddata_en   (phy_dfi_rddata_en),
+      .phy_dfi_rddata      (phy_dfi_rddata),
+      .phy_dfi_rddata_dbi  (phy_dfi_rddata_dbi),
+      .phy_dfi_rddata_valid(phy_dfi_rddata_valid),
+      .phy_ca_code         (phy_ca_code),
+      .phy_cs_code         (phy_cs_code),
+      .phy_wdqs_code       (phy_wdqs_code),
+      .phy_gate_code       (phy_gate_code),
+      .phy_gate_coarse     (phy_gate_coarse),
+      .phy_trk_code        (phy_trk_code),
+      .phy_rdq_code        (phy_rdq_code),
+      .phy_wdq_code        (phy_wdq_code),
+      .phy_hvref_code      (phy_hvref_code),
+      .phy_train_dq_oe     (phy_train_dq_oe),
+      .phy_train_dq        (phy_train_dq),
+      .phy_train_dqs       (phy_train_dqs),
+      .phy_dq_sample       (phy_dq_sample),
+      .phy_gate_dqs        (phy_gate_dqs),
+      .phy_trk_dqs         (phy_trk_dqs),
+      .phy_trk_valid       (phy_trk_valid)
+  );
+
+  tb_apb #(
+      .NUM_CH  (NUM_CH),
+      .NUM_RANK(NUM_RANK)
+  ) apb (
+      .clk    (clk),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // Controller model control, one slice per channel
+  reg [NUM_CH-1:0] mc_traffic_en;
+  reg [NUM_CH-1:0] mc_ctrlupd_en;
+  reg [NUM_CH-1:0] mc_phyupd_allowed;
+  reg [NUM_CH-1:0] mc_freq;
+  reg [NUM_CH-1:0] mc_force_start;
+  reg [NUM_CH*16-1:0] mc_phyupd_delay;
+  reg [NUM_CH*16-1:0] mc_init_req;
+  reg [31:0] mc_init_timeout;
+  wire [NUM_CH-1:0] mc_init_busy;
+  wire [NUM_CH*2-1:0] mc_init_result;
+  wire [NUM_CH*32-1:0] mc_errors;
+  wire [NUM_CH*32-1:0] mc_cmds;
+  wire [NUM_CH*32-1:0] mc_reset_cmds;
+  wire [NUM_CH*32-1:0] mc_rd_phases;
+  wire [NUM_CH*32-1:0] mc_ctrlupds;
+
+  // Device model requests and answers
+  typedef struct packed {
+    logic [7:0] ch;
+    logic [7:0] rank;
+    logic [7:0] bit_index;
+    logic [7:0] sp;
+    logic [7:0] centre;
+    logic [7:0] width;
+    logic [7:0] vref_centre;
+    logic [7:0] half_height;
+  } eye_t;
+
+  eye_t eye_cmds[$];
+  event phy_setup_ev;
+  event phy_query_ev;
+  integer q_cmd_eye_check;
+  integer q_phy_sp;
+  integer q_mr_fsp;
+  integer q_mr_ma;
+  integer q_in_cbt[MAX_CH][MAX_RANK];
+  integer q_vref_ca[MAX_CH][MAX_RANK];
+  integer q_cke[MAX_CH][MAX_RANK];
+  integer q_mr[MAX_CH][MAX_RANK];
+  integer q_true_centre[MAX_CH][MAX_RANK][PGW_CA_W];
+  integer q_dev_errors[MAX_CH];
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_ch
+      tb_mc #(
+          .NUM_RANK(NUM_RANK),
+          .CH      (gc)
+      ) mc (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .mc_dfi_address      (mc_dfi_address[gc*PGW_ADDR_W+:PGW_ADDR_W]),
+          .mc_dfi_cs           (mc_dfi_cs[gc*CMD_W+:CMD_W]),
+          .mc_dfi_cke          (mc_dfi_cke[gc*CMD_W+:CMD_W]),
+          .mc_dfi_reset_n      (mc_dfi_reset_n[gc]),
+          .mc_dfi_wrdata       (mc_dfi_wrdata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .mc_dfi_wrdata_mask  (mc_dfi_wrdata_mask[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .mc_dfi_wrdata_en    (mc_dfi_wrdata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .mc_dfi_rddata_en    (mc_dfi_rddata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .mc_dfi_rddata       (mc_dfi_rddata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .mc_dfi_rddata_dbi   (mc_dfi_rddata_dbi[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .mc_dfi_rddata_valid (mc_dfi_rddata_valid[gc*PGW_PHASES+:PGW_PHASES]),
+          .mc_dfi_init_start   (mc_dfi_init_start[gc]),
+          .mc_dfi_frequency    (mc_dfi_frequency[gc]),
+          .mc_dfi_init_complete(mc_dfi_init_complete[gc]),
+          .mc_dfi_phyupd_req   (mc_dfi_phyupd_req[gc]),
+          .mc_dfi_phyupd_type  (mc_dfi_phyupd_type[gc*2+:2]),
+          .mc_dfi_phyupd_ack   (mc_dfi_phyupd_ack[gc]),
+          .mc_dfi_ctrlupd_req  (mc_dfi_ctrlupd_req[gc]),
+          .mc_dfi_ctrlupd_ack  (mc_dfi_ctrlupd_ack[gc]),
+          .phy_dfi_address     (phy_dfi_address[gc*PGW_ADDR_W+:PGW_ADDR_W]),
+          .phy_dfi_cs          (phy_dfi_cs[gc*CMD_W+:CMD_W]),
+          .phy_dfi_cke         (phy_dfi_cke[gc*CMD_W+:CMD_W]),
+          .phy_dfi_reset_n     (phy_dfi_reset_n[gc]),
+          .phy_dfi_wrdata      (phy_dfi_wrdata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .phy_dfi_wrdata_mask (phy_dfi_wrdata_mask[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .phy_dfi_wrdata_en   (phy_dfi_wrdata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .phy_dfi_rddata_en   (phy_dfi_rddata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .phy_dfi_rddata      (phy_dfi_rddata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .phy_dfi_rddata_dbi  (phy_dfi_rddata_dbi[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .phy_dfi_rddata_valid(phy_dfi_rddata_valid[gc*PGW_PHASES+:PGW_PHASES]),
+          .traffic_en          (mc_traffic_en[gc]),
+          .ctrlupd_en          (mc_ctrlupd_en[gc]),
+          .phyupd_allowed      (mc_phyupd_allowed[gc]),
+          .phyupd_delay        (mc_phyupd_delay[gc*16+:16]),
+          .init_req            (mc_init_req[gc*16+:16]),
+          .init_freq           (mc_freq[gc]),
+          .force_start         (mc_force_start[gc]),
+          .init_timeout        (mc_init_timeout),
+          .init_busy           (mc_init_busy[gc]),
+          .init_result         (mc_init_result[gc*2+:2]),
+          .error_count         (mc_errors[gc*32+:32]),
+          .mc_cmd_count        (mc_cmds[gc*32+:32]),
+          .reset_cmd_count     (mc_reset_cmds[gc*32+:32]),
+          .rd_phase_count      (mc_rd_phases[gc*32+:32]),
+          .ctrlupd_count       (mc_ctrlupds[gc*32+:32])
+      );
+
+      tb_phy #(
+          .NUM_RANK(NUM_RANK),
+          .CH      (gc)
+      ) phy (
+          .clk             (phy_clk),
+          .dfi_address     (phy_dfi_address[gc*PGW_ADDR_W+:PGW_ADDR_W]),
+          .dfi_cs          (phy_dfi_cs[gc*CMD_W+:CMD_W]),
+          .dfi_cke         (phy_dfi_cke[gc*CMD_W+:CMD_W]),
+          .dfi_reset_n     (phy_dfi_reset_n[gc]),
+          .dfi_wrdata      (phy_dfi_wrdata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .dfi_wrdata_mask (phy_dfi_wrdata_mask[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .dfi_wrdata_en   (phy_dfi_wrdata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .dfi_rddata_en   (phy_dfi_rddata_en[gc*PGW_PHASES+:PGW_PHASES]),
+          .dfi_rddata      (phy_dfi_rddata[gc*PGW_DATA_W+:PGW_DATA_W]),
+          .dfi_rddata_dbi  (phy_dfi_rddata_dbi[gc*PGW_MASK_W+:PGW_MASK_W]),
+          .dfi_rddata_valid(phy_dfi_rddata_valid[gc*PGW_PHASES+:PGW_PHASES]),
+          .ca_code         (phy_ca_code[gc*NUM_RANK*42+:NUM_RANK*42]),
+          .cs_code         (phy_cs_code[gc*NUM_RANK*7+:NUM_RANK*7]),
+          .wdqs_code       (phy_wdqs_code[gc*NUM_RANK*14+:NUM_RANK*14]),
+          .gate_code       (phy_gate_code[gc*NUM_RANK*14+:NUM_RANK*14]),
+          .gate_coarse     (phy_gate_coarse[gc*NUM_RANK*8+:NUM_RANK*8]),
+          .trk_code        (phy_trk_code[gc*NUM_RANK*14+:NUM_RANK*14]),
+          .rdq_code        (phy_rdq_code[gc*NUM_RANK*126+:NUM_RANK*126]),
+          .wdq_code        (phy_wdq_code[gc*NUM_RANK*126+:NUM_RANK*126]),
+          .hvref_code      (phy_hvref_code[gc*7+:7]),
+          .train_dq_oe     (phy_train_dq_oe[gc*16+:16]),
+          .train_dq        (phy_train_dq[gc*16+:16]),
+          .train_dqs       (phy_train_dqs[gc*2+:2]),
+          .dq_sample       (phy_dq_sample[gc*16+:16]),
+          .gate_dqs        (phy_gate_dqs[gc*2+:2]),
+          .trk_dqs         (phy_trk_dqs[gc*NUM_RANK*2+:NUM_RANK*2]),
+          .trk_valid       (phy_trk_valid[gc])
+      );
+
+      // Answer device model requests for this channel
+      always @(phy_setup_ev) begin : phy_setup
+        integer i;
+        for (i = 0; i < eye_cmds.size(); i = i + 1) begin
+          if (integer'(eye_cmds[i].ch) == gc) begin
+            phy.set_ca_eye(integer'(eye_cmds[i].rank), integer'(eye_cmds[i].bit_index),
+                           integer'(eye_cmds[i].sp), integer'(eye_cmds[i].centre),
+                           integer'(eye_cmds[i].width), integer'(eye_cmds[i].vref_centre),
+                           integer'(eye_cmds[i].half_height));
+          end
+        end
+        phy.set_cmd_eye_check(q_cmd_eye_check != 0);
+        phy.set_sp(q_phy_sp);
+      end
+
+      always @(phy_query_ev) begin : phy_query
+        integer r;
+        integer b;
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          q_in_cbt[gc][r] = integer'(phy.in_cbt(r));
+          q_vref_ca[gc][r] = integer'(phy.vref_ca(r));
+          q_cke[gc][r] = integer'(phy.cke(r));
+          q_mr[gc][r] = integer'(phy.mr(r, q_mr_fsp, q_mr_ma));
+          for (b = 0; b < PGW_CA_W; b = b + 1)
+          q_true_centre[gc][r][b] = integer'(phy.true_ca_centre(r, b));
+        end
+        q_dev_errors[gc] = integer'(phy.error_count());
+      end
+    end
+  endgenerate
+
+  // Reference model over DPI
+
+  import "DPI-C" function int pgw_ref_edge_init(
+    input int id,
+    input int seed,
+    input int coarse,
+    input int hyst,
+    input int thresh,
+    input int bound,
+    input int trials
+  );
+  import "DPI-C" function int pgw_ref_edge_trial(
+    input int id,
+    input int code,
+    input int pass
+  );
+  import "DPI-C" function int pgw_ref_edge_expected(input int id);
+  import "DPI-C" function int pgw_ref_edge_result(
+    input int id,
+    input int what
+  );
+  import "DPI-C" function int pgw_ref_pat_init(
+    input int id,
+    input int mode,
+    input int seed,
+    input int lanes,
+    input int beats
+  );
+  import "DPI-C" function int pgw_ref_pat_next_ca(input int id);
+
+  function automatic int ref_edge_init(input int id, input int seed_code, input int coarse,
+                                       input int hyst, input int thresh, input int bound,
+                                       input int trials);
+    return pgw_ref_edge_init(id, seed_code, coarse, hyst, thresh, bound, trials);
+  endfunction
+
+  function automatic int ref_edge_trial(input int id, input int code, input int pass);
+    return pgw_ref_edge_trial(id, code, pass);
+  endfunction
+
+  function automatic int ref_edge_expected(input int id);
+    return pgw_ref_edge_expected(id);
+  endfunction
+
+  function automatic int ref_edge_result(input int id, input int what);
+    return pgw_ref_edge_result(id, what);
+  endfunction
+
+  function automatic int ref_pat_init(input int id, input int mode, input int pat_seed);
+    return pgw_ref_pat_init(id, mode, pat_seed, PGW_CA_W, 1);
+  endfunction
+
+  function automatic int ref_pat_next_ca(input int id);
+    return pgw_ref_pat_next_ca(id);
+  endfunction
+
+  // CBT pulse monitor
+
+  typedef struct packed {
+    logic [7:0]  ch;
+    logic [7:0]  rank;
+    logic [15:0] session;
+    logic [5:0]  pattern;
+    logic [41:0] codes;
+    logic [31:0] cyc;
+    logic [31:0] due;
+  } pulse_t;
+
+  pulse_t pulses[$];
+  logic [15:0] pulse_fb[$];
+  integer fb_ptr;
+  integer session[MAX_CH][MAX_RANK];
+  reg [41:0] last_pulse_codes[MAX_CH][MAX_RANK];
+  reg prev_cke_r[MAX_CH][MAX_RANK];
+  integer monitor_errors;
+  integer code_errors;
+
+  initial begin : monitor_init
+    integer c;
+    integer r;
+    fb_ptr = 0;
+    monitor_errors = 0;
+    code_errors = 0;
+    for (c = 0; c < MAX_CH; c = c + 1) begin
+      for (r = 0; r < MAX_RANK; r = r + 1) begin
+        session[c][r] = 0;
+        prev_cke_r[c][r] = 1'b0;
+        last_pulse_codes[c][r] = '1;
+      end
+    end
+  end
+
+  function automatic integer table_entry(input integer index);
+    return integer'(tb_pkg::tbl[index]) & 32'h00FF_FFFF;
+  endfunction
+
+  function automatic integer timing(input integer sp, input integer entry);
+    return table_entry((sp ? PGW_TBL_TIMING_SP1 : PGW_TBL_TIMING_SP0) + entry);
+  endfunction
+
+  always @(negedge clk) begin : cbt_monitor
+    integer c;
+    integer r;
+    integer p;
+    integer other;
+    pulse_t pl;
+    reg cke_now;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        cke_now = phy_dfi_cke[c*CMD_W+r];
+        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0)
+          session[c][r] = session[c][r] + 1;
+        prev_cke_r[c][r] = cke_now;
+
+        // Record a CS pulse of a rank held in CKE low
+        if (rst_n && phy_dfi_reset_n[c] === 1'b1 && cke_now === 1'b0 && phy_dfi_cs[c*CMD_W+r] === 1'b1) begin
+          pl.ch = 8'(c);
+          pl.rank = 8'(r);
+          pl.session = 16'(session[c][r]);
+          pl.pattern = phy_dfi_address[c*PGW_ADDR_W+:6];
+          pl.codes = phy_ca_code[(c*NUM_RANK+r)*42+:42];
+          pl.cyc = 32'(cyc);
+          pl.due = 32'(cyc + timing(mc_dfi_frequency[c], PGW_T_ADR));
+          for (p = 1; p < PGW_PHASES; p = p + 1) begin
+            if (phy_dfi_address[c*PGW_ADDR_W+p*6+:6] !== pl.pattern) begin
+              $display("ERROR ch%0d rank%0d CBT pulse phase %0d carries CA %b, phase 0 %b at %0t",
+                       c, r, p, phy_dfi_address[c*PGW_ADDR_W+p*6+:6], pl.pattern, $time);
+              monitor_errors = monitor_errors + 1;
+            end
+          end
+          for (p = 0; p < PGW_PHASES; p = p + 1) begin
+            for (other = 0; other < NUM_RANK; other = other + 1) begin
+              if ((p != 0 || other != r) && phy_dfi_cs[c*CMD_W+p*NUM_RANK+other] !== 1'b0) begin
+                $display("ERROR ch%0d rank%0d CBT pulse with CS of phase %0d rank %0d high at %0t",
+                         c, r, p, other, $time);
+                monitor_errors = monitor_errors + 1;
+              end
+            end
+          end
+          pulses.push_back(pl);
+          last_pulse_codes[c][r] = pl.codes;
+        end
+      end
+    end
+
+    // Take the feedback of each pulse T_ADR clocks after its issue clock
+    while (fb_ptr < pulses.size() && integer'(pulses[fb_ptr].due) <= cyc) begin
+      if (integer'(pulses[fb_ptr].due) < cyc) begin
+        $display("ERROR monitor: feedback of a pulse taken late at %0t", $time);
+        monitor_errors = monitor_errors + 1;
+      end
+      pulse_fb.push_back(phy_dq_sample[integer'(pulses[fb_ptr].ch)*16+:16]);
+      fb_ptr = fb_ptr + 1;
+    end
+  end
+
+  // Codes change only in INIT or UPD
+
+  function automatic [RANK_CODES_W-1:0] channel_codes(input integer c);
+    reg [RANK_CODES_W-1:0] v;
+    v = '0;
+    v[0+:NUM_RANK*42] = phy_ca_code[c*NUM_RANK*42+:NUM_RANK*42];
+    v[84+:NUM_RANK*7] = phy_cs_code[c*NUM_RANK*7+:NUM_RANK*7];
+    v[100+:NUM_RANK*14] = phy_wdqs_code[c*NUM_RANK*14+:NUM_RANK*14];
+    v[130+:NUM_RANK*14] = phy_gate_code[c*NUM_RANK*14+:NUM_RANK*14];
+    v[160+:NUM_RANK*8] = phy_gate_coarse[c*NUM_RANK*8+:NUM_RANK*8];
+    v[180+:NUM_RANK*14] = phy_trk_code[c*NUM_RANK*14+:NUM_RANK*14];
+    v[210+:NUM_RANK*126] = phy_rdq_code[c*NUM_RANK*126+:NUM_RANK*126];
+    v[470+:NUM_RANK*126] = phy_wdq_code[c*NUM_RANK*126+:NUM_RANK*126];
+    v[730+:7] = phy_hvref_code[c*7+:7];
+    return v;
+  endfunction
+
+  reg [RANK_CODES_W-1:0] prev_codes[MAX_CH];
+  reg prev_in_mc[MAX_CH];
+
+  always @(negedge clk) begin : code_monitor
+    integer c;
+    reg [RANK_CODES_W-1:0] now_codes;
+    reg in_mc;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      now_codes = channel_codes(c);
+      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !(mc_dfi_phyupd_req[c] && mc_dfi_phyupd_ack[c]);
+      if (prev_in_mc[c] === 1'b1 && in_mc && now_codes !== prev_codes[c]) begin
+        $display("ERROR ch%0d PHY codes changed in MC at %0t", c, $time);
+        code_errors = code_errors + 1;
+      end
+      prev_codes[c] = now_codes;
+      prev_in_mc[c] = in_mc;
+    end
+  end
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    if (cyc == max_cycles) begin
+      $display("ERROR watchdog: test %0s still running after %0d clocks", test_name, max_cycles);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  `include "tb_tests.svh"
+
+  // Run the selected test
+  initial begin : main
+    errors = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($urandom(seed));
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("table=%s", table_file)) table_file = "dv/tests/cases/table_default.txt";
+    #(0.5);
+    rst_n = 1'b0;
+    mc_traffic_en = '0;
+    mc_ctrlupd_en = '0;
+    mc_phyupd_allowed = '0;
+    mc_freq = '0;
+    mc_force_start = '0;
+    mc_phyupd_delay = '0;
+    mc_init_req = '0;
+    mc_init_timeout = 32'd1000000;
+    q_cmd_eye_check = 1;
+    q_phy_sp = 1;
+    q_mr_fsp = 0;
+    q_mr_ma = 12;
+    tb_pkg::load_table(table_file);
+    $display("tb_top: test %0s, build NUM_CH=%0d NUM_RANK=%0d, seed %0d, table %0s", test_name,
+             NUM_CH, NUM_RANK, seed, table_file);
+    #(0.1);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

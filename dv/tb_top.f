@@ -1,0 +1,7 @@
++incdir+dv/tb
+dv/tb/tb_apb.sv
+dv/tb/tb_mc.sv
+dv/tb/tb_top.sv
+-f dv/models.f
+-f dv/checkers/checkers.f
+dv/model/pgw_ref.c

@@ -7,6 +7,7 @@ module pgw_cbt_chk #(
     parameter integer GRP_W = 4,
     parameter integer LANES = 18,
     parameter integer CODES_W = 126,
+    parameter integer COUNTS_W = 72,
     parameter integer DQ_W = 16,
     parameter integer BYTES = 2,
     parameter [OP_W-1:0] OP_CBT = 4,
@@ -39,9 +40,15 @@ module pgw_cbt_chk #(
     input wire [GRP_W-1:0] cbt_dly_req_group,
     input wire [LANES-1:0] cbt_dly_req_mask,
     input wire [CODES_W-1:0] cbt_dly_req_codes,
+    input wire cbt_edge_abort,
     input wire prb_req_valid,
     input wire cbt_prb_req_ready,
     input wire cbt_prb_rsp_valid,
+    input wire [COUNTS_W-1:0] cbt_prb_rsp_count,
+    input wire cbt_pat_start,
+    input wire cbt_pat_clear,
+    input wire res_valid,
+    input wire [COUNTS_W-1:0] res_count,
     input wire [DQ_W-1:0] cbt_dq_oe,
     input wire [DQ_W-1:0] cbt_dq,
     input wire [BYTES-1:0] cbt_dqs
@@ -54,6 +61,9 @@ module pgw_cbt_chk #(
   reg [SLOTS-1:0] pulse_flags;
   reg [SLOT_W-1:0] in_flight;
   reg probe_open;
+  reg probe_run;
+  reg probe_result;
+  reg [COUNTS_W-1:0] probe_count;
 
   wire cmd_hs = cbt_cmd_valid && cmd_ready;
   wire dly_hs = cbt_dly_req_valid && dly_req_ready;
@@ -88,15 +98,38 @@ module pgw_cbt_chk #(
     end
   end
 
+  // Track the open probe and the pattern run started for it
+  // An abort of the search cancels the open probe. Only the counts of a run
+  // started after the probe was accepted may answer it, so a result left over
+  // from an aborted search or a cleared run never can.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_open <= 1'b0;
-    end else if (seq_step_kill || cbt_done) begin
+      probe_run <= 1'b0;
+      probe_result <= 1'b0;
+      probe_count <= '0;
+    end else if (seq_step_kill || cbt_edge_abort) begin
       probe_open <= 1'b0;
+      probe_run <= 1'b0;
+      probe_result <= 1'b0;
     end else if (prb_hs) begin
       probe_open <= 1'b1;
+      probe_run <= 1'b0;
+      probe_result <= 1'b0;
     end else if (cbt_prb_rsp_valid) begin
       probe_open <= 1'b0;
+      probe_run <= 1'b0;
+      probe_result <= 1'b0;
+    end else if (cbt_pat_clear) begin
+      probe_run <= 1'b0;
+      probe_result <= 1'b0;
+    end else if (cbt_pat_start) begin
+      probe_run <= probe_open;
+      probe_result <= 1'b0;
+    end else if (res_valid && probe_run) begin
+      probe_run <= 1'b0;
+      probe_result <= 1'b1;
+      probe_count <= res_count;
     end
   end
 
@@ -148,11 +181,16 @@ module pgw_cbt_chk #(
   else
     $error("pgw_cbt: CA code written or applied with %0d CBT pulses in flight", pulses_in_flight);
 
-  // Answer each accepted probe once
+  // Answer each accepted probe once, with the counts of its own run
   a_probe_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
       !seq_step_kill && cbt_prb_rsp_valid |-> probe_open)
   else $error("pgw_cbt: probe response without a probe");
+
+  a_probe_rsp_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_step_kill && cbt_prb_rsp_valid |-> (probe_result && (cbt_prb_rsp_count == probe_count)))
+  else $error("pgw_cbt: probe answered without the result of a run started for it");
 
   a_probe_one :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_step_kill && prb_hs |-> !probe_open)
@@ -186,6 +224,10 @@ module pgw_cbt_chk #(
       cbt_done |-> ((in_flight == '0) && !cbt_cmd_valid && !cbt_dly_req_valid))
   else $error("pgw_cbt: step done with requests in flight");
 
+  a_done_no_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_done |-> !probe_open)
+  else $error("pgw_cbt: step done with a probe open");
+
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cbt_done |-> !cbt_busy)
   else $error("pgw_cbt: busy in the clock of done");
@@ -204,6 +246,7 @@ bind pgw_cbt pgw_cbt_chk #(
     .GRP_W(PGW_GRP_W),
     .LANES(PGW_LANES),
     .CODES_W(PGW_LANE_CODES_W),
+    .COUNTS_W(PGW_LANE_CNT_W),
     .DQ_W(PGW_DQ_W),
     .BYTES(PGW_BYTES),
     .OP_CBT(PGW_OP_CBT),
@@ -236,9 +279,15 @@ bind pgw_cbt pgw_cbt_chk #(
     .cbt_dly_req_group(cbt_dly_req_group),
     .cbt_dly_req_mask(cbt_dly_req_mask),
     .cbt_dly_req_codes(cbt_dly_req_codes),
+    .cbt_edge_abort(cbt_edge_abort),
     .prb_req_valid(prb_req_valid),
     .cbt_prb_req_ready(cbt_prb_req_ready),
     .cbt_prb_rsp_valid(cbt_prb_rsp_valid),
+    .cbt_prb_rsp_count(cbt_prb_rsp_count),
+    .cbt_pat_start(cbt_pat_start),
+    .cbt_pat_clear(cbt_pat_clear),
+    .res_valid(res_valid),
+    .res_count(res_count),
     .cbt_dq_oe(cbt_dq_oe),
     .cbt_dq(cbt_dq),
     .cbt_dqs(cbt_dqs)

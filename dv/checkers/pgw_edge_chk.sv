@@ -57,8 +57,15 @@ module pgw_edge_chk #(
         run_open <= 1'b0;
       end
       if (probe_issue) begin
-        probe_open   <= 1'b1;
         lane_dropped <= lane_dropped | (lane_en_seen & ~prb_req_mask);
+      end
+
+      // An abort cancels the outstanding probe, because the owner drops its
+      // answer, so a response after it without a new probe is a stray one.
+      if (edge_abort) begin
+        probe_open <= 1'b0;
+      end else if (probe_issue) begin
+        probe_open <= 1'b1;
       end else if (prb_rsp_valid) begin
         probe_open <= 1'b0;
       end

@@ -1251,6 +1251,593 @@ task automatic test_cbt_far_eye();
   check_trained(cfg_sp, 1'b1);
 endtask
 
+// Set point changes, restores and fallbacks
+
+integer saved_set[MAX_CH][MAX_RANK][2][64];
+integer expected_mr[2][64];
+
+// Point the device models at a set point before the controller asks for it
+task automatic select_sp(input integer sp);
+  cfg_sp = sp;
+  eye_cmds.delete();
+  q_phy_sp = sp;
+  ->phy_setup_ev;
+  #(0.01);
+endtask
+
+// Draw set point 1 as eyes_normal does and give set point 0 a wider eye a few taps away, so that
+// the codes trained at either set point still decode commands at the other
+task automatic eyes_two_sp();
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  integer width;
+  integer centre;
+  integer centre0;
+  integer width0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < PGW_CA_W; b = b + 1) begin
+        if (b == cfg_bit) begin
+          width   = $urandom_range(26, 40);
+          centre  = cfg_default_code - width / 2 + 6 + $urandom_range(0, width - 12);
+          centre0 = centre + (($urandom_range(0, 1) == 0) ? -6 : 6);
+          width0  = 2 * width;
+          if (width0 > 2 * (centre0 - 4)) width0 = 2 * (centre0 - 4);
+          if (width0 > 2 * (123 - centre0)) width0 = 2 * (123 - centre0);
+          add_eye(c, r, b, 1, centre, width, eye_vref_centre(), 127);
+          add_eye(c, r, b, 0, centre0, width0, eye_vref_centre(), 127);
+        end else begin
+          for (sp = 0; sp < 2; sp = sp + 1)
+          add_eye(c, r, b, sp, cfg_default_code - 2 + $urandom_range(0, 4), 44, eye_vref_centre(),
+                  127);
+        end
+      end
+      for (sp = 0; sp < 2; sp = sp + 1)
+      add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
+    end
+  end
+  apply_eyes();
+endtask
+
+task automatic clear_irq();
+  reg_write(PGW_REG_IRQ_STATUS, apb.group_mask());
+endtask
+
+// Read a field's last value from the initial MRW list of a set point
+function automatic integer init_list_field(input integer sp, input integer field,
+                                           input integer otherwise);
+  integer i;
+  integer entry;
+  integer value;
+  value = otherwise;
+  for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
+    entry = tb_pkg::tbl_init_entry(sp, i);
+    if (entry[PGW_IE_VALID_BIT] && ((entry >> PGW_IE_MA_LSB) & 'h3F) == tb_pkg::tbl_field_ma(field))
+      value = tb_pkg::tbl_field_get(field, entry & 'hFF);
+  end
+  return value;
+endfunction
+
+// Start the VREF maps at the values that the initial MRW list leaves in the devices
+task automatic config_list_vref(input integer sp);
+  cfg_vca_start = init_list_field(sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT);
+  cfg_vdq_start = init_list_field(sp, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
+endtask
+
+// Predict both FSP copies after a device reset and the initial MRW list of a set point
+task automatic predict_init_mrs(input integer sp, input integer vref_ca_default);
+  integer f;
+  integer a;
+  integer i;
+  integer entry;
+  integer ma;
+  integer fsp;
+  for (f = 0; f < 2; f = f + 1) begin
+    for (a = 0; a < 64; a = a + 1) expected_mr[f][a] = 0;
+    ma = tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA);
+    expected_mr[f][ma] =
+        tb_pkg::tbl_field_put(tb_pkg::F_VREF_CA, expected_mr[f][ma], vref_ca_default);
+    ma = tb_pkg::tbl_field_ma(tb_pkg::F_VREF_DQ);
+    expected_mr[f][ma] =
+        tb_pkg::tbl_field_put(tb_pkg::F_VREF_DQ, expected_mr[f][ma], VREF_CA_DEVICE_DEFAULT);
+  end
+  fsp = 0;
+  for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
+    entry = tb_pkg::tbl_init_entry(sp, i);
+    if (!entry[PGW_IE_VALID_BIT]) continue;
+    ma = (entry >> PGW_IE_MA_LSB) & 'h3F;
+    if (ma == tb_pkg::tbl_field_ma(
+            tb_pkg::F_CBT
+        ) || ma == tb_pkg::tbl_field_ma(
+            tb_pkg::F_FSP_WR
+        ) || ma == tb_pkg::tbl_field_ma(
+            tb_pkg::F_FSP_OP
+        )) begin
+      expected_mr[0][ma] = entry & 'hFF;
+      expected_mr[1][ma] = entry & 'hFF;
+      fsp = tb_pkg::tbl_field_get(tb_pkg::F_FSP_WR,
+                                  expected_mr[0][tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR)]) & 1;
+    end else begin
+      expected_mr[fsp][ma] = entry & 'hFF;
+    end
+  end
+endtask
+
+// Compare every mode register of both FSP copies with the prediction
+task automatic check_init_mrs(input integer sp);
+  integer c;
+  integer r;
+  integer f;
+  integer a;
+  integer bad;
+  integer fsp_op;
+  bad = 0;
+  for (f = 0; f < 2; f = f + 1) begin
+    for (a = 0; a < 64; a = a + 1) begin
+      q_mr_fsp = f;
+      q_mr_ma  = a;
+      phy_query();
+      for (c = 0; c < NUM_CH; c = c + 1) begin
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          predict_init_mrs(sp, vref_power_on[c][r]);
+          if (q_mr[c][r] != expected_mr[f][a] && bad < 20) begin
+            fail($sformatf(
+                 "ch%0d rank%0d FSP%0d MR%0d: seen 0x%02h, expected 0x%02h after the initial list of set point %0d",
+                 c,
+                 r,
+                 f,
+                 a,
+                 q_mr[c][r],
+                 expected_mr[f][a],
+                 sp
+                 ));
+            bad = bad + 1;
+          end
+        end
+      end
+    end
+  end
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      predict_init_mrs(sp, vref_power_on[c][r]);
+      fsp_op = tb_pkg::tbl_field_get(tb_pkg::F_FSP_OP,
+                                     expected_mr[0][tb_pkg::tbl_field_ma(tb_pkg::F_FSP_OP)]) & 1;
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA) after the device initialization", c, r),
+               q_vref_ca[c][r], tb_pkg::tbl_field_get(
+               tb_pkg::F_VREF_CA, expected_mr[fsp_op][tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA)]));
+    end
+  end
+  $display("checked 128 mode registers of every device against the initial list of set point %0d",
+           sp);
+endtask
+
+// Keep the stored result sets of a set point
+task automatic save_results(input integer sp);
+  integer c;
+  integer r;
+  integer slot;
+  reg [31:0] v;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (slot = 0; slot < 64; slot = slot + 1) begin
+        reg_read(results_addr(c, r, sp, slot), v);
+        saved_set[c][r][sp][slot] = integer'(v);
+      end
+    end
+  end
+endtask
+
+task automatic check_results_saved(input integer sp, input string when);
+  integer c;
+  integer r;
+  integer slot;
+  reg [31:0] v;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (slot = 0; slot < 64; slot = slot + 1) begin
+        reg_read(results_addr(c, r, sp, slot), v);
+        check_eq($sformatf("ch%0d rank%0d sp%0d results slot %0d %0s", c, r, sp, slot, when), v,
+                 saved_set[c][r][sp][slot]);
+      end
+      check_eq($sformatf("ch%0d rank%0d sp%0d valid mark %0s", c, r, sp, when),
+               saved_set[c][r][sp][PGW_SLOT_VALID], PGW_SLOT_VALID_MARK);
+    end
+  end
+endtask
+
+// Check that steps 2 to 8 report disabled
+function automatic bit later_steps_disabled(input [31:0] v);
+  return (v >> 4) == (step_status_value(0, 0, PGW_SST_DISABLED) >> 4);
+endfunction
+
+// Let a step watchdog expire and the cleanup run out of its bound
+task automatic test_cleanup_timeout();
+  integer c;
+  integer r;
+  integer k;
+  integer n;
+  integer x_sp;
+  integer y_sp;
+  integer entry;
+  integer probe;
+  integer start_fall[MAX_CH];
+  integer reset_fall[MAX_CH];
+  integer reset_falls[MAX_CH];
+  integer query_at[MAX_CH];
+  integer pulses_seen;
+  integer bound;
+  reg [NUM_CH-1:0] prev_start;
+  reg [NUM_CH-1:0] prev_reset_n;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  integer centre[MAX_RANK];
+  search_t res;
+  config_random();
+  pick_bit_and_sp();
+  x_sp = cfg_sp;
+  y_sp = 1 - x_sp;
+  cfg_retry = $urandom_range(1, 2);
+  config_list_vref(x_sp);
+  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
+
+  // Train the other set point first, so that a stale trained flag would show as a restore
+  $display("cleanup_timeout: train set point %0d from a cold start", y_sp);
+  select_sp(y_sp);
+  eyes_two_sp();
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(y_sp, 1'b1);
+  save_results(y_sp);
+
+  // Watchdog expiry inside the search, cleanup bound shorter than any cleanup
+  entry = timing(x_sp, PGW_T_MRD) + timing(x_sp, PGW_T_CACKEL) + timing(x_sp, PGW_T_CAENT) + timing(
+      x_sp, PGW_T_DSTRAIN) + timing(x_sp, PGW_T_DHTRAIN) + timing(x_sp, PGW_T_VREFCA_LONG) + 20;
+  probe = cfg_trials * (timing(x_sp, PGW_T_CACD) + 1) + timing(x_sp, PGW_T_ADR) + 10;
+  cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
+  if (!$value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP]))
+    cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
+  if (cfg_wdog[PGW_STEP_CLEANUP] >= timing(x_sp, PGW_T_VREFCA_LONG))
+    fail($sformatf("WDOG[9] %0d leaves time for a cleanup with CKE low", cfg_wdog[PGW_STEP_CLEANUP]
+         ));
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(cfg_wdog[PGW_STEP_CBT]));
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
+  $display("cleanup_timeout: set point %0d with WDOG[1] %0d and WDOG[9] %0d clocks, %0d retries",
+           x_sp, cfg_wdog[PGW_STEP_CBT], cfg_wdog[PGW_STEP_CLEANUP], cfg_retry);
+  clear_irq();
+  select_sp(x_sp);
+  clear_monitor(1'b0);
+  request_init_all(x_sp);
+
+  // Watch the device reset of every channel
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    start_fall[c] = -1;
+    reset_fall[c] = -1;
+    reset_falls[c] = 0;
+    query_at[c] = -1;
+  end
+  prev_start = mc_dfi_init_start;
+  prev_reset_n = phy_dfi_reset_n;
+  n = 0;
+  while ((n < 16 || mc_init_busy != '0) && n < 2000000) begin
+    @(negedge clk);
+    n = n + 1;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (prev_start[c] && !mc_dfi_init_start[c]) start_fall[c] = cyc;
+      if (prev_reset_n[c] && !phy_dfi_reset_n[c]) begin
+        reset_falls[c] = reset_falls[c] + 1;
+        pulses_seen = 0;
+        for (k = 0; k < pulses.size(); k = k + 1)
+        if (integer'(pulses[k].ch) == c) pulses_seen = pulses_seen + 1;
+        $display(
+            "cleanup_timeout: ch%0d device reset %0d at cycle %0d, %0d clocks after init_start fell, %0d CBT pulses before it",
+            c, reset_falls[c], cyc, cyc - start_fall[c], pulses_seen);
+        if (reset_falls[c] == 1) begin
+          reset_fall[c] = cyc;
+          if (pulses_seen == 0) fail($sformatf("ch%0d device reset before any CBT pulse", c));
+          bound = cfg_wdog[PGW_STEP_CBT] + cfg_wdog[PGW_STEP_CLEANUP] + 64;
+          if (start_fall[c] < 0 || cyc - start_fall[c] > bound)
+            fail($sformatf(
+                 "ch%0d device reset %0d clocks after init_start fell, more than WDOG[1] + WDOG[9] + 64 = %0d",
+                 c,
+                 cyc - start_fall[c],
+                 bound
+                 ));
+        end
+        query_at[c] = cyc + 2;
+      end
+      if (query_at[c] == cyc) begin
+        phy_query();
+        if (phy_dfi_reset_n[c] !== 1'b0)
+          fail($sformatf("ch%0d device reset shorter than 2 clocks", c));
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          check_eq($sformatf("ch%0d rank%0d device in CBT during its reset", c, r), q_in_cbt[c][r],
+                   0);
+          check_eq($sformatf("ch%0d rank%0d device VREF(CA) during its reset", c, r),
+                   q_vref_ca[c][r], vref_power_on[c][r]);
+        end
+      end
+    end
+    prev_start   = mc_dfi_init_start;
+    prev_reset_n = phy_dfi_reset_n;
+  end
+  wait_inits();
+
+  // Failed with the cleanup timeout, defaults, devices initialized again
+  $display("cleanup_timeout: check the failed run");
+  phy_query();
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    trained_sp[c] = 0;
+    if (reset_falls[c] == 0) fail($sformatf("ch%0d devices were not reset", c));
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq(
+        $sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+        PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, 0, 0, PGW_ERR_CLEANUP_TIMEOUT, PGW_STEP_CBT, 0, x_sp));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    $display("ch%0d: CH_STEP_STATUS 0x%08h", c, v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS step 1", c), (v >> 2) & 3, PGW_SST_FAILED);
+    if (!later_steps_disabled(v))
+      fail($sformatf("ch%0d CH_STEP_STATUS 0x%08h: steps 2 to 8 not disabled", c, v));
+    if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
+    if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      analyse_cbt(c, r, cfg_bit, res);
+      $display("ch%0d rank%0d: %0d trials in %0d sessions, last code %0d", c, r, res.trials,
+               res.sessions, res.last_code);
+      if (r == 0 && res.sessions != 1)
+        fail($sformatf(
+             "ch%0d rank0: %0d CBT sessions, expected 1 with no retry after a cleanup timeout",
+             c,
+             res.sessions
+             ));
+      if (r == 0 && res.ended != 0)
+        fail($sformatf("ch%0d rank0: the search ended before the watchdog expired", c));
+      if (r != 0 && res.trials != 0)
+        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+      reg_read(results_addr(c, r, x_sp, PGW_SLOT_VALID), v);
+      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, x_sp), v, 0);
+    end
+    check_phy_codes(c, cfg_bit, centre);
+  end
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+  check_init_mrs(x_sp);
+  check_results_saved(y_sp, "after the cleanup timeout");
+
+  // Both set points train again, the stored one included
+  cfg_wdog[PGW_STEP_CBT] = PGW_RST_WDOG;
+  cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), PGW_RST_WDOG);
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
+  for (k = 0; k < 2; k = k + 1) begin
+    $display("cleanup_timeout: set point %0d must train, not restore", k == 0 ? y_sp : x_sp);
+    clear_irq();
+    select_sp(k == 0 ? y_sp : x_sp);
+    clear_monitor(1'b0);
+    request_init_all(cfg_sp);
+    wait_inits();
+    if (tb_pkg::cbt_trials.size() == 0) fail($sformatf("no CBT trials at set point %0d", cfg_sp));
+    check_trained(cfg_sp, 1'b0);
+  end
+endtask
+
+// A retrain that finds no pass restores the last complete set
+task automatic test_retrain_fail();
+  integer c;
+  integer r;
+  integer s;
+  integer new_default;
+  integer trained_code[MAX_CH][MAX_RANK];
+  integer centre[MAX_RANK];
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  bit clash;
+  search_t res;
+  config_random();
+  pick_bit_and_sp();
+  cfg_retry = $urandom_range(0, 2);
+  config_list_vref(cfg_sp);
+
+  // Train once
+  $display("retrain_fail: train set point %0d", cfg_sp);
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+  save_results(cfg_sp);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      trained_code[c][r] = saved_set[c][r][cfg_sp][cfg_bit];
+      $display("ch%0d rank%0d: trained CA%0d code %0d", c, r, cfg_bit, trained_code[c][r]);
+    end
+  end
+
+  // Pick a coarse step and seed whose probes all miss every trained code
+  cfg_coarse = 0;
+  for (s = 4; s <= 15 && cfg_coarse == 0; s = s + 1) begin
+    clash = 1'b0;
+    for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+    if (trained_code[c][r] % s == 0 || trained_code[c][r] == PGW_TAP_MAX) clash = 1'b1;
+    if (!clash) cfg_coarse = s;
+  end
+  if (cfg_coarse == 0) begin
+    fail("no coarse step misses every trained code");
+    cfg_coarse = 4;
+  end
+  cfg_seed_code = 0;
+
+  // Leave only the trained code passing, so that commands still decode and the search finds nothing
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      add_eye(c, r, cfg_bit, cfg_sp, trained_code[c][r], 0, eye_vref_centre(), 127);
+  apply_eyes();
+  write_config();
+  new_default = cfg_default_code + 3;
+  reg_write(PGW_REG_DEFAULT_CODE, 32'(new_default));
+  $display("retrain_fail: retrain with coarse step %0d, seed code %0d, DEFAULT_CODE now %0d",
+           cfg_coarse, cfg_seed_code, new_default);
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(cfg_sp);
+  wait_inits();
+
+  // Failed with no pass, last complete set back in place
+  $display("retrain_fail: check the failed retrain");
+  phy_query();
+  reg_read(PGW_REG_CTRL, v);
+  check_eq("CTRL after the retrain", v, 32'h1);
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+             PGW_OWN_MC,
+             PGW_STEP_IDLE,
+             0,
+             1,
+             1,
+             0,
+             cfg_retry,
+             PGW_ERR_NO_PASS,
+             PGW_STEP_CBT,
+             trained_sp[c],
+             cfg_sp
+             ));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
+             PGW_SST_NOT_RUN, PGW_SST_FAILED, PGW_SST_DISABLED));
+    if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
+    if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      analyse_cbt(c, r, cfg_bit, res);
+      $display(
+          "ch%0d rank%0d: %0d trials in %0d sessions, model flags %b probes %0d, last code %0d", c,
+          r, res.trials, res.sessions, 4'(res.flags), res.probes, res.last_code);
+      if (r == 0) begin
+        if (res.sessions != cfg_retry + 1)
+          fail($sformatf(
+               "ch%0d rank0: %0d CBT sessions, expected %0d", c, res.sessions, cfg_retry + 1));
+        if (res.ended == 0 || res.flags[PGW_EST_NO_PASS] != 1'b1)
+          fail($sformatf(
+               "ch%0d rank0: the model's search did not end with no pass (flags %b)",
+               c,
+               4'(res.flags)
+               ));
+        reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
+        check_eq($sformatf("ch%0d CH_EDGE", c), v,
+                 res.left | (res.right << 8) | (res.centre << 16) | (res.flags << 24));
+      end else if (res.trials != 0) begin
+        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+      end
+      centre[r] = trained_code[c][r];
+      check_eq($sformatf("ch%0d rank%0d phy_ca_code of the trained bit", c, r),
+               phy_ca_code[((c*NUM_RANK+r)*6+cfg_bit)*7+:7], trained_code[c][r]);
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+               saved_set[c][r][cfg_sp][PGW_SLOT_VREF_CA]);
+    end
+    check_phy_codes(c, cfg_bit, centre);
+  end
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+  check_results_saved(cfg_sp, "after the failed retrain");
+endtask
+
+// Return to a trained set point without RETRAIN
+task automatic test_restore();
+  integer c;
+  integer r;
+  integer first_row;
+  integer train_time[MAX_CH];
+  integer centre[MAX_RANK];
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  config_random();
+  pick_bit_and_sp();
+  cfg_sp = 1;
+  config_list_vref(cfg_sp);
+  first_row = cfg_row;
+
+  // Train set point 1, then set point 0 at another VREF(CA) row
+  $display("restore: train set point 1 at row %0d", cfg_row);
+  eyes_two_sp();
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(1, 1'b1);
+  save_results(1);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    train_time[c] = integer'(v);
+  end
+  cfg_row = first_row + ((first_row < 30) ? 5 : -5);
+  $display("restore: train set point 0 at row %0d", cfg_row);
+  reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
+  clear_irq();
+  select_sp(0);
+  clear_monitor(1'b0);
+  request_init_all(0);
+  wait_inits();
+  check_trained(0, 1'b0);
+  save_results(0);
+
+  // Back to set point 1
+  cfg_row = first_row;
+  reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
+  $display("restore: return to set point 1");
+  clear_irq();
+  select_sp(1);
+  clear_monitor(1'b0);
+  request_init_all(1);
+  wait_inits();
+  phy_query();
+  if (pulses.size() != 0 || tb_pkg::cbt_trials.size() != 0)
+    fail($sformatf(
+         "%0d CBT pulses and %0d device trials during the restore",
+         pulses.size(),
+         tb_pkg::cbt_trials.size()
+         ));
+  reg_read(PGW_REG_CTRL, v);
+  check_eq("CTRL after the restore", v, 32'h1);
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, 3, 1));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
+             PGW_SST_NOT_RUN, PGW_SST_NOT_RUN, PGW_SST_DISABLED));
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    $display("ch%0d: restore took %0d DFI clocks (CH_TIME), training took %0d", c, v,
+             train_time[c]);
+    if (v == 0 || 4 * integer'(v) >= train_time[c])
+      fail($sformatf("ch%0d CH_TIME %0d after the restore, training took %0d", c, v, train_time[c]
+           ));
+    if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
+    if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      centre[r] = saved_set[c][r][1][cfg_bit];
+      $display(
+          "ch%0d rank%0d: CA%0d code %0d at set point 1, %0d at set point 0, VREF(CA) %0d and %0d",
+          c, r, cfg_bit, saved_set[c][r][1][cfg_bit], saved_set[c][r][0][cfg_bit],
+          saved_set[c][r][1][PGW_SLOT_VREF_CA], saved_set[c][r][0][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d phy_ca_code of the trained bit", c, r),
+               phy_ca_code[((c*NUM_RANK+r)*6+cfg_bit)*7+:7], saved_set[c][r][1][cfg_bit]);
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+               saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+    end
+    check_phy_codes(c, cfg_bit, centre);
+  end
+  check_results_saved(1, "after the restore");
+  check_results_saved(0, "after the restore");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "cbt_one_bit": test_cbt_one_bit();
@@ -1262,6 +1849,9 @@ task automatic run_test(input string name);
     "cfg_refused": test_cfg_refused();
     "regs": test_regs();
     "cbt_far_eye": test_cbt_far_eye();
+    "cleanup_timeout": test_cleanup_timeout();
+    "retrain_fail": test_retrain_fail();
+    "restore": test_restore();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

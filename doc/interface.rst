@@ -233,7 +233,10 @@ the frequency changes.
    works at the new set point.
 5. The block initializes the devices (cold start only), then trains the set
    point or restores it from the results store, and raises
-   ``mc_dfi_init_complete``. The channel enters MC in the same clock.
+   ``mc_dfi_init_complete``. The channel enters MC in the same clock. The
+   block raises it only once every class gap and wait that started at its own
+   last command has expired and its reads have returned, so any controller
+   command is legal in the first clock of MC.
 
 The first initialization after reset is a cold start. Software can ask for
 another cold start with ``CTRL.COLD_START``. A cold start runs the device
@@ -306,7 +309,7 @@ Offset      Name                Access  Reset           Fields
                                                         [16+C-1:16] retrain request,
                                                         [24+C-1:24] protocol error
 0x0014      ``IRQ_MASK``        RW      0               same bits, 1 enables the interrupt
-0x0018      ``STEP_EN``         RW      0x1FF           [8:0] one enable per training step
+0x0018      ``STEP_EN``         RW      0x003           [8:0] one enable per training step
 0x001C      ``TRIAL_CFG``       RW      0x00403888      [3:0] ``TRIALS`` (N), [7:4] ``THRESH`` (T),
                                                         [11:8] ``COARSE`` (S), [14:12] ``HYST`` (k),
                                                         [23:16] ``BOUND`` (B)
@@ -323,7 +326,7 @@ Offset      Name                Access  Reset           Fields
 0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
                                                         (0 to 8), ``i`` = 9 for cleanup
-0x0100+32c  ``CH_STATE[c]``     RO      0               see below
+0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
 0x0104+32c  ``CH_STEP_STATUS``  RO      0               [2s+1:2s] status of step ``s``
 0x0108+32c  ``CH_BLACKOUT[c]``  RO      0               [7:0] longest window, [8] over limit,
                                                         [31:16] window count (saturating)
@@ -340,7 +343,8 @@ initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
 software clears it. Bits of ``STEP_EN`` for steps that the current release does
 not build always read as zero and are reported as disabled, and writes to them
-are ignored.
+are ignored, so the register resets to 0x003 (0x1FF once every step is
+built).
 
 The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
 walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must

@@ -223,7 +223,9 @@ module pgw_dfi_cmd (
     end
   end
 
-  // Compare the wait with the age of the previous issue
+  // Compare the wait with the age of the previous issue. The first clock of a
+  // command compares its table entry directly, because the wait index arrives
+  // late from the engine owner.
   wire wait_none = (cmd_wait_idx == PGW_T_NONE);
   wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[cmd_wait_idx*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] wait_need = wait_none ? {PGW_TBL_W{1'b0}} : wait_entry;
@@ -288,8 +290,8 @@ module pgw_dfi_cmd (
   end
 
   // Run one gap counter per class and keep the largest remainder. A hit loads
-  // its counter one clock late from a registered value, so that no table read
-  // or compare lies behind the counter. The zero flag adds the hit of this
+  // its counter one clock late from a registered table value, so that the
+  // table read has a clock of its own. The zero flag adds the hit of this
   // clock back in and so stays exact.
   generate
     for (g = 0; g < NUM_GAPS; g = g + 1) begin : g_gap

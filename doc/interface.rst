@@ -253,11 +253,38 @@ step is aborted and cleaned up, and the sequence above starts over at step 2.
 Update windows
 --------------
 
-The ownership state machine already has the UPD state, and the blackout meter
-counts its clocks. Drift tracking, which asks for update windows, is not part
-of the current release, so ``mc_dfi_phyupd_req`` stays low and
-``mc_dfi_ctrlupd_ack`` stays low. A ``mc_dfi_ctrlupd_req`` is therefore never
-acknowledged, which the DFI allows.
+Drift tracking asks for an update window when its period expires. The current
+release does not contain tracking, so ``mc_dfi_phyupd_req`` and
+``mc_dfi_ctrlupd_ack`` stay low and a ``mc_dfi_ctrlupd_req`` is never
+acknowledged, which the DFI allows. The ownership state machine already has
+the UPD state, the phyupd handshake with its withdrawal, and the blackout
+meter. The rules below bind the complete block.
+
+A channel first asks the stagger arbiter, which grants one channel at a time
+and lets it keep the grant from its request to its release.
+
+* If the controller raises ``mc_dfi_ctrlupd_req`` while the channel has an
+  update due and the grant, no phyupd request of the channel is pending and
+  the window program fits (below), the block raises ``mc_dfi_ctrlupd_ack`` and
+  uses that window. It never acknowledges a ctrlupd while its own phyupd
+  request is pending.
+* Otherwise the block raises ``mc_dfi_phyupd_req`` with type 2'b00 (the
+  DRAM-access type) and holds it until ``mc_dfi_phyupd_ack``. The controller
+  must precharge all banks before it acknowledges. The request and the
+  acknowledge both stay high until the block releases the window.
+* If ``T_PHYUPD_RESP`` clocks pass without an acknowledge, the block lowers the
+  request, sets the protocol error interrupt, passes the grant on and asks
+  again later. An acknowledge that arrives while no request is up is ignored
+  and sets the protocol error interrupt.
+
+A window lasts from the acknowledge (the block's for ctrlupd, the
+controller's for phyupd) to the release. At the acknowledge the block reads
+how long its class gaps still hold the first command of the window. If that
+wait plus the program's worst-case length exceeds ``BLACKOUT_LIMIT``, the
+block releases at once without a command and asks again after a back-off.
+Before it releases a window, the block waits until every class gap of its
+last command has expired and its reads have returned, so any controller
+command is legal in the first clock after the release.
 
 The blackout meter counts the clocks of every UPD window. It keeps the longest
 window of each channel and the number of windows, and flags a window longer than

@@ -123,7 +123,8 @@ and generation stalls while the FIFO is full. Each returned trial is compared
 with the oldest entry. A lane passes a trial when every one of its ``B`` beats
 matches. The unit counts the passing trials of each lane, and the composite
 count of trials in which every enabled lane passed. After ``N`` compares it
-returns the counts.
+returns the counts, and it returns counts at no other time (an empty run
+answers once, in the clock after its start).
 
 Edge search (pgw_edge)
 ----------------------
@@ -202,7 +203,10 @@ read                      one active code by rank and slot, a clock later
 
 Apply, restore and defaults wait while the channel is in MC or RESET, so an
 active code can change only in INIT or UPD. The unit accepts one request at a
-time.
+time and answers each with one response. Reset loads the shadow, active and
+snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
+zero for the coarse fields and zero for the three VREF slots. An apply right
+after reset therefore changes no code.
 
 Sequencer (pgw_seq)
 -------------------
@@ -239,10 +243,13 @@ reset trains it.
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
 ``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the
 sequencer asks the step unit to abort, and the step unit runs its cleanup under
-the bound ``WDOG[9]``. If the cleanup does not end in time, the sequencer takes
-the engines back, restores the snapshot, drives ``RST_LO`` for ``T_INIT1`` and
-``RST_HI``, runs the device initialization of step 1, clears the trained flags
-of both set points and ends the run as failed with the cleanup timeout code.
+the bound ``WDOG[9]``. If the cleanup does not end in time, the sequencer kills
+the step. It takes the engines back only once the step unit is no longer busy
+and ``pgw_dfi`` owes no response, and it ignores every response meant for the
+killed unit. Then it restores the snapshot, drives ``RST_LO`` for ``T_INIT1``
+and ``RST_HI``, runs the device initialization of step 1, clears the trained
+flags of both set points and ends the run as failed with the cleanup timeout
+code.
 
 Command bus training (pgw_cbt)
 ------------------------------
@@ -277,6 +284,12 @@ snapshot, the saved VREF(CA) code is driven and strobed as in step 3 and
 ``T_VREFCA_LONG`` is waited. Then, if CBT was entered, the exit of step 6
 follows with the saved VREF(CA) code. Last, every code is restored from the
 snapshot and the DQ lanes are released.
+
+A kill from the sequencer ends the step without a cleanup and without
+``cbt_done``. The unit cancels the search and the pattern run and starts
+nothing new, but it holds a command or ``pgw_dly`` request that it has already
+presented until it is taken, and it keeps its DQ lanes driven until every
+response in flight has returned.
 
 Configuration and status (pgw_csr)
 ----------------------------------

@@ -10,5 +10,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'phy_trk_valid'*"  
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dfi_upd_open'*"  // update window for tracking, unit not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_rsp_at_target'*"  // step-limited apply result for tracking, unit not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_vref_dq'*"  // VREF(DQ) mirror for the DRAM DQ VREF sweep, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'cbt_busy'*"  // the sequencer tracks the step through its own handshake
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  // composite count for the 2-D sweeps, not yet built

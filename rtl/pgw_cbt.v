@@ -237,6 +237,7 @@ module pgw_cbt (
   localparam [4:0] S_CL_VREF_MRW = 5'd24;
   localparam [4:0] S_CL_RESTORE_ALL = 5'd25;
   localparam [4:0] S_FINISH = 5'd26;
+  localparam [4:0] S_KILL_DRAIN = 5'd27;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -351,16 +352,19 @@ module pgw_cbt (
   reg [PGW_ERR_W-1:0] err_q;
 
   wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
-  wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH);
+  wire kill_now = seq_step_kill && (state_q != S_IDLE) && (state_q != S_KILL_DRAIN);
+  wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH) &&
+      (state_q != S_KILL_DRAIN);
   wire cmd_hs = cmd_valid_q && cmd_ready;
   wire dly_hs = dly_valid_q && dly_req_ready;
   wire cmd_idle = !cmd_valid_q && (pending_q == {PEND_W{1'b0}});
   wire dly_idle = !dly_valid_q && !dly_wait_q;
-  wire gen_ready = (state_q == S_PRB_PULSE) && !cmd_valid_q && !abort_now;
+  wire gen_ready = (state_q == S_PRB_PULSE) && !cmd_valid_q && !abort_now && !seq_step_kill;
   wire gen_hs = gen_ready && gen_valid;
-  wire prb_ready = (state_q == S_SEARCH) && !edge_start_q && !abort_now;
+  wire prb_ready = (state_q == S_SEARCH) && !edge_start_q && !abort_now && !seq_step_kill;
   wire prb_hs = prb_ready && prb_req_valid;
-  wire search_end = (state_q == S_SEARCH) && !edge_start_q && !abort_now && edge_done;
+  wire search_end = (state_q == S_SEARCH) && !edge_start_q && !abort_now && !seq_step_kill &&
+      edge_done;
 
   // Pick the rank's current VREF(CA) mirror
   wire [PGW_VCODE_W-1:0] vref_now;
@@ -493,8 +497,6 @@ module pgw_cbt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= {PEND_W{1'b0}};
-    end else if (seq_step_kill) begin
-      pending_q <= {PEND_W{1'b0}};
     end else if (cmd_hs && !rsp_valid) begin
       pending_q <= pending_q + 1'b1;
     end else if (!cmd_hs && rsp_valid && (pending_q != {PEND_W{1'b0}})) begin
@@ -535,8 +537,6 @@ module pgw_cbt (
   // Wait for the delay unit's response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dly_wait_q <= 1'b0;
-    end else if (seq_step_kill) begin
       dly_wait_q <= 1'b0;
     end else begin
       dly_wait_q <= (dly_wait_q || dly_hs) && !dly_rsp_valid;
@@ -605,19 +605,13 @@ module pgw_cbt (
         dq_q[mode_lane_q] <= (mode_level_q == MODE_HIGH);
       end
 
-      if (seq_step_kill) begin
-        // Give the engines back at once
-        state_q <= S_IDLE;
+      if (kill_now) begin
+        // Start nothing new and let the requests in flight finish
+        state_q <= S_KILL_DRAIN;
         act_q <= 1'b0;
         cleanup_q <= 1'b0;
-        mode_level_q <= MODE_OFF;
-        cmd_valid_q <= 1'b0;
-        dly_valid_q <= 1'b0;
         edge_abort_q <= 1'b1;
         pat_clear_q <= 1'b1;
-        dq_oe_q <= {PGW_DQ_W{1'b0}};
-        dq_q <= {PGW_DQ_W{1'b0}};
-        dqs_q <= {PGW_BYTES{1'b0}};
       end else if (abort_now) begin
         // Stop the search and drain what is in flight
         state_q <= S_DRAIN;
@@ -977,6 +971,17 @@ module pgw_cbt (
             end else if (dly_idle) begin
               state_q <= S_FINISH;
               act_q   <= 1'b0;
+            end
+          end
+
+          // Release the lanes after a kill without reporting. The mode lane
+          // stays high until the last CBT pulse has gone out and returned.
+          S_KILL_DRAIN: begin
+            if (cmd_idle && dly_idle && !edge_busy && !edge_abort_q) begin
+              mode_level_q <= MODE_OFF;
+              dq_oe_q <= {PGW_DQ_W{1'b0}};
+              dq_q <= {PGW_DQ_W{1'b0}};
+              state_q <= S_IDLE;
             end
           end
 

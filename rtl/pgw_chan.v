@@ -480,6 +480,7 @@ module pgw_chan (
       .seq_step_sp(seq_step_sp),
       .seq_step_abort(seq_step_abort),
       .seq_step_kill(seq_step_kill),
+      .step_busy(cbt_busy),
       .step_done(cbt_done),
       .step_ok(cbt_ok),
       .step_err(cbt_err),

@@ -24,6 +24,7 @@ module pgw_seq (
     seq_step_sp,
     seq_step_abort,
     seq_step_kill,
+    step_busy,
     step_done,
     step_ok,
     step_err,
@@ -109,6 +110,7 @@ module pgw_seq (
   output wire seq_step_sp;
   output reg seq_step_abort;
   output reg seq_step_kill;
+  input wire step_busy;
   input wire step_done;
   input wire step_ok;
   input wire [PGW_ERR_W-1:0] step_err;
@@ -284,16 +286,21 @@ module pgw_seq (
   wire cmd_fire = seq_cmd_valid && cmd_ready;
   wire dly_fire = seq_dly_req_valid && dly_req_ready;
 
+  // Count only the responses of own requests, never those of a step unit
+  wire own_engines = (seq_owner == PGW_OWNER_SEQ);
+  wire own_rsp = rsp_valid && own_engines;
+  wire own_dly_rsp = dly_rsp_valid && own_engines;
+
   // Count own commands whose response is due
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_cnt_q  <= {OUT_W{1'b0}};
       dly_pend_q <= 1'b0;
     end else begin
-      if (cmd_fire && !(rsp_valid && out_cnt_q != 0)) out_cnt_q <= out_cnt_q + 1'b1;
-      else if (!cmd_fire && rsp_valid && out_cnt_q != 0) out_cnt_q <= out_cnt_q - 1'b1;
+      if (cmd_fire && !(own_rsp && out_cnt_q != 0)) out_cnt_q <= out_cnt_q + 1'b1;
+      else if (!cmd_fire && own_rsp && out_cnt_q != 0) out_cnt_q <= out_cnt_q - 1'b1;
       if (dly_fire) dly_pend_q <= 1'b1;
-      else if (dly_rsp_valid) dly_pend_q <= 1'b0;
+      else if (own_dly_rsp) dly_pend_q <= 1'b0;
     end
   end
 
@@ -633,10 +640,10 @@ module pgw_seq (
           end
         end
 
-        // Reset the devices after a cleanup timeout
+        // Reset the devices once the killed step unit has drained
         ST_KILL: begin
           seq_step_abort <= 1'b0;
-          if (!seq_step_kill && dfi_cmd_idle) begin
+          if (!seq_step_kill && !step_busy && dfi_cmd_idle) begin
             seq_owner <= PGW_OWNER_SEQ;
             own_dly_valid_q <= 1'b1;
             own_dly_op_q <= PGW_DLY_RESTORE;

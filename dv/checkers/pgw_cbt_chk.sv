@@ -35,6 +35,7 @@ module pgw_cbt_chk #(
     input wire rsp_valid,
     input wire cbt_dly_req_valid,
     input wire dly_req_ready,
+    input wire dly_rsp_valid,
     input wire [2:0] cbt_dly_req_op,
     input wire cbt_dly_req_rank,
     input wire [GRP_W-1:0] cbt_dly_req_group,
@@ -60,6 +61,8 @@ module pgw_cbt_chk #(
   // Track the commands in flight and which of them are CBT pulses
   reg [SLOTS-1:0] pulse_flags;
   reg [SLOT_W-1:0] in_flight;
+  reg dly_open;
+  reg kill_drain;
   reg probe_open;
   reg probe_run;
   reg probe_result;
@@ -70,11 +73,9 @@ module pgw_cbt_chk #(
   wire prb_hs = prb_req_valid && cbt_prb_req_ready;
   wire [SLOT_W-1:0] pulses_in_flight = SLOT_W'($countones(pulse_flags));
 
+  // A kill withdraws nothing, so the count runs on through it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pulse_flags <= '0;
-      in_flight   <= '0;
-    end else if (seq_step_kill) begin
       pulse_flags <= '0;
       in_flight   <= '0;
     end else begin
@@ -95,6 +96,28 @@ module pgw_cbt_chk #(
         default: begin
         end
       endcase
+    end
+  end
+
+  // Track the open delay request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_open <= 1'b0;
+    end else if (dly_hs) begin
+      dly_open <= 1'b1;
+    end else if (dly_rsp_valid) begin
+      dly_open <= 1'b0;
+    end
+  end
+
+  // Track the drain after a kill until the unit is idle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_drain <= 1'b0;
+    end else if (seq_step_kill && cbt_busy) begin
+      kill_drain <= 1'b1;
+    end else if (!cbt_busy) begin
+      kill_drain <= 1'b0;
     end
   end
 
@@ -136,19 +159,17 @@ module pgw_cbt_chk #(
   // Command port handshake
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && (cbt_cmd_valid && !cmd_ready) |=> cbt_cmd_valid)
+      (cbt_cmd_valid && !cmd_ready) |=> cbt_cmd_valid)
   else $error("pgw_cbt: command valid dropped before ready");
 
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && (cbt_cmd_valid && !cmd_ready) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (cbt_cmd_valid && !cmd_ready) |=> $stable(
       {cbt_cmd_op, cbt_cmd_rank, cbt_cmd_addr, cbt_cmd_data, cbt_cmd_ca, cbt_cmd_wait_idx}
   ))
   else $error("pgw_cbt: command payload changed while waiting for ready");
 
   a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && rsp_valid |-> (in_flight != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> (in_flight != '0))
   else $error("pgw_cbt: response without a command in flight");
 
   a_in_flight_bound :
@@ -158,12 +179,16 @@ module pgw_cbt_chk #(
   // Delay register port handshake
   a_dly_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && (cbt_dly_req_valid && !dly_req_ready) |=> cbt_dly_req_valid)
+      (cbt_dly_req_valid && !dly_req_ready) |=> cbt_dly_req_valid)
   else $error("pgw_cbt: delay request valid dropped before ready");
+
+  a_dly_one :
+  assert property (@(posedge clk) disable iff (!rst_n) dly_hs |-> !dly_open)
+  else $error("pgw_cbt: delay request accepted before the previous one answered");
 
   a_dly_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && (cbt_dly_req_valid && !dly_req_ready) |=> $stable(
+      (cbt_dly_req_valid && !dly_req_ready) |=> $stable(
       {cbt_dly_req_op, cbt_dly_req_rank, cbt_dly_req_group, cbt_dly_req_mask, cbt_dly_req_codes}
   ))
   else $error("pgw_cbt: delay request payload changed while waiting for ready");
@@ -177,23 +202,22 @@ module pgw_cbt_chk #(
 
   a_no_code_change_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && ca_change |-> ((pulses_in_flight == '0) && !(cbt_cmd_valid && (cbt_cmd_op == OP_CBT))))
+      ca_change |-> ((pulses_in_flight == '0) && !(cbt_cmd_valid && (cbt_cmd_op == OP_CBT))))
   else
     $error("pgw_cbt: CA code written or applied with %0d CBT pulses in flight", pulses_in_flight);
 
   // Answer each accepted probe once, with the counts of its own run
   a_probe_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && cbt_prb_rsp_valid |-> probe_open)
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_prb_rsp_valid |-> probe_open)
   else $error("pgw_cbt: probe response without a probe");
 
   a_probe_rsp_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_step_kill && cbt_prb_rsp_valid |-> (probe_result && (cbt_prb_rsp_count == probe_count)))
+      cbt_prb_rsp_valid |-> (probe_result && (cbt_prb_rsp_count == probe_count)))
   else $error("pgw_cbt: probe answered without the result of a run started for it");
 
   a_probe_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_step_kill && prb_hs |-> !probe_open)
+  assert property (@(posedge clk) disable iff (!rst_n) prb_hs |-> !probe_open)
   else $error("pgw_cbt: probe accepted while another is open");
 
   // Drive the sideband only while busy
@@ -231,6 +255,45 @@ module pgw_cbt_chk #(
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cbt_done |-> !cbt_busy)
   else $error("pgw_cbt: busy in the clock of done");
+
+  // After a kill, start nothing, report nothing and hold the lanes until drained
+  a_kill_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_step_kill && cbt_busy && !kill_drain |=> cbt_edge_abort && cbt_pat_clear)
+  else $error("pgw_cbt: kill did not cancel the search and the pattern run");
+
+  a_kill_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_drain && cbt_cmd_valid |-> $past(
+      cbt_cmd_valid && !cmd_ready
+  ))
+  else $error("pgw_cbt: new command after a kill");
+
+  a_kill_no_dly :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_drain && cbt_dly_req_valid |-> $past(
+      cbt_dly_req_valid && !dly_req_ready
+  ))
+  else $error("pgw_cbt: new delay request after a kill");
+
+  a_kill_no_probe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_step_kill || kill_drain) |-> !cbt_prb_req_ready && !(kill_drain && cbt_pat_start))
+  else $error("pgw_cbt: probe or pattern run started after a kill");
+
+  a_kill_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_step_kill || kill_drain) |-> !cbt_done)
+  else $error("pgw_cbt: step done reported for a kill");
+
+  a_kill_lanes_held :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_drain && cbt_busy |-> (($past(
+      cbt_dq_oe
+  ) & ~cbt_dq_oe) == '0))
+  else $error("pgw_cbt: DQ lane released before the drain after a kill ended");
+
+  a_kill_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_drain && !cbt_busy |-> ((in_flight == '0) && !dly_open && (cbt_dq_oe == '0)))
+  else
+    $error("pgw_cbt: idle after a kill with %0d commands or a delay request in flight", in_flight);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,6 +337,7 @@ bind pgw_cbt pgw_cbt_chk #(
     .rsp_valid(rsp_valid),
     .cbt_dly_req_valid(cbt_dly_req_valid),
     .dly_req_ready(dly_req_ready),
+    .dly_rsp_valid(dly_rsp_valid),
     .cbt_dly_req_op(cbt_dly_req_op),
     .cbt_dly_req_rank(cbt_dly_req_rank),
     .cbt_dly_req_group(cbt_dly_req_group),

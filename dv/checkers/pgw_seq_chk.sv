@@ -18,6 +18,7 @@ module pgw_seq_chk #(
     input wire seq_step_sp,
     input wire seq_step_abort,
     input wire seq_step_kill,
+    input wire step_busy,
     input wire step_done,
     input wire seq_cmd_valid,
     input wire cmd_ready,
@@ -84,6 +85,13 @@ module pgw_seq_chk #(
       dfi_cmd_idle
   ) && !$past(
       dly_pend_q
+  ));
+
+  a_owner_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_owner != $past(
+      seq_owner
+  ) |-> !$past(
+      step_busy
   ));
 
   a_owner_seq_cmd :
@@ -237,6 +245,7 @@ bind pgw_seq pgw_seq_chk #(
     .seq_step_sp(seq_step_sp),
     .seq_step_abort(seq_step_abort),
     .seq_step_kill(seq_step_kill),
+    .step_busy(step_busy),
     .step_done(step_done),
     .seq_cmd_valid(seq_cmd_valid),
     .cmd_ready(cmd_ready),

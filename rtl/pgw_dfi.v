@@ -164,6 +164,7 @@ module pgw_dfi (
   reg init_hold_q;
   reg init_req_q;
   reg init_restart_q;
+  reg init_end_q;
   reg init_complete_q;
 
   // Update handshake
@@ -172,6 +173,7 @@ module pgw_dfi (
   reg [PGW_TBL_W-1:0] phyupd_timer_q;
   reg phyupd_timer_zero_q;
   reg upd_open_q;
+  reg upd_end_q;
   reg proto_err_q;
 
   // Blackout meter
@@ -185,6 +187,7 @@ module pgw_dfi (
   wire cmd_idle;
   wire ctrl_rd_zero;
   wire blk_rd_busy;
+  wire blk_quiet;
   wire [PGW_ADDR_W-1:0] eng_address;
   wire [PGW_PHASES*NUM_RANK-1:0] eng_cs;
   wire [PGW_PHASES*NUM_RANK-1:0] eng_cke;
@@ -199,11 +202,15 @@ module pgw_dfi (
 
   wire init_open = own_reset | own_mc | (own_upd & cmd_idle);
   wire init_accept = mc_dfi_init_start & csr_table_valid & init_open;
-  wire init_finish = own_init & ~init_hold_q & seq_init_done;
 
-  // A start that rises in the clock of the sequencer's done is taken from MC
-  // one clock later instead of restarting a finished run.
-  wire init_rise = own_init & ~init_hold_q & mc_dfi_init_start & ~seq_init_done;
+  // Hold INIT after the sequencer's done until the block is quiet, so that
+  // the controller's first command keeps the gaps of the block's last ones.
+  wire init_done = own_init & ~init_hold_q & ~init_end_q & seq_init_done;
+  wire init_finish = own_init & init_end_q & blk_quiet;
+
+  // A start that rises from the clock of the sequencer's done on is taken from
+  // MC one clock after the finish instead of restarting a finished run.
+  wire init_rise = own_init & ~init_hold_q & ~init_end_q & mc_dfi_init_start & ~seq_init_done;
   wire init_fall = own_init & init_hold_q & ~mc_dfi_init_start;
   wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q));
 
@@ -213,7 +220,8 @@ module pgw_dfi (
   wire phyupd_expire = own_mc & phyupd_req_q & ~mc_dfi_phyupd_ack & phyupd_timer_zero_q &
       ~init_accept;
   wire phyupd_stray = mc_dfi_phyupd_ack & ~phyupd_ack_q & ~phyupd_req_q;
-  wire upd_close = own_upd & upd_done & ~init_accept;
+  wire upd_end = own_upd & upd_done;
+  wire upd_close = own_upd & upd_end_q & blk_quiet & ~init_accept;
   wire [PGW_TBL_W-1:0] phyupd_timer_load = (|phyupd_resp) ? phyupd_resp - 1'b1 : {PGW_TBL_W{1'b0}};
 
   // Choose the next owner
@@ -245,6 +253,7 @@ module pgw_dfi (
       init_hold_q <= 1'b0;
       init_req_q <= 1'b0;
       init_restart_q <= 1'b0;
+      init_end_q <= 1'b0;
       init_complete_q <= 1'b0;
       sp_q <= 1'b0;
     end else begin
@@ -253,6 +262,8 @@ module pgw_dfi (
       init_restart_q <= init_rise;
       if (init_accept || init_rise) init_hold_q <= 1'b1;
       else if (init_fall) init_hold_q <= 1'b0;
+      if (init_done) init_end_q <= 1'b1;
+      else if (init_finish) init_end_q <= 1'b0;
       if (init_accept) init_complete_q <= 1'b0;
       else if (init_finish) init_complete_q <= 1'b1;
       if (sp_take) sp_q <= mc_dfi_frequency;
@@ -267,6 +278,7 @@ module pgw_dfi (
       phyupd_timer_q <= {PGW_TBL_W{1'b0}};
       phyupd_timer_zero_q <= 1'b0;
       upd_open_q <= 1'b0;
+      upd_end_q <= 1'b0;
       proto_err_q <= 1'b0;
     end else begin
       phyupd_ack_q <= mc_dfi_phyupd_ack;
@@ -274,6 +286,8 @@ module pgw_dfi (
       upd_open_q   <= own_upd & (own_next == PGW_OWN_UPD);
       if (phyupd_raise) phyupd_req_q <= 1'b1;
       else if (init_accept || phyupd_expire || upd_close) phyupd_req_q <= 1'b0;
+      if (init_accept || upd_close) upd_end_q <= 1'b0;
+      else if (upd_end) upd_end_q <= 1'b1;
       if (phyupd_raise) begin
         phyupd_timer_q <= phyupd_timer_load;
         phyupd_timer_zero_q <= ~|phyupd_timer_load;
@@ -305,8 +319,9 @@ module pgw_dfi (
     end
   end
 
-  // Let the engine issue after the fall or inside an open window
-  assign eng_run = (own_init & ~init_hold_q) | upd_open_q;
+  // Let the engine issue after the fall or inside an open window, until its
+  // owner is done
+  assign eng_run = (own_init & ~init_hold_q & ~init_end_q) | (upd_open_q & ~upd_end_q);
 
   pgw_dfi_cmd #(
       .NUM_RANK(NUM_RANK)
@@ -341,7 +356,8 @@ module pgw_dfi (
       .eng_cke(eng_cke),
       .eng_reset_n(eng_reset_n),
       .eng_rddata_en(eng_rddata_en),
-      .blk_rd_busy(blk_rd_busy)
+      .blk_rd_busy(blk_rd_busy),
+      .blk_quiet(blk_quiet)
   );
 
   pgw_dfi_mux #(

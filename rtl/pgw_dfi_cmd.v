@@ -31,7 +31,8 @@ module pgw_dfi_cmd (
     eng_cke,
     eng_reset_n,
     eng_rddata_en,
-    blk_rd_busy
+    blk_rd_busy,
+    blk_quiet
 );
 
   parameter integer NUM_RANK = 2;
@@ -127,6 +128,7 @@ module pgw_dfi_cmd (
   output wire eng_reset_n;
   output reg [PGW_PHASES-1:0] eng_rddata_en;
   output wire blk_rd_busy;
+  output wire blk_quiet;
 
   integer i;
   integer p;
@@ -168,6 +170,7 @@ module pgw_dfi_cmd (
   reg [PGW_TBL_W-1:0] wait_need_q;
   reg wait_zero_q;
   reg [NUM_GAPS-1:0] gap_zero_q;
+  reg [NUM_GAPS-1:0] gap_near_q;
   reg [NUM_GAPS-1:0] gap_hit_q;
   reg dec_en_q;
 
@@ -183,6 +186,7 @@ module pgw_dfi_cmd (
   reg [RSP_CNT_W-1:0] rsp_count_q;
   reg rsp_full_q;
   reg rsp_idle_q;
+  reg mc_prev_q;
   reg [RSP_DEPTH-1:0] slot_done_q;
   reg [RSP_DEPTH-1:0] slot_cbt_q;
   reg [RSP_DEPTH-1:0] slot_mrr_q;
@@ -314,17 +318,26 @@ module pgw_dfi_cmd (
       wire gap_late_pending = gap_hit_q[g] & gap_late_some_q;
       wire gap_hit_pending = gap_hit[g] & gap_load_some;
 
+      // Find the zero flag of the next clock, given no hit in it. The next
+      // count is the larger of the late load and the decrement, so both are
+      // checked without the compare.
+      wire gap_late_low = ~|gap_late_q[PGW_TBL_W-1:1];
+      wire gap_dec_low = ~|gap_q[PGW_TBL_W-1:2] & ~&gap_q[1:0];
+      wire gap_near = (~gap_hit_q[g] | gap_late_low) & gap_dec_low & ~(gap_hit[g] & gap_late_some);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gap_late_q <= {PGW_TBL_W{1'b0}};
           gap_late_some_q <= 1'b0;
           gap_q <= {PGW_TBL_W{1'b0}};
           gap_zero_q[g] <= 1'b1;
+          gap_near_q[g] <= 1'b1;
         end else begin
           gap_late_q <= gap_late;
           gap_late_some_q <= gap_late_some;
           gap_q <= gap_next;
           gap_zero_q[g] <= gap_low & ~gap_late_pending & ~gap_hit_pending;
+          gap_near_q[g] <= gap_near;
         end
       end
     end
@@ -535,7 +548,22 @@ module pgw_dfi_cmd (
     end
   end
 
+  // Note the clocks whose PHY command came from the controller
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_prev_q <= 1'b0;
+    end else begin
+      mc_prev_q <= (own_state == PGW_OWN_MC);
+    end
+  end
+
   assign cmd_idle = rsp_idle_q;
   assign blk_rd_busy = |slot_mrr_q;
+
+  // Mark the block quiet when no response is owed and, if nothing is accepted
+  // in this clock, a command on the PHY side two clocks later keeps every class
+  // gap. An empty queue also means that the PHY command of this clock is not
+  // the block's.
+  assign blk_quiet = &gap_near_q & ~mc_prev_q & rsp_idle_q;
 
 endmodule

@@ -4,6 +4,7 @@ module pgw_dfi_chk (
     clk,
     rst_n,
     csr_table_valid,
+    csr_table,
     csr_blackout_limit,
     mc_dfi_address,
     mc_dfi_cs,
@@ -34,6 +35,7 @@ module pgw_dfi_chk (
     phy_dfi_rddata_dbi,
     phy_dfi_rddata_valid,
     dfi_init_req,
+    dfi_init_sp,
     dfi_init_restart,
     seq_init_done,
     dfi_own_state,
@@ -62,6 +64,7 @@ module pgw_dfi_chk (
   input wire clk;
   input wire rst_n;
   input wire csr_table_valid;
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
   input wire [7:0] csr_blackout_limit;
   input wire [PGW_ADDR_W-1:0] mc_dfi_address;
   input wire [PGW_PHASES*NUM_RANK-1:0] mc_dfi_cs;
@@ -92,6 +95,7 @@ module pgw_dfi_chk (
   input wire [PGW_MASK_W-1:0] phy_dfi_rddata_dbi;
   input wire [PGW_PHASES-1:0] phy_dfi_rddata_valid;
   input wire dfi_init_req;
+  input wire dfi_init_sp;
   input wire dfi_init_restart;
   input wire seq_init_done;
   input wire [1:0] dfi_own_state;
@@ -159,6 +163,75 @@ module pgw_dfi_chk (
   end
 
   wire blk_issue_rd = (own_prev != PGW_OWN_MC) && (phy_dfi_rddata_en != 4'b0000);
+
+  // Name the gap entry of a command's first-edge CA, or -1 for no class
+  function automatic int gap_index(input logic [PGW_CA_W-1:0] ca);
+    if (ca[1:0] == PGW_CA_ACT1_A[1:0]) return PGW_T_ACT_GAP;
+    if (ca[0]) return -1;
+    case (ca[4:0])
+      PGW_CA_MRW1_A[4:0]: return PGW_T_MRD;
+      PGW_CA_MRR1_A[4:0]: return PGW_T_MRR;
+      PGW_CA_MPC_A[4:0]: return PGW_T_MPC;
+      PGW_CA_REF_A[4:0]: return PGW_T_RFCAB;
+      PGW_CA_PRE_A[4:0]: return PGW_T_PRE_GAP;
+      PGW_CA_RD1_A[4:0]: return PGW_T_RD_GAP;
+      PGW_CA_WR1_A[4:0], PGW_CA_MWR1_A[4:0]: return PGW_T_WR_GAP;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int timing(input int idx);
+    int base;
+    base = dfi_init_sp ? PGW_TBL_TIMING_SP1 : PGW_TBL_TIMING_SP0;
+    return int'(csr_table[(base+idx)*PGW_TBL_W+:PGW_TBL_W]);
+  endfunction
+
+  // Model the class gaps of the block's own commands, except CBT pulses. Each
+  // remainder counts the clocks from now to the first legal command.
+  logic cbt_issue;
+  int gap_rem_q[PGW_TIMING_ENTRIES];
+  int gap_rem[PGW_TIMING_ENTRIES];
+  int gap_worst;
+
+  always_comb begin
+    for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
+      gap_rem[t] = (gap_rem_q[t] > 0) ? gap_rem_q[t] - 1 : 0;
+    end
+    if (own_prev != PGW_OWN_MC && !cbt_issue) begin
+      for (int p = 0; p < PGW_PHASES; p++) begin
+        if (phy_dfi_cs[p*NUM_RANK+:NUM_RANK] != '0) begin
+          int t;
+          t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
+          if (t >= 0 && timing(t) > gap_rem[t]) gap_rem[t] = timing(t);
+        end
+      end
+    end
+    gap_worst = 0;
+    for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
+      if (gap_rem[t] > gap_worst) gap_worst = gap_rem[t];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbt_issue <= 1'b0;
+      for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= 0;
+    end else begin
+      cbt_issue <= accept && (cmd_op == PGW_OP_CBT);
+      for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= gap_rem[t];
+    end
+  end
+
+  // Remember the sequencer's done until the run leaves INIT
+  logic seq_done_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_done_seen <= 1'b0;
+    else if (!own_init) seq_done_seen <= 1'b0;
+    else if (seq_init_done) seq_done_seen <= 1'b1;
+  end
+
+  wire mc_first = own_mc && (own_prev != PGW_OWN_MC);
   wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT);
 
   // Pass controller traffic through one register stage
@@ -311,11 +384,24 @@ module pgw_dfi_chk (
   assert property (@(posedge clk) disable iff (!rst_n) own_mc && !$past(
       own_mc
   ) |-> $past(
-      own_init && seq_init_done
+      own_init && (seq_init_done || seq_done_seen)
   ) || $past(
       own_upd
   ))
   else $error("pgw_dfi_chk: MC entered from %0d", $past(dfi_own_state));
+
+  // Leave the controller's first command free of the block's gaps and reads
+  a_enter_mc_gaps :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_first |-> gap_worst <= 1)
+  else $error("pgw_dfi_chk: MC entered with a class gap of %0d clocks running", gap_worst);
+
+  a_enter_mc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mc_first |-> dfi_cmd_idle && (blk_reads == 0))
+  else
+    $error(
+        "pgw_dfi_chk: MC entered with %0d responses and %0d read phases owed", pending, blk_reads
+    );
 
   a_enter_upd :
   assert property (@(posedge clk) disable iff (!rst_n) own_upd && !$past(
@@ -407,6 +493,7 @@ bind pgw_dfi pgw_dfi_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .csr_table_valid(csr_table_valid),
+    .csr_table(csr_table),
     .csr_blackout_limit(csr_blackout_limit),
     .mc_dfi_address(mc_dfi_address),
     .mc_dfi_cs(mc_dfi_cs),
@@ -437,6 +524,7 @@ bind pgw_dfi pgw_dfi_chk #(
     .phy_dfi_rddata_dbi(phy_dfi_rddata_dbi),
     .phy_dfi_rddata_valid(phy_dfi_rddata_valid),
     .dfi_init_req(dfi_init_req),
+    .dfi_init_sp(dfi_init_sp),
     .dfi_init_restart(dfi_init_restart),
     .seq_init_done(seq_init_done),
     .dfi_own_state(dfi_own_state),

@@ -430,9 +430,10 @@ Code  Name                  Cause
 7     protocol              an update handshake timed out or was acknowledged late
 ====  ====================  ===================================================
 
-The interrupt bit ``done`` of a channel is set when it raises
-``mc_dfi_init_complete`` after a successful run, and ``failed`` when it raises it
-after a failed or aborted run.
+The interrupt bit ``done`` of a channel is set when its run ends
+successfully, and ``failed`` when it ends failed or aborted. Both are set, and
+``CH_STATE`` is updated, up to one class gap before ``mc_dfi_init_complete``
+rises, because the block waits for its last command's gaps first.
 
 Timing and mode-register table
 ------------------------------

@@ -21,11 +21,13 @@ while no command, probe or code write is in flight.
 Command engine (pgw_dfi)
 ------------------------
 
-The owner sends commands on a valid/ready port. Each command has an operation,
-a rank, a mode-register address or MPC operand, data, a CA pattern and a wait
-index. The engine issues every command in one DFI clock, in the clock after it
-is accepted, on all four phases as below. ``CS`` is raised for the addressed
-rank only. Phases not listed carry ``CS`` low and CA zero.
+The owner sends commands on a valid/ready port. An owner may withdraw a
+``WAIT`` that has not been accepted, and holds every other command until it is
+accepted. Each command has an operation, a rank, a mode-register address or MPC
+operand, data, a CA pattern and a wait index. The engine issues every command
+in one DFI clock, in the clock after it is accepted, on all four phases as
+below. ``CS`` is raised for the addressed rank only. Phases not listed carry
+``CS`` low and CA zero.
 
 =============  =====  ====  =============================================
 Operation      Phase  CS    CA[5:0]
@@ -287,9 +289,10 @@ snapshot and the DQ lanes are released.
 
 A kill from the sequencer ends the step without a cleanup and without
 ``cbt_done``. The unit cancels the search and the pattern run and starts
-nothing new, but it holds a command or ``pgw_dly`` request that it has already
-presented until it is taken, and it keeps its DQ lanes driven until every
-response in flight has returned.
+nothing new. It withdraws a presented ``WAIT`` that has not been accepted,
+holds any other command or ``pgw_dly`` request that it has already presented
+until it is taken, and keeps its DQ lanes driven until every response in
+flight has returned.
 
 Configuration and status (pgw_csr)
 ----------------------------------

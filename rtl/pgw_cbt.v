@@ -606,7 +606,12 @@ module pgw_cbt (
       end
 
       if (kill_now) begin
-        // Start nothing new and let the requests in flight finish
+        // Start nothing new and let the requests in flight finish. A waiting
+        // WAIT is withdrawn, because it puts nothing on the bus and can hold
+        // the drain for its whole wait.
+        if (cmd_op_q == PGW_OP_WAIT) begin
+          cmd_valid_q <= 1'b0;
+        end
         state_q <= S_KILL_DRAIN;
         act_q <= 1'b0;
         cleanup_q <= 1'b0;

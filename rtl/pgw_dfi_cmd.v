@@ -229,7 +229,8 @@ module pgw_dfi_cmd (
 
   // Compare the wait with the age of the previous issue. The first clock of a
   // command compares its table entry directly, because the wait index arrives
-  // late from the engine owner.
+  // late from the engine owner. A WAIT withdrawn before it was taken leaves no
+  // wait behind, so the next command starts as if it had never been shown.
   wire wait_none = (cmd_wait_idx == PGW_T_NONE);
   wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[cmd_wait_idx*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] wait_need = wait_none ? {PGW_TBL_W{1'b0}} : wait_entry;
@@ -244,8 +245,8 @@ module pgw_dfi_cmd (
       wait_need_q <= wait_need;
       wait_zero_q <= wait_new_met;
     end else begin
-      if (cmd_go) wait_need_q <= {PGW_TBL_W{1'b0}};
-      wait_zero_q <= wait_held_met;
+      if (cmd_go || !cmd_valid) wait_need_q <= {PGW_TBL_W{1'b0}};
+      wait_zero_q <= wait_held_met | ~cmd_valid;
     end
   end
 

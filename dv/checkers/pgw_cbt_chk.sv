@@ -10,6 +10,7 @@ module pgw_cbt_chk #(
     parameter integer COUNTS_W = 72,
     parameter integer DQ_W = 16,
     parameter integer BYTES = 2,
+    parameter [OP_W-1:0] OP_WAIT = 0,
     parameter [OP_W-1:0] OP_CBT = 4,
     parameter [GRP_W-1:0] GRP_CA = 0,
     parameter [GRP_W-1:0] GRP_CS = 1,
@@ -73,7 +74,7 @@ module pgw_cbt_chk #(
   wire prb_hs = prb_req_valid && cbt_prb_req_ready;
   wire [SLOT_W-1:0] pulses_in_flight = SLOT_W'($countones(pulse_flags));
 
-  // A kill withdraws nothing, so the count runs on through it
+  // Count accepted commands only, so a WAIT withdrawn at a kill is never counted
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_flags <= '0;
@@ -156,11 +157,21 @@ module pgw_cbt_chk #(
     end
   end
 
-  // Command port handshake
+  // Command port handshake. A kill withdraws a waiting WAIT at once and
+  // holds every other command until it is taken.
+  wire kill_start = seq_step_kill && cbt_busy && !kill_drain;
+  wire cmd_waiting = cbt_cmd_valid && !cmd_ready;
+  wire wait_withdraw = kill_start && (cbt_cmd_op == OP_WAIT);
+
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cbt_cmd_valid && !cmd_ready) |=> cbt_cmd_valid)
+      cmd_waiting && !wait_withdraw |=> cbt_cmd_valid)
   else $error("pgw_cbt: command valid dropped before ready");
+
+  a_kill_wait_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_waiting && wait_withdraw |=> !cbt_cmd_valid)
+  else $error("pgw_cbt: WAIT still presented after a kill");
 
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (cbt_cmd_valid && !cmd_ready) |=> $stable(
@@ -312,6 +323,7 @@ bind pgw_cbt pgw_cbt_chk #(
     .COUNTS_W(PGW_LANE_CNT_W),
     .DQ_W(PGW_DQ_W),
     .BYTES(PGW_BYTES),
+    .OP_WAIT(PGW_OP_WAIT),
     .OP_CBT(PGW_OP_CBT),
     .GRP_CA(PGW_GRP_CA),
     .GRP_CS(PGW_GRP_CS),

@@ -335,14 +335,23 @@ module pgw_dfi_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> own_init || own_upd)
   else $error("pgw_dfi_chk: command ready while the block does not own the bus");
 
-  // Hold a command until it is taken
+  // Hold a command until it is taken. A WAIT puts nothing on the bus, so its
+  // owner may withdraw it instead, but never change it.
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready |=> cmd_valid &&
+    cmd_valid && !cmd_ready && (cmd_op != PGW_OP_WAIT) |=> cmd_valid &&
         $stable(
       {cmd_op, cmd_rank, cmd_addr, cmd_data, cmd_ca, cmd_wait_idx}
   ))
   else $error("pgw_dfi_chk: command withdrawn or changed before it was taken");
+
+  a_cmd_wait_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready && (cmd_op == PGW_OP_WAIT) |=> !cmd_valid ||
+        $stable(
+      {cmd_op, cmd_rank, cmd_addr, cmd_data, cmd_ca, cmd_wait_idx}
+  ))
+  else $error("pgw_dfi_chk: WAIT changed before it was taken");
 
   // Owe at most four responses and never answer unasked
   a_pending_max :

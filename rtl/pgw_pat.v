@@ -54,6 +54,8 @@ module pgw_pat (
 
   localparam integer WORD_W = PGW_BEATS * PGW_LANES;
   localparam integer LFSR_W = 23;
+  localparam integer OUT_DEPTH = 2;
+  localparam [1:0] OUT_FULL = OUT_DEPTH[1:0];
   localparam integer PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
   localparam integer FILL_W = $clog2(FIFO_DEPTH + 1);
   localparam [FILL_W-1:0] FILL_FULL = FIFO_DEPTH[FILL_W-1:0];
@@ -112,8 +114,12 @@ module pgw_pat (
   reg [LFSR_W-1:0] lfsr_q[0:PGW_LANES-1];
   reg [PGW_LANES-1:0] walk_q;
   reg [PGW_CNT_W-1:0] made_q;
-  reg out_valid_q;
-  reg [WORD_W-1:0] out_data_q;
+
+  // Output buffer
+  reg [WORD_W-1:0] out_data_q[0:OUT_DEPTH-1];
+  reg out_wr_q;
+  reg out_rd_q;
+  reg [1:0] out_count_q;
 
   // Expected FIFO
   reg [WORD_W-1:0] fifo_mem[0:FIFO_DEPTH-1];
@@ -131,6 +137,8 @@ module pgw_pat (
 
   wire fifo_full = (fill_q == FILL_FULL);
   wire fifo_empty = (fill_q == {FILL_W{1'b0}});
+  wire out_empty = (out_count_q == 2'd0);
+  wire out_full = (out_count_q == OUT_FULL);
   wire push = gen_valid && gen_ready;
   wire pop = run_q && cmp_valid && !fifo_empty;
 
@@ -214,48 +222,83 @@ module pgw_pat (
     end
   end
 
-  // Generate the next trial into the output register
-  wire make = run_q && (made_q != trials_q) && (!out_valid_q || push);
+  // Generate the next trial into the output buffer
+  // The engine sees only the registered buffer count, so gen_ready never
+  // reaches the lane registers. A second entry keeps one trial per clock.
+  wire make = run_q && (made_q != trials_q) && !out_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q <= {PGW_LANES{1'b0}};
       made_q <= {PGW_CNT_W{1'b0}};
-      out_valid_q <= 1'b0;
-      out_data_q <= {WORD_W{1'b0}};
       for (l = 0; l < PGW_LANES; l = l + 1) begin
         lfsr_q[l] <= {LFSR_W{1'b0}};
       end
     end else if (pat_clear) begin
       made_q <= {PGW_CNT_W{1'b0}};
-      out_valid_q <= 1'b0;
     end else if (pat_start) begin
       walk_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1};
       made_q <= {PGW_CNT_W{1'b0}};
-      out_valid_q <= 1'b0;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
         lfsr_q[l] <= lfsr_seed(pat_seed, pat_mode, l[LFSR_W-1:0]);
       end
     end else if (make) begin
       walk_q <= walk_after;
       made_q <= made_q + 1'b1;
-      out_valid_q <= 1'b1;
-      out_data_q <= trial_data;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
         lfsr_q[l] <= lfsr_after[l];
       end
-    end else if (push) begin
-      out_valid_q <= 1'b0;
     end
   end
 
-  assign gen_valid = run_q && out_valid_q && !fifo_full;
-  assign gen_data  = out_data_q;
+  // Write made trials into the buffer
+  integer e;
 
-  // Keep the expected trials in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < OUT_DEPTH; e = e + 1) begin
+        out_data_q[e] <= {WORD_W{1'b0}};
+      end
+    end else if (make) begin
+      out_data_q[out_wr_q] <= trial_data;
+    end
+  end
+
+  // Track the output buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_q <= 1'b0;
+      out_rd_q <= 1'b0;
+      out_count_q <= 2'd0;
+    end else if (pat_clear || pat_start) begin
+      out_wr_q <= 1'b0;
+      out_rd_q <= 1'b0;
+      out_count_q <= 2'd0;
+    end else begin
+      if (make) begin
+        out_wr_q <= !out_wr_q;
+      end
+      if (push) begin
+        out_rd_q <= !out_rd_q;
+      end
+      if (make && !push) begin
+        out_count_q <= out_count_q + 2'd1;
+      end else if (push && !make) begin
+        out_count_q <= out_count_q - 2'd1;
+      end
+    end
+  end
+
+  // Offer the oldest buffered trial while the expected FIFO has room
+  assign gen_valid = run_q && !out_empty && !fifo_full;
+  assign gen_data  = out_data_q[out_rd_q];
+
+  // Keep the handed-off trials in order
+  // Push at hand-off rather than at generation, so the buffered trials stay
+  // outside the eight expected entries and a clear or start drops them.
   always @(posedge clk) begin
     if (push) begin
-      fifo_mem[wr_ptr_q] <= out_data_q;
+      fifo_mem[wr_ptr_q] <= gen_data;
     end
   end
 

@@ -16,10 +16,14 @@ module pgw_pat_chk #(
     input wire [WORD_W-1:0] gen_data,
     input wire cmp_valid,
     input wire res_valid,
-    input wire [FILL_W-1:0] fill_q
+    input wire [FILL_W-1:0] fill_q,
+    input wire make,
+    input wire [WORD_W-1:0] trial_data,
+    input wire [1:0] out_count_q
 );
 
   localparam integer COUNT_W = 8;
+  localparam integer OUT_DEPTH = 2;
 
   // Count the run independently of the unit
   reg [CNT_W-1:0] trials_seen;
@@ -61,6 +65,69 @@ module pgw_pat_chk #(
       end
     end
   end
+
+  // Mirror the output buffer in the order trials are made
+  reg [WORD_W-1:0] made_trial[OUT_DEPTH];
+  reg made_wr;
+  reg made_rd;
+  reg [1:0] made_held;
+  wire made_kept = make && !pat_clear && !pat_start;
+  wire taken = push && !pat_clear && !pat_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      made_wr   <= 1'b0;
+      made_rd   <= 1'b0;
+      made_held <= '0;
+    end else if (pat_clear || pat_start) begin
+      made_wr   <= 1'b0;
+      made_rd   <= 1'b0;
+      made_held <= '0;
+    end else begin
+      if (made_kept) begin
+        made_trial[made_wr] <= trial_data;
+        made_wr <= !made_wr;
+      end
+      if (taken) begin
+        made_rd <= !made_rd;
+      end
+      made_held <= made_held + 2'(made_kept) - 2'(taken);
+    end
+  end
+
+  // Keep the output buffer within its two entries
+  a_out_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q <= OUT_DEPTH)
+  else $error("pgw_pat: output buffer count %0d above its depth", out_count_q);
+
+  a_out_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q == made_held)
+  else $error("pgw_pat: output buffer count %0d, made minus taken %0d", out_count_q, made_held);
+
+  a_make_room :
+  assert property (@(posedge clk) disable iff (!rst_n) make |-> (out_count_q < OUT_DEPTH))
+  else $error("pgw_pat: trial made into a full output buffer");
+
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid |-> (out_count_q != '0))
+  else $error("pgw_pat: gen_valid with an empty output buffer");
+
+  // Hand trials off in the order they were made
+  a_offer_order :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> (gen_data == made_trial[made_rd]))
+  else $error("pgw_pat: handed-off trial differs from the oldest made trial");
+
+  // Offer one trial per clock while the expected FIFO has room
+  a_gen_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken && run_open && (pushes_seen + 1'b1 < COUNT_W'(trials_seen))
+      |=> gen_valid || (fill_q == FIFO_DEPTH))
+  else $error("pgw_pat: no trial offered in the clock after a hand-off");
+
+  // Discard buffered trials on clear and start
+  a_out_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) pat_clear || pat_start |=> out_count_q == '0)
+  else $error("pgw_pat: output buffer kept %0d trials after clear or start", out_count_q);
 
   // Keep the expected FIFO within its depth
   a_no_overflow :
@@ -130,5 +197,8 @@ bind pgw_pat pgw_pat_chk #(
     .gen_data(gen_data),
     .cmp_valid(cmp_valid),
     .res_valid(res_valid),
-    .fill_q(fill_q)
+    .fill_q(fill_q),
+    .make(make),
+    .trial_data(trial_data),
+    .out_count_q(out_count_q)
 );

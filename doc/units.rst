@@ -208,7 +208,8 @@ active code can change only in INIT or UPD. The unit accepts one request at a
 time and answers each with one response. Reset loads the shadow, active and
 snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
 zero for the coarse fields and zero for the three VREF slots. An apply right
-after reset therefore changes no code.
+after reset therefore changes no code, and the read port reads zero while the
+unit is in reset.
 
 Sequencer (pgw_seq)
 -------------------

@@ -1,0 +1,2 @@
+dv/unit/tb_pat.sv
+dv/model/pgw_ref.c

@@ -126,7 +126,8 @@ with the oldest entry. A lane passes a trial when every one of its ``B`` beats
 matches. The unit counts the passing trials of each lane, and the composite
 count of trials in which every enabled lane passed. After ``N`` compares it
 returns the counts, and it returns counts at no other time (an empty run
-answers once, two clocks after its start).
+answers once, two clocks after its start). The counts read zero from a reset
+or a clear until the next start.
 
 Edge search (pgw_edge)
 ----------------------

@@ -116,6 +116,7 @@ module tb_pat #(
 
   // Values driven before the next edge
   reg pre_rst_n;
+  reg counts_cleared;
   reg pre_start;
   reg pre_clear;
   reg pre_gen_valid;
@@ -447,6 +448,7 @@ module tb_pat #(
 
     // Hold everything while in reset
     if (!pre_rst_n || !rst_n) begin
+      counts_cleared = 1'b1;
       if (res_valid !== 1'b0) begin
         fail("res_valid high in reset");
       end
@@ -456,8 +458,18 @@ module tb_pat #(
       return;
     end
 
+    // Check that the counts read zero from a reset or clear to the next start
+    if (counts_cleared && !pre_start &&
+        (res_count !== {LANES * CNT_W{1'b0}} || res_all_count !== {CNT_W{1'b0}})) begin
+      fail("counts not zero after a reset or clear");
+    end
+    if (pre_clear) begin
+      counts_cleared = 1'b1;
+    end
+
     // Take a start
     if (pre_start) begin
+      counts_cleared = 1'b0;
       progress_edge = edges;
       // An empty run answers two clocks after its start
       if (cfg_trials == 0) begin

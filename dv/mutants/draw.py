@@ -16,6 +16,7 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 HEADER = [
     "# Deliberate test bugs, planted one at a time in copies of rtl/ for mutation testing.",
     "# The RTL itself never holds them. status: open, a result of dv/mutants/run.py --update,",
+    "# 'equivalent: PROOF' for a fault proved equivalent by the named proof of dv/mutants/equiv,",
     "# or 'waived: REASON' for a fault that no test can see.",
 ]
 

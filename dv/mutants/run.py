@@ -151,7 +151,7 @@ def main():
     print(f"{'id':<6}  {'unit':<10}  {'result':<13}  {'status':<10}  fault")
     failures = 0
     for row in rows:
-        waived = row["status"].startswith("waived:") and row["status"][len("waived:"):].strip() != ""
+        waived = accepted(row["status"])
         bad = row["result"] not in ("killed", "nobuild") and not waived
         failures += bad
         mark = f" <- {row['result']} without a waiver" if bad else ""
@@ -160,17 +160,25 @@ def main():
     for row in rows:
         counts[row["result"]] = counts.get(row["result"], 0) + 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"\nmutants: {summary}; {failures} neither killed, nobuild nor waived", flush=True)
+    print(f"\nmutants: {summary}; {failures} neither killed, nobuild, equivalent nor waived", flush=True)
 
     if args.update:
         by_id = {row["id"]: row for row in rows}
         table = draw.read_table()
         for row in table:
-            if row["id"] in by_id and not row["status"].startswith("waived:"):
+            if row["id"] in by_id and not accepted(row["status"]):
                 row["status"] = by_id[row["id"]]["result"]
         draw.write_table(table)
         print(f"mutants: status column updated in {os.path.relpath(draw.TABLE, REPO)}", flush=True)
     return 1 if failures else 0
+
+
+def accepted(status):
+    """A survivor is accepted when waived with a reason or proved equivalent by a named proof."""
+    for word in ("waived:", "equivalent:"):
+        if status.startswith(word) and status[len(word):].strip() != "":
+            return True
+    return False
 
 
 def mutant_timeout(base_seconds):

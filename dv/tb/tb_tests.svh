@@ -1755,6 +1755,8 @@ task automatic test_restore();
   integer first_row;
   integer train_time[MAX_CH];
   integer centre[MAX_RANK];
+  integer checked;
+  integer distinct;
   reg [31:0] v;
   reg [31:0] irq_status;
   config_random();
@@ -1834,8 +1836,742 @@ task automatic test_restore();
     end
     check_phy_codes(c, cfg_bit, centre);
   end
+  check_codes_stored(1, cfg_default_code, cfg_hv_start, "after the restore", checked, distinct);
+  $display("restore: checked %0d PHY codes against the stored set, %0d differ from the defaults",
+           checked, distinct);
   check_results_saved(1, "after the restore");
   check_results_saved(0, "after the restore");
+endtask
+
+// Compare one PHY code with its stored slot and count it
+task automatic check_stored_code(input string what, input integer seen, input integer stored,
+                                 input integer fallback, inout integer checked,
+                                 inout integer distinct);
+  check_eq(what, seen, stored);
+  checked = checked + 1;
+  if (stored != fallback) distinct = distinct + 1;
+endtask
+
+// Compare every PHY code of every rank with the stored set of a set point
+task automatic check_codes_stored(input integer sp, input integer default_code,
+                                  input integer hvref_start, input string when,
+                                  output integer checked, output integer distinct);
+  integer c;
+  integer r;
+  integer k;
+  integer i;
+  checked  = 0;
+  distinct = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      k = c * NUM_RANK + r;
+      for (i = 0; i < PGW_CA_W; i = i + 1)
+      check_stored_code($sformatf("ch%0d rank%0d phy_ca_code bit %0d %0s", c, r, i, when),
+                        integer'(phy_ca_code[(k*6+i)*7+:7]), saved_set[c][r][sp][PGW_SLOT_CA+i],
+                        default_code, checked, distinct);
+      check_stored_code($sformatf("ch%0d rank%0d phy_cs_code %0s", c, r, when),
+                        integer'(phy_cs_code[k*7+:7]), saved_set[c][r][sp][PGW_SLOT_CS],
+                        default_code, checked, distinct);
+      for (i = 0; i < PGW_BYTES; i = i + 1) begin
+        check_stored_code($sformatf("ch%0d rank%0d phy_wdqs_code byte %0d %0s", c, r, i, when),
+                          integer'(phy_wdqs_code[(k*2+i)*7+:7]),
+                          saved_set[c][r][sp][PGW_SLOT_WDQS+i], default_code, checked, distinct);
+        check_stored_code($sformatf("ch%0d rank%0d phy_gate_code byte %0d %0s", c, r, i, when),
+                          integer'(phy_gate_code[(k*2+i)*7+:7]),
+                          saved_set[c][r][sp][PGW_SLOT_GATE+i], default_code, checked, distinct);
+        check_stored_code($sformatf("ch%0d rank%0d phy_gate_coarse byte %0d %0s", c, r, i, when),
+                          integer'(phy_gate_coarse[(k*2+i)*4+:4]),
+                          saved_set[c][r][sp][PGW_SLOT_GATE_COARSE+i], 0, checked, distinct);
+        check_stored_code($sformatf("ch%0d rank%0d phy_trk_code byte %0d %0s", c, r, i, when),
+                          integer'(phy_trk_code[(k*2+i)*7+:7]), saved_set[c][r][sp][PGW_SLOT_TRK+i],
+                          default_code, checked, distinct);
+      end
+      for (i = 0; i < PGW_LANES; i = i + 1) begin
+        check_stored_code($sformatf("ch%0d rank%0d phy_rdq_code lane %0d %0s", c, r, i, when),
+                          integer'(phy_rdq_code[(k*18+i)*7+:7]),
+                          saved_set[c][r][sp][PGW_SLOT_RDQ+i], default_code, checked, distinct);
+        check_stored_code($sformatf("ch%0d rank%0d phy_wdq_code lane %0d %0s", c, r, i, when),
+                          integer'(phy_wdq_code[(k*18+i)*7+:7]),
+                          saved_set[c][r][sp][PGW_SLOT_WDQ+i], default_code, checked, distinct);
+      end
+    end
+
+    // The host VREF output carries slot 53 of rank 0
+    check_stored_code($sformatf("ch%0d phy_hvref_code %0s", c, when),
+                      integer'(phy_hvref_code[c*7+:7]), saved_set[c][0][sp][PGW_SLOT_HVREF],
+                      hvref_start, checked, distinct);
+  end
+endtask
+
+// Watch for the defaults request and the device reset of a cold start
+reg watch_defaults = 1'b0;
+integer watch_default_code;
+integer watch_hvref_start;
+reg [MAX_CH-1:0] defaults_seen;
+integer device_resets[MAX_CH];
+reg prev_dev_reset_n[MAX_CH];
+
+// Return 1 when every code of a channel holds its defaults value
+function automatic bit codes_at_defaults(input integer c, input integer default_code,
+                                         input integer hvref_start);
+  integer k;
+  integer i;
+  for (k = c * NUM_RANK; k < (c + 1) * NUM_RANK; k = k + 1) begin
+    for (i = 0; i < PGW_CA_W; i = i + 1)
+    if (integer'(phy_ca_code[(k*6+i)*7+:7]) != default_code) return 1'b0;
+    if (integer'(phy_cs_code[k*7+:7]) != default_code) return 1'b0;
+    for (i = 0; i < PGW_BYTES; i = i + 1) begin
+      if (integer'(phy_wdqs_code[(k*2+i)*7+:7]) != default_code) return 1'b0;
+      if (integer'(phy_gate_code[(k*2+i)*7+:7]) != default_code) return 1'b0;
+      if (phy_gate_coarse[(k*2+i)*4+:4] != 4'd0) return 1'b0;
+      if (integer'(phy_trk_code[(k*2+i)*7+:7]) != default_code) return 1'b0;
+    end
+    for (i = 0; i < PGW_LANES; i = i + 1) begin
+      if (integer'(phy_rdq_code[(k*18+i)*7+:7]) != default_code) return 1'b0;
+      if (integer'(phy_wdq_code[(k*18+i)*7+:7]) != default_code) return 1'b0;
+    end
+  end
+  return integer'(phy_hvref_code[c*7+:7]) == hvref_start;
+endfunction
+
+always @(negedge clk) begin : defaults_watch
+  integer c;
+  if (watch_defaults) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (codes_at_defaults(c, watch_default_code, watch_hvref_start)) defaults_seen[c] = 1'b1;
+      if (prev_dev_reset_n[c] === 1'b1 && phy_dfi_reset_n[c] === 1'b0)
+        device_resets[c] = device_resets[c] + 1;
+      prev_dev_reset_n[c] = phy_dfi_reset_n[c];
+    end
+  end
+end
+
+// Cold start a trained set point with new defaults and restore every code from the store
+task automatic test_restore_full();
+  integer c;
+  integer r;
+  integer old_default;
+  integer old_hv_start;
+  integer checked;
+  integer distinct;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  config_random();
+  pick_bit_and_sp();
+  cfg_sp = 1;
+  config_list_vref(cfg_sp);
+
+  // Train set point 1 from a cold start
+  $display("restore_full: train set point 1 at row %0d from a cold start", cfg_row);
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(1, 1'b1);
+
+  // Read the whole stored set of every rank
+  save_results(1);
+  $display("restore_full: read %0d stored slots over APB", NUM_CH * NUM_RANK * 64);
+
+  // Move the defaults away from every stored code
+  old_default = cfg_default_code;
+  old_hv_start = cfg_hv_start;
+  cfg_default_code = old_default + (($urandom_range(0, 1) == 0) ? -1 : 1) * $urandom_range(3, 5);
+  cfg_hv_start = (old_hv_start + $urandom_range(5, 40)) % 64;
+  $display("restore_full: DEFAULT_CODE %0d -> %0d, HVREF_MAP start %0d -> %0d", old_default,
+           cfg_default_code, old_hv_start, cfg_hv_start);
+  reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
+  reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  reg_read(PGW_REG_CTRL, v);
+  check_eq("CTRL with the cold start marked", v, 32'h3);
+
+  // Start set point 1 again without RETRAIN
+  $display("restore_full: cold start of set point 1 without RETRAIN");
+  clear_irq();
+  clear_monitor(1'b0);
+  watch_default_code = cfg_default_code;
+  watch_hvref_start = cfg_hv_start;
+  defaults_seen = '0;
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    device_resets[c] = 0;
+    prev_dev_reset_n[c] = 1'b1;
+  end
+  watch_defaults = 1'b1;
+  request_init_all(1);
+  wait_inits();
+  watch_defaults = 1'b0;
+  phy_query();
+
+  // Check that the run initialized the devices and restored without training
+  if (pulses.size() != 0 || tb_pkg::cbt_trials.size() != 0)
+    fail($sformatf(
+         "%0d CBT pulses and %0d device trials during the restore",
+         pulses.size(),
+         tb_pkg::cbt_trials.size()
+         ));
+  reg_read(PGW_REG_CTRL, v);
+  check_eq("CTRL after the cold restore", v, 32'h1);
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d: %0d device resets, defaults seen %0d", c, device_resets[c], defaults_seen[c]);
+    if (device_resets[c] != 1)
+      fail($sformatf("ch%0d: %0d device resets in the cold start, expected 1", c, device_resets[c]
+           ));
+    if (!defaults_seen[c])
+      fail($sformatf("ch%0d: the codes never held the new defaults during the cold start", c));
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, 2, 1));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
+             PGW_SST_OK, PGW_SST_NOT_RUN, PGW_SST_DISABLED));
+    if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
+    if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+               saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+    end
+    check_eq($sformatf("ch%0d phy_train_dq_oe", c), phy_train_dq_oe[c*16+:16], 0);
+    check_eq($sformatf("ch%0d phy_train_dqs", c), phy_train_dqs[c*2+:2], 0);
+  end
+
+  // Compare every code with the stored set
+  check_codes_stored(1, cfg_default_code, cfg_hv_start, "after the cold restore", checked,
+                     distinct);
+  $display(
+      "restore_full: checked %0d PHY codes against the stored set, %0d differ from the defaults",
+      checked, distinct);
+  check_results_saved(1, "after the cold restore");
+endtask
+
+// Controller traffic that ends with reads in flight before a warm retrain
+
+localparam integer TAIL_CLOCKS = 64;
+localparam integer TAIL_WORDS = 32;
+localparam integer TAIL_LAST_REF = 0;
+localparam integer TAIL_LAST_WR = 1;
+localparam integer TAIL_LAST_RD = 2;
+localparam integer TAIL_KIND_NONE = 0;
+localparam integer TAIL_KIND_RD = 1;
+localparam integer TAIL_KIND_WR = 2;
+localparam integer TAIL_KIND_REF = 3;
+localparam integer TAIL_KIND_PRE = 4;
+localparam integer TAIL_KIND_ACT = 5;
+localparam integer TAIL_KIND_MRW = 6;
+localparam integer TAIL_KIND_MRR = 7;
+localparam integer TAIL_KIND_MPC = 8;
+localparam integer TAIL_KINDS = 9;
+localparam real TAIL_DRIVE_DELAY = 0.2;
+
+event tail_go_ev;
+reg tail_armed;
+reg [NUM_CH-1:0] tail_done;
+integer tail_last;
+integer tail_length[MAX_CH];
+integer tail_offset[MAX_CH];
+integer tail_hold[MAX_CH];
+integer tail_words[MAX_CH];
+reg [PGW_ADDR_W-1:0] tail_address[MAX_CH][TAIL_CLOCKS];
+reg [CMD_W-1:0] tail_cs[MAX_CH][TAIL_CLOCKS];
+reg [PGW_PHASES-1:0] tail_rden[MAX_CH][TAIL_CLOCKS];
+reg [PGW_PHASES-1:0] tail_wren[MAX_CH][TAIL_CLOCKS];
+reg [31:0] tail_word[MAX_CH][TAIL_WORDS];
+integer tail_driven[MAX_CH];
+integer tail_ctrl_enables[MAX_CH];
+integer tail_ctrl_returns[MAX_CH];
+integer tail_own_enables[MAX_CH];
+integer tail_own_returns[MAX_CH];
+integer tail_mc_returns[MAX_CH];
+integer tail_mc_returns_init[MAX_CH];
+integer tail_in_flight[MAX_CH];
+integer tail_start_cycle[MAX_CH];
+integer tail_accept_cycle[MAX_CH];
+integer tail_first_cycle[MAX_CH];
+reg [5:0] tail_first_ca[MAX_CH];
+integer tail_last_cycle[MAX_CH][TAIL_KINDS];
+reg [PGW_PHASES-1:0] tail_expect_valid[MAX_CH];
+reg [PGW_DATA_W-1:0] tail_expect_data[MAX_CH];
+reg tail_prev_mc[MAX_CH];
+reg tail_reset_seen[MAX_CH];
+
+initial begin
+  tail_armed = 1'b0;
+  tail_done  = '0;
+end
+
+function automatic integer count_phases(input [PGW_PHASES-1:0] v);
+  integer p;
+  integer n;
+  n = 0;
+  for (p = 0; p < PGW_PHASES; p = p + 1) n = n + ((v[p] === 1'b1) ? 1 : 0);
+  return n;
+endfunction
+
+// Name the class of a command part from its first-cycle CA
+function automatic integer tail_kind(input [5:0] ca);
+  if (ca[0]) return ca[1] ? TAIL_KIND_NONE : TAIL_KIND_ACT;
+  case (ca[4:0])
+    PGW_CA_RD1_A[4:0]: return TAIL_KIND_RD;
+    PGW_CA_WR1_A[4:0], PGW_CA_MWR1_A[4:0]: return TAIL_KIND_WR;
+    PGW_CA_REF_A[4:0]: return TAIL_KIND_REF;
+    PGW_CA_PRE_A[4:0]: return TAIL_KIND_PRE;
+    PGW_CA_MRW1_A[4:0]: return TAIL_KIND_MRW;
+    PGW_CA_MRR1_A[4:0]: return TAIL_KIND_MRR;
+    PGW_CA_MPC_A[4:0]: return TAIL_KIND_MPC;
+    default: return TAIL_KIND_NONE;
+  endcase
+endfunction
+
+function automatic string tail_kind_name(input integer kind);
+  case (kind)
+    TAIL_KIND_RD: return "READ";
+    TAIL_KIND_WR: return "WRITE";
+    TAIL_KIND_REF: return "REF";
+    TAIL_KIND_PRE: return "PRE";
+    TAIL_KIND_ACT: return "ACT";
+    TAIL_KIND_MRW: return "MRW";
+    TAIL_KIND_MRR: return "MRR";
+    TAIL_KIND_MPC: return "MPC";
+    default: return "none";
+  endcase
+endfunction
+
+// Class gap of the controller's command classes
+function automatic integer tail_gap_entry(input integer kind);
+  case (kind)
+    TAIL_KIND_RD: return PGW_T_RD_GAP;
+    TAIL_KIND_WR: return PGW_T_WR_GAP;
+    TAIL_KIND_REF: return PGW_T_RFCAB;
+    TAIL_KIND_PRE: return PGW_T_PRE_GAP;
+    TAIL_KIND_ACT: return PGW_T_ACT_GAP;
+    default: return -1;
+  endcase
+endfunction
+
+// Check the block's first command against the class gaps of the controller's last commands
+task automatic tail_check_gaps(input integer c);
+  integer kind;
+  integer gap;
+  integer need;
+  for (kind = 0; kind < TAIL_KINDS; kind = kind + 1) begin
+    if (tail_gap_entry(kind) < 0 || tail_last_cycle[c][kind] < 0) continue;
+    gap  = tail_first_cycle[c] - tail_last_cycle[c][kind];
+    need = timing(mc_dfi_frequency[c], tail_gap_entry(kind));
+    $display("ch%0d: first command of the block %0d clocks after the controller's last %0s, class gap %0d",
+             c, gap, tail_kind_name(kind), need);
+    if (gap < need)
+      fail($sformatf(
+           "ch%0d first command of the block (CA %b) %0d clocks after the controller's %0s at cycle %0d, class gap %0d",
+           c,
+           tail_first_ca[c],
+           gap,
+           tail_kind_name(kind),
+           tail_last_cycle[c][kind],
+           need
+           ));
+  end
+endtask
+
+task automatic tail_clear(input integer c);
+  integer kind;
+  tail_driven[c] = 0;
+  tail_ctrl_enables[c] = 0;
+  tail_ctrl_returns[c] = 0;
+  tail_own_enables[c] = 0;
+  tail_own_returns[c] = 0;
+  tail_mc_returns[c] = 0;
+  tail_mc_returns_init[c] = 0;
+  tail_in_flight[c] = -1;
+  tail_start_cycle[c] = -1;
+  tail_accept_cycle[c] = -1;
+  tail_first_cycle[c] = -1;
+  tail_first_ca[c] = '0;
+  tail_expect_valid[c] = '0;
+  tail_expect_data[c] = '0;
+  tail_prev_mc[c] = (mc_dfi_init_complete[c] === 1'b1);
+  tail_reset_seen[c] = 1'b0;
+  for (kind = 0; kind < TAIL_KINDS; kind = kind + 1) tail_last_cycle[c][kind] = -1;
+endtask
+
+// Follow the read returns and the command stream of every channel
+always @(negedge clk) begin : tail_monitor
+  integer c;
+  integer p;
+  integer n;
+  integer index;
+  integer kind;
+  reg [PGW_PHASES-1:0] seen;
+  reg [PGW_PHASES-1:0] returned;
+  reg [PGW_PHASES-1:0] expect_valid;
+  reg [5:0] ca;
+  reg mc_now;
+  if (tail_armed === 1'b1 && rst_n) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      mc_now = (mc_dfi_init_complete[c] === 1'b1);
+
+      // Compare the controller side with the returns that the PHY gave the controller last clock
+      seen = mc_dfi_rddata_valid[c*PGW_PHASES+:PGW_PHASES];
+      if (seen !== tail_expect_valid[c])
+        fail($sformatf(
+             "ch%0d mc_dfi_rddata_valid %b, expected %b from the PHY returns of the controller's reads",
+             c,
+             seen,
+             tail_expect_valid[c]
+             ));
+      for (p = 0; p < PGW_PHASES; p = p + 1) begin
+        if (seen[p] === 1'b1 && tail_expect_valid[c][p] &&
+            mc_dfi_rddata[c*PGW_DATA_W+p*32+:32] !== tail_expect_data[c][p*32+:32])
+          fail($sformatf(
+               "ch%0d mc_dfi_rddata phase %0d 0x%08h, PHY returned 0x%08h",
+               c,
+               p,
+               mc_dfi_rddata[c*PGW_DATA_W+p*32+:32],
+               tail_expect_data[c][p*32+:32]
+               ));
+      end
+      n = count_phases(seen);
+      tail_mc_returns[c] = tail_mc_returns[c] + n;
+      if (!mc_now) tail_mc_returns_init[c] = tail_mc_returns_init[c] + n;
+
+      // Count the read enables, the controller's being those registered in MC
+      n = count_phases(phy_dfi_rddata_en[c*PGW_PHASES+:PGW_PHASES]);
+      if (tail_prev_mc[c]) begin
+        tail_ctrl_enables[c] = tail_ctrl_enables[c] + n;
+      end else if (n > 0) begin
+        tail_own_enables[c] = tail_own_enables[c] + n;
+        if (tail_ctrl_enables[c] > tail_ctrl_returns[c])
+          fail($sformatf(
+               "ch%0d block read enable %b with %0d read phases of the controller outstanding",
+               c,
+               phy_dfi_rddata_en[c*PGW_PHASES+:PGW_PHASES],
+               tail_ctrl_enables[c] - tail_ctrl_returns[c]
+               ));
+      end
+
+      // Sort this clock's PHY returns into the controller's and the block's
+      returned = phy_dfi_rddata_valid[c*PGW_PHASES+:PGW_PHASES];
+      expect_valid = '0;
+      for (p = 0; p < PGW_PHASES; p = p + 1) begin
+        if (returned[p] !== 1'b1) continue;
+        if (tail_ctrl_returns[c] < tail_ctrl_enables[c]) begin
+          expect_valid[p] = 1'b1;
+          index = tail_ctrl_returns[c];
+          if (index < tail_words[c] &&
+              phy_dfi_rddata[c*PGW_DATA_W+p*32+:32] !== tail_word[c][index])
+            fail($sformatf(
+                 "ch%0d read phase %0d of the controller returned 0x%08h at the PHY, address gives 0x%08h",
+                 c,
+                 index,
+                 phy_dfi_rddata[c*PGW_DATA_W+p*32+:32],
+                 tail_word[c][index]
+                 ));
+          tail_ctrl_returns[c] = tail_ctrl_returns[c] + 1;
+        end else begin
+          tail_own_returns[c] = tail_own_returns[c] + 1;
+        end
+      end
+      tail_expect_valid[c] = expect_valid;
+      tail_expect_data[c]  = phy_dfi_rddata[c*PGW_DATA_W+:PGW_DATA_W];
+
+      // Note the acceptance with the returns still in flight
+      if (tail_prev_mc[c] && !mc_now && tail_accept_cycle[c] < 0) begin
+        tail_accept_cycle[c] = cyc;
+        tail_in_flight[c] = tail_ctrl_enables[c] - tail_ctrl_returns[c];
+        $display("ch%0d: init_complete low at cycle %0d with %0d read phases of the controller in flight",
+                 c, cyc, tail_in_flight[c]);
+      end
+
+      // Record the controller's commands and find the block's first
+      for (p = 0; p < PGW_PHASES; p = p + 1) begin
+        if (phy_dfi_cs[c*CMD_W+p*NUM_RANK+:NUM_RANK] === '0) continue;
+        if ((phy_dfi_cs[c*CMD_W+p*NUM_RANK+:NUM_RANK] & phy_dfi_cke[c*CMD_W+p*NUM_RANK+:NUM_RANK]) === '0)
+          continue;
+        ca   = phy_dfi_address[c*PGW_ADDR_W+p*PGW_CA_W+:PGW_CA_W];
+        kind = tail_kind(ca);
+        if (tail_prev_mc[c]) begin
+          if (kind != TAIL_KIND_NONE) tail_last_cycle[c][kind] = cyc;
+        end else if (tail_first_cycle[c] < 0) begin
+          tail_first_cycle[c] = cyc;
+          tail_first_ca[c] = ca;
+          $display("ch%0d: first command of the block at cycle %0d, phase %0d, CA %b (%0s)", c, cyc,
+                   p, ca, tail_kind_name(kind));
+          tail_check_gaps(c);
+        end
+      end
+
+      // A warm start leaves the devices out of reset
+      if (!tail_prev_mc[c] && phy_dfi_reset_n[c] !== 1'b1 && !tail_reset_seen[c]) begin
+        fail($sformatf("ch%0d phy_dfi_reset_n low in a warm start", c));
+        tail_reset_seen[c] = 1'b1;
+      end
+      tail_prev_mc[c] = mc_now;
+    end
+  end
+end
+
+// Play the end of the traffic and the initialization request on each channel
+genvar tail_g;
+generate
+  for (tail_g = 0; tail_g < NUM_CH; tail_g = tail_g + 1) begin : g_tail
+    always @(tail_go_ev) begin : tail_driver
+      integer k;
+      integer n;
+      integer phases;
+      repeat (tail_offset[tail_g]) @(posedge clk);
+
+      // Overwrite the controller model's idle values of each clock
+      for (k = 0; k < tail_length[tail_g]; k = k + 1) begin
+        @(posedge clk);
+        #(TAIL_DRIVE_DELAY);
+        g_ch[tail_g].mc.mc_dfi_address <= tail_address[tail_g][k];
+        g_ch[tail_g].mc.mc_dfi_cs <= tail_cs[tail_g][k];
+        g_ch[tail_g].mc.mc_dfi_rddata_en <= tail_rden[tail_g][k];
+        g_ch[tail_g].mc.mc_dfi_wrdata_en <= tail_wren[tail_g][k];
+        phases = count_phases(tail_rden[tail_g][k]);
+        tail_driven[tail_g] = tail_driven[tail_g] + phases;
+        g_ch[tail_g].mc.rd_outstanding <= g_ch[tail_g].mc.rd_outstanding + phases;
+
+        // Raise init_start in the clock after the last command
+        if (k == tail_length[tail_g] - 1) begin
+          mc_force_start[tail_g] <= 1'b1;
+          tail_start_cycle[tail_g] = cyc;
+          $display("ch%0d: init_start high at cycle %0d", tail_g, cyc);
+        end
+      end
+
+      // Lower it after init_complete falls and the hold
+      n = 0;
+      forever begin
+        @(negedge clk);
+        if (mc_dfi_init_complete[tail_g] !== 1'b1) break;
+        n = n + 1;
+        if (n > 1000) begin
+          fail($sformatf("ch%0d init_complete did not fall after init_start", tail_g));
+          break;
+        end
+      end
+      repeat (tail_hold[tail_g]) @(posedge clk);
+      @(posedge clk);
+      #(TAIL_DRIVE_DELAY);
+      mc_force_start[tail_g] <= 1'b0;
+      $display("ch%0d: init_start low at cycle %0d, held %0d clocks after init_complete fell",
+               tail_g, cyc, tail_hold[tail_g]);
+      tail_done[tail_g] = 1'b1;
+    end
+  end
+endgenerate
+
+// Put one command on the four phases of a planned clock
+task automatic tail_put(input integer c, input integer k, input integer rank_mask,
+                        input [5:0] first, input [5:0] second, input [5:0] third,
+                        input [5:0] fourth, input bit two_parts);
+  integer r;
+  tail_address[c][k][0+:6] = first;
+  tail_address[c][k][6+:6] = second;
+  tail_address[c][k][12+:6] = third;
+  tail_address[c][k][18+:6] = fourth;
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    if (rank_mask[r]) begin
+      tail_cs[c][k][0*NUM_RANK+r] = 1'b1;
+      if (two_parts) tail_cs[c][k][2*NUM_RANK+r] = 1'b1;
+    end
+  end
+endtask
+
+// Plan a row, several reads and the last command of one channel
+task automatic tail_plan(input integer c, input integer reads);
+  integer k;
+  integer j;
+  integer p;
+  integer rank;
+  integer bank;
+  integer row;
+  integer col;
+  integer first_read;
+  integer last_read;
+  integer shift;
+  integer ref_rank;
+  reg [15:0] r16;
+  for (k = 0; k < TAIL_CLOCKS; k = k + 1) begin
+    tail_address[c][k] = PGW_ADDR_W'({$urandom, $urandom});
+    tail_cs[c][k] = '0;
+    tail_rden[c][k] = '0;
+    tail_wren[c][k] = '0;
+  end
+  rank = $urandom_range(0, NUM_RANK - 1);
+  bank = $urandom_range(0, 7);
+
+  // Keep R10 equal to R11 so that the expected data does not depend on their order in ACT-1
+  r16 = 16'($urandom);
+  r16[11] = r16[10];
+  row = integer'(r16);
+
+  // Open the row
+  tail_put(c, 0, 1 << rank, {r16[15:12], 2'b01}, {r16[11], r16[10], 1'b0, 3'(bank)},
+           {r16[9:6], 2'b11}, r16[5:0], 1'b1);
+
+  // Read after the ACT gap has run out, so that the gap of the last command decides
+  first_read = timing(1, PGW_T_ACT_GAP) + $urandom_range(0, 3);
+  if (first_read > TAIL_CLOCKS - 2 * reads - 4) first_read = TAIL_CLOCKS - 2 * reads - 4;
+  tail_words[c] = 0;
+  last_read = first_read;
+  for (j = 0; j < reads; j = j + 1) begin
+    k = first_read + 2 * j;
+    col = $urandom_range(0, 255) << 2;
+    tail_put(c, k, 1 << rank, PGW_CA_RD1_A, {1'b0, 1'(col >> 9), 1'b0, 3'(bank)},
+             PGW_CA_CAS2_A | {1'(col >> 8), 5'b0}, 6'(col >> 2), 1'b1);
+
+    // Start some bursts in a later phase, so that they spread over two clocks
+    shift = (tail_last == TAIL_LAST_RD && j == reads - 1) ? 0 : $urandom_range(0, 3);
+    tail_rden[c][k+1] = 4'(4'hF << shift);
+    tail_rden[c][k+2] = 4'(4'hF >> (4 - shift));
+    $display("ch%0d: read %0d of column 0x%03h, enables from phase %0d", c, j, col, shift);
+    for (p = 0; p < PGW_PHASES; p = p + 1)
+      tail_word[c][tail_words[c]+p] = {
+        tb_pkg::tb_read_word(c, rank, bank, row, col, 2 * p + 1),
+        tb_pkg::tb_read_word(c, rank, bank, row, col, 2 * p)
+      };
+    tail_words[c] = tail_words[c] + PGW_PHASES;
+    last_read = k;
+  end
+
+  // End with the chosen command, init_start in the next clock
+  case (tail_last)
+    TAIL_LAST_REF: begin
+      // Refresh one rank, because the PHY applies the CA codes of a single rank to a phase
+      ref_rank = $urandom_range(0, NUM_RANK - 1);
+      tail_put(c, last_read + 1, 1 << rank, PGW_CA_PRE_A | 6'b100000, 6'($urandom), 6'($urandom),
+               6'($urandom), 1'b0);
+      tail_put(c, last_read + 2, 1 << ref_rank, PGW_CA_REF_A | 6'b100000, 6'($urandom), 6'($urandom),
+               6'($urandom), 1'b0);
+      tail_length[c] = last_read + 4;
+    end
+    TAIL_LAST_WR: begin
+      col = $urandom_range(0, 255) << 2;
+      tail_put(c, last_read + 2, 1 << rank, PGW_CA_WR1_A, {1'b0, 1'(col >> 9), 1'b0, 3'(bank)},
+               PGW_CA_CAS2_A | {1'(col >> 8), 5'b0}, 6'(col >> 2), 1'b1);
+      tail_wren[c][last_read+2] = '1;
+      tail_length[c] = last_read + 4;
+    end
+    default: begin
+      tail_length[c] = last_read + 2;
+    end
+  endcase
+  $display("ch%0d: plan of %0d clocks from an offset of %0d, rank %0d bank %0d row 0x%04h, %0d reads, hold %0d",
+           c, tail_length[c], tail_offset[c], rank, bank, row, reads, tail_hold[c]);
+endtask
+
+// Train, pass traffic, then end it with reads in flight and start a warm retrain at once
+task automatic test_init_after_traffic();
+  integer c;
+  integer n;
+  integer cmds_before[MAX_CH];
+  string last_name;
+  config_random();
+  if (!$value$plusargs("cbt_bit=%d", cfg_bit)) cfg_bit = $urandom_range(0, 5);
+  cfg_sp = 1;
+  if (!$value$plusargs("last_cmd=%s", last_name)) last_name = "ref";
+  case (last_name)
+    "ref": tail_last = TAIL_LAST_REF;
+    "wr": tail_last = TAIL_LAST_WR;
+    "rd": tail_last = TAIL_LAST_RD;
+    default: begin
+      fail($sformatf("unknown +last_cmd=%0s", last_name));
+      tail_last = TAIL_LAST_REF;
+    end
+  endcase
+
+  // Train set point 1 from a cold start
+  $display("init_after_traffic: cold start at set point 1, last command %0s", last_name);
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(1, 1'b1);
+
+  // Pass random traffic, then let the model close its rows and collect its reads
+  $display("init_after_traffic: random traffic");
+  for (c = 0; c < NUM_CH; c = c + 1) cmds_before[c] = mc_cmds[c*32+:32];
+  mc_traffic_en = '1;
+  repeat (2000 + $urandom_range(0, 1000)) @(posedge clk);
+  mc_traffic_en = '0;
+  repeat (timing(1, PGW_T_RFCAB) + timing(1, PGW_T_RDLAT) + 100) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d: %0d random commands", c, mc_cmds[c*32+:32] - cmds_before[c]);
+    if (mc_cmds[c*32+:32] - cmds_before[c] < 50)
+      fail($sformatf("ch%0d sent too few random commands", c));
+  end
+
+  // Ask for a warm retrain and plan the end of the traffic
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
+  clear_irq();
+  clear_monitor(1'b0);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    tail_offset[c] = $urandom_range(0, 24);
+    tail_hold[c] = (c == 0 || $urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 40);
+    tail_plan(c, $urandom_range(2, 4));
+  end
+
+  // Arm the monitor between clocks and start every channel
+  @(posedge clk);
+  #(TAIL_DRIVE_DELAY);
+  for (c = 0; c < NUM_CH; c = c + 1) tail_clear(c);
+  tail_done = '0;
+  tail_armed = 1'b1;
+  ->tail_go_ev;
+  n = 0;
+  while (tail_done != {NUM_CH{1'b1}} && n < 10000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  if (tail_done != {NUM_CH{1'b1}}) fail($sformatf("init_start sequence unfinished, done %b", tail_done));
+  wait_complete_all(1000000);
+  repeat (10) @(posedge clk);
+
+  // Every return of the controller went to it once, inside INIT too
+  $display("init_after_traffic: check the returns and the first commands");
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display(
+        "ch%0d: %0d read phases driven, %0d enabled at the PHY, %0d returned at the PHY, %0d at the controller (%0d in INIT), block read enables %0d, block returns %0d",
+        c, tail_driven[c], tail_ctrl_enables[c], tail_ctrl_returns[c], tail_mc_returns[c],
+        tail_mc_returns_init[c], tail_own_enables[c], tail_own_returns[c]);
+    check_eq($sformatf("ch%0d controller read phases at the PHY", c), tail_ctrl_enables[c],
+             tail_driven[c]);
+    check_eq($sformatf("ch%0d controller read phases returned at the PHY", c), tail_ctrl_returns[c],
+             tail_driven[c]);
+    check_eq($sformatf("ch%0d controller read phases returned at the controller", c),
+             tail_mc_returns[c], tail_driven[c]);
+    if (tail_in_flight[c] <= 0 || tail_mc_returns_init[c] == 0)
+      fail($sformatf(
+           "ch%0d no read of the controller was in flight when INIT began (%0d in flight, %0d returned in INIT)",
+           c,
+           tail_in_flight[c],
+           tail_mc_returns_init[c]
+           ));
+    if (tail_first_cycle[c] < 0) begin
+      fail($sformatf("ch%0d the block sent no command in the retrain", c));
+    end else if (tail_kind(tail_first_ca[c]) != TAIL_KIND_MRW &&
+                 tail_kind(tail_first_ca[c]) != TAIL_KIND_MRR) begin
+      fail($sformatf("ch%0d first command of the block has CA %b, expected MRW or MRR", c,
+                     tail_first_ca[c]));
+    end
+  end
+  check_trained(1, 1'b0);
+
+  // Traffic passes again
+  $display("init_after_traffic: traffic after the retrain");
+  for (c = 0; c < NUM_CH; c = c + 1) cmds_before[c] = mc_cmds[c*32+:32];
+  mc_traffic_en = '1;
+  repeat (1500) @(posedge clk);
+  mc_traffic_en = '0;
+  repeat (timing(1, PGW_T_RFCAB) + timing(1, PGW_T_RDLAT) + 100) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d: %0d commands after the retrain", c, mc_cmds[c*32+:32] - cmds_before[c]);
+    if (mc_cmds[c*32+:32] - cmds_before[c] < 20)
+      fail($sformatf("ch%0d sent too few commands after the retrain", c));
+    check_eq($sformatf("ch%0d read phases at the controller after the traffic", c),
+             tail_mc_returns[c], tail_ctrl_enables[c]);
+  end
+  tail_armed = 1'b0;
 endtask
 
 task automatic run_test(input string name);
@@ -1852,6 +2588,8 @@ task automatic run_test(input string name);
     "cleanup_timeout": test_cleanup_timeout();
     "retrain_fail": test_retrain_fail();
     "restore": test_restore();
+    "restore_full": test_restore_full();
+    "init_after_traffic": test_init_after_traffic();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

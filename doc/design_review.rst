@@ -42,9 +42,11 @@ First review
      - The timing counters see the controller's commands. At the acknowledge
        the pending wait plus the program's worst case is compared with the
        limit, and the window is released at once when it does not fit.
-     - The class-gap timers are in ``pgw_dfi`` now and checked by the device
-       model on every test. The windows themselves are not built. Planned:
-       windows after REFab, WRITE and READ, both builds.
+     - The class-gap timers are in ``pgw_dfi`` and checked by the device
+       model on every test. ``init_after_traffic`` ends controller traffic
+       with a REFab, WRITE or READ right before an initialization and checks
+       the block's first command against each gap. The update windows are not
+       built. Planned: windows after REFab, WRITE and READ, both builds.
    * - No pass at any VREF, or a watchdog expiry at a row outside the CA
        eye, left the CA codes and VREF(CA) at sweep values, so the exit
        commands were not decodable and the device stayed in CBT.
@@ -143,14 +145,17 @@ Second review
        initialized, and the other set point was restored onto them.
      - High
      - The reset fallback runs the full device initialization and clears the
-       trained flags of both set points.
-     - ``cleanup_timeout``, both builds.
+       trained flags of both set points. The step unit is drained before the
+       sequencer takes the engines back.
+     - ``cleanup_timeout``, both builds, with the cleanup bound cut at three
+       points of the cleanup.
    * - A failed warm retrain restored untrained defaults and let traffic
        resume on them.
      - High
      - A failed or aborted run restores the set point's last complete result
        set when one exists, and uses defaults only when none does.
-     - ``retrain_fail``, both builds.
+     - ``retrain_fail``, both builds. ``restore_full`` checks every code of a
+       restore against the stored set.
    * - The read gate's tracked edge stops at fine tap 127 although the coarse
        field could carry it.
      - Medium

@@ -17,33 +17,45 @@ with a line ``N passed, N failed``.
 Tests in the current release
 ----------------------------
 
-=================  ==========================================================
-Test               What it shows
-=================  ==========================================================
-``cbt_one_bit``    CBT of one CA bit on every channel and rank: the trained
-                   code equals the reference model's centre and lies within
-                   2 taps of the device model's true centre. The patterns
-                   match the specified PRBS. The results store and
-                   ``CH_EDGE`` agree. Prints the DFI clocks of each run
-``passthrough``    random controller traffic before and after training, with
-                   the one-clock checker on every signal in both directions
-``reset_mid_cbt``  reset during CBT with ``dfi_init_start`` held high: the
-                   devices leave CBT, the table must be reloaded, training
-                   then completes
-``first_clock``    an APB access and ``dfi_init_start`` in the first clock
-                   after reset
-``abort_worst``    software abort with the probed code far outside the eye:
-                   device out of CBT with the saved VREF(CA), codes restored
-``watchdog_worst`` the same with a step watchdog expiry and retries
-``cfg_refused``    table and configuration writes refused during training
-``regs``           reset values, access types, refusals and wait states
-``cbt_far_eye``    CA eye far from the default codes at the high set point
-``cleanup_timeout``  cleanup exceeds its bound: device reset, device
-                   initialization, trained flags cleared
-``retrain_fail``   a retrain that fails restores the last complete set
-``edge_unit``      ``pgw_edge`` alone against the reference model on random
-                   eyes with noise, islands, clipping and probe bounds
-=================  ==========================================================
+========================  ========================================================
+Test                      What it shows
+========================  ========================================================
+``cbt_one_bit``           CBT of one CA bit on every channel and rank: the trained
+                          code equals the reference model's centre and lies within
+                          2 taps of the device model's true centre. The patterns
+                          match the specified PRBS. The results store and
+                          ``CH_EDGE`` agree. Prints the DFI clocks of each run
+``passthrough``           random controller traffic before and after training,
+                          with the one-clock checker on every signal in both
+                          directions
+``reset_mid_cbt``         reset during CBT with ``dfi_init_start`` held high: the
+                          devices leave CBT, the table must be reloaded, training
+                          then completes
+``first_clock``           an APB access and ``dfi_init_start`` in the first clock
+                          after reset
+``abort_worst``           software abort with the probed code far outside the eye:
+                          device out of CBT with the saved VREF(CA), codes
+                          restored
+``watchdog_worst``        the same with a step watchdog expiry and retries
+``cfg_refused``           table and configuration writes refused during training
+``regs``                  reset values, access types, refusals and wait states
+``cbt_far_eye``           CA eye far from the default codes at the high set point
+``cleanup_timeout``       cleanup exceeds its bound: device reset, device
+                          initialization, trained flags cleared
+``retrain_fail``          a retrain that fails restores the last complete set
+``restore``               a return to a trained set point restores it without CBT
+``restore_full``          every PHY code after a cold start and restore equals the
+                          stored set, not the new defaults
+``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
+                          READ as the last command before an initialization
+``edge_unit``             ``pgw_edge`` alone against the reference model on random
+                          eyes with noise, islands, clipping and probe bounds
+``pat_unit``              ``pgw_pat`` alone against the reference model's
+                          patterns, with backpressure, corruption, clears and
+                          empty runs
+``dly_unit``              ``pgw_dly`` alone against a model of every request, the
+                          window rule and the reset values
+========================  ========================================================
 
 Cover points
 ------------

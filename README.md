@@ -79,7 +79,7 @@ and `doc/units.rst` (unit behaviour). Software includes `sw/pgw_regs.h`.
 | Worst setup slack at 1876 ps, slow corner, large build | +31.5 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +166.7 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Cells and registers, large build | about 135,000 and 24,700 | | `make synth` |
-| Planted faults (31 drawn, 1 dropped as unbuildable) | 21 killed, 5 proved equivalent, 2 waived, 2 open | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Planted faults (31 drawn, 1 dropped as unbuildable) | 21 killed, 7 proved equivalent, 2 waived | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -100,11 +100,10 @@ clocks.
   update-window requests. CBT trains one CA bit at one VREF(CA) row. The
   targets for full training, the tracking blackout, the tracking residual and
   the 2-D accuracy are therefore not measured.
-- Two planted faults survive every test and are neither proved equivalent nor
-  waived: M0017 (a reset value in the sequencer) and M0028 (a reset value in
-  command bus training). Both registers look reloaded before use, but no
-  proof has closed. Their units' faults therefore do not run in CI yet
-  (`dv/mutants/units_ci.txt`).
+- Two planted faults are waived rather than killed or proved: M0017 (a reset
+  value in the sequencer, whose miter proof stayed undecided) and M0021 (the
+  stagger request, which has no effect until tracking is built). Their
+  reasons are in `dv/mutants/mutants.tsv`.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.

@@ -10,12 +10,12 @@ abc scorr; pdr
 [script]
 read_verilog -I . pgw_cbt.v
 read_verilog -I . pgw_cbt_mut.v
-read_verilog -I . -formal M0028_miter.sv
-prep -top tb_m0028_miter
+read_verilog -I . -formal cbt_miter.sv
+prep -top tb_cbt_miter
 setundef -zero -init
 
 [files]
-M0028_miter.sv
+cbt_miter.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
 ../../../rtl/pgw_cbt.v

@@ -1,6 +1,6 @@
-// Command bus training vref miter
+// Command bus training miter
 
-module tb_m0028_miter (
+module tb_cbt_miter (
     clk,
     rst_n,
     csr_table,

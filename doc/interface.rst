@@ -571,9 +571,12 @@ Slot     Contents                          Format
 51       VREF(CA)                          [6:0] MR12 code
 52       VREF(DQ)                          [6:0] MR14 code
 53       host read VREF                    [6:0] code
-54       CBT search edges                  [6:0] left, [14:8] right
-55       CBT search status                 [3:0] flags, [14:8] centre
-56-62    reserved                          zero
+54       CBT chosen point                  [5:0] row, [14:8] column
+55       CBT eye status                    [3:0] eye maximum, [4] no eye,
+                                           [14:8] rows that were not empty
+56-61    CA bit 0 to 5 re-centering edges  [6:0] left, [7] clipped low,
+                                           [14:8] right, [15] clipped high
+62       CS centering edges                as slots 56 to 61
 63       valid mark                        0xA5C3 when the set is complete
 =======  ================================  ===========================================
 
@@ -584,6 +587,13 @@ start train instead of restore.
 
 The edge search status flags are bit 0 no pass, bit 1 clipped low, bit 2
 clipped high and bit 3 probe bound reached.
+
+Slots 54 to 62 record the rank's last command bus training. The row and
+column are the eye job's choice, the eye maximum is its filtered value there,
+and the row count covers the rows of the sweep whose row store entry was not
+empty. A stored set always has the no eye bit clear, because a run with no
+eye fails and writes nothing. Slots 0 to 6 and 51 hold the trained CA, CS and
+VREF(CA) codes themselves.
 
 Where requests meet
 -------------------

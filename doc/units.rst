@@ -227,22 +227,28 @@ point and takes these steps.
    ``pgw_dly``.
 2. If the set point is trained and ``RETRAIN`` was not set: restore. For each
    rank, slots 0 to 53 are read from the results store into the shadow
-   registers and applied, then VREF(CA) and VREF(DQ) are written to the rank's
-   devices as field writes with the stored codes. Then go to step 5.
+   registers and slots 54 to 62 into the rank's training record, the codes are
+   applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
+   field writes with the stored codes. Then go to step 5.
 3. Training: the enabled and built steps 1 to 8 in order, command bus training
    for rank 0 and then rank 1. A step that fails (watchdog, no pass, bound, no
    eye) is cleaned up and tried again up to ``RETRY_CFG`` times. A step that
    still fails, or a software abort, ends the training as failed.
 4. On success, the result set of every rank (slots 0 to 53 from
-   ``pgw_dly``, slots 54 and 55 from the last CBT search, zero in 56 to 62, and
-   the valid mark in 63 last) is written to the results store, and the set
-   point is marked trained. On failure, the set point's stored set is restored
+   ``pgw_dly``, slots 54 to 62 from the rank's command bus training record,
+   and the valid mark in 63 last) is written to the results store, and the
+   set point is marked trained. On failure, the set point's stored set is restored
    as in step 2 when it is trained, and the defaults request is used when it
    is not.
 5. ``mc_dfi_init_complete`` rises and the status and interrupt are updated.
 
 Trained flags are cleared by reset, so the first start of each set point after
 reset trains it.
+
+The training record of each rank holds slots 54 to 62. Reset clears it, a
+successful command bus training step replaces it, and a restore reloads it.
+A later result set therefore carries the last record of the rank even when
+command bus training is disabled in the run that writes it.
 
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
 ``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the
@@ -258,43 +264,231 @@ code.
 Command bus training (pgw_cbt)
 ------------------------------
 
-The current release trains the delay of one CA bit (``CBT_CFG.BIT``) at one
-VREF(CA) row (``CBT_CFG.ROW``) for each rank. VREF(CA) rows map to codes
-through ``VREF_CA_MAP``. Field writes use the set point's base entries.
+The unit trains one rank at one set point per step: the CS delay, the six CA
+delays and VREF(CA). It centres CS first, deskews the six CA bits against each
+other, sweeps VREF(CA) with the deskewed bits moving together, asks
+``pgw_eye`` for the best point of that two-dimensional eye, and centres each CA
+bit again at the chosen VREF(CA). The sequencer runs the step for rank 0 and
+then for rank 1, so a channel's rank 1 asks for its eye job only after rank
+0's job has ended.
+
+The unit samples ``TRIAL_CFG``, ``PAT_CFG``, ``CBT_CFG``, ``VREF_CA_MAP`` and
+the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
+the fields of ``TRIAL_CFG``, a row ``v`` maps to the VREF(CA) code
+``START + v*STEP`` (7 bits, wrapping), and field writes use the set point's
+base entries.
+
+Phases
+~~~~~~
+
+The phases run in this order, and each one starts only when the one before
+has ended without an error.
+
+=====  ==================  ====================================================
+Phase  Name                Work
+=====  ==================  ====================================================
+1      entry               snapshot, CBT mode, CKE low, entry VREF(CA) load
+2      CS centering        one ``pgw_edge`` lane on the CS delay
+3      deskew              six lockstep lanes on the CA delays
+4      sweep               one composite lane per VREF(CA) row, rows written to
+                           the row store
+5      eye job             request, wait for the result
+6      chosen VREF(CA)     VREF(CA) load of the chosen row
+7      re-centering        six lockstep lanes on the CA delays
+8      final codes         CA codes and the VREF(CA) mirror written and applied
+9      exit                CKE high, CBT mode off, ``F_VREF_CA`` written
+=====  ==================  ====================================================
+
+Entry
+~~~~~
 
 1. Snapshot the codes. Keep the rank's current VREF(CA) mirror as the saved
-   value.
+   code. The saved code is also the entry VREF(CA).
 2. Write ``F_CBT`` = 1. Drive the CBT mode lane high. After ``T_CACKEL``,
-   ``CKE_LO`` for the rank.
-3. After ``T_CAENT``, drive the VREF(CA) code of the row on the VREF(CA) lanes
-   (bit ``i`` on the lane of entry ``0x96+i``). After ``T_DSTRAIN``, raise
-   ``phy_train_dqs`` of the strobe byte for one clock. Wait ``T_DHTRAIN`` and
-   then ``T_VREFCA_LONG``.
-4. Search the bit with ``pgw_edge``, seeded at ``CBT_CFG.SEED``. For each
-   probe, write the CA code, apply it, and send ``N`` CBT pulses with the
-   patterns of ``pgw_pat`` (``B`` = 1, ``L`` = 6), each after ``T_CACD``. The
-   feedback of CA bit ``i`` is DQ lane ``entry 0x90+i`` of the response.
-5. If the lane ended with no pass or the bound flag, the step runs the
-   cleanup below and fails with that error, because the last probed code may
-   lie outside the eye. Otherwise write and apply the centre as the bit's
-   code, and record the VREF(CA) code of the row in the rank's mirror.
-6. Exit. ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write
-   ``F_CBT`` = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the mirror's code.
-   Release every driven DQ lane.
+   ``CKE_LO`` for the rank, then wait ``T_CAENT``.
+3. Load the entry VREF(CA) as described below, with the ``T_VREFCA_LONG``
+   wait.
 
-Cleanup after an abort or a watchdog expiry first waits for every response in
-flight. If CKE of the rank is low, the CA and CS codes are restored from the
-snapshot, the saved VREF(CA) code is driven and strobed as in step 3 and
-``T_VREFCA_LONG`` is waited. Then, if CBT was entered, the exit of step 6
-follows with the saved VREF(CA) code. Last, every code is restored from the
-snapshot and the DQ lanes are released.
+VREF(CA) load
+~~~~~~~~~~~~~
+
+A load drives a code on the VREF(CA) lanes (bit ``i`` on the lane of entry
+``0x96+i``), waits ``T_DSTRAIN``, raises ``phy_train_dqs`` of the strobe byte
+for one clock, waits ``T_DHTRAIN`` and then waits ``T_VREFCA_SHORT`` when the
+new code differs from the last strobed code by at most one, or
+``T_VREFCA_LONG`` otherwise. The entry load always uses ``T_VREFCA_LONG``.
+The lanes keep the last loaded code until the step ends, and every wait is a
+``WAIT`` command.
+
+Probes
+~~~~~~
+
+Every search of the step runs on ``pgw_edge`` with ``N``, ``T``, ``S``, ``k``
+and ``B`` from ``TRIAL_CFG``. For each probe the unit writes the codes of the
+lanes named in the probe's mask, applies them, sends the probe's CBT pulses
+each after ``T_CACD``, and returns one pass count per lane. A lane that has
+ended is not in the mask, so its delay keeps the last code probed for it. The
+feedback of CA bit ``i`` is DQ lane ``entry 0x90+i`` of the pulse's response,
+and the feedback of a pulse whose CS the device misses is whatever the lanes
+held before, which is the feedback of the last captured pulse (in the
+testbench the lanes read zero before the first capture after entry).
+
+CS centering
+~~~~~~~~~~~~
+
+The search uses lane 0 alone, seeded at ``CBT_CFG.SEED``, and a probe's code
+of lane 0 is written as the CS delay. The CA delays keep their codes from the
+step start. Before its first probe the unit sends one priming pulse at the
+codes of the step start. Counting the priming pulse as pulse 0, pulse ``j``
+of the phase carries ``CS_PATTERN`` when ``j`` is odd and ``~CS_PATTERN`` when
+``j`` is even, across probe boundaries. The feedback of the priming pulse is
+the first reference. Each probe sends ``N`` pulses. A pulse passes when its six
+feedback bits are all the complement of the reference, and its feedback then
+becomes the reference whether it passed or not. A missed capture repeats the
+reference, so it never passes, whatever CA codes the device captures with.
+The lane's count is the number of passing pulses of the probe.
+
+When the lane ends with no pass, the step fails with the no pass code, and
+when it ends with the bound flag, with the bound code. Otherwise the unit
+writes and applies the lane's centre as the CS delay, which stays for the rest
+of the step. CS is not searched again at the chosen VREF(CA).
+
+Deskew
+~~~~~~
+
+The search uses lanes 0 to 5 for CA bits 0 to 5, each seeded at
+``CBT_CFG.SEED``, at the entry VREF(CA). A probe writes the code of lane ``i``
+as the delay of CA bit ``i``. Each probe runs ``pgw_pat`` for ``N`` trials
+with ``B`` = 1, ``L`` = 6, lanes 0 to 5 enabled and the mode and seed of
+``PAT_CFG``, starting the run anew, so every probe sends the same patterns.
+Trial ``t`` goes out as one CBT pulse with CA bit ``i`` equal to lane ``i`` of
+the trial, and its feedback is compared lane by lane. Lane ``i``'s count is
+the pattern unit's count of lane ``i``.
+
+When any lane ends with no pass, the step fails with the no pass code, and
+otherwise, when any lane ends with the bound flag, with the bound code.
+Otherwise ``deskew_i`` is the centre of lane ``i``.
+
+Sweep
+~~~~~
+
+At the start of the sweep the unit clears the channel's row store. It then
+visits the rows ``ROW_FIRST``, ``ROW_FIRST + 1`` and so on up to ``ROW_LAST``.
+A write of ``CBT_CFG`` with ``ROW_FIRST`` above ``ROW_LAST`` is refused, so the
+range always holds at least one row. For each row it loads the row's code
+as a VREF(CA) load and then searches lane 0 alone in column space. A column
+``c`` stands for the common offset ``c - 64``. A probe at column ``c`` writes
+CA bit ``i`` with
+
+``code_i = deskew_i + c - 64``, held at 0 when it is below 0 and at 127 when
+it is above 127.
+
+Any probe of the row that holds a bit at a limit sets the row's clipped flag.
+The probe sends ``N`` trials as in the deskew, and lane 0's count is the
+pattern unit's composite count, the trials in which all six bits passed.
+
+The first row is seeded at column 64. Every later row is seeded at the centre
+of the last row that ended without no pass or the bound flag, or at column 64
+when there is none. After the row's search, the unit writes the row store
+entry at address ``v`` (the row number) with
+
+============  ==================================================================
+Bits          Value
+============  ==================================================================
+[6:0]         left edge of lane 0, as ``pgw_edge`` reports it
+[13:7]        right edge of lane 0, as ``pgw_edge`` reports it
+[14]          the row's clipped flag, or'ed with lane 0's clipped low and
+              clipped high flags
+[15]          empty: lane 0 ended with no pass or with the bound flag
+============  ==================================================================
+
+A row that ends with no pass or the bound flag does not fail the step. When
+every row of the sweep is empty, the step fails with the no pass code and no
+eye job is asked for.
+
+Eye job
+~~~~~~~
+
+After the last row the unit pulses ``chan_eye_req`` with ``chan_eye_trials``
+= ``N`` and waits, with CKE still low, for ``eye_done``. The step's watchdog
+keeps running through the wait, including the time the job spends queued
+behind other channels' jobs. An abort or a watchdog expiry during the wait
+pulses ``chan_eye_cancel`` once before the cleanup, and so does a kill. When
+``eye_res_no_eye`` is set, the step fails with the no eye code. Otherwise the
+chosen row is ``R = eye_res_row`` and the chosen column ``C = eye_res_col``.
+
+Chosen VREF(CA), re-centering and final codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit loads the code of row ``R`` as a VREF(CA) load. It then searches
+lanes 0 to 5 as in the deskew, with lane ``i`` seeded at ``deskew_i + C - 64``
+held at 0 or 127. The failure rules of the deskew apply. Otherwise it writes
+the centre of lane ``i`` as the delay of CA bit ``i``, writes the code of row
+``R`` into the rank's VREF(CA) mirror and applies both.
+
+Exit
+~~~~
+
+``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write ``F_CBT``
+= 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the code of row ``R``.
+Release every driven DQ lane, and report the step done.
+
+Failures and cleanup
+~~~~~~~~~~~~~~~~~~~~
+
+A failure (no pass, bound, no eye), an abort or a watchdog expiry ends the
+running phase and runs the cleanup, and the step reports the failure's code,
+the watchdog code or the aborted code. The sequencer then retries the step up
+to ``RETRY_CFG`` times, and every attempt starts again from the entry.
+
+The cleanup first waits for every response in flight and cancels the eye job
+if one is queued or running. If CKE of the rank is low, the CA and CS codes
+are restored from the snapshot, the saved VREF(CA) code is loaded (after a
+``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. Then, if CBT was
+entered, the exit above follows with the saved VREF(CA) code in place of the
+chosen one. Last, every code is restored from the snapshot and the DQ lanes
+are released. The exit commands are decodable because the CA bus is back at
+its codes and VREF(CA) from before the step.
 
 A kill from the sequencer ends the step without a cleanup and without
-``cbt_done``. The unit cancels the search and the pattern run and starts
-nothing new. It withdraws a presented ``WAIT`` that has not been accepted,
-holds any other command or ``pgw_dly`` request that it has already presented
-until it is taken, and keeps its DQ lanes driven until every response in
-flight has returned.
+``cbt_done``. The unit cancels the search, the pattern run and any eye job and
+starts nothing new. It withdraws a presented ``WAIT`` that has not been
+accepted, holds any other command or ``pgw_dly`` request that it has already
+presented until it is taken, and keeps its DQ lanes driven until every
+response in flight has returned.
+
+Results
+~~~~~~~
+
+On success the unit hands the sequencer the record of the rank, which the
+sequencer writes into slots 54 to 62 of the result set (see the interface
+specification). ``CH_EDGE`` shows lane 0 of the last edge search that ended:
+CS for CS centering, CA bit 0 for the deskew and the re-centering, and the
+composite lane in columns for the sweep.
+
+Clock budget
+~~~~~~~~~~~~
+
+With the default test table at set point 1 (``T_CACD`` = 11, ``T_ADR`` = 11,
+``T_VREFCA_SHORT`` = 43) and the default configuration (``N`` = 8, ``S`` = 8,
+``k`` = 3, 64 rows, ``STEP`` = 1), one probe takes about 105 clocks and a row
+about 2,500 (the VREF(CA) load and about 23 probes). The rank's step then takes
+about
+
+=====================================  ============
+Part                                   DFI clocks
+=====================================  ============
+entry and exit                         about 700
+CS centering and deskew                about 5,000
+sweep of 64 rows                       about 160,000
+eye job alone                          about 20,000
+re-centering and final codes           about 2,500
+three other channels' jobs ahead       about 60,000
+total with three jobs ahead            about 248,000
+=====================================  ============
+
+The limit is 400,000 DFI clocks per rank and set point with every channel's
+eye jobs queued together.
 
 Configuration and status (pgw_csr)
 ----------------------------------

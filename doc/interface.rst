@@ -302,7 +302,10 @@ Access and wait states
 A write completes in the first access cycle (no wait state). A read of a
 register takes exactly one wait state, so ``pready`` rises in the second access
 cycle. A read of the results window takes at least two wait states, because it
-shares the results store's port with the channels.
+shares the results store's port with the channels. A read of the row-store
+window takes exactly two wait states. A read of the eye map window takes at
+least three wait states, because it waits for a clock in which the eye engine
+leaves its RAM free (see the eye windows below).
 
 A transfer is refused with ``pslverr`` high in its last cycle in these cases,
 and a refused write changes nothing:
@@ -310,12 +313,15 @@ and a refused write changes nothing:
 * the address is not in the map below,
 * a write to a read-only register or to the results window,
 * a write with ``pstrb`` other than ``4'b1111``,
-* a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, the watchdog registers or
-  the table window while any channel is busy (``CH_STATE.BUSY``),
+* a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, ``EYE_ROW_LO`` to
+  ``EYE_CFG``, the watchdog registers or the table window while any channel is
+  busy (``CH_STATE.BUSY``),
 * a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
   larger than the trial count,
-* an access to the per-channel block or the results window of a channel that
-  the build does not have.
+* a write to ``CBT_CFG`` whose ``ROW_FIRST`` is larger than its ``ROW_LAST``,
+* a write to the eye map window or the row-store window,
+* an access to the per-channel block, the results window or the row-store
+  window of a channel that the build does not have.
 
 ``ABORT``, ``IRQ_STATUS`` and ``IRQ_MASK`` can be written at any time, and every
 register can be read at any time.
@@ -342,15 +348,27 @@ Offset      Name                Access  Reset           Fields
                                                         [23:16] ``BOUND`` (B)
 0x0020      ``PAT_CFG``         RW      0x00005A02      [1:0] ``MODE``, [30:8] ``SEED``
 0x0024      ``RETRY_CFG``       RW      2               [3:0] retries after a failed attempt
-0x0028      ``CBT_CFG``         RW      0x00402000      [2:0] ``BIT`` (CA bit trained),
-                                                        [13:8] ``ROW`` (VREF(CA) row),
-                                                        [22:16] ``SEED`` (starting code)
+0x0028      ``CBT_CFG``         RW      0x2A403F00      [5:0] ``ROW_FIRST``, [13:8] ``ROW_LAST``
+                                                        (VREF(CA) rows swept),
+                                                        [22:16] ``SEED`` (seed of CS
+                                                        centering and deskew),
+                                                        [29:24] ``CS_PATTERN`` (static CA
+                                                        pattern of CS centering)
 0x002C      ``VREF_CA_MAP``     RW      0x00000100      [6:0] ``START`` code, [9:8] ``STEP``
 0x0030      ``VREF_DQ_MAP``     RW      0x00000100      as ``VREF_CA_MAP``
 0x0034      ``HVREF_MAP``       RW      0x00000100      as ``VREF_CA_MAP``
 0x0038      ``DEFAULT_CODE``    RW      0x40            [6:0] default for every delay code
 0x003C      ``BLACKOUT_LIMIT``  RW      0x40            [7:0] longest allowed window in clocks
 0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
+0x0044      ``EYE_ROW_LO``      RW      0x10181004      row-pass taps 0 to 3, tap ``k`` at
+                                                        [8k+7:8k]
+0x0048      ``EYE_ROW_HI``      RW      0x00000004      [7:0] row-pass tap 4
+0x004C      ``EYE_COL_LO``      RW      0x10181004      column-pass taps 0 to 3, as
+                                                        ``EYE_ROW_LO``
+0x0050      ``EYE_COL_HI``      RW      0x00000004      [7:0] column-pass tap 4
+0x0054      ``EYE_CFG``         RW      0x00040401      [3:0] ``VALUE_MARGIN``,
+                                                        [14:8] ``RUN_MARGIN``,
+                                                        [19:16] ``MIN``
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
                                                         (0 to 8), ``i`` = 9 for cleanup
 0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
@@ -360,8 +378,15 @@ Offset      Name                Access  Reset           Fields
 0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
 0x0110+32c  ``CH_EDGE[c]``      RO      0               last CBT search: [6:0] left, [14:8] right,
                                                         [22:16] centre, [27:24] status flags
+0x0114+32c  ``CH_EYE[c]``       RO      0               last eye job: [5:0] ``ROW``, [14:8] ``COL``,
+                                                        [19:16] ``MAX``, [24] ``NO_EYE``,
+                                                        [31] ``VALID``
 0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
 0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
+0x3000+4i   ``EYE_MAP[i]``      RO      0               bits [32*i[1:0]+31:32*i[1:0]] of eye map
+                                                        RAM word ``i[9:2]``, ``i`` < 1024
+0x4000+4j   ``EYE_ROWS[j]``     RO      0x00008000      [15:0] row-store entry of channel
+                                                        ``j[7:6]``, row ``j[5:0]``
 ==========  ==================  ======  ==============  =============================================
 
 Writing 1 to ``CTRL.COLD_START`` or ``CTRL.RETRAIN`` marks the request for
@@ -434,6 +459,53 @@ The interrupt bit ``done`` of a channel is set when its run ends
 successfully, and ``failed`` when it ends failed or aborted. Both are set, and
 ``CH_STATE`` is updated, up to one class gap before ``mc_dfi_init_complete``
 rises, because the block waits for its last command's gaps first.
+
+Eye engine registers and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The eye engine is specified in the unit specification. These registers set its
+filter and its argmax.
+
+==================  ==============================================================
+Field               Meaning
+==================  ==============================================================
+row-pass taps       five signed 8-bit taps with 6 fractional bits, tap ``k`` weighs
+                    the cell ``k - 2`` columns away
+column-pass taps    as the row-pass taps, tap ``k`` weighs the cell ``k - 2`` rows
+                    away
+``VALUE_MARGIN``    a cell is a candidate when it is at least the map maximum minus
+                    this margin (and not zero)
+``RUN_MARGIN``      a row is in the tie set when its longest candidate run is at
+                    least the best run minus this margin (and not zero)
+``MIN``             a map maximum below this value means no eye
+==================  ==============================================================
+
+The defaults are the taps 4, 16, 24, 16 and 4 in both passes (a gain of one),
+a value margin of 1, a run margin of 4 and a minimum of 4. A job reads each
+pass's taps when that pass starts and the margins and the minimum when its
+argmax starts. Writes are refused while a channel is busy, so they never
+change during a job.
+
+``CH_EYE[c]`` takes the result fields of every done pulse of channel ``c``
+and sets ``VALID``. A cancelled job leaves it unchanged. ``NO_EYE`` set means
+that ``ROW`` and ``COL`` are zero and carry no result.
+
+The map window reads the eye map RAM. Index ``i`` returns bits
+``[32*(i mod 4) +: 32]`` of RAM word ``i/4``, so the cell of row ``r`` and
+column ``x`` is bits ``[4*(x mod 8) +: 4]`` of index ``16*r + x/8``. The read
+waits for a clock in which the engine leaves the RAM free. It takes three wait
+states when the RAM is free at once and a few more while a pass or the argmax
+runs. While a job fills the map, the fill pauses for the read. During the 256
+clocks in which the engine clears the map after reset, the read waits until the
+clear ends, after which every cell reads 0. A read while a job runs returns the
+word as it is in the RAM at that moment, which mixes the job's phases. Read the
+map after the job's done pulse to see the filtered map of that job, which stays
+in the RAM until the next job starts.
+
+The row-store window reads the row stores at any time, locked or not. Index
+``j`` returns the entry of channel ``j/64`` and row ``j mod 64`` in bits
+[15:0], as it was in the first access cycle, with exactly two wait states.
+Every entry reads 0x8000 after reset and after a clear of its channel.
 
 Timing and mode-register table
 ------------------------------
@@ -604,8 +676,20 @@ Requests on one resource                       Outcome
 APB read of ``RESULTS``, channel writes and    One port, served round-robin over APB and the
 restore reads of the results store             channels, one request per clock. APB waits,
                                                and the order among channels is free
-Two channels ask for the eye engine            Round-robin, one job at a time (eye engine
-                                               not in the current release)
+Two channels ask for the eye engine            Round-robin from the channel after the one
+                                               served last, one job at a time. Each channel
+                                               has at most one job queued or running
+A channel writes, clears or asks for a job     Ignored while the channel's job is queued or
+                                               running (``eye_row_lock``)
+A channel writes its row store and asks for    The write lands first and the job sees it
+a job in one clock
+A channel cancels its eye job and the job      A cancel while the lock is high wins, so no
+ends in one clock                              done pulse follows
+APB read of ``EYE_MAP`` while an eye job       The engine's own RAM accesses go first, the
+runs                                           fill pauses for the read, and the read sees
+                                               the RAM as it is at that moment
+APB read of ``EYE_MAP`` in the map clear       The read waits until the clear ends
+after reset
 Two channels ask for the stagger grant in      The lower channel number wins in that clock,
 one clock                                      then the grant rotates (tracking not in the
                                                current release)
@@ -618,8 +702,9 @@ window                                         the window ends, then INIT starts
 Software abort in the same clock as the        The step's completion wins and the abort is
 step's completion                              ignored. An abort with no running step is
                                                ignored
-Software abort while the channel's eye job     The job is cancelled (eye engine not in the
-is queued                                      current release)
+Software abort while the channel's eye job     The channel cancels the job and no done pulse
+is queued or running                           follows. The engine goes on with the next
+                                               queued job
 APB write to the table or configuration        Refused with ``pslverr``
 while a channel is busy
 APB write of ``TABLE_VALID`` and a channel     A channel is busy only once ``TABLE_VALID``

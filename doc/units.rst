@@ -490,6 +490,219 @@ total with three jobs ahead            about 248,000
 The limit is 400,000 DFI clocks per rank and set point with every channel's
 eye jobs queued together.
 
+Eye engine (pgw_eye)
+--------------------
+
+``pgw_top`` holds one ``pgw_eye``, shared by every channel. It keeps one row
+store per channel and one map of 64 rows by 128 columns of 4-bit pass counts.
+A channel writes the edges of each VREF row into its row store and asks for a
+job. The job fills the map from the row store, smooths it with a separable 5x5
+filter and picks the eye centre. The engine serves one job at a time.
+
+Ports
+~~~~~
+
+Per-channel signals are flat vectors, and channel ``c`` occupies ``[c*W +: W]``.
+The four result fields are shared by every channel and are valid in any clock
+in which a bit of ``eye_done`` is high. They hold their values until the next
+done pulse and read zero after reset.
+
+========================  =====  =====  ===================================================
+Port                      Dir    Width  Description
+========================  =====  =====  ===================================================
+``clk``                   in     1      DFI clock
+``rst_n``                 in     1      asynchronous reset, active low
+``chan_eye_row_we``       in     C      write one row-store entry
+``chan_eye_row_addr``     in     C*6    row of the write
+``chan_eye_row_data``     in     C*16   entry of the write
+``chan_eye_row_clear``    in     C      mark all 64 rows of the channel empty
+``chan_eye_req``          in     C      one-clock pulse that asks for a job
+``chan_eye_trials``       in     C*4    fill value ``N``, sampled with the request
+``chan_eye_cancel``       in     C      one-clock pulse that drops the channel's job
+``eye_row_lock``          out    C      the channel's job is queued or running
+``eye_done``              out    C      one-clock pulse at the end of a job
+``eye_res_row``           out    6      chosen row
+``eye_res_col``           out    7      chosen column
+``eye_res_max``           out    4      largest value of the filtered map
+``eye_res_no_eye``        out    1      the job found no eye
+``csr_eye_row_coef``      in     40     row-pass taps, tap ``k`` at ``[8k +: 8]``
+``csr_eye_col_coef``      in     40     column-pass taps, tap ``k`` at ``[8k +: 8]``
+``csr_eye_value_margin``  in     4      ``VALUE_MARGIN``
+``csr_eye_run_margin``    in     7      ``RUN_MARGIN``
+``csr_eye_min``           in     4      ``MIN``
+``csr_eye_map_req``       in     1      map debug read, held until ``eye_map_ack``
+``csr_eye_map_addr``      in     10     map window index ``i``
+``eye_map_ack``           out    1      one-clock pulse, ``eye_map_rdata`` valid
+``eye_map_rdata``         out    32     bits ``[32*i[1:0] +: 32]`` of RAM word ``i[9:2]``
+``csr_eye_rs_addr``       in     8      row-store debug address ``{channel[1:0], row}``
+``eye_rs_rdata``          out    16     that entry, one clock after the address
+========================  =====  =====  ===================================================
+
+Row stores
+~~~~~~~~~~
+
+Each channel has 64 entries of 16 bits in flops. An entry describes one VREF
+row. A column ``x`` stands for the common offset ``x - 64``.
+
+=======  ============  ================================================
+Bits     Field         Meaning
+=======  ============  ================================================
+[6:0]    ``LEFT``      first passing column
+[13:7]   ``RIGHT``     last passing column
+[14]     ``CLIPPED``   a bit was held at a code limit (stored, not used)
+[15]     ``EMPTY``     the row has no passing column
+=======  ============  ================================================
+
+Reset sets every entry of every channel to 0x8000. A clear sets every entry of
+the channel to 0x8000 in one clock. A write stores the 16 bits as given. When a
+clear and a write of the same channel come in one clock, the clear applies
+first and the written row keeps the new entry. While ``eye_row_lock[c]`` is
+high, the engine ignores every write, clear and request of channel ``c``.
+
+Jobs, queue and lock
+~~~~~~~~~~~~~~~~~~~~
+
+A request of channel ``c`` is accepted when ``eye_row_lock[c]`` and
+``chan_eye_cancel[c]`` are low in its clock. The engine then samples
+``chan_eye_trials[c]`` as the job's ``N`` and raises ``eye_row_lock[c]`` in
+the next clock. Each channel has at most one job, queued or running.
+
+When the engine is idle and jobs are queued, it starts the job of the first
+queued channel after the channel it served last, in the order 0, 1, and so on,
+wrapping after ``C - 1``. After reset the channel served last counts as
+``C - 1``, so channel 0 comes first. A job accepted in one clock can start in
+the next. The engine also clears the map RAM to zero once after reset, which
+takes 256 clocks, and starts no job before that.
+
+At the end of a job, ``eye_done[c]`` is high for one clock with the result
+fields, and ``eye_row_lock[c]`` is low in that same clock. A row write or a
+request in that clock is therefore accepted.
+
+A cancel of channel ``c`` while ``eye_row_lock[c]`` is high drops the queued
+or running job of the channel. No done pulse follows, the lock is low from the
+next clock, and the engine goes on with the next queued job. A cancel while the
+lock is low is ignored, and so is a request in the same clock as a cancel.
+
+Map layout
+~~~~~~~~~~
+
+The map sits in one single-port RAM of 256 words by 128 bits behind
+``pgw_ram_sp``. The cell of row ``r`` (0 to 63) and column ``x`` (0 to 127) is
+bits ``[4*(x mod 32) +: 4]`` of word ``r*4 + x/32``. So word ``w`` holds row
+``w/4`` and the quarter ``w mod 4`` of its columns. The map keeps its contents
+after a job and after a cancel, until the next job's fill.
+
+Job phases
+~~~~~~~~~~
+
+A job runs four phases in order. Let ``M0`` be the filled map, ``M1`` the map
+after the row pass and ``M2`` the map after the column pass. A cell outside
+the map (a column outside 0 to 127 or a row outside 0 to 63) counts as zero in
+both passes.
+
+1. Fill. For every row ``r`` with entry ``E`` in the channel's row store,
+   ``M0(r, x) = N`` when ``E.EMPTY`` is 0 and ``E.LEFT <= x <= E.RIGHT``, and 0
+   otherwise. A row with ``LEFT`` above ``RIGHT`` fills as zero. The fill
+   writes one word per clock, words 0 to 255 in order.
+2. Row pass. The engine loads the row taps ``R[0]`` to ``R[4]`` and computes
+   ``M1(r, x) = F(sum over k of R[k] * M0(r, x + k - 2))`` for every cell.
+3. Column pass. The engine loads the column taps ``K[0]`` to ``K[4]`` and
+   computes ``M2(r, x) = F(sum over k of K[k] * M1(r + k - 2, x))`` for every
+   cell. Every input of the column pass is a row-pass result, never a cell that
+   the column pass has already overwritten. The engine also finds the maximum
+   ``MAX`` of ``M2``.
+4. Argmax. The engine picks the row and column from ``M2`` as described below.
+
+Tap ``k`` applies to the neighbour at offset ``k - 2``, so tap 0 weighs the
+cell two columns to the left (row pass) or two rows below (column pass).
+
+Filter arithmetic
+~~~~~~~~~~~~~~~~~
+
+A tap is a signed 8-bit two's-complement number with 6 fractional bits, so the
+register value ``t`` weighs ``t / 64``. The default taps 4, 16, 24, 16 and 4
+sum to 64, a gain of one. The engine forms each product of a tap and a cell
+(0 to 15) exactly and adds the five products exactly, which gives a signed sum
+``S`` between -9600 and 9525. ``F(S)`` then
+
+1. adds 32 and shifts right arithmetically by 6, which is
+   ``floor((S + 32) / 64)``,
+2. clamps the result to 0 when it is negative and to 15 when it is above 15.
+
+For example ``S`` = -33 gives 0, ``S`` = 95 gives 1, ``S`` = 96 gives 2, and
+``S`` = 1000 gives 15.
+
+Each pass reads its taps from ``pgw_csr`` when the pass starts, and the
+argmax reads ``VALUE_MARGIN``, ``RUN_MARGIN`` and ``MIN`` when it starts.
+
+Argmax
+~~~~~~
+
+All values below come from ``M2``.
+
+1. The candidate threshold is ``H = MAX - VALUE_MARGIN`` when ``MAX`` is
+   larger than ``VALUE_MARGIN``, and 1 otherwise. A cell is a candidate when
+   its value is at least ``H``. A cell of value 0 is never a candidate.
+2. For each row ``r``, a run is a set of consecutive candidate columns that
+   cannot be extended on either side. The row's longest run has length
+   ``L(r)`` (0 to 128) and starts at ``s(r)``. When several runs share the
+   greatest length, the one with the lowest start counts. Its middle is
+   ``m(r) = (s(r) + s(r) + L(r) - 1) >> 1``. A row without a candidate has
+   ``L(r) = 0``.
+3. The best run length is ``B``, the largest ``L(r)`` of all rows.
+4. The tie threshold is ``G = B - RUN_MARGIN`` when ``B`` is larger than
+   ``RUN_MARGIN``, and 1 otherwise. Row ``r`` is in the tie set when
+   ``L(r) >= G`` and ``L(r)`` is not zero.
+5. With ``first`` and ``last`` the lowest and highest rows of the tie set, the
+   chosen row is ``Rc = (first + last) >> 1``. ``Rc`` need not be in the tie
+   set.
+6. The chosen column is ``m(Rc)``.
+
+The job finds no eye when ``MAX`` is 0, when ``MAX`` is below ``MIN``, or
+when ``L(Rc)`` is 0. With no eye, ``eye_res_no_eye`` is 1,
+``eye_res_row`` and ``eye_res_col`` are 0, and ``eye_res_max`` is ``MAX``.
+With an eye, ``eye_res_no_eye`` is 0, ``eye_res_row`` is ``Rc``,
+``eye_res_col`` is ``m(Rc)`` and ``eye_res_max`` is ``MAX``.
+
+Schedule and length
+~~~~~~~~~~~~~~~~~~~
+
+One pipelined multiply-accumulate datapath serves both passes and produces one
+cell per clock. The row pass streams the map in word order. The column pass
+works in four strips of 32 columns, one per quarter, and keeps a window of
+five words (rows ``r - 2`` to ``r + 2`` of the quarter) in flops, so it reads
+each word once. The argmax examines four cells per clock.
+
+==============  ==========================================
+Phase           Clocks (about)
+==============  ==========================================
+fill            256
+row pass        8,200
+column pass     8,250
+argmax          2,120
+whole job       18,850
+==============  ==========================================
+
+Debug reads of the map that arrive during the fill each add one clock to the
+job. Debug reads in the other phases take RAM clocks that the engine does not
+use and add nothing.
+
+Debug reads
+~~~~~~~~~~~
+
+``pgw_csr`` reads the map and the row stores for the debug windows.
+
+A map read is served in the first clock in which the engine does not use the
+RAM. The fill gives way to a waiting read, and the two passes and the argmax
+leave a free clock within a few clocks. During the clear after reset, the read
+waits until the clear has ended. ``eye_map_ack`` comes two clocks after the
+clock in which the read takes the RAM, with the word as it is in the RAM at
+that time. A read while a job runs therefore sees a mix of the phases.
+
+A row-store read returns in ``eye_rs_rdata`` the entry that the address named
+in the previous clock, including a write of the clock before that. The row
+stores can be read at any time, locked or not.
+
 Configuration and status (pgw_csr)
 ----------------------------------
 

@@ -91,6 +91,7 @@ module tb_lpddr4 #(
   logic [5:0] fb_value[$];
   logic [15:0] fb_oe;
   logic [15:0] fb_level;
+  logic [5:0] last_capture;
 
   function automatic string rule_name(int index);
     case (index)
@@ -229,6 +230,7 @@ module tb_lpddr4 #(
     fb_value.delete();
     fb_oe = '0;
     fb_level = '0;
+    last_capture = '0;
   endfunction
 
   function automatic void clear_marks();
@@ -332,22 +334,31 @@ module tb_lpddr4 #(
     check_mode_lane("CS pulse");
     t_pulse = t;
     vref = st.vref_at(t);
-    if (!st.eye_pass(st.sp, EYE_CS, int'(cs_code), vref, 1'b1)) begin
-      eye_error($sformatf(
-                "CS pulse missed in CBT, phase %0d, %s, VREF(CA) %0d", p, codes_text(p), vref));
-      return;
-    end
-    value = capture(p, vref);
     trial.ch = CH;
     trial.rank = RANK;
     for (int i = 0; i < CA_BITS; i++) begin
       trial.codes[i] = int'(ca_code[p*CODE_SET_W+i*7+:7]);
     end
+    trial.cs_code = int'(cs_code);
+    trial.pattern = int'(ca[p*6+:6]);
     trial.vref = vref;
+    trial.cycle = st.cycle;
+
+    // Record a missed pulse with the feedback that stays on the lanes. A miss is a normal
+    // outcome of CS training, so it is no violation.
+    if (!st.eye_pass(st.sp, EYE_CS, int'(cs_code), vref, 1'b1)) begin
+      trial.cs_pass = 1'b0;
+      trial.pass_mask = 0;
+      trial.captured = int'(last_capture);
+      cbt_trials.push_back(trial);
+      return;
+    end
+    value = capture(p, vref);
+    trial.cs_pass = 1'b1;
     trial.pass_mask = int'(6'(~(value ^ ca[p*6+:6])));
     trial.captured = int'(value);
-    trial.cycle = st.cycle;
     cbt_trials.push_back(trial);
+    last_capture = value;
     fb_due.push_back(st.cycle + longint'(tbl_timing(st.sp, T_ADR)) - 1);
     fb_value.push_back(value);
   endfunction

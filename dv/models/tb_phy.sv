@@ -288,6 +288,29 @@ module tb_phy #(
     return dev(rank).true_right(bit_index);
   endfunction
 
+  function automatic int true_ca_centre_at(int rank, int bit_index, int vref);
+    return dev(rank).true_centre_at(bit_index, vref);
+  endfunction
+
+  function automatic int true_vref_ca_row(int rank, int start, int step, int row_first,
+                                          int row_last);
+    return dev(rank).true_vref_row(start, step, row_first, row_last);
+  endfunction
+
+  function automatic real composite_opening(int rank, int vref);
+    return dev(rank).composite_opening(vref);
+  endfunction
+
+  function automatic void set_eye_shape(int rank, int bit_index, int sp, int shape, int band);
+    dev(rank).set_shape(sp, bit_index, shape, band);
+  endfunction
+
+  function automatic void set_eye_closed(int rank, int bit_index, int sp);
+    tb_dev_state st;
+    st = dev(rank);
+    st.eye_h[sp&1][bit_index] = 0.0;
+  endfunction
+
   function automatic bit eye_pass(int rank, int bit_index, int code, int vref);
     return dev(rank).eye_pass(dev(rank).sp, bit_index, code, vref, 1'b0);
   endfunction

@@ -15,6 +15,13 @@ package tb_pkg;
   localparam int EYE_BITS = 7;
   localparam int EYE_CS = 6;
   localparam int TAP_MAX = 127;
+  localparam int VREF_MAX = 127;
+
+  // Eye shapes
+  localparam int SHAPE_ELLIPSE = 0;
+  localparam int SHAPE_DIAMOND = 1;
+  localparam int SHAPE_FLAT = 2;
+  localparam int SHAPE_MIXED = 3;
 
   // Table blocks
   localparam int TBL_TIMING_STRIDE = 'h20;
@@ -92,7 +99,10 @@ package tb_pkg;
     int ch;
     int rank;
     int codes[6];
+    int cs_code;
+    int pattern;
     int vref;
+    bit cs_pass;
     int pass_mask;
     int captured;
     longint cycle;
@@ -317,6 +327,28 @@ package tb_pkg;
     return int'(tbl[(sp==0?TBL_INIT_SP0 : TBL_INIT_SP1)+index]);
   endfunction
 
+  function automatic int shape_code(string name);
+    case (name)
+      "ellipse": return SHAPE_ELLIPSE;
+      "diamond": return SHAPE_DIAMOND;
+      "flat": return SHAPE_FLAT;
+      "mixed": return SHAPE_MIXED;
+      default: begin
+        $display("FATAL: +eye_shape=%s is not ellipse, diamond, flat or mixed", name);
+        $fatal(1, "unknown eye shape");
+      end
+    endcase
+    return SHAPE_ELLIPSE;
+  endfunction
+
+  function automatic string shape_name(int shape);
+    case (shape)
+      SHAPE_DIAMOND: return "diamond";
+      SHAPE_FLAT: return "flat";
+      default: return "ellipse";
+    endcase
+  endfunction
+
   // Mix 64 bits, the splitmix64 finalizer
   function automatic longint unsigned mix64(longint unsigned x);
     longint unsigned z;
@@ -375,9 +407,14 @@ package tb_pkg;
     real eye_tref[NUM_SP][EYE_BITS];
     int island_start[NUM_SP][EYE_BITS];
     int island_len[NUM_SP][EYE_BITS];
+    int eye_shape[NUM_SP][EYE_BITS];
+    real eye_flat[NUM_SP][EYE_BITS];
     real noise_pct;
     longint unsigned rng_eye;
     longint unsigned rng_noise;
+    longint unsigned rng_shape;
+    int guard_lo;
+    int guard_hi;
 
     // Mode registers, one copy per FSP
     int mr[2][NUM_MR];
@@ -397,6 +434,9 @@ package tb_pkg;
     function new(int ch_index, int rank_index);
       int  guard_code;
       real drift;
+      string shape_arg;
+      int shape;
+      int skew;
       ch   = ch_index;
       rank = rank_index;
       table_init();
@@ -419,9 +459,19 @@ package tb_pkg;
       void'($value$plusargs("sp=%d", sp));
       cmd_eye_check = !$test$plusargs("no_cmd_eye_check");
       expect_violations = 1'b0;
+      if (!$value$plusargs("eye_shape=%s", shape_arg)) begin
+        shape_arg = "ellipse";
+      end
+      shape = shape_code(shape_arg);
+      if (!$value$plusargs("ca_skew=%d", skew)) begin
+        skew = 0;
+      end
       rng_eye = seed_of(seed, ch, rank, 1);
       rng_noise = seed_of(seed, ch, rank, 2);
-      draw_eyes(guard_code, $test$plusargs("no_eye_guard"), $test$plusargs("ca_islands"), drift);
+      rng_shape = seed_of(seed, ch, rank, 3);
+      guard_range(shape != SHAPE_ELLIPSE || skew > 0);
+      draw_eyes(guard_code, $test$plusargs("no_eye_guard"), $test$plusargs("ca_islands"), drift,
+                shape, skew);
       reset_registers();
       cbt = 1'b0;
       cke = 1'b0;
@@ -440,6 +490,53 @@ package tb_pkg;
       return mix64(rng_eye);
     endfunction
 
+    // Draw from the shape stream, which the default draw never touches
+    function int shape_range(int lo, int hi);
+      longint span;
+      rng_shape += 64'h9E37_79B9_7F4A_7C15;
+      span = longint'(hi) - longint'(lo) + 1;
+      return lo + int'(mix64(rng_shape) % span);
+    endfunction
+
+    // Choose the VREF(CA) codes at which the default codes must decode commands
+    function void guard_range(bit boot_only);
+      int ma;
+      int value;
+      guard_lo = 24;
+      guard_hi = 104;
+
+      // Narrow the range to the boot codes, where the block sends commands at its reset codes
+      if (boot_only) begin
+        guard_lo = vref_default;
+        guard_hi = vref_default;
+        ma = tbl_field_ma(F_VREF_CA);
+        for (int s = 0; s < NUM_SP; s++) begin
+          for (int i = 0; i < 16; i++) begin
+            value = tbl_init_entry(s, i);
+            if (value[16] && ((value >> 8) & 'h3F) == ma) begin
+              value = tbl_field_get(F_VREF_CA, value & 'hFF);
+              guard_lo = value < guard_lo ? value : guard_lo;
+              guard_hi = value > guard_hi ? value : guard_hi;
+            end
+          end
+        end
+      end
+      void'($value$plusargs("eye_guard_lo=%d", guard_lo));
+      void'($value$plusargs("eye_guard_hi=%d", guard_hi));
+    endfunction
+
+    // Narrowest half width over the guard range, negative when the eye closes there
+    function real guard_half_width(int s, int b);
+      real half;
+      real least;
+      least = half_width(s, b, guard_lo);
+      for (int v = guard_lo + 1; v <= guard_hi; v++) begin
+        half  = half_width(s, b, v);
+        least = half < least ? half : least;
+      end
+      return least;
+    endfunction
+
     function real rand_unit(bit noise_stream);
       longint unsigned z;
       z = next64(noise_stream);
@@ -455,12 +552,17 @@ package tb_pkg;
     endfunction
 
     // Draw the default eyes
-    function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift);
-      real half;
-      real factor;
+    function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift, int shape,
+                            int skew);
       real limit;
       int  tries;
+      int  base[NUM_SP];
+      int  offset[CA_BITS];
       for (int s = 0; s < NUM_SP; s++) begin
+        if (skew > 0) begin
+          draw_skew(skew, offset);
+          base[s] = guard_code + shape_range(-2, 2);
+        end
         for (int b = 0; b < EYE_BITS; b++) begin
           eye_w[s][b] = real'(rand_range(1'b0, 36, 56));
           if (s == 0) begin
@@ -469,17 +571,17 @@ package tb_pkg;
           eye_v0[s][b] = real'(rand_range(1'b0, 52, 76));
           eye_h[s][b]  = real'(rand_range(1'b0, 100, 127));
           eye_c0[s][b] = real'(rand_range(1'b0, 44, 84));
+          draw_shape(s, b, shape);
+          if (skew > 0 && b < CA_BITS) begin
+            eye_c0[s][b] = real'(base[s] + offset[b]);
+          end
 
-          // Keep the reset code inside the eye over VREF(CA) 24 to 104
+          // Keep the reset code inside the eye over the guard range
           if (!no_guard) begin
-            factor = (eye_v0[s][b] - 24.0 > 104.0 - eye_v0[s][b]) ? eye_v0[s][b] - 24.0 :
-                104.0 - eye_v0[s][b];
-            factor = $sqrt(1.0 - (factor / eye_h[s][b]) * (factor / eye_h[s][b]));
-            half = eye_w[s][b] / 2.0 * factor;
-            limit = half - eye_w[s][b] * noise_pct / 100.0 - 1.0;
+            limit = guard_half_width(s, b) - eye_w[s][b] * noise_pct / 100.0 - 1.0;
             tries = 0;
-            while ((eye_c0[s][b] - real'(guard_code) > limit ||
-                    real'(guard_code) - eye_c0[s][b] > limit) && tries < 64) begin
+            while (skew == 0 && (eye_c0[s][b] - real'(guard_code) > limit ||
+                                 real'(guard_code) - eye_c0[s][b] > limit) && tries < 64) begin
               eye_c0[s][b] = real'(rand_range(1'b0, 44, 84));
               tries++;
             end
@@ -513,7 +615,73 @@ package tb_pkg;
           eye_drift[s][b] = drift;
           eye_tref[s][b]  = 0.0;
         end
+        if (shape != SHAPE_ELLIPSE || skew > 0) begin
+          print_eyes(s);
+        end
       end
+    endfunction
+
+    // Spread the CA centres evenly over the skew in a shuffled bit order
+    function void draw_skew(int skew, output int offset[CA_BITS]);
+      int order[CA_BITS];
+      int j;
+      int t;
+      for (int i = 0; i < CA_BITS; i++) begin
+        order[i] = i;
+      end
+      for (int i = CA_BITS - 1; i > 0; i--) begin
+        j = shape_range(0, i);
+        t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+      for (int i = 0; i < CA_BITS; i++) begin
+        offset[order[i]] = (i * skew + (CA_BITS - 1) / 2) / (CA_BITS - 1) - skew / 2;
+      end
+    endfunction
+
+    // Draw the shape and the flat band of one eye
+    function void draw_shape(int s, int b, int shape);
+      int chosen;
+      chosen = shape;
+      if (shape == SHAPE_MIXED) begin
+        chosen = shape_range(SHAPE_ELLIPSE, SHAPE_FLAT);
+      end
+      eye_shape[s][b] = chosen;
+      eye_flat[s][b]  = 0.0;
+      if (chosen == SHAPE_FLAT) begin
+        eye_flat[s][b] = real'(shape_range(8, 24));
+      end
+    endfunction
+
+    function void print_eyes(int s);
+      string text;
+      real lo;
+      real hi;
+      lo = eye_c0[s][0];
+      hi = eye_c0[s][0];
+      text = "";
+      for (int b = 0; b < EYE_BITS; b++) begin
+        text = {
+          text,
+          $sformatf(
+              " %0s:%0s/%0.0f/w%0.0f/v%0.0f",
+              b == EYE_CS ? "CS" : $sformatf("CA%0d", b),
+              shape_name(
+                  eye_shape[s][b]
+              ),
+              eye_c0[s][b],
+              eye_w[s][b],
+              eye_v0[s][b]
+          )
+        };
+        if (b < CA_BITS) begin
+          lo = eye_c0[s][b] < lo ? eye_c0[s][b] : lo;
+          hi = eye_c0[s][b] > hi ? eye_c0[s][b] : hi;
+        end
+      end
+      $display("tb_pkg: ch%0d rank%0d sp%0d eyes%0s, CA spread %0.0f taps", ch, rank, s, text,
+               hi - lo);
     endfunction
 
     // Eye centre at a time, drift included
@@ -524,10 +692,31 @@ package tb_pkg;
     // Half width at a VREF(CA) code, negative when the eye is closed
     function real half_width(int s, int b, int vref);
       real d;
-      d = (real'(vref) - eye_v0[s][b]) / eye_h[s][b];
-      if (d >= 1.0 || d <= -1.0) begin
+      real distance;
+      if (eye_h[s][b] <= 0.0) begin
         return -1.0;
       end
+      if (eye_shape[s][b] == SHAPE_ELLIPSE) begin
+        d = (real'(vref) - eye_v0[s][b]) / eye_h[s][b];
+        if (d >= 1.0 || d <= -1.0) begin
+          return -1.0;
+        end
+        return eye_w[s][b] / 2.0 * $sqrt(1.0 - d * d);
+      end
+      distance = real'(vref) - eye_v0[s][b];
+      distance = distance < 0.0 ? -distance : distance;
+      if (distance >= eye_h[s][b]) begin
+        return -1.0;
+      end
+      if (eye_shape[s][b] == SHAPE_DIAMOND) begin
+        return eye_w[s][b] / 2.0 * (1.0 - distance / eye_h[s][b]);
+      end
+
+      // Close a flat-topped eye as an ellipse from the edge of its band
+      if (distance <= eye_flat[s][b]) begin
+        return eye_w[s][b] / 2.0;
+      end
+      d = (distance - eye_flat[s][b]) / (eye_h[s][b] - eye_flat[s][b]);
       return eye_w[s][b] / 2.0 * $sqrt(1.0 - d * d);
     endfunction
 
@@ -563,7 +752,13 @@ package tb_pkg;
       eye_tref[s][b] = $realtime;
       eye_w[s][b] = real'(width);
       eye_v0[s][b] = real'(vref_centre);
-      eye_h[s][b] = real'(half_height > 0 ? half_height : 1);
+      eye_h[s][b] = real'(half_height > 0 ? half_height : 0);
+    endfunction
+
+    // Set the shape of one eye, the band counting only for flat-topped eyes
+    function void set_shape(int s, int b, int shape, int band);
+      eye_shape[s][b] = shape == SHAPE_MIXED ? SHAPE_ELLIPSE : shape;
+      eye_flat[s][b]  = shape == SHAPE_FLAT ? real'(band) : 0.0;
     endfunction
 
     function void set_island(int s, int b, int start, int length);
@@ -580,6 +775,71 @@ package tb_pkg;
 
     function int true_centre(int b);
       return int'($floor(centre_at(sp, b, $realtime) + 0.5));
+    endfunction
+
+    // Delay centre at a VREF(CA) code, -1 where the eye is closed
+    function int true_centre_at(int b, int vref);
+      if (half_width(sp, b, vref) < 0.0) begin
+        return -1;
+      end
+      return true_centre(b);
+    endfunction
+
+    // Width of the composite CA eye in common offsets, each bit deskewed to its own centre
+    function real composite_opening(int vref);
+      real half;
+      real c;
+      real left;
+      real right;
+      real lowest_right;
+      real highest_left;
+      if (half_width(sp, EYE_CS, vref) < 0.0) begin
+        return 0.0;
+      end
+      lowest_right = 1.0e9;
+      highest_left = -1.0e9;
+      for (int b = 0; b < CA_BITS; b++) begin
+        half = half_width(sp, b, vref);
+        if (half < 0.0) begin
+          return 0.0;
+        end
+        c = centre_at(sp, b, $realtime);
+        right = half < real'(TAP_MAX) - c ? half : real'(TAP_MAX) - c;
+        left = -half > -c ? -half : -c;
+        lowest_right = right < lowest_right ? right : lowest_right;
+        highest_left = left > highest_left ? left : highest_left;
+      end
+      return lowest_right > highest_left ? lowest_right - highest_left : 0.0;
+    endfunction
+
+    // VREF(CA) row of the widest composite opening, the middle row on a tie, -1 when none opens
+    function int true_vref_row(int start, int step, int row_first, int row_last);
+      real best;
+      real opening;
+      int first;
+      int last;
+      int code;
+      best  = 0.0;
+      first = -1;
+      last  = -1;
+      for (int row = row_first; row <= row_last; row++) begin
+        code = start + row * step;
+        if (code > VREF_MAX) begin
+          break;
+        end
+        opening = composite_opening(code);
+        if (opening > best + 1.0e-6) begin
+          best  = opening;
+          first = row;
+          last  = row;
+        end else if (opening > 0.0 && opening >= best - 1.0e-6) begin
+          last = row;
+        end
+      end
+      if (first < 0) begin
+        return -1;
+      end
+      return (first + last) >> 1;
     endfunction
 
     // Lowest and highest code inside the eye at the current VREF(CA), no noise

@@ -613,8 +613,8 @@ both passes.
    ``MAX`` of ``M2``.
 4. Argmax. The engine picks the row and column from ``M2`` as described below.
 
-Tap ``k`` applies to the neighbour at offset ``k - 2``, so tap 0 weighs the
-cell two columns to the left (row pass) or two rows below (column pass).
+Tap ``k`` applies to the neighbour at offset ``k - 2``. Tap 0 weighs column
+``x - 2`` in the row pass and row ``r - 2`` in the column pass.
 
 Filter arithmetic
 ~~~~~~~~~~~~~~~~~

@@ -376,7 +376,11 @@ Offset      Name                Access  Reset           Fields
 0x0108+32c  ``CH_BLACKOUT[c]``  RO      0               [7:0] longest window, [8] over limit,
                                                         [31:16] window count (saturating)
 0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
-0x0110+32c  ``CH_EDGE[c]``      RO      0               last CBT search: [6:0] left, [14:8] right,
+0x0110+32c  ``CH_EDGE[c]``      RO      0               lane 0 of the last finished CBT edge
+                                                        search (CS centering: CS, deskew and
+                                                        re-centering: CA0, sweep: the composite
+                                                        lane of the last row, in columns):
+                                                        [6:0] left, [14:8] right,
                                                         [22:16] centre, [27:24] status flags
 0x0114+32c  ``CH_EYE[c]``       RO      0               last eye job: [5:0] ``ROW``, [14:8] ``COL``,
                                                         [19:16] ``MAX``, [24] ``NO_EYE``,

@@ -235,7 +235,7 @@ module tb_top #(
   integer q_vref_ca[MAX_CH][MAX_RANK];
   integer q_cke[MAX_CH][MAX_RANK];
   integer q_mr[MAX_CH][MAX_RANK];
-  integer q_true_centre[MAX_CH][MAX_RANK][PGW_CA_W];
+  integer q_true_centre[MAX_CH][MAX_RANK][PGW_CA_W+1];
   integer q_dev_errors[MAX_CH];
 
   genvar gc;
@@ -351,7 +351,7 @@ module tb_top #(
           q_vref_ca[gc][r] = integer'(phy.vref_ca(r));
           q_cke[gc][r] = integer'(phy.cke(r));
           q_mr[gc][r] = integer'(phy.mr(r, q_mr_fsp, q_mr_ma));
-          for (b = 0; b < PGW_CA_W; b = b + 1)
+          for (b = 0; b <= PGW_CA_W; b = b + 1)
           q_true_centre[gc][r][b] = integer'(phy.true_ca_centre(r, b));
         end
         q_dev_errors[gc] = integer'(phy.error_count());

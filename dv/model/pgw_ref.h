@@ -64,6 +64,93 @@ int pgw_ref_pat_compare_bit(int id, int lane, int returned);
 int pgw_ref_pat_end_trial(int id);
 int pgw_ref_pat_count(int id, int lane);
 
+/* Two-dimensional command bus training of one rank */
+#define PGW_REF_CBT_INSTANCES 16
+
+/* Configuration items, register values as written over APB */
+#define PGW_REF_CBT_CFG_TRIAL 0
+#define PGW_REF_CBT_CFG_PAT 1
+#define PGW_REF_CBT_CFG_CBT 2
+#define PGW_REF_CBT_CFG_VREF_MAP 3
+#define PGW_REF_CBT_CFG_START_CA 4
+#define PGW_REF_CBT_CFG_START_CS 5
+#define PGW_REF_CBT_CFG_ENTRY_VREF 6
+#define PGW_REF_CBT_CFG_ITEMS 7
+
+/* Phases */
+#define PGW_REF_CBT_PHASE_PRIME 0
+#define PGW_REF_CBT_PHASE_CS 1
+#define PGW_REF_CBT_PHASE_DESKEW 2
+#define PGW_REF_CBT_PHASE_SWEEP 3
+#define PGW_REF_CBT_PHASE_EYE 4
+#define PGW_REF_CBT_PHASE_RECENTER 5
+#define PGW_REF_CBT_PHASE_DONE 6
+#define PGW_REF_CBT_PHASE_FAILED 7
+
+/* Failure codes, as CH_STATE.ERR */
+#define PGW_REF_CBT_ERR_NO_PASS 2
+#define PGW_REF_CBT_ERR_NO_EYE 3
+#define PGW_REF_CBT_ERR_BOUND 6
+
+/* Expectations of the next pulse and progress; items 0 to 6 are the CA and CS codes */
+#define PGW_REF_CBT_EXP_PATTERN 7
+#define PGW_REF_CBT_EXP_VREF 8
+#define PGW_REF_CBT_EXP_PHASE 9
+#define PGW_REF_CBT_EXP_ROW 10
+#define PGW_REF_CBT_EXP_PROBE 11
+#define PGW_REF_CBT_EXP_TRIAL 12
+#define PGW_REF_CBT_EXP_ERROR 13
+#define PGW_REF_CBT_EXP_PULSES 14
+#define PGW_REF_CBT_EXP_MISMATCHES 15
+
+/* Answer of a pulse: mismatch bits and events */
+#define PGW_REF_CBT_MISS_CA 0x1
+#define PGW_REF_CBT_MISS_CS 0x2
+#define PGW_REF_CBT_MISS_PATTERN 0x4
+#define PGW_REF_CBT_MISS_VREF 0x8
+#define PGW_REF_CBT_MISS_EXTRA 0x10
+#define PGW_REF_CBT_EVENT_PROBE 0x100
+#define PGW_REF_CBT_EVENT_PHASE 0x200
+
+/* Results */
+#define PGW_REF_CBT_RES_DESKEW 0
+#define PGW_REF_CBT_RES_ROW_ENTRY 1
+#define PGW_REF_CBT_RES_EYE_ROW 2
+#define PGW_REF_CBT_RES_EYE_COL 3
+#define PGW_REF_CBT_RES_EYE_MAX 4
+#define PGW_REF_CBT_RES_NO_EYE 5
+#define PGW_REF_CBT_RES_VREF_CODE 6
+#define PGW_REF_CBT_RES_FINAL 7
+#define PGW_REF_CBT_RES_SLOT 8
+#define PGW_REF_CBT_RES_CH_EDGE 9
+#define PGW_REF_CBT_RES_NONEMPTY 10
+
+/* Results store slots */
+#define PGW_REF_CBT_SLOT_CS 6
+#define PGW_REF_CBT_SLOT_VREF_CA 51
+#define PGW_REF_CBT_SLOT_POINT 54
+#define PGW_REF_CBT_SLOT_EYE 55
+#define PGW_REF_CBT_SLOT_EDGES 56
+#define PGW_REF_CBT_SLOT_CS_EDGES 62
+
+/*
+ * Set the configuration items, then start a run at every CBT entry and feed
+ * every CBT pulse of the rank in order. When the sweep has ended the model
+ * waits in the eye phase until the caller runs the eye job on the row store
+ * and hands its result to pgw_ref_cbt_eye. codes holds CA bit i at [7i +: 7] and
+ * CS at [42 +: 7], feedback CA bit i at bit i, and vref is the VREF(CA) code
+ * in effect at the device or -1 when unknown. A pulse returns its mismatch
+ * bits and events, and the model always goes on with its own codes. The slot
+ * answer is -1 before the run has ended successfully.
+ */
+int pgw_ref_cbt_config(int id, int item, int value);
+int pgw_ref_cbt_start(int id);
+int pgw_ref_cbt_expect(int id, int what);
+int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedback);
+int pgw_ref_cbt_eye(int id, int row, int col, int max, int no_eye);
+int pgw_ref_cbt_result(int id, int what, int index);
+int pgw_ref_cbt_slot(int id, int slot);
+
 #ifdef __cplusplus
 }
 #endif

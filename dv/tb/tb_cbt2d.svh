@@ -20,8 +20,470 @@ typedef struct {
   int slot[64];
 } cbt2d_t;
 
+// Reference model over DPI
+
+import "DPI-C" function int pgw_ref_cbt_config(
+  input int id,
+  input int item,
+  input int value
+);
+import "DPI-C" function int pgw_ref_cbt_start(input int id);
+import "DPI-C" function int pgw_ref_cbt_expect(
+  input int id,
+  input int what
+);
+import "DPI-C" function int pgw_ref_cbt_pulse(
+  input int id,
+  input longint codes,
+  input int pattern,
+  input int vref,
+  input int feedback
+);
+import "DPI-C" function int pgw_ref_cbt_eye(
+  input int id,
+  input int row,
+  input int col,
+  input int max,
+  input int no_eye
+);
+import "DPI-C" function int pgw_ref_cbt_result(
+  input int id,
+  input int what,
+  input int index
+);
+
+// Model items
+localparam integer CBT2D_CFG_TRIAL = 0;
+localparam integer CBT2D_CFG_PAT = 1;
+localparam integer CBT2D_CFG_CBT = 2;
+localparam integer CBT2D_CFG_VREF_MAP = 3;
+localparam integer CBT2D_CFG_START_CA = 4;
+localparam integer CBT2D_CFG_START_CS = 5;
+localparam integer CBT2D_CFG_ENTRY_VREF = 6;
+localparam integer CBT2D_EXP_PATTERN = 7;
+localparam integer CBT2D_EXP_VREF = 8;
+localparam integer CBT2D_EXP_PHASE = 9;
+localparam integer CBT2D_EXP_ROW = 10;
+localparam integer CBT2D_EXP_PROBE = 11;
+localparam integer CBT2D_EXP_TRIAL = 12;
+localparam integer CBT2D_EXP_ERROR = 13;
+localparam integer CBT2D_EXP_PULSES = 14;
+localparam integer CBT2D_PHASE_PRIME = 0;
+localparam integer CBT2D_PHASE_CS = 1;
+localparam integer CBT2D_PHASE_DESKEW = 2;
+localparam integer CBT2D_PHASE_SWEEP = 3;
+localparam integer CBT2D_PHASE_EYE = 4;
+localparam integer CBT2D_PHASE_RECENTER = 5;
+localparam integer CBT2D_PHASE_DONE = 6;
+localparam integer CBT2D_PHASE_FAILED = 7;
+localparam integer CBT2D_MISS_CA = 'h1;
+localparam integer CBT2D_MISS_CS = 'h2;
+localparam integer CBT2D_MISS_PATTERN = 'h4;
+localparam integer CBT2D_MISS_VREF = 'h8;
+localparam integer CBT2D_MISS_EXTRA = 'h10;
+localparam integer CBT2D_RES_DESKEW = 0;
+localparam integer CBT2D_RES_ROW_ENTRY = 1;
+localparam integer CBT2D_RES_EYE_ROW = 2;
+localparam integer CBT2D_RES_EYE_COL = 3;
+localparam integer CBT2D_RES_EYE_MAX = 4;
+localparam integer CBT2D_RES_NO_EYE = 5;
+localparam integer CBT2D_RES_VREF_CODE = 6;
+localparam integer CBT2D_RES_FINAL = 7;
+localparam integer CBT2D_RES_SLOT = 8;
+localparam integer CBT2D_RES_CH_EDGE = 9;
+localparam integer CBT2D_RES_NONEMPTY = 10;
+
+// Register offsets of the eye windows
+localparam [15:0] CBT2D_REG_CH_EYE = 16'h0014;
+localparam [15:0] CBT2D_REG_EYE_ROWS = 16'h4000;
+
+// Printed mismatches per rank
+localparam integer CBT2D_PRINT_LIMIT = 12;
+
+// Model state kept for the checks after the replay
+integer cbt2d_entry_vref[MAX_CH][MAX_RANK];
+integer cbt2d_start_code[MAX_CH][MAX_RANK];
+integer cbt2d_rows[MAX_CH][MAX_RANK][64];
+integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
+integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
+
+initial begin : cbt2d_init
+  integer c;
+  integer r;
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    for (r = 0; r < MAX_RANK; r = r + 1) begin
+      cbt2d_entry_vref[c][r] = -1;
+      cbt2d_start_code[c][r] = -1;
+    end
+  end
+end
+
+function automatic integer cbt2d_id(input integer c, input integer r);
+  return c * MAX_RANK + r;
+endfunction
+
+// Hand the test configuration to the model and start a run
+task automatic cbt2d_model_start(input integer c, input integer r);
+  integer id;
+  integer entry;
+  integer start;
+  id = cbt2d_id(c, r);
+  entry = (cbt2d_entry_vref[c][r] >= 0) ? cbt2d_entry_vref[c][r] : cfg_vca_start;
+  start = (cbt2d_start_code[c][r] >= 0) ? cbt2d_start_code[c][r] : cfg_default_code;
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_TRIAL, cfg_trials | (cfg_thresh << 4) | (cfg_coarse << 8) |
+                           (cfg_hyst << 12) | (cfg_bound << 16)));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_PAT, cfg_pat_mode | (cfg_pat_seed << 8)));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_CBT, cfg_row_first | (cfg_row_last << 8) |
+                           (cfg_seed_code << 16) | (cfg_cs_pattern << 24)));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_VREF_MAP, cfg_vca_start | (cfg_vca_step << 8)));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CA, start));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CS, start));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_ENTRY_VREF, entry));
+  void'(pgw_ref_cbt_start(id));
+endtask
+
+function automatic string cbt2d_phase_name(input integer phase);
+  case (phase)
+    CBT2D_PHASE_PRIME: return "priming";
+    CBT2D_PHASE_CS: return "CS centering";
+    CBT2D_PHASE_DESKEW: return "deskew";
+    CBT2D_PHASE_SWEEP: return "sweep";
+    CBT2D_PHASE_EYE: return "eye job";
+    CBT2D_PHASE_RECENTER: return "re-centering";
+    CBT2D_PHASE_DONE: return "done";
+    default: return "failed";
+  endcase
+endfunction
+
+// Phase numbering of cbt2d_t
+function automatic integer cbt2d_phase_index(input integer phase);
+  case (phase)
+    CBT2D_PHASE_PRIME, CBT2D_PHASE_CS: return 0;
+    CBT2D_PHASE_DESKEW: return 1;
+    CBT2D_PHASE_SWEEP: return 2;
+    CBT2D_PHASE_RECENTER: return 3;
+    default: return -1;
+  endcase
+endfunction
+
+// Feedback of one pulse on the CA feedback lanes
+function automatic integer cbt2d_feedback(input logic [15:0] sample);
+  integer i;
+  integer value;
+  value = 0;
+  for (i = 0; i < PGW_CA_W; i = i + 1)
+    value = value | (integer'(sample[table_entry(PGW_TBL_LANE_CAFB + i) & 15]) << i);
+  return value;
+endfunction
+
+// Run the eye job on the model's row store
+task automatic cbt2d_eye_job(input integer c, input integer r, output integer row,
+                             output integer col, output integer max, output integer no_eye);
+  row = 0;
+  col = 0;
+  max = 0;
+  no_eye = 1;
+  fail($sformatf("ch%0d rank%0d: the eye reference model is not in the testbench yet", c, r));
+endtask
+
+// Describe the expected next pulse
+function automatic string cbt2d_expected_text(input integer id);
+  string text;
+  integer i;
+  text = $sformatf("%0s probe %0d trial %0d", cbt2d_phase_name(pgw_ref_cbt_expect(
+                   id, CBT2D_EXP_PHASE)), pgw_ref_cbt_expect(id, CBT2D_EXP_PROBE),
+                   pgw_ref_cbt_expect(id, CBT2D_EXP_TRIAL));
+  if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_SWEEP)
+    text = {text, $sformatf(" row %0d", pgw_ref_cbt_expect(id, CBT2D_EXP_ROW))};
+  text = {text, ", CA"};
+  for (i = 0; i < PGW_CA_W; i = i + 1) text = {text, $sformatf(" %0d", pgw_ref_cbt_expect(id, i))};
+  text = {
+    text,
+    $sformatf(
+        " CS %0d pattern %b VREF(CA) %0d",
+        pgw_ref_cbt_expect(
+            id, PGW_CA_W
+        ),
+        6'(pgw_ref_cbt_expect(
+            id, CBT2D_EXP_PATTERN
+        )),
+        pgw_ref_cbt_expect(
+            id, CBT2D_EXP_VREF
+        )
+    )
+  };
+  return text;
+endfunction
+
+function automatic string cbt2d_seen_text(input pulse_t pl, input integer vref);
+  string text;
+  integer i;
+  text = "CA";
+  for (i = 0; i < PGW_CA_W; i = i + 1) text = {text, $sformatf(" %0d", integer'(pl.codes[i*7+:7]))};
+  return {text, $sformatf(" CS %0d pattern %b VREF(CA) %0d", integer'(pl.cs_code), pl.pattern, vref)};
+endfunction
+
+// Take the model's results of a finished session
+task automatic cbt2d_collect(input integer c, input integer r, inout cbt2d_t res);
+  integer id;
+  integer i;
+  id = cbt2d_id(c, r);
+  for (i = 0; i < PGW_CA_W; i = i + 1) begin
+    res.ca_code[i] = pgw_ref_cbt_result(id, CBT2D_RES_FINAL, i);
+    cbt2d_deskew[c][r][i] = pgw_ref_cbt_result(id, CBT2D_RES_DESKEW, i);
+  end
+  res.cs_code   = pgw_ref_cbt_result(id, CBT2D_RES_FINAL, PGW_CA_W);
+  res.vref_row  = pgw_ref_cbt_result(id, CBT2D_RES_EYE_ROW, 0);
+  res.vref_code = pgw_ref_cbt_result(id, CBT2D_RES_VREF_CODE, 0);
+  res.eye_col   = pgw_ref_cbt_result(id, CBT2D_RES_EYE_COL, 0);
+  res.eye_max   = pgw_ref_cbt_result(id, CBT2D_RES_EYE_MAX, 0);
+  res.no_eye    = pgw_ref_cbt_result(id, CBT2D_RES_NO_EYE, 0);
+  for (i = 0; i < 64; i = i + 1) begin
+    cbt2d_rows[c][r][i] = pgw_ref_cbt_result(id, CBT2D_RES_ROW_ENTRY, i);
+    res.slot[i] = pgw_ref_cbt_result(id, CBT2D_RES_SLOT, i);
+  end
+  cbt2d_ch_edge[c][r] = pgw_ref_cbt_result(id, CBT2D_RES_CH_EDGE, 0);
+endtask
+
 // Replay one rank's recorded run through the reference model
 task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t res);
+  integer idx[$];
+  integer tix[$];
+  integer i;
+  integer k;
+  integer n;
+  integer id;
+  integer session_now;
+  integer vref;
+  integer feedback;
+  integer rc;
+  integer printed;
+  integer phase;
+  integer row;
+  integer col;
+  integer max;
+  integer no_eye;
+  longint codes;
+  pulse_t pl;
+  tb_pkg::cbt_trial_t trial;
   res = '{default: 0};
-  fail($sformatf("ch%0d rank%0d: the 2-D CBT analysis is not written yet", c, r));
+  res.phase = -1;
+  res.last_row = -1;
+  res.flags = 0;
+  for (i = 0; i < 64; i = i + 1) res.slot[i] = -1;
+  id = cbt2d_id(c, r);
+  printed = 0;
+
+  // Gather the rank's pulses and device trials
+  for (i = 0; i < pulses.size(); i = i + 1) begin
+    if (integer'(pulses[i].ch) == c && integer'(pulses[i].rank) == r) idx.push_back(i);
+  end
+  for (i = 0; i < tb_pkg::cbt_trials.size(); i = i + 1) begin
+    if (integer'(tb_pkg::cbt_trials[i].ch) == c && integer'(tb_pkg::cbt_trials[i].rank) == r)
+      tix.push_back(i);
+  end
+  if (idx.size() != tix.size())
+    fail($sformatf(
+         "ch%0d rank%0d: %0d CBT pulses at the PHY outputs, %0d pulses seen by the device",
+         c,
+         r,
+         idx.size(),
+         tix.size()
+         ));
+  n = (idx.size() < tix.size()) ? idx.size() : tix.size();
+  if (n > 0 && idx[n-1] >= pulse_fb.size()) begin
+    fail($sformatf("ch%0d rank%0d: the feedback of the last pulses was not taken", c, r));
+    while (n > 0 && idx[n-1] >= pulse_fb.size()) n = n - 1;
+  end
+  res.trials = n;
+  session_now = -1;
+  phase = -1;
+
+  for (k = 0; k < n; k = k + 1) begin
+    pl = pulses[idx[k]];
+    trial = tb_pkg::cbt_trials[tix[k]];
+
+    // Start the model at every CBT entry
+    if (integer'(pl.session) != session_now) begin
+      if (session_now >= 0)
+        $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r,
+                 res.sessions, cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)),
+                 pgw_ref_cbt_expect(id, CBT2D_EXP_PULSES));
+      session_now = integer'(pl.session);
+      res.sessions = res.sessions + 1;
+      cbt2d_model_start(c, r);
+    end
+
+    // Check the device's view against the PHY outputs
+    codes = longint'(pl.codes) | (longint'(pl.cs_code) << 42);
+    feedback = cbt2d_feedback(pulse_fb[idx[k]]);
+    vref = trial.vref;
+    for (i = 0; i < PGW_CA_W; i = i + 1) begin
+      if (trial.codes[i] != integer'(pl.codes[i*7+:7])) begin
+        fail($sformatf("ch%0d rank%0d pulse %0d: device saw CA%0d code %0d, phy_ca_code %0d", c, r,
+                       k, i, trial.codes[i], integer'(pl.codes[i*7+:7])));
+        res.mismatches = res.mismatches + 1;
+      end
+    end
+    if (trial.cs_code != integer'(pl.cs_code) || trial.pattern != integer'(pl.pattern)) begin
+      fail($sformatf("ch%0d rank%0d pulse %0d: device saw CS code %0d pattern %b, PHY %0d %b", c, r,
+                     k, trial.cs_code, 6'(trial.pattern), integer'(pl.cs_code), pl.pattern));
+      res.mismatches = res.mismatches + 1;
+    end
+    if (trial.captured != feedback) begin
+      fail($sformatf("ch%0d rank%0d pulse %0d: feedback %b, device drives %b", c, r, k, 6'(feedback),
+                     6'(trial.captured)));
+      res.mismatches = res.mismatches + 1;
+    end
+
+    // Compare the pulse with the model's expectation and feed it
+    phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+    if (printed < CBT2D_PRINT_LIMIT) begin
+      string expected;
+      expected = cbt2d_expected_text(id);
+      rc = pgw_ref_cbt_pulse(id, codes, integer'(pl.pattern), vref, feedback);
+      if ((rc & 'hFF) != 0) begin
+        fail($sformatf(
+             "ch%0d rank%0d session %0d pulse %0d at cycle %0d: seen %0s, model expected %0s",
+             c,
+             r,
+             res.sessions,
+             k,
+             integer'(pl.cyc),
+             cbt2d_seen_text(
+                 pl, vref
+             ),
+             ((rc & CBT2D_MISS_EXTRA) != 0) ? "no pulse (the run had ended)" : expected
+             ));
+        printed = printed + 1;
+      end
+    end else begin
+      rc = pgw_ref_cbt_pulse(id, codes, integer'(pl.pattern), vref, feedback);
+    end
+    if ((rc & 'hFF) != 0) res.mismatches = res.mismatches + 1;
+
+    // Run the eye job when the model reaches it
+    if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE) begin
+      cbt2d_eye_job(c, r, row, col, max, no_eye);
+      void'(pgw_ref_cbt_eye(id, row, col, max, no_eye));
+    end
+
+    // Keep the last pulse
+    res.phase = cbt2d_phase_index(phase);
+    for (i = 0; i < PGW_CA_W; i = i + 1) res.last_ca[i] = integer'(pl.codes[i*7+:7]);
+    res.last_cs = integer'(pl.cs_code);
+    if (cfg_vca_step > 0 && vref >= cfg_vca_start && (vref - cfg_vca_start) % cfg_vca_step == 0)
+      res.last_row = (vref - cfg_vca_start) / cfg_vca_step;
+    else res.last_row = -1;
+  end
+
+  // Report the model's verdict on the last session
+  if (res.sessions > 0) begin
+    phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+    res.complete = (phase == CBT2D_PHASE_DONE) ? 1 : 0;
+    res.flags = (phase == CBT2D_PHASE_FAILED) ? pgw_ref_cbt_expect(id, CBT2D_EXP_ERROR) : 0;
+    cbt2d_collect(c, r, res);
+    $display(
+        "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions, %0d mismatches, last session %0s%0s",
+        c, r, res.trials, res.sessions, res.mismatches, cbt2d_phase_name(phase),
+        (phase == CBT2D_PHASE_FAILED) ? $sformatf(" with error %0d", res.flags) : "");
+    if (res.complete)
+      $display(
+          "cbt2d: ch%0d rank%0d: model CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d) column %0d max %0d",
+          c, r, res.ca_code[0], res.ca_code[1], res.ca_code[2], res.ca_code[3], res.ca_code[4],
+          res.ca_code[5], res.cs_code, res.vref_row, res.vref_code, res.eye_col, res.eye_max);
+  end
+endtask
+
+// Check the rank's PHY codes against the model's trained codes
+task automatic cbt2d_check_codes(input integer c, input integer r, input cbt2d_t res);
+  integer i;
+  integer k;
+  if (!res.complete) begin
+    fail($sformatf("ch%0d rank%0d: no complete 2-D CBT run to check the PHY codes against", c, r));
+    return;
+  end
+  k = c * NUM_RANK + r;
+  for (i = 0; i < PGW_CA_W; i = i + 1)
+    check_eq($sformatf("ch%0d rank%0d phy_ca_code bit %0d", c, r, i), phy_ca_code[(k*6+i)*7+:7],
+             res.ca_code[i]);
+  check_eq($sformatf("ch%0d rank%0d phy_cs_code", c, r), phy_cs_code[k*7+:7], res.cs_code);
+endtask
+
+// Check the results store slots that the 2-D CBT fills
+task automatic cbt2d_check_results(input integer c, input integer r, input integer sp,
+                                   input cbt2d_t res);
+  integer slot;
+  reg [31:0] v;
+  if (!res.complete) begin
+    fail($sformatf("ch%0d rank%0d: no complete 2-D CBT run to check the results against", c, r));
+    return;
+  end
+  for (slot = 0; slot < 64; slot = slot + 1) begin
+    if (res.slot[slot] < 0) continue;
+    reg_read(results_addr(c, r, sp, slot), v);
+    check_eq($sformatf("ch%0d rank%0d sp%0d results slot %0d", c, r, sp, slot), v, res.slot[slot]);
+  end
+endtask
+
+// Check the channel's row store window against the model's sweep of one rank
+task automatic cbt2d_check_rows(input integer c, input integer r);
+  integer row;
+  reg [31:0] v;
+  for (row = 0; row < 64; row = row + 1) begin
+    reg_read(CBT2D_REG_EYE_ROWS + 16'(4 * (c * 64 + row)), v);
+    check_eq($sformatf("ch%0d row store row %0d (rank %0d sweep)", c, row, r), v,
+             cbt2d_rows[c][r][row]);
+  end
+endtask
+
+// Check CH_EYE and CH_EDGE against the model's last run of one rank
+task automatic cbt2d_check_status(input integer c, input integer r, input cbt2d_t res);
+  reg [31:0] v;
+  reg_read(ch_reg(c, CBT2D_REG_CH_EYE), v);
+  if (res.no_eye)
+    check_eq($sformatf("ch%0d CH_EYE", c), v, res.eye_max << 16 | (1 << 24) | (1 << 31));
+  else
+    check_eq($sformatf("ch%0d CH_EYE", c), v, res.vref_row | (res.eye_col << 8) | (res.eye_max << 16) |
+             (1 << 31));
+  reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
+  check_eq($sformatf("ch%0d CH_EDGE", c), v, cbt2d_ch_edge[c][r]);
+endtask
+
+// Measure the trained codes against the device model's true centres and print every miss
+task automatic cbt2d_accuracy(input integer c, input integer r, input cbt2d_t res,
+                              output integer hits, output integer total);
+  tb_pkg::tb_dev_state dev;
+  integer b;
+  integer centre;
+  integer true_row;
+  integer offset;
+  hits  = 0;
+  total = 0;
+  dev   = tb_pkg::dev_get(c, r);
+  if (!res.complete) begin
+    fail($sformatf("ch%0d rank%0d: no complete 2-D CBT run to measure", c, r));
+    return;
+  end
+
+  // Compare each CA bit and CS within 2 taps
+  for (b = 0; b <= PGW_CA_W; b = b + 1) begin
+    centre = dev.true_centre(b);
+    offset = ((b < PGW_CA_W) ? res.ca_code[b] : res.cs_code) - centre;
+    total  = total + 1;
+    if (offset <= 2 && offset >= -2) hits = hits + 1;
+    else
+      $display("accuracy miss: ch%0d rank%0d %0s trained %0d, true centre %0d (%0d taps)", c, r,
+               (b < PGW_CA_W) ? $sformatf("CA%0d", b) : "CS",
+               (b < PGW_CA_W) ? res.ca_code[b] : res.cs_code, centre, offset);
+  end
+
+  // Compare the VREF(CA) row within one step
+  true_row = dev.true_vref_row(cfg_vca_start, cfg_vca_step, cfg_row_first, cfg_row_last);
+  offset = res.vref_row - true_row;
+  total = total + 1;
+  if (true_row >= 0 && offset <= 1 && offset >= -1) hits = hits + 1;
+  else
+    $display("accuracy miss: ch%0d rank%0d VREF(CA) row %0d (code %0d), true row %0d (%0d rows)", c,
+             r, res.vref_row, res.vref_code, true_row, offset);
 endtask

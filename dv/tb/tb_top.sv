@@ -425,6 +425,7 @@ module tb_top #(
     logic [41:0] codes;
     logic [31:0] cyc;
     logic [31:0] due;
+    logic [6:0]  cs_code;
   } pulse_t;
 
   pulse_t pulses[$];
@@ -480,6 +481,7 @@ module tb_top #(
           pl.session = 16'(session[c][r]);
           pl.pattern = phy_dfi_address[c*PGW_ADDR_W+:6];
           pl.codes = phy_ca_code[(c*NUM_RANK+r)*42+:42];
+          pl.cs_code = phy_cs_code[(c*NUM_RANK+r)*7+:7];
           pl.cyc = 32'(cyc);
           pl.due = 32'(cyc + timing(mc_dfi_frequency[c], PGW_T_ADR));
           for (p = 1; p < PGW_PHASES; p = p + 1) begin

@@ -11,3 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dfi_upd_open'*"  /
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_rsp_at_target'*"  // step-limited apply result for tracking, unit not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_vref_dq'*"  // VREF(DQ) mirror for the DRAM DQ VREF sweep, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  // composite count for the 2-D sweeps, not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'rec_len_m1'*"  // the run middle halves the length, so bit 0 drops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'tie_sum'*"  // the chosen row halves the sum, so bit 0 drops

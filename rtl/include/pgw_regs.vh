@@ -21,6 +21,11 @@ localparam [15:0] PGW_REG_HVREF_MAP = 16'h0034;
 localparam [15:0] PGW_REG_DEFAULT_CODE = 16'h0038;
 localparam [15:0] PGW_REG_BLACKOUT_LIMIT = 16'h003C;
 localparam [15:0] PGW_REG_STEP_LIMIT = 16'h0040;
+localparam [15:0] PGW_REG_EYE_ROW_LO = 16'h0044;
+localparam [15:0] PGW_REG_EYE_ROW_HI = 16'h0048;
+localparam [15:0] PGW_REG_EYE_COL_LO = 16'h004C;
+localparam [15:0] PGW_REG_EYE_COL_HI = 16'h0050;
+localparam [15:0] PGW_REG_EYE_CFG = 16'h0054;
 localparam [15:0] PGW_REG_WDOG_BASE = 16'h0080;
 
 // Per-channel status block
@@ -31,11 +36,14 @@ localparam [15:0] PGW_REG_CH_STEP_STATUS = 16'h0004;
 localparam [15:0] PGW_REG_CH_BLACKOUT = 16'h0008;
 localparam [15:0] PGW_REG_CH_TIME = 16'h000C;
 localparam [15:0] PGW_REG_CH_EDGE = 16'h0010;
+localparam [15:0] PGW_REG_CH_EYE = 16'h0014;
 
 // Windows
 localparam [15:0] PGW_REG_TABLE_BASE = 16'h1000;
 localparam [15:0] PGW_REG_RESULTS_BASE = 16'h2000;
 localparam integer PGW_RES_ADDR_W = 10;
+localparam [15:0] PGW_REG_EYE_MAP_BASE = 16'h3000;
+localparam [15:0] PGW_REG_EYE_ROWS_BASE = 16'h4000;
 
 // Fixed values
 localparam [31:0] PGW_ID_VALUE = 32'h5047_0001;
@@ -69,7 +77,23 @@ localparam integer PGW_PC_SEED_W = 23;
 localparam integer PGW_CC_BIT_LSB = 0;
 localparam integer PGW_CC_BIT_W = 3;
 localparam integer PGW_CC_ROW_LSB = 8;
+localparam integer PGW_CC_ROW_FIRST_LSB = 0;
+localparam integer PGW_CC_ROW_LAST_LSB = 8;
 localparam integer PGW_CC_SEED_LSB = 16;
+localparam integer PGW_CC_CS_PATTERN_LSB = 24;
+localparam integer PGW_CC_CS_PATTERN_W = 6;
+
+// EYE_CFG fields
+localparam integer PGW_EC_VALUE_MARGIN_LSB = 0;
+localparam integer PGW_EC_RUN_MARGIN_LSB = 8;
+localparam integer PGW_EC_MIN_LSB = 16;
+
+// CH_EYE fields
+localparam integer PGW_CE_ROW_LSB = 0;
+localparam integer PGW_CE_COL_LSB = 8;
+localparam integer PGW_CE_MAX_LSB = 16;
+localparam integer PGW_CE_NO_EYE = 24;
+localparam integer PGW_CE_VALID = 31;
 
 // VREF map fields
 localparam integer PGW_VM_START_LSB = 0;
@@ -82,6 +106,9 @@ localparam [31:0] PGW_RST_TRIAL_CFG = 32'h0040_3888;
 localparam [31:0] PGW_RST_PAT_CFG = 32'h0000_5A02;
 localparam [31:0] PGW_RST_RETRY_CFG = 32'h0000_0002;
 localparam [31:0] PGW_RST_CBT_CFG = 32'h0040_2000;
+localparam [31:0] PGW_RST_EYE_TAPS_LO = 32'h1018_1004;
+localparam [31:0] PGW_RST_EYE_TAPS_HI = 32'h0000_0004;
+localparam [31:0] PGW_RST_EYE_CFG = 32'h0004_0401;
 localparam [31:0] PGW_RST_VREF_MAP = 32'h0000_0100;
 localparam [31:0] PGW_RST_DEFAULT_CODE = 32'h0000_0040;
 localparam [31:0] PGW_RST_BLACKOUT_LIMIT = 32'h0000_0040;

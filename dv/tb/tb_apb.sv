@@ -30,6 +30,18 @@ module tb_apb #(
   localparam integer KIND_W1C = 4;
   localparam integer READY_TIMEOUT = 200;
 
+  // Eye engine registers and windows
+  localparam [15:0] EYE_ROW_LO = 16'h0044;
+  localparam [15:0] EYE_ROW_HI = 16'h0048;
+  localparam [15:0] EYE_COL_LO = 16'h004C;
+  localparam [15:0] EYE_COL_HI = 16'h0050;
+  localparam [15:0] EYE_CFG = 16'h0054;
+  localparam [15:0] CH_EYE = 16'h0014;
+  localparam [15:0] EYE_MAP_BASE = 16'h3000;
+  localparam integer EYE_MAP_WORDS = 1024;
+  localparam [15:0] EYE_ROWS_BASE = 16'h4000;
+  localparam integer EYE_ROWS_PER_CH = 64;
+
   integer errors;
   integer last_waits;
   integer transfers;
@@ -121,7 +133,7 @@ module tb_apb #(
     integer ch;
     integer ofs;
     addr = addr_in & 16'hFFFC;
-    if (addr <= PGW_REG_STEP_LIMIT) begin
+    if (addr <= EYE_CFG) begin
       case (addr)
         PGW_REG_ID, PGW_REG_BUILD: return KIND_RO;
         PGW_REG_ABORT: return KIND_WO;
@@ -133,7 +145,7 @@ module tb_apb #(
     if (addr >= PGW_REG_CH_BASE && addr < PGW_REG_CH_BASE + 4 * PGW_REG_CH_STRIDE) begin
       ch  = (addr - PGW_REG_CH_BASE) / PGW_REG_CH_STRIDE;
       ofs = (addr - PGW_REG_CH_BASE) % PGW_REG_CH_STRIDE;
-      if (ch >= NUM_CH || ofs > PGW_REG_CH_EDGE) return KIND_NONE;
+      if (ch >= NUM_CH || ofs > CH_EYE) return KIND_NONE;
       return KIND_RO;
     end
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES)
@@ -143,6 +155,8 @@ module tb_apb #(
       if (ch >= NUM_CH) return KIND_NONE;
       return KIND_RO;
     end
+    if (addr >= EYE_MAP_BASE && addr < EYE_MAP_BASE + 4 * EYE_MAP_WORDS) return KIND_RO;
+    if (addr >= EYE_ROWS_BASE && addr < EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH) return KIND_RO;
     return KIND_NONE;
   endfunction
 
@@ -159,7 +173,10 @@ module tb_apb #(
       PGW_REG_TRIAL_CFG: return 32'h00FF_7FFF;
       PGW_REG_PAT_CFG: return 32'h7FFF_FF03;
       PGW_REG_RETRY_CFG: return 32'h0000_000F;
-      PGW_REG_CBT_CFG: return 32'h007F_3F07;
+      PGW_REG_CBT_CFG: return 32'h3F7F_3F3F;
+      EYE_ROW_LO, EYE_COL_LO: return 32'hFFFF_FFFF;
+      EYE_ROW_HI, EYE_COL_HI: return 32'h0000_00FF;
+      EYE_CFG: return 32'h000F_7F0F;
       PGW_REG_VREF_CA_MAP, PGW_REG_VREF_DQ_MAP, PGW_REG_HVREF_MAP: return 32'h0000_037F;
       PGW_REG_DEFAULT_CODE: return 32'h0000_007F;
       PGW_REG_BLACKOUT_LIMIT: return 32'h0000_00FF;
@@ -169,7 +186,8 @@ module tb_apb #(
           return 32'h00FF_FFFF;
         if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES)
           return 32'h00FF_FFFF;
-        if (addr >= PGW_REG_RESULTS_BASE) return 32'h0000_FFFF;
+        if (addr >= PGW_REG_RESULTS_BASE && addr < EYE_MAP_BASE) return 32'h0000_FFFF;
+        if (addr >= EYE_ROWS_BASE) return 32'h0000_FFFF;
         return 32'hFFFF_FFFF;
       end
     endcase
@@ -192,9 +210,14 @@ module tb_apb #(
       PGW_REG_DEFAULT_CODE: return PGW_RST_DEFAULT_CODE;
       PGW_REG_BLACKOUT_LIMIT: return PGW_RST_BLACKOUT_LIMIT;
       PGW_REG_STEP_LIMIT: return PGW_RST_STEP_LIMIT;
+      EYE_ROW_LO, EYE_COL_LO: return 32'h1018_1004;
+      EYE_ROW_HI, EYE_COL_HI: return 32'h0000_0004;
+      EYE_CFG: return 32'h0004_0401;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return PGW_RST_WDOG;
+        if (addr >= EYE_ROWS_BASE && addr < EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH)
+          return 32'h0000_8000;
         return 32'h0;
       end
     endcase
@@ -205,7 +228,7 @@ module tb_apb #(
     bit [15:0] addr;
     addr = addr_in & 16'hFFFC;
     if (addr == PGW_REG_CTRL) return 1'b1;
-    if (addr >= PGW_REG_STEP_EN && addr <= PGW_REG_STEP_LIMIT) return 1'b1;
+    if (addr >= PGW_REG_STEP_EN && addr <= EYE_CFG) return 1'b1;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return 1'b1;
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES) return 1'b1;
     return 1'b0;
@@ -225,6 +248,7 @@ module tb_apb #(
       if (data[3:0] == 4'd0) return 1'b1;
       if (data[7:4] > data[3:0]) return 1'b1;
     end
+    if (addr == PGW_REG_CBT_CFG && data[5:0] > data[13:8]) return 1'b1;
     return 1'b0;
   endfunction
 

@@ -2,9 +2,10 @@
 
 // Test configuration
 integer cfg_sp;
-integer cfg_bit;
-integer cfg_row;
+integer cfg_row_first;
+integer cfg_row_last;
 integer cfg_seed_code;
+integer cfg_cs_pattern;
 integer cfg_trials;
 integer cfg_thresh;
 integer cfg_coarse;
@@ -18,28 +19,35 @@ integer cfg_vdq_start;
 integer cfg_hv_start;
 integer cfg_default_code;
 integer cfg_retry;
+integer cfg_skew;
 integer cfg_wdog[PGW_NUM_WDOG];
 integer trained_sp[MAX_CH];
 integer vref_power_on[MAX_CH][MAX_RANK];
+integer saved_set[MAX_CH][MAX_RANK][2][64];
+integer slot_buf[64];
 reg [NUM_CH-1:0] forbid_complete;
 
 localparam integer KIND_RO = 1;
-localparam integer EYE_CS = PGW_CA_W;
-localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
 localparam integer KIND_RW = 2;
+localparam integer EYE_CS = PGW_CA_W;
+localparam integer EYE_BITS = PGW_CA_W + 1;
+localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
+localparam integer ROWS = 64;
 
-typedef struct packed {
-  int left;
-  int right;
-  int centre;
-  int flags;
-  int probes;
-  int ended;
-  int sessions;
-  int trials;
-  int last_code;
-  int mismatches;
-} search_t;
+// Eye engine registers
+localparam [15:0] EYE_REG_BASE = 16'h0044;
+localparam integer EYE_REGS = 5;
+localparam [15:0] CH_EYE_OFS = 16'h0014;
+localparam [15:0] EYE_MAP_BASE = 16'h3000;
+localparam [15:0] EYE_ROWS_BASE = 16'h4000;
+localparam [31:0] EYE_TAPS_LO_RESET = 32'h1018_1004;
+localparam [31:0] EYE_TAPS_HI_RESET = 32'h0000_0004;
+localparam [31:0] EYE_CFG_RESET = 32'h0004_0401;
+integer cfg_eye[EYE_REGS];
+
+// Tolerance of the trained codes in tests other than the accuracy target, which judges 2 taps
+localparam integer CENTRE_TOLERANCE = 3;
+localparam real OPENING_TOLERANCE = 2.0;
 
 initial forbid_complete = '0;
 
@@ -101,6 +109,10 @@ function automatic [15:0] results_addr(input integer c, input integer r, input i
   return PGW_REG_RESULTS_BASE + 16'(4 * ((c << 8) | (r << 7) | (sp << 6) | slot));
 endfunction
 
+function automatic [15:0] eye_rows_addr(input integer c, input integer row);
+  return EYE_ROWS_BASE + 16'(4 * (c * ROWS + row));
+endfunction
+
 // Configuration
 
 function automatic [31:0] trial_cfg_value();
@@ -112,19 +124,25 @@ function automatic [31:0] pat_cfg_value();
 endfunction
 
 function automatic [31:0] cbt_cfg_value();
-  return 32'(cfg_bit | (cfg_row << 8) | (cfg_seed_code << 16));
+  return 32'(cfg_row_first | (cfg_row_last << 8) | (cfg_seed_code << 16) | (cfg_cs_pattern << 24));
 endfunction
 
-function automatic integer row_code();
-  return cfg_vca_start + cfg_row * cfg_vca_step;
+// VREF(CA) code of a row, 7 bits and wrapping
+function automatic integer row_code(input integer row);
+  return (cfg_vca_start + row * cfg_vca_step) & 'h7F;
+endfunction
+
+function automatic integer row_count();
+  return cfg_row_last - cfg_row_first + 1;
 endfunction
 
 task automatic config_defaults();
   integer i;
   cfg_sp = 1;
-  cfg_bit = PGW_RST_CBT_CFG[2:0];
-  cfg_row = PGW_RST_CBT_CFG[13:8];
+  cfg_row_first = PGW_RST_CBT_CFG[5:0];
+  cfg_row_last = PGW_RST_CBT_CFG[13:8];
   cfg_seed_code = PGW_RST_CBT_CFG[22:16];
+  cfg_cs_pattern = PGW_RST_CBT_CFG[29:24];
   cfg_trials = PGW_RST_TRIAL_CFG[3:0];
   cfg_thresh = PGW_RST_TRIAL_CFG[7:4];
   cfg_coarse = PGW_RST_TRIAL_CFG[11:8];
@@ -138,16 +156,25 @@ task automatic config_defaults();
   cfg_hv_start = PGW_RST_VREF_MAP[6:0];
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   cfg_retry = PGW_RST_RETRY_CFG[3:0];
+  cfg_skew = 0;
+  cfg_eye[0] = EYE_TAPS_LO_RESET;
+  cfg_eye[1] = EYE_TAPS_HI_RESET;
+  cfg_eye[2] = EYE_TAPS_LO_RESET;
+  cfg_eye[3] = EYE_TAPS_HI_RESET;
+  cfg_eye[4] = EYE_CFG_RESET;
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) cfg_wdog[i] = PGW_RST_WDOG;
 endtask
 
-// Draw a legal configuration around the reset values
+// Draw a legal configuration around the reset values, with a few VREF(CA) rows
 task automatic config_random();
   config_defaults();
   cfg_pat_mode = $urandom_range(0, 3);
   cfg_pat_seed = $urandom_range(1, 32'h7F_FFFF);
-  cfg_vca_start = $urandom_range(4, 24);
-  cfg_row = $urandom_range(16, 36);
+  cfg_vca_start = $urandom_range(60, 80);
+  cfg_row_first = $urandom_range(0, 20);
+  cfg_row_last = cfg_row_first + $urandom_range(2, 3);
+  cfg_cs_pattern = $urandom_range(0, 63);
+  cfg_skew = $urandom_range(0, 16);
   cfg_hv_start = $urandom_range(0, 40);
   cfg_vdq_start = $urandom_range(0, 40);
   cfg_default_code = $urandom_range(62, 66);
@@ -168,12 +195,14 @@ task automatic write_config();
   reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
   reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
   reg_write(PGW_REG_RETRY_CFG, 32'(cfg_retry));
+  for (i = 0; i < EYE_REGS; i = i + 1) reg_write(EYE_REG_BASE + 16'(4 * i), 32'(cfg_eye[i]));
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1)
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
   $display(
-      "config: bit %0d row %0d (VREF(CA) code %0d) seed code %0d, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
-      cfg_bit, cfg_row, row_code(), cfg_seed_code, cfg_trials, cfg_thresh, cfg_coarse, cfg_hyst,
-      cfg_bound, cfg_pat_mode, cfg_pat_seed, cfg_default_code, cfg_retry);
+      "config: rows %0d to %0d (VREF(CA) codes %0d to %0d), seed code %0d, CS pattern 0x%02h, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
+      cfg_row_first, cfg_row_last, row_code(cfg_row_first), row_code(cfg_row_last), cfg_seed_code,
+      cfg_cs_pattern, cfg_trials, cfg_thresh, cfg_coarse, cfg_hyst, cfg_bound, cfg_pat_mode,
+      cfg_pat_seed, cfg_default_code, cfg_retry);
 endtask
 
 task automatic load_table();
@@ -194,6 +223,69 @@ task automatic phy_query();
   #(0.01);
 endtask
 
+// Shapes, islands and true VREF(CA) rows, which tb_top does not pass on
+integer x_set[MAX_CH][MAX_RANK][2][EYE_BITS];
+integer x_shape[MAX_CH][MAX_RANK][2][EYE_BITS];
+integer x_band[MAX_CH][MAX_RANK][2][EYE_BITS];
+integer x_island_start[MAX_CH][MAX_RANK][2][EYE_BITS];
+integer x_island_len[MAX_CH][MAX_RANK][2][EYE_BITS];
+integer q_true_row[MAX_CH][MAX_RANK];
+integer x_open_vref[MAX_CH][MAX_RANK][2];
+real q_open[MAX_CH][MAX_RANK][2];
+event dev_extra_ev;
+event dev_row_query_ev;
+event dev_open_query_ev;
+
+initial begin : x_init
+  integer c;
+  integer r;
+  integer s;
+  integer b;
+  for (c = 0; c < MAX_CH; c = c + 1)
+  for (r = 0; r < MAX_RANK; r = r + 1)
+  for (s = 0; s < 2; s = s + 1)
+  for (b = 0; b < EYE_BITS; b = b + 1) x_set[c][r][s][b] = 0;
+end
+
+genvar dev_g;
+generate
+  for (dev_g = 0; dev_g < NUM_CH; dev_g = dev_g + 1) begin : g_dev
+    always @(dev_extra_ev) begin : apply_extra
+      integer r;
+      integer s;
+      integer b;
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        for (s = 0; s < 2; s = s + 1) begin
+          for (b = 0; b < EYE_BITS; b = b + 1) begin
+            if (x_set[dev_g][r][s][b] != 0) begin
+              g_ch[dev_g].phy.set_eye_shape(r, b, s, x_shape[dev_g][r][s][b],
+                                            x_band[dev_g][r][s][b]);
+              g_ch[dev_g].phy.set_island(r, b, s, x_island_start[dev_g][r][s][b],
+                                         x_island_len[dev_g][r][s][b]);
+              x_set[dev_g][r][s][b] = 0;
+            end
+          end
+        end
+      end
+    end
+
+    always @(dev_row_query_ev) begin : row_query
+      integer r;
+      for (r = 0; r < NUM_RANK; r = r + 1)
+      q_true_row[dev_g][r] = g_ch[dev_g].phy.true_vref_ca_row(
+          r, cfg_vca_start, cfg_vca_step, cfg_row_first, cfg_row_last);
+    end
+
+    always @(dev_open_query_ev) begin : open_query
+      integer r;
+      integer k;
+      for (r = 0; r < NUM_RANK; r = r + 1)
+      for (k = 0; k < 2; k = k + 1)
+      q_open[dev_g][r][k] = g_ch[dev_g].phy.composite_opening(r, x_open_vref[dev_g][r][k]);
+    end
+  end
+endgenerate
+
 task automatic add_eye(input integer c, input integer r, input integer b, input integer sp,
                        input integer centre, input integer width, input integer vref_centre,
                        input integer half_height);
@@ -207,46 +299,82 @@ task automatic add_eye(input integer c, input integer r, input integer b, input 
   e.vref_centre = 8'(vref_centre);
   e.half_height = 8'(half_height);
   eye_cmds.push_back(e);
+  x_set[c][r][sp][b] = 1;
+  x_shape[c][r][sp][b] = tb_pkg::SHAPE_ELLIPSE;
+  x_band[c][r][sp][b] = 0;
+  x_island_start[c][r][sp][b] = 0;
+  x_island_len[c][r][sp][b] = 0;
+endtask
+
+// Give an eye added before another shape or an island
+task automatic eye_shape(input integer c, input integer r, input integer b, input integer sp,
+                         input integer shape, input integer band);
+  x_shape[c][r][sp][b] = shape;
+  x_band[c][r][sp][b]  = band;
+endtask
+
+task automatic eye_island(input integer c, input integer r, input integer b, input integer sp,
+                          input integer start, input integer length);
+  x_island_start[c][r][sp][b] = start;
+  x_island_len[c][r][sp][b] = length;
 endtask
 
 task automatic apply_eyes();
   q_phy_sp = cfg_sp;
   ->phy_setup_ev;
   #(0.01);
+  ->dev_extra_ev;
+  #(0.01);
   eye_cmds.delete();
 endtask
 
-// Centre the eyes between the device's VREF(CA) default and the trained row
+task automatic query_true_rows();
+  ->dev_row_query_ev;
+  #(0.01);
+endtask
+
+// Read the composite opening of a rank at two VREF(CA) codes
+task automatic query_openings(input integer c, input integer r, input integer code0,
+                              input integer code1, output real open0, output real open1);
+  x_open_vref[c][r][0] = code0;
+  x_open_vref[c][r][1] = code1;
+  ->dev_open_query_ev;
+  #(0.01);
+  open0 = q_open[c][r][0];
+  open1 = q_open[c][r][1];
+endtask
+
+// VREF(CA) centre of the default eyes, the middle of the swept codes
 function automatic integer eye_vref_centre();
-  return (row_code() + VREF_CA_DEVICE_DEFAULT) / 2;
+  return row_code((cfg_row_first + cfg_row_last) / 2);
 endfunction
 
-// Put the trained bit's eye around the default code with a random centre, the others wide
-task automatic eyes_normal();
+// Put every CA eye within the skew around the default code and CS near it, at one VREF(CA) centre
+task automatic eyes_around(input integer vref_centre, input integer height_lo,
+                           input integer height_hi);
   integer c;
   integer r;
   integer b;
   integer sp;
-  integer width;
-  integer centre;
+  integer height;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (sp = 0; sp < 2; sp = sp + 1) begin
-        for (b = 0; b < PGW_CA_W; b = b + 1) begin
-          if (b == cfg_bit) begin
-            width  = $urandom_range(26, 40);
-            centre = cfg_default_code - width / 2 + 6 + $urandom_range(0, width - 12);
-          end else begin
-            width  = 44;
-            centre = cfg_default_code - 2 + $urandom_range(0, 4);
-          end
-          add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
-        end
-        add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
+        height = $urandom_range(height_lo, height_hi);
+        for (b = 0; b < PGW_CA_W; b = b + 1)
+        add_eye(c, r, b, sp, cfg_default_code - cfg_skew / 2 + $urandom_range(0, cfg_skew),
+                $urandom_range(44, 56), vref_centre, height);
+        add_eye(c, r, EYE_CS, sp, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(44, 56),
+                vref_centre, height);
       end
     end
   end
   apply_eyes();
+endtask
+
+// Keep the eyes wide open over every VREF(CA) code that the tests use
+task automatic eyes_normal();
+  eyes_around(eye_vref_centre(), 100, 127);
 endtask
 
 // Keep both the reset code and the configured default inside the eye, with codes below far outside
@@ -254,23 +382,16 @@ function automatic integer high_eye_centre();
   return ((cfg_default_code > PGW_RST_DEFAULT_CODE) ? cfg_default_code : PGW_RST_DEFAULT_CODE) + 8;
 endfunction
 
-// Place the trained bit's eye just above the default code, so that codes below it are far outside
-task automatic eyes_high_for_bit(input integer centre, input integer width);
+// Place every CA and CS eye just above the default code, so that codes below it are far outside
+task automatic eyes_high(input integer centre, input integer width);
   integer c;
   integer r;
   integer b;
   integer sp;
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    for (r = 0; r < NUM_RANK; r = r + 1) begin
-      for (sp = 0; sp < 2; sp = sp + 1) begin
-        for (b = 0; b < PGW_CA_W; b = b + 1) begin
-          if (b == cfg_bit) add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
-          else add_eye(c, r, b, sp, cfg_default_code, 44, eye_vref_centre(), 127);
-        end
-        add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
-      end
-    end
-  end
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (sp = 0; sp < 2; sp = sp + 1)
+  for (b = 0; b < EYE_BITS; b = b + 1) add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
   apply_eyes();
 endtask
 
@@ -282,6 +403,160 @@ task automatic record_power_on_vref();
     for (r = 0; r < NUM_RANK; r = r + 1) vref_power_on[c][r] = q_vref_ca[c][r];
   end
 endtask
+
+// CBT sessions seen at the ports
+
+localparam integer PH_NONE = -1;
+localparam integer PH_ENTRY = 1;
+localparam integer PH_CENTRE = 2;
+localparam integer PH_SWEEP = 4;
+localparam integer PH_EYE = 5;
+localparam integer PH_RECENTRE = 7;
+localparam integer PH_CLEANUP = 10;
+localparam integer EYE_QUIET = 400;
+
+// Phases of the last pulse in the model's analysis
+localparam integer M_CS = 0;
+localparam integer M_DESKEW = 1;
+localparam integer M_SWEEP = 2;
+localparam integer M_RECENTRE = 3;
+
+integer watch_sessions[MAX_CH][MAX_RANK];
+integer watch_strobes[MAX_CH][MAX_RANK];
+integer watch_pulses[MAX_CH][MAX_RANK];
+integer watch_row_pulses[MAX_CH][MAX_RANK];
+integer watch_last_pulse[MAX_CH][MAX_RANK];
+integer watch_vref[MAX_CH][MAX_RANK];
+integer watch_cs[MAX_CH][MAX_RANK];
+integer watch_ca[MAX_CH][MAX_RANK][PGW_CA_W];
+integer watch_entry[MAX_CH][MAX_RANK];
+integer watch_exit[MAX_CH][MAX_RANK];
+integer watch_clocks[MAX_CH][MAX_RANK][2];
+reg watch_prev_cke[MAX_CH][MAX_RANK];
+reg watch_prev_dqs[MAX_CH];
+
+initial begin : watch_init
+  integer c;
+  integer r;
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    watch_prev_dqs[c] = 1'b0;
+    for (r = 0; r < MAX_RANK; r = r + 1) begin
+      watch_sessions[c][r] = 0;
+      watch_strobes[c][r] = 0;
+      watch_pulses[c][r] = 0;
+      watch_row_pulses[c][r] = 0;
+      watch_last_pulse[c][r] = 0;
+      watch_vref[c][r] = -1;
+      watch_entry[c][r] = -1;
+      watch_exit[c][r] = 0;
+      watch_clocks[c][r][0] = 0;
+      watch_clocks[c][r][1] = 0;
+      watch_prev_cke[c][r] = 1'b0;
+    end
+  end
+end
+
+// Read the VREF(CA) code on the lanes of the table
+function automatic integer lanes_vref_code(input integer c);
+  integer i;
+  integer v;
+  v = 0;
+  for (i = 0; i < 7; i = i + 1)
+  if (phy_train_dq[c*16+(table_entry(PGW_TBL_LANE_VREF+i)&15)] === 1'b1) v = v | (1 << i);
+  return v;
+endfunction
+
+always @(negedge clk) begin : cbt_watch
+  integer c;
+  integer r;
+  integer i;
+  integer ma;
+  integer op;
+  reg cke_now;
+  reg dqs_now;
+  reg [5:0] ca0;
+  reg [5:0] ca2;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    dqs_now = phy_train_dqs[c*2+(table_entry(PGW_TBL_LANE_VREF_STROBE)&1)];
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      cke_now = phy_dfi_cke[c*CMD_W+r];
+
+      // Start a session at CKE low
+      if (rst_n && phy_dfi_reset_n[c] === 1'b1 && watch_prev_cke[c][r] === 1'b1 && cke_now === 1'b0) begin
+        watch_sessions[c][r] = watch_sessions[c][r] + 1;
+        watch_strobes[c][r] = 0;
+        watch_pulses[c][r] = 0;
+        watch_row_pulses[c][r] = 0;
+      end
+      watch_prev_cke[c][r] = cke_now;
+
+      // Count the VREF(CA) loads and pulses of a rank in CKE low
+      if (cke_now === 1'b0 && phy_dfi_reset_n[c] === 1'b1) begin
+        if (dqs_now === 1'b1 && watch_prev_dqs[c] !== 1'b1) begin
+          watch_strobes[c][r] = watch_strobes[c][r] + 1;
+          watch_row_pulses[c][r] = 0;
+          watch_vref[c][r] = lanes_vref_code(c);
+        end
+        if (phy_dfi_cs[c*CMD_W+r] === 1'b1) begin
+          watch_pulses[c][r] = watch_pulses[c][r] + 1;
+          watch_row_pulses[c][r] = watch_row_pulses[c][r] + 1;
+          watch_last_pulse[c][r] = cyc;
+          watch_cs[c][r] = integer'(phy_cs_code[(c*NUM_RANK+r)*7+:7]);
+          for (i = 0; i < PGW_CA_W; i = i + 1)
+          watch_ca[c][r][i] = integer'(phy_ca_code[((c*NUM_RANK+r)*6+i)*7+:7]);
+        end
+      end
+
+      // Time each rank from its CBT entry MRW to the VREF(CA) MRW after its exit
+      ca0 = phy_dfi_address[c*PGW_ADDR_W+:6];
+      ca2 = phy_dfi_address[c*PGW_ADDR_W+12+:6];
+      if (rst_n && cke_now === 1'b1 && phy_dfi_cs[c*CMD_W+r] === 1'b1 &&
+          ca0[4:0] == PGW_CA_MRW1_A[4:0] && ca2[4:0] == PGW_CA_MRW2_A[4:0]) begin
+        ma = integer'(phy_dfi_address[c*PGW_ADDR_W+6+:6]);
+        op = integer'({ca0[5], ca2[5], phy_dfi_address[c*PGW_ADDR_W+18+:6]});
+        if (ma == tb_pkg::tbl_field_ma(tb_pkg::F_CBT)) begin
+          if (tb_pkg::tbl_field_get(tb_pkg::F_CBT, op) != 0) begin
+            watch_entry[c][r] = cyc;
+            watch_exit[c][r]  = 0;
+          end else if (watch_entry[c][r] >= 0) begin
+            watch_exit[c][r] = 1;
+          end
+        end else if (ma == tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA) && watch_exit[c][r] == 1) begin
+          watch_clocks[c][r][mc_dfi_frequency[c]] = cyc - watch_entry[c][r] + 1;
+          watch_exit[c][r] = 0;
+          watch_entry[c][r] = -1;
+        end
+      end
+    end
+    watch_prev_dqs[c] = dqs_now;
+  end
+end
+
+// Name the phase of a rank's running session from its loads and pulses
+function automatic integer watch_phase(input integer c, input integer r);
+  integer k;
+  k = watch_strobes[c][r];
+  if (watch_sessions[c][r] == 0) return PH_NONE;
+  if (k == 0) return PH_ENTRY;
+  if (k == 1) return PH_CENTRE;
+  if (k < 1 + row_count()) return PH_SWEEP;
+  if (k == 1 + row_count())
+    return (watch_pulses[c][r] > 0 && cyc - watch_last_pulse[c][r] > EYE_QUIET) ? PH_EYE : PH_SWEEP;
+  if (k == 2 + row_count()) return PH_RECENTRE;
+  return PH_CLEANUP;
+endfunction
+
+function automatic string phase_name(input integer ph);
+  case (ph)
+    PH_ENTRY: return "entry";
+    PH_CENTRE: return "CS centering or deskew";
+    PH_SWEEP: return "sweep";
+    PH_EYE: return "eye job";
+    PH_RECENTRE: return "re-centering";
+    PH_CLEANUP: return "cleanup";
+    default: return "none";
+  endcase
+endfunction
 
 // Controller requests
 
@@ -373,146 +648,39 @@ function automatic [31:0] step_status_value(input integer s0, input integer s1, 
   return v;
 endfunction
 
-// Replay the CBT trials of one channel and rank through the reference model
-task automatic analyse_cbt(input integer c, input integer r, input integer bit_sel,
-                           output search_t res);
-  integer idx[$];
-  integer tix[$];
-  integer i;
-  integer k;
-  integer n;
-  integer id;
-  integer cur_session;
-  integer in_session;
-  integer code;
-  integer expected;
-  integer exp_pat;
-  integer captured;
-  integer pass;
-  integer rc;
-  integer lane;
-  integer bad;
-  pulse_t pl;
-  res = '0;
-  res.last_code = -1;
-  for (i = 0; i < pulses.size(); i = i + 1) begin
-    if (integer'(pulses[i].ch) == c && integer'(pulses[i].rank) == r) idx.push_back(i);
-  end
-  for (i = 0; i < tb_pkg::cbt_trials.size(); i = i + 1) begin
-    if (integer'(tb_pkg::cbt_trials[i].ch) == c && integer'(tb_pkg::cbt_trials[i].rank) == r)
-      tix.push_back(i);
-  end
-  if (idx.size() != tix.size())
-    fail($sformatf(
-         "ch%0d rank%0d: %0d CBT pulses at the PHY outputs, %0d trials captured by the device",
-         c,
-         r,
-         idx.size(),
-         tix.size()
-         ));
-  n = (idx.size() < tix.size()) ? idx.size() : tix.size();
-  if (n > pulse_fb.size()) n = pulse_fb.size();
-  res.trials = n;
-  id = c * MAX_RANK + r;
-  cur_session = -1;
-  in_session = 0;
-  bad = 0;
-  for (k = 0; k < n && bad < 10; k = k + 1) begin
-    pl = pulses[idx[k]];
+`include "tb_cbt2d.svh"
 
-    // Start the model at every CBT entry
-    if (integer'(pl.session) != cur_session) begin
-      cur_session = integer'(pl.session);
-      res.sessions = res.sessions + 1;
-      res.ended = 0;
-      in_session = 0;
-      void'(ref_edge_init(
-          id, cfg_seed_code, cfg_coarse, cfg_hyst, cfg_thresh, cfg_bound, cfg_trials
-      ));
-    end
+// Expected codes of every rank, the defaults where exp_set is clear
+integer exp_set[MAX_CH][MAX_RANK];
+integer exp_ca[MAX_CH][MAX_RANK][PGW_CA_W];
+integer exp_cs[MAX_CH][MAX_RANK];
 
-    // Compare the pattern, restarted at every probe
-    if (in_session % cfg_trials == 0) void'(ref_pat_init(id, cfg_pat_mode, cfg_pat_seed));
-    exp_pat = ref_pat_next_ca(id) & 6'h3F;
-    if (exp_pat != integer'(pl.pattern)) begin
-      fail($sformatf(
-           "ch%0d rank%0d trial %0d: CA pattern %b, model %b", c, r, k, pl.pattern, 6'(exp_pat)));
-      bad = bad + 1;
-    end
-
-    // Cross-check the device's view with the PHY outputs and the DQ feedback
-    code = integer'(pl.codes[bit_sel*7+:7]);
-    if (integer'(tb_pkg::cbt_trials[tix[k]].codes[bit_sel]) != code) begin
-      fail($sformatf(
-           "ch%0d rank%0d trial %0d: device saw code %0d, phy_ca_code %0d",
-           c,
-           r,
-           k,
-           integer'(tb_pkg::cbt_trials[tix[k]].codes[bit_sel]),
-           code
-           ));
-      bad = bad + 1;
-    end
-    captured = integer'(tb_pkg::cbt_trials[tix[k]].captured) & 6'h3F;
-    for (i = 0; i < PGW_CA_W; i = i + 1) begin
-      lane = table_entry(PGW_TBL_LANE_CAFB + i) & 15;
-      if (pulse_fb[idx[k]][lane] !== captured[i]) begin
-        fail($sformatf(
-             "ch%0d rank%0d trial %0d: DQ%0d feedback %b, device captured CA%0d %b",
-             c,
-             r,
-             k,
-             lane,
-             pulse_fb[idx[k]][lane],
-             i,
-             captured[i]
-             ));
-        bad = bad + 1;
-      end
-    end
-
-    // Feed the trial
-    pass = (captured[bit_sel] == pl.pattern[bit_sel]) ? 1 : 0;
-    if (res.ended != 0) begin
-      fail($sformatf("ch%0d rank%0d trial %0d: CBT pulse after the search ended", c, r, k));
-      bad = bad + 1;
-    end
-    expected = ref_edge_expected(id);
-    rc = ref_edge_trial(id, code, pass);
-    res.last_code = code;
-    if (rc < 0) begin
-      fail($sformatf(
-           "ch%0d rank%0d trial %0d: probed code %0d, model expected %0d", c, r, k, code, expected
-           ));
-      res.mismatches = res.mismatches + 1;
-      bad = 10;
-    end else if (rc == 1) begin
-      res.ended  = 1;
-      res.left   = ref_edge_result(id, 0);
-      res.right  = ref_edge_result(id, 1);
-      res.centre = ref_edge_result(id, 2);
-      res.flags  = ref_edge_result(id, 3);
-      res.probes = ref_edge_result(id, 4);
-    end
-    in_session = in_session + 1;
-  end
+task automatic expect_defaults();
+  integer c;
+  integer r;
+  for (c = 0; c < MAX_CH; c = c + 1) for (r = 0; r < MAX_RANK; r = r + 1) exp_set[c][r] = 0;
 endtask
 
-// Check every code of a channel against the trained values
-task automatic check_phy_codes(input integer c, input integer trained_bit,
-                               input integer centre[MAX_RANK]);
+// Expect the codes of a stored result set
+task automatic expect_slots(input integer c, input integer r, input integer slot[64]);
+  integer i;
+  exp_set[c][r] = 1;
+  for (i = 0; i < PGW_CA_W; i = i + 1) exp_ca[c][r][i] = slot[PGW_SLOT_CA+i];
+  exp_cs[c][r] = slot[PGW_SLOT_CS];
+endtask
+
+// Check every code of a channel against the expected CA and CS codes and the defaults
+task automatic check_phy_codes(input integer c);
   integer r;
   integer i;
   integer k;
-  integer expected;
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     k = c * NUM_RANK + r;
-    for (i = 0; i < PGW_CA_W; i = i + 1) begin
-      expected = (i == trained_bit && centre[r] >= 0) ? centre[r] : cfg_default_code;
-      check_eq($sformatf("ch%0d rank%0d phy_ca_code bit %0d", c, r, i), phy_ca_code[(k*6+i)*7+:7],
-               expected);
-    end
-    check_eq($sformatf("ch%0d rank%0d phy_cs_code", c, r), phy_cs_code[k*7+:7], cfg_default_code);
+    for (i = 0; i < PGW_CA_W; i = i + 1)
+    check_eq($sformatf("ch%0d rank%0d phy_ca_code bit %0d", c, r, i), phy_ca_code[(k*6+i)*7+:7],
+             exp_set[c][r] ? exp_ca[c][r][i] : cfg_default_code);
+    check_eq($sformatf("ch%0d rank%0d phy_cs_code", c, r), phy_cs_code[k*7+:7],
+             exp_set[c][r] ? exp_cs[c][r] : cfg_default_code);
     for (i = 0; i < PGW_BYTES; i = i + 1) begin
       check_eq($sformatf("ch%0d rank%0d phy_wdqs_code byte %0d", c, r, i),
                phy_wdqs_code[(k*2+i)*7+:7], cfg_default_code);
@@ -535,47 +703,125 @@ task automatic check_phy_codes(input integer c, input integer trained_bit,
   check_eq($sformatf("ch%0d phy_train_dqs", c), phy_train_dqs[c*2+:2], 0);
 endtask
 
-// Expected results store word of a complete set
-function automatic integer expected_slot(input integer slot, input search_t res);
-  if (slot < PGW_CA_W) return (slot == cfg_bit) ? res.centre : cfg_default_code;
-  if (slot == PGW_SLOT_GATE_COARSE || slot == PGW_SLOT_GATE_COARSE + 1) return 0;
-  if (slot < PGW_SLOT_VREF_CA) return cfg_default_code;
-  if (slot == PGW_SLOT_VREF_CA) return row_code();
-  if (slot == PGW_SLOT_VREF_DQ) return cfg_vdq_start;
-  if (slot == PGW_SLOT_HVREF) return cfg_hv_start;
-  if (slot == PGW_SLOT_CBT_EDGE) return res.left | (res.right << 8);
-  if (slot == PGW_SLOT_CBT_STATUS) return res.flags | (res.centre << 8);
-  if (slot == PGW_SLOT_VALID) return PGW_SLOT_VALID_MARK;
-  return 0;
-endfunction
-
-task automatic check_results_set(input integer c, input integer r, input integer sp,
-                                 input search_t res, input bit complete);
-  integer slot;
+// Read one rank's result set
+task automatic read_results_set(input integer c, input integer r, input integer sp,
+                                output integer slot[64]);
+  integer i;
   reg [31:0] v;
-  for (slot = 0; slot < 64; slot = slot + 1) begin
-    reg_read(results_addr(c, r, sp, slot), v);
+  for (i = 0; i < 64; i = i + 1) begin
+    reg_read(results_addr(c, r, sp, i), v);
     if (apb.last_waits < 2) fail($sformatf("results read with %0d wait states", apb.last_waits));
-    if (complete)
-      check_eq($sformatf("ch%0d rank%0d sp%0d results slot %0d", c, r, sp, slot), v, expected_slot(
-               slot, res));
-    else if (slot == PGW_SLOT_VALID)
-      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
+    slot[i] = integer'(v);
   end
 endtask
 
-// Check a channel and its devices after a successful training from a cold start
+// Centre of an edge slot, left plus right shifted right by one
+function automatic integer edge_centre(input integer s);
+  return ((s & 'h7F) + ((s >> 8) & 'h7F)) >> 1;
+endfunction
+
+// Check one rank's stored set against itself, the model and the device's true centres
+task automatic check_rank_set(input integer c, input integer r, input integer sp,
+                              input integer slot[64], input cbt2d_t m, inout integer misses);
+  integer i;
+  integer row;
+  integer offset;
+  real open_chosen;
+  real open_best;
+  string who;
+  who = $sformatf("ch%0d rank%0d sp%0d", c, r, sp);
+
+  // Slots that follow from other slots
+  check_eq({who, " valid mark"}, slot[PGW_SLOT_VALID], PGW_SLOT_VALID_MARK);
+  for (i = 0; i < PGW_CA_W; i = i + 1)
+  check_eq($sformatf("%0s CA%0d code against the centre of its re-centering edges (slot %0d)", who,
+                     i, 56 + i), slot[PGW_SLOT_CA+i], edge_centre(slot[56+i]));
+  check_eq({who, " CS code against the centre of its centering edges (slot 62)"}, slot[PGW_SLOT_CS],
+           edge_centre(slot[62]));
+  row = slot[54] & 'h3F;
+  if (row < cfg_row_first || row > cfg_row_last)
+    fail($sformatf("%0s chosen row %0d outside the swept rows %0d to %0d", who, row, cfg_row_first,
+                   cfg_row_last));
+  check_eq({who, " VREF(CA) slot against the chosen row's code"}, slot[PGW_SLOT_VREF_CA],
+           row_code(row));
+  check_eq({who, " no-eye bit of slot 55"}, (slot[55] >> 4) & 1, 0);
+
+  // Slots of the steps that do not run
+  for (i = PGW_SLOT_WDQS; i < PGW_SLOT_VREF_CA; i = i + 1)
+  check_eq($sformatf("%0s slot %0d", who, i), slot[i],
+           (i == PGW_SLOT_GATE_COARSE || i == PGW_SLOT_GATE_COARSE + 1) ? 0 : cfg_default_code);
+  check_eq({who, " VREF(DQ) slot"}, slot[PGW_SLOT_VREF_DQ], cfg_vdq_start);
+  check_eq({who, " host VREF slot"}, slot[PGW_SLOT_HVREF], cfg_hv_start);
+
+  // The reference model, bit for bit
+  for (i = 0; i < PGW_CA_W; i = i + 1)
+  check_eq($sformatf("%0s CA%0d code against the model", who, i), slot[PGW_SLOT_CA+i], m.ca_code[i]);
+  check_eq({who, " CS code against the model"}, slot[PGW_SLOT_CS], m.cs_code);
+  check_eq({who, " chosen row against the model"}, row, m.vref_row);
+  check_eq({who, " VREF(CA) code against the model"}, slot[PGW_SLOT_VREF_CA], m.vref_code);
+  check_eq({who, " chosen column against the model"}, (slot[54] >> 8) & 'h7F, m.eye_col);
+  check_eq({who, " eye maximum against the model"}, slot[55] & 'hF, m.eye_max);
+  for (i = 54; i < 63; i = i + 1)
+  if (m.slot[i] >= 0) check_eq($sformatf("%0s slot %0d against the model", who, i), slot[i], m.slot[i]);
+
+  // The device model's true centres
+  for (i = 0; i < EYE_BITS; i = i + 1) begin
+    offset = ((i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS]) - q_true_centre[c][r][i];
+    if (offset > CENTRE_TOLERANCE || offset < -CENTRE_TOLERANCE) begin
+      fail($sformatf("%0s %0s trained %0d taps from the true centre %0d", who,
+                     (i < PGW_CA_W) ? $sformatf("CA%0d", i) : "CS", offset, q_true_centre[c][r][i]));
+      misses = misses + 1;
+    end
+  end
+
+  // The chosen row opens the composite eye nearly as wide as the widest row
+  if (q_true_row[c][r] < 0) begin
+    fail($sformatf("%0s no row opens the device model's composite eye", who));
+    misses = misses + 1;
+  end else begin
+    query_openings(c, r, row_code(row), row_code(q_true_row[c][r]), open_chosen, open_best);
+    if (open_chosen < open_best - OPENING_TOLERANCE) begin
+      fail($sformatf("%0s chosen row %0d opens %0.1f taps, true row %0d opens %0.1f", who, row,
+                     open_chosen, q_true_row[c][r], open_best));
+      misses = misses + 1;
+    end
+  end
+endtask
+
+// Check the row store of a channel against the last rank's stored count
+task automatic check_row_store(input integer c, input integer slot[64]);
+  integer row;
+  integer full;
+  reg [31:0] v;
+  full = 0;
+  for (row = 0; row < ROWS; row = row + 1) begin
+    reg_read(eye_rows_addr(c, row), v);
+    if (!v[15]) begin
+      full = full + 1;
+      if (row < cfg_row_first || row > cfg_row_last)
+        fail($sformatf("ch%0d row store row %0d not empty outside the sweep: 0x%04h", c, row, v));
+      if (v[6:0] > v[13:7])
+        fail($sformatf("ch%0d row store row %0d left %0d above right %0d", c, row, v[6:0], v[13:7]));
+    end
+  end
+  check_eq($sformatf("ch%0d rows of the row store that are not empty", c), full,
+           (slot[55] >> 8) & 'h7F);
+endtask
+
+// Check every channel and its devices after a successful training
 task automatic check_trained(input integer sp, input bit cold);
   integer c;
   integer r;
-  integer centre[MAX_RANK];
-  integer offset;
+  integer misses;
+  integer slot[64];
+  integer last_slot[64];
   reg [31:0] v;
   reg [31:0] irq_status;
-  search_t res;
-  search_t last;
+  cbt2d_t m;
   phy_query();
+  query_true_rows();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  misses = 0;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = trained_sp[c] | (1 << sp);
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
@@ -590,53 +836,59 @@ task automatic check_trained(input integer sp, input bit cold);
     if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
     if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      analyse_cbt(c, r, cfg_bit, res);
+      cbt2d_analyse(c, r, m);
+      read_results_set(c, r, sp, slot);
       $display(
-          "ch%0d rank%0d: %0d trials in %0d sessions, model left %0d right %0d centre %0d flags %b probes %0d, true centre %0d",
-          c, r, res.trials, res.sessions, res.left, res.right, res.centre, 4'(res.flags),
-          res.probes, q_true_centre[c][r][cfg_bit]);
-      if (res.sessions != 1)
-        fail($sformatf("ch%0d rank%0d: %0d CBT sessions, expected 1", c, r, res.sessions));
-      if (res.ended == 0)
-        fail($sformatf("ch%0d rank%0d: the search did not end in the model", c, r));
-      if ((res.flags & 4'b1001) != 0)
-        fail($sformatf("ch%0d rank%0d: search flags %b", c, r, 4'(res.flags)));
-      centre[r] = res.centre;
-      offset = res.centre - q_true_centre[c][r][cfg_bit];
-      if (offset > 2 || offset < -2)
-        fail($sformatf(
-             "ch%0d rank%0d: trained code %0d is %0d taps from the true centre %0d",
-             c,
-             r,
-             res.centre,
-             offset,
-             q_true_centre[c][r][cfg_bit]
-             ));
-      check_results_set(c, r, sp, res, 1'b1);
+          "ch%0d rank%0d: %0d sessions, %0d pulses, CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d), column %0d, max %0d, %0d rows with a pass, CBT %0d clocks",
+          c, r, watch_sessions[c][r], m.trials, slot[0], slot[1], slot[2], slot[3], slot[4],
+          slot[5], slot[6], slot[54] & 'h3F, slot[PGW_SLOT_VREF_CA], (slot[54] >> 8) & 'h7F,
+          slot[55] & 'hF, (slot[55] >> 8) & 'h7F, watch_clocks[c][r][sp]);
+      $display("ch%0d rank%0d: true centres CA %0d %0d %0d %0d %0d %0d CS %0d, true row %0d", c, r,
+               q_true_centre[c][r][0], q_true_centre[c][r][1], q_true_centre[c][r][2],
+               q_true_centre[c][r][3], q_true_centre[c][r][4], q_true_centre[c][r][5],
+               q_true_centre[c][r][6], q_true_row[c][r]);
+      if (m.sessions != 1)
+        fail($sformatf("ch%0d rank%0d: %0d CBT sessions in the model, expected 1", c, r, m.sessions));
+      if (m.complete == 0)
+        fail($sformatf("ch%0d rank%0d: the model's flow did not reach the final codes", c, r));
+      check_rank_set(c, r, sp, slot, m, misses);
+      expect_slots(c, r, slot);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
-      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r], row_code());
-      last = res;
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+               slot[PGW_SLOT_VREF_CA]);
+      last_slot = slot;
     end
-    check_phy_codes(c, cfg_bit, centre);
+    check_phy_codes(c);
+
+    // The last rank's re-centering of CA0 and its eye job
     reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
     check_eq($sformatf("ch%0d CH_EDGE", c), v,
-             last.left | (last.right << 8) | (last.centre << 16) | (last.flags << 24));
+             (last_slot[56] & 'h7F) | (((last_slot[56] >> 8) & 'h7F) << 8) |
+                 (edge_centre(last_slot[56]) << 16) | (((last_slot[56] >> 7) & 1) << 25) |
+                 (((last_slot[56] >> 15) & 1) << 26));
+    reg_read(ch_reg(c, CH_EYE_OFS), v);
+    check_eq($sformatf("ch%0d CH_EYE", c), v,
+             (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |
+                 ((last_slot[55] & 'hF) << 16) | (1 << 31));
+    check_row_store(c, last_slot);
   end
+  if (misses != 0)
+    $display("check_trained: %0d codes or rows outside %0d taps or one row of the true centres",
+             misses, CENTRE_TOLERANCE);
 endtask
 
-// Check a channel and its devices after a failed or aborted cold-start training
+// Check every channel and its devices after a failed or aborted cold-start training
 task automatic check_failed(input integer sp, input integer err, input integer retries,
-                            input bit aborted, input integer far_limit);
+                            input bit aborted, input integer stop_phase);
   integer c;
   integer r;
-  integer centre[MAX_RANK];
   reg [31:0] v;
   reg [31:0] irq_status;
-  search_t res;
+  cbt2d_t m;
   phy_query();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
-  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
+  expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
     $display("ch%0d: failed training run took %0d DFI clocks (CH_TIME)", c, v);
@@ -651,46 +903,46 @@ task automatic check_failed(input integer sp, input integer err, input integer r
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      analyse_cbt(c, r, cfg_bit, res);
-      $display("ch%0d rank%0d: %0d trials in %0d sessions, last code %0d, ended %0d", c, r,
-               res.trials, res.sessions, res.last_code, res.ended);
+      cbt2d_analyse(c, r, m);
+      $display("ch%0d rank%0d: %0d sessions at the ports, model %0d sessions, %0d pulses, last phase %0d, last row %0d",
+               c, r, watch_sessions[c][r], m.sessions, m.trials, m.phase, m.last_row);
       if (r == 0) begin
-        if (res.sessions != retries + 1)
-          fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, res.sessions, retries + 1
-               ));
-        if (res.ended != 0)
-          fail($sformatf("ch%0d rank0: the search ended before the step was stopped", c));
-        if (res.last_code < 0 || res.last_code > far_limit)
-          fail($sformatf(
-               "ch%0d rank0: the step was stopped at code %0d, not far outside the eye (limit %0d)",
-               c,
-               res.last_code,
-               far_limit
-               ));
-      end else if (res.trials != 0) begin
-        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+        if (m.sessions != retries + 1)
+          fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, retries + 1));
+        if (m.complete != 0)
+          fail($sformatf("ch%0d rank0: the model's flow completed before the step was stopped", c));
+        if (stop_phase >= 0 && m.phase != stop_phase)
+          fail($sformatf("ch%0d rank0: last pulse in phase %0d, expected phase %0d", c, m.phase,
+                         stop_phase));
+      end else if (m.trials != 0) begin
+        fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
       end
-      check_results_set(c, r, sp, res, 1'b0);
+      reg_read(results_addr(c, r, sp, PGW_SLOT_VALID), v);
+      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
     end
+
     // The saved VREF(CA) of a cold start is the map's start code
     check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0], cfg_vca_start);
-    check_phy_codes(c, cfg_bit, centre);
+    check_phy_codes(c);
   end
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask
-
 // Tests
 
-task automatic pick_bit_and_sp();
-  if (!$value$plusargs("cbt_bit=%d", cfg_bit)) cfg_bit = $urandom_range(0, 5);
+// Take the set point, the rows and the skew from plusargs
+task automatic pick_sp();
+  integer rows;
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
+  if ($value$plusargs("rows=%d", rows)) cfg_row_last = cfg_row_first + rows - 1;
+  void'($value$plusargs("skew=%d", cfg_skew));
 endtask
 
-task automatic test_cbt_one_bit();
+// Train every rank of every channel over a few rows
+task automatic test_cbt_2d();
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cold_start_all(1'b1);
   wait_inits();
   check_trained(cfg_sp, 1'b1);
@@ -703,7 +955,7 @@ task automatic test_passthrough();
   integer pulses_before;
   reg [31:0] v;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
@@ -731,6 +983,7 @@ task automatic test_passthrough();
   request_init_all(cfg_sp);
   wait_inits();
   check_trained(cfg_sp, 1'b1);
+  save_results(cfg_sp);
   $display("passthrough: traffic after training");
   for (c = 0; c < NUM_CH; c = c + 1) cmds_before[c] = mc_cmds[c*32+:32];
   mc_ctrlupd_en = '1;
@@ -760,7 +1013,8 @@ task automatic test_passthrough();
     check_eq($sformatf("ch%0d CH_STATE.OWN after the restore", c), v[1:0], PGW_OWN_MC);
     check_eq($sformatf("ch%0d CH_STATE.DONE after the restore", c), v[9], 1);
     check_eq($sformatf("ch%0d CH_STATE.FAILED after the restore", c), v[10], 0);
-    check_eq($sformatf("ch%0d device VREF(CA) after the restore", c), q_vref_ca[c][0], row_code());
+    check_eq($sformatf("ch%0d device VREF(CA) after the restore", c), q_vref_ca[c][0],
+             saved_set[c][0][cfg_sp][PGW_SLOT_VREF_CA]);
   end
   repeat (3000) @(posedge clk);
   mc_traffic_en = '0;
@@ -774,7 +1028,7 @@ task automatic test_reset_mid_cbt();
   integer n;
   reg [31:0] v;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cold_start_all(1'b1);
 
   // Wait for CBT pulses on every channel
@@ -787,7 +1041,7 @@ task automatic test_reset_mid_cbt();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (q_in_cbt[c][0] != 1)
       fail($sformatf("ch%0d rank0 device not in CBT when the reset comes", c));
-    else check_eq($sformatf("ch%0d rank0 device VREF(CA) in CBT", c), q_vref_ca[c][0], row_code());
+    else check_eq($sformatf("ch%0d rank0 device VREF(CA) in CBT", c), q_vref_ca[c][0], cfg_vca_start);
   end
 
   // Reset with init_start held high
@@ -895,7 +1149,7 @@ endtask
 task automatic test_first_clock();
   integer c;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   for (c = 0; c < NUM_CH; c = c + 1) mc_freq[c] = cfg_sp[0];
   repeat (4) @(posedge clk);
   do_reset(4);
@@ -907,63 +1161,112 @@ task automatic test_first_clock();
   first_clock_part(1'b0);
 endtask
 
-// Stop the search with a software abort while the code is far below the eye
+// Check where each channel's last session stopped and that its cleanup loaded the saved VREF(CA)
+task automatic check_stop(input string phase, input integer far_limit);
+  integer c;
+  integer i;
+  integer far;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("ch%0d rank0: last pulse at CS %0d, CA %0d %0d %0d %0d %0d %0d, last VREF(CA) load %0d",
+             c, watch_cs[c][0], watch_ca[c][0][0], watch_ca[c][0][1], watch_ca[c][0][2],
+             watch_ca[c][0][3], watch_ca[c][0][4], watch_ca[c][0][5], watch_vref[c][0]);
+    if (phase == "cs" && watch_cs[c][0] > far_limit)
+      fail($sformatf("ch%0d rank0: the step stopped at CS code %0d, not far outside the eye (limit %0d)",
+                     c, watch_cs[c][0], far_limit));
+    if (phase == "deskew") begin
+      far = 1;
+      for (i = 0; i < PGW_CA_W; i = i + 1) if (watch_ca[c][0][i] > far_limit) far = 0;
+      if (!far)
+        fail($sformatf("ch%0d rank0: the step stopped with a CA code above %0d", c, far_limit));
+    end
+    check_eq($sformatf("ch%0d rank0 last VREF(CA) load of the cleanup", c), watch_vref[c][0],
+             cfg_vca_start);
+  end
+endtask
+
+// Stop the step with a software abort while the bus is far outside the eye
 task automatic test_abort_worst();
   integer c;
+  integer i;
   integer n;
-  integer code;
+  integer stop;
   integer target[MAX_CH];
+  string phase;
   reg [NUM_CH-1:0] aborted;
+  reg hit;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
+  if (!$value$plusargs("phase=%s", phase)) phase = "cs";
   cfg_seed_code = 0;
   cfg_coarse = 8;
   cfg_retry = $urandom_range(0, 2);
-  eyes_high_for_bit(high_eye_centre(), 28);
   for (c = 0; c < NUM_CH; c = c + 1) target[c] = 8 * $urandom_range(0, 3);
+  if (phase == "sweep") begin
+    // Open the eyes around the start code only and sweep rows far above it
+    config_list_vref(cfg_sp);
+    cfg_seed_code = cfg_default_code;
+    cfg_row_first = 30;
+    cfg_row_last = 33;
+    eyes_around(cfg_vca_start, 22, 22);
+    stop = M_SWEEP;
+  end else begin
+    eyes_high(high_eye_centre(), 28);
+    stop = (phase == "cs") ? M_CS : M_DESKEW;
+  end
+  $display("abort_worst: abort in the %0s phase", phase);
   cold_start_all(1'b0);
 
-  // Abort each channel while its rank 0 probes its target code
+  // Abort each channel while its rank 0 probes its target
   n = 0;
   aborted = '0;
-  while (aborted != {NUM_CH{1'b1}} && n < 500000) begin
+  while (aborted != {NUM_CH{1'b1}} && n < 1000000) begin
     @(negedge clk);
     n = n + 1;
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      code = integer'(last_pulse_codes[c][0][cfg_bit*7+:7]);
-      if (!aborted[c] && code == target[c]) begin
-        $display("abort_worst: abort ch%0d while rank 0 probes code %0d", c, code);
+      if (aborted[c] || watch_sessions[c][0] == 0) continue;
+      hit = 1'b0;
+      if (phase == "cs")
+        hit = watch_strobes[c][0] == 1 && watch_pulses[c][0] > 1 && watch_cs[c][0] == target[c];
+      else if (phase == "deskew") begin
+        hit = watch_strobes[c][0] == 1;
+        for (i = 0; i < PGW_CA_W; i = i + 1) if (watch_ca[c][0][i] != target[c]) hit = 1'b0;
+      end else hit = watch_strobes[c][0] == 3 && watch_row_pulses[c][0] > 0;
+      if (hit) begin
+        $display("abort_worst: abort ch%0d in the %0s phase at CS %0d, CA0 %0d, VREF(CA) %0d", c,
+                 phase, watch_cs[c][0], watch_ca[c][0][0], watch_vref[c][0]);
         reg_write(PGW_REG_ABORT, 32'(1 << c));
         aborted[c] = 1'b1;
       end
     end
   end
   if (aborted != {NUM_CH{1'b1}})
-    fail($sformatf("abort_worst: target codes not reached, aborted %b", aborted));
+    fail($sformatf("abort_worst: targets not reached, aborted %b", aborted));
   wait_inits();
-  check_failed(cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, 40);
+  check_failed(cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, stop);
+  check_stop(phase, 40);
 endtask
 
-// Let the step watchdog expire while the code is far below the eye
+// Let the step watchdog expire in CS centering while the CS code is far below the eye
 task automatic test_watchdog_worst();
   integer entry;
   integer probe;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cfg_seed_code = 0;
   cfg_coarse = 8;
   if (!$value$plusargs("retry=%d", cfg_retry)) cfg_retry = $urandom_range(0, 2);
   entry = timing(cfg_sp, PGW_T_MRD) + timing(cfg_sp, PGW_T_CACKEL) + timing(cfg_sp, PGW_T_CAENT) +
       timing(cfg_sp, PGW_T_DSTRAIN) + timing(cfg_sp, PGW_T_DHTRAIN) +
-      timing(cfg_sp, PGW_T_VREFCA_LONG) + 20;
+      timing(cfg_sp, PGW_T_VREFCA_LONG) + timing(cfg_sp, PGW_T_CACD) + 20;
   probe = cfg_trials * (timing(cfg_sp, PGW_T_CACD) + 1) + timing(cfg_sp, PGW_T_ADR) + 10;
   cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
   $display("watchdog_worst: WDOG[1] %0d clocks (entry about %0d, probe about %0d), %0d retries",
            cfg_wdog[PGW_STEP_CBT], entry, probe, cfg_retry);
-  eyes_high_for_bit(high_eye_centre(), 28);
+  eyes_high(high_eye_centre(), 28);
   cold_start_all(1'b0);
   wait_inits();
-  check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, 40);
+  check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, M_CS);
+  check_stop("cs", 40);
 endtask
 
 // Refuse configuration writes while the channels train
@@ -978,7 +1281,7 @@ task automatic test_cfg_refused();
   reg [31:0] v;
   bit err;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cold_start_all(1'b1);
 
   // Wait until channel 0 is busy
@@ -992,7 +1295,8 @@ task automatic test_cfg_refused();
   $display("cfg_refused: channel 0 busy, step %0d", v[7:4]);
 
   locked.push_back(PGW_REG_CTRL);
-  for (addr = PGW_REG_STEP_EN; addr <= PGW_REG_STEP_LIMIT; addr = addr + 4) locked.push_back(addr);
+  for (addr = PGW_REG_STEP_EN; addr <= EYE_REG_BASE + 4 * (EYE_REGS - 1); addr = addr + 4)
+    locked.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) locked.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   locked.push_back(PGW_REG_TABLE_BASE);
   locked.push_back(PGW_REG_TABLE_BASE + 16'(4 * (PGW_TBL_ENTRIES - 1)));
@@ -1006,6 +1310,8 @@ task automatic test_cfg_refused();
     v = (old_value ^ 32'($urandom)) & apb.field_mask(addr);
     if (addr == PGW_REG_TRIAL_CFG) v = 32'h0040_3444;
     if (addr == PGW_REG_CTRL) v = 32'h0;
+    // Keep a legal row range, so that only the busy channel refuses the write
+    if (addr == PGW_REG_CBT_CFG) v = old_value ^ 32'h0001_0000;
     apb.write(addr, v, err);
     if (!err) fail($sformatf("write 0x%04h = 0x%08h accepted while busy", addr, v));
     reg_read(addr, after);
@@ -1022,6 +1328,8 @@ task automatic test_cfg_refused();
     reg_read(ch_reg(i, PGW_REG_CH_BLACKOUT), v);
     reg_read(ch_reg(i, PGW_REG_CH_TIME), v);
     reg_read(ch_reg(i, PGW_REG_CH_EDGE), v);
+    reg_read(ch_reg(i, CH_EYE_OFS), v);
+    reg_read(eye_rows_addr(i, cfg_row_first), v);
     reg_read(results_addr(i, 0, cfg_sp, 0), v);
   end
   v = apb.group_mask() & 32'($urandom);
@@ -1055,10 +1363,11 @@ task automatic test_regs();
   record_power_on_vref();
 
   // Every mapped register
-  for (addr = 16'h0000; addr <= PGW_REG_STEP_LIMIT; addr = addr + 4) list.push_back(addr);
+  for (addr = 16'h0000; addr <= EYE_REG_BASE + 4 * (EYE_REGS - 1); addr = addr + 4)
+    list.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   for (i = 0; i < NUM_CH; i = i + 1) begin
-    for (addr = 0; addr <= PGW_REG_CH_EDGE; addr = addr + 4) list.push_back(ch_reg(i, addr));
+    for (addr = 0; addr <= CH_EYE_OFS; addr = addr + 4) list.push_back(ch_reg(i, addr));
   end
   for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1) list.push_back(PGW_REG_TABLE_BASE + 16'(4 * i));
 
@@ -1081,6 +1390,24 @@ task automatic test_regs();
     if (apb.last_waits < 2) fail($sformatf("results read with %0d wait states", apb.last_waits));
   end
 
+  // Eye windows after reset
+  $display("regs: eye map and row-store windows");
+  for (i = 0; i < NUM_CH; i = i + 1) begin
+    for (k = 0; k < 3; k = k + 1) begin
+      addr = eye_rows_addr(i, (k == 0) ? 0 : (k == 1) ? ROWS - 1 : $urandom_range(1, ROWS - 2));
+      reg_read(addr, v);
+      check_eq($sformatf("reset value of row-store word 0x%04h", addr), v, 32'h8000);
+      check_eq($sformatf("read wait states of row-store word 0x%04h", addr), apb.last_waits, 2);
+    end
+  end
+  for (k = 0; k < 8; k = k + 1) begin
+    addr = EYE_MAP_BASE + 16'(4 * ((k == 0) ? 0 : (k == 1) ? 1023 : $urandom_range(1, 1022)));
+    reg_read(addr, v);
+    check_eq($sformatf("eye map word 0x%04h after reset", addr), v, 0);
+    if (apb.last_waits < 3)
+      fail($sformatf("eye map read 0x%04h with %0d wait states", addr, apb.last_waits));
+  end
+
   // Read-write registers
   $display("regs: read-write registers");
   for (k = 0; k < list.size(); k = k + 1) begin
@@ -1088,6 +1415,7 @@ task automatic test_regs();
     if (apb.kind(addr) != KIND_RW || addr == PGW_REG_CTRL) continue;
     v = 32'($urandom) & apb.field_mask(addr);
     if (addr == PGW_REG_STEP_EN) v = 32'($urandom) & 32'h1FF;
+    if (addr == PGW_REG_CBT_CFG && v[5:0] > v[13:8]) v[13:8] = 6'($urandom_range(v[5:0], 63));
     if (addr == PGW_REG_TRIAL_CFG) begin
       v[3:0] = 4'($urandom_range(1, 15));
       v[7:4] = 4'($urandom_range(0, v[3:0]));
@@ -1129,26 +1457,39 @@ task automatic test_regs();
   end
   apb.write(results_addr(0, 0, 0, 5), 32'h1234, err);
   if (!err) fail("write to the results window accepted");
+  apb.write(EYE_MAP_BASE + 16'(4 * $urandom_range(0, 1023)), 32'h1234, err);
+  if (!err) fail("write to the eye map window accepted");
+  apb.write(eye_rows_addr(NUM_CH - 1, $urandom_range(0, ROWS - 1)), 32'h1234, err);
+  if (!err) fail("write to the row-store window accepted");
+  reg_read(PGW_REG_CBT_CFG, v);
+  apb.write(PGW_REG_CBT_CFG, 32'h2A40_0A0B, err);
+  if (!err) fail("CBT_CFG with ROW_FIRST 11 above ROW_LAST 10 accepted");
+  reg_read(PGW_REG_CBT_CFG, w);
+  check_eq("CBT_CFG after a refused row range", w, v);
+  apb.write(PGW_REG_CBT_CFG, 32'h2A40_0A0A, err);
+  if (err) fail("CBT_CFG with ROW_FIRST equal to ROW_LAST refused");
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
-  bad.push_back(16'h0044);
+  bad.push_back(EYE_REG_BASE + 16'(4 * EYE_REGS));
   bad.push_back(16'h007C);
   bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
   bad.push_back(16'h00FC);
-  bad.push_back(ch_reg(0, 16'h0014));
+  bad.push_back(ch_reg(0, 16'h0018));
   bad.push_back(ch_reg(0, 16'h001C));
   bad.push_back(16'h0180);
   bad.push_back(16'h0200);
   bad.push_back(16'h0FFC);
   bad.push_back(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_ENTRIES));
   bad.push_back(16'h1FFC);
-  bad.push_back(16'h3000);
+  bad.push_back(EYE_ROWS_BASE + 16'(4 * ROWS * MAX_CH));
   bad.push_back(16'hFFFC);
   if (NUM_CH < MAX_CH) begin
     bad.push_back(ch_reg(NUM_CH, PGW_REG_CH_STATE));
     bad.push_back(ch_reg(MAX_CH - 1, PGW_REG_CH_EDGE));
     bad.push_back(results_addr(NUM_CH, 0, 0, 0));
     bad.push_back(results_addr(MAX_CH - 1, 0, 1, 63));
+    bad.push_back(eye_rows_addr(NUM_CH, 0));
+    bad.push_back(eye_rows_addr(MAX_CH - 1, ROWS - 1));
   end
   for (k = 0; k < bad.size(); k = k + 1) begin
     apb.read(bad[k], v, err);
@@ -1187,8 +1528,9 @@ task automatic test_regs();
   reg_write(PGW_REG_IRQ_MASK, 32'h0);
   reg_write(PGW_REG_CTRL, 32'h0);
   config_defaults();
-  cfg_row = 20;
-  cfg_vca_start = 10;
+  cfg_row_first = 20;
+  cfg_row_last = 22;
+  cfg_vca_start = 60;
   eyes_normal();
   write_config();
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), PGW_RST_WDOG);
@@ -1232,7 +1574,7 @@ task automatic test_cbt_far_eye();
   integer r;
   integer b;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cfg_sp = 1;
   cfg_seed_code = cfg_default_code;
   for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -1253,7 +1595,6 @@ endtask
 
 // Set point changes, restores and fallbacks
 
-integer saved_set[MAX_CH][MAX_RANK][2][64];
 integer expected_mr[2][64];
 
 // Point the device models at a set point before the controller asks for it
@@ -1271,31 +1612,23 @@ task automatic eyes_two_sp();
   integer c;
   integer r;
   integer b;
-  integer sp;
-  integer width;
   integer centre;
   integer centre0;
+  integer width;
   integer width0;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      for (b = 0; b < PGW_CA_W; b = b + 1) begin
-        if (b == cfg_bit) begin
-          width   = $urandom_range(26, 40);
-          centre  = cfg_default_code - width / 2 + 6 + $urandom_range(0, width - 12);
-          centre0 = centre + (($urandom_range(0, 1) == 0) ? -6 : 6);
-          width0  = 2 * width;
-          if (width0 > 2 * (centre0 - 4)) width0 = 2 * (centre0 - 4);
-          if (width0 > 2 * (123 - centre0)) width0 = 2 * (123 - centre0);
-          add_eye(c, r, b, 1, centre, width, eye_vref_centre(), 127);
-          add_eye(c, r, b, 0, centre0, width0, eye_vref_centre(), 127);
-        end else begin
-          for (sp = 0; sp < 2; sp = sp + 1)
-          add_eye(c, r, b, sp, cfg_default_code - 2 + $urandom_range(0, 4), 44, eye_vref_centre(),
-                  127);
-        end
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        width = $urandom_range(44, 56);
+        if (b == EYE_CS) centre = cfg_default_code - 3 + $urandom_range(0, 6);
+        else centre = cfg_default_code - cfg_skew / 2 + $urandom_range(0, cfg_skew);
+        centre0 = centre + (($urandom_range(0, 1) == 0) ? -6 : 6);
+        width0  = 2 * width;
+        if (width0 > 2 * (centre0 - 4)) width0 = 2 * (centre0 - 4);
+        if (width0 > 2 * (123 - centre0)) width0 = 2 * (123 - centre0);
+        add_eye(c, r, b, 1, centre, width, eye_vref_centre(), 127);
+        add_eye(c, r, b, 0, centre0, width0, eye_vref_centre(), 127);
       end
-      for (sp = 0; sp < 2; sp = sp + 1)
-      add_eye(c, r, EYE_CS, sp, cfg_default_code, 44, eye_vref_centre(), 127);
     end
   end
   apply_eyes();
@@ -1473,15 +1806,13 @@ task automatic test_cleanup_timeout();
   reg [NUM_CH-1:0] prev_reset_n;
   reg [31:0] v;
   reg [31:0] irq_status;
-  integer centre[MAX_RANK];
-  search_t res;
+  cbt2d_t m;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   x_sp = cfg_sp;
   y_sp = 1 - x_sp;
   cfg_retry = $urandom_range(1, 2);
   config_list_vref(x_sp);
-  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
 
   // Train the other set point first, so that a stale trained flag would show as a restore
   $display("cleanup_timeout: train set point %0d from a cold start", y_sp);
@@ -1494,7 +1825,8 @@ task automatic test_cleanup_timeout();
 
   // Watchdog expiry inside the search, cleanup bound shorter than any cleanup
   entry = timing(x_sp, PGW_T_MRD) + timing(x_sp, PGW_T_CACKEL) + timing(x_sp, PGW_T_CAENT) + timing(
-      x_sp, PGW_T_DSTRAIN) + timing(x_sp, PGW_T_DHTRAIN) + timing(x_sp, PGW_T_VREFCA_LONG) + 20;
+      x_sp, PGW_T_DSTRAIN) + timing(x_sp, PGW_T_DHTRAIN) + timing(x_sp, PGW_T_VREFCA_LONG) +
+      timing(x_sp, PGW_T_CACD) + 20;
   probe = cfg_trials * (timing(x_sp, PGW_T_CACD) + 1) + timing(x_sp, PGW_T_ADR) + 10;
   cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
   if (!$value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP]))
@@ -1568,6 +1900,7 @@ task automatic test_cleanup_timeout();
   // Failed with the cleanup timeout, defaults, devices initialized again
   $display("cleanup_timeout: check the failed run");
   phy_query();
+  expect_defaults();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
@@ -1584,25 +1917,25 @@ task automatic test_cleanup_timeout();
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      analyse_cbt(c, r, cfg_bit, res);
-      $display("ch%0d rank%0d: %0d trials in %0d sessions, last code %0d", c, r, res.trials,
-               res.sessions, res.last_code);
-      if (r == 0 && res.sessions != 1)
+      cbt2d_analyse(c, r, m);
+      $display("ch%0d rank%0d: %0d pulses in %0d sessions, last phase %0d", c, r, m.trials,
+               m.sessions, m.phase);
+      if (r == 0 && m.sessions != 1)
         fail($sformatf(
              "ch%0d rank0: %0d CBT sessions, expected 1 with no retry after a cleanup timeout",
              c,
-             res.sessions
+             m.sessions
              ));
-      if (r == 0 && res.ended != 0)
-        fail($sformatf("ch%0d rank0: the search ended before the watchdog expired", c));
-      if (r != 0 && res.trials != 0)
-        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+      if (r == 0 && m.complete != 0)
+        fail($sformatf("ch%0d rank0: the training completed before the watchdog expired", c));
+      if (r != 0 && m.trials != 0)
+        fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
       reg_read(results_addr(c, r, x_sp, PGW_SLOT_VALID), v);
       check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, x_sp), v, 0);
     end
-    check_phy_codes(c, cfg_bit, centre);
+    check_phy_codes(c);
   end
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
   check_init_mrs(x_sp);
@@ -1625,20 +1958,20 @@ task automatic test_cleanup_timeout();
   end
 endtask
 
-// A retrain that finds no pass restores the last complete set
+// A retrain whose CS centering finds no pass restores the last complete set
 task automatic test_retrain_fail();
   integer c;
   integer r;
+  integer i;
   integer s;
   integer new_default;
-  integer trained_code[MAX_CH][MAX_RANK];
-  integer centre[MAX_RANK];
+  integer trained_cs[MAX_CH][MAX_RANK];
   reg [31:0] v;
   reg [31:0] irq_status;
   bit clash;
-  search_t res;
+  cbt2d_t m;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cfg_retry = $urandom_range(0, 2);
   config_list_vref(cfg_sp);
 
@@ -1650,30 +1983,30 @@ task automatic test_retrain_fail();
   save_results(cfg_sp);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      trained_code[c][r] = saved_set[c][r][cfg_sp][cfg_bit];
-      $display("ch%0d rank%0d: trained CA%0d code %0d", c, r, cfg_bit, trained_code[c][r]);
+      trained_cs[c][r] = saved_set[c][r][cfg_sp][PGW_SLOT_CS];
+      $display("ch%0d rank%0d: trained CS code %0d", c, r, trained_cs[c][r]);
     end
   end
 
-  // Pick a coarse step and seed whose probes all miss every trained code
+  // Pick a coarse step and seed whose probes all miss every trained CS code
   cfg_coarse = 0;
   for (s = 4; s <= 15 && cfg_coarse == 0; s = s + 1) begin
     clash = 1'b0;
     for (c = 0; c < NUM_CH; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1)
-    if (trained_code[c][r] % s == 0 || trained_code[c][r] == PGW_TAP_MAX) clash = 1'b1;
+    if (trained_cs[c][r] % s == 0 || trained_cs[c][r] == PGW_TAP_MAX) clash = 1'b1;
     if (!clash) cfg_coarse = s;
   end
   if (cfg_coarse == 0) begin
-    fail("no coarse step misses every trained code");
+    fail("no coarse step misses every trained CS code");
     cfg_coarse = 4;
   end
   cfg_seed_code = 0;
 
-  // Leave only the trained code passing, so that commands still decode and the search finds nothing
+  // Leave only the trained CS code passing, so that commands still decode and CS centering finds nothing
   for (c = 0; c < NUM_CH; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1)
-      add_eye(c, r, cfg_bit, cfg_sp, trained_code[c][r], 0, eye_vref_centre(), 127);
+      add_eye(c, r, EYE_CS, cfg_sp, trained_cs[c][r], 0, eye_vref_centre(), 127);
   apply_eyes();
   write_config();
   new_default = cfg_default_code + 3;
@@ -1692,7 +2025,6 @@ task automatic test_retrain_fail();
   reg_read(PGW_REG_CTRL, v);
   check_eq("CTRL after the retrain", v, 32'h1);
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
-  for (r = 0; r < MAX_RANK; r = r + 1) centre[r] = -1;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
@@ -1713,36 +2045,33 @@ task automatic test_retrain_fail();
              PGW_SST_NOT_RUN, PGW_SST_FAILED, PGW_SST_DISABLED));
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+
+    // A lane with no pass reports the seed as both edges and centre
+    reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
+    check_eq($sformatf("ch%0d CH_EDGE after CS centering with no pass", c), v,
+             cfg_seed_code | (cfg_seed_code << 8) | (cfg_seed_code << 16) |
+                 (1 << (24 + PGW_EST_NO_PASS)));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      analyse_cbt(c, r, cfg_bit, res);
-      $display(
-          "ch%0d rank%0d: %0d trials in %0d sessions, model flags %b probes %0d, last code %0d", c,
-          r, res.trials, res.sessions, 4'(res.flags), res.probes, res.last_code);
+      cbt2d_analyse(c, r, m);
+      $display("ch%0d rank%0d: %0d pulses in %0d sessions, last phase %0d, last CS code %0d", c, r,
+               m.trials, m.sessions, m.phase, m.last_cs);
       if (r == 0) begin
-        if (res.sessions != cfg_retry + 1)
-          fail($sformatf(
-               "ch%0d rank0: %0d CBT sessions, expected %0d", c, res.sessions, cfg_retry + 1));
-        if (res.ended == 0 || res.flags[PGW_EST_NO_PASS] != 1'b1)
-          fail($sformatf(
-               "ch%0d rank0: the model's search did not end with no pass (flags %b)",
-               c,
-               4'(res.flags)
-               ));
-        reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
-        check_eq($sformatf("ch%0d CH_EDGE", c), v,
-                 res.left | (res.right << 8) | (res.centre << 16) | (res.flags << 24));
-      end else if (res.trials != 0) begin
-        fail($sformatf("ch%0d rank%0d: %0d CBT trials after the failed step", c, r, res.trials));
+        if (m.sessions != cfg_retry + 1)
+          fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, cfg_retry + 1));
+        if (m.phase != M_CS)
+          fail($sformatf("ch%0d rank0: last pulse in phase %0d, expected CS centering", c, m.phase));
+        check_eq($sformatf("ch%0d rank0 failure the model predicts", c), m.flags, PGW_ERR_NO_PASS);
+      end else if (m.trials != 0) begin
+        fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
       end
-      centre[r] = trained_code[c][r];
-      check_eq($sformatf("ch%0d rank%0d phy_ca_code of the trained bit", c, r),
-               phy_ca_code[((c*NUM_RANK+r)*6+cfg_bit)*7+:7], trained_code[c][r]);
+      for (i = 0; i < 64; i = i + 1) slot_buf[i] = saved_set[c][r][cfg_sp][i];
+      expect_slots(c, r, slot_buf);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
       check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
                saved_set[c][r][cfg_sp][PGW_SLOT_VREF_CA]);
     end
-    check_phy_codes(c, cfg_bit, centre);
+    check_phy_codes(c);
   end
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
   check_results_saved(cfg_sp, "after the failed retrain");
@@ -1752,21 +2081,23 @@ endtask
 task automatic test_restore();
   integer c;
   integer r;
+  integer i;
   integer first_row;
+  integer last_row;
   integer train_time[MAX_CH];
-  integer centre[MAX_RANK];
   integer checked;
   integer distinct;
   reg [31:0] v;
   reg [31:0] irq_status;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cfg_sp = 1;
   config_list_vref(cfg_sp);
-  first_row = cfg_row;
+  first_row = cfg_row_first;
+  last_row  = cfg_row_last;
 
-  // Train set point 1, then set point 0 at another VREF(CA) row
-  $display("restore: train set point 1 at row %0d", cfg_row);
+  // Train set point 1, then set point 0 at other VREF(CA) rows
+  $display("restore: train set point 1 at rows %0d to %0d", cfg_row_first, cfg_row_last);
   eyes_two_sp();
   cold_start_all(1'b0);
   wait_inits();
@@ -1776,8 +2107,9 @@ task automatic test_restore();
     reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
     train_time[c] = integer'(v);
   end
-  cfg_row = first_row + ((first_row < 30) ? 5 : -5);
-  $display("restore: train set point 0 at row %0d", cfg_row);
+  cfg_row_first = first_row + 5;
+  cfg_row_last = last_row + 5;
+  $display("restore: train set point 0 at rows %0d to %0d", cfg_row_first, cfg_row_last);
   reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
   clear_irq();
   select_sp(0);
@@ -1788,7 +2120,8 @@ task automatic test_restore();
   save_results(0);
 
   // Back to set point 1
-  cfg_row = first_row;
+  cfg_row_first = first_row;
+  cfg_row_last = last_row;
   reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
   $display("restore: return to set point 1");
   clear_irq();
@@ -1822,19 +2155,19 @@ task automatic test_restore();
     if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
     if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      centre[r] = saved_set[c][r][1][cfg_bit];
       $display(
-          "ch%0d rank%0d: CA%0d code %0d at set point 1, %0d at set point 0, VREF(CA) %0d and %0d",
-          c, r, cfg_bit, saved_set[c][r][1][cfg_bit], saved_set[c][r][0][cfg_bit],
+          "ch%0d rank%0d: CA0 code %0d and CS code %0d at set point 1, %0d and %0d at set point 0, VREF(CA) %0d and %0d",
+          c, r, saved_set[c][r][1][PGW_SLOT_CA], saved_set[c][r][1][PGW_SLOT_CS],
+          saved_set[c][r][0][PGW_SLOT_CA], saved_set[c][r][0][PGW_SLOT_CS],
           saved_set[c][r][1][PGW_SLOT_VREF_CA], saved_set[c][r][0][PGW_SLOT_VREF_CA]);
-      check_eq($sformatf("ch%0d rank%0d phy_ca_code of the trained bit", c, r),
-               phy_ca_code[((c*NUM_RANK+r)*6+cfg_bit)*7+:7], saved_set[c][r][1][cfg_bit]);
+      for (i = 0; i < 64; i = i + 1) slot_buf[i] = saved_set[c][r][1][i];
+      expect_slots(c, r, slot_buf);
       check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
                saved_set[c][r][1][PGW_SLOT_VREF_CA]);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
     end
-    check_phy_codes(c, cfg_bit, centre);
+    check_phy_codes(c);
   end
   check_codes_stored(1, cfg_default_code, cfg_hv_start, "after the restore", checked, distinct);
   $display("restore: checked %0d PHY codes against the stored set, %0d differ from the defaults",
@@ -1957,12 +2290,13 @@ task automatic test_restore_full();
   reg [31:0] v;
   reg [31:0] irq_status;
   config_random();
-  pick_bit_and_sp();
+  pick_sp();
   cfg_sp = 1;
   config_list_vref(cfg_sp);
 
   // Train set point 1 from a cold start
-  $display("restore_full: train set point 1 at row %0d from a cold start", cfg_row);
+  $display("restore_full: train set point 1 at rows %0d to %0d from a cold start", cfg_row_first,
+           cfg_row_last);
   cold_start_all(1'b1);
   wait_inits();
   check_trained(1, 1'b1);
@@ -2469,7 +2803,6 @@ task automatic test_init_after_traffic();
   integer cmds_before[MAX_CH];
   string last_name;
   config_random();
-  if (!$value$plusargs("cbt_bit=%d", cfg_bit)) cfg_bit = $urandom_range(0, 5);
   cfg_sp = 1;
   if (!$value$plusargs("last_cmd=%s", last_name)) last_name = "ref";
   case (last_name)
@@ -2576,7 +2909,7 @@ endtask
 
 task automatic run_test(input string name);
   case (name)
-    "cbt_one_bit": test_cbt_one_bit();
+    "cbt_2d": test_cbt_2d();
     "passthrough": test_passthrough();
     "reset_mid_cbt": test_reset_mid_cbt();
     "first_clock": test_first_clock();

@@ -1,12 +1,13 @@
-// Command bus training
+// Command bus training step control
 
 module pgw_cbt (
     clk,
     rst_n,
     csr_table,
-    csr_cbt_bit,
-    csr_cbt_row,
+    csr_cbt_row_first,
+    csr_cbt_row_last,
     csr_cbt_seed,
+    csr_cbt_cs_pattern,
     csr_vref_ca_start,
     csr_vref_ca_step,
     csr_trials,
@@ -27,6 +28,7 @@ module pgw_cbt (
     cbt_err,
     cbt_busy,
     cbt_edge_info,
+    cbt_record,
     cbt_cmd_valid,
     cmd_ready,
     cbt_cmd_op,
@@ -81,6 +83,20 @@ module pgw_cbt (
     cbt_cmp_data,
     res_valid,
     res_count,
+    res_all_count,
+    cbt_eye_row_we,
+    cbt_eye_row_addr,
+    cbt_eye_row_data,
+    cbt_eye_row_clear,
+    cbt_eye_req,
+    cbt_eye_trials,
+    cbt_eye_cancel,
+    eye_row_lock,
+    eye_done,
+    eye_res_row,
+    eye_res_col,
+    eye_res_max,
+    eye_res_no_eye,
     cbt_dq_oe,
     cbt_dq,
     cbt_dqs
@@ -91,14 +107,18 @@ module pgw_cbt (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
 
+  localparam integer RECORD_W = 9 * 16;
+  localparam integer FB_LANES_W = PGW_CA_W * PGW_LANE_IDX_W;
+
   input wire clk;
   input wire rst_n;
 
   // Configuration, sampled at step start
   input wire [PGW_TBL_BUS_W-1:0] csr_table;
-  input wire [2:0] csr_cbt_bit;
-  input wire [PGW_VROW_W-1:0] csr_cbt_row;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row_first;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row_last;
   input wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  input wire [PGW_CA_W-1:0] csr_cbt_cs_pattern;
   input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
   input wire [1:0] csr_vref_ca_step;
   input wire [PGW_CNT_W-1:0] csr_trials;
@@ -121,6 +141,7 @@ module pgw_cbt (
   output wire [PGW_ERR_W-1:0] cbt_err;
   output wire cbt_busy;
   output wire [31:0] cbt_edge_info;
+  output wire [RECORD_W-1:0] cbt_record;
 
   // Command port
   output wire cbt_cmd_valid;
@@ -178,14 +199,27 @@ module pgw_cbt (
   output wire [PGW_LANES-1:0] cbt_pat_lane_en;
   input wire gen_valid;
   output wire cbt_gen_ready;
-  // A CA trial uses only beat 0 of lanes 0 to 5
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PGW_BEATS*PGW_LANES-1:0] gen_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire cbt_cmp_valid;
   output wire [PGW_BEATS*PGW_LANES-1:0] cbt_cmp_data;
   input wire res_valid;
   input wire [PGW_LANE_CNT_W-1:0] res_count;
+  input wire [PGW_CNT_W-1:0] res_all_count;
+
+  // Eye engine
+  output wire cbt_eye_row_we;
+  output wire [PGW_VROW_W-1:0] cbt_eye_row_addr;
+  output wire [15:0] cbt_eye_row_data;
+  output wire cbt_eye_row_clear;
+  output wire cbt_eye_req;
+  output wire [PGW_CNT_W-1:0] cbt_eye_trials;
+  output wire cbt_eye_cancel;
+  input wire eye_row_lock;
+  input wire eye_done;
+  input wire [PGW_VROW_W-1:0] eye_res_row;
+  input wire [PGW_TAP_W-1:0] eye_res_col;
+  input wire [3:0] eye_res_max;
+  input wire eye_res_no_eye;
 
   // Training sideband
   output wire [PGW_DQ_W-1:0] cbt_dq_oe;
@@ -214,30 +248,22 @@ module pgw_cbt (
   localparam [4:0] S_SNAP = 5'd1;
   localparam [4:0] S_ENTRY_MRW = 5'd2;
   localparam [4:0] S_CKE_LO = 5'd3;
-  localparam [4:0] S_VREF_CAENT = 5'd4;
-  localparam [4:0] S_VREF_DS = 5'd5;
-  localparam [4:0] S_VREF_DH = 5'd6;
-  localparam [4:0] S_VREF_LONG = 5'd7;
-  localparam [4:0] S_EDGE_START = 5'd8;
-  localparam [4:0] S_SEARCH = 5'd9;
-  localparam [4:0] S_PRB_WRITE = 5'd10;
-  localparam [4:0] S_PRB_APPLY = 5'd11;
-  localparam [4:0] S_PRB_PAT = 5'd12;
-  localparam [4:0] S_PRB_PULSE = 5'd13;
-  localparam [4:0] S_RESULT = 5'd14;
-  localparam [4:0] S_CTR_WRITE = 5'd15;
-  localparam [4:0] S_MIR_WRITE = 5'd16;
-  localparam [4:0] S_CTR_APPLY = 5'd17;
-  localparam [4:0] S_EXIT_CKE = 5'd18;
-  localparam [4:0] S_EXIT_MRW_CBT = 5'd19;
-  localparam [4:0] S_EXIT_MRW_VREF = 5'd20;
-  localparam [4:0] S_DRAIN = 5'd21;
-  localparam [4:0] S_CL_RESTORE = 5'd22;
-  localparam [4:0] S_CL_WAIT_DH = 5'd23;
-  localparam [4:0] S_CL_VREF_MRW = 5'd24;
-  localparam [4:0] S_CL_RESTORE_ALL = 5'd25;
-  localparam [4:0] S_FINISH = 5'd26;
-  localparam [4:0] S_KILL_DRAIN = 5'd27;
+  localparam [4:0] S_CAENT = 5'd4;
+  localparam [4:0] S_VL_MARK = 5'd5;
+  localparam [4:0] S_VL_DS = 5'd6;
+  localparam [4:0] S_VL_DH = 5'd7;
+  localparam [4:0] S_VL_SETTLE = 5'd8;
+  localparam [4:0] S_SWEEP = 5'd9;
+  localparam [4:0] S_EXIT_CKE = 5'd10;
+  localparam [4:0] S_EXIT_MRW_CBT = 5'd11;
+  localparam [4:0] S_EXIT_MRW_VREF = 5'd12;
+  localparam [4:0] S_DRAIN = 5'd13;
+  localparam [4:0] S_CL_RESTORE = 5'd14;
+  localparam [4:0] S_CL_WAIT_DH = 5'd15;
+  localparam [4:0] S_CL_VREF_MRW = 5'd16;
+  localparam [4:0] S_CL_RESTORE_ALL = 5'd17;
+  localparam [4:0] S_FINISH = 5'd18;
+  localparam [4:0] S_KILL_DRAIN = 5'd19;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -267,9 +293,10 @@ module pgw_cbt (
 
   // Sampled configuration
   reg rank_q;
-  reg [2:0] bit_q;
   reg [PGW_TAP_W-1:0] seed_q;
-  reg [PGW_VROW_W-1:0] row_q;
+  reg [PGW_CA_W-1:0] cs_pattern_q;
+  reg [PGW_VROW_W-1:0] row_first_q;
+  reg [PGW_VROW_W-1:0] row_last_q;
   reg [PGW_VCODE_W-1:0] vref_start_q;
   reg [1:0] vref_step_q;
   reg [PGW_CNT_W-1:0] trials_q;
@@ -280,7 +307,7 @@ module pgw_cbt (
   reg [1:0] pat_mode_q;
   reg [22:0] pat_seed_q;
   reg [PGW_VCODE_W-1:0] saved_vref_q;
-  reg [PGW_LANE_IDX_W-1:0] fb_lane_q[0:PGW_CA_W-1];
+  reg [FB_LANES_W-1:0] fb_lanes_q;
   reg [PGW_LANE_IDX_W-1:0] vref_lane_q[0:VREF_BITS-1];
   reg [PGW_LANE_IDX_W-1:0] mode_lane_q;
   reg strobe_byte_q;
@@ -293,26 +320,26 @@ module pgw_cbt (
   reg [PGW_FD_WID_W-1:0] vref_width_q;
   reg [FIELD_W-1:0] vref_base_q;
 
-  // Row code, START + ROW*STEP over two stages
-  reg [PGW_VCODE_W-1:0] row_step_q;
-  reg [PGW_VCODE_W-1:0] row_code_q;
-
   // Step state
   reg [STATE_W-1:0] state_q;
   reg act_q;
   reg cleanup_q;
+  reg swept_q;
   reg entered_q;
   reg cke_low_q;
   reg vref_dirty_q;
   reg [PGW_VCODE_W-1:0] vref_value_q;
+  reg [PGW_VCODE_W-1:0] strobed_q;
+  reg vref_long_q;
   reg [1:0] mode_level_q;
+  reg sweep_start_q;
+  reg vload_done_q;
 
   // Command port
   reg cmd_valid_q;
   reg [PGW_OP_W-1:0] cmd_op_q;
   reg [5:0] cmd_addr_q;
   reg [7:0] cmd_data_q;
-  reg [PGW_CA_W-1:0] cmd_ca_q;
   reg [PGW_TIDX_W-1:0] cmd_wait_q;
   reg [1:0] cmd_tag_q;
   reg [PEND_W-1:0] pending_q;
@@ -321,27 +348,6 @@ module pgw_cbt (
   reg dly_valid_q;
   reg dly_wait_q;
   reg [2:0] dly_op_q;
-  reg [PGW_GRP_W-1:0] dly_group_q;
-  reg [PGW_LANES-1:0] dly_mask_q;
-  reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
-
-  // Edge search and probes
-  reg edge_start_q;
-  reg edge_abort_q;
-  reg [PGW_LANES-1:0] prb_mask_q;
-  reg [PGW_LANE_CODES_W-1:0] prb_codes_q;
-  reg prb_rsp_valid_q;
-  reg [PGW_LANE_CNT_W-1:0] prb_rsp_count_q;
-  reg [PGW_TAP_W-1:0] left_q;
-  reg [PGW_TAP_W-1:0] right_q;
-  reg [PGW_TAP_W-1:0] centre_q;
-  reg [PGW_STAT_W-1:0] flags_q;
-
-  // Pattern run
-  reg pat_start_q;
-  reg pat_clear_q;
-  reg cmp_valid_q;
-  reg [PGW_CA_W-1:0] cmp_ca_q;
 
   // Sideband and completion
   reg [PGW_DQ_W-1:0] dq_oe_q;
@@ -351,20 +357,35 @@ module pgw_cbt (
   reg ok_q;
   reg [PGW_ERR_W-1:0] err_q;
 
+  // Searches and sweep
+  wire sweep_busy;
+  wire sweep_done;
+  wire [PGW_ERR_W-1:0] sweep_err;
+  wire sweep_vload_req;
+  wire [PGW_VCODE_W-1:0] sweep_vload_code;
+  wire [PGW_VCODE_W-1:0] sweep_vref_code;
+  wire sweep_cmd_valid;
+  wire [PGW_CA_W-1:0] sweep_cmd_ca;
+  wire sweep_dly_valid;
+  wire [2:0] sweep_dly_op;
+  wire [PGW_GRP_W-1:0] sweep_dly_group;
+  wire [PGW_LANES-1:0] sweep_dly_mask;
+  wire [PGW_LANE_CODES_W-1:0] sweep_dly_codes;
+  wire [PGW_CA_W-1:0] sweep_cmp_ca;
+
   wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
   wire kill_now = seq_step_kill && (state_q != S_IDLE) && (state_q != S_KILL_DRAIN);
   wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH) &&
       (state_q != S_KILL_DRAIN);
-  wire cmd_hs = cmd_valid_q && cmd_ready;
-  wire dly_hs = dly_valid_q && dly_req_ready;
-  wire cmd_idle = !cmd_valid_q && (pending_q == {PEND_W{1'b0}});
-  wire dly_idle = !dly_valid_q && !dly_wait_q;
-  wire gen_ready = (state_q == S_PRB_PULSE) && !cmd_valid_q && !abort_now && !seq_step_kill;
-  wire gen_hs = gen_ready && gen_valid;
-  wire prb_ready = (state_q == S_SEARCH) && !edge_start_q && !abort_now && !seq_step_kill;
-  wire prb_hs = prb_ready && prb_req_valid;
-  wire search_end = (state_q == S_SEARCH) && !edge_start_q && !abort_now && !seq_step_kill &&
-      edge_done;
+  wire sweep_stop = kill_now || abort_now;
+  wire port_cmd_valid = cmd_valid_q || sweep_cmd_valid;
+  wire port_dly_valid = dly_valid_q || sweep_dly_valid;
+  wire cmd_hs = port_cmd_valid && cmd_ready;
+  wire ctl_cmd_hs = cmd_valid_q && cmd_ready;
+  wire dly_hs = port_dly_valid && dly_req_ready;
+  wire cmd_idle = !port_cmd_valid && (pending_q == {PEND_W{1'b0}});
+  wire dly_idle = !port_dly_valid && !dly_wait_q;
+  wire [PGW_OP_W-1:0] port_cmd_op = sweep_cmd_valid ? PGW_OP_CBT : cmd_op_q;
 
   // Pick the rank's current VREF(CA) mirror
   wire [PGW_VCODE_W-1:0] vref_now;
@@ -395,9 +416,10 @@ module pgw_cbt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_q <= 1'b0;
-      bit_q <= 3'd0;
       seed_q <= {PGW_TAP_W{1'b0}};
-      row_q <= {PGW_VROW_W{1'b0}};
+      cs_pattern_q <= {PGW_CA_W{1'b0}};
+      row_first_q <= {PGW_VROW_W{1'b0}};
+      row_last_q <= {PGW_VROW_W{1'b0}};
       vref_start_q <= {PGW_VCODE_W{1'b0}};
       vref_step_q <= 2'd0;
       trials_q <= {PGW_CNT_W{1'b0}};
@@ -408,6 +430,7 @@ module pgw_cbt (
       pat_mode_q <= 2'd0;
       pat_seed_q <= 23'd0;
       saved_vref_q <= {PGW_VCODE_W{1'b0}};
+      fb_lanes_q <= {FB_LANES_W{1'b0}};
       mode_lane_q <= {PGW_LANE_IDX_W{1'b0}};
       strobe_byte_q <= 1'b0;
       cbt_ma_q <= {PGW_FD_MA_W{1'b0}};
@@ -418,17 +441,15 @@ module pgw_cbt (
       vref_lowest_q <= {PGW_FD_OFS_W{1'b0}};
       vref_width_q <= {PGW_FD_WID_W{1'b0}};
       vref_base_q <= {FIELD_W{1'b0}};
-      for (i = 0; i < PGW_CA_W; i = i + 1) begin
-        fb_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
-      end
       for (i = 0; i < VREF_BITS; i = i + 1) begin
         vref_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
       end
     end else if (step_start) begin
       rank_q <= (NUM_RANK > 1) ? seq_step_rank : 1'b0;
-      bit_q <= csr_cbt_bit;
       seed_q <= csr_cbt_seed;
-      row_q <= csr_cbt_row;
+      cs_pattern_q <= csr_cbt_cs_pattern;
+      row_first_q <= csr_cbt_row_first;
+      row_last_q <= csr_cbt_row_last;
       vref_start_q <= csr_vref_ca_start;
       vref_step_q <= csr_vref_ca_step;
       trials_q <= csr_trials;
@@ -450,23 +471,12 @@ module pgw_cbt (
       vref_width_q <= vref_width;
       vref_base_q <= seq_step_sp ? vref_base_sp1 : vref_base_sp0;
       for (i = 0; i < PGW_CA_W; i = i + 1) begin
-        fb_lane_q[i] <= csr_table[(PGW_TBL_LANE_CAFB+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
+        fb_lanes_q[i*PGW_LANE_IDX_W+:PGW_LANE_IDX_W] <=
+            csr_table[(PGW_TBL_LANE_CAFB+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
       end
       for (i = 0; i < VREF_BITS; i = i + 1) begin
         vref_lane_q[i] <= csr_table[(PGW_TBL_LANE_VREF+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
       end
-    end
-  end
-
-  // Map the row to its VREF(CA) code
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_step_q <= {PGW_VCODE_W{1'b0}};
-      row_code_q <= {PGW_VCODE_W{1'b0}};
-    end else begin
-      row_step_q <= (vref_step_q[0] ? {1'b0, row_q} : {PGW_VCODE_W{1'b0}}) +
-          (vref_step_q[1] ? {row_q, 1'b0} : {PGW_VCODE_W{1'b0}});
-      row_code_q <= vref_start_q + row_step_q;
     end
   end
 
@@ -477,7 +487,7 @@ module pgw_cbt (
   wire [FIELD_W-1:0] cbt_off_data = field_data(
       cbt_lowest_q, cbt_width_q, cbt_base_q, {FIELD_W{1'b0}}
   );
-  wire [PGW_VCODE_W-1:0] exit_vref = cleanup_q ? saved_vref_q : row_code_q;
+  wire [PGW_VCODE_W-1:0] exit_vref = cleanup_q ? saved_vref_q : sweep_vref_code;
   wire [FIELD_W-1:0] exit_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, exit_vref}
   );
@@ -485,13 +495,10 @@ module pgw_cbt (
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
   );
 
-  // Map the DQ sample back to CA bits
-  reg [PGW_CA_W-1:0] fb_ca;
-  always @(*) begin
-    for (i = 0; i < PGW_CA_W; i = i + 1) begin
-      fb_ca[i] = rsp_data[fb_lane_q[i]];
-    end
-  end
+  // Use the short settle time for a change of at most one code
+  wire [PGW_VCODE_W-1:0] vload_up = sweep_vload_code - strobed_q;
+  wire [PGW_VCODE_W-1:0] vload_down = strobed_q - sweep_vload_code;
+  wire vload_near = (vload_up <= 7'd1) || (vload_down <= 7'd1);
 
   // Count responses in flight
   always @(posedge clk or negedge rst_n) begin
@@ -514,7 +521,7 @@ module pgw_cbt (
       entered_q <= 1'b0;
       cke_low_q <= 1'b0;
       vref_dirty_q <= 1'b0;
-    end else if (cmd_hs) begin
+    end else if (ctl_cmd_hs) begin
       if (cmd_op_q == PGW_OP_CKE_LO) begin
         cke_low_q <= 1'b1;
       end
@@ -549,34 +556,21 @@ module pgw_cbt (
       state_q <= S_IDLE;
       act_q <= 1'b0;
       cleanup_q <= 1'b0;
+      swept_q <= 1'b0;
       vref_value_q <= {PGW_VCODE_W{1'b0}};
+      strobed_q <= {PGW_VCODE_W{1'b0}};
+      vref_long_q <= 1'b1;
       mode_level_q <= MODE_OFF;
+      sweep_start_q <= 1'b0;
+      vload_done_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_op_q <= PGW_OP_WAIT;
       cmd_addr_q <= 6'd0;
       cmd_data_q <= 8'd0;
-      cmd_ca_q <= {PGW_CA_W{1'b0}};
       cmd_wait_q <= PGW_T_NONE;
       cmd_tag_q <= TAG_NONE;
       dly_valid_q <= 1'b0;
-      dly_op_q <= PGW_DLY_WRITE;
-      dly_group_q <= PGW_GRP_CA;
-      dly_mask_q <= {PGW_LANES{1'b0}};
-      dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
-      edge_start_q <= 1'b0;
-      edge_abort_q <= 1'b0;
-      prb_mask_q <= {PGW_LANES{1'b0}};
-      prb_codes_q <= {PGW_LANE_CODES_W{1'b0}};
-      prb_rsp_valid_q <= 1'b0;
-      prb_rsp_count_q <= {PGW_LANE_CNT_W{1'b0}};
-      left_q <= {PGW_TAP_W{1'b0}};
-      right_q <= {PGW_TAP_W{1'b0}};
-      centre_q <= {PGW_TAP_W{1'b0}};
-      flags_q <= {PGW_STAT_W{1'b0}};
-      pat_start_q <= 1'b0;
-      pat_clear_q <= 1'b0;
-      cmp_valid_q <= 1'b0;
-      cmp_ca_q <= {PGW_CA_W{1'b0}};
+      dly_op_q <= PGW_DLY_SNAPSHOT;
       dq_oe_q <= {PGW_DQ_W{1'b0}};
       dq_q <= {PGW_DQ_W{1'b0}};
       dqs_q <= {PGW_BYTES{1'b0}};
@@ -584,18 +578,14 @@ module pgw_cbt (
       ok_q <= 1'b0;
       err_q <= PGW_ERR_NONE;
     end else begin
-      edge_start_q <= 1'b0;
-      edge_abort_q <= 1'b0;
-      prb_rsp_valid_q <= 1'b0;
-      pat_start_q <= 1'b0;
-      pat_clear_q <= 1'b0;
-      cmp_valid_q <= 1'b0;
       dqs_q <= {PGW_BYTES{1'b0}};
       done_q <= 1'b0;
-      if (cmd_hs) begin
+      sweep_start_q <= 1'b0;
+      vload_done_q <= 1'b0;
+      if (ctl_cmd_hs) begin
         cmd_valid_q <= 1'b0;
       end
-      if (dly_hs) begin
+      if (dly_valid_q && dly_req_ready) begin
         dly_valid_q <= 1'b0;
       end
 
@@ -615,16 +605,12 @@ module pgw_cbt (
         state_q <= S_KILL_DRAIN;
         act_q <= 1'b0;
         cleanup_q <= 1'b0;
-        edge_abort_q <= 1'b1;
-        pat_clear_q <= 1'b1;
       end else if (abort_now) begin
-        // Stop the search and drain what is in flight
+        // Stop the searches and drain what is in flight
         state_q <= S_DRAIN;
         act_q <= 1'b0;
         cleanup_q <= 1'b1;
         err_q <= PGW_ERR_ABORTED;
-        edge_abort_q <= 1'b1;
-        pat_clear_q <= 1'b1;
       end else begin
         case (state_q)
           S_IDLE: begin
@@ -632,6 +618,7 @@ module pgw_cbt (
               state_q <= S_SNAP;
               act_q <= 1'b0;
               cleanup_q <= 1'b0;
+              swept_q <= 1'b0;
               mode_level_q <= MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -675,14 +662,14 @@ module pgw_cbt (
               cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              vref_value_q <= row_code_q;
-              state_q <= S_VREF_CAENT;
+              vref_value_q <= saved_vref_q;
+              vref_long_q <= 1'b1;
+              state_q <= S_CAENT;
               act_q <= 1'b0;
             end
           end
 
-          // Load VREF(CA) through the DQ lanes
-          S_VREF_CAENT: begin
+          S_CAENT: begin
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
               cmd_op_q <= PGW_OP_WAIT;
@@ -690,16 +677,32 @@ module pgw_cbt (
               cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              for (i = 0; i < VREF_BITS; i = i + 1) begin
-                dq_oe_q[vref_lane_q[i]] <= 1'b1;
-                dq_q[vref_lane_q[i]] <= vref_value_q[i];
-              end
-              state_q <= S_VREF_DS;
+              state_q <= S_VL_MARK;
               act_q   <= 1'b0;
             end
           end
 
-          S_VREF_DS: begin
+          // Load VREF(CA) through the DQ lanes. The zero wait marks the
+          // lane change on the command timeline, so the setup wait that
+          // follows counts from it.
+          S_VL_MARK: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_WAIT;
+              cmd_wait_q <= PGW_T_NONE;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              for (i = 0; i < VREF_BITS; i = i + 1) begin
+                dq_oe_q[vref_lane_q[i]] <= 1'b1;
+                dq_q[vref_lane_q[i]] <= vref_value_q[i];
+              end
+              state_q <= S_VL_DS;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_VL_DS: begin
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
               cmd_op_q <= PGW_OP_WAIT;
@@ -707,160 +710,57 @@ module pgw_cbt (
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               dqs_q[strobe_byte_q] <= 1'b1;
-              state_q <= S_VREF_DH;
+              strobed_q <= vref_value_q;
+              state_q <= S_VL_DH;
               act_q <= 1'b0;
             end
           end
 
-          S_VREF_DH: begin
+          S_VL_DH: begin
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
               cmd_op_q <= PGW_OP_WAIT;
               cmd_wait_q <= PGW_T_DHTRAIN;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_VREF_LONG;
+              state_q <= S_VL_SETTLE;
               act_q   <= 1'b0;
             end
           end
 
-          S_VREF_LONG: begin
+          S_VL_SETTLE: begin
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
               cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_VREFCA_LONG;
+              cmd_wait_q <= vref_long_q ? PGW_T_VREFCA_LONG : PGW_T_VREFCA_SHORT;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= cleanup_q ? S_EXIT_CKE : S_EDGE_START;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Search the bit
-          S_EDGE_START: begin
-            edge_start_q <= 1'b1;
-            state_q <= S_SEARCH;
-          end
-
-          S_SEARCH: begin
-            if (prb_hs) begin
-              prb_mask_q <= prb_req_mask;
-              prb_codes_q <= prb_req_codes;
-              state_q <= S_PRB_WRITE;
               act_q <= 1'b0;
-            end else if (search_end) begin
-              left_q   <= edge_left[bit_q*PGW_TAP_W+:PGW_TAP_W];
-              right_q  <= edge_right[bit_q*PGW_TAP_W+:PGW_TAP_W];
-              centre_q <= edge_centre[bit_q*PGW_TAP_W+:PGW_TAP_W];
-              flags_q  <= edge_status[bit_q*PGW_STAT_W+:PGW_STAT_W];
-              state_q  <= S_RESULT;
+              if (cleanup_q) begin
+                state_q <= S_EXIT_CKE;
+              end else begin
+                sweep_start_q <= !swept_q;
+                vload_done_q <= swept_q;
+                swept_q <= 1'b1;
+                state_q <= S_SWEEP;
+              end
             end
           end
 
-          // Write and apply the probe codes
-          S_PRB_WRITE: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              dly_group_q <= PGW_GRP_CA;
-              dly_mask_q <= prb_mask_q & {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
-              dly_codes_q <= prb_codes_q;
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_PRB_APPLY;
-              act_q   <= 1'b0;
-            end
-          end
-
-          S_PRB_APPLY: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_APPLY;
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_PRB_PAT;
-              act_q   <= 1'b0;
-            end
-          end
-
-          S_PRB_PAT: begin
-            pat_start_q <= 1'b1;
-            state_q <= S_PRB_PULSE;
-          end
-
-          // Send one pulse per generated trial and compare the feedback
-          S_PRB_PULSE: begin
-            if (gen_hs) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_CBT;
-              cmd_ca_q <= gen_data[PGW_CA_W-1:0];
-              cmd_wait_q <= PGW_T_CACD;
-              cmd_tag_q <= TAG_NONE;
-            end
-            if (rsp_valid) begin
-              cmp_valid_q <= 1'b1;
-              cmp_ca_q <= fb_ca;
-            end
-            if (res_valid) begin
-              prb_rsp_valid_q <= 1'b1;
-              prb_rsp_count_q <= res_count;
-              state_q <= S_SEARCH;
-            end
-          end
-
-          // Judge the trained bit
-          S_RESULT: begin
-            act_q <= 1'b0;
-            if (flags_q[PGW_EST_NO_PASS]) begin
-              err_q <= PGW_ERR_NO_PASS;
-              cleanup_q <= 1'b1;
-              state_q <= S_DRAIN;
-            end else if (flags_q[PGW_EST_BOUND]) begin
-              err_q <= PGW_ERR_BOUND;
-              cleanup_q <= 1'b1;
-              state_q <= S_DRAIN;
-            end else begin
-              state_q <= S_CTR_WRITE;
-            end
-          end
-
-          // Write the centre and the VREF(CA) mirror, then apply both
-          S_CTR_WRITE: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              dly_group_q <= PGW_GRP_CA;
-              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1} << bit_q;
-              dly_codes_q <= {PGW_LANES{centre_q}};
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_MIR_WRITE;
-              act_q   <= 1'b0;
-            end
-          end
-
-          S_MIR_WRITE: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              dly_group_q <= PGW_GRP_VREF_CA;
-              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1};
-              dly_codes_q <= {PGW_LANES{row_code_q}};
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_CTR_APPLY;
-              act_q   <= 1'b0;
-            end
-          end
-
-          S_CTR_APPLY: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_APPLY;
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_EXIT_CKE;
-              act_q   <= 1'b0;
+          // Serve the searches until they end
+          S_SWEEP: begin
+            if (sweep_vload_req) begin
+              vref_value_q <= sweep_vload_code;
+              vref_long_q <= !vload_near;
+              state_q <= S_VL_MARK;
+            end else if (sweep_done) begin
+              if (sweep_err == PGW_ERR_NONE) begin
+                state_q <= S_EXIT_CKE;
+              end else begin
+                err_q <= sweep_err;
+                cleanup_q <= 1'b1;
+                state_q <= S_DRAIN;
+              end
             end
           end
 
@@ -911,7 +811,7 @@ module pgw_cbt (
 
           // Let every request in flight finish before the cleanup
           S_DRAIN: begin
-            if (cmd_idle && dly_idle && !edge_busy && !edge_abort_q) begin
+            if (cmd_idle && dly_idle && !sweep_busy) begin
               act_q <= 1'b0;
               if (cke_low_q) begin
                 state_q <= S_CL_RESTORE;
@@ -947,7 +847,8 @@ module pgw_cbt (
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               vref_value_q <= saved_vref_q;
-              state_q <= S_VREF_CAENT;
+              vref_long_q <= 1'b1;
+              state_q <= S_CAENT;
               act_q <= 1'b0;
             end
           end
@@ -982,7 +883,7 @@ module pgw_cbt (
           // Release the lanes after a kill without reporting. The mode lane
           // stays high until the last CBT pulse has gone out and returned.
           S_KILL_DRAIN: begin
-            if (cmd_idle && dly_idle && !edge_busy && !edge_abort_q) begin
+            if (cmd_idle && dly_idle && !sweep_busy) begin
               mode_level_q <= MODE_OFF;
               dq_oe_q <= {PGW_DQ_W{1'b0}};
               dq_q <= {PGW_DQ_W{1'b0}};
@@ -1010,60 +911,122 @@ module pgw_cbt (
     end
   end
 
+  pgw_cbt_sweep u_sweep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_trials(trials_q),
+      .cfg_seed(seed_q),
+      .cfg_cs_pattern(cs_pattern_q),
+      .cfg_row_first(row_first_q),
+      .cfg_row_last(row_last_q),
+      .cfg_vref_start(vref_start_q),
+      .cfg_vref_step(vref_step_q),
+      .cfg_fb_lanes(fb_lanes_q),
+      .sweep_start(sweep_start_q),
+      .sweep_stop(sweep_stop),
+      .sweep_busy(sweep_busy),
+      .sweep_done(sweep_done),
+      .sweep_err(sweep_err),
+      .sweep_vload_req(sweep_vload_req),
+      .sweep_vload_code(sweep_vload_code),
+      .vload_done(vload_done_q),
+      .sweep_vref_code(sweep_vref_code),
+      .sweep_record(cbt_record),
+      .sweep_edge_info(cbt_edge_info),
+      .sweep_cmd_valid(sweep_cmd_valid),
+      .cmd_ready(cmd_ready && !cmd_valid_q),
+      .sweep_cmd_ca(sweep_cmd_ca),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data),
+      .sweep_dly_valid(sweep_dly_valid),
+      .dly_req_ready(dly_req_ready && !dly_valid_q),
+      .sweep_dly_op(sweep_dly_op),
+      .sweep_dly_group(sweep_dly_group),
+      .sweep_dly_mask(sweep_dly_mask),
+      .sweep_dly_codes(sweep_dly_codes),
+      .dly_rsp_valid(dly_rsp_valid),
+      .sweep_edge_start(cbt_edge_start),
+      .sweep_edge_abort(cbt_edge_abort),
+      .sweep_edge_lane_en(cbt_edge_lane_en),
+      .sweep_edge_seed(cbt_edge_seed),
+      .edge_busy(edge_busy),
+      .prb_req_valid(prb_req_valid),
+      .sweep_prb_req_ready(cbt_prb_req_ready),
+      .prb_req_mask(prb_req_mask),
+      .prb_req_codes(prb_req_codes),
+      .sweep_prb_rsp_valid(cbt_prb_rsp_valid),
+      .sweep_prb_rsp_count(cbt_prb_rsp_count),
+      .edge_done(edge_done),
+      .edge_left(edge_left),
+      .edge_right(edge_right),
+      .edge_centre(edge_centre),
+      .edge_status(edge_status),
+      .sweep_pat_start(cbt_pat_start),
+      .sweep_pat_clear(cbt_pat_clear),
+      .gen_valid(gen_valid),
+      .sweep_gen_ready(cbt_gen_ready),
+      .gen_data(gen_data),
+      .sweep_cmp_valid(cbt_cmp_valid),
+      .sweep_cmp_ca(sweep_cmp_ca),
+      .res_valid(res_valid),
+      .res_count(res_count),
+      .res_all_count(res_all_count),
+      .sweep_eye_row_we(cbt_eye_row_we),
+      .sweep_eye_row_addr(cbt_eye_row_addr),
+      .sweep_eye_row_data(cbt_eye_row_data),
+      .sweep_eye_row_clear(cbt_eye_row_clear),
+      .sweep_eye_req(cbt_eye_req),
+      .sweep_eye_trials(cbt_eye_trials),
+      .sweep_eye_cancel(cbt_eye_cancel),
+      .eye_row_lock(eye_row_lock),
+      .eye_done(eye_done),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_max(eye_res_max),
+      .eye_res_no_eye(eye_res_no_eye)
+  );
+
   // Step outputs
   assign cbt_done = done_q;
   assign cbt_ok = ok_q;
   assign cbt_err = err_q;
   assign cbt_busy = (state_q != S_IDLE);
-  assign cbt_edge_info = {4'd0, flags_q, 1'b0, centre_q, 1'b0, right_q, 1'b0, left_q};
 
-  // Command port outputs
-  assign cbt_cmd_valid = cmd_valid_q;
-  assign cbt_cmd_op = cmd_op_q;
+  // Command port outputs, CBT pulses from the searches
+  assign cbt_cmd_valid = port_cmd_valid;
+  assign cbt_cmd_op = port_cmd_op;
   assign cbt_cmd_rank = rank_q;
   assign cbt_cmd_addr = cmd_addr_q;
   assign cbt_cmd_data = cmd_data_q;
-  assign cbt_cmd_ca = cmd_ca_q;
-  assign cbt_cmd_wait_idx = cmd_wait_q;
+  assign cbt_cmd_ca = sweep_cmd_ca;
+  assign cbt_cmd_wait_idx = sweep_cmd_valid ? PGW_T_CACD : cmd_wait_q;
 
   // Delay register port outputs
-  assign cbt_dly_req_valid = dly_valid_q;
-  assign cbt_dly_req_op = dly_op_q;
+  assign cbt_dly_req_valid = port_dly_valid;
+  assign cbt_dly_req_op = dly_valid_q ? dly_op_q : sweep_dly_op;
   assign cbt_dly_req_rank = rank_q;
-  assign cbt_dly_req_group = dly_group_q;
-  assign cbt_dly_req_mask = dly_mask_q;
-  assign cbt_dly_req_codes = dly_codes_q;
+  assign cbt_dly_req_group = sweep_dly_group;
+  assign cbt_dly_req_mask = sweep_dly_mask;
+  assign cbt_dly_req_codes = sweep_dly_codes;
 
-  // Edge search outputs
-  assign cbt_edge_start = edge_start_q;
-  assign cbt_edge_abort = edge_abort_q;
-  assign cbt_edge_lane_en = {{(PGW_LANES - 1) {1'b0}}, 1'b1} << bit_q;
-  assign cbt_edge_seed = {PGW_LANES{seed_q}};
+  // Edge search configuration
   assign cbt_edge_coarse = coarse_q;
   assign cbt_edge_hyst = hyst_q;
   assign cbt_edge_thresh = thresh_q;
   assign cbt_edge_bound = bound_q;
-  assign cbt_prb_req_ready = prb_ready;
-  assign cbt_prb_rsp_valid = prb_rsp_valid_q;
-  assign cbt_prb_rsp_count = prb_rsp_count_q;
 
-  // Pattern outputs
-  assign cbt_pat_start = pat_start_q;
-  assign cbt_pat_clear = pat_clear_q;
+  // Pattern configuration
   assign cbt_pat_mode = pat_mode_q;
   assign cbt_pat_seed = pat_seed_q;
   assign cbt_pat_trials = trials_q;
   assign cbt_pat_beats = CA_BEATS;
   assign cbt_pat_lanes = CA_LANES;
   assign cbt_pat_lane_en = {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
-  assign cbt_gen_ready = gen_ready;
-  assign cbt_cmp_valid = cmp_valid_q;
-  assign cbt_cmp_data = {{(PGW_BEATS * PGW_LANES - PGW_CA_W) {1'b0}}, cmp_ca_q};
+  assign cbt_cmp_data = {{(PGW_BEATS * PGW_LANES - PGW_CA_W) {1'b0}}, sweep_cmp_ca};
 
   // Training sideband outputs
   assign cbt_dq_oe = dq_oe_q;
   assign cbt_dq = dq_q;
   assign cbt_dqs = dqs_q;
-
 
 endmodule

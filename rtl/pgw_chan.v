@@ -18,9 +18,10 @@ module pgw_chan (
     csr_bound,
     csr_pat_mode,
     csr_pat_seed,
-    csr_cbt_bit,
-    csr_cbt_row,
+    csr_cbt_row_first,
+    csr_cbt_row_last,
     csr_cbt_seed,
+    csr_cbt_cs_pattern,
     csr_vref_ca_start,
     csr_vref_ca_step,
     csr_vref_dq_start,
@@ -98,6 +99,19 @@ module pgw_chan (
     chan_evt_retrain,
     chan_evt_proto,
     chan_init_accept,
+    chan_eye_row_we,
+    chan_eye_row_addr,
+    chan_eye_row_data,
+    chan_eye_row_clear,
+    chan_eye_req,
+    chan_eye_trials,
+    chan_eye_cancel,
+    eye_row_lock,
+    eye_done,
+    eye_res_row,
+    eye_res_col,
+    eye_res_max,
+    eye_res_no_eye,
     chan_res_valid,
     res_ready,
     chan_res_we,
@@ -131,9 +145,10 @@ module pgw_chan (
   input wire [7:0] csr_bound;
   input wire [1:0] csr_pat_mode;
   input wire [22:0] csr_pat_seed;
-  input wire [2:0] csr_cbt_bit;
-  input wire [PGW_VROW_W-1:0] csr_cbt_row;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row_first;
+  input wire [PGW_VROW_W-1:0] csr_cbt_row_last;
   input wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  input wire [PGW_CA_W-1:0] csr_cbt_cs_pattern;
   input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
   input wire [1:0] csr_vref_ca_step;
   input wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
@@ -224,6 +239,21 @@ module pgw_chan (
   output wire chan_evt_proto;
   output wire chan_init_accept;
 
+  // Eye engine
+  output wire chan_eye_row_we;
+  output wire [PGW_VROW_W-1:0] chan_eye_row_addr;
+  output wire [15:0] chan_eye_row_data;
+  output wire chan_eye_row_clear;
+  output wire chan_eye_req;
+  output wire [PGW_CNT_W-1:0] chan_eye_trials;
+  output wire chan_eye_cancel;
+  input wire eye_row_lock;
+  input wire eye_done;
+  input wire [PGW_VROW_W-1:0] eye_res_row;
+  input wire [PGW_TAP_W-1:0] eye_res_col;
+  input wire [3:0] eye_res_max;
+  input wire eye_res_no_eye;
+
   // Results store port
   output wire chan_res_valid;
   input wire res_ready;
@@ -298,6 +328,7 @@ module pgw_chan (
   wire [PGW_ERR_W-1:0] cbt_err;
   wire cbt_busy;
   wire [31:0] cbt_edge_info;
+  wire [9*16-1:0] cbt_record;
   wire cbt_cmd_valid;
   wire [PGW_OP_W-1:0] cbt_cmd_op;
   wire cbt_cmd_rank;
@@ -484,7 +515,7 @@ module pgw_chan (
       .step_done(cbt_done),
       .step_ok(cbt_ok),
       .step_err(cbt_err),
-      .cbt_edge_info(cbt_edge_info),
+      .cbt_record(cbt_record),
       .seq_cmd_valid(seq_cmd_valid),
       .cmd_ready(cmd_ready),
       .seq_cmd_op(seq_cmd_op),
@@ -535,9 +566,10 @@ module pgw_chan (
       .clk(clk),
       .rst_n(rst_n),
       .csr_table(csr_table),
-      .csr_cbt_bit(csr_cbt_bit),
-      .csr_cbt_row(csr_cbt_row),
+      .csr_cbt_row_first(csr_cbt_row_first),
+      .csr_cbt_row_last(csr_cbt_row_last),
       .csr_cbt_seed(csr_cbt_seed),
+      .csr_cbt_cs_pattern(csr_cbt_cs_pattern),
       .csr_vref_ca_start(csr_vref_ca_start),
       .csr_vref_ca_step(csr_vref_ca_step),
       .csr_trials(csr_trials),
@@ -558,6 +590,7 @@ module pgw_chan (
       .cbt_err(cbt_err),
       .cbt_busy(cbt_busy),
       .cbt_edge_info(cbt_edge_info),
+      .cbt_record(cbt_record),
       .cbt_cmd_valid(cbt_cmd_valid),
       .cmd_ready(cmd_ready & owner_is_cbt),
       .cbt_cmd_op(cbt_cmd_op),
@@ -612,6 +645,20 @@ module pgw_chan (
       .cbt_cmp_data(cbt_cmp_data),
       .res_valid(res_valid),
       .res_count(res_count),
+      .res_all_count(res_all_count),
+      .cbt_eye_row_we(chan_eye_row_we),
+      .cbt_eye_row_addr(chan_eye_row_addr),
+      .cbt_eye_row_data(chan_eye_row_data),
+      .cbt_eye_row_clear(chan_eye_row_clear),
+      .cbt_eye_req(chan_eye_req),
+      .cbt_eye_trials(chan_eye_trials),
+      .cbt_eye_cancel(chan_eye_cancel),
+      .eye_row_lock(eye_row_lock),
+      .eye_done(eye_done),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_max(eye_res_max),
+      .eye_res_no_eye(eye_res_no_eye),
       .cbt_dq_oe(cbt_dq_oe),
       .cbt_dq(cbt_dq),
       .cbt_dqs(cbt_dqs)

@@ -28,7 +28,7 @@ module pgw_seq (
     step_done,
     step_ok,
     step_err,
-    cbt_edge_info,
+    cbt_record,
     seq_cmd_valid,
     cmd_ready,
     seq_cmd_op,
@@ -114,7 +114,7 @@ module pgw_seq (
   input wire step_done;
   input wire step_ok;
   input wire [PGW_ERR_W-1:0] step_err;
-  input wire [31:0] cbt_edge_info;
+  input wire [9*16-1:0] cbt_record;
 
   // Command port while the sequencer owns the engines
   output wire seq_cmd_valid;
@@ -224,7 +224,7 @@ module pgw_seq (
   reg [WHY_W-1:0] why_q;
   reg done_ok_q;
   reg [PGW_ERR_W-1:0] done_err_q;
-  reg [NUM_RANK*32-1:0] edge_q;
+  reg record_we_q;
 
   // Watchdog
   reg wd_on_q;
@@ -365,7 +365,7 @@ module pgw_seq (
       why_q <= WHY_NONE;
       done_ok_q <= 1'b0;
       done_err_q <= PGW_ERR_NONE;
-      edge_q <= {NUM_RANK * 32{1'b0}};
+      record_we_q <= 1'b0;
       wd_on_q <= 1'b0;
       wd_rem_q <= {PGW_TIME_W{1'b0}};
       own_dly_valid_q <= 1'b0;
@@ -433,7 +433,6 @@ module pgw_seq (
             en_q <= en_run;
             retry_limit_q <= csr_retry;
             run_fail_q <= 1'b0;
-            edge_q <= {NUM_RANK * 32{1'b0}};
             seq_done <= 1'b0;
             seq_failed <= 1'b0;
             seq_aborted <= 1'b0;
@@ -733,11 +732,9 @@ module pgw_seq (
         default: state_q <= ST_IDLE;
       endcase
 
-      // Keep the edges of each rank's last search
-      if (step_done && (state_q == ST_STEP_RUN || state_q == ST_STEP_CLEAN) &&
-          cur_step_q == PGW_STEP_CBT) begin
-        edge_q[cur_rank_q*32+:32] <= cbt_edge_info;
-      end
+      // Keep the record of each rank's last successful training
+      record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) &&
+          (cur_step_q == PGW_STEP_CBT);
     end
   end
 
@@ -771,7 +768,9 @@ module pgw_seq (
       .store_go_restore(store_go_restore_q),
       .store_sp(sp_q),
       .store_stop(store_stop_q),
-      .store_edge(edge_q),
+      .record_we(record_we_q),
+      .record_rank(cur_rank_q),
+      .record_data(cbt_record),
       .store_busy(store_busy),
       .store_cmd_valid(store_cmd_valid),
       .cmd_ready(cmd_ready),

@@ -8,7 +8,9 @@ module pgw_seq_res (
     store_go_restore,
     store_sp,
     store_stop,
-    store_edge,
+    record_we,
+    record_rank,
+    record_data,
     store_busy,
     store_cmd_valid,
     cmd_ready,
@@ -41,6 +43,9 @@ module pgw_seq_res (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
 
+  localparam integer RECORD_SLOTS = 9;
+  localparam integer RECORD_W = RECORD_SLOTS * 16;
+
   input wire clk;
   input wire rst_n;
 
@@ -55,10 +60,11 @@ module pgw_seq_res (
   input wire store_go_restore;
   input wire store_sp;
   input wire store_stop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The edge word carries spare bits between its fields
-  input wire [NUM_RANK*32-1:0] store_edge;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Training record of slots 54 to 62
+  input wire record_we;
+  input wire record_rank;
+  input wire [RECORD_W-1:0] record_data;
   output wire store_busy;
 
   // Command port
@@ -89,10 +95,7 @@ module pgw_seq_res (
   output wire [7:0] seq_res_addr;
   output reg [15:0] seq_res_wdata;
   input wire res_rvalid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Every restored slot is a code of at most seven bits
   input wire [15:0] res_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Store states
   localparam integer ST_W = 4;
@@ -127,8 +130,8 @@ module pgw_seq_res (
   localparam [PGW_SLOT_W-1:0] SLOT_VREF_CA = PGW_SLOT_VREF_CA[PGW_SLOT_W-1:0];
   localparam [PGW_SLOT_W-1:0] SLOT_VREF_DQ = PGW_SLOT_VREF_DQ[PGW_SLOT_W-1:0];
   localparam [PGW_SLOT_W-1:0] SLOT_HVREF = PGW_SLOT_HVREF[PGW_SLOT_W-1:0];
-  localparam [PGW_SLOT_W-1:0] SLOT_CBT_EDGE = PGW_SLOT_CBT_EDGE[PGW_SLOT_W-1:0];
-  localparam [PGW_SLOT_W-1:0] SLOT_CBT_STATUS = PGW_SLOT_CBT_STATUS[PGW_SLOT_W-1:0];
+  localparam [PGW_SLOT_W-1:0] SLOT_RECORD = PGW_SLOT_CBT_RECORD[PGW_SLOT_W-1:0];
+  localparam [PGW_SLOT_W-1:0] SLOT_RECORD_LAST = PGW_SLOT_CBT_LAST[PGW_SLOT_W-1:0];
   localparam [PGW_SLOT_W-1:0] SLOT_LAST = PGW_SLOT_VALID[PGW_SLOT_W-1:0];
   localparam integer LANE_W = PGW_SLOT_W;
 
@@ -234,20 +237,35 @@ module pgw_seq_res (
   wire [7:0] vref_ca_data = field_data(lowest_ca, width_ca, base_ca, vref_ca_q);
   wire [7:0] vref_dq_data = field_data(lowest_dq, width_dq, base_dq, vref_dq_q);
 
+  // Keep each rank's training record
+  reg [RECORD_W-1:0] record_q[0:NUM_RANK-1];
+  wire [PGW_SLOT_W-1:0] record_index = slot_q - SLOT_RECORD;
+  wire record_rank_ok = (NUM_RANK > 1) || !record_rank;
+  wire store_rank_ok = (NUM_RANK > 1) || !rank_q;
+  wire record_restore = (state_q == ST_R_RDATA) && res_rvalid && (slot_q > SLOT_LAST_CODE);
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        record_q[r] <= {RECORD_W{1'b0}};
+      end
+    end else if (record_we && record_rank_ok) begin
+      record_q[record_rank] <= record_data;
+    end else if (record_restore && store_rank_ok) begin
+      record_q[rank_q][record_index*16+:16] <= res_rdata;
+    end
+  end
+
   // Select the result word of the slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] edge_last = store_edge[NUM_RANK*32-1-:32];
-  wire [31:0] edge_info = (NUM_RANK > 1 && rank_q) ? edge_last : store_edge[31:0];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECORD_W-1:0] record_now = record_q[store_rank_ok?rank_q : 1'b0];
   reg [15:0] slot_word;
 
   always @* begin
     if (slot_q <= SLOT_LAST_CODE) begin
       slot_word = {{(16 - PGW_TAP_W) {1'b0}}, dly_rd_data};
-    end else if (slot_q == SLOT_CBT_EDGE) begin
-      slot_word = {1'b0, edge_info[14:8], 1'b0, edge_info[6:0]};
-    end else if (slot_q == SLOT_CBT_STATUS) begin
-      slot_word = {1'b0, edge_info[22:16], 4'b0000, edge_info[27:24]};
+    end else if (slot_q <= SLOT_RECORD_LAST) begin
+      slot_word = record_now[record_index*16+:16];
     end else if (slot_q == SLOT_LAST) begin
       slot_word = PGW_SLOT_VALID_MARK;
     end else begin
@@ -320,7 +338,16 @@ module pgw_seq_res (
           end
         end
         ST_R_RDATA: begin
-          if (res_rvalid) begin
+          if (res_rvalid && (slot_q > SLOT_LAST_CODE)) begin
+            if (slot_q == SLOT_RECORD_LAST) begin
+              store_dly_valid <= 1'b1;
+              store_dly_op <= PGW_DLY_APPLY;
+              state_q <= ST_R_APPLY;
+            end else begin
+              slot_q  <= slot_q + 1'b1;
+              state_q <= ST_R_NEXT;
+            end
+          end else if (res_rvalid) begin
             code_q <= res_rdata[PGW_TAP_W-1:0];
             if (slot_q == SLOT_VREF_CA) vref_ca_q <= res_rdata[PGW_VCODE_W-1:0];
             if (slot_q == SLOT_VREF_DQ) vref_dq_q <= res_rdata[PGW_VCODE_W-1:0];
@@ -337,14 +364,8 @@ module pgw_seq_res (
         end
         ST_R_WRSP: begin
           if (dly_rsp_valid) begin
-            if (slot_q == SLOT_LAST_CODE) begin
-              store_dly_valid <= 1'b1;
-              store_dly_op <= PGW_DLY_APPLY;
-              state_q <= ST_R_APPLY;
-            end else begin
-              slot_q  <= slot_q + 1'b1;
-              state_q <= ST_R_NEXT;
-            end
+            slot_q  <= slot_q + 1'b1;
+            state_q <= ST_R_NEXT;
           end
         end
 

@@ -15,6 +15,8 @@ rtl/pgw_seq_res.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
+rtl/pgw_cbt_sweep.v
+rtl/pgw_cbt_probe.v
 rtl/pgw_csr_res.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v

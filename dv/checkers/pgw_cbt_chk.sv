@@ -8,6 +8,7 @@ module pgw_cbt_chk #(
     parameter integer LANES = 18,
     parameter integer CODES_W = 126,
     parameter integer COUNTS_W = 72,
+    parameter integer CNT_W = 4,
     parameter integer DQ_W = 16,
     parameter integer BYTES = 2,
     parameter [OP_W-1:0] OP_WAIT = 0,
@@ -51,6 +52,14 @@ module pgw_cbt_chk #(
     input wire cbt_pat_clear,
     input wire res_valid,
     input wire [COUNTS_W-1:0] res_count,
+    input wire [CNT_W-1:0] res_all_count,
+    input wire [CNT_W-1:0] cbt_pat_trials,
+    input wire cbt_eye_row_we,
+    input wire cbt_eye_row_clear,
+    input wire cbt_eye_req,
+    input wire cbt_eye_cancel,
+    input wire eye_row_lock,
+    input wire eye_done,
     input wire [DQ_W-1:0] cbt_dq_oe,
     input wire [DQ_W-1:0] cbt_dq,
     input wire [BYTES-1:0] cbt_dqs
@@ -68,6 +77,8 @@ module pgw_cbt_chk #(
   reg probe_run;
   reg probe_result;
   reg [COUNTS_W-1:0] probe_count;
+  reg [CNT_W-1:0] probe_all_count;
+  reg eye_open;
 
   wire cmd_hs = cbt_cmd_valid && cmd_ready;
   wire dly_hs = cbt_dly_req_valid && dly_req_ready;
@@ -132,6 +143,7 @@ module pgw_cbt_chk #(
       probe_run <= 1'b0;
       probe_result <= 1'b0;
       probe_count <= '0;
+      probe_all_count <= '0;
     end else if (seq_step_kill || cbt_edge_abort) begin
       probe_open <= 1'b0;
       probe_run <= 1'b0;
@@ -154,6 +166,18 @@ module pgw_cbt_chk #(
       probe_run <= 1'b0;
       probe_result <= 1'b1;
       probe_count <= res_count;
+      probe_all_count <= res_all_count;
+    end
+  end
+
+  // Track the eye job from its request to its done pulse or cancel
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eye_open <= 1'b0;
+    end else if (cbt_eye_req) begin
+      eye_open <= 1'b1;
+    end else if (eye_done || cbt_eye_cancel) begin
+      eye_open <= 1'b0;
     end
   end
 
@@ -222,10 +246,49 @@ module pgw_cbt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cbt_prb_rsp_valid |-> probe_open)
   else $error("pgw_cbt: probe response without a probe");
 
+  // A probe with a pattern run answers with the lane counts or, for a
+  // column, the composite count on lane 0. A CS probe runs no pattern and
+  // counts at most the trials on lane 0.
+  wire [COUNTS_W-1:0] all_on_lane0 = COUNTS_W'(probe_all_count);
+  wire [COUNTS_W-1:0] cs_limit = COUNTS_W'(cbt_pat_trials);
+
   a_probe_rsp_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbt_prb_rsp_valid |-> (probe_result && (cbt_prb_rsp_count == probe_count)))
-  else $error("pgw_cbt: probe answered without the result of a run started for it");
+      cbt_prb_rsp_valid && probe_result |->
+      ((cbt_prb_rsp_count == probe_count) || (cbt_prb_rsp_count == all_on_lane0)))
+  else $error("pgw_cbt: probe answered with counts other than its own run's");
+
+  a_probe_rsp_cs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_prb_rsp_valid && !probe_result |-> !probe_run && (cbt_prb_rsp_count <= cs_limit))
+  else $error("pgw_cbt: CS probe answered with more passes than trials");
+
+  // Eye engine handshakes
+  a_eye_req_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_eye_req |-> !eye_row_lock && !eye_open)
+  else $error("pgw_cbt: eye job asked for while the row store is locked");
+
+  a_eye_row_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cbt_eye_row_we || cbt_eye_row_clear) |-> !eye_row_lock && !eye_open)
+  else $error("pgw_cbt: row store written while locked");
+
+  a_eye_cancel_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_eye_cancel |-> eye_open)
+  else $error("pgw_cbt: eye job cancelled with no job open");
+
+  a_eye_kill_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_step_kill && cbt_busy && !kill_drain && eye_open && !eye_done |=> cbt_eye_cancel)
+  else $error("pgw_cbt: kill left the eye job running");
+
+  a_eye_done_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_done |-> !eye_open)
+  else $error("pgw_cbt: step done with its eye job open");
+
+  a_eye_idle_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !cbt_busy |-> !eye_open || eye_done)
+  else $error("pgw_cbt: idle with its eye job open");
 
   a_probe_one :
   assert property (@(posedge clk) disable iff (!rst_n) prb_hs |-> !probe_open)
@@ -321,6 +384,7 @@ bind pgw_cbt pgw_cbt_chk #(
     .LANES(PGW_LANES),
     .CODES_W(PGW_LANE_CODES_W),
     .COUNTS_W(PGW_LANE_CNT_W),
+    .CNT_W(PGW_CNT_W),
     .DQ_W(PGW_DQ_W),
     .BYTES(PGW_BYTES),
     .OP_WAIT(PGW_OP_WAIT),
@@ -364,6 +428,14 @@ bind pgw_cbt pgw_cbt_chk #(
     .cbt_pat_clear(cbt_pat_clear),
     .res_valid(res_valid),
     .res_count(res_count),
+    .res_all_count(res_all_count),
+    .cbt_pat_trials(cbt_pat_trials),
+    .cbt_eye_row_we(cbt_eye_row_we),
+    .cbt_eye_row_clear(cbt_eye_row_clear),
+    .cbt_eye_req(cbt_eye_req),
+    .cbt_eye_cancel(cbt_eye_cancel),
+    .eye_row_lock(eye_row_lock),
+    .eye_done(eye_done),
     .cbt_dq_oe(cbt_dq_oe),
     .cbt_dq(cbt_dq),
     .cbt_dqs(cbt_dqs)

@@ -20,6 +20,8 @@ module pgw_seq_chk #(
     input wire seq_step_kill,
     input wire step_busy,
     input wire step_done,
+    input wire step_ok,
+    input wire record_we_q,
     input wire seq_cmd_valid,
     input wire cmd_ready,
     input wire [3:0] seq_cmd_op,
@@ -48,6 +50,7 @@ module pgw_seq_chk #(
   localparam [2:0] OWNER_SEQ = 3'd0;
   localparam [2:0] OWNER_CBT = 3'd1;
   localparam [3:0] OP_CBT = 4'd4;
+  localparam [3:0] STEP_CBT = 4'd1;
   localparam [5:0] SLOT_VALID = 6'd63;
   localparam [15:0] VALID_MARK = 16'hA5C3;
   localparam integer TIME_W = 24;
@@ -221,6 +224,12 @@ module pgw_seq_chk #(
       seq_res_valid && seq_res_we && seq_res_addr[5:0] == SLOT_VALID
       |-> seq_res_wdata == VALID_MARK);
 
+  // Replace a rank's training record only after a successful CBT step
+  a_record_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_we_q |-> $past(step_done && step_ok && (seq_step_id == STEP_CBT)))
+  else $error("pgw_seq: training record replaced without a successful CBT step");
+
   a_res_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_res_valid |-> seq_res_addr[7] < NUM_RANK);
@@ -247,6 +256,8 @@ bind pgw_seq pgw_seq_chk #(
     .seq_step_kill(seq_step_kill),
     .step_busy(step_busy),
     .step_done(step_done),
+    .step_ok(step_ok),
+    .record_we_q(record_we_q),
     .seq_cmd_valid(seq_cmd_valid),
     .cmd_ready(cmd_ready),
     .seq_cmd_op(seq_cmd_op),

@@ -6,3 +6,4 @@ dv/tb/tb_top.sv
 -f dv/checkers/checkers.f
 dv/model/pgw_ref.c
 dv/model/pgw_ref_cbt.c
+dv/model/pgw_ref_eye.c

@@ -51,6 +51,33 @@ import "DPI-C" function int pgw_ref_cbt_result(
   input int what,
   input int index
 );
+import "DPI-C" function int pgw_ref_eye_reset(input int id);
+import "DPI-C" function int pgw_ref_eye_row(
+  input int id,
+  input int row,
+  input int entry
+);
+import "DPI-C" function int pgw_ref_eye_run(
+  input int id,
+  input int trials,
+  input int r0,
+  input int r1,
+  input int r2,
+  input int r3,
+  input int r4,
+  input int k0,
+  input int k1,
+  input int k2,
+  input int k3,
+  input int k4,
+  input int value_margin,
+  input int run_margin,
+  input int min
+);
+import "DPI-C" function int pgw_ref_eye_result(
+  input int id,
+  input int what
+);
 
 // Model items
 localparam integer CBT2D_CFG_TRIAL = 0;
@@ -93,9 +120,6 @@ localparam integer CBT2D_RES_SLOT = 8;
 localparam integer CBT2D_RES_CH_EDGE = 9;
 localparam integer CBT2D_RES_NONEMPTY = 10;
 
-// Register offsets of the eye windows
-localparam [15:0] CBT2D_REG_CH_EYE = 16'h0014;
-localparam [15:0] CBT2D_REG_EYE_ROWS = 16'h4000;
 
 // Printed mismatches per rank
 localparam integer CBT2D_PRINT_LIMIT = 12;
@@ -176,14 +200,26 @@ function automatic integer cbt2d_feedback(input logic [15:0] sample);
   return value;
 endfunction
 
-// Run the eye job on the model's row store
+// Run the eye job on the model's row store with the eye registers of the test
 task automatic cbt2d_eye_job(input integer c, input integer r, output integer row,
                              output integer col, output integer max, output integer no_eye);
-  row = 0;
-  col = 0;
-  max = 0;
-  no_eye = 1;
-  fail($sformatf("ch%0d rank%0d: the eye reference model is not in the testbench yet", c, r));
+  integer id;
+  integer i;
+  id = cbt2d_id(c, r);
+  void'(pgw_ref_eye_reset(id));
+  for (i = 0; i < 64; i = i + 1)
+    void'(pgw_ref_eye_row(id, i, pgw_ref_cbt_result(id, CBT2D_RES_ROW_ENTRY, i)));
+  void'(pgw_ref_eye_run(id, cfg_trials, cfg_eye[0] & 'hFF, (cfg_eye[0] >> 8) & 'hFF,
+                        (cfg_eye[0] >> 16) & 'hFF, (cfg_eye[0] >> 24) & 'hFF, cfg_eye[1] & 'hFF,
+                        cfg_eye[2] & 'hFF, (cfg_eye[2] >> 8) & 'hFF, (cfg_eye[2] >> 16) & 'hFF,
+                        (cfg_eye[2] >> 24) & 'hFF, cfg_eye[3] & 'hFF, cfg_eye[4] & 'hF,
+                        (cfg_eye[4] >> 8) & 'h7F, (cfg_eye[4] >> 16) & 'hF));
+  row = pgw_ref_eye_result(id, 0);
+  col = pgw_ref_eye_result(id, 1);
+  max = pgw_ref_eye_result(id, 2);
+  no_eye = pgw_ref_eye_result(id, 3);
+  $display("cbt2d: ch%0d rank%0d eye job in the model: row %0d column %0d max %0d no eye %0d", c, r,
+           row, col, max, no_eye);
 endtask
 
 // Describe the expected next pulse
@@ -431,7 +467,7 @@ task automatic cbt2d_check_rows(input integer c, input integer r);
   integer row;
   reg [31:0] v;
   for (row = 0; row < 64; row = row + 1) begin
-    reg_read(CBT2D_REG_EYE_ROWS + 16'(4 * (c * 64 + row)), v);
+    reg_read(PGW_REG_EYE_ROWS_BASE + 16'(4 * (c * 64 + row)), v);
     check_eq($sformatf("ch%0d row store row %0d (rank %0d sweep)", c, row, r), v,
              cbt2d_rows[c][r][row]);
   end
@@ -440,7 +476,7 @@ endtask
 // Check CH_EYE and CH_EDGE against the model's last run of one rank
 task automatic cbt2d_check_status(input integer c, input integer r, input cbt2d_t res);
   reg [31:0] v;
-  reg_read(ch_reg(c, CBT2D_REG_CH_EYE), v);
+  reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
   if (res.no_eye)
     check_eq($sformatf("ch%0d CH_EYE", c), v, res.eye_max << 16 | (1 << 24) | (1 << 31));
   else

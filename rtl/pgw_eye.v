@@ -99,6 +99,7 @@ module pgw_eye (
 
   wire job_run = (state_q == ES_FILL) || (state_q == ES_ROW) || (state_q == ES_COL) ||
       (state_q == ES_ARG);
+  wire fill_run = state_q == ES_FILL;
 
   // Requests and cancels that count
   wire [NUM_CH-1:0] req_take = chan_eye_req & ~lock_q & ~chan_eye_cancel;
@@ -161,7 +162,7 @@ module pgw_eye (
     fill_col  = {PGW_EYE_COL_W{1'b0}};
     for (ix = 0; ix < PGW_EYE_CELLS_PER_WORD; ix = ix + 1) begin
       fill_col = {fill_idx_q[PGW_EYE_QUARTER_W-1:0], ix[PGW_EYE_CELL_IDX_W-1:0]};
-      if (state_q == ES_FILL && !fill_empty && fill_col >= fill_left && fill_col <= fill_right) begin
+      if (fill_run && !fill_empty && fill_col >= fill_left && fill_col <= fill_right) begin
         fill_word[ix*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] = job_trials_q;
       end
     end
@@ -200,7 +201,7 @@ module pgw_eye (
   wire grant_wr = filt_wr_req;
   wire grant_rd = rd_want && !grant_wr;
   wire grant_dbg = dbg_want && !grant_wr && !grant_rd;
-  wire grant_fill = ((state_q == ES_FILL) || (state_q == ES_CLEAR)) && !grant_dbg;
+  wire grant_fill = (fill_run || (state_q == ES_CLEAR)) && !grant_dbg;
   wire fill_last = grant_fill && (fill_idx_q == WORD_LAST);
 
   reg ram_ce_q;
@@ -289,7 +290,7 @@ module pgw_eye (
   assign eye_map_rdata = ram_rdata[dbg_lane_q*LANE_W+:LANE_W];
 
   // Phase sequence
-  wire fill_end = (state_q == ES_FILL) && fill_last;
+  wire fill_end = fill_run && fill_last;
   wire row_end = (state_q == ES_ROW) && filt_done;
   wire col_end = (state_q == ES_COL) && filt_done;
   wire arg_end = (state_q == ES_ARG) && arg_done;

@@ -680,12 +680,14 @@ fill            256
 row pass        8,200
 column pass     8,250
 argmax          2,120
-whole job       18,850
 ==============  ==========================================
 
-Debug reads of the map that arrive during the fill each add one clock to the
-job. Debug reads in the other phases take RAM clocks that the engine does not
-use and add nothing.
+On an idle engine, the done pulse comes exactly 18,826 clocks after the clock
+of the request. Each debug read of the map that takes the RAM during the fill
+adds one clock. Debug reads in the other phases take RAM clocks that the engine
+does not use and add nothing. On an idle engine the fill begins two clocks
+after the request. The fill of a queued job begins one clock after the done
+pulse of the job before it, or two clocks after that job's cancel.
 
 Debug reads
 ~~~~~~~~~~~

@@ -21,6 +21,11 @@
 #define PGW_DEFAULT_CODE        0x0038u
 #define PGW_BLACKOUT_LIMIT      0x003Cu
 #define PGW_STEP_LIMIT          0x0040u
+#define PGW_EYE_ROW_LO          0x0044u
+#define PGW_EYE_ROW_HI          0x0048u
+#define PGW_EYE_COL_LO          0x004Cu
+#define PGW_EYE_COL_HI          0x0050u
+#define PGW_EYE_CFG             0x0054u
 
 /* Watchdog bounds, WDOG[0] to WDOG[8] per step and WDOG[9] for cleanup */
 #define PGW_WDOG_BASE           0x0080u
@@ -36,18 +41,32 @@
 #define PGW_CH_BLACKOUT_OFS     0x0008u
 #define PGW_CH_TIME_OFS         0x000Cu
 #define PGW_CH_EDGE_OFS         0x0010u
+#define PGW_CH_EYE_OFS          0x0014u
 #define PGW_CH_REG(c, ofs)      (PGW_CH_BASE + PGW_CH_STRIDE * (unsigned)(c) + (ofs))
 #define PGW_CH_STATE(c)         PGW_CH_REG((c), PGW_CH_STATE_OFS)
 #define PGW_CH_STEP_STATUS(c)   PGW_CH_REG((c), PGW_CH_STEP_STATUS_OFS)
 #define PGW_CH_BLACKOUT(c)      PGW_CH_REG((c), PGW_CH_BLACKOUT_OFS)
 #define PGW_CH_TIME(c)          PGW_CH_REG((c), PGW_CH_TIME_OFS)
 #define PGW_CH_EDGE(c)          PGW_CH_REG((c), PGW_CH_EDGE_OFS)
+#define PGW_CH_EYE(c)           PGW_CH_REG((c), PGW_CH_EYE_OFS)
 
 /* Table and results windows */
 #define PGW_TABLE_BASE          0x1000u
 #define PGW_TABLE(i)            (PGW_TABLE_BASE + 4u * (unsigned)(i))
 #define PGW_RESULTS_BASE        0x2000u
 #define PGW_RESULTS(a)          (PGW_RESULTS_BASE + 4u * (unsigned)(a))
+
+/* Eye map window, index i < 1024 reads bits [32*(i%4) +: 32] of map RAM word i/4 */
+#define PGW_EYE_MAP_BASE        0x3000u
+#define PGW_EYE_MAP_WORDS       1024u
+#define PGW_EYE_MAP(i)          (PGW_EYE_MAP_BASE + 4u * (unsigned)(i))
+#define PGW_EYE_MAP_CELL(r, x)  PGW_EYE_MAP(16u * (unsigned)(r) + (unsigned)(x) / 8u)
+#define PGW_EYE_MAP_CELL_SHIFT(x) (4u * ((unsigned)(x) % 8u))
+#define PGW_EYE_MAP_CELL_MASK   0xFu
+
+/* Eye row-store window, one entry per channel and VREF row */
+#define PGW_EYE_ROWS_BASE       0x4000u
+#define PGW_EYE_ROWS(c, row)    (PGW_EYE_ROWS_BASE + 4u * (64u * (unsigned)(c) + (unsigned)(row)))
 
 /* Reset values */
 #define PGW_ID_VALUE            0x50470001u
@@ -58,7 +77,12 @@
 #define PGW_TRIAL_CFG_RESET     0x00403888u
 #define PGW_PAT_CFG_RESET       0x00005A02u
 #define PGW_RETRY_CFG_RESET     0x00000002u
-#define PGW_CBT_CFG_RESET       0x00402000u
+#define PGW_CBT_CFG_RESET       0x2A403F00u
+#define PGW_EYE_TAPS_LO_RESET   0x10181004u
+#define PGW_EYE_TAPS_HI_RESET   0x00000004u
+#define PGW_EYE_CFG_RESET       0x00040401u
+#define PGW_CH_EYE_RESET        0x00000000u
+#define PGW_EYE_ROWS_RESET      0x00008000u
 #define PGW_VREF_MAP_RESET      0x00000100u
 #define PGW_DEFAULT_CODE_RESET  0x00000040u
 #define PGW_BLACKOUT_LIMIT_RESET 0x00000040u
@@ -128,12 +152,47 @@
 #define PGW_RETRY_MASK              0x0000000Fu
 
 /* CBT_CFG fields */
-#define PGW_CBT_BIT_SHIFT           0u
-#define PGW_CBT_BIT_MASK            0x00000007u
-#define PGW_CBT_ROW_SHIFT           8u
-#define PGW_CBT_ROW_MASK            0x00003F00u
+#define PGW_CBT_ROW_FIRST_SHIFT     0u
+#define PGW_CBT_ROW_FIRST_MASK      0x0000003Fu
+#define PGW_CBT_ROW_LAST_SHIFT      8u
+#define PGW_CBT_ROW_LAST_MASK       0x00003F00u
 #define PGW_CBT_SEED_SHIFT          16u
 #define PGW_CBT_SEED_MASK           0x007F0000u
+#define PGW_CBT_CS_PATTERN_SHIFT    24u
+#define PGW_CBT_CS_PATTERN_MASK     0x3F000000u
+
+/* Eye filter taps, signed 8-bit with 6 fractional bits; EYE_*_LO holds taps 0 to 3 */
+#define PGW_EYE_TAP_SHIFT(k)        (8u * ((unsigned)(k) % 4u))
+#define PGW_EYE_TAP_MASK(k)         (0xFFu << PGW_EYE_TAP_SHIFT(k))
+#define PGW_EYE_TAP_FRAC_BITS       6u
+
+/* EYE_CFG fields */
+#define PGW_EYE_VALUE_MARGIN_SHIFT  0u
+#define PGW_EYE_VALUE_MARGIN_MASK   0x0000000Fu
+#define PGW_EYE_RUN_MARGIN_SHIFT    8u
+#define PGW_EYE_RUN_MARGIN_MASK     0x00007F00u
+#define PGW_EYE_MIN_SHIFT           16u
+#define PGW_EYE_MIN_MASK            0x000F0000u
+
+/* CH_EYE fields */
+#define PGW_CHE_ROW_SHIFT           0u
+#define PGW_CHE_ROW_MASK            0x0000003Fu
+#define PGW_CHE_COL_SHIFT           8u
+#define PGW_CHE_COL_MASK            0x00007F00u
+#define PGW_CHE_MAX_SHIFT           16u
+#define PGW_CHE_MAX_MASK            0x000F0000u
+#define PGW_CHE_NO_EYE_SHIFT        24u
+#define PGW_CHE_NO_EYE_MASK         0x01000000u
+#define PGW_CHE_VALID_SHIFT         31u
+#define PGW_CHE_VALID_MASK          0x80000000u
+
+/* Eye row-store entry */
+#define PGW_EYE_LEFT_SHIFT          0u
+#define PGW_EYE_LEFT_MASK           0x007Fu
+#define PGW_EYE_RIGHT_SHIFT         7u
+#define PGW_EYE_RIGHT_MASK          0x3F80u
+#define PGW_EYE_CLIPPED_MASK        0x4000u
+#define PGW_EYE_EMPTY_MASK          0x8000u
 
 /* VREF_CA_MAP, VREF_DQ_MAP and HVREF_MAP fields */
 #define PGW_VMAP_START_SHIFT        0u

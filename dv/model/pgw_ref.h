@@ -124,6 +124,8 @@ int pgw_ref_pat_count(int id, int lane);
 #define PGW_REF_CBT_RES_SLOT 8
 #define PGW_REF_CBT_RES_CH_EDGE 9
 #define PGW_REF_CBT_RES_NONEMPTY 10
+#define PGW_REF_CBT_RES_REACHED 11
+#define PGW_REF_CBT_RES_ROWS_DONE 12
 
 /* Results store slots */
 #define PGW_REF_CBT_SLOT_CS 6

@@ -38,6 +38,7 @@ struct cbt_rank {
 
     /* Progress */
     int phase;
+    int reached;
     int error;
     int codes[CODE_BITS];
     int vref;
@@ -115,8 +116,16 @@ static void note_edge(struct cbt_rank *rank, int id, int lane)
     rank->edge_status = pgw_ref_edge_result(eid, PGW_REF_EDGE_STATUS);
 }
 
+/* Remember the furthest phase that a run reached */
+static void note_reached(struct cbt_rank *rank)
+{
+    if (rank->phase < PGW_REF_CBT_PHASE_FAILED && rank->phase > rank->reached)
+        rank->reached = rank->phase;
+}
+
 static void fail_run(struct cbt_rank *rank, int error)
 {
+    note_reached(rank);
     rank->error = error;
     rank->phase = PGW_REF_CBT_PHASE_FAILED;
 }
@@ -308,6 +317,7 @@ static void advance(struct cbt_rank *rank, int id)
     int lane;
 
     for (;;) {
+        note_reached(rank);
         if (rank->phase == PGW_REF_CBT_PHASE_DONE || rank->phase == PGW_REF_CBT_PHASE_FAILED)
             return;
         if (refresh_active(rank, id)) {
@@ -362,6 +372,7 @@ static void advance(struct cbt_rank *rank, int id)
                 rank->codes[lane] = rank->final_codes[lane];
             }
             rank->phase = PGW_REF_CBT_PHASE_DONE;
+            note_reached(rank);
             return;
         default:
             return;
@@ -589,6 +600,10 @@ int pgw_ref_cbt_result(int id, int what, int index)
                ((rank->edge_centre & 0x7F) << 16) | ((rank->edge_status & 0xF) << 24);
     case PGW_REF_CBT_RES_NONEMPTY:
         return rank->nonempty_rows;
+    case PGW_REF_CBT_RES_REACHED:
+        return rank->reached;
+    case PGW_REF_CBT_RES_ROWS_DONE:
+        return rank->reached >= PGW_REF_CBT_PHASE_SWEEP ? rank->row - rank->row_first : 0;
     default:
         return -1;
     }

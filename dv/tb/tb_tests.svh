@@ -430,6 +430,9 @@ integer watch_vref[MAX_CH][MAX_RANK];
 integer watch_cs[MAX_CH][MAX_RANK];
 integer watch_ca[MAX_CH][MAX_RANK][PGW_CA_W];
 integer watch_entry[MAX_CH][MAX_RANK];
+integer watch_entry_last[MAX_CH][MAX_RANK];
+integer watch_sweep_end[MAX_CH][MAX_RANK];
+integer watch_job_end[MAX_CH][MAX_RANK];
 integer watch_exit[MAX_CH][MAX_RANK];
 integer watch_clocks[MAX_CH][MAX_RANK][2];
 reg watch_prev_cke[MAX_CH][MAX_RANK];
@@ -448,6 +451,9 @@ initial begin : watch_init
       watch_last_pulse[c][r] = 0;
       watch_vref[c][r] = -1;
       watch_entry[c][r] = -1;
+      watch_entry_last[c][r] = -1;
+      watch_sweep_end[c][r] = -1;
+      watch_job_end[c][r] = -1;
       watch_exit[c][r] = 0;
       watch_clocks[c][r][0] = 0;
       watch_clocks[c][r][1] = 0;
@@ -495,6 +501,12 @@ always @(negedge clk) begin : cbt_watch
         if (dqs_now === 1'b1 && watch_prev_dqs[c] !== 1'b1) begin
           watch_strobes[c][r] = watch_strobes[c][r] + 1;
           watch_row_pulses[c][r] = 0;
+
+          // Note the end of the sweep at the load of the chosen row
+          if (watch_strobes[c][r] == 2 + row_count()) begin
+            watch_sweep_end[c][r] = watch_last_pulse[c][r];
+            watch_job_end[c][r]   = cyc;
+          end
           watch_vref[c][r] = lanes_vref_code(c);
         end
         if (phy_dfi_cs[c*CMD_W+r] === 1'b1) begin
@@ -517,7 +529,8 @@ always @(negedge clk) begin : cbt_watch
         if (ma == tb_pkg::tbl_field_ma(tb_pkg::F_CBT)) begin
           if (tb_pkg::tbl_field_get(tb_pkg::F_CBT, op) != 0) begin
             watch_entry[c][r] = cyc;
-            watch_exit[c][r]  = 0;
+            watch_entry_last[c][r] = cyc;
+            watch_exit[c][r] = 0;
           end else if (watch_entry[c][r] >= 0) begin
             watch_exit[c][r] = 1;
           end
@@ -722,7 +735,8 @@ endfunction
 
 // Check one rank's stored set against itself, the model and the device's true centres
 task automatic check_rank_set(input integer c, input integer r, input integer sp,
-                              input integer slot[64], input cbt2d_t m, inout integer misses);
+                              input integer slot[64], input cbt2d_t m, input bit judge,
+                              inout integer misses);
   integer i;
   integer row;
   integer offset;
@@ -767,7 +781,7 @@ task automatic check_rank_set(input integer c, input integer r, input integer sp
   // The device model's true centres
   for (i = 0; i < EYE_BITS; i = i + 1) begin
     offset = ((i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS]) - q_true_centre[c][r][i];
-    if (offset > CENTRE_TOLERANCE || offset < -CENTRE_TOLERANCE) begin
+    if (judge && (offset > CENTRE_TOLERANCE || offset < -CENTRE_TOLERANCE)) begin
       fail($sformatf("%0s %0s trained %0d taps from the true centre %0d", who,
                      (i < PGW_CA_W) ? $sformatf("CA%0d", i) : "CS", offset, q_true_centre[c][r][i]));
       misses = misses + 1;
@@ -775,10 +789,10 @@ task automatic check_rank_set(input integer c, input integer r, input integer sp
   end
 
   // The chosen row opens the composite eye nearly as wide as the widest row
-  if (q_true_row[c][r] < 0) begin
+  if (judge && q_true_row[c][r] < 0) begin
     fail($sformatf("%0s no row opens the device model's composite eye", who));
     misses = misses + 1;
-  end else begin
+  end else if (judge) begin
     query_openings(c, r, row_code(row), row_code(q_true_row[c][r]), open_chosen, open_best);
     if (open_chosen < open_best - OPENING_TOLERANCE) begin
       fail($sformatf("%0s chosen row %0d opens %0.1f taps, true row %0d opens %0.1f", who, row,
@@ -808,127 +822,134 @@ task automatic check_row_store(input integer c, input integer slot[64]);
            (slot[55] >> 8) & 'h7F);
 endtask
 
-// Check every channel and its devices after a successful training
-task automatic check_trained(input integer sp, input bit cold);
-  integer c;
+// Check one channel and its devices after a successful training, accuracy misses counted
+task automatic check_trained_ch(input integer c, input integer sp, input bit cold,
+                                input bit judge, inout integer misses);
   integer r;
-  integer misses;
   integer slot[64];
   integer last_slot[64];
   reg [31:0] v;
   reg [31:0] irq_status;
   cbt2d_t m;
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  trained_sp[c] = trained_sp[c] | (1 << sp);
+  reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+  check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], sp));
+  reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+  check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
+           cold ? PGW_SST_OK : PGW_SST_NOT_RUN, PGW_SST_OK, PGW_SST_DISABLED));
+  reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+  $display("ch%0d: training run took %0d DFI clocks (CH_TIME)", c, v);
+  if (v == 0) fail($sformatf("ch%0d CH_TIME is zero after a training run", c));
+  if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
+  if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    cbt2d_analyse(c, r, m);
+    read_results_set(c, r, sp, slot);
+    $display(
+        "ch%0d rank%0d: %0d sessions, %0d pulses, CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d), column %0d, max %0d, %0d rows with a pass, CBT %0d clocks",
+        c, r, watch_sessions[c][r], m.trials, slot[0], slot[1], slot[2], slot[3], slot[4],
+        slot[5], slot[6], slot[54] & 'h3F, slot[PGW_SLOT_VREF_CA], (slot[54] >> 8) & 'h7F,
+        slot[55] & 'hF, (slot[55] >> 8) & 'h7F, watch_clocks[c][r][sp]);
+    $display("ch%0d rank%0d: true centres CA %0d %0d %0d %0d %0d %0d CS %0d, true row %0d", c, r,
+             q_true_centre[c][r][0], q_true_centre[c][r][1], q_true_centre[c][r][2],
+             q_true_centre[c][r][3], q_true_centre[c][r][4], q_true_centre[c][r][5],
+             q_true_centre[c][r][6], q_true_row[c][r]);
+    if (m.sessions != 1)
+      fail($sformatf("ch%0d rank%0d: %0d CBT sessions in the model, expected 1", c, r, m.sessions));
+    if (m.complete == 0)
+      fail($sformatf("ch%0d rank%0d: the model's flow did not reach the final codes", c, r));
+    check_rank_set(c, r, sp, slot, m, judge, misses);
+    expect_slots(c, r, slot);
+    check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+    check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+    check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+             slot[PGW_SLOT_VREF_CA]);
+    last_slot = slot;
+  end
+  check_phy_codes(c);
+
+  // The last rank's re-centering of CA0 and its eye job
+  reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
+  check_eq($sformatf("ch%0d CH_EDGE", c), v,
+           (last_slot[56] & 'h7F) | (((last_slot[56] >> 8) & 'h7F) << 8) |
+               (edge_centre(last_slot[56]) << 16) | (((last_slot[56] >> 7) & 1) << 25) |
+               (((last_slot[56] >> 15) & 1) << 26));
+  reg_read(ch_reg(c, CH_EYE_OFS), v);
+  check_eq($sformatf("ch%0d CH_EYE", c), v,
+           (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |
+               ((last_slot[55] & 'hF) << 16) | (1 << 31));
+  check_row_store(c, last_slot);
+endtask
+
+// Check every channel and its devices after a successful training
+task automatic check_trained(input integer sp, input bit cold);
+  integer c;
+  integer misses;
   phy_query();
   query_true_rows();
-  reg_read(PGW_REG_IRQ_STATUS, irq_status);
   misses = 0;
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    trained_sp[c] = trained_sp[c] | (1 << sp);
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], sp));
-    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
-    check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
-             cold ? PGW_SST_OK : PGW_SST_NOT_RUN, PGW_SST_OK, PGW_SST_DISABLED));
-    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
-    $display("ch%0d: training run took %0d DFI clocks (CH_TIME)", c, v);
-    if (v == 0) fail($sformatf("ch%0d CH_TIME is zero after a training run", c));
-    if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
-    if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
-    for (r = 0; r < NUM_RANK; r = r + 1) begin
-      cbt2d_analyse(c, r, m);
-      read_results_set(c, r, sp, slot);
-      $display(
-          "ch%0d rank%0d: %0d sessions, %0d pulses, CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d), column %0d, max %0d, %0d rows with a pass, CBT %0d clocks",
-          c, r, watch_sessions[c][r], m.trials, slot[0], slot[1], slot[2], slot[3], slot[4],
-          slot[5], slot[6], slot[54] & 'h3F, slot[PGW_SLOT_VREF_CA], (slot[54] >> 8) & 'h7F,
-          slot[55] & 'hF, (slot[55] >> 8) & 'h7F, watch_clocks[c][r][sp]);
-      $display("ch%0d rank%0d: true centres CA %0d %0d %0d %0d %0d %0d CS %0d, true row %0d", c, r,
-               q_true_centre[c][r][0], q_true_centre[c][r][1], q_true_centre[c][r][2],
-               q_true_centre[c][r][3], q_true_centre[c][r][4], q_true_centre[c][r][5],
-               q_true_centre[c][r][6], q_true_row[c][r]);
-      if (m.sessions != 1)
-        fail($sformatf("ch%0d rank%0d: %0d CBT sessions in the model, expected 1", c, r, m.sessions));
-      if (m.complete == 0)
-        fail($sformatf("ch%0d rank%0d: the model's flow did not reach the final codes", c, r));
-      check_rank_set(c, r, sp, slot, m, misses);
-      expect_slots(c, r, slot);
-      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
-      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
-               slot[PGW_SLOT_VREF_CA]);
-      last_slot = slot;
-    end
-    check_phy_codes(c);
-
-    // The last rank's re-centering of CA0 and its eye job
-    reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
-    check_eq($sformatf("ch%0d CH_EDGE", c), v,
-             (last_slot[56] & 'h7F) | (((last_slot[56] >> 8) & 'h7F) << 8) |
-                 (edge_centre(last_slot[56]) << 16) | (((last_slot[56] >> 7) & 1) << 25) |
-                 (((last_slot[56] >> 15) & 1) << 26));
-    reg_read(ch_reg(c, CH_EYE_OFS), v);
-    check_eq($sformatf("ch%0d CH_EYE", c), v,
-             (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |
-                 ((last_slot[55] & 'hF) << 16) | (1 << 31));
-    check_row_store(c, last_slot);
-  end
+  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, 1'b1, misses);
   if (misses != 0)
-    $display("check_trained: %0d codes or rows outside %0d taps or one row of the true centres",
+    $display("check_trained: %0d codes or rows outside %0d taps of the true centres or the widest row",
              misses, CENTRE_TOLERANCE);
+endtask
+
+// Check one channel and its devices after a failed or aborted cold-start training
+task automatic check_failed_ch(input integer c, input integer sp, input integer err,
+                               input integer retries, input bit aborted, input integer stop_phase);
+  integer r;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  cbt2d_t m;
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (r = 0; r < MAX_RANK; r = r + 1) exp_set[c][r] = 0;
+  reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+  $display("ch%0d: failed training run took %0d DFI clocks (CH_TIME)", c, v);
+  reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+  check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, aborted, retries, err, PGW_STEP_CBT, trained_sp[c], sp));
+  reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+  check_eq($sformatf("ch%0d CH_STEP_STATUS steps 0 and 1", c), v & 32'hF,
+           PGW_SST_OK | (PGW_SST_FAILED << 2));
+  if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
+  if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    cbt2d_analyse(c, r, m);
+    $display("ch%0d rank%0d: %0d sessions at the ports, model %0d sessions, %0d pulses, last phase %0d, last row %0d",
+             c, r, watch_sessions[c][r], m.sessions, m.trials, m.phase, m.last_row);
+    if (r == 0) begin
+      if (m.sessions != retries + 1)
+        fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, retries + 1));
+      if (m.complete != 0)
+        fail($sformatf("ch%0d rank0: the model's flow completed before the step was stopped", c));
+      if (stop_phase >= 0 && m.phase != stop_phase)
+        fail($sformatf("ch%0d rank0: last pulse in phase %0d, expected phase %0d", c, m.phase,
+                       stop_phase));
+    end else if (m.trials != 0) begin
+      fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
+    end
+    reg_read(results_addr(c, r, sp, PGW_SLOT_VALID), v);
+    check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
+    check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+    check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+  end
+
+  // The saved VREF(CA) of a cold start is the map's start code
+  check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0], cfg_vca_start);
+  check_phy_codes(c);
 endtask
 
 // Check every channel and its devices after a failed or aborted cold-start training
 task automatic check_failed(input integer sp, input integer err, input integer retries,
                             input bit aborted, input integer stop_phase);
   integer c;
-  integer r;
-  reg [31:0] v;
-  reg [31:0] irq_status;
-  cbt2d_t m;
   phy_query();
-  reg_read(PGW_REG_IRQ_STATUS, irq_status);
-  expect_defaults();
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
-    $display("ch%0d: failed training run took %0d DFI clocks (CH_TIME)", c, v);
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    check_eq(
-        $sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-        PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, aborted, retries, err, PGW_STEP_CBT, trained_sp[c], sp
-        ));
-    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
-    check_eq($sformatf("ch%0d CH_STEP_STATUS steps 0 and 1", c), v & 32'hF,
-             PGW_SST_OK | (PGW_SST_FAILED << 2));
-    if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
-    if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
-    for (r = 0; r < NUM_RANK; r = r + 1) begin
-      cbt2d_analyse(c, r, m);
-      $display("ch%0d rank%0d: %0d sessions at the ports, model %0d sessions, %0d pulses, last phase %0d, last row %0d",
-               c, r, watch_sessions[c][r], m.sessions, m.trials, m.phase, m.last_row);
-      if (r == 0) begin
-        if (m.sessions != retries + 1)
-          fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, retries + 1));
-        if (m.complete != 0)
-          fail($sformatf("ch%0d rank0: the model's flow completed before the step was stopped", c));
-        if (stop_phase >= 0 && m.phase != stop_phase)
-          fail($sformatf("ch%0d rank0: last pulse in phase %0d, expected phase %0d", c, m.phase,
-                         stop_phase));
-      end else if (m.trials != 0) begin
-        fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
-      end
-      reg_read(results_addr(c, r, sp, PGW_SLOT_VALID), v);
-      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
-      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
-    end
-
-    // The saved VREF(CA) of a cold start is the map's start code
-    check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0], cfg_vca_start);
-    check_phy_codes(c);
-  end
+  for (c = 0; c < NUM_CH; c = c + 1) check_failed_ch(c, sp, err, retries, aborted, stop_phase);
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask
+
 // Tests
 
 // Take the set point, the rows and the skew from plusargs
@@ -1088,6 +1109,7 @@ endtask
 // Check a transfer made in the first clock after reset
 task automatic first_clock_part(input bit write_first);
   integer c;
+  integer r;
   reg [31:0] v;
   reg [31:0] value;
   bit err;
@@ -1115,6 +1137,14 @@ task automatic first_clock_part(input bit write_first);
       end
     end
   join
+  phy_query();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      check_eq($sformatf("ch%0d rank%0d device in CBT after reset", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA) after reset", c, r), q_vref_ca[c][r],
+               vref_power_on[c][r]);
+    end
+  end
   if (write_first) begin
     apb.read(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_LANE_CAFB), v, err);
     if (err) fail("read after the first-clock write refused");
@@ -1162,11 +1192,12 @@ task automatic test_first_clock();
 endtask
 
 // Check where each channel's last session stopped and that its cleanup loaded the saved VREF(CA)
-task automatic check_stop(input string phase, input integer far_limit);
+task automatic check_stop(input string phase, input integer far_limit, input [NUM_CH-1:0] mask);
   integer c;
   integer i;
   integer far;
   for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (!mask[c]) continue;
     $display("ch%0d rank0: last pulse at CS %0d, CA %0d %0d %0d %0d %0d %0d, last VREF(CA) load %0d",
              c, watch_cs[c][0], watch_ca[c][0][0], watch_ca[c][0][1], watch_ca[c][0][2],
              watch_ca[c][0][3], watch_ca[c][0][4], watch_ca[c][0][5], watch_vref[c][0]);
@@ -1243,7 +1274,7 @@ task automatic test_abort_worst();
     fail($sformatf("abort_worst: targets not reached, aborted %b", aborted));
   wait_inits();
   check_failed(cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, stop);
-  check_stop(phase, 40);
+  check_stop(phase, 40, {NUM_CH{1'b1}});
 endtask
 
 // Let the step watchdog expire in CS centering while the CS code is far below the eye
@@ -1266,7 +1297,7 @@ task automatic test_watchdog_worst();
   cold_start_all(1'b0);
   wait_inits();
   check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, M_CS);
-  check_stop("cs", 40);
+  check_stop("cs", 40, {NUM_CH{1'b1}});
 endtask
 
 // Refuse configuration writes while the channels train
@@ -2907,7 +2938,10 @@ task automatic test_init_after_traffic();
   tail_armed = 1'b0;
 endtask
 
+`include "tb_tests_cbt2d.svh"
+
 task automatic run_test(input string name);
+  bit found;
   case (name)
     "cbt_2d": test_cbt_2d();
     "passthrough": test_passthrough();
@@ -2923,7 +2957,10 @@ task automatic run_test(input string name);
     "restore": test_restore();
     "restore_full": test_restore_full();
     "init_after_traffic": test_init_after_traffic();
-    default: fail($sformatf("unknown test '%0s'", name));
+    default: begin
+      run_test_cbt2d(name, found);
+      if (!found) fail($sformatf("unknown test '%0s'", name));
+    end
   endcase
 endtask
 

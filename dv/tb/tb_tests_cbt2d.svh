@@ -1,0 +1,541 @@
+// Two-dimensional command bus training tests
+
+localparam integer ACCURACY_TAPS = 2;
+localparam integer ACCURACY_ROWS = 1;
+localparam integer ACCURACY_PERCENT = 95;
+localparam integer CBT_CLOCK_LIMIT = 400000;
+
+integer eye_shape_of[MAX_CH][MAX_RANK];
+
+function automatic string shape_label(input integer shape);
+  case (shape)
+    tb_pkg::SHAPE_DIAMOND: return "diamond";
+    tb_pkg::SHAPE_FLAT: return "flat-topped";
+    default: return "elliptical";
+  endcase
+endfunction
+
+// Spread the six CA centres evenly over the skew in a shuffled bit order
+task automatic draw_skew(input integer skew, output integer offset[PGW_CA_W]);
+  integer order[PGW_CA_W];
+  integer i;
+  integer j;
+  integer t;
+  for (i = 0; i < PGW_CA_W; i = i + 1) order[i] = i;
+  for (i = PGW_CA_W - 1; i > 0; i = i - 1) begin
+    j = $urandom_range(0, i);
+    t = order[i];
+    order[i] = order[j];
+    order[j] = t;
+  end
+  for (i = 0; i < PGW_CA_W; i = i + 1)
+  offset[order[i]] = (i * skew + (PGW_CA_W - 1) / 2) / (PGW_CA_W - 1) - skew / 2;
+endtask
+
+// Settings of the seeded eyes
+string acc_shape;
+integer acc_skew;
+integer acc_width_lo;
+integer acc_width_hi;
+integer acc_height_lo;
+integer acc_height_hi;
+integer acc_band_lo;
+integer acc_band_hi;
+integer acc_start_lo;
+integer acc_start_hi;
+
+task automatic accuracy_settings();
+  if (!$value$plusargs("shape=%s", acc_shape)) acc_shape = "mixed";
+  if (!$value$plusargs("skew=%d", acc_skew)) acc_skew = 30;
+  if (!$value$plusargs("width_lo=%d", acc_width_lo)) acc_width_lo = 56;
+  if (!$value$plusargs("width_hi=%d", acc_width_hi)) acc_width_hi = 64;
+  if (!$value$plusargs("height_lo=%d", acc_height_lo)) acc_height_lo = 18;
+  if (!$value$plusargs("height_hi=%d", acc_height_hi)) acc_height_hi = 24;
+  if (!$value$plusargs("band_lo=%d", acc_band_lo)) acc_band_lo = 3;
+  if (!$value$plusargs("band_hi=%d", acc_band_hi)) acc_band_hi = 6;
+  if (!$value$plusargs("start_lo=%d", acc_start_lo)) acc_start_lo = 10;
+  if (!$value$plusargs("start_hi=%d", acc_start_hi)) acc_start_hi = 12;
+  $display(
+      "eyes: %0s, %0d taps of CA skew, width %0d to %0d, half-height %0d to %0d rows, flat band %0d to %0d, start %0d to %0d rows below the centre",
+      acc_shape, acc_skew, acc_width_lo, acc_width_hi, acc_height_lo, acc_height_hi, acc_band_lo,
+      acc_band_hi, acc_start_lo, acc_start_hi);
+endtask
+
+// Draw one seeded eye per rank around the boot VREF(CA), with the sweep starting below it.
+// The entry VREF(CA) of a cold start is START, so every eye must stay open there for CS
+// centering and the deskew, and wide at the boot code for the commands at the default codes.
+task automatic eyes_seeded(input integer boot_vref);
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  integer shape;
+  integer height;
+  integer band;
+  integer width;
+  integer vref_centre;
+  integer base;
+  integer offset[PGW_CA_W];
+  sp = cfg_sp;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      case (acc_shape)
+        "ellipse": shape = tb_pkg::SHAPE_ELLIPSE;
+        "diamond": shape = tb_pkg::SHAPE_DIAMOND;
+        "flat": shape = tb_pkg::SHAPE_FLAT;
+        default: shape = $urandom_range(tb_pkg::SHAPE_ELLIPSE, tb_pkg::SHAPE_FLAT);
+      endcase
+      eye_shape_of[c][r] = shape;
+      height = $urandom_range(acc_height_lo, acc_height_hi);
+      band = (shape == tb_pkg::SHAPE_FLAT) ? $urandom_range(acc_band_lo, acc_band_hi) : 0;
+      vref_centre = boot_vref - 2 + $urandom_range(0, 4);
+      base = cfg_default_code - 2 + $urandom_range(0, 4);
+      draw_skew(acc_skew, offset);
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        width = $urandom_range(acc_width_lo, acc_width_hi);
+        add_eye(c, r, b, sp, (b < PGW_CA_W) ? base + offset[b] : cfg_default_code - 2 + $urandom_range(0, 4),
+                width, vref_centre, height);
+        eye_shape(c, r, b, sp, shape, band);
+      end
+      $display("ch%0d rank%0d: %0s eye, VREF(CA) centre %0d (row %0d), half-height %0d, band %0d",
+               c, r, shape_label(shape), vref_centre, (vref_centre - cfg_vca_start) / cfg_vca_step,
+               height, band);
+    end
+  end
+  apply_eyes();
+endtask
+
+// Judge one rank against the true centres and print a miss
+task automatic judge_rank(input integer c, input integer r, input integer slot[64],
+                          inout integer hits, inout integer total, inout integer bit_misses);
+  integer i;
+  integer code;
+  integer offset;
+  integer row;
+  bit hit;
+  string why;
+  hit = 1'b1;
+  why = "";
+  for (i = 0; i < EYE_BITS; i = i + 1) begin
+    code = (i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS];
+    offset = code - q_true_centre[c][r][i];
+    if (offset > ACCURACY_TAPS || offset < -ACCURACY_TAPS) begin
+      hit = 1'b0;
+      bit_misses = bit_misses + 1;
+      why = {why, $sformatf(" %0s %0d (true %0d)", (i < PGW_CA_W) ? $sformatf("CA%0d", i) : "CS",
+                            code, q_true_centre[c][r][i])};
+    end
+  end
+  row = slot[54] & 'h3F;
+  if (q_true_row[c][r] < 0 || row - q_true_row[c][r] > ACCURACY_ROWS ||
+      q_true_row[c][r] - row > ACCURACY_ROWS) begin
+    hit = 1'b0;
+    why = {why, $sformatf(" row %0d (true %0d)", row, q_true_row[c][r])};
+  end
+  total = total + 1;
+  if (hit) hits = hits + 1;
+  else
+    $display("accuracy miss: ch%0d rank%0d %0s eye:%0s", c, r, shape_label(eye_shape_of[c][r]), why);
+endtask
+
+// Train many seeded eyes, one cold start after another, and judge every rank
+task automatic test_cbt_accuracy();
+  integer c;
+  integer r;
+  integer k;
+  integer iterations;
+  integer boot_vref;
+  integer hits;
+  integer total;
+  integer bit_misses;
+  integer misses;
+  integer misses_so_far;
+  integer slot[64];
+  integer shape_hits[3];
+  integer shape_total[3];
+  reg [31:0] v;
+  config_defaults();
+  if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
+  if (!$value$plusargs("iterations=%d", iterations)) iterations = 4;
+  accuracy_settings();
+  config_list_vref(cfg_sp);
+  boot_vref = cfg_vca_start;
+  cfg_row_first = 0;
+  cfg_row_last = 31;
+  cfg_seed_code = cfg_default_code;
+  hits = 0;
+  total = 0;
+  bit_misses = 0;
+  for (k = 0; k < 3; k = k + 1) begin
+    shape_hits[k]  = 0;
+    shape_total[k] = 0;
+  end
+  do_reset(8);
+  record_power_on_vref();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  for (k = 0; k < iterations; k = k + 1) begin
+    cfg_vca_start = boot_vref - $urandom_range(acc_start_lo, acc_start_hi);
+    $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d", k + 1, iterations, cfg_vca_start);
+    eyes_seeded(boot_vref);
+    write_config();
+    reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_COLD_START) |
+                               (1 << PGW_CTRL_RETRAIN)));
+    clear_irq();
+    clear_monitor(1'b0);
+    request_init_all(cfg_sp);
+    wait_inits();
+    phy_query();
+    query_true_rows();
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+      if (v[10] || !v[9]) begin
+        fail($sformatf("ch%0d training failed in run %0d: CH_STATE 0x%08h", c, k + 1, v));
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          total = total + 1;
+          shape_total[eye_shape_of[c][r]] = shape_total[eye_shape_of[c][r]] + 1;
+          $display("accuracy miss: ch%0d rank%0d %0s eye: training failed", c, r,
+                   shape_label(eye_shape_of[c][r]));
+        end
+        continue;
+      end
+      misses = 0;
+      check_trained_ch(c, cfg_sp, 1'b1, 1'b0, misses);
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        read_results_set(c, r, cfg_sp, slot);
+        shape_total[eye_shape_of[c][r]] = shape_total[eye_shape_of[c][r]] + 1;
+        misses_so_far = total - hits;
+        judge_rank(c, r, slot, hits, total, bit_misses);
+        if (total - hits == misses_so_far)
+          shape_hits[eye_shape_of[c][r]] = shape_hits[eye_shape_of[c][r]] + 1;
+      end
+    end
+    $display("accuracy: after run %0d, %0d of %0d eyes within target", k + 1, hits, total);
+  end
+  for (k = 0; k < 3; k = k + 1)
+  if (shape_total[k] > 0)
+    $display("accuracy: %0s eyes %0d of %0d within target", shape_label(k), shape_hits[k],
+             shape_total[k]);
+  $display("accuracy: %0d of %0d trained codes outside %0d taps", bit_misses, EYE_BITS * total,
+           ACCURACY_TAPS);
+  $display("accuracy: %0d of %0d eyes within target (%0d%%)", hits, total,
+           (total > 0) ? (100 * hits) / total : 0);
+  if (total == 0) fail("accuracy: no eye was judged");
+  else if (100 * hits < ACCURACY_PERCENT * total)
+    fail($sformatf("accuracy: %0d of %0d eyes within target, below %0d%%", hits, total,
+                   ACCURACY_PERCENT));
+endtask
+
+// Train 64 rows with the default table, every channel in lockstep, and time each rank
+task automatic test_cbt_budget();
+  integer c;
+  integer r;
+  integer misses;
+  integer worst;
+  config_defaults();
+  if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
+  accuracy_settings();
+  cfg_vca_start = ROWS;
+  cfg_row_first = 0;
+  cfg_row_last = ROWS - 1;
+  acc_height_lo = 40;
+  acc_height_hi = 48;
+  $display("budget: %0d rows from VREF(CA) code %0d, default configuration", row_count(),
+           cfg_vca_start);
+  do_reset(8);
+  record_power_on_vref();
+  eyes_seeded(init_list_field(cfg_sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT) + 4);
+  write_config();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  clear_monitor(1'b1);
+  request_init_all(cfg_sp);
+  wait_inits();
+  phy_query();
+  query_true_rows();
+  misses = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, cfg_sp, 1'b1, 1'b0, misses);
+  worst = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      $display("budget: ch%0d rank%0d sp%0d CBT took %0d DFI clocks (limit %0d)", c, r, cfg_sp,
+               watch_clocks[c][r][cfg_sp], CBT_CLOCK_LIMIT);
+      if (watch_clocks[c][r][cfg_sp] == 0)
+        fail($sformatf("budget: no CBT time measured for ch%0d rank%0d", c, r));
+      if (watch_clocks[c][r][cfg_sp] > CBT_CLOCK_LIMIT)
+        fail($sformatf("budget: ch%0d rank%0d CBT took %0d DFI clocks, above %0d", c, r,
+                       watch_clocks[c][r][cfg_sp], CBT_CLOCK_LIMIT));
+      if (watch_clocks[c][r][cfg_sp] > worst) worst = watch_clocks[c][r][cfg_sp];
+    end
+  end
+  $display("budget: longest CBT of a rank %0d DFI clocks over %0d ranks", worst, NUM_CH * NUM_RANK);
+endtask
+
+// Give every bit an eye wider than the delay range
+task automatic test_cbt_wide_eye();
+  integer c;
+  integer r;
+  integer b;
+  integer i;
+  integer slot[64];
+  config_random();
+  pick_sp();
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (b = 0; b < EYE_BITS; b = b + 1)
+  add_eye(c, r, b, cfg_sp, (PGW_TAP_MAX >> 1) - 1 + $urandom_range(0, 3), 200, eye_vref_centre(), 127);
+  apply_eyes();
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+
+  // Every search clips at both ends, so every code is the middle of the range
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      read_results_set(c, r, cfg_sp, slot);
+      for (i = 0; i < PGW_CA_W; i = i + 1) begin
+        check_eq($sformatf("ch%0d rank%0d CA%0d code of a clipped eye", c, r, i), slot[i],
+                 PGW_TAP_MAX >> 1);
+        check_eq($sformatf("ch%0d rank%0d CA%0d edges, clipped at both ends", c, r, i),
+                 slot[56+i], (PGW_TAP_MAX << 8) | 16'h8080);
+      end
+      check_eq($sformatf("ch%0d rank%0d CS code of a clipped eye", c, r), slot[PGW_SLOT_CS],
+               PGW_TAP_MAX >> 1);
+      check_eq($sformatf("ch%0d rank%0d CS edges, clipped at both ends", c, r), slot[62],
+               (PGW_TAP_MAX << 8) | 16'h8080);
+      check_eq($sformatf("ch%0d rank%0d chosen column of a clipped eye", c, r),
+               (slot[54] >> 8) & 'h7F, 63);
+      check_eq($sformatf("ch%0d rank%0d rows with a pass", c, r), (slot[55] >> 8) & 'h7F,
+               row_count());
+    end
+  end
+endtask
+
+// Close every eye at the swept rows, or raise the eye minimum above any map value
+task automatic test_cbt_no_eye();
+  integer c;
+  integer row;
+  bit no_eye;
+  reg [31:0] v;
+  config_random();
+  pick_sp();
+  no_eye = $test$plusargs("eye_min");
+  cfg_retry = $urandom_range(0, 2);
+  cfg_seed_code = cfg_default_code;
+  config_list_vref(cfg_sp);
+  if (no_eye) begin
+    // A map of N at most never reaches a minimum of 15
+    cfg_eye[4] = (cfg_eye[4] & ~32'h000F_0000) | 32'h000F_0000;
+    eyes_around(cfg_vca_start, 100, 127);
+    $display("no_eye: eye minimum 15 with %0d trials", cfg_trials);
+  end else begin
+    cfg_row_first = 30;
+    cfg_row_last = 33;
+    eyes_around(cfg_vca_start, 22, 22);
+    $display("no_eye: every eye closed from VREF(CA) code %0d up, rows from code %0d",
+             cfg_vca_start + 22, row_code(cfg_row_first));
+  end
+  cold_start_all(1'b0);
+  wait_inits();
+  check_failed(cfg_sp, no_eye ? PGW_ERR_NO_EYE : PGW_ERR_NO_PASS, cfg_retry, 1'b0, M_SWEEP);
+  check_stop("sweep", 127, {NUM_CH{1'b1}});
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, CH_EYE_OFS), v);
+    if (no_eye)
+      check_eq($sformatf("ch%0d CH_EYE after a job with no eye", c), v & 32'hFF00_7FFF,
+               32'h8100_0000);
+    else check_eq($sformatf("ch%0d CH_EYE with no job asked for", c), v, 0);
+    if (!no_eye) begin
+      for (row = 0; row < ROWS; row = row + 1) begin
+        reg_read(eye_rows_addr(c, row), v);
+        check_eq($sformatf("ch%0d row store row %0d empty bit", c, row), v[15], 1);
+      end
+    end
+  end
+endtask
+
+// Put a pass island beside every eye
+task automatic test_cbt_island();
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  integer centre;
+  integer width;
+  integer length;
+  integer gap;
+  config_random();
+  pick_sp();
+  cfg_seed_code = cfg_default_code;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (sp = 0; sp < 2; sp = sp + 1) begin
+        for (b = 0; b < EYE_BITS; b = b + 1) begin
+          width = $urandom_range(44, 50);
+          centre = cfg_default_code - 3 + $urandom_range(0, 6);
+          add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
+          length = $urandom_range(1, 3);
+          gap = $urandom_range(3, 10);
+          if ($urandom_range(0, 1) == 0) eye_island(c, r, b, sp, centre + width / 2 + gap, length);
+          else eye_island(c, r, b, sp, centre - width / 2 - gap - length, length);
+        end
+      end
+    end
+  end
+  apply_eyes();
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+endtask
+
+// Wait until rank 0 of channel 0 reaches a phase
+task automatic wait_phase(input integer phase, input integer timeout);
+  integer n;
+  n = 0;
+  while (watch_phase(0, 0) != phase && n < timeout) begin
+    @(negedge clk);
+    n = n + 1;
+  end
+  if (watch_phase(0, 0) != phase)
+    fail($sformatf("ch0 rank0 did not reach the %0s phase in %0d clocks (phase %0s)",
+                   phase_name(phase), timeout, phase_name(watch_phase(0, 0))));
+endtask
+
+// Reset the block in the sweep, the eye job or the re-centering, then start in the first clock
+task automatic test_cbt_reset_phase();
+  integer c;
+  integer phase;
+  string name;
+  config_random();
+  pick_sp();
+  if (!$value$plusargs("phase=%s", name)) name = "sweep";
+  case (name)
+    "eye": phase = PH_EYE;
+    "recentre": phase = PH_RECENTRE;
+    default: phase = PH_SWEEP;
+  endcase
+  for (c = 0; c < NUM_CH; c = c + 1) mc_freq[c] = cfg_sp[0];
+  cold_start_all(1'b1);
+  wait_phase(phase, 2000000);
+  if (phase == PH_SWEEP || phase == PH_RECENTRE) begin
+    while (watch_row_pulses[0][0] == 0) @(negedge clk);
+    repeat ($urandom_range(0, 40)) @(negedge clk);
+  end else begin
+    repeat ($urandom_range(0, 4000)) @(negedge clk);
+  end
+  phy_query();
+  $display("reset_phase: reset in the %0s phase of ch0 rank0 (phase now %0s), %0d pulses, VREF(CA) %0d",
+           name, phase_name(watch_phase(0, 0)), watch_pulses[0][0], q_vref_ca[0][0]);
+  if (watch_phase(0, 0) != phase)
+    fail($sformatf("reset_phase: ch0 rank0 left the %0s phase before the reset", name));
+  check_eq("ch0 rank0 device in CBT before the reset", q_in_cbt[0][0], 1);
+  first_clock_part($urandom_range(0, 1));
+endtask
+
+// Abort the channels or let the watchdog expire while their eye jobs wait or run
+task automatic test_cbt_eye_stop();
+  integer c;
+  integer n;
+  integer run_at;
+  integer wdog;
+  integer latest;
+  integer earliest;
+  integer ch_eye[MAX_CH];
+  string mode;
+  reg [NUM_CH-1:0] stop;
+  reg [NUM_CH-1:0] done;
+  reg [31:0] v;
+  config_random();
+  pick_sp();
+  if (!$value$plusargs("mode=%s", mode)) mode = "abort";
+  cfg_retry = $urandom_range(0, 2);
+
+  if (mode == "watchdog") begin
+    // Time the sweep and the eye job of rank 0 in a first training
+    cold_start_all(1'b1);
+    wait_inits();
+    check_trained(cfg_sp, 1'b1);
+    latest = 0;
+    earliest = 32'h7FFF_FFFF;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      $display("eye_stop: ch%0d rank0 sweep ended %0d clocks and the eye job %0d clocks after the entry",
+               c, watch_sweep_end[c][0] - watch_entry_last[c][0],
+               watch_job_end[c][0] - watch_entry_last[c][0]);
+      if (watch_sweep_end[c][0] - watch_entry_last[c][0] > latest)
+        latest = watch_sweep_end[c][0] - watch_entry_last[c][0];
+      if (watch_job_end[c][0] - watch_entry_last[c][0] < earliest)
+        earliest = watch_job_end[c][0] - watch_entry_last[c][0];
+    end
+    wdog = latest + 2000;
+    if (wdog + 2000 > earliest)
+      fail($sformatf("eye_stop: no watchdog bound lands in every eye job (sweeps end by %0d, jobs end from %0d)",
+                     latest, earliest));
+    cfg_wdog[PGW_STEP_CBT] = wdog;
+    $display("eye_stop: WDOG[1] %0d clocks, %0d retries", wdog, cfg_retry);
+    for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
+    do_reset(8);
+    write_config();
+    load_table();
+    reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+    set_table_valid();
+    clear_monitor(1'b1);
+    request_init_all(cfg_sp);
+    wait_inits();
+    check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, M_SWEEP);
+    check_stop("sweep", 127, {NUM_CH{1'b1}});
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, CH_EYE_OFS), v);
+      check_eq($sformatf("ch%0d CH_EYE after every job was cancelled", c), v, 0);
+    end
+  end else begin
+    // Abort the even channels in their eye jobs and let the others finish
+    stop = '0;
+    for (c = 0; c < NUM_CH; c = c + 2) stop[c] = 1'b1;
+    cold_start_all(1'b1);
+    done = '0;
+    n = 0;
+    while ((done & stop) != stop && n < 2000000) begin
+      @(negedge clk);
+      n = n + 1;
+      for (c = 0; c < NUM_CH; c = c + 1) begin
+        if (stop[c] && !done[c] && watch_phase(c, 0) == PH_EYE) begin
+          run_at = cyc - watch_last_pulse[c][0];
+          reg_write(PGW_REG_ABORT, 32'(1 << c));
+          $display("eye_stop: abort ch%0d %0d clocks after its last sweep pulse", c, run_at);
+          done[c] = 1'b1;
+        end
+      end
+    end
+    if ((done & stop) != stop) fail($sformatf("eye_stop: eye jobs not reached, aborted %b", done));
+    wait_inits();
+    phy_query();
+    query_true_rows();
+    n = 0;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (stop[c]) begin
+        check_failed_ch(c, cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, M_SWEEP);
+        reg_read(ch_reg(c, CH_EYE_OFS), v);
+        check_eq($sformatf("ch%0d CH_EYE after its job was cancelled", c), v, 0);
+      end else begin
+        check_trained_ch(c, cfg_sp, 1'b1, 1'b1, n);
+      end
+    end
+    check_stop("sweep", 127, stop);
+  end
+endtask
+
+// Run a test of this file, found is clear when the name is not one of them
+task automatic run_test_cbt2d(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "cbt_accuracy": test_cbt_accuracy();
+    "cbt_budget": test_cbt_budget();
+    "cbt_wide_eye": test_cbt_wide_eye();
+    "cbt_no_eye": test_cbt_no_eye();
+    "cbt_island": test_cbt_island();
+    "cbt_reset_phase": test_cbt_reset_phase();
+    "cbt_eye_stop": test_cbt_eye_stop();
+    default: found = 1'b0;
+  endcase
+endtask

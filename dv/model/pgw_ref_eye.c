@@ -277,6 +277,21 @@ int pgw_ref_eye_run(int id, int trials, int r0, int r1, int r2, int r3, int r4, 
     return 0;
 }
 
+int pgw_ref_eye_job(int id, const int *rows, int trials, const int *regs)
+{
+    int row;
+
+    if (!instance(id) || !rows || !regs)
+        return -1;
+    for (row = 0; row < PGW_REF_EYE_ROWS; row++)
+        pgw_ref_eye_row(id, row, rows[row]);
+
+    /* Take the taps and settings from the register words */
+    return pgw_ref_eye_run(id, trials, regs[0], regs[0] >> 8, regs[0] >> 16, regs[0] >> 24, regs[1],
+                           regs[2], regs[2] >> 8, regs[2] >> 16, regs[2] >> 24, regs[3], regs[4],
+                           regs[4] >> 8, regs[4] >> 16);
+}
+
 int pgw_ref_eye_stage(int id, int stage, int row, int col)
 {
     struct eye_instance *eye = instance(id);

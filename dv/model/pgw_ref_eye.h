@@ -58,6 +58,13 @@ int pgw_ref_eye_entry(int id, int row);
 int pgw_ref_eye_run(int id, int trials, int r0, int r1, int r2, int r3, int r4, int k0, int k1,
                     int k2, int k3, int k4, int value_margin, int run_margin, int min);
 
+/*
+ * pgw_ref_eye_job loads all 64 entries of rows into the row store and runs a
+ * job with the settings of the five register words regs, EYE_ROW_LO,
+ * EYE_ROW_HI, EYE_COL_LO, EYE_COL_HI and EYE_CFG, as written over APB.
+ */
+int pgw_ref_eye_job(int id, const int *rows, int trials, const int *regs);
+
 /* One cell of a stage, and the filtered map as the 32-bit debug window i */
 int pgw_ref_eye_stage(int id, int stage, int row, int col);
 int pgw_ref_eye_cell(int id, int row, int col);

@@ -1,6 +1,7 @@
 /* Reference model self-test */
 
 #include "pgw_ref.h"
+#include "pgw_ref_eye.h"
 
 #include <stdio.h>
 
@@ -304,10 +305,224 @@ static void test_pattern(void)
     expect("composite after a failed trial", pgw_ref_pat_count(id + 1, -1), 6);
 }
 
+/* Eye taps of the hand-worked cases */
+static const int taps_default[5] = {4, 16, 24, 16, 4};
+static const int taps_identity[5] = {0, 0, 64, 0, 0};
+static const int taps_outer[5] = {64, 0, 0, 0, 64};
+
+static int eye_entry(int left, int right) { return left | (right << 7); }
+
+static void eye_run(int id, int trials, const int *row_taps, const int *col_taps, int value_margin,
+                    int run_margin, int min)
+{
+    pgw_ref_eye_run(id, trials, row_taps[0], row_taps[1], row_taps[2], row_taps[3], row_taps[4],
+                    col_taps[0], col_taps[1], col_taps[2], col_taps[3], col_taps[4], value_margin,
+                    run_margin, min);
+}
+
+/* Check the chosen point, the maximum and the status of the last job */
+static void eye_expect(const char *name, int id, int row, int col, int max, int no_eye)
+{
+    char what[128];
+
+    snprintf(what, sizeof(what), "%s: row", name);
+    expect(what, pgw_ref_eye_result(id, PGW_REF_EYE_RES_ROW), row);
+    snprintf(what, sizeof(what), "%s: column", name);
+    expect(what, pgw_ref_eye_result(id, PGW_REF_EYE_RES_COL), col);
+    snprintf(what, sizeof(what), "%s: max", name);
+    expect(what, pgw_ref_eye_result(id, PGW_REF_EYE_RES_MAX), max);
+    snprintf(what, sizeof(what), "%s: no eye", name);
+    expect(what, pgw_ref_eye_result(id, PGW_REF_EYE_RES_NO_EYE), no_eye);
+}
+
+/* Check one row of the filtered map from a first column on */
+static void eye_expect_cells(const char *name, int id, int row, int first, const int *cells, int count)
+{
+    char what[128];
+    int col;
+
+    for (col = 0; col < PGW_REF_EYE_COLS; col++) {
+        int expected = col >= first && col < first + count ? cells[col - first] : 0;
+
+        snprintf(what, sizeof(what), "%s: cell (%d, %d)", name, row, col);
+        expect(what, pgw_ref_eye_cell(id, row, col), expected);
+    }
+}
+
+/* Check the eye engine on hand-worked maps */
+static void test_eye(void)
+{
+    static const int single_31[] = {1, 2, 1};
+    static const int single_32[] = {2, 2, 2};
+    static const int single_30[] = {0, 0, 0};
+    static const int shifted[] = {4, 2, 2};
+    static const int split[] = {5, 5, 5, 0, 5, 5, 5};
+    const int id = 5;
+    int row;
+
+    printf("selftest: eye rounding and clamping\n");
+    expect("round 31 / 64", pgw_ref_eye_round(31), 0);
+    expect("round +0.5", pgw_ref_eye_round(32), 1);
+    expect("round 95 / 64", pgw_ref_eye_round(95), 1);
+    expect("round +1.5", pgw_ref_eye_round(96), 2);
+    expect("round -0.5", pgw_ref_eye_round(-32), 0);
+    expect("round -33 / 64", pgw_ref_eye_round(-33), 0);
+    expect("round -9600 / 64", pgw_ref_eye_round(-9600), 0);
+    expect("round 927 / 64", pgw_ref_eye_round(927), 14);
+    expect("round +14.5", pgw_ref_eye_round(928), 15);
+    expect("round 991 / 64", pgw_ref_eye_round(991), 15);
+    expect("round +15.5", pgw_ref_eye_round(992), 15);
+    expect("round 1000 / 64", pgw_ref_eye_round(1000), 15);
+    expect("round 9525 / 64", pgw_ref_eye_round(9525), 15);
+
+    printf("selftest: eye reset state and empty map\n");
+    pgw_ref_eye_reset(id);
+    expect("entry after reset", pgw_ref_eye_entry(id, 17), 0x8000);
+    expect("map after reset", pgw_ref_eye_window(id, 1023), 0);
+    eye_run(id, 15, taps_default, taps_default, 0, 0, 1);
+    eye_expect("empty map", id, 0, 0, 0, 1);
+    expect("empty map tie rows", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 0);
+
+    /* A single cell of 15 under the default taps spreads to a 3 by 3 patch */
+    printf("selftest: eye single cell under the default taps\n");
+    pgw_ref_eye_row(id, 32, eye_entry(64, 64));
+    eye_run(id, 15, taps_default, taps_default, 0, 0, 1);
+    expect("single cell row pass 62", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 32, 62), 1);
+    expect("single cell row pass 63", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 32, 63), 4);
+    expect("single cell row pass 64", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 32, 64), 6);
+    expect("single cell row pass 66", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 32, 66), 1);
+    expect("single cell row pass 67", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 32, 67), 0);
+    eye_expect_cells("single cell", id, 30, 63, single_30, 3);
+    eye_expect_cells("single cell", id, 31, 63, single_31, 3);
+    eye_expect_cells("single cell", id, 32, 63, single_32, 3);
+    eye_expect_cells("single cell", id, 33, 63, single_31, 3);
+    eye_expect("single cell", id, 32, 64, 2, 0);
+    expect("single cell best run", pgw_ref_eye_result(id, PGW_REF_EYE_RES_BEST_RUN), 3);
+    expect("single cell candidates", pgw_ref_eye_result(id, PGW_REF_EYE_RES_CANDIDATES), 5);
+    expect("single cell window", pgw_ref_eye_window(id, 32 * 16 + 7), 0x20000000);
+    expect("single cell window", pgw_ref_eye_window(id, 32 * 16 + 8), 0x00000022);
+    eye_run(id, 15, taps_default, taps_default, 0, 2, 1);
+    expect("single cell tie rows", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 3);
+    eye_expect("single cell with run margin", id, 32, 64, 2, 0);
+    eye_run(id, 15, taps_default, taps_default, 0, 0, 3);
+    eye_expect("single cell below the minimum", id, 0, 0, 2, 1);
+
+    /* Clamp at 15 with a gain near two, and at 0 with a negative gain */
+    printf("selftest: eye clamps\n");
+    {
+        static const int taps_double[5] = {0, 0, 127, 0, 0};
+        static const int taps_negative[5] = {0, 0, -64, 0, 0};
+
+        pgw_ref_eye_clear(id);
+        pgw_ref_eye_row(id, 0, eye_entry(0, 127));
+        eye_run(id, 15, taps_double, taps_identity, 0, 0, 1);
+        expect("clamp at 15", pgw_ref_eye_cell(id, 0, 0), 15);
+        expect("clamp at 15 window", pgw_ref_eye_window(id, 15), (int)0xFFFFFFFFu);
+        eye_expect("whole row", id, 0, 63, 15, 0);
+        eye_run(id, 15, taps_negative, taps_identity, 0, 0, 1);
+        expect("clamp at 0", pgw_ref_eye_cell(id, 0, 64), 0);
+        eye_expect("negative gain", id, 0, 0, 0, 1);
+        eye_run(id, 9, taps_identity, taps_identity, 0, 0, 1);
+        expect("tap register value 0xC0", pgw_ref_eye_cell(id, 0, 5), 9);
+        pgw_ref_eye_run(id, 9, 0, 0, 0xC0, 0, 0, 0, 0, 64, 0, 0, 0, 0, 1);
+        expect("tap register value 0xC0", pgw_ref_eye_cell(id, 0, 5), 0);
+    }
+
+    /* A negative, asymmetric tap: 64 M0(x) - 32 M0(x - 1) */
+    printf("selftest: eye negative asymmetric taps\n");
+    {
+        static const int taps_step[5] = {0, -32, 64, 0, 0};
+
+        pgw_ref_eye_clear(id);
+        pgw_ref_eye_row(id, 10, eye_entry(10, 12));
+        pgw_ref_eye_row(id, 11, eye_entry(12, 10));
+        pgw_ref_eye_row(id, 12, eye_entry(10, 12) | PGW_REF_EYE_EMPTY);
+        eye_run(id, 4, taps_step, taps_identity, 0, 0, 1);
+        eye_expect_cells("step", id, 10, 10, shifted, 3);
+        eye_expect_cells("left above right", id, 11, 0, shifted, 0);
+        eye_expect_cells("empty flag", id, 12, 0, shifted, 0);
+        eye_expect("step", id, 10, 10, 4, 0);
+        eye_run(id, 4, taps_step, taps_identity, 2, 0, 1);
+        eye_expect("step with value margin", id, 10, 11, 4, 0);
+        expect("step threshold", pgw_ref_eye_result(id, PGW_REF_EYE_RES_THRESHOLD), 2);
+        eye_run(id, 4, taps_step, taps_identity, 4, 0, 1);
+        expect("margin at the maximum", pgw_ref_eye_result(id, PGW_REF_EYE_RES_THRESHOLD), 1);
+        eye_run(id, 4, taps_step, taps_identity, 15, 0, 1);
+        expect("margin above the maximum", pgw_ref_eye_result(id, PGW_REF_EYE_RES_THRESHOLD), 1);
+    }
+
+    /* Two runs of equal length in one row: the first counts */
+    printf("selftest: eye ties within a row\n");
+    pgw_ref_eye_clear(id);
+    pgw_ref_eye_row(id, 40, eye_entry(20, 22));
+    eye_run(id, 5, taps_outer, taps_identity, 0, 0, 1);
+    eye_expect_cells("split row", id, 40, 18, split, 7);
+    expect("split row run start", pgw_ref_eye_run_start(id, 40), 18);
+    expect("split row run length", pgw_ref_eye_run_length(id, 40), 3);
+    eye_expect("split row", id, 40, 19, 5, 0);
+
+    /* Rows of equal runs split by the column taps; the middle row has none */
+    printf("selftest: eye ties across rows\n");
+    pgw_ref_eye_clear(id);
+    pgw_ref_eye_row(id, 30, eye_entry(50, 53));
+    eye_run(id, 6, taps_identity, taps_outer, 0, 0, 1);
+    expect("split rows first", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_FIRST), 28);
+    expect("split rows last", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_LAST), 32);
+    eye_expect("split rows", id, 0, 0, 6, 1);
+
+    /* The chosen row lies between tie rows but outside the tie set */
+    printf("selftest: eye chosen row outside the tie set\n");
+    pgw_ref_eye_clear(id);
+    pgw_ref_eye_row(id, 20, eye_entry(10, 19));
+    pgw_ref_eye_row(id, 22, eye_entry(10, 13));
+    pgw_ref_eye_row(id, 24, eye_entry(10, 19));
+    eye_run(id, 3, taps_identity, taps_identity, 0, 0, 1);
+    expect("gap rows tie rows", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 2);
+    eye_expect("gap rows", id, 22, 11, 3, 0);
+    eye_run(id, 3, taps_identity, taps_identity, 0, 6, 1);
+    expect("gap rows with run margin", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 3);
+    eye_run(id, 3, taps_identity, taps_identity, 0, 5, 1);
+    expect("gap rows below run margin", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 2);
+
+    /* A flat top: rows 10 to 20, columns 30 to 60, under the default taps */
+    printf("selftest: eye flat top\n");
+    pgw_ref_eye_clear(id);
+    for (row = 10; row <= 20; row++)
+        pgw_ref_eye_row(id, row, eye_entry(30, 60));
+    eye_run(id, 8, taps_default, taps_default, 0, 0, 1);
+    expect("flat top row pass 28", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 15, 28), 1);
+    expect("flat top row pass 29", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 15, 29), 3);
+    expect("flat top row pass 30", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 15, 30), 6);
+    expect("flat top row pass 31", pgw_ref_eye_stage(id, PGW_REF_EYE_ROW_PASS, 15, 31), 8);
+    expect("flat top row 10", pgw_ref_eye_cell(id, 10, 45), 6);
+    expect("flat top row 11", pgw_ref_eye_cell(id, 11, 45), 8);
+    expect("flat top run start", pgw_ref_eye_run_start(id, 11), 31);
+    expect("flat top run length", pgw_ref_eye_run_length(id, 19), 29);
+    expect("flat top run of row 20", pgw_ref_eye_run_length(id, 20), 0);
+    expect("flat top tie rows", pgw_ref_eye_result(id, PGW_REF_EYE_RES_TIE_ROWS), 9);
+    expect("flat top window", pgw_ref_eye_window(id, 15 * 16 + 5), (int)0x88888888u);
+    eye_expect("flat top", id, 15, 45, 8, 0);
+
+    /* The same flat top from register words at their reset values */
+    printf("selftest: eye job from register words\n");
+    {
+        static const int regs[5] = {0x10181004, 0x00000004, 0x10181004, 0x00000004, 0x00040401};
+        int rows[PGW_REF_EYE_ROWS];
+
+        for (row = 0; row < PGW_REF_EYE_ROWS; row++)
+            rows[row] = row >= 10 && row <= 20 ? eye_entry(30, 60) : PGW_REF_EYE_EMPTY;
+        expect("job from registers", pgw_ref_eye_job(id + 1, rows, 8, regs), 0);
+        eye_expect("flat top from registers", id + 1, 15, 45, 8, 0);
+        expect("flat top with run margin 4", pgw_ref_eye_result(id + 1, PGW_REF_EYE_RES_TIE_ROWS), 9);
+        expect("flat top value margin 1", pgw_ref_eye_result(id + 1, PGW_REF_EYE_RES_THRESHOLD), 7);
+    }
+}
+
 int main(void)
 {
     test_edge();
     test_pattern();
+    test_eye();
     printf("selftest: %d checks, %d errors\n", checks, errors);
     if (errors) {
         printf("TEST FAILED\n");

@@ -54,34 +54,44 @@ First review
      - While CKE is still low, cleanup restores the CA and CS codes, drives
        and strobes the saved VREF(CA) and waits ``T_VREFCA_LONG`` before the
        exit commands.
-     - ``abort_worst`` and ``watchdog_worst``, both builds.
+     - ``abort_worst`` with the CS code, every CA code or the VREF(CA) row far
+       outside the eye, ``watchdog_worst``, and ``cbt_eye_stop`` and
+       ``cbt_no_eye`` after a complete sweep, both builds.
    * - ``rst_n`` pulses in mid-CBT with ``dfi_init_start`` held high, the
        table flops clear and training restarts with zero timings while table
        writes are refused.
      - High
      - A ``TABLE_VALID`` bit that reset clears. No initialization is accepted
        until it is set, and the table is writable while no channel trains.
-     - ``reset_mid_cbt`` and ``first_clock``, both builds.
+     - ``reset_mid_cbt``, ``first_clock`` and ``cbt_reset_phase`` (reset in
+       the sweep, the eye job and the re-centering), both builds.
    * - The training budget left out device power-up and paced CBT probes
        faster than ``tCACD`` allows.
      - High
      - The default test table keeps JEDEC-derived values for every repeated
        time and lists its shortened power-up waits. CBT pulses are paced by
        ``T_CACD`` from the table.
-     - ``cbt_one_bit`` prints the DFI clocks of each run. The full-sequence
-       target needs the remaining steps.
+     - ``cbt_budget``, both builds: 64 VREF(CA) rows with the default table,
+       every channel started in the same clock so that the eye jobs queue,
+       the DFI clocks of each rank's CBT printed and held to 400,000. The
+       full-training target needs the remaining steps.
    * - Two-dimensional sweeps set every bit to one absolute delay, so the
        composite eye of skewed bits shrank to their overlap.
      - Medium
      - Every 2-D sweep follows a per-bit deskew and sweeps a common offset.
-     - Not yet. Planned: eyes with 30 taps of per-bit skew in every group.
+     - For CBT, ``cbt_accuracy`` on the review's case (``skew30`` rows, eyes
+       40 taps wide with 30 taps of CA skew) and on seeded eyes of every
+       shape with 30 taps of skew, both builds. The read and write DQ groups
+       come with their sweeps.
    * - The argmax picked the VREF row by the single longest run, so noise
        chose the row on flat-topped eyes.
      - Medium
      - Rows within a run margin of the best form a tie set, and the chosen
        row is the middle of its first and last rows.
-     - Not yet. Planned: the accuracy target on elliptical, diamond and
-       flat-topped eyes with 5% edge noise.
+     - ``cbt_accuracy`` on the review's case (``ellipse60`` rows, elliptical
+       eyes 60 taps wide and 32 rows tall) and on elliptical, diamond and
+       flat-topped eyes, all with 5% edge noise and every miss printed, both
+       builds.
    * - A retrain at 4x refresh stopped refresh for hundreds of microseconds.
      - Medium
      - A warm start issues REFab at the scaled ``tREFI`` between probes and
@@ -109,7 +119,8 @@ First review
        codes, and APB reads with at least one wait state.
      - Low
      - Each is in the specification.
-     - APB wait states in ``regs``. The others are not built yet.
+     - APB wait states in ``regs``. The abort of a queued or running eye job
+       in ``cbt_eye_stop``. Tracking is not built yet.
 
 Second review
 -------------

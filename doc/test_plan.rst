@@ -20,29 +20,67 @@ Tests in the current release
 ========================  ========================================================
 Test                      What it shows
 ========================  ========================================================
-``cbt_one_bit``           CBT of one CA bit on every channel and rank: the trained
-                          code equals the reference model's centre and lies within
-                          2 taps of the device model's true centre. The patterns
-                          match the specified PRBS. The results store and
-                          ``CH_EDGE`` agree. Prints the DFI clocks of each run
+``cbt_2d``                full CBT of every channel and rank over three or four
+                          VREF(CA) rows with per-bit skew: every pulse, edge, row
+                          store entry, eye job result and code matches the
+                          reference model, the codes lie within 3 taps of the
+                          device model's true centres, and the results store,
+                          ``CH_EDGE``, ``CH_EYE`` and the row-store window agree.
+                          Prints the DFI clocks of each rank
+``cbt_accuracy``          the accuracy target on seeded elliptical, diamond and
+                          flat-topped eyes with 30 taps of CA skew and 5% edge
+                          noise, one cold start after another: every CA and CS
+                          code within 2 taps and the VREF(CA) row within one row
+                          of the true centres for at least 95% of the eyes. Prints
+                          every miss and the figure per shape. The rows
+                          ``skew30`` (eyes 40 taps wide, finding 7) and
+                          ``ellipse60`` (elliptical eyes 60 taps wide and 32 rows
+                          tall, finding 8) run the same test on the review's cases
+``cbt_budget``            64 VREF(CA) rows with the default table and
+                          configuration, every channel started in the same clock
+                          so that the eye jobs queue. Prints the DFI clocks of
+                          each rank's CBT and fails above 400,000
+``cbt_wide_eye``          every eye wider than the delay range: every search clips
+                          at both ends, every code is 63, the clipped flags are
+                          stored and the chosen column is 63
+``cbt_no_eye``            every eye closed at the swept rows (``no_pass``): each
+                          attempt fails with no pass after the sweep and asks for
+                          no eye job. With an eye minimum above any map value
+                          (``no_eye_min``) each attempt fails with no eye and
+                          ``CH_EYE`` reports it. The devices leave CBT with the
+                          saved VREF(CA)
+``cbt_island``            a pass island of 1 to 3 codes beside every eye: the
+                          training matches the model and centres the eye
+``cbt_reset_phase``       reset in the sweep, in the eye job and in the
+                          re-centering, each followed by an APB transfer and
+                          ``dfi_init_start`` in the first clock: the devices leave
+                          CBT, the table is reloaded and the training completes
+``cbt_eye_stop``          software abort of every other channel while its eye job
+                          waits or runs, the others training to the end, and a
+                          watchdog expiry in the eye job with retries: the job is
+                          cancelled, ``CH_EYE`` keeps its value and the devices
+                          leave CBT with the saved VREF(CA)
 ``passthrough``           random controller traffic before and after training,
                           with the one-clock checker on every signal in both
                           directions
-``reset_mid_cbt``         reset during CBT with ``dfi_init_start`` held high: the
-                          devices leave CBT, the table must be reloaded, training
-                          then completes
+``reset_mid_cbt``         reset during CS centering with ``dfi_init_start`` held
+                          high: the devices leave CBT, the table must be reloaded,
+                          training then completes
 ``first_clock``           an APB access and ``dfi_init_start`` in the first clock
                           after reset
-``abort_worst``           software abort with the probed code far outside the eye:
-                          device out of CBT with the saved VREF(CA), codes
-                          restored
-``watchdog_worst``        the same with a step watchdog expiry and retries
+``abort_worst``           software abort while the CS code (``cs``), every CA code
+                          (``deskew``) or the VREF(CA) row (``sweep``) is far
+                          outside the eye: the cleanup loads the saved VREF(CA)
+                          with CKE low, the devices leave CBT, codes restored
+``watchdog_worst``        the same with a step watchdog expiry in CS centering and
+                          retries
 ``cfg_refused``           table and configuration writes refused during training
 ``regs``                  reset values, access types, refusals and wait states
 ``cbt_far_eye``           CA eye far from the default codes at the high set point
 ``cleanup_timeout``       cleanup exceeds its bound: device reset, device
                           initialization, trained flags cleared
-``retrain_fail``          a retrain that fails restores the last complete set
+``retrain_fail``          a retrain whose CS centering finds no pass restores the
+                          last complete set
 ``restore``               a return to a trained set point restores it without CBT
 ``restore_full``          every PHY code after a cold start and restore equals the
                           stored set, not the new defaults
@@ -62,10 +100,15 @@ Cover points
 
 * Every edge search outcome: ok, no pass, clipped low, clipped high, bound.
 * Coarse, binary and linear phases each ending on both a pass and a fail.
-* An isolated pass island caused by noise.
-* An eye wider than the delay range (both edges clipped).
-* Abort and watchdog expiry with CKE low and with CKE high.
-* Reset during CBT.
+* An isolated pass island beside an eye.
+* An eye wider than the delay range (both edges clipped, every row clipped).
+* Abort and watchdog expiry with CKE low and with CKE high, in CS centering,
+  the deskew, the sweep and the eye job.
+* Reset during CBT in CS centering, the sweep, the eye job and the
+  re-centering.
+* Eye jobs queued behind other channels, a queued or running job cancelled,
+  a job with no eye.
+* A sweep in which no row passes.
 * Both set points, cold and warm starts, restore from the store.
 
 Planned with the remaining units
@@ -78,10 +121,10 @@ of the design review.
   rate on every rank, late and missing phyupd acknowledges, windows after
   REFab, WRITE and READ, step-limited changes, a long stay at the other set
   point, and a gate edge drifting past fine tap 127.
-* 2-D sweeps: 30 taps of per-bit skew, the accuracy target over seeded eyes
-  (elliptical, diamond and flat-topped) with 5% edge noise, no passing point
-  at any VREF.
+* The 2-D host read VREF and DRAM DQ VREF sweeps with 30 taps of per-bit
+  skew in their groups.
 * Warm retrain at 4x refresh with refresh intervals checked.
 * Full training of all channels at both set points against the 2,000,000
-  clock target, and CBT against the 400,000 clock target per rank and set
-  point.
+  clock target.
+* CBT of the high set point entered at the boot set point, which the
+  current release does not build (``cbt_far_eye`` stays a known issue).

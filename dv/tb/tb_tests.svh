@@ -881,6 +881,7 @@ task automatic check_trained_ch(input integer c, input integer sp, input bit col
            (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |
                ((last_slot[55] & 'hF) << 16) | (1 << 31));
   check_row_store(c, last_slot);
+  cbt2d_check_rows(c, NUM_RANK - 1);
 endtask
 
 // Check every channel and its devices after a successful training

@@ -29,9 +29,15 @@ module pgw_csr (
     csr_bound,
     csr_pat_mode,
     csr_pat_seed,
-    csr_cbt_bit,
-    csr_cbt_row,
+    csr_cbt_row_first,
+    csr_cbt_row_last,
     csr_cbt_seed,
+    csr_cbt_cs_pattern,
+    csr_eye_row_coef,
+    csr_eye_col_coef,
+    csr_eye_value_margin,
+    csr_eye_run_margin,
+    csr_eye_min,
     csr_vref_ca_start,
     csr_vref_ca_step,
     csr_vref_dq_start,
@@ -69,7 +75,18 @@ module pgw_csr (
     ch_res_addr,
     ch_res_wdata,
     csr_res_rvalid,
-    csr_res_rdata
+    csr_res_rdata,
+    eye_done,
+    eye_res_row,
+    eye_res_col,
+    eye_res_max,
+    eye_res_no_eye,
+    csr_eye_map_req,
+    csr_eye_map_addr,
+    eye_map_ack,
+    eye_map_rdata,
+    csr_eye_rs_addr,
+    eye_rs_rdata
 );
 
   parameter integer NUM_CH = 4;
@@ -78,6 +95,7 @@ module pgw_csr (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
   `include "pgw_regs.vh"
+  `include "pgw_eye.vh"
 
   input wire clk;
   input wire rst_n;
@@ -111,9 +129,10 @@ module pgw_csr (
   output wire [7:0] csr_bound;
   output wire [1:0] csr_pat_mode;
   output wire [22:0] csr_pat_seed;
-  output wire [2:0] csr_cbt_bit;
-  output wire [PGW_VROW_W-1:0] csr_cbt_row;
+  output wire [PGW_VROW_W-1:0] csr_cbt_row_first;
+  output wire [PGW_VROW_W-1:0] csr_cbt_row_last;
   output wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  output wire [PGW_CC_CS_PATTERN_W-1:0] csr_cbt_cs_pattern;
   output wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
   output wire [1:0] csr_vref_ca_step;
   output wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
@@ -123,6 +142,13 @@ module pgw_csr (
   output wire [PGW_TAP_W-1:0] csr_default_code;
   output wire [7:0] csr_blackout_limit;
   output wire [3:0] csr_step_limit;
+
+  // Eye engine settings
+  output wire [PGW_EYE_TAPS_W-1:0] csr_eye_row_coef;
+  output wire [PGW_EYE_TAPS_W-1:0] csr_eye_col_coef;
+  output wire [PGW_EYE_VMARGIN_W-1:0] csr_eye_value_margin;
+  output wire [PGW_EYE_RMARGIN_W-1:0] csr_eye_run_margin;
+  output wire [PGW_EYE_CELL_W-1:0] csr_eye_min;
 
   // Channel status
   input wire [NUM_CH*2-1:0] ch_own;
@@ -159,8 +185,21 @@ module pgw_csr (
   output wire [NUM_CH-1:0] csr_res_rvalid;
   output wire [15:0] csr_res_rdata;
 
+  // Eye results and debug reads
+  input wire [NUM_CH-1:0] eye_done;
+  input wire [PGW_EYE_ROW_W-1:0] eye_res_row;
+  input wire [PGW_EYE_COL_W-1:0] eye_res_col;
+  input wire [PGW_EYE_CELL_W-1:0] eye_res_max;
+  input wire eye_res_no_eye;
+  output wire csr_eye_map_req;
+  output wire [PGW_EYE_MAP_IDX_W-1:0] csr_eye_map_addr;
+  input wire eye_map_ack;
+  input wire [PGW_APB_DATA_W-1:0] eye_map_rdata;
+  output wire [PGW_EYE_RS_IDX_W-1:0] csr_eye_rs_addr;
+  input wire [PGW_EYE_ENTRY_W-1:0] eye_rs_rdata;
+
   // Local sizes
-  localparam integer SEL_W = 5;
+  localparam integer SEL_W = 6;
   localparam integer IDX_W = PGW_RES_ADDR_W;
   localparam integer IRQ_W = 32;
   localparam integer WORD_W = 16;
@@ -172,35 +211,44 @@ module pgw_csr (
   localparam integer CH_BLOCK_LSB = 8;
   localparam integer CH_STRIDE_LSB = 5;
   localparam integer WINDOW_LSB = 12;
+  localparam integer RS_WINDOW_LSB = 10;
 
   // Register selects
-  localparam [SEL_W-1:0] SEL_NONE = 5'd0;
-  localparam [SEL_W-1:0] SEL_ID = 5'd1;
-  localparam [SEL_W-1:0] SEL_BUILD = 5'd2;
-  localparam [SEL_W-1:0] SEL_CTRL = 5'd3;
-  localparam [SEL_W-1:0] SEL_ABORT = 5'd4;
-  localparam [SEL_W-1:0] SEL_IRQ_STATUS = 5'd5;
-  localparam [SEL_W-1:0] SEL_IRQ_MASK = 5'd6;
-  localparam [SEL_W-1:0] SEL_STEP_EN = 5'd7;
-  localparam [SEL_W-1:0] SEL_TRIAL_CFG = 5'd8;
-  localparam [SEL_W-1:0] SEL_PAT_CFG = 5'd9;
-  localparam [SEL_W-1:0] SEL_RETRY_CFG = 5'd10;
-  localparam [SEL_W-1:0] SEL_CBT_CFG = 5'd11;
-  localparam [SEL_W-1:0] SEL_VREF_CA_MAP = 5'd12;
-  localparam [SEL_W-1:0] SEL_VREF_DQ_MAP = 5'd13;
-  localparam [SEL_W-1:0] SEL_HVREF_MAP = 5'd14;
-  localparam [SEL_W-1:0] SEL_DEFAULT_CODE = 5'd15;
-  localparam [SEL_W-1:0] SEL_BLACKOUT_LIMIT = 5'd16;
-  localparam [SEL_W-1:0] SEL_STEP_LIMIT = 5'd17;
-  localparam [SEL_W-1:0] SEL_WDOG = 5'd18;
-  localparam [SEL_W-1:0] SEL_CH_STATE = 5'd19;
-  localparam [SEL_W-1:0] SEL_CH_STEP_STATUS = 5'd20;
-  localparam [SEL_W-1:0] SEL_CH_BLACKOUT = 5'd21;
-  localparam [SEL_W-1:0] SEL_CH_TIME = 5'd22;
-  localparam [SEL_W-1:0] SEL_CH_EDGE = 5'd23;
-  localparam [SEL_W-1:0] SEL_TABLE = 5'd24;
-  localparam [SEL_W-1:0] SEL_RESULTS = 5'd25;
-  localparam integer SEL_COUNT = 26;
+  localparam [SEL_W-1:0] SEL_NONE = 6'd0;
+  localparam [SEL_W-1:0] SEL_ID = 6'd1;
+  localparam [SEL_W-1:0] SEL_BUILD = 6'd2;
+  localparam [SEL_W-1:0] SEL_CTRL = 6'd3;
+  localparam [SEL_W-1:0] SEL_ABORT = 6'd4;
+  localparam [SEL_W-1:0] SEL_IRQ_STATUS = 6'd5;
+  localparam [SEL_W-1:0] SEL_IRQ_MASK = 6'd6;
+  localparam [SEL_W-1:0] SEL_STEP_EN = 6'd7;
+  localparam [SEL_W-1:0] SEL_TRIAL_CFG = 6'd8;
+  localparam [SEL_W-1:0] SEL_PAT_CFG = 6'd9;
+  localparam [SEL_W-1:0] SEL_RETRY_CFG = 6'd10;
+  localparam [SEL_W-1:0] SEL_CBT_CFG = 6'd11;
+  localparam [SEL_W-1:0] SEL_VREF_CA_MAP = 6'd12;
+  localparam [SEL_W-1:0] SEL_VREF_DQ_MAP = 6'd13;
+  localparam [SEL_W-1:0] SEL_HVREF_MAP = 6'd14;
+  localparam [SEL_W-1:0] SEL_DEFAULT_CODE = 6'd15;
+  localparam [SEL_W-1:0] SEL_BLACKOUT_LIMIT = 6'd16;
+  localparam [SEL_W-1:0] SEL_STEP_LIMIT = 6'd17;
+  localparam [SEL_W-1:0] SEL_WDOG = 6'd18;
+  localparam [SEL_W-1:0] SEL_CH_STATE = 6'd19;
+  localparam [SEL_W-1:0] SEL_CH_STEP_STATUS = 6'd20;
+  localparam [SEL_W-1:0] SEL_CH_BLACKOUT = 6'd21;
+  localparam [SEL_W-1:0] SEL_CH_TIME = 6'd22;
+  localparam [SEL_W-1:0] SEL_CH_EDGE = 6'd23;
+  localparam [SEL_W-1:0] SEL_TABLE = 6'd24;
+  localparam [SEL_W-1:0] SEL_RESULTS = 6'd25;
+  localparam [SEL_W-1:0] SEL_EYE_ROW_LO = 6'd26;
+  localparam [SEL_W-1:0] SEL_EYE_ROW_HI = 6'd27;
+  localparam [SEL_W-1:0] SEL_EYE_COL_LO = 6'd28;
+  localparam [SEL_W-1:0] SEL_EYE_COL_HI = 6'd29;
+  localparam [SEL_W-1:0] SEL_EYE_CFG = 6'd30;
+  localparam [SEL_W-1:0] SEL_CH_EYE = 6'd31;
+  localparam [SEL_W-1:0] SEL_EYE_MAP = 6'd32;
+  localparam [SEL_W-1:0] SEL_EYE_ROWS = 6'd33;
+  localparam integer SEL_COUNT = 34;
   localparam [SEL_COUNT-1:0] SEL_ONE = 1;
 
   // Fixed read values
@@ -234,6 +282,7 @@ module pgw_csr (
   reg dec_read_only;
   reg dec_guarded;
   reg dec_trial_bad;
+  reg dec_cbt_bad;
   wire dec_err;
 
   wire [2:0] dec_chan = paddr[CH_BLOCK_LSB-1:CH_STRIDE_LSB];
@@ -247,6 +296,10 @@ module pgw_csr (
   wire in_chan_block = addr_page == PGW_REG_CH_BASE[PGW_APB_ADDR_W-1:CH_BLOCK_LSB];
   wire in_table_window = addr_window == PGW_REG_TABLE_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
   wire in_results_window = addr_window == PGW_REG_RESULTS_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
+  wire in_map_window = addr_window == PGW_REG_EYE_MAP_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
+  wire in_rows_window = paddr[PGW_APB_ADDR_W-1:RS_WINDOW_LSB] ==
+      PGW_REG_EYE_ROWS_BASE[PGW_APB_ADDR_W-1:RS_WINDOW_LSB];
+  wire [1:0] dec_rows_chan = paddr[RS_WINDOW_LSB-1-:2];
 
   always @(*) begin
     dec_sel = SEL_NONE;
@@ -267,6 +320,7 @@ module pgw_csr (
         PGW_REG_CH_BLACKOUT[4:0]: dec_sel = SEL_CH_BLACKOUT;
         PGW_REG_CH_TIME[4:0]: dec_sel = SEL_CH_TIME;
         PGW_REG_CH_EDGE[4:0]: dec_sel = SEL_CH_EDGE;
+        PGW_REG_CH_EYE[4:0]: dec_sel = SEL_CH_EYE;
         default: dec_sel = SEL_NONE;
       endcase
     end else if (in_table_window) begin
@@ -279,6 +333,13 @@ module pgw_csr (
       dec_idx = dec_word;
       dec_unit_bad = ({1'b0, dec_word[IDX_W-1-:CH_NUM_W]} >= CH_LIMIT) ||
           (NUM_RANK == 1 && dec_word[PGW_SLOT_W+1]);
+    end else if (in_map_window) begin
+      dec_sel = SEL_EYE_MAP;
+      dec_idx = dec_word;
+    end else if (in_rows_window) begin
+      dec_sel = SEL_EYE_ROWS;
+      dec_idx = dec_word;
+      dec_unit_bad = {1'b0, dec_rows_chan} >= CH_LIMIT;
     end else begin
       case ({
         paddr[PGW_APB_ADDR_W-1:WORD_LSB], 2'b00
@@ -300,6 +361,11 @@ module pgw_csr (
         PGW_REG_DEFAULT_CODE: dec_sel = SEL_DEFAULT_CODE;
         PGW_REG_BLACKOUT_LIMIT: dec_sel = SEL_BLACKOUT_LIMIT;
         PGW_REG_STEP_LIMIT: dec_sel = SEL_STEP_LIMIT;
+        PGW_REG_EYE_ROW_LO: dec_sel = SEL_EYE_ROW_LO;
+        PGW_REG_EYE_ROW_HI: dec_sel = SEL_EYE_ROW_HI;
+        PGW_REG_EYE_COL_LO: dec_sel = SEL_EYE_COL_LO;
+        PGW_REG_EYE_COL_HI: dec_sel = SEL_EYE_COL_HI;
+        PGW_REG_EYE_CFG: dec_sel = SEL_EYE_CFG;
         default: dec_sel = SEL_NONE;
       endcase
     end
@@ -310,22 +376,26 @@ module pgw_csr (
     dec_read_only = 1'b0;
     dec_guarded   = 1'b0;
     case (dec_sel)
-      SEL_ID, SEL_BUILD, SEL_RESULTS: dec_read_only = 1'b1;
-      SEL_CH_STATE, SEL_CH_STEP_STATUS, SEL_CH_BLACKOUT, SEL_CH_TIME, SEL_CH_EDGE:
+      SEL_ID, SEL_BUILD, SEL_RESULTS, SEL_EYE_MAP, SEL_EYE_ROWS: dec_read_only = 1'b1;
+      SEL_CH_STATE, SEL_CH_STEP_STATUS, SEL_CH_BLACKOUT, SEL_CH_TIME, SEL_CH_EDGE, SEL_CH_EYE:
       dec_read_only = 1'b1;
       SEL_CTRL, SEL_STEP_EN, SEL_TRIAL_CFG, SEL_PAT_CFG, SEL_RETRY_CFG, SEL_CBT_CFG:
       dec_guarded = 1'b1;
       SEL_VREF_CA_MAP, SEL_VREF_DQ_MAP, SEL_HVREF_MAP, SEL_DEFAULT_CODE: dec_guarded = 1'b1;
       SEL_BLACKOUT_LIMIT, SEL_STEP_LIMIT, SEL_WDOG, SEL_TABLE: dec_guarded = 1'b1;
+      SEL_EYE_ROW_LO, SEL_EYE_ROW_HI, SEL_EYE_COL_LO, SEL_EYE_COL_HI, SEL_EYE_CFG:
+      dec_guarded = 1'b1;
       default: dec_guarded = 1'b0;
     endcase
     dec_trial_bad = (dec_sel == SEL_TRIAL_CFG) &&
         ((pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W] == {PGW_CNT_W{1'b0}}) ||
          (pwdata[PGW_TC_THRESH_LSB+:PGW_CNT_W] > pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W]));
+    dec_cbt_bad = (dec_sel == SEL_CBT_CFG) &&
+        (pwdata[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W]);
   end
 
   assign dec_err = (dec_sel == SEL_NONE) || dec_unit_bad ||
-      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad));
+      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad || dec_cbt_bad));
 
   // Setup stage registers
   reg [SEL_W-1:0] apb_sel_q;
@@ -337,6 +407,8 @@ module pgw_csr (
   reg apb_rd_q;
   reg [1:0] apb_res_err_q;
   reg apb_res_req_q;
+  reg [1:0] apb_rows_q;
+  reg apb_map_req_q;
   reg apb_done_q;
   reg [PGW_APB_DATA_W-1:0] apb_rdata_q;
   wire res_apb_grant;
@@ -353,9 +425,13 @@ module pgw_csr (
       apb_wr_q <= 1'b0;
       apb_rd_q <= 1'b0;
       apb_res_err_q <= 2'b00;
+      apb_rows_q <= 2'b00;
     end else begin
       apb_wr_q <= apb_setup & pwrite;
-      apb_rd_q <= apb_setup & ~pwrite & (dec_sel != SEL_RESULTS);
+      apb_rd_q <= apb_setup & ~pwrite & (dec_sel != SEL_RESULTS) & (dec_sel != SEL_EYE_MAP) &
+          (dec_sel != SEL_EYE_ROWS);
+      // A row-store read waits one more clock for the store's registered read
+      apb_rows_q <= {apb_rows_q[0], apb_setup & ~pwrite & (dec_sel == SEL_EYE_ROWS)};
       // A refused results read still takes the two wait states of the window
       apb_res_err_q <= {apb_res_err_q[0], apb_setup & ~pwrite & (dec_sel == SEL_RESULTS) & dec_err};
       if (apb_setup) begin
@@ -378,6 +454,21 @@ module pgw_csr (
       apb_res_req_q <= 1'b0;
     end
   end
+
+  // Hold the map read until the eye engine answers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_map_req_q <= 1'b0;
+    end else if (apb_setup && !pwrite && dec_sel == SEL_EYE_MAP) begin
+      apb_map_req_q <= 1'b1;
+    end else if (eye_map_ack) begin
+      apb_map_req_q <= 1'b0;
+    end
+  end
+
+  assign csr_eye_map_req  = apb_map_req_q;
+  assign csr_eye_map_addr = apb_idx_q;
+  assign csr_eye_rs_addr  = apb_idx_q[PGW_EYE_RS_IDX_W-1:0];
 
   // Write strobes in the access cycle
   wire wr_fire = apb_access & apb_wr_q;
@@ -405,9 +496,15 @@ module pgw_csr (
   reg [1:0] pat_mode_q;
   reg [PGW_PC_SEED_W-1:0] pat_seed_q;
   reg [3:0] retry_q;
-  reg [PGW_CC_BIT_W-1:0] cbt_bit_q;
-  reg [PGW_VROW_W-1:0] cbt_row_q;
+  reg [PGW_VROW_W-1:0] cbt_row_first_q;
+  reg [PGW_VROW_W-1:0] cbt_row_last_q;
   reg [PGW_TAP_W-1:0] cbt_seed_q;
+  reg [PGW_CC_CS_PATTERN_W-1:0] cbt_cs_pattern_q;
+  reg [PGW_EYE_TAPS_W-1:0] eye_row_coef_q;
+  reg [PGW_EYE_TAPS_W-1:0] eye_col_coef_q;
+  reg [PGW_EYE_VMARGIN_W-1:0] eye_value_margin_q;
+  reg [PGW_EYE_RMARGIN_W-1:0] eye_run_margin_q;
+  reg [PGW_EYE_CELL_W-1:0] eye_min_q;
   reg [PGW_VCODE_W-1:0] vref_ca_start_q;
   reg [PGW_VM_STEP_W-1:0] vref_ca_step_q;
   reg [PGW_VCODE_W-1:0] vref_dq_start_q;
@@ -430,9 +527,15 @@ module pgw_csr (
       pat_mode_q <= PGW_RST_PAT_CFG[PGW_PC_MODE_LSB+:2];
       pat_seed_q <= PGW_RST_PAT_CFG[PGW_PC_SEED_LSB+:PGW_PC_SEED_W];
       retry_q <= PGW_RST_RETRY_CFG[3:0];
-      cbt_bit_q <= PGW_RST_CBT_CFG[PGW_CC_BIT_LSB+:PGW_CC_BIT_W];
-      cbt_row_q <= PGW_RST_CBT_CFG[PGW_CC_ROW_LSB+:PGW_VROW_W];
+      cbt_row_first_q <= PGW_RST_CBT_CFG[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W];
+      cbt_row_last_q <= PGW_RST_CBT_CFG[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W];
       cbt_seed_q <= PGW_RST_CBT_CFG[PGW_CC_SEED_LSB+:PGW_TAP_W];
+      cbt_cs_pattern_q <= PGW_RST_CBT_CFG[PGW_CC_CS_PATTERN_LSB+:PGW_CC_CS_PATTERN_W];
+      eye_row_coef_q <= {PGW_RST_EYE_TAPS_HI[PGW_EYE_TAP_W-1:0], PGW_RST_EYE_TAPS_LO};
+      eye_col_coef_q <= {PGW_RST_EYE_TAPS_HI[PGW_EYE_TAP_W-1:0], PGW_RST_EYE_TAPS_LO};
+      eye_value_margin_q <= PGW_RST_EYE_CFG[PGW_EC_VALUE_MARGIN_LSB+:PGW_EYE_VMARGIN_W];
+      eye_run_margin_q <= PGW_RST_EYE_CFG[PGW_EC_RUN_MARGIN_LSB+:PGW_EYE_RMARGIN_W];
+      eye_min_q <= PGW_RST_EYE_CFG[PGW_EC_MIN_LSB+:PGW_EYE_CELL_W];
       vref_ca_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
       vref_ca_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
       vref_dq_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
@@ -464,9 +567,27 @@ module pgw_csr (
         retry_q <= apb_wdata_q[3:0];
       end
       if (wr_en[SEL_CBT_CFG]) begin
-        cbt_bit_q  <= apb_wdata_q[PGW_CC_BIT_LSB+:PGW_CC_BIT_W];
-        cbt_row_q  <= apb_wdata_q[PGW_CC_ROW_LSB+:PGW_VROW_W];
-        cbt_seed_q <= apb_wdata_q[PGW_CC_SEED_LSB+:PGW_TAP_W];
+        cbt_row_first_q  <= apb_wdata_q[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W];
+        cbt_row_last_q   <= apb_wdata_q[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W];
+        cbt_seed_q       <= apb_wdata_q[PGW_CC_SEED_LSB+:PGW_TAP_W];
+        cbt_cs_pattern_q <= apb_wdata_q[PGW_CC_CS_PATTERN_LSB+:PGW_CC_CS_PATTERN_W];
+      end
+      if (wr_en[SEL_EYE_ROW_LO]) begin
+        eye_row_coef_q[0+:PGW_APB_DATA_W] <= apb_wdata_q;
+      end
+      if (wr_en[SEL_EYE_ROW_HI]) begin
+        eye_row_coef_q[PGW_APB_DATA_W+:PGW_EYE_TAP_W] <= apb_wdata_q[PGW_EYE_TAP_W-1:0];
+      end
+      if (wr_en[SEL_EYE_COL_LO]) begin
+        eye_col_coef_q[0+:PGW_APB_DATA_W] <= apb_wdata_q;
+      end
+      if (wr_en[SEL_EYE_COL_HI]) begin
+        eye_col_coef_q[PGW_APB_DATA_W+:PGW_EYE_TAP_W] <= apb_wdata_q[PGW_EYE_TAP_W-1:0];
+      end
+      if (wr_en[SEL_EYE_CFG]) begin
+        eye_value_margin_q <= apb_wdata_q[PGW_EC_VALUE_MARGIN_LSB+:PGW_EYE_VMARGIN_W];
+        eye_run_margin_q <= apb_wdata_q[PGW_EC_RUN_MARGIN_LSB+:PGW_EYE_RMARGIN_W];
+        eye_min_q <= apb_wdata_q[PGW_EC_MIN_LSB+:PGW_EYE_CELL_W];
       end
       if (wr_en[SEL_VREF_CA_MAP]) begin
         vref_ca_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
@@ -598,12 +719,34 @@ module pgw_csr (
 
   assign irq = irq_q;
 
+  // Last eye result of each channel
+  reg [NUM_CH*32-1:0] chan_eye_q;
+  integer ie_ch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_eye_q <= {(NUM_CH * 32) {1'b0}};
+    end else begin
+      for (ie_ch = 0; ie_ch < NUM_CH; ie_ch = ie_ch + 1) begin
+        if (eye_done[ie_ch]) begin
+          chan_eye_q[ie_ch*32+:32] <= 32'd0;
+          chan_eye_q[ie_ch*32+PGW_CE_ROW_LSB+:PGW_EYE_ROW_W] <= eye_res_row;
+          chan_eye_q[ie_ch*32+PGW_CE_COL_LSB+:PGW_EYE_COL_W] <= eye_res_col;
+          chan_eye_q[ie_ch*32+PGW_CE_MAX_LSB+:PGW_EYE_CELL_W] <= eye_res_max;
+          chan_eye_q[ie_ch*32+PGW_CE_NO_EYE] <= eye_res_no_eye;
+          chan_eye_q[ie_ch*32+PGW_CE_VALID] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Channel status words
   reg [31:0] chan_state_rd;
   reg [31:0] chan_step_rd;
   reg [31:0] chan_blackout_rd;
   reg [31:0] chan_time_rd;
   reg [31:0] chan_edge_rd;
+  reg [31:0] chan_eye_rd;
   integer ic;
 
   always @(*) begin
@@ -612,6 +755,7 @@ module pgw_csr (
     chan_blackout_rd = 32'd0;
     chan_time_rd = 32'd0;
     chan_edge_rd = 32'd0;
+    chan_eye_rd = 32'd0;
     for (ic = 0; ic < NUM_CH; ic = ic + 1) begin
       if (apb_idx_q[2:0] == ic[2:0]) begin
         chan_state_rd[1:0] = ch_own[ic*2+:2];
@@ -631,6 +775,7 @@ module pgw_csr (
         chan_blackout_rd[31:16] = ch_blk_count[ic*16+:16];
         chan_time_rd = ch_time[ic*32+:32];
         chan_edge_rd = ch_edge[ic*32+:32] & CH_EDGE_MASK;
+        chan_eye_rd = chan_eye_q[ic*32+:32];
       end
     end
   end
@@ -664,9 +809,19 @@ module pgw_csr (
       end
       SEL_RETRY_CFG: rd_mux[3:0] = retry_q;
       SEL_CBT_CFG: begin
-        rd_mux[PGW_CC_BIT_LSB+:PGW_CC_BIT_W] = cbt_bit_q;
-        rd_mux[PGW_CC_ROW_LSB+:PGW_VROW_W]   = cbt_row_q;
-        rd_mux[PGW_CC_SEED_LSB+:PGW_TAP_W]   = cbt_seed_q;
+        rd_mux[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W] = cbt_row_first_q;
+        rd_mux[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W] = cbt_row_last_q;
+        rd_mux[PGW_CC_SEED_LSB+:PGW_TAP_W] = cbt_seed_q;
+        rd_mux[PGW_CC_CS_PATTERN_LSB+:PGW_CC_CS_PATTERN_W] = cbt_cs_pattern_q;
+      end
+      SEL_EYE_ROW_LO: rd_mux = eye_row_coef_q[0+:PGW_APB_DATA_W];
+      SEL_EYE_ROW_HI: rd_mux[PGW_EYE_TAP_W-1:0] = eye_row_coef_q[PGW_APB_DATA_W+:PGW_EYE_TAP_W];
+      SEL_EYE_COL_LO: rd_mux = eye_col_coef_q[0+:PGW_APB_DATA_W];
+      SEL_EYE_COL_HI: rd_mux[PGW_EYE_TAP_W-1:0] = eye_col_coef_q[PGW_APB_DATA_W+:PGW_EYE_TAP_W];
+      SEL_EYE_CFG: begin
+        rd_mux[PGW_EC_VALUE_MARGIN_LSB+:PGW_EYE_VMARGIN_W] = eye_value_margin_q;
+        rd_mux[PGW_EC_RUN_MARGIN_LSB+:PGW_EYE_RMARGIN_W] = eye_run_margin_q;
+        rd_mux[PGW_EC_MIN_LSB+:PGW_EYE_CELL_W] = eye_min_q;
       end
       SEL_VREF_CA_MAP: begin
         rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = vref_ca_start_q;
@@ -689,6 +844,7 @@ module pgw_csr (
       SEL_CH_BLACKOUT: rd_mux = chan_blackout_rd;
       SEL_CH_TIME: rd_mux = chan_time_rd;
       SEL_CH_EDGE: rd_mux = chan_edge_rd;
+      SEL_CH_EYE: rd_mux = chan_eye_rd;
       SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_entry[apb_idx_q[PGW_TBL_IDX_W-1:0]];
       default: rd_mux = {PGW_APB_DATA_W{1'b0}};
     endcase
@@ -700,9 +856,14 @@ module pgw_csr (
       apb_rdata_q <= {PGW_APB_DATA_W{1'b0}};
       apb_done_q  <= 1'b0;
     end else begin
-      apb_done_q <= apb_rd_q | apb_res_err_q[1] | res_apb_rvalid;
+      apb_done_q <= apb_rd_q | apb_res_err_q[1] | res_apb_rvalid | apb_rows_q[1] | eye_map_ack;
       if (apb_rd_q) begin
         apb_rdata_q <= apb_err_q ? {PGW_APB_DATA_W{1'b0}} : rd_mux;
+      end else if (apb_rows_q[1]) begin
+        apb_rdata_q <= apb_err_q ? {PGW_APB_DATA_W{1'b0}} :
+            {{(PGW_APB_DATA_W - PGW_EYE_ENTRY_W) {1'b0}}, eye_rs_rdata};
+      end else if (eye_map_ack) begin
+        apb_rdata_q <= eye_map_rdata;
       end else if (apb_res_err_q[1]) begin
         apb_rdata_q <= {PGW_APB_DATA_W{1'b0}};
       end else if (res_apb_rvalid) begin
@@ -725,9 +886,15 @@ module pgw_csr (
   assign csr_bound = bound_q;
   assign csr_pat_mode = pat_mode_q;
   assign csr_pat_seed = pat_seed_q;
-  assign csr_cbt_bit = cbt_bit_q;
-  assign csr_cbt_row = cbt_row_q;
+  assign csr_cbt_row_first = cbt_row_first_q;
+  assign csr_cbt_row_last = cbt_row_last_q;
   assign csr_cbt_seed = cbt_seed_q;
+  assign csr_cbt_cs_pattern = cbt_cs_pattern_q;
+  assign csr_eye_row_coef = eye_row_coef_q;
+  assign csr_eye_col_coef = eye_col_coef_q;
+  assign csr_eye_value_margin = eye_value_margin_q;
+  assign csr_eye_run_margin = eye_run_margin_q;
+  assign csr_eye_min = eye_min_q;
   assign csr_vref_ca_start = vref_ca_start_q;
   assign csr_vref_ca_step = vref_ca_step_q;
   assign csr_vref_dq_start = vref_dq_start_q;

@@ -112,6 +112,7 @@ module pgw_eye (
   reg pick_any;
   reg [CH_IDX_W-1:0] pick_chan;
   reg [CH_IDX_W-1:0] pick_try;
+  reg pick_hit;
   integer ip;
 
   always @(*) begin
@@ -120,7 +121,8 @@ module pgw_eye (
     pick_try  = last_chan_q;
     for (ip = 0; ip < NUM_CH; ip = ip + 1) begin
       pick_try = (pick_try == CH_LAST) ? {CH_IDX_W{1'b0}} : pick_try + 1'b1;
-      if (!pick_any && queued_ok[pick_try]) begin
+      pick_hit = |(queued_ok & ({{(NUM_CH - 1) {1'b0}}, 1'b1} << pick_try));
+      if (!pick_any && pick_hit) begin
         pick_any  = 1'b1;
         pick_chan = pick_try;
       end
@@ -128,6 +130,7 @@ module pgw_eye (
   end
 
   wire job_pick = (state_q == ES_IDLE) && pick_any;
+  wire [NUM_CH-1:0] pick_onehot = {{(NUM_CH - 1) {1'b0}}, 1'b1} << pick_chan;
 
   // Row stores
   wire [PGW_EYE_ENTRY_W-1:0] fill_entry;
@@ -372,20 +375,18 @@ module pgw_eye (
           trials_q[ic*PGW_CNT_W+:PGW_CNT_W] <= chan_eye_trials[ic*PGW_CNT_W+:PGW_CNT_W];
         end
       end
-      lock_q   <= (lock_q | req_take) & ~cancel_take;
-      queued_q <= (queued_q | req_take) & ~cancel_take;
-      if (job_pick) begin
-        queued_q[pick_chan] <= 1'b0;
-      end
+      queued_q <= (queued_q | req_take) & ~cancel_take & ~(job_pick ? pick_onehot : {NUM_CH{1'b0}});
 
       // A cancel in the finishing clock wins
       if (arg_end && !job_cancel) begin
-        done_q[job_chan_q] <= 1'b1;
-        lock_q[job_chan_q] <= 1'b0;
+        done_q <= job_onehot;
+        lock_q <= (lock_q | req_take) & ~cancel_take & ~job_onehot;
         res_row_q <= arg_row;
         res_col_q <= arg_col;
         res_max_q <= filt_max;
         res_no_eye_q <= arg_no_eye;
+      end else begin
+        lock_q <= (lock_q | req_take) & ~cancel_take;
       end
     end
   end

@@ -17,6 +17,10 @@ rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
+rtl/pgw_eye_rows.v
+rtl/pgw_eye_filt.v
+rtl/pgw_eye_argmax.v
+rtl/pgw_eye.v
 rtl/pgw_csr_res.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v

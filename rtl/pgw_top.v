@@ -68,6 +68,7 @@ module pgw_top (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
   `include "pgw_regs.vh"
+  `include "pgw_eye.vh"
 
   input wire clk;
   input wire rst_n;
@@ -165,9 +166,10 @@ module pgw_top (
   wire [7:0] csr_bound;
   wire [1:0] csr_pat_mode;
   wire [22:0] csr_pat_seed;
-  wire [2:0] csr_cbt_bit;
-  wire [PGW_VROW_W-1:0] csr_cbt_row;
+  wire [PGW_VROW_W-1:0] csr_cbt_row_first;
+  wire [PGW_VROW_W-1:0] csr_cbt_row_last;
   wire [PGW_TAP_W-1:0] csr_cbt_seed;
+  wire [PGW_CC_CS_PATTERN_W-1:0] csr_cbt_cs_pattern;
   wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
   wire [1:0] csr_vref_ca_step;
   wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
@@ -180,6 +182,32 @@ module pgw_top (
   wire [NUM_CH-1:0] csr_res_ready;
   wire [NUM_CH-1:0] csr_res_rvalid;
   wire [15:0] csr_res_rdata;
+  wire [PGW_EYE_TAPS_W-1:0] csr_eye_row_coef;
+  wire [PGW_EYE_TAPS_W-1:0] csr_eye_col_coef;
+  wire [PGW_EYE_VMARGIN_W-1:0] csr_eye_value_margin;
+  wire [PGW_EYE_RMARGIN_W-1:0] csr_eye_run_margin;
+  wire [PGW_EYE_CELL_W-1:0] csr_eye_min;
+  wire csr_eye_map_req;
+  wire [PGW_EYE_MAP_IDX_W-1:0] csr_eye_map_addr;
+  wire [PGW_EYE_RS_IDX_W-1:0] csr_eye_rs_addr;
+
+  // Eye engine
+  wire [NUM_CH-1:0] chan_eye_row_we;
+  wire [NUM_CH*PGW_EYE_ROW_W-1:0] chan_eye_row_addr;
+  wire [NUM_CH*PGW_EYE_ENTRY_W-1:0] chan_eye_row_data;
+  wire [NUM_CH-1:0] chan_eye_row_clear;
+  wire [NUM_CH-1:0] chan_eye_req;
+  wire [NUM_CH*PGW_CNT_W-1:0] chan_eye_trials;
+  wire [NUM_CH-1:0] chan_eye_cancel;
+  wire [NUM_CH-1:0] eye_row_lock;
+  wire [NUM_CH-1:0] eye_done;
+  wire [PGW_EYE_ROW_W-1:0] eye_res_row;
+  wire [PGW_EYE_COL_W-1:0] eye_res_col;
+  wire [PGW_EYE_CELL_W-1:0] eye_res_max;
+  wire eye_res_no_eye;
+  wire eye_map_ack;
+  wire [PGW_APB_DATA_W-1:0] eye_map_rdata;
+  wire [PGW_EYE_ENTRY_W-1:0] eye_rs_rdata;
 
   // Channel status
   wire [NUM_CH*2-1:0] ch_own;
@@ -249,9 +277,15 @@ module pgw_top (
       .csr_bound(csr_bound),
       .csr_pat_mode(csr_pat_mode),
       .csr_pat_seed(csr_pat_seed),
-      .csr_cbt_bit(csr_cbt_bit),
-      .csr_cbt_row(csr_cbt_row),
+      .csr_cbt_row_first(csr_cbt_row_first),
+      .csr_cbt_row_last(csr_cbt_row_last),
       .csr_cbt_seed(csr_cbt_seed),
+      .csr_cbt_cs_pattern(csr_cbt_cs_pattern),
+      .csr_eye_row_coef(csr_eye_row_coef),
+      .csr_eye_col_coef(csr_eye_col_coef),
+      .csr_eye_value_margin(csr_eye_value_margin),
+      .csr_eye_run_margin(csr_eye_run_margin),
+      .csr_eye_min(csr_eye_min),
       .csr_vref_ca_start(csr_vref_ca_start),
       .csr_vref_ca_step(csr_vref_ca_step),
       .csr_vref_dq_start(csr_vref_dq_start),
@@ -289,7 +323,49 @@ module pgw_top (
       .ch_res_addr(ch_res_addr),
       .ch_res_wdata(ch_res_wdata),
       .csr_res_rvalid(csr_res_rvalid),
-      .csr_res_rdata(csr_res_rdata)
+      .csr_res_rdata(csr_res_rdata),
+      .eye_done(eye_done),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_max(eye_res_max),
+      .eye_res_no_eye(eye_res_no_eye),
+      .csr_eye_map_req(csr_eye_map_req),
+      .csr_eye_map_addr(csr_eye_map_addr),
+      .eye_map_ack(eye_map_ack),
+      .eye_map_rdata(eye_map_rdata),
+      .csr_eye_rs_addr(csr_eye_rs_addr),
+      .eye_rs_rdata(eye_rs_rdata)
+  );
+
+  pgw_eye #(
+      .NUM_CH(NUM_CH)
+  ) u_eye (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .chan_eye_row_we(chan_eye_row_we),
+      .chan_eye_row_addr(chan_eye_row_addr),
+      .chan_eye_row_data(chan_eye_row_data),
+      .chan_eye_row_clear(chan_eye_row_clear),
+      .chan_eye_req(chan_eye_req),
+      .chan_eye_trials(chan_eye_trials),
+      .chan_eye_cancel(chan_eye_cancel),
+      .eye_row_lock(eye_row_lock),
+      .eye_done(eye_done),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_max(eye_res_max),
+      .eye_res_no_eye(eye_res_no_eye),
+      .csr_eye_row_coef(csr_eye_row_coef),
+      .csr_eye_col_coef(csr_eye_col_coef),
+      .csr_eye_value_margin(csr_eye_value_margin),
+      .csr_eye_run_margin(csr_eye_run_margin),
+      .csr_eye_min(csr_eye_min),
+      .csr_eye_map_req(csr_eye_map_req),
+      .csr_eye_map_addr(csr_eye_map_addr),
+      .eye_map_ack(eye_map_ack),
+      .eye_map_rdata(eye_map_rdata),
+      .csr_eye_rs_addr(csr_eye_rs_addr),
+      .eye_rs_rdata(eye_rs_rdata)
   );
 
   pgw_seq_arb #(
@@ -324,9 +400,10 @@ module pgw_top (
           .csr_bound(csr_bound),
           .csr_pat_mode(csr_pat_mode),
           .csr_pat_seed(csr_pat_seed),
-          .csr_cbt_bit(csr_cbt_bit),
-          .csr_cbt_row(csr_cbt_row),
+          .csr_cbt_row_first(csr_cbt_row_first),
+          .csr_cbt_row_last(csr_cbt_row_last),
           .csr_cbt_seed(csr_cbt_seed),
+          .csr_cbt_cs_pattern(csr_cbt_cs_pattern),
           .csr_vref_ca_start(csr_vref_ca_start),
           .csr_vref_ca_step(csr_vref_ca_step),
           .csr_vref_dq_start(csr_vref_dq_start),
@@ -410,7 +487,20 @@ module pgw_top (
           .chan_res_addr(ch_res_addr[ch*8+:8]),
           .chan_res_wdata(ch_res_wdata[ch*16+:16]),
           .res_rvalid(csr_res_rvalid[ch]),
-          .res_rdata(csr_res_rdata)
+          .res_rdata(csr_res_rdata),
+          .chan_eye_row_we(chan_eye_row_we[ch]),
+          .chan_eye_row_addr(chan_eye_row_addr[ch*PGW_EYE_ROW_W+:PGW_EYE_ROW_W]),
+          .chan_eye_row_data(chan_eye_row_data[ch*PGW_EYE_ENTRY_W+:PGW_EYE_ENTRY_W]),
+          .chan_eye_row_clear(chan_eye_row_clear[ch]),
+          .chan_eye_req(chan_eye_req[ch]),
+          .chan_eye_trials(chan_eye_trials[ch*PGW_CNT_W+:PGW_CNT_W]),
+          .chan_eye_cancel(chan_eye_cancel[ch]),
+          .eye_row_lock(eye_row_lock[ch]),
+          .eye_done(eye_done[ch]),
+          .eye_res_row(eye_res_row),
+          .eye_res_col(eye_res_col),
+          .eye_res_max(eye_res_max),
+          .eye_res_no_eye(eye_res_no_eye)
       );
     end
   endgenerate

@@ -161,7 +161,7 @@
 #define PGW_CBT_CS_PATTERN_SHIFT    24u
 #define PGW_CBT_CS_PATTERN_MASK     0x3F000000u
 
-/* Eye filter taps, signed 8-bit with 6 fractional bits; EYE_*_LO holds taps 0 to 3 */
+/* Eye filter taps, signed 8-bit with 6 fractional bits, taps 0 to 3 in EYE_*_LO */
 #define PGW_EYE_TAP_SHIFT(k)        (8u * ((unsigned)(k) % 4u))
 #define PGW_EYE_TAP_MASK(k)         (0xFFu << PGW_EYE_TAP_SHIFT(k))
 #define PGW_EYE_TAP_FRAC_BITS       6u

@@ -37,19 +37,26 @@ module pgw_csr_chk #(
     apb_res_req,
     apb_res_grant,
     irq_status,
-    irq_mask
+    irq_mask,
+    eye_done,
+    eye_res_row,
+    eye_res_col,
+    eye_res_max,
+    eye_res_no_eye
 );
 
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
   `include "pgw_regs.vh"
+  `include "pgw_eye.vh"
 
   localparam int TRIAL_W = 2 * PGW_CNT_W + 4 + 3 + 8;
-  localparam int CBT_W = 3 + PGW_VROW_W + PGW_TAP_W;
+  localparam int CBT_W = 2 * PGW_VROW_W + PGW_TAP_W + PGW_CC_CS_PATTERN_W;
+  localparam int EYE_W = 2 * PGW_EYE_TAPS_W + PGW_EYE_VMARGIN_W + PGW_EYE_RMARGIN_W + PGW_EYE_CELL_W;
   localparam int MAPS_W = 3 * (PGW_VCODE_W + 2);
   localparam int WDOG_W = PGW_NUM_WDOG * PGW_TIME_W;
   localparam int CONFIG_W = PGW_NUM_STEPS + 4 + WDOG_W + TRIAL_W + 2 + 23 + CBT_W + MAPS_W +
-      PGW_TAP_W + 8 + 4;
+      PGW_TAP_W + 8 + 4 + EYE_W;
   localparam logic [15:0] WDOG_END = PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG);
   localparam logic [2:0] CH_LIMIT = 3'(NUM_CH);
   localparam int NUM_REQ = NUM_CH + 1;
@@ -91,10 +98,18 @@ module pgw_csr_chk #(
   input logic apb_res_grant;
   input logic [31:0] irq_status;
   input logic [31:0] irq_mask;
+  input logic [NUM_CH-1:0] eye_done;
+  input logic [5:0] eye_res_row;
+  input logic [6:0] eye_res_col;
+  input logic [3:0] eye_res_max;
+  input logic eye_res_no_eye;
 
   // Transfer classes
   wire [15:0] word_addr = {paddr[15:2], 2'b00};
   wire in_results = paddr[15:12] == PGW_REG_RESULTS_BASE[15:12];
+  wire in_map = paddr[15:12] == PGW_REG_EYE_MAP_BASE[15:12];
+  wire in_rows = paddr[15:10] == PGW_REG_EYE_ROWS_BASE[15:10];
+  wire in_window = in_results || in_map || in_rows;
   wire setup = psel && !penable;
   wire access = psel && penable;
   wire write_done = pready && pwrite && !pslverr;
@@ -152,7 +167,13 @@ module pgw_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) setup && pwrite |=> pready);
   a_register_read_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !pwrite && !in_results |=> !pready ##1 pready);
+      setup && !pwrite && !in_window |=> !pready ##1 pready);
+  a_rows_read_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !pwrite && in_rows |=> !pready ##1 !pready ##1 pready);
+  a_map_read_three_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !pwrite && in_map |=> !pready ##1 !pready ##1 !pready);
   a_results_read_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       setup && !pwrite && in_results |=> !pready ##1 !pready);
@@ -203,12 +224,15 @@ module pgw_csr_chk #(
 
   // Refusals that the address and data alone decide
   wire guarded = word_addr == PGW_REG_CTRL ||
-      (word_addr >= PGW_REG_STEP_EN && word_addr <= PGW_REG_STEP_LIMIT) ||
+      (word_addr >= PGW_REG_STEP_EN && word_addr <= PGW_REG_EYE_CFG) ||
       (word_addr >= PGW_REG_WDOG_BASE && word_addr < WDOG_END) ||
       (paddr[15:12] == PGW_REG_TABLE_BASE[15:12]);
   wire [1:0] results_channel = paddr[11:10];
   wire results_rank = paddr[9];
   wire results_missing = {1'b0, results_channel} >= CH_LIMIT;
+  wire rows_missing = {1'b0, paddr[9:8]} >= CH_LIMIT;
+  wire cbt_rows_bad = word_addr == PGW_REG_CBT_CFG &&
+      pwdata[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W];
   wire trials_bad = word_addr == PGW_REG_TRIAL_CFG &&
       (pwdata[PGW_TC_TRIALS_LSB+:4] == 4'd0 ||
        pwdata[PGW_TC_THRESH_LSB+:4] > pwdata[PGW_TC_TRIALS_LSB+:4]);
@@ -223,6 +247,42 @@ module pgw_csr_chk #(
       pready && pwrite && guarded && |ch_busy |-> pslverr);
   a_refuse_trials :
   assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite && trials_bad |-> pslverr);
+  a_refuse_window_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && pwrite && (in_map || in_rows) |-> pslverr);
+  a_refuse_cbt_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite && cbt_rows_bad |-> pslverr);
+  a_refuse_rows_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && in_rows && rows_missing |-> pslverr);
+  a_map_read_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite && in_map |-> !pslverr);
+
+  // CH_EYE reads the last done pulse of its channel
+  logic [31:0] ch_eye_model_q[NUM_CH];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) ch_eye_model_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (eye_done[c]) begin
+          ch_eye_model_q[c] <= (32'(eye_res_row) << PGW_CE_ROW_LSB) |
+              (32'(eye_res_col) << PGW_CE_COL_LSB) | (32'(eye_res_max) << PGW_CE_MAX_LSB) |
+              (32'(eye_res_no_eye) << PGW_CE_NO_EYE) | (32'd1 << PGW_CE_VALID);
+        end
+      end
+    end
+  end
+
+  wire [15:0] ch_block_ofs = word_addr - PGW_REG_CH_BASE;
+  wire ch_eye_read = pready && !pwrite && !pslverr && word_addr >= PGW_REG_CH_BASE &&
+      word_addr < PGW_REG_CH_BASE + 16'(NUM_CH) * PGW_REG_CH_STRIDE &&
+      ch_block_ofs[4:0] == PGW_REG_CH_EYE[4:0];
+  // The read data left the register one clock before pready
+  wire [31:0] ch_eye_model_sel = ch_eye_model_q[ch_block_ofs[7:5]];
+  a_ch_eye_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ch_eye_read |-> prdata == $past(ch_eye_model_sel));
+
   a_refuse_results_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && in_results && (results_missing || (NUM_RANK == 1 && results_rank)) |-> pslverr);
@@ -395,9 +455,10 @@ bind pgw_csr pgw_csr_chk #(
       csr_bound,
       csr_pat_mode,
       csr_pat_seed,
-      csr_cbt_bit,
-      csr_cbt_row,
+      csr_cbt_row_first,
+      csr_cbt_row_last,
       csr_cbt_seed,
+      csr_cbt_cs_pattern,
       csr_vref_ca_start,
       csr_vref_ca_step,
       csr_vref_dq_start,
@@ -406,7 +467,12 @@ bind pgw_csr pgw_csr_chk #(
       csr_hvref_step,
       csr_default_code,
       csr_blackout_limit,
-      csr_step_limit
+      csr_step_limit,
+      csr_eye_row_coef,
+      csr_eye_col_coef,
+      csr_eye_value_margin,
+      csr_eye_run_margin,
+      csr_eye_min
     }),
     .csr_cold_start(csr_cold_start),
     .csr_retrain(csr_retrain),
@@ -426,5 +492,10 @@ bind pgw_csr pgw_csr_chk #(
     .apb_res_req(apb_res_req_q),
     .apb_res_grant(res_apb_grant),
     .irq_status(irq_status_q),
-    .irq_mask(irq_mask_q)
+    .irq_mask(irq_mask_q),
+    .eye_done(eye_done),
+    .eye_res_row(eye_res_row),
+    .eye_res_col(eye_res_col),
+    .eye_res_max(eye_res_max),
+    .eye_res_no_eye(eye_res_no_eye)
 );

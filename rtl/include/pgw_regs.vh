@@ -74,9 +74,6 @@ localparam integer PGW_PC_SEED_LSB = 8;
 localparam integer PGW_PC_SEED_W = 23;
 
 // CBT_CFG fields
-localparam integer PGW_CC_BIT_LSB = 0;
-localparam integer PGW_CC_BIT_W = 3;
-localparam integer PGW_CC_ROW_LSB = 8;
 localparam integer PGW_CC_ROW_FIRST_LSB = 0;
 localparam integer PGW_CC_ROW_LAST_LSB = 8;
 localparam integer PGW_CC_SEED_LSB = 16;
@@ -105,7 +102,7 @@ localparam [31:0] PGW_RST_STEP_EN = 32'h0000_01FF;
 localparam [31:0] PGW_RST_TRIAL_CFG = 32'h0040_3888;
 localparam [31:0] PGW_RST_PAT_CFG = 32'h0000_5A02;
 localparam [31:0] PGW_RST_RETRY_CFG = 32'h0000_0002;
-localparam [31:0] PGW_RST_CBT_CFG = 32'h0040_2000;
+localparam [31:0] PGW_RST_CBT_CFG = 32'h2A40_3F00;
 localparam [31:0] PGW_RST_EYE_TAPS_LO = 32'h1018_1004;
 localparam [31:0] PGW_RST_EYE_TAPS_HI = 32'h0000_0004;
 localparam [31:0] PGW_RST_EYE_CFG = 32'h0004_0401;

@@ -437,6 +437,7 @@ package tb_pkg;
       string shape_arg;
       int shape;
       int skew;
+      bit extended;
       ch   = ch_index;
       rank = rank_index;
       table_init();
@@ -469,9 +470,10 @@ package tb_pkg;
       rng_eye = seed_of(seed, ch, rank, 1);
       rng_noise = seed_of(seed, ch, rank, 2);
       rng_shape = seed_of(seed, ch, rank, 3);
-      guard_range(shape != SHAPE_ELLIPSE || skew > 0);
+      extended = $test$plusargs("eye_shape") || skew > 0;
+      guard_range(extended);
       draw_eyes(guard_code, $test$plusargs("no_eye_guard"), $test$plusargs("ca_islands"), drift,
-                shape, skew);
+                extended, shape, skew);
       reset_registers();
       cbt = 1'b0;
       cke = 1'b0;
@@ -552,16 +554,20 @@ package tb_pkg;
     endfunction
 
     // Draw the default eyes
-    function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift, int shape,
-                            int skew);
+    function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift, bit extended,
+                            int shape, int skew);
       real limit;
       int  tries;
       int  base[NUM_SP];
+      int  vref_base[NUM_SP];
       int  offset[CA_BITS];
       for (int s = 0; s < NUM_SP; s++) begin
         if (skew > 0) begin
           draw_skew(skew, offset);
           base[s] = guard_code + shape_range(-2, 2);
+        end
+        if (extended) begin
+          vref_base[s] = (guard_lo + guard_hi) / 2 + shape_range(-4, 4);
         end
         for (int b = 0; b < EYE_BITS; b++) begin
           eye_w[s][b] = real'(rand_range(1'b0, 36, 56));
@@ -572,6 +578,15 @@ package tb_pkg;
           eye_h[s][b]  = real'(rand_range(1'b0, 100, 127));
           eye_c0[s][b] = real'(rand_range(1'b0, 44, 84));
           draw_shape(s, b, shape);
+
+          // Share one VREF(CA) centre per rank near the boot code, with eyes 60 to 90 codes tall
+          if (extended) begin
+            eye_v0[s][b] = real'(vref_base[s]);
+            eye_h[s][b]  = real'(shape_range(30, 45));
+          end
+          if (skew > 0) begin
+            eye_w[s][b] = real'(shape_range(44, 56)) * (s == 0 ? 2.5 : 1.0);
+          end
           if (skew > 0 && b < CA_BITS) begin
             eye_c0[s][b] = real'(base[s] + offset[b]);
           end
@@ -615,7 +630,7 @@ package tb_pkg;
           eye_drift[s][b] = drift;
           eye_tref[s][b]  = 0.0;
         end
-        if (shape != SHAPE_ELLIPSE || skew > 0) begin
+        if (extended) begin
           print_eyes(s);
         end
       end

@@ -567,12 +567,25 @@ A request of channel ``c`` is accepted when ``eye_row_lock[c]`` and
 ``chan_eye_trials[c]`` as the job's ``N`` and raises ``eye_row_lock[c]`` in
 the next clock. Each channel has at most one job, queued or running.
 
-When the engine is idle and jobs are queued, it starts the job of the first
+When the engine is idle and jobs are queued, it picks the job of the first
 queued channel after the channel it served last, in the order 0, 1, and so on,
-wrapping after ``C - 1``. After reset the channel served last counts as
-``C - 1``, so channel 0 comes first. A job accepted in one clock can start in
-the next. The engine also clears the map RAM to zero once after reset, which
-takes 256 clocks, and starts no job before that.
+wrapping after ``C - 1``. The picked channel becomes the channel served last,
+even when its job is cancelled later. After reset the channel served last
+counts as ``C - 1``, so channel 0 comes first. The fill of the picked job
+begins in the clock after the pick.
+
+The engine picks in these clocks, among the jobs accepted before the clock of
+the pick and not cancelled in it.
+
+* After reset, the engine clears the map RAM to zero in the first 256 clocks
+  and picks in clock 256 at the earliest, counting from the first clock after
+  reset.
+* On an idle engine, a request accepted in clock ``t`` is picked in clock
+  ``t + 1``.
+* A job that ends with a done pulse in clock ``F`` lets the engine pick in
+  clock ``F``. A request accepted in clock ``F`` waits for the next pick.
+* A running job cancelled in clock ``F`` lets the engine pick in clock
+  ``F + 1``.
 
 At the end of a job, ``eye_done[c]`` is high for one clock with the result
 fields, and ``eye_row_lock[c]`` is low in that same clock. A row write or a
@@ -685,9 +698,7 @@ argmax          2,120
 On an idle engine, the done pulse comes exactly 18,826 clocks after the clock
 of the request. Each debug read of the map that takes the RAM during the fill
 adds one clock. Debug reads in the other phases take RAM clocks that the engine
-does not use and add nothing. On an idle engine the fill begins two clocks
-after the request. The fill of a queued job begins one clock after the done
-pulse of the job before it, or two clocks after that job's cancel.
+does not use and add nothing.
 
 Debug reads
 ~~~~~~~~~~~

@@ -361,9 +361,13 @@ The search uses lanes 0 to 5 for CA bits 0 to 5, each seeded at
 as the delay of CA bit ``i``. Each probe runs ``pgw_pat`` for ``N`` trials
 with ``B`` = 1, ``L`` = 6, lanes 0 to 5 enabled and the mode and seed of
 ``PAT_CFG``, starting the run anew, so every probe sends the same patterns.
-Trial ``t`` goes out as one CBT pulse with CA bit ``i`` equal to lane ``i`` of
-the trial, and its feedback is compared lane by lane. Lane ``i``'s count is
-the pattern unit's count of lane ``i``.
+Trial ``t`` of the probe, counted from 0, goes out as one CBT pulse with CA bit
+``i`` equal to lane ``i`` of the trial, inverted when ``t`` is odd. Its
+feedback, inverted again when ``t`` is odd, is compared lane by lane, so bit
+``i`` passes when its feedback equals the value sent. Lane ``i``'s count is
+the pattern unit's count of lane ``i``. The inversion makes a missed capture
+fail even where the pattern repeats a value, as PRBS23 does with a small seed
+(its first trials are all zero).
 
 When any lane ends with no pass, the step fails with the no pass code, and
 otherwise, when any lane ends with the bound flag, with the bound code.

@@ -354,13 +354,18 @@ module pgw_cbt_probe (
                 state_q <= P_IDLE;
               end
             end else begin
+              // Invert every odd trial of the probe, so that a missed
+              // capture, which repeats the previous feedback, fails even
+              // when the pattern unit sends the same value twice.
               if (gen_hs) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= gen_data[PGW_CA_W-1:0];
+                cmd_ca_q <= gen_data[PGW_CA_W-1:0] ^ {PGW_CA_W{sent_q[0]}};
+                sent_q <= sent_q + 1'b1;
               end
               if (rsp_valid) begin
                 cmp_valid_q <= 1'b1;
-                cmp_ca_q <= fb_ca;
+                cmp_ca_q <= fb_ca ^ {PGW_CA_W{recv_q[0]}};
+                recv_q <= recv_q + 1'b1;
               end
               if (res_valid) begin
                 rsp_valid_q <= 1'b1;

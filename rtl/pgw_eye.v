@@ -130,6 +130,19 @@ module pgw_eye (
   end
 
   wire job_pick = (state_q == ES_IDLE) && pick_any;
+
+  // Trial count of the picked channel
+  reg [PGW_CNT_W-1:0] pick_trials;
+  integer it;
+
+  always @(*) begin
+    pick_trials = {PGW_CNT_W{1'b0}};
+    for (it = 0; it < NUM_CH; it = it + 1) begin
+      if (pick_chan == it[CH_IDX_W-1:0]) begin
+        pick_trials = trials_q[it*PGW_CNT_W+:PGW_CNT_W];
+      end
+    end
+  end
   wire [NUM_CH-1:0] pick_onehot = {{(NUM_CH - 1) {1'b0}}, 1'b1} << pick_chan;
 
   // Row stores
@@ -324,7 +337,7 @@ module pgw_eye (
             if (job_pick) begin
               state_q <= ES_FILL;
               job_chan_q <= pick_chan;
-              job_trials_q <= trials_q[pick_chan*PGW_CNT_W+:PGW_CNT_W];
+              job_trials_q <= pick_trials;
               last_chan_q <= pick_chan;
             end
           end

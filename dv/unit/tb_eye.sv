@@ -16,6 +16,8 @@ module tb_eye #(
   localparam integer TAP_W = 8;
   localparam integer CLEAR_CLOCKS = 256;
   localparam integer JOB_LIMIT_CLOCKS = 20000;
+  localparam integer DONE_AFTER_PICK = 18825;
+  localparam integer FILL_WINDOW = 300;
   localparam integer STALL_CYCLES = 30000;
   localparam integer MAP_ACK_CYCLES = 64;
   localparam integer MAP_ACK_CLEAR_CYCLES = CLEAR_CLOCKS + 64;
@@ -144,7 +146,7 @@ module tb_eye #(
   longint accept_cycle[NUM_CH];
   int job_trials[NUM_CH];
   int running;
-  longint free_cycle;
+  longint pick_cycle;
   longint clear_end_cycle;
   longint start_cycle;
   int last_served;
@@ -308,10 +310,16 @@ module tb_eye #(
            no_eye
            ));
     end
+    // The done comes a fixed time after the pick, plus one clock per read during the fill
     length = cycles - start_cycle;
-    if (length > longint'(JOB_LIMIT_CLOCKS + reads_in_job)) begin
-      fail($sformatf("channel %0d job took %0d clocks, limit %0d with %0d debug reads", c, length,
-                     JOB_LIMIT_CLOCKS + reads_in_job, reads_in_job));
+    if (length < longint'(DONE_AFTER_PICK) || length > longint'(DONE_AFTER_PICK + reads_in_job)) begin
+      fail($sformatf("channel %0d job took %0d clocks from its pick, expected %0d%0s", c, length,
+                     DONE_AFTER_PICK, reads_in_job == 0 ? "" : $sformatf(
+                     " to %0d with %0d debug reads", DONE_AFTER_PICK + reads_in_job, reads_in_job)));
+    end
+    if (length + 1 > longint'(JOB_LIMIT_CLOCKS)) begin
+      fail($sformatf("channel %0d job took %0d clocks, over the %0d of the plan", c, length + 1,
+                     JOB_LIMIT_CLOCKS));
     end
     if (length > longest_job) begin
       longest_job = length;
@@ -332,8 +340,6 @@ module tb_eye #(
   // Observe the outputs of the clock that has just begun
   task automatic observe();
     int c;
-    int first;
-    int pick;
     bit any_done;
 
     // Take done pulses
@@ -351,8 +357,7 @@ module tb_eye #(
           check_done(c);
           queued[c] = 1'b0;
           running = -1;
-          free_cycle = cycles;
-          last_served = c;
+          pick_cycle = cycles;
           last_progress = cycles;
           map_source_now = any_queued() ? MAP_UNKNOWN : c;
         end
@@ -384,23 +389,6 @@ module tb_eye #(
     for (c = 0; c < NUM_CH; c = c + 1) begin
       if (eye_row_lock[c] !== queued[c]) begin
         fail($sformatf("lock of channel %0d is %b, expected %b", c, eye_row_lock[c], queued[c]));
-      end
-    end
-
-    // Start the next job in round-robin order
-    if (running < 0 && cycles > free_cycle && cycles > clear_end_cycle) begin
-      pick = -1;
-      for (first = 1; first <= NUM_CH && pick < 0; first = first + 1) begin
-        c = (last_served + first) % NUM_CH;
-        if (queued[c] && accept_cycle[c] < cycles) begin
-          pick = c;
-        end
-      end
-      if (pick >= 0) begin
-        running = pick;
-        start_cycle = cycles;
-        reads_in_job = 0;
-        map_source_now = MAP_UNKNOWN;
       end
     end
 
@@ -441,6 +429,30 @@ module tb_eye #(
                        map_limit));
         map_open = 1'b0;
       end
+    end
+  endtask
+
+  // Pick the next job in round-robin order among jobs accepted before this clock
+  task automatic pick_job();
+    int c;
+    int first;
+    int pick;
+    if (running >= 0 || cycles < pick_cycle) begin
+      return;
+    end
+    pick = -1;
+    for (first = 1; first <= NUM_CH && pick < 0; first = first + 1) begin
+      c = (last_served + first) % NUM_CH;
+      if (queued[c] && accept_cycle[c] < cycles) begin
+        pick = c;
+      end
+    end
+    if (pick >= 0) begin
+      running = pick;
+      last_served = pick;
+      start_cycle = cycles;
+      reads_in_job = map_open ? 1 : 0;
+      map_source_now = MAP_UNKNOWN;
     end
   endtask
 
@@ -491,8 +503,7 @@ module tb_eye #(
             $display("tb_eye: cancel of the running job of channel %0d after %0d clocks", c,
                      cycles - start_cycle);
             running = -1;
-            free_cycle = cycles;
-            last_served = c;
+            pick_cycle = cycles + 1;
           end else begin
             $display("tb_eye: cancel of the queued job of channel %0d", c);
           end
@@ -500,6 +511,7 @@ module tb_eye #(
       end
     end
     clear_wants();
+    pick_job();
 
     // Keep a map read open or start a background one, never in the clock of an acknowledge
     if (map_open) begin
@@ -527,7 +539,7 @@ module tb_eye #(
     map_limit = cycles <= clear_end_cycle + 4 ? MAP_ACK_CLEAR_CYCLES : MAP_ACK_CYCLES;
     csr_eye_map_req = 1'b1;
     csr_eye_map_addr = 10'(index);
-    if (running >= 0 && cycles - start_cycle < 300) begin
+    if (running >= 0 && cycles - start_cycle < FILL_WINDOW) begin
       reads_in_job = reads_in_job + 1;
     end
   endtask
@@ -605,8 +617,8 @@ module tb_eye #(
     map_source_now = MAP_ZERO;
     cycles = cycles + low_clocks;
     rst_n = 1'b1;
-    free_cycle = cycles;
     clear_end_cycle = cycles + CLEAR_CLOCKS;
+    pick_cycle = clear_end_cycle;
     last_progress = cycles;
     total_resets = total_resets + 1;
     next_clock();
@@ -886,6 +898,7 @@ module tb_eye #(
     int swap;
     int tmp;
     bit asked;
+    int other;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       channels[c] = below(5) != 0;
       order[c] = c;
@@ -955,11 +968,36 @@ module tb_eye #(
         reset_engine(3);
       end
       for (c = 0; c < NUM_CH; c = c + 1) begin
-        if (eye_done[c] === 1'b1 && below(4) == 0) begin
-          want_req[c] = 1'b1;
-          want_trials[c] = pick_trials();
-          asked = 1'b1;
-          $display("tb_eye: channel %0d asks again in the clock of its done", c);
+        if (eye_done[c] === 1'b1) begin
+          if (below(4) == 0) begin
+            want_req[c] = 1'b1;
+            want_trials[c] = pick_trials();
+            asked = 1'b1;
+            $display("tb_eye: channel %0d asks again in the clock of its done", c);
+          end
+
+          // Ask from another channel in the clock of the pick, which leaves it for the next pick
+          other = below(NUM_CH);
+          if (other != c && !queued[other] && below(3) == 0) begin
+            want_req[other] = 1'b1;
+            want_trials[other] = pick_trials();
+            asked = 1'b1;
+            $display("tb_eye: channel %0d asks in the clock of the done of channel %0d", other, c);
+          end
+
+          // Cancel the next job in the clock of its pick
+          if (cancels != 0 && below(2) == 0) begin
+            for (k = NUM_CH - 1; k >= 1; k = k - 1) begin
+              if (queued[(c+k)%NUM_CH]) begin
+                other = (c + k) % NUM_CH;
+              end
+            end
+            if (queued[other]) begin
+              want_cancel[other] = 1'b1;
+              $display("tb_eye: cancel of channel %0d in the clock of the done of channel %0d",
+                       other, c);
+            end
+          end
         end
       end
     end
@@ -1085,8 +1123,8 @@ module tb_eye #(
 
     $display("tb_eye: %0d jobs, %0d without an eye, %0d cancels (%0d of running jobs), %0d resets",
              total_jobs, total_no_eye, total_cancels, total_running_cancels, total_resets);
-    $display("tb_eye: job length %0d to %0d clocks, limit %0d", shortest_job, longest_job,
-             JOB_LIMIT_CLOCKS);
+    $display("tb_eye: %0d to %0d clocks from pick to done, %0d expected without debug reads",
+             shortest_job, longest_job, DONE_AFTER_PICK);
     $display("tb_eye: %0d map windows checked, %0d background map reads, %0d row-store reads, %0d locked inputs ignored",
              total_windows, total_background_reads, total_rs_reads, total_ignored);
     if (total_jobs == 0) begin

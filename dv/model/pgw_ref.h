@@ -67,15 +67,15 @@ int pgw_ref_pat_count(int id, int lane);
 /* Two-dimensional command bus training of one rank */
 #define PGW_REF_CBT_INSTANCES 16
 
-/* Configuration items, register values as written over APB */
+/* Configuration items: register values as written over APB, then the step-start codes of CA0 to CA5 and CS and the saved VREF(CA) code */
 #define PGW_REF_CBT_CFG_TRIAL 0
 #define PGW_REF_CBT_CFG_PAT 1
 #define PGW_REF_CBT_CFG_CBT 2
 #define PGW_REF_CBT_CFG_VREF_MAP 3
-#define PGW_REF_CBT_CFG_START_CA 4
-#define PGW_REF_CBT_CFG_START_CS 5
-#define PGW_REF_CBT_CFG_ENTRY_VREF 6
-#define PGW_REF_CBT_CFG_ITEMS 7
+#define PGW_REF_CBT_CFG_START_CA0 4
+#define PGW_REF_CBT_CFG_START_CS 10
+#define PGW_REF_CBT_CFG_ENTRY_VREF 11
+#define PGW_REF_CBT_CFG_ITEMS 12
 
 /* Phases */
 #define PGW_REF_CBT_PHASE_PRIME 0

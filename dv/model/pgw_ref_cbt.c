@@ -158,7 +158,7 @@ static int refresh_active(struct cbt_rank *rank, int id)
     return rank->active != 0;
 }
 
-/* Load the patterns of one probe from a fresh pattern run */
+/* Load the patterns of one probe from a fresh pattern run, every odd trial inverted */
 static void load_patterns(struct cbt_rank *rank, int id)
 {
     int t;
@@ -166,7 +166,7 @@ static void load_patterns(struct cbt_rank *rank, int id)
 
     pgw_ref_pat_init(pid, rank->pat_mode, rank->pat_seed, CA_BITS, 1);
     for (t = 0; t < rank->trials; t++)
-        rank->patterns[t] = pgw_ref_pat_next_ca(pid) & 0x3F;
+        rank->patterns[t] = (pgw_ref_pat_next_ca(pid) ^ ((t & 1) ? 0x3F : 0)) & 0x3F;
 }
 
 /* Set the codes of the next probe of the running phase */
@@ -421,7 +421,7 @@ int pgw_ref_cbt_start(int id)
 
     /* Enter at the step-start codes and the saved VREF(CA) */
     for (lane = 0; lane < CA_BITS; lane++)
-        rank->codes[lane] = cfg[PGW_REF_CBT_CFG_START_CA] & 0x7F;
+        rank->codes[lane] = cfg[PGW_REF_CBT_CFG_START_CA0 + lane] & 0x7F;
     rank->codes[LANE_CS] = cfg[PGW_REF_CBT_CFG_START_CS] & 0x7F;
     rank->vref = cfg[PGW_REF_CBT_CFG_ENTRY_VREF] & 0x7F;
     rank->phase = PGW_REF_CBT_PHASE_PRIME;

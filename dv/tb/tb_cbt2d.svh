@@ -84,9 +84,9 @@ localparam integer CBT2D_CFG_TRIAL = 0;
 localparam integer CBT2D_CFG_PAT = 1;
 localparam integer CBT2D_CFG_CBT = 2;
 localparam integer CBT2D_CFG_VREF_MAP = 3;
-localparam integer CBT2D_CFG_START_CA = 4;
-localparam integer CBT2D_CFG_START_CS = 5;
-localparam integer CBT2D_CFG_ENTRY_VREF = 6;
+localparam integer CBT2D_CFG_START_CA0 = 4;
+localparam integer CBT2D_CFG_START_CS = 10;
+localparam integer CBT2D_CFG_ENTRY_VREF = 11;
 localparam integer CBT2D_EXP_PATTERN = 7;
 localparam integer CBT2D_EXP_VREF = 8;
 localparam integer CBT2D_EXP_PHASE = 9;
@@ -119,49 +119,89 @@ localparam integer CBT2D_RES_FINAL = 7;
 localparam integer CBT2D_RES_SLOT = 8;
 localparam integer CBT2D_RES_CH_EDGE = 9;
 localparam integer CBT2D_RES_NONEMPTY = 10;
+localparam integer CBT2D_RES_REACHED = 11;
+localparam integer CBT2D_RES_ROWS_DONE = 12;
 
 
 // Printed mismatches per rank
 localparam integer CBT2D_PRINT_LIMIT = 12;
 
-// Model state kept for the checks after the replay
+// Step-start codes (CS last) and saved VREF(CA) of each rank, -1 to take them from the pulses
 integer cbt2d_entry_vref[MAX_CH][MAX_RANK];
-integer cbt2d_start_code[MAX_CH][MAX_RANK];
+integer cbt2d_start_code[MAX_CH][MAX_RANK][PGW_CA_W+1];
+
+// Model state kept for the checks after the replay
 integer cbt2d_rows[MAX_CH][MAX_RANK][64];
 integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
 
-initial begin : cbt2d_init
+// Expect every rank to start from the reset codes and the map's start code, as after a cold start
+task automatic cbt2d_expect_cold_start();
   integer c;
   integer r;
+  integer b;
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    for (r = 0; r < MAX_RANK; r = r + 1) begin
+      cbt2d_entry_vref[c][r] = cfg_vca_start;
+      for (b = 0; b <= PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = cfg_default_code;
+    end
+  end
+endtask
+
+// Take each session's step-start codes and saved VREF(CA) from its priming pulse, unchecked
+task automatic cbt2d_expect_from_pulses();
+  integer c;
+  integer r;
+  integer b;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     for (r = 0; r < MAX_RANK; r = r + 1) begin
       cbt2d_entry_vref[c][r] = -1;
-      cbt2d_start_code[c][r] = -1;
+      for (b = 0; b <= PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = -1;
     end
   end
-end
+endtask
+
+initial cbt2d_expect_from_pulses();
 
 function automatic integer cbt2d_id(input integer c, input integer r);
   return c * MAX_RANK + r;
 endfunction
 
-// Hand the test configuration to the model and start a run
-task automatic cbt2d_model_start(input integer c, input integer r);
+// Hand the test configuration to the model and start a run at the priming pulse
+task automatic cbt2d_model_start(input integer c, input integer r, input pulse_t pl,
+                                 input integer vref, inout integer noted);
   integer id;
   integer entry;
-  integer start;
+  integer start[PGW_CA_W+1];
+  integer b;
+  bit taken;
   id = cbt2d_id(c, r);
-  entry = (cbt2d_entry_vref[c][r] >= 0) ? cbt2d_entry_vref[c][r] : cfg_vca_start;
-  start = (cbt2d_start_code[c][r] >= 0) ? cbt2d_start_code[c][r] : cfg_default_code;
+  taken = 1'b0;
+  entry = cbt2d_entry_vref[c][r];
+  if (entry < 0) begin
+    entry = vref;
+    taken = 1'b1;
+  end
+  for (b = 0; b <= PGW_CA_W; b = b + 1) begin
+    start[b] = cbt2d_start_code[c][r][b];
+    if (start[b] < 0) begin
+      start[b] = (b < PGW_CA_W) ? integer'(pl.codes[b*7+:7]) : integer'(pl.cs_code);
+      taken = 1'b1;
+    end
+  end
+  if (taken && noted == 0)
+    $display(
+        "cbt2d: ch%0d rank%0d: step-start codes and saved VREF(CA) taken from the priming pulse, not checked",
+        c, r);
+  if (taken) noted = 1;
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_TRIAL, cfg_trials | (cfg_thresh << 4) | (cfg_coarse << 8) |
                            (cfg_hyst << 12) | (cfg_bound << 16)));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_PAT, cfg_pat_mode | (cfg_pat_seed << 8)));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_CBT, cfg_row_first | (cfg_row_last << 8) |
                            (cfg_seed_code << 16) | (cfg_cs_pattern << 24)));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_VREF_MAP, cfg_vca_start | (cfg_vca_step << 8)));
-  void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CA, start));
-  void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CS, start));
+  for (b = 0; b < PGW_CA_W; b = b + 1) void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CA0 + b, start[b]));
+  void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CS, start[PGW_CA_W]));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_ENTRY_VREF, entry));
   void'(pgw_ref_cbt_start(id));
 endtask
@@ -281,6 +321,106 @@ task automatic cbt2d_collect(input integer c, input integer r, inout cbt2d_t res
   cbt2d_ch_edge[c][r] = pgw_ref_cbt_result(id, CBT2D_RES_CH_EDGE, 0);
 endtask
 
+// Check one session's row-store writes, eye request and eye result against the model
+task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input integer session_num,
+                                       inout cbt2d_t res);
+  integer id;
+  integer i;
+  integer reached;
+  integer rows_done;
+  integer clears;
+  integer writes;
+  integer requests;
+  integer dones;
+  integer next_row;
+  eye_ev_t ev;
+  id = cbt2d_id(c, r);
+  reached = pgw_ref_cbt_result(id, CBT2D_RES_REACHED, 0);
+  rows_done = pgw_ref_cbt_result(id, CBT2D_RES_ROWS_DONE, 0);
+  clears = 0;
+  writes = 0;
+  requests = 0;
+  dones = 0;
+  next_row = cfg_row_first;
+  for (i = 0; i < eye_events.size(); i = i + 1) begin
+    ev = eye_events[i];
+    if (integer'(ev.ch) != c || integer'(ev.rank) != r || integer'(ev.session) != session_num)
+      continue;
+    case (integer'(ev.kind))
+      EYE_EV_CLEAR: begin
+        clears = clears + 1;
+        if (writes != 0)
+          fail($sformatf("ch%0d rank%0d session %0d: row store cleared after %0d row writes", c, r,
+                         session_num, writes));
+      end
+      EYE_EV_WRITE: begin
+        writes = writes + 1;
+        if (integer'(ev.addr) != next_row)
+          fail($sformatf("ch%0d rank%0d session %0d: row store write to row %0d, model row %0d", c,
+                         r, session_num, integer'(ev.addr), next_row));
+        else if (integer'(ev.data) != cbt2d_rows[c][r][next_row]) begin
+          fail($sformatf("ch%0d rank%0d session %0d: row %0d entry 0x%04h, model 0x%04h", c, r,
+                         session_num, next_row, integer'(ev.data), cbt2d_rows[c][r][next_row]));
+          res.mismatches = res.mismatches + 1;
+        end
+        next_row = next_row + 1;
+      end
+      EYE_EV_REQUEST: begin
+        requests = requests + 1;
+        check_eq($sformatf("ch%0d rank%0d session %0d eye job trials", c, r, session_num),
+                 ev.trials, cfg_trials);
+      end
+      EYE_EV_DONE: begin
+        dones = dones + 1;
+        if (reached < CBT2D_PHASE_EYE) begin
+          fail($sformatf("ch%0d rank%0d session %0d: eye job done before the model's sweep ended",
+                         c, r, session_num));
+        end else if (integer'(ev.no_eye) != res.no_eye || integer'(ev.max) != res.eye_max ||
+                     (!res.no_eye && (integer'(ev.row) != res.vref_row ||
+                                      integer'(ev.col) != res.eye_col))) begin
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: eye job row %0d column %0d max %0d no eye %0d, model row %0d column %0d max %0d no eye %0d",
+               c, r, session_num, integer'(ev.row), integer'(ev.col), integer'(ev.max),
+               integer'(ev.no_eye), res.vref_row, res.eye_col, res.eye_max, res.no_eye));
+          res.mismatches = res.mismatches + 1;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Compare the counts with the phases the model reached
+  if (reached >= CBT2D_PHASE_SWEEP && clears != 1)
+    fail($sformatf("ch%0d rank%0d session %0d: %0d row store clears, expected 1", c, r, session_num,
+                   clears));
+  if (reached < CBT2D_PHASE_SWEEP && (clears != 0 || writes != 0))
+    fail($sformatf("ch%0d rank%0d session %0d: %0d clears and %0d row writes before the sweep", c,
+                   r, session_num, clears, writes));
+  if (writes != rows_done && !(reached < CBT2D_PHASE_RECENTER && writes == rows_done - 1))
+    fail($sformatf("ch%0d rank%0d session %0d: %0d row writes, the model closed %0d rows", c, r,
+                   session_num, writes, rows_done));
+  if (requests > 1 || (reached >= CBT2D_PHASE_RECENTER && requests != 1) ||
+      (reached < CBT2D_PHASE_EYE && requests != 0))
+    fail($sformatf("ch%0d rank%0d session %0d: %0d eye requests, model reached %0s", c, r,
+                   session_num, requests, cbt2d_phase_name(reached)));
+  if (dones > requests || (reached >= CBT2D_PHASE_RECENTER && dones != 1))
+    fail($sformatf("ch%0d rank%0d session %0d: %0d eye results for %0d requests, model reached %0s",
+                   c, r, session_num, dones, requests, cbt2d_phase_name(reached)));
+endtask
+
+// Close one session: take the model's results and check the session's eye traffic
+task automatic cbt2d_end_session(input integer c, input integer r, input integer session_num,
+                                 inout cbt2d_t res);
+  integer id;
+  id = cbt2d_id(c, r);
+  cbt2d_collect(c, r, res);
+  cbt2d_check_eye_traffic(c, r, session_num, res);
+  $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r, session_num,
+           cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)), pgw_ref_cbt_expect(
+           id, CBT2D_EXP_PULSES));
+endtask
+
 // Replay one rank's recorded run through the reference model
 task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t res);
   integer idx[$];
@@ -295,6 +435,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   integer rc;
   integer printed;
   integer phase;
+  integer noted;
   integer row;
   integer col;
   integer max;
@@ -309,6 +450,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   for (i = 0; i < 64; i = i + 1) res.slot[i] = -1;
   id = cbt2d_id(c, r);
   printed = 0;
+  noted = 0;
 
   // Gather the rank's pulses and device trials
   for (i = 0; i < pulses.size(); i = i + 1) begin
@@ -338,22 +480,19 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   for (k = 0; k < n; k = k + 1) begin
     pl = pulses[idx[k]];
     trial = tb_pkg::cbt_trials[tix[k]];
+    vref = trial.vref;
 
     // Start the model at every CBT entry
     if (integer'(pl.session) != session_now) begin
-      if (session_now >= 0)
-        $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r,
-                 res.sessions, cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)),
-                 pgw_ref_cbt_expect(id, CBT2D_EXP_PULSES));
+      if (session_now >= 0) cbt2d_end_session(c, r, session_now, res);
       session_now = integer'(pl.session);
       res.sessions = res.sessions + 1;
-      cbt2d_model_start(c, r);
+      cbt2d_model_start(c, r, pl, vref, noted);
     end
 
     // Check the device's view against the PHY outputs
     codes = longint'(pl.codes) | (longint'(pl.cs_code) << 42);
     feedback = cbt2d_feedback(pulse_fb[idx[k]]);
-    vref = trial.vref;
     for (i = 0; i < PGW_CA_W; i = i + 1) begin
       if (trial.codes[i] != integer'(pl.codes[i*7+:7])) begin
         fail($sformatf("ch%0d rank%0d pulse %0d: device saw CA%0d code %0d, phy_ca_code %0d", c, r,
@@ -415,10 +554,10 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
 
   // Report the model's verdict on the last session
   if (res.sessions > 0) begin
+    cbt2d_end_session(c, r, session_now, res);
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
     res.complete = (phase == CBT2D_PHASE_DONE) ? 1 : 0;
     res.flags = (phase == CBT2D_PHASE_FAILED) ? pgw_ref_cbt_expect(id, CBT2D_EXP_ERROR) : 0;
-    cbt2d_collect(c, r, res);
     $display(
         "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions, %0d mismatches, last session %0s%0s",
         c, r, res.trials, res.sessions, res.mismatches, cbt2d_phase_name(phase),

@@ -517,6 +517,86 @@ module tb_top #(
     end
   end
 
+  // Eye engine traffic monitor
+
+  localparam integer EYE_EV_CLEAR = 0;
+  localparam integer EYE_EV_WRITE = 1;
+  localparam integer EYE_EV_REQUEST = 2;
+  localparam integer EYE_EV_CANCEL = 3;
+  localparam integer EYE_EV_DONE = 4;
+
+  typedef struct packed {
+    logic [7:0]  ch;
+    logic [7:0]  rank;
+    logic [15:0] session;
+    logic [3:0]  kind;
+    logic [5:0]  addr;
+    logic [15:0] data;
+    logic [3:0]  trials;
+    logic [5:0]  row;
+    logic [6:0]  col;
+    logic [3:0]  max;
+    logic        no_eye;
+    logic        locked;
+    logic [31:0] cyc;
+  } eye_ev_t;
+
+  eye_ev_t eye_events[$];
+
+  // Rank of a channel held in CBT with CKE low, or all ones when none is
+  function automatic integer cbt_rank_of(input integer c);
+    integer r;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (phy_dfi_reset_n[c] === 1'b1 && phy_dfi_cke[c*CMD_W+r] === 1'b0 && tb_pkg::dev_get(
+              c, r
+          ).cbt)
+        return r;
+    end
+    return 8'hFF;
+  endfunction
+
+  always @(negedge clk) begin : eye_monitor
+    integer c;
+    integer r;
+    eye_ev_t ev;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      r = cbt_rank_of(c);
+      ev = '0;
+      ev.ch = 8'(c);
+      ev.rank = 8'(r);
+      ev.session = (r < NUM_RANK) ? 16'(session[c][r]) : 16'hFFFF;
+      ev.locked = dut.eye_row_lock[c];
+      ev.cyc = 32'(cyc);
+      if (rst_n && dut.chan_eye_row_clear[c] === 1'b1) begin
+        ev.kind = EYE_EV_CLEAR;
+        eye_events.push_back(ev);
+      end
+      if (rst_n && dut.chan_eye_row_we[c] === 1'b1) begin
+        ev.kind = EYE_EV_WRITE;
+        ev.addr = dut.chan_eye_row_addr[c*6+:6];
+        ev.data = dut.chan_eye_row_data[c*16+:16];
+        eye_events.push_back(ev);
+      end
+      if (rst_n && dut.chan_eye_req[c] === 1'b1) begin
+        ev.kind = EYE_EV_REQUEST;
+        ev.trials = dut.chan_eye_trials[c*4+:4];
+        eye_events.push_back(ev);
+      end
+      if (rst_n && dut.chan_eye_cancel[c] === 1'b1) begin
+        ev.kind = EYE_EV_CANCEL;
+        eye_events.push_back(ev);
+      end
+      if (rst_n && dut.eye_done[c] === 1'b1) begin
+        ev.kind = EYE_EV_DONE;
+        ev.row = dut.eye_res_row;
+        ev.col = dut.eye_res_col;
+        ev.max = dut.eye_res_max;
+        ev.no_eye = dut.eye_res_no_eye;
+        eye_events.push_back(ev);
+      end
+    end
+  end
+
   // Codes change only in INIT or UPD
 
   function automatic [RANK_CODES_W-1:0] channel_codes(input integer c);

@@ -30,16 +30,8 @@ module tb_apb #(
   localparam integer KIND_W1C = 4;
   localparam integer READY_TIMEOUT = 200;
 
-  // Eye engine registers and windows
-  localparam [15:0] EYE_ROW_LO = 16'h0044;
-  localparam [15:0] EYE_ROW_HI = 16'h0048;
-  localparam [15:0] EYE_COL_LO = 16'h004C;
-  localparam [15:0] EYE_COL_HI = 16'h0050;
-  localparam [15:0] EYE_CFG = 16'h0054;
-  localparam [15:0] CH_EYE = 16'h0014;
-  localparam [15:0] EYE_MAP_BASE = 16'h3000;
+  // Eye engine windows
   localparam integer EYE_MAP_WORDS = 1024;
-  localparam [15:0] EYE_ROWS_BASE = 16'h4000;
   localparam integer EYE_ROWS_PER_CH = 64;
 
   integer errors;
@@ -133,7 +125,7 @@ module tb_apb #(
     integer ch;
     integer ofs;
     addr = addr_in & 16'hFFFC;
-    if (addr <= EYE_CFG) begin
+    if (addr <= PGW_REG_EYE_CFG) begin
       case (addr)
         PGW_REG_ID, PGW_REG_BUILD: return KIND_RO;
         PGW_REG_ABORT: return KIND_WO;
@@ -145,7 +137,7 @@ module tb_apb #(
     if (addr >= PGW_REG_CH_BASE && addr < PGW_REG_CH_BASE + 4 * PGW_REG_CH_STRIDE) begin
       ch  = (addr - PGW_REG_CH_BASE) / PGW_REG_CH_STRIDE;
       ofs = (addr - PGW_REG_CH_BASE) % PGW_REG_CH_STRIDE;
-      if (ch >= NUM_CH || ofs > CH_EYE) return KIND_NONE;
+      if (ch >= NUM_CH || ofs > PGW_REG_CH_EYE) return KIND_NONE;
       return KIND_RO;
     end
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES)
@@ -155,8 +147,8 @@ module tb_apb #(
       if (ch >= NUM_CH) return KIND_NONE;
       return KIND_RO;
     end
-    if (addr >= EYE_MAP_BASE && addr < EYE_MAP_BASE + 4 * EYE_MAP_WORDS) return KIND_RO;
-    if (addr >= EYE_ROWS_BASE && addr < EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH) return KIND_RO;
+    if (addr >= PGW_REG_EYE_MAP_BASE && addr < PGW_REG_EYE_MAP_BASE + 4 * EYE_MAP_WORDS) return KIND_RO;
+    if (addr >= PGW_REG_EYE_ROWS_BASE && addr < PGW_REG_EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH) return KIND_RO;
     return KIND_NONE;
   endfunction
 
@@ -174,9 +166,9 @@ module tb_apb #(
       PGW_REG_PAT_CFG: return 32'h7FFF_FF03;
       PGW_REG_RETRY_CFG: return 32'h0000_000F;
       PGW_REG_CBT_CFG: return 32'h3F7F_3F3F;
-      EYE_ROW_LO, EYE_COL_LO: return 32'hFFFF_FFFF;
-      EYE_ROW_HI, EYE_COL_HI: return 32'h0000_00FF;
-      EYE_CFG: return 32'h000F_7F0F;
+      PGW_REG_EYE_ROW_LO, PGW_REG_EYE_COL_LO: return 32'hFFFF_FFFF;
+      PGW_REG_EYE_ROW_HI, PGW_REG_EYE_COL_HI: return 32'h0000_00FF;
+      PGW_REG_EYE_CFG: return 32'h000F_7F0F;
       PGW_REG_VREF_CA_MAP, PGW_REG_VREF_DQ_MAP, PGW_REG_HVREF_MAP: return 32'h0000_037F;
       PGW_REG_DEFAULT_CODE: return 32'h0000_007F;
       PGW_REG_BLACKOUT_LIMIT: return 32'h0000_00FF;
@@ -186,8 +178,8 @@ module tb_apb #(
           return 32'h00FF_FFFF;
         if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES)
           return 32'h00FF_FFFF;
-        if (addr >= PGW_REG_RESULTS_BASE && addr < EYE_MAP_BASE) return 32'h0000_FFFF;
-        if (addr >= EYE_ROWS_BASE) return 32'h0000_FFFF;
+        if (addr >= PGW_REG_RESULTS_BASE && addr < PGW_REG_EYE_MAP_BASE) return 32'h0000_FFFF;
+        if (addr >= PGW_REG_EYE_ROWS_BASE) return 32'h0000_FFFF;
         return 32'hFFFF_FFFF;
       end
     endcase
@@ -210,13 +202,13 @@ module tb_apb #(
       PGW_REG_DEFAULT_CODE: return PGW_RST_DEFAULT_CODE;
       PGW_REG_BLACKOUT_LIMIT: return PGW_RST_BLACKOUT_LIMIT;
       PGW_REG_STEP_LIMIT: return PGW_RST_STEP_LIMIT;
-      EYE_ROW_LO, EYE_COL_LO: return 32'h1018_1004;
-      EYE_ROW_HI, EYE_COL_HI: return 32'h0000_0004;
-      EYE_CFG: return 32'h0004_0401;
+      PGW_REG_EYE_ROW_LO, PGW_REG_EYE_COL_LO: return PGW_RST_EYE_TAPS_LO;
+      PGW_REG_EYE_ROW_HI, PGW_REG_EYE_COL_HI: return PGW_RST_EYE_TAPS_HI;
+      PGW_REG_EYE_CFG: return PGW_RST_EYE_CFG;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return PGW_RST_WDOG;
-        if (addr >= EYE_ROWS_BASE && addr < EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH)
+        if (addr >= PGW_REG_EYE_ROWS_BASE && addr < PGW_REG_EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH)
           return 32'h0000_8000;
         return 32'h0;
       end
@@ -228,7 +220,7 @@ module tb_apb #(
     bit [15:0] addr;
     addr = addr_in & 16'hFFFC;
     if (addr == PGW_REG_CTRL) return 1'b1;
-    if (addr >= PGW_REG_STEP_EN && addr <= EYE_CFG) return 1'b1;
+    if (addr >= PGW_REG_STEP_EN && addr <= PGW_REG_EYE_CFG) return 1'b1;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return 1'b1;
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES) return 1'b1;
     return 1'b0;

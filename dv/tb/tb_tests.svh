@@ -34,15 +34,8 @@ localparam integer EYE_BITS = PGW_CA_W + 1;
 localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
 localparam integer ROWS = 64;
 
-// Eye engine registers
-localparam [15:0] EYE_REG_BASE = 16'h0044;
+// Eye engine registers, EYE_ROW_LO to EYE_CFG
 localparam integer EYE_REGS = 5;
-localparam [15:0] CH_EYE_OFS = 16'h0014;
-localparam [15:0] EYE_MAP_BASE = 16'h3000;
-localparam [15:0] EYE_ROWS_BASE = 16'h4000;
-localparam [31:0] EYE_TAPS_LO_RESET = 32'h1018_1004;
-localparam [31:0] EYE_TAPS_HI_RESET = 32'h0000_0004;
-localparam [31:0] EYE_CFG_RESET = 32'h0004_0401;
 integer cfg_eye[EYE_REGS];
 
 // Tolerance of the trained codes in tests other than the accuracy target, which judges 2 taps
@@ -110,7 +103,7 @@ function automatic [15:0] results_addr(input integer c, input integer r, input i
 endfunction
 
 function automatic [15:0] eye_rows_addr(input integer c, input integer row);
-  return EYE_ROWS_BASE + 16'(4 * (c * ROWS + row));
+  return PGW_REG_EYE_ROWS_BASE + 16'(4 * (c * ROWS + row));
 endfunction
 
 // Configuration
@@ -157,11 +150,11 @@ task automatic config_defaults();
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   cfg_retry = PGW_RST_RETRY_CFG[3:0];
   cfg_skew = 0;
-  cfg_eye[0] = EYE_TAPS_LO_RESET;
-  cfg_eye[1] = EYE_TAPS_HI_RESET;
-  cfg_eye[2] = EYE_TAPS_LO_RESET;
-  cfg_eye[3] = EYE_TAPS_HI_RESET;
-  cfg_eye[4] = EYE_CFG_RESET;
+  cfg_eye[0] = PGW_RST_EYE_TAPS_LO;
+  cfg_eye[1] = PGW_RST_EYE_TAPS_HI;
+  cfg_eye[2] = PGW_RST_EYE_TAPS_LO;
+  cfg_eye[3] = PGW_RST_EYE_TAPS_HI;
+  cfg_eye[4] = PGW_RST_EYE_CFG;
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) cfg_wdog[i] = PGW_RST_WDOG;
 endtask
 
@@ -195,7 +188,7 @@ task automatic write_config();
   reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
   reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
   reg_write(PGW_REG_RETRY_CFG, 32'(cfg_retry));
-  for (i = 0; i < EYE_REGS; i = i + 1) reg_write(EYE_REG_BASE + 16'(4 * i), 32'(cfg_eye[i]));
+  for (i = 0; i < EYE_REGS; i = i + 1) reg_write(PGW_REG_EYE_ROW_LO + 16'(4 * i), 32'(cfg_eye[i]));
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1)
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
   $display(
@@ -876,7 +869,7 @@ task automatic check_trained_ch(input integer c, input integer sp, input bit col
            (last_slot[56] & 'h7F) | (((last_slot[56] >> 8) & 'h7F) << 8) |
                (edge_centre(last_slot[56]) << 16) | (((last_slot[56] >> 7) & 1) << 25) |
                (((last_slot[56] >> 15) & 1) << 26));
-  reg_read(ch_reg(c, CH_EYE_OFS), v);
+  reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
   check_eq($sformatf("ch%0d CH_EYE", c), v,
            (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |
                ((last_slot[55] & 'hF) << 16) | (1 << 31));
@@ -1327,7 +1320,7 @@ task automatic test_cfg_refused();
   $display("cfg_refused: channel 0 busy, step %0d", v[7:4]);
 
   locked.push_back(PGW_REG_CTRL);
-  for (addr = PGW_REG_STEP_EN; addr <= EYE_REG_BASE + 4 * (EYE_REGS - 1); addr = addr + 4)
+  for (addr = PGW_REG_STEP_EN; addr <= PGW_REG_EYE_ROW_LO + 4 * (EYE_REGS - 1); addr = addr + 4)
     locked.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) locked.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   locked.push_back(PGW_REG_TABLE_BASE);
@@ -1360,7 +1353,7 @@ task automatic test_cfg_refused();
     reg_read(ch_reg(i, PGW_REG_CH_BLACKOUT), v);
     reg_read(ch_reg(i, PGW_REG_CH_TIME), v);
     reg_read(ch_reg(i, PGW_REG_CH_EDGE), v);
-    reg_read(ch_reg(i, CH_EYE_OFS), v);
+    reg_read(ch_reg(i, PGW_REG_CH_EYE), v);
     reg_read(eye_rows_addr(i, cfg_row_first), v);
     reg_read(results_addr(i, 0, cfg_sp, 0), v);
   end
@@ -1395,11 +1388,11 @@ task automatic test_regs();
   record_power_on_vref();
 
   // Every mapped register
-  for (addr = 16'h0000; addr <= EYE_REG_BASE + 4 * (EYE_REGS - 1); addr = addr + 4)
+  for (addr = 16'h0000; addr <= PGW_REG_EYE_ROW_LO + 4 * (EYE_REGS - 1); addr = addr + 4)
     list.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   for (i = 0; i < NUM_CH; i = i + 1) begin
-    for (addr = 0; addr <= CH_EYE_OFS; addr = addr + 4) list.push_back(ch_reg(i, addr));
+    for (addr = 0; addr <= PGW_REG_CH_EYE; addr = addr + 4) list.push_back(ch_reg(i, addr));
   end
   for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1) list.push_back(PGW_REG_TABLE_BASE + 16'(4 * i));
 
@@ -1433,7 +1426,7 @@ task automatic test_regs();
     end
   end
   for (k = 0; k < 8; k = k + 1) begin
-    addr = EYE_MAP_BASE + 16'(4 * ((k == 0) ? 0 : (k == 1) ? 1023 : $urandom_range(1, 1022)));
+    addr = PGW_REG_EYE_MAP_BASE + 16'(4 * ((k == 0) ? 0 : (k == 1) ? 1023 : $urandom_range(1, 1022)));
     reg_read(addr, v);
     check_eq($sformatf("eye map word 0x%04h after reset", addr), v, 0);
     if (apb.last_waits < 3)
@@ -1489,7 +1482,7 @@ task automatic test_regs();
   end
   apb.write(results_addr(0, 0, 0, 5), 32'h1234, err);
   if (!err) fail("write to the results window accepted");
-  apb.write(EYE_MAP_BASE + 16'(4 * $urandom_range(0, 1023)), 32'h1234, err);
+  apb.write(PGW_REG_EYE_MAP_BASE + 16'(4 * $urandom_range(0, 1023)), 32'h1234, err);
   if (!err) fail("write to the eye map window accepted");
   apb.write(eye_rows_addr(NUM_CH - 1, $urandom_range(0, ROWS - 1)), 32'h1234, err);
   if (!err) fail("write to the row-store window accepted");
@@ -1502,7 +1495,7 @@ task automatic test_regs();
   if (err) fail("CBT_CFG with ROW_FIRST equal to ROW_LAST refused");
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
-  bad.push_back(EYE_REG_BASE + 16'(4 * EYE_REGS));
+  bad.push_back(PGW_REG_EYE_ROW_LO + 16'(4 * EYE_REGS));
   bad.push_back(16'h007C);
   bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
   bad.push_back(16'h00FC);
@@ -1513,7 +1506,7 @@ task automatic test_regs();
   bad.push_back(16'h0FFC);
   bad.push_back(PGW_REG_TABLE_BASE + 16'(4 * PGW_TBL_ENTRIES));
   bad.push_back(16'h1FFC);
-  bad.push_back(EYE_ROWS_BASE + 16'(4 * ROWS * MAX_CH));
+  bad.push_back(PGW_REG_EYE_ROWS_BASE + 16'(4 * ROWS * MAX_CH));
   bad.push_back(16'hFFFC);
   if (NUM_CH < MAX_CH) begin
     bad.push_back(ch_reg(NUM_CH, PGW_REG_CH_STATE));

@@ -341,7 +341,7 @@ task automatic test_cbt_no_eye();
   check_failed(cfg_sp, no_eye ? PGW_ERR_NO_EYE : PGW_ERR_NO_PASS, cfg_retry, 1'b0, M_SWEEP);
   check_stop("sweep", 127, {NUM_CH{1'b1}});
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, CH_EYE_OFS), v);
+    reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
     if (no_eye)
       check_eq($sformatf("ch%0d CH_EYE after a job with no eye", c), v & 32'hFF00_7FFF,
                32'h8100_0000);
@@ -485,7 +485,7 @@ task automatic test_cbt_eye_stop();
     check_failed(cfg_sp, PGW_ERR_WATCHDOG, cfg_retry, 1'b0, M_SWEEP);
     check_stop("sweep", 127, {NUM_CH{1'b1}});
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      reg_read(ch_reg(c, CH_EYE_OFS), v);
+      reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
       check_eq($sformatf("ch%0d CH_EYE after every job was cancelled", c), v, 0);
     end
   end else begin
@@ -515,7 +515,7 @@ task automatic test_cbt_eye_stop();
     for (c = 0; c < NUM_CH; c = c + 1) begin
       if (stop[c]) begin
         check_failed_ch(c, cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, M_SWEEP);
-        reg_read(ch_reg(c, CH_EYE_OFS), v);
+        reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
         check_eq($sformatf("ch%0d CH_EYE after its job was cancelled", c), v, 0);
       end else begin
         check_trained_ch(c, cfg_sp, 1'b1, 1'b1, n);

@@ -244,6 +244,7 @@ module pgw_seq_res (
   wire store_rank_ok = (NUM_RANK > 1) || !rank_q;
   wire record_restore = (state_q == ST_R_RDATA) && res_rvalid && (slot_q > SLOT_LAST_CODE);
   integer r;
+  integer w;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,19 +254,40 @@ module pgw_seq_res (
     end else if (record_we && record_rank_ok) begin
       record_q[record_rank] <= record_data;
     end else if (record_restore && store_rank_ok) begin
-      record_q[rank_q][record_index*16+:16] <= res_rdata;
+      for (w = 0; w < RECORD_SLOTS; w = w + 1) begin
+        if (record_index == w[PGW_SLOT_W-1:0]) begin
+          record_q[rank_q][w*16+:16] <= res_rdata;
+        end
+      end
     end
   end
 
   // Select the result word of the slot
-  wire [RECORD_W-1:0] record_now = record_q[store_rank_ok?rank_q : 1'b0];
+  wire [RECORD_W-1:0] record_now;
+  generate
+    if (NUM_RANK > 1) begin : g_record_rank
+      assign record_now = record_q[rank_q];
+    end else begin : g_record_one
+      assign record_now = record_q[0];
+    end
+  endgenerate
+  reg [15:0] record_word;
+  always @* begin
+    record_word = 16'h0000;
+    for (w = 0; w < RECORD_SLOTS; w = w + 1) begin
+      if (record_index == w[PGW_SLOT_W-1:0]) begin
+        record_word = record_now[w*16+:16];
+      end
+    end
+  end
+
   reg [15:0] slot_word;
 
   always @* begin
     if (slot_q <= SLOT_LAST_CODE) begin
       slot_word = {{(16 - PGW_TAP_W) {1'b0}}, dly_rd_data};
     end else if (slot_q <= SLOT_RECORD_LAST) begin
-      slot_word = record_now[record_index*16+:16];
+      slot_word = record_word;
     end else if (slot_q == SLOT_LAST) begin
       slot_word = PGW_SLOT_VALID_MARK;
     end else begin

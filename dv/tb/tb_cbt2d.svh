@@ -78,6 +78,10 @@ import "DPI-C" function int pgw_ref_eye_result(
   input int id,
   input int what
 );
+import "DPI-C" function int pgw_ref_eye_window(
+  input int id,
+  input int index
+);
 
 // Model items
 localparam integer CBT2D_CFG_TRIAL = 0;
@@ -610,6 +614,25 @@ task automatic cbt2d_check_rows(input integer c, input integer r);
     check_eq($sformatf("ch%0d row store row %0d (rank %0d sweep)", c, row, r), v,
              cbt2d_rows[c][r][row]);
   end
+endtask
+
+// Check the eye map window against the model's filtered map of one rank's last eye job
+task automatic cbt2d_check_map(input integer c, input integer r);
+  integer i;
+  integer bad;
+  reg [31:0] v;
+  bad = 0;
+  for (i = 0; i < 1024; i = i + 1) begin
+    reg_read(PGW_REG_EYE_MAP_BASE + 16'(4 * i), v);
+    if (v != 32'(pgw_ref_eye_window(cbt2d_id(c, r), i)) && bad < CBT2D_PRINT_LIMIT) begin
+      fail($sformatf("eye map window %0d (row %0d, columns %0d to %0d): seen 0x%08h, model 0x%08h",
+                     i, i / 16, 8 * (i % 16), 8 * (i % 16) + 7, v, pgw_ref_eye_window(
+                     cbt2d_id(c, r), i)));
+      bad = bad + 1;
+    end
+  end
+  $display("cbt2d: eye map window checked against ch%0d rank%0d's job, %0d words differ%0s", c, r,
+           bad, bad == CBT2D_PRINT_LIMIT ? " or more" : "");
 endtask
 
 // Check CH_EYE and CH_EDGE against the model's last run of one rank

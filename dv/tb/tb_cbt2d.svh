@@ -319,7 +319,9 @@ task automatic cbt2d_collect(input integer c, input integer r, inout cbt2d_t res
   res.eye_max   = pgw_ref_cbt_result(id, CBT2D_RES_EYE_MAX, 0);
   res.no_eye    = pgw_ref_cbt_result(id, CBT2D_RES_NO_EYE, 0);
   for (i = 0; i < 64; i = i + 1) begin
-    cbt2d_rows[c][r][i] = pgw_ref_cbt_result(id, CBT2D_RES_ROW_ENTRY, i);
+    if (pgw_ref_cbt_result(id, CBT2D_RES_REACHED, 0) >= CBT2D_PHASE_SWEEP)
+      cbt2d_rows[c][r][i] = pgw_ref_cbt_result(id, CBT2D_RES_ROW_ENTRY, i);
+    else cbt2d_rows[c][r][i] = -1;
     res.slot[i] = pgw_ref_cbt_result(id, CBT2D_RES_SLOT, i);
   end
   cbt2d_ch_edge[c][r] = pgw_ref_cbt_result(id, CBT2D_RES_CH_EDGE, 0);
@@ -413,11 +415,37 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
                    c, r, session_num, dones, requests, cbt2d_phase_name(reached)));
 endtask
 
-// Close one session: take the model's results and check the session's eye traffic
+// Run the eye job in the model and hand its result on
+task automatic cbt2d_model_eye(input integer c, input integer r);
+  integer row;
+  integer col;
+  integer max;
+  integer no_eye;
+  cbt2d_eye_job(c, r, row, col, max, no_eye);
+  void'(pgw_ref_cbt_eye(cbt2d_id(c, r), row, col, max, no_eye));
+endtask
+
+// Tell whether the design's eye job of a session ended with a done pulse
+function automatic bit cbt2d_session_done(input integer c, input integer r,
+                                          input integer session_num);
+  integer i;
+  for (i = 0; i < eye_events.size(); i = i + 1) begin
+    if (integer'(eye_events[i].ch) == c && integer'(eye_events[i].rank) == r &&
+        integer'(eye_events[i].session) == session_num && integer'(eye_events[i].kind) == EYE_EV_DONE)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Close one session: take the model's results and check the session's eye traffic. A session
+// whose eye job was cancelled (abort, watchdog, reset) leaves the model in the eye phase.
 task automatic cbt2d_end_session(input integer c, input integer r, input integer session_num,
                                  inout cbt2d_t res);
   integer id;
   id = cbt2d_id(c, r);
+  if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE &&
+      cbt2d_session_done(c, r, session_num))
+    cbt2d_model_eye(c, r);
   cbt2d_collect(c, r, res);
   cbt2d_check_eye_traffic(c, r, session_num, res);
   $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r, session_num,
@@ -440,10 +468,6 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   integer printed;
   integer phase;
   integer noted;
-  integer row;
-  integer col;
-  integer max;
-  integer no_eye;
   longint codes;
   pulse_t pl;
   tb_pkg::cbt_trial_t trial;
@@ -515,6 +539,9 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
       res.mismatches = res.mismatches + 1;
     end
 
+    // Run the model's eye job once a pulse shows that the design's job has ended
+    if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE) cbt2d_model_eye(c, r);
+
     // Compare the pulse with the model's expectation and feed it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
     if (printed < CBT2D_PRINT_LIMIT) begin
@@ -540,12 +567,6 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
       rc = pgw_ref_cbt_pulse(id, codes, integer'(pl.pattern), vref, feedback);
     end
     if ((rc & 'hFF) != 0) res.mismatches = res.mismatches + 1;
-
-    // Run the eye job when the model reaches it
-    if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE) begin
-      cbt2d_eye_job(c, r, row, col, max, no_eye);
-      void'(pgw_ref_cbt_eye(id, row, col, max, no_eye));
-    end
 
     // Keep the last pulse
     res.phase = cbt2d_phase_index(phase);
@@ -609,6 +630,10 @@ endtask
 task automatic cbt2d_check_rows(input integer c, input integer r);
   integer row;
   reg [31:0] v;
+  if (cbt2d_rows[c][r][0] < 0) begin
+    fail($sformatf("ch%0d rank%0d: the last session did not sweep, no row store to check", c, r));
+    return;
+  end
   for (row = 0; row < 64; row = row + 1) begin
     reg_read(PGW_REG_EYE_ROWS_BASE + 16'(4 * (c * 64 + row)), v);
     check_eq($sformatf("ch%0d row store row %0d (rank %0d sweep)", c, row, r), v,

@@ -434,6 +434,7 @@ reg watch_prev_dqs[MAX_CH];
 initial begin : watch_init
   integer c;
   integer r;
+  integer i;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     watch_prev_dqs[c] = 1'b0;
     for (r = 0; r < MAX_RANK; r = r + 1) begin
@@ -443,6 +444,8 @@ initial begin : watch_init
       watch_row_pulses[c][r] = 0;
       watch_last_pulse[c][r] = 0;
       watch_vref[c][r] = -1;
+      watch_cs[c][r] = -1;
+      for (i = 0; i < PGW_CA_W; i = i + 1) watch_ca[c][r][i] = -1;
       watch_entry[c][r] = -1;
       watch_entry_last[c][r] = -1;
       watch_sweep_end[c][r] = -1;
@@ -486,6 +489,8 @@ always @(negedge clk) begin : cbt_watch
         watch_strobes[c][r] = 0;
         watch_pulses[c][r] = 0;
         watch_row_pulses[c][r] = 0;
+        watch_cs[c][r] = -1;
+        for (i = 0; i < PGW_CA_W; i = i + 1) watch_ca[c][r][i] = -1;
       end
       watch_prev_cke[c][r] = cke_now;
 
@@ -1253,7 +1258,7 @@ task automatic test_abort_worst();
       if (phase == "cs")
         hit = watch_strobes[c][0] == 1 && watch_pulses[c][0] > 1 && watch_cs[c][0] == target[c];
       else if (phase == "deskew") begin
-        hit = watch_strobes[c][0] == 1;
+        hit = watch_strobes[c][0] == 1 && watch_pulses[c][0] > 1;
         for (i = 0; i < PGW_CA_W; i = i + 1) if (watch_ca[c][0][i] != target[c]) hit = 1'b0;
       end else hit = watch_strobes[c][0] == 3 && watch_row_pulses[c][0] > 0;
       if (hit) begin

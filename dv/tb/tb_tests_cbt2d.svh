@@ -41,8 +41,8 @@ integer acc_height_lo;
 integer acc_height_hi;
 integer acc_band_lo;
 integer acc_band_hi;
-integer acc_start_lo;
-integer acc_start_hi;
+integer acc_offset_lo;
+integer acc_offset_hi;
 
 task automatic accuracy_settings();
   if (!$value$plusargs("shape=%s", acc_shape)) acc_shape = "mixed";
@@ -53,18 +53,32 @@ task automatic accuracy_settings();
   if (!$value$plusargs("height_hi=%d", acc_height_hi)) acc_height_hi = 24;
   if (!$value$plusargs("band_lo=%d", acc_band_lo)) acc_band_lo = 3;
   if (!$value$plusargs("band_hi=%d", acc_band_hi)) acc_band_hi = 6;
-  if (!$value$plusargs("start_lo=%d", acc_start_lo)) acc_start_lo = 10;
-  if (!$value$plusargs("start_hi=%d", acc_start_hi)) acc_start_hi = 12;
-  $display(
-      "eyes: %0s, %0d taps of CA skew, width %0d to %0d, half-height %0d to %0d rows, flat band %0d to %0d, start %0d to %0d rows below the centre",
-      acc_shape, acc_skew, acc_width_lo, acc_width_hi, acc_height_lo, acc_height_hi, acc_band_lo,
-      acc_band_hi, acc_start_lo, acc_start_hi);
+  if (!$value$plusargs("offset_lo=%d", acc_offset_lo)) acc_offset_lo = 45;
+  if (!$value$plusargs("offset_hi=%d", acc_offset_hi)) acc_offset_hi = 60;
 endtask
 
-// Draw one seeded eye per rank around the boot VREF(CA), with the sweep starting below it.
-// The entry VREF(CA) of a cold start is START, so every eye must stay open there for CS
-// centering and the deskew, and wide at the boot code for the commands at the default codes.
-task automatic eyes_seeded(input integer boot_vref);
+task automatic print_eye_settings();
+  $display(
+      "eyes: %0s, %0d taps of CA skew, width %0d to %0d, half-height %0d to %0d rows, flat band %0d to %0d, elliptical centre %0d%% to %0d%% of the half-height above the start",
+      acc_shape, acc_skew, acc_width_lo, acc_width_hi, acc_height_lo, acc_height_hi, acc_band_lo,
+      acc_band_hi, acc_offset_lo, acc_offset_hi);
+endtask
+
+// Rows from the start code to the VREF(CA) centre. CS centering runs at the start code with
+// every CA bit at the default code, so the default must stay inside every skewed eye there,
+// while the centre must sit far enough above the first row that the tie set is not cut.
+function automatic integer centre_offset(input integer shape, input integer height,
+                                         input integer band);
+  case (shape)
+    tb_pkg::SHAPE_DIAMOND: return 4;
+    tb_pkg::SHAPE_FLAT:
+    return band + ((height - band) * $urandom_range(acc_offset_lo, acc_offset_hi) + 50) / 100;
+    default: return (height * $urandom_range(acc_offset_lo, acc_offset_hi) + 50) / 100;
+  endcase
+endfunction
+
+// Draw one seeded eye per rank above the start code, or around a given code
+task automatic eyes_seeded(input bit above_start, input integer vref_base);
   integer c;
   integer r;
   integer b;
@@ -88,7 +102,8 @@ task automatic eyes_seeded(input integer boot_vref);
       eye_shape_of[c][r] = shape;
       height = $urandom_range(acc_height_lo, acc_height_hi);
       band = (shape == tb_pkg::SHAPE_FLAT) ? $urandom_range(acc_band_lo, acc_band_hi) : 0;
-      vref_centre = boot_vref - 2 + $urandom_range(0, 4);
+      if (above_start) vref_centre = cfg_vca_start + cfg_vca_step * centre_offset(shape, height, band);
+      else vref_centre = vref_base - 2 + $urandom_range(0, 4);
       base = cfg_default_code - 2 + $urandom_range(0, 4);
       draw_skew(acc_skew, offset);
       for (b = 0; b < EYE_BITS; b = b + 1) begin
@@ -144,7 +159,6 @@ task automatic test_cbt_accuracy();
   integer r;
   integer k;
   integer iterations;
-  integer boot_vref;
   integer hits;
   integer total;
   integer bit_misses;
@@ -158,10 +172,11 @@ task automatic test_cbt_accuracy();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
   if (!$value$plusargs("iterations=%d", iterations)) iterations = 4;
   accuracy_settings();
+  print_eye_settings();
   config_list_vref(cfg_sp);
-  boot_vref = cfg_vca_start;
   cfg_row_first = 0;
-  cfg_row_last = 31;
+  if (!$value$plusargs("rows=%d", cfg_row_last)) cfg_row_last = 32;
+  cfg_row_last = cfg_row_last - 1;
   cfg_seed_code = cfg_default_code;
   hits = 0;
   total = 0;
@@ -170,19 +185,16 @@ task automatic test_cbt_accuracy();
     shape_hits[k]  = 0;
     shape_total[k] = 0;
   end
-  do_reset(8);
-  record_power_on_vref();
-  load_table();
-  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
   for (k = 0; k < iterations; k = k + 1) begin
-    cfg_vca_start = boot_vref - $urandom_range(acc_start_lo, acc_start_hi);
+    // Reset between eyes, because a cold start initializes the devices at the codes it finds
     $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d", k + 1, iterations, cfg_vca_start);
-    eyes_seeded(boot_vref);
+    do_reset(8);
+    eyes_seeded(1'b1, 0);
     write_config();
-    reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_COLD_START) |
-                               (1 << PGW_CTRL_RETRAIN)));
-    clear_irq();
-    clear_monitor(1'b0);
+    load_table();
+    reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+    set_table_valid();
+    clear_monitor(1'b1);
     request_init_all(cfg_sp);
     wait_inits();
     phy_query();
@@ -238,13 +250,17 @@ task automatic test_cbt_budget();
   cfg_vca_start = ROWS;
   cfg_row_first = 0;
   cfg_row_last = ROWS - 1;
+  acc_shape = "ellipse";
+  acc_skew = 20;
   acc_height_lo = 40;
   acc_height_hi = 48;
+  print_eye_settings();
   $display("budget: %0d rows from VREF(CA) code %0d, default configuration", row_count(),
            cfg_vca_start);
   do_reset(8);
   record_power_on_vref();
-  eyes_seeded(init_list_field(cfg_sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT) + 4);
+  // Centre the eyes between the start code and the boot code, where commands go out at the defaults
+  eyes_seeded(1'b0, (cfg_vca_start + init_list_field(cfg_sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT)) / 2);
   write_config();
   load_table();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());

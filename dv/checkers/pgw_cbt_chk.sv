@@ -60,6 +60,9 @@ module pgw_cbt_chk #(
     input wire cbt_eye_cancel,
     input wire eye_row_lock,
     input wire eye_done,
+    input wire sweep_vload_req,
+    input wire vload_done_q,
+    input wire sweep_done,
     input wire [DQ_W-1:0] cbt_dq_oe,
     input wire [DQ_W-1:0] cbt_dq,
     input wire [BYTES-1:0] cbt_dqs
@@ -79,6 +82,7 @@ module pgw_cbt_chk #(
   reg [COUNTS_W-1:0] probe_count;
   reg [CNT_W-1:0] probe_all_count;
   reg eye_open;
+  reg vload_open;
 
   wire cmd_hs = cbt_cmd_valid && cmd_ready;
   wire dly_hs = cbt_dly_req_valid && dly_req_ready;
@@ -167,6 +171,19 @@ module pgw_cbt_chk #(
       probe_result <= 1'b1;
       probe_count <= res_count;
       probe_all_count <= res_all_count;
+    end
+  end
+
+  // Track a VREF(CA) load asked for by the searches
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vload_open <= 1'b0;
+    end else if (seq_step_kill || !cbt_busy) begin
+      vload_open <= 1'b0;
+    end else if (sweep_vload_req) begin
+      vload_open <= 1'b1;
+    end else if (vload_done_q) begin
+      vload_open <= 1'b0;
     end
   end
 
@@ -262,6 +279,19 @@ module pgw_cbt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cbt_prb_rsp_valid && !probe_result |-> !probe_run && (cbt_prb_rsp_count <= cs_limit))
   else $error("pgw_cbt: CS probe answered with more passes than trials");
+
+  // VREF(CA) loads between the searches and the step control
+  a_vload_one :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_vload_req |-> !vload_open)
+  else $error("pgw_cbt: VREF(CA) load asked for while another is open");
+
+  a_vload_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) vload_done_q |-> vload_open)
+  else $error("pgw_cbt: VREF(CA) load answered without a request");
+
+  a_sweep_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> !vload_open && !eye_open)
+  else $error("pgw_cbt: searches ended with a VREF(CA) load or an eye job open");
 
   // Eye engine handshakes
   a_eye_req_unlocked :
@@ -436,6 +466,9 @@ bind pgw_cbt pgw_cbt_chk #(
     .cbt_eye_cancel(cbt_eye_cancel),
     .eye_row_lock(eye_row_lock),
     .eye_done(eye_done),
+    .sweep_vload_req(sweep_vload_req),
+    .vload_done_q(vload_done_q),
+    .sweep_done(sweep_done),
     .cbt_dq_oe(cbt_dq_oe),
     .cbt_dq(cbt_dq),
     .cbt_dqs(cbt_dqs)

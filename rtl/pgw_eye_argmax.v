@@ -21,7 +21,6 @@ module pgw_eye_argmax (
   `include "pgw_eye.vh"
 
   localparam integer CELLS_PER_CLK = 4;
-  localparam integer GROUP_W = CELLS_PER_CLK * PGW_EYE_CELL_W;
   localparam integer GROUP_IDX_W = 3;
   localparam [GROUP_IDX_W-1:0] GROUP_LAST = 3'd7;
   localparam integer WCNT_W = 9;
@@ -68,8 +67,8 @@ module pgw_eye_argmax (
   reg [PGW_EYE_RMARGIN_W-1:0] run_margin_q;
   reg [PGW_EYE_CELL_W-1:0] thresh_q;
 
-  // Current word, consumed one group of four cells per clock
-  reg [PGW_EYE_WORD_W-1:0] word_q;
+  // Candidate flags of the current word, consumed four cells per clock
+  reg [PGW_EYE_CELLS_PER_WORD-1:0] cand_q;
   reg word_valid_q;
   reg [GROUP_IDX_W-1:0] group_q;
   reg [PGW_EYE_WADDR_W-1:0] word_idx_q;
@@ -85,6 +84,17 @@ module pgw_eye_argmax (
 
   assign arg_take = word_load;
 
+  // Compare every cell of the incoming word with the threshold. The threshold is at least one, so a
+  // cell of value zero is never a candidate.
+  reg [PGW_EYE_CELLS_PER_WORD-1:0] stg_cand;
+  integer iw;
+
+  always @(*) begin
+    for (iw = 0; iw < PGW_EYE_CELLS_PER_WORD; iw = iw + 1) begin
+      stg_cand[iw] = stg_word[iw*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] >= thresh_q;
+    end
+  end
+
   // Longest run of the row so far, first one on a tie
   reg [PGW_EYE_RUN_W-1:0] run_len_q;
   reg [PGW_EYE_COL_W-1:0] run_start_q;
@@ -94,28 +104,59 @@ module pgw_eye_argmax (
   reg [PGW_EYE_COL_W-1:0] run_start_n;
   reg [PGW_EYE_RUN_W-1:0] best_len_n;
   reg [PGW_EYE_COL_W-1:0] best_start_n;
-  reg [PGW_EYE_CELL_W-1:0] group_cell;
   integer ic;
 
-  // Walk the four cells of the group in column order
+  // Run length and start after each cell of the group, all four in parallel
+  reg [PGW_EYE_RUN_W-1:0] cell_len[0:CELLS_PER_CLK-1];
+  reg [PGW_EYE_COL_W-1:0] cell_start[0:CELLS_PER_CLK-1];
+  reg [CELLS_PER_CLK-1:0] cell_wins;
+  reg prefix_all;
+  reg [PGW_EYE_COL_W-1:0] after_zero;
+  integer ij;
+
   always @(*) begin
-    run_len_n = run_len_q;
-    run_start_n = run_start_q;
+    prefix_all = 1'b1;
+    after_zero = group_col;
+    for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
+      prefix_all = prefix_all & cand_q[ic];
+      if (!cand_q[ic]) begin
+        cell_len[ic] = {PGW_EYE_RUN_W{1'b0}};
+        cell_start[ic] = group_col;
+        after_zero = group_col + ic[PGW_EYE_COL_W-1:0] + 1'b1;
+      end else if (prefix_all) begin
+        cell_len[ic] = run_len_q + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE;
+        cell_start[ic] = (run_len_q == {PGW_EYE_RUN_W{1'b0}}) ? group_col : run_start_q;
+      end else begin
+        cell_len[ic] = {1'b0, group_col} + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE - {1'b0, after_zero};
+        cell_start[ic] = after_zero;
+      end
+    end
+  end
+
+  // The first cell that reaches the greatest length beats the row's best so far
+  always @(*) begin
+    for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
+      cell_wins[ic] = cell_len[ic] > best_len_q;
+      for (ij = 0; ij < CELLS_PER_CLK; ij = ij + 1) begin
+        if (ij < ic && !(cell_len[ic] > cell_len[ij])) begin
+          cell_wins[ic] = 1'b0;
+        end
+        if (ij > ic && cell_len[ic] < cell_len[ij]) begin
+          cell_wins[ic] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    run_len_n = cell_len[CELLS_PER_CLK-1];
+    run_start_n = cell_start[CELLS_PER_CLK-1];
     best_len_n = best_len_q;
     best_start_n = best_start_q;
     for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
-      group_cell = word_q[ic*PGW_EYE_CELL_W+:PGW_EYE_CELL_W];
-      if (group_cell >= thresh_q) begin
-        if (run_len_n == {PGW_EYE_RUN_W{1'b0}}) begin
-          run_start_n = group_col + ic[PGW_EYE_COL_W-1:0];
-        end
-        run_len_n = run_len_n + RUN_ONE;
-        if (run_len_n > best_len_n) begin
-          best_len_n   = run_len_n;
-          best_start_n = run_start_n;
-        end
-      end else begin
-        run_len_n = {PGW_EYE_RUN_W{1'b0}};
+      if (cell_wins[ic]) begin
+        best_len_n   = cell_len[ic];
+        best_start_n = cell_start[ic];
       end
     end
   end
@@ -159,7 +200,7 @@ module pgw_eye_argmax (
       min_q <= {PGW_EYE_CELL_W{1'b0}};
       run_margin_q <= {PGW_EYE_RMARGIN_W{1'b0}};
       thresh_q <= CELL_ONE;
-      word_q <= {PGW_EYE_WORD_W{1'b0}};
+      cand_q <= {PGW_EYE_CELLS_PER_WORD{1'b0}};
       word_valid_q <= 1'b0;
       group_q <= {GROUP_IDX_W{1'b0}};
       word_idx_q <= {PGW_EYE_WADDR_W{1'b0}};
@@ -212,12 +253,12 @@ module pgw_eye_argmax (
 
       // Load the next word as the last group of the current one goes
       if (word_load) begin
-        word_q <= stg_word;
+        cand_q <= stg_cand;
         word_valid_q <= 1'b1;
         word_idx_q <= words_in_q[PGW_EYE_WADDR_W-1:0];
         words_in_q <= words_in_q + 1'b1;
       end else if (group_step) begin
-        word_q <= word_q >> GROUP_W;
+        cand_q <= cand_q >> CELLS_PER_CLK;
         if (group_last) begin
           word_valid_q <= 1'b0;
         end

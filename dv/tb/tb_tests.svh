@@ -842,6 +842,10 @@ task automatic check_trained_ch(input integer c, input integer sp, input bit col
   if (v == 0) fail($sformatf("ch%0d CH_TIME is zero after a training run", c));
   if (!irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit clear", c));
   if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
+
+  // A cold start trains from the default codes and the start code
+  if (cold) cbt2d_expect_cold_start();
+  else cbt2d_expect_from_pulses();
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     cbt2d_analyse(c, r, m);
     read_results_set(c, r, sp, slot);
@@ -914,6 +918,7 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
            PGW_SST_OK | (PGW_SST_FAILED << 2));
   if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
   if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+  cbt2d_expect_cold_start();
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     cbt2d_analyse(c, r, m);
     $display("ch%0d rank%0d: %0d sessions at the ports, model %0d sessions, %0d pulses, last phase %0d, last row %0d",
@@ -1931,6 +1936,7 @@ task automatic test_cleanup_timeout();
   $display("cleanup_timeout: check the failed run");
   phy_query();
   expect_defaults();
+  cbt2d_expect_from_pulses();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
@@ -2052,6 +2058,7 @@ task automatic test_retrain_fail();
   // Failed with no pass, last complete set back in place
   $display("retrain_fail: check the failed retrain");
   phy_query();
+  cbt2d_expect_from_pulses();
   reg_read(PGW_REG_CTRL, v);
   check_eq("CTRL after the retrain", v, 32'h1);
   reg_read(PGW_REG_IRQ_STATUS, irq_status);

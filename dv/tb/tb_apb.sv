@@ -147,8 +147,10 @@ module tb_apb #(
       if (ch >= NUM_CH) return KIND_NONE;
       return KIND_RO;
     end
-    if (addr >= PGW_REG_EYE_MAP_BASE && addr < PGW_REG_EYE_MAP_BASE + 4 * EYE_MAP_WORDS) return KIND_RO;
-    if (addr >= PGW_REG_EYE_ROWS_BASE && addr < PGW_REG_EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH) return KIND_RO;
+    if (addr >= PGW_REG_EYE_MAP_BASE && addr < PGW_REG_EYE_MAP_BASE + 4 * EYE_MAP_WORDS)
+      return KIND_RO;
+    if (addr >= PGW_REG_EYE_ROWS_BASE && addr < PGW_REG_EYE_ROWS_BASE + 4 * EYE_ROWS_PER_CH * NUM_CH)
+      return KIND_RO;
     return KIND_NONE;
   endfunction
 

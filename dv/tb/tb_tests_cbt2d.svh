@@ -29,7 +29,7 @@ task automatic draw_skew(input integer skew, output integer offset[PGW_CA_W]);
     order[j] = t;
   end
   for (i = 0; i < PGW_CA_W; i = i + 1)
-  offset[order[i]] = (i * skew + (PGW_CA_W - 1) / 2) / (PGW_CA_W - 1) - skew / 2;
+    offset[order[i]] = (i * skew + (PGW_CA_W - 1) / 2) / (PGW_CA_W - 1) - skew / 2;
 endtask
 
 // Settings of the seeded eyes
@@ -102,13 +102,15 @@ task automatic eyes_seeded(input bit above_start, input integer vref_base);
       eye_shape_of[c][r] = shape;
       height = $urandom_range(acc_height_lo, acc_height_hi);
       band = (shape == tb_pkg::SHAPE_FLAT) ? $urandom_range(acc_band_lo, acc_band_hi) : 0;
-      if (above_start) vref_centre = cfg_vca_start + cfg_vca_step * centre_offset(shape, height, band);
+      if (above_start)
+        vref_centre = cfg_vca_start + cfg_vca_step * centre_offset(shape, height, band);
       else vref_centre = vref_base - 2 + $urandom_range(0, 4);
       base = cfg_default_code - 2 + $urandom_range(0, 4);
       draw_skew(acc_skew, offset);
       for (b = 0; b < EYE_BITS; b = b + 1) begin
         width = $urandom_range(acc_width_lo, acc_width_hi);
-        add_eye(c, r, b, sp, (b < PGW_CA_W) ? base + offset[b] : cfg_default_code - 2 + $urandom_range(0, 4),
+        add_eye(c, r, b, sp,
+                (b < PGW_CA_W) ? base + offset[b] : cfg_default_code - 2 + $urandom_range(0, 4),
                 width, vref_centre, height);
         eye_shape(c, r, b, sp, shape, band);
       end
@@ -132,13 +134,22 @@ task automatic judge_rank(input integer c, input integer r, input integer slot[6
   hit = 1'b1;
   why = "";
   for (i = 0; i < EYE_BITS; i = i + 1) begin
-    code = (i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS];
+    code   = (i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS];
     offset = code - q_true_centre[c][r][i];
     if (offset > ACCURACY_TAPS || offset < -ACCURACY_TAPS) begin
       hit = 1'b0;
       bit_misses = bit_misses + 1;
-      why = {why, $sformatf(" %0s %0d (true %0d)", (i < PGW_CA_W) ? $sformatf("CA%0d", i) : "CS",
-                            code, q_true_centre[c][r][i])};
+      why = {
+        why,
+        $sformatf(
+            " %0s %0d (true %0d)",
+            (i < PGW_CA_W) ? $sformatf(
+                "CA%0d", i
+            ) : "CS",
+            code,
+            q_true_centre[c][r][i]
+        )
+      };
     end
   end
   row = slot[54] & 'h3F;
@@ -150,7 +161,9 @@ task automatic judge_rank(input integer c, input integer r, input integer slot[6
   total = total + 1;
   if (hit) hits = hits + 1;
   else
-    $display("accuracy miss: ch%0d rank%0d %0s eye:%0s", c, r, shape_label(eye_shape_of[c][r]), why);
+    $display(
+        "accuracy miss: ch%0d rank%0d %0s eye:%0s", c, r, shape_label(eye_shape_of[c][r]), why
+    );
 endtask
 
 // Train many seeded eyes, one cold start after another, and judge every rank
@@ -206,8 +219,8 @@ task automatic test_cbt_accuracy();
         for (r = 0; r < NUM_RANK; r = r + 1) begin
           total = total + 1;
           shape_total[eye_shape_of[c][r]] = shape_total[eye_shape_of[c][r]] + 1;
-          $display("accuracy miss: ch%0d rank%0d %0s eye: training failed", c, r,
-                   shape_label(eye_shape_of[c][r]));
+          $display("accuracy miss: ch%0d rank%0d %0s eye: training failed", c, r, shape_label(
+                   eye_shape_of[c][r]));
         end
         continue;
       end
@@ -225,17 +238,23 @@ task automatic test_cbt_accuracy();
     $display("accuracy: after run %0d, %0d of %0d eyes within target", k + 1, hits, total);
   end
   for (k = 0; k < 3; k = k + 1)
-  if (shape_total[k] > 0)
-    $display("accuracy: %0s eyes %0d of %0d within target", shape_label(k), shape_hits[k],
-             shape_total[k]);
+    if (shape_total[k] > 0)
+      $display(
+          "accuracy: %0s eyes %0d of %0d within target",
+          shape_label(
+              k
+          ),
+          shape_hits[k],
+          shape_total[k]
+      );
   $display("accuracy: %0d of %0d trained codes outside %0d taps", bit_misses, EYE_BITS * total,
            ACCURACY_TAPS);
   $display("accuracy: %0d of %0d eyes within target (%0d%%)", hits, total,
            (total > 0) ? (100 * hits) / total : 0);
   if (total == 0) fail("accuracy: no eye was judged");
   else if (100 * hits < ACCURACY_PERCENT * total)
-    fail($sformatf("accuracy: %0d of %0d eyes within target, below %0d%%", hits, total,
-                   ACCURACY_PERCENT));
+    fail($sformatf(
+         "accuracy: %0d of %0d eyes within target, below %0d%%", hits, total, ACCURACY_PERCENT));
 endtask
 
 // Train 64 rows with the default table, every channel in lockstep, and time each rank
@@ -260,7 +279,8 @@ task automatic test_cbt_budget();
   do_reset(8);
   record_power_on_vref();
   // Centre the eyes between the start code and the boot code, where commands go out at the defaults
-  eyes_seeded(1'b0, (cfg_vca_start + init_list_field(cfg_sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT)) / 2);
+  eyes_seeded(1'b0, (cfg_vca_start + init_list_field(
+              cfg_sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT)) / 2);
   write_config();
   load_table();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
@@ -280,8 +300,13 @@ task automatic test_cbt_budget();
       if (watch_clocks[c][r][cfg_sp] == 0)
         fail($sformatf("budget: no CBT time measured for ch%0d rank%0d", c, r));
       if (watch_clocks[c][r][cfg_sp] > CBT_CLOCK_LIMIT)
-        fail($sformatf("budget: ch%0d rank%0d CBT took %0d DFI clocks, above %0d", c, r,
-                       watch_clocks[c][r][cfg_sp], CBT_CLOCK_LIMIT));
+        fail($sformatf(
+             "budget: ch%0d rank%0d CBT took %0d DFI clocks, above %0d",
+             c,
+             r,
+             watch_clocks[c][r][cfg_sp],
+             CBT_CLOCK_LIMIT
+             ));
       if (watch_clocks[c][r][cfg_sp] > worst) worst = watch_clocks[c][r][cfg_sp];
     end
   end
@@ -298,9 +323,10 @@ task automatic test_cbt_wide_eye();
   config_random();
   pick_sp();
   for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (b = 0; b < EYE_BITS; b = b + 1)
-  add_eye(c, r, b, cfg_sp, (PGW_TAP_MAX >> 1) - 1 + $urandom_range(0, 3), 200, eye_vref_centre(), 127);
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (b = 0; b < EYE_BITS; b = b + 1)
+        add_eye(c, r, b, cfg_sp, (PGW_TAP_MAX >> 1) - 1 + $urandom_range(0, 3), 200,
+                eye_vref_centre(), 127);
   apply_eyes();
   cold_start_all(1'b0);
   wait_inits();
@@ -313,8 +339,8 @@ task automatic test_cbt_wide_eye();
       for (i = 0; i < PGW_CA_W; i = i + 1) begin
         check_eq($sformatf("ch%0d rank%0d CA%0d code of a clipped eye", c, r, i), slot[i],
                  PGW_TAP_MAX >> 1);
-        check_eq($sformatf("ch%0d rank%0d CA%0d edges, clipped at both ends", c, r, i),
-                 slot[56+i], (PGW_TAP_MAX << 8) | 16'h8080);
+        check_eq($sformatf("ch%0d rank%0d CA%0d edges, clipped at both ends", c, r, i), slot[56+i],
+                 (PGW_TAP_MAX << 8) | 16'h8080);
       end
       check_eq($sformatf("ch%0d rank%0d CS code of a clipped eye", c, r), slot[PGW_SLOT_CS],
                PGW_TAP_MAX >> 1);
@@ -347,7 +373,7 @@ task automatic test_cbt_no_eye();
     $display("no_eye: eye minimum 15 with %0d trials", cfg_trials);
   end else begin
     cfg_row_first = 30;
-    cfg_row_last = 33;
+    cfg_row_last  = 33;
     eyes_around(cfg_vca_start, 22, 22);
     $display("no_eye: every eye closed from VREF(CA) code %0d up, rows from code %0d",
              cfg_vca_start + 22, row_code(cfg_row_first));
@@ -388,7 +414,7 @@ task automatic test_cbt_island();
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (sp = 0; sp < 2; sp = sp + 1) begin
         for (b = 0; b < EYE_BITS; b = b + 1) begin
-          width = $urandom_range(44, 50);
+          width  = $urandom_range(44, 50);
           centre = cfg_default_code - 3 + $urandom_range(0, 6);
           add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
           length = $urandom_range(1, 3);
@@ -409,20 +435,30 @@ endtask
 task automatic wait_phase(input integer phase, input integer timeout);
   integer n;
   n = 0;
-  while (watch_phase(0, 0) != phase && n < timeout) begin
+  while (watch_phase(
+      0, 0
+  ) != phase && n < timeout) begin
     @(negedge clk);
     n = n + 1;
   end
   if (watch_phase(0, 0) != phase)
-    fail($sformatf("ch0 rank0 did not reach the %0s phase in %0d clocks (phase %0s)",
-                   phase_name(phase), timeout, phase_name(watch_phase(0, 0))));
+    fail($sformatf(
+         "ch0 rank0 did not reach the %0s phase in %0d clocks (phase %0s)",
+         phase_name(
+             phase
+         ),
+         timeout,
+         phase_name(
+             watch_phase(0, 0)
+         )
+         ));
 endtask
 
 // Reset the block in the sweep, the eye job or the re-centering, then start in the first clock
 task automatic test_cbt_reset_phase();
   integer c;
   integer phase;
-  string name;
+  string  name;
   config_random();
   pick_sp();
   if (!$value$plusargs("phase=%s", name)) name = "sweep";
@@ -441,8 +477,9 @@ task automatic test_cbt_reset_phase();
     repeat ($urandom_range(0, 4000)) @(negedge clk);
   end
   phy_query();
-  $display("reset_phase: reset in the %0s phase of ch0 rank0 (phase now %0s), %0d pulses, VREF(CA) %0d",
-           name, phase_name(watch_phase(0, 0)), watch_pulses[0][0], q_vref_ca[0][0]);
+  $display(
+      "reset_phase: reset in the %0s phase of ch0 rank0 (phase now %0s), %0d pulses, VREF(CA) %0d",
+      name, phase_name(watch_phase(0, 0)), watch_pulses[0][0], q_vref_ca[0][0]);
   if (watch_phase(0, 0) != phase)
     fail($sformatf("reset_phase: ch0 rank0 left the %0s phase before the reset", name));
   check_eq("ch0 rank0 device in CBT before the reset", q_in_cbt[0][0], 1);
@@ -472,12 +509,13 @@ task automatic test_cbt_eye_stop();
     cold_start_all(1'b1);
     wait_inits();
     check_trained(cfg_sp, 1'b1);
-    latest = 0;
+    latest   = 0;
     earliest = 32'h7FFF_FFFF;
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      $display("eye_stop: ch%0d rank0 sweep ended %0d clocks and the eye job %0d clocks after the entry",
-               c, watch_sweep_end[c][0] - watch_entry_last[c][0],
-               watch_job_end[c][0] - watch_entry_last[c][0]);
+      $display(
+          "eye_stop: ch%0d rank0 sweep ended %0d clocks and the eye job %0d clocks after the entry",
+          c, watch_sweep_end[c][0] - watch_entry_last[c][0],
+          watch_job_end[c][0] - watch_entry_last[c][0]);
       if (watch_sweep_end[c][0] - watch_entry_last[c][0] > latest)
         latest = watch_sweep_end[c][0] - watch_entry_last[c][0];
       if (watch_job_end[c][0] - watch_entry_last[c][0] < earliest)
@@ -485,8 +523,11 @@ task automatic test_cbt_eye_stop();
     end
     wdog = latest + 2000;
     if (wdog + 2000 > earliest)
-      fail($sformatf("eye_stop: no watchdog bound lands in every eye job (sweeps end by %0d, jobs end from %0d)",
-                     latest, earliest));
+      fail($sformatf(
+           "eye_stop: no watchdog bound lands in every eye job (sweeps end by %0d, jobs end from %0d)",
+           latest,
+           earliest
+           ));
     cfg_wdog[PGW_STEP_CBT] = wdog;
     $display("eye_stop: WDOG[1] %0d clocks, %0d retries", wdog, cfg_retry);
     for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;

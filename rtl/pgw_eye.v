@@ -268,13 +268,13 @@ module pgw_eye (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_pipe_q <= 2'b00;
-      dbg_pipe_q <= 2'b00;
-      dbg_lane_q <= {LANE_SEL_W{1'b0}};
-      rd_busy_q <= 1'b0;
-      rd_count_q <= {WCNT_W{1'b0}};
+      rd_pipe_q   <= 2'b00;
+      dbg_pipe_q  <= 2'b00;
+      dbg_lane_q  <= {LANE_SEL_W{1'b0}};
+      rd_busy_q   <= 1'b0;
+      rd_count_q  <= {WCNT_W{1'b0}};
       stg_valid_q <= 1'b0;
-      stg_word_q <= {PGW_EYE_WORD_W{1'b0}};
+      stg_word_q  <= {PGW_EYE_WORD_W{1'b0}};
     end else begin
       rd_pipe_q  <= {rd_pipe_q[0], grant_rd};
       dbg_pipe_q <= {dbg_pipe_q[0], grant_dbg};

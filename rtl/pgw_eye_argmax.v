@@ -124,10 +124,10 @@ module pgw_eye_argmax (
         cell_start[ic] = group_col;
         after_zero = group_col + ic[PGW_EYE_COL_W-1:0] + 1'b1;
       end else if (prefix_all) begin
-        cell_len[ic] = run_len_q + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE;
+        cell_len[ic]   = run_len_q + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE;
         cell_start[ic] = (run_len_q == {PGW_EYE_RUN_W{1'b0}}) ? group_col : run_start_q;
       end else begin
-        cell_len[ic] = {1'b0, group_col} + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE - {1'b0, after_zero};
+        cell_len[ic]   = {1'b0, group_col} + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE - {1'b0, after_zero};
         cell_start[ic] = after_zero;
       end
     end
@@ -268,7 +268,7 @@ module pgw_eye_argmax (
       if (group_step) begin
         group_q <= group_q + 1'b1;
         if (row_end) begin
-          run_len_q <= {PGW_EYE_RUN_W{1'b0}};
+          run_len_q  <= {PGW_EYE_RUN_W{1'b0}};
           best_len_q <= {PGW_EYE_RUN_W{1'b0}};
         end else begin
           run_len_q <= run_len_n;

@@ -162,8 +162,8 @@ module pgw_eye_filt (
       for (iw = 0; iw < WIN_ROWS; iw = iw + 1) begin
         cw_q[iw] <= {PGW_EYE_WORD_W{1'b0}};
       end
-      col_pro_q <= 2'd0;
-      col_row_q <= {PGW_EYE_ROW_W{1'b0}};
+      col_pro_q  <= 2'd0;
+      col_row_q  <= {PGW_EYE_ROW_W{1'b0}};
       col_cell_q <= {PGW_EYE_CELL_IDX_W{1'b0}};
       if (filt_start || filt_flush) begin
         col_strip_q   <= {PGW_EYE_QUARTER_W{1'b0}};
@@ -244,8 +244,9 @@ module pgw_eye_filt (
   wire signed [SUM_W-1:0] s3_round = s3_sum_q + ROUND_HALF;
   wire signed [SUM_W-1:0] s3_shift = s3_round >>> PGW_EYE_FRAC_W;
   wire [PGW_EYE_CELL_W-1:0] s3_cell = s3_shift[SUM_W-1] ? {PGW_EYE_CELL_W{1'b0}} :
-      (s3_shift > $signed({{(SUM_W - PGW_EYE_CELL_W) {1'b0}}, CELL_MAX})) ? CELL_MAX :
-      s3_shift[PGW_EYE_CELL_W-1:0];
+      (s3_shift > $signed(
+      {{(SUM_W - PGW_EYE_CELL_W) {1'b0}}, CELL_MAX}
+  )) ? CELL_MAX : s3_shift[PGW_EYE_CELL_W-1:0];
 
   integer ip;
   always @(posedge clk or negedge rst_n) begin
@@ -263,9 +264,9 @@ module pgw_eye_filt (
       s2_sum23_q <= {PAIR_W{1'b0}};
       s2_prod4_q <= {PROD_W{1'b0}};
       s2_valid_q <= 1'b0;
-      s3_sum_q <= {SUM_W{1'b0}};
+      s3_sum_q   <= {SUM_W{1'b0}};
       s3_valid_q <= 1'b0;
-      s4_cell_q <= {PGW_EYE_CELL_W{1'b0}};
+      s4_cell_q  <= {PGW_EYE_CELL_W{1'b0}};
       s4_valid_q <= 1'b0;
     end else begin
       // Operands from the pass that runs
@@ -358,7 +359,7 @@ module pgw_eye_filt (
 
       // End the pass with the last write
       if (filt_wr_grant && wr_req_q) begin
-        wr_count_q <= wr_count_q + 1'b1;
+        wr_count_q  <= wr_count_q + 1'b1;
         filt_done_q <= wr_count_q == WORDS_ALL - 1'b1;
       end
     end

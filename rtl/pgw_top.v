@@ -246,7 +246,7 @@ module pgw_top (
   );
 
   pgw_csr #(
-      .NUM_CH(NUM_CH),
+      .NUM_CH  (NUM_CH),
       .NUM_RANK(NUM_RANK)
   ) u_csr (
       .clk(clk),

@@ -280,8 +280,9 @@ module pgw_csr_chk #(
   // The read data left the register one clock before pready
   wire [31:0] ch_eye_model_sel = ch_eye_model_q[ch_block_ofs[7:5]];
   a_ch_eye_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ch_eye_read |-> prdata == $past(ch_eye_model_sel));
+  assert property (@(posedge clk) disable iff (!rst_n) ch_eye_read |-> prdata == $past(
+      ch_eye_model_sel
+  ));
 
   a_refuse_results_unit :
   assert property (@(posedge clk) disable iff (!rst_n)

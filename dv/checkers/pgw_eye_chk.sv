@@ -196,8 +196,9 @@ module pgw_eye_chk #(
       a_done_requested :
       assert property (@(posedge clk) disable iff (!rst_n) eye_done[c] |-> $past(eye_row_lock[c]));
       a_done_uncancelled :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          eye_done[c] |-> !cancelled_q && !$past(chan_eye_cancel[c]));
+      assert property (@(posedge clk) disable iff (!rst_n) eye_done[c] |-> !cancelled_q && !$past(
+          chan_eye_cancel[c]
+      ));
       a_done_unlocks :
       assert property (@(posedge clk) disable iff (!rst_n) eye_done[c] |-> !eye_row_lock[c]);
 

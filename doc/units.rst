@@ -2,8 +2,8 @@ Pungwe-CBT units
 ================
 
 Each channel has one ``pgw_chan``, which holds one instance of every
-per-channel unit. ``pgw_top`` holds ``pgw_csr``, the stagger arbiter
-``pgw_seq_arb`` and the channels. This page gives each unit's behaviour exactly
+per-channel unit. ``pgw_top`` holds ``pgw_csr``, the eye engine ``pgw_eye``,
+the stagger arbiter ``pgw_seq_arb`` and the channels. This page gives each unit's behaviour exactly
 enough for a reference model to match it bit for bit. Signals and registers
 named here are defined in the interface specification.
 
@@ -729,10 +729,17 @@ Word ``a`` is bits ``[16*a[1:0] +: 16]`` of RAM word ``a[9:2]``. A write reads
 the RAM word, merges the slot and writes the word back. The store's port serves
 one request at a time, round-robin over APB and the channels.
 
+For the eye map window, ``pgw_csr`` raises ``csr_eye_map_req`` with the window
+index and holds it until ``eye_map_ack``, then completes the transfer in the
+next clock. For the row-store window it presents the index in the first access
+cycle, takes ``eye_rs_rdata`` in the second and completes in the third.
+``CH_EYE[c]`` takes the result fields in every clock in which ``eye_done[c]``
+is high.
+
 Rules for units not yet built
 -----------------------------
 
-These rules bind the tracking, eye and remaining training units, which the
+These rules bind the tracking and remaining training units, which the
 current release does not contain. They are fixed here so that the finished
 units and their tests follow them.
 

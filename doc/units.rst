@@ -606,8 +606,9 @@ Map layout
 The map sits in one single-port RAM of 256 words by 128 bits behind
 ``pgw_ram_sp``. The cell of row ``r`` (0 to 63) and column ``x`` (0 to 127) is
 bits ``[4*(x mod 32) +: 4]`` of word ``r*4 + x/32``. So word ``w`` holds row
-``w/4`` and the quarter ``w mod 4`` of its columns. The map keeps its contents
-after a job and after a cancel, until the next job's fill.
+``w/4`` and the quarter ``w mod 4`` of its columns. After a job the map holds
+the job's ``M2`` until the next job's fill begins. After a cancel it holds
+whatever the job had written up to the cancel, which mixes the job's phases.
 
 Job phases
 ~~~~~~~~~~

@@ -47,9 +47,14 @@ The current release contains:
 - shadow, active and snapshot delay registers that change only in granted
   windows,
 - APB4 registers, the table, status, interrupt and a results store for two
-  set points.
+  set points,
+- the eye engine, shared by the channels: a row store per channel, the map of
+  64 by 128 pass counts in one RAM macro, the separable 5x5 filter on one
+  pipelined multiply-accumulate datapath, the argmax with its value margin and
+  run-margin tie set, round-robin jobs with lock and cancel, and debug windows
+  of the map and the row stores.
 
-Not yet built: the eye engine, write leveling, read gate training, DQ deskew
+Not yet built: write leveling, read gate training, DQ deskew
 and VREF sweeps, drift tracking, and the update-window requests. See the known
 issues below.
 
@@ -95,7 +100,7 @@ clocks.
   `cbt_far_eye` shows it and is listed as a known failure. The fix (entry and
   exit at the low set point with a frequency-set-point switch while CKE is low)
   needs a clock-change handshake that is not designed yet.
-- Not built: the eye engine, write leveling, read gate training, read and
+- Not built: write leveling, read gate training, read and
   write DQ deskew, the host and DRAM VREF sweeps, drift tracking and the
   update-window requests. CBT trains one CA bit at one VREF(CA) row. The
   targets for full training, the tracking blackout, the tracking residual and

@@ -198,8 +198,8 @@ module pgw_eye (
   wire arg_no_eye;
 
   // Staged read word and the read sequence of the pass
-  reg [PGW_EYE_WORD_W-1:0] stg_word_q;
-  reg stg_valid_q;
+  reg [PGW_EYE_WORD_W-1:0] stage_word_q;
+  reg stage_valid_q;
   reg [WCNT_W-1:0] rd_count_q;
   reg rd_busy_q;
   reg [1:0] rd_pipe_q;
@@ -207,7 +207,7 @@ module pgw_eye (
   reg [LANE_SEL_W-1:0] dbg_lane_q;
 
   wire pass_run = (state_q == ES_ROW) || (state_q == ES_COL) || (state_q == ES_ARG);
-  wire rd_want = pass_run && !stg_valid_q && !rd_busy_q && (rd_count_q < WORDS_ALL);
+  wire rd_want = pass_run && !stage_valid_q && !rd_busy_q && (rd_count_q < WORDS_ALL);
   wire [PGW_EYE_WADDR_W-1:0] rd_idx = rd_count_q[PGW_EYE_WADDR_W-1:0];
   wire [PGW_EYE_WADDR_W-1:0] rd_addr = (state_q == ES_COL) ?
       {rd_idx[PGW_EYE_ROW_W-1:0], rd_idx[PGW_EYE_WADDR_W-1-:PGW_EYE_QUARTER_W]} : rd_idx;
@@ -263,18 +263,18 @@ module pgw_eye (
   );
 
   // Track reads to the clock their data comes
-  wire stg_take = filt_take | arg_take;
+  wire stage_take = filt_take | arg_take;
   wire pass_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_pipe_q   <= 2'b00;
-      dbg_pipe_q  <= 2'b00;
-      dbg_lane_q  <= {LANE_SEL_W{1'b0}};
-      rd_busy_q   <= 1'b0;
-      rd_count_q  <= {WCNT_W{1'b0}};
-      stg_valid_q <= 1'b0;
-      stg_word_q  <= {PGW_EYE_WORD_W{1'b0}};
+      rd_pipe_q <= 2'b00;
+      dbg_pipe_q <= 2'b00;
+      dbg_lane_q <= {LANE_SEL_W{1'b0}};
+      rd_busy_q <= 1'b0;
+      rd_count_q <= {WCNT_W{1'b0}};
+      stage_valid_q <= 1'b0;
+      stage_word_q <= {PGW_EYE_WORD_W{1'b0}};
     end else begin
       rd_pipe_q  <= {rd_pipe_q[0], grant_rd};
       dbg_pipe_q <= {dbg_pipe_q[0], grant_dbg};
@@ -282,9 +282,9 @@ module pgw_eye (
         dbg_lane_q <= csr_eye_map_addr[LANE_SEL_W-1:0];
       end
       if (pass_start || job_cancel) begin
-        rd_busy_q   <= 1'b0;
-        rd_count_q  <= {WCNT_W{1'b0}};
-        stg_valid_q <= 1'b0;
+        rd_busy_q <= 1'b0;
+        rd_count_q <= {WCNT_W{1'b0}};
+        stage_valid_q <= 1'b0;
       end else begin
         if (grant_rd) begin
           rd_busy_q  <= 1'b1;
@@ -293,10 +293,10 @@ module pgw_eye (
           rd_busy_q <= 1'b0;
         end
         if (rd_pipe_q[1]) begin
-          stg_valid_q <= 1'b1;
-          stg_word_q  <= ram_rdata;
-        end else if (stg_take) begin
-          stg_valid_q <= 1'b0;
+          stage_valid_q <= 1'b1;
+          stage_word_q  <= ram_rdata;
+        end else if (stage_take) begin
+          stage_valid_q <= 1'b0;
         end
       end
     end
@@ -421,8 +421,8 @@ module pgw_eye (
       .filt_col(row_end),
       .filt_taps(row_end ? csr_eye_col_coef : csr_eye_row_coef),
       .filt_flush(job_cancel),
-      .stg_valid(stg_valid_q & (state_q != ES_ARG)),
-      .stg_word(stg_word_q),
+      .stage_valid(stage_valid_q & (state_q != ES_ARG)),
+      .stage_word(stage_word_q),
       .filt_take(filt_take),
       .filt_wr_req(filt_wr_req),
       .filt_wr_addr(filt_wr_addr),
@@ -441,8 +441,8 @@ module pgw_eye (
       .arg_value_margin(csr_eye_value_margin),
       .arg_run_margin(csr_eye_run_margin),
       .arg_min(csr_eye_min),
-      .stg_valid(stg_valid_q & (state_q == ES_ARG)),
-      .stg_word(stg_word_q),
+      .stage_valid(stage_valid_q & (state_q == ES_ARG)),
+      .stage_word(stage_word_q),
       .arg_take(arg_take),
       .arg_done(arg_done),
       .arg_row(arg_row),

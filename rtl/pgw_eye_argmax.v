@@ -9,8 +9,8 @@ module pgw_eye_argmax (
     arg_value_margin,
     arg_run_margin,
     arg_min,
-    stg_valid,
-    stg_word,
+    stage_valid,
+    stage_word,
     arg_take,
     arg_done,
     arg_row,
@@ -51,8 +51,8 @@ module pgw_eye_argmax (
   input wire [PGW_EYE_CELL_W-1:0] arg_min;
 
   // Staged read word
-  input wire stg_valid;
-  input wire [PGW_EYE_WORD_W-1:0] stg_word;
+  input wire stage_valid;
+  input wire [PGW_EYE_WORD_W-1:0] stage_word;
   output wire arg_take;
 
   // Result, held after the done pulse
@@ -68,7 +68,7 @@ module pgw_eye_argmax (
   reg [PGW_EYE_CELL_W-1:0] thresh_q;
 
   // Candidate flags of the current word, consumed four cells per clock
-  reg [PGW_EYE_CELLS_PER_WORD-1:0] cand_q;
+  reg [PGW_EYE_CELLS_PER_WORD-1:0] candidate_q;
   reg word_valid_q;
   reg [GROUP_IDX_W-1:0] group_q;
   reg [PGW_EYE_WADDR_W-1:0] word_idx_q;
@@ -77,7 +77,7 @@ module pgw_eye_argmax (
   wire rows_run = state_q == AS_ROWS;
   wire group_step = rows_run & word_valid_q;
   wire group_last = group_q == GROUP_LAST;
-  wire word_load = rows_run & stg_valid & (words_in_q < WORDS_ALL) &
+  wire word_load = rows_run & stage_valid & (words_in_q < WORDS_ALL) &
       (~word_valid_q | (group_step & group_last));
   wire row_end = group_step & group_last & (word_idx_q[PGW_EYE_QUARTER_W-1:0] == QUARTER_LAST);
   wire [PGW_EYE_COL_W-1:0] group_col = {word_idx_q[PGW_EYE_QUARTER_W-1:0], group_q, 2'b00};
@@ -86,12 +86,12 @@ module pgw_eye_argmax (
 
   // Compare every cell of the incoming word with the threshold. The threshold is at least one, so a
   // cell of value zero is never a candidate.
-  reg [PGW_EYE_CELLS_PER_WORD-1:0] stg_cand;
+  reg [PGW_EYE_CELLS_PER_WORD-1:0] stage_cand;
   integer iw;
 
   always @(*) begin
     for (iw = 0; iw < PGW_EYE_CELLS_PER_WORD; iw = iw + 1) begin
-      stg_cand[iw] = stg_word[iw*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] >= thresh_q;
+      stage_cand[iw] = stage_word[iw*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] >= thresh_q;
     end
   end
 
@@ -118,8 +118,8 @@ module pgw_eye_argmax (
     prefix_all = 1'b1;
     after_zero = group_col;
     for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
-      prefix_all = prefix_all & cand_q[ic];
-      if (!cand_q[ic]) begin
+      prefix_all = prefix_all & candidate_q[ic];
+      if (!candidate_q[ic]) begin
         cell_len[ic] = {PGW_EYE_RUN_W{1'b0}};
         cell_start[ic] = group_col;
         after_zero = group_col + ic[PGW_EYE_COL_W-1:0] + 1'b1;
@@ -200,7 +200,7 @@ module pgw_eye_argmax (
       min_q <= {PGW_EYE_CELL_W{1'b0}};
       run_margin_q <= {PGW_EYE_RMARGIN_W{1'b0}};
       thresh_q <= CELL_ONE;
-      cand_q <= {PGW_EYE_CELLS_PER_WORD{1'b0}};
+      candidate_q <= {PGW_EYE_CELLS_PER_WORD{1'b0}};
       word_valid_q <= 1'b0;
       group_q <= {GROUP_IDX_W{1'b0}};
       word_idx_q <= {PGW_EYE_WADDR_W{1'b0}};
@@ -253,12 +253,12 @@ module pgw_eye_argmax (
 
       // Load the next word as the last group of the current one goes
       if (word_load) begin
-        cand_q <= stg_cand;
+        candidate_q  <= stage_cand;
         word_valid_q <= 1'b1;
-        word_idx_q <= words_in_q[PGW_EYE_WADDR_W-1:0];
-        words_in_q <= words_in_q + 1'b1;
+        word_idx_q   <= words_in_q[PGW_EYE_WADDR_W-1:0];
+        words_in_q   <= words_in_q + 1'b1;
       end else if (group_step) begin
-        cand_q <= cand_q >> CELLS_PER_CLK;
+        candidate_q <= candidate_q >> CELLS_PER_CLK;
         if (group_last) begin
           word_valid_q <= 1'b0;
         end

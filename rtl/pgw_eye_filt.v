@@ -7,8 +7,8 @@ module pgw_eye_filt (
     filt_col,
     filt_taps,
     filt_flush,
-    stg_valid,
-    stg_word,
+    stage_valid,
+    stage_word,
     filt_take,
     filt_wr_req,
     filt_wr_addr,
@@ -32,7 +32,7 @@ module pgw_eye_filt (
 
   // Column window
   localparam integer WIN_ROWS = PGW_EYE_TAPS;
-  localparam [1:0] PRO_DONE = 2'd3;
+  localparam [1:0] PROLOGUE_DONE = 2'd3;
   localparam [PGW_EYE_ROW_W-1:0] ROW_LAST = 6'd63;
   localparam [PGW_EYE_ROW_W-1:0] ROW_LAST_READ = 6'd60;
   localparam [PGW_EYE_CELL_IDX_W-1:0] CELL_LAST = 5'd31;
@@ -56,8 +56,8 @@ module pgw_eye_filt (
   input wire filt_flush;
 
   // Staged read word
-  input wire stg_valid;
-  input wire [PGW_EYE_WORD_W-1:0] stg_word;
+  input wire stage_valid;
+  input wire [PGW_EYE_WORD_W-1:0] stage_word;
   output wire filt_take;
 
   // Write-back
@@ -87,28 +87,28 @@ module pgw_eye_filt (
   wire row_run = run_q & ~col_q;
   wire row_cells_left = in_pos_q < POS_CELLS;
   wire row_push = row_run & (row_cells_left ? (src_cnt_q != {SRC_CNT_W{1'b0}}) : (in_pos_q < POS_END));
-  wire row_load = row_run & stg_valid & (words_in_q < WORDS_ALL) &
+  wire row_load = row_run & stage_valid & (words_in_q < WORDS_ALL) &
       ((src_cnt_q == {SRC_CNT_W{1'b0}}) | ((src_cnt_q == 6'd1) & row_push));
   wire [PGW_EYE_CELL_W-1:0] row_cell = row_cells_left ? src_q[PGW_EYE_CELL_W-1:0] : {PGW_EYE_CELL_W{1'b0}};
   wire [PGW_EYE_COL_W-1:0] row_out_col = in_pos_q[PGW_EYE_COL_W-1:0] - 7'd2;
 
   // Column pass window, rows r-2 to r+2 of the strip
-  reg [PGW_EYE_WORD_W-1:0] cw_q[0:WIN_ROWS-1];
-  reg [1:0] col_pro_q;
+  reg [PGW_EYE_WORD_W-1:0] col_window_q[0:WIN_ROWS-1];
+  reg [1:0] col_prologue_q;
   reg [PGW_EYE_ROW_W-1:0] col_row_q;
   reg [PGW_EYE_CELL_IDX_W-1:0] col_cell_q;
   reg [PGW_EYE_QUARTER_W-1:0] col_strip_q;
   reg col_in_done_q;
 
   wire col_run = run_q & col_q & ~col_in_done_q;
-  wire col_in_pro = col_pro_q != PRO_DONE;
+  wire col_in_prologue = col_prologue_q != PROLOGUE_DONE;
   wire col_last_cell = col_cell_q == CELL_LAST;
   wire col_need_word = col_last_cell & (col_row_q <= ROW_LAST_READ);
   wire col_strip_end = col_last_cell & (col_row_q == ROW_LAST);
-  wire col_pro_shift = col_run & col_in_pro & stg_valid;
-  wire col_emit = col_run & ~col_in_pro & (~col_need_word | stg_valid);
-  wire col_shift = col_pro_shift | (col_emit & col_last_cell & ~col_strip_end);
-  wire col_take = col_pro_shift | (col_emit & col_need_word);
+  wire col_prologue_shift = col_run & col_in_prologue & stage_valid;
+  wire col_emit = col_run & ~col_in_prologue & (~col_need_word | stage_valid);
+  wire col_shift = col_prologue_shift | (col_emit & col_last_cell & ~col_strip_end);
+  wire col_take = col_prologue_shift | (col_emit & col_need_word);
 
   assign filt_take = row_load | col_take;
 
@@ -136,7 +136,7 @@ module pgw_eye_filt (
         win_q <= {row_cell, win_q[WIN_W-1:PGW_EYE_CELL_W]};
       end
       if (row_load) begin
-        src_q <= stg_word;
+        src_q <= stage_word;
         src_cnt_q <= SRC_FULL;
         words_in_q <= words_in_q + 1'b1;
       end else if (row_push && row_cells_left) begin
@@ -151,19 +151,19 @@ module pgw_eye_filt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (iw = 0; iw < WIN_ROWS; iw = iw + 1) begin
-        cw_q[iw] <= {PGW_EYE_WORD_W{1'b0}};
+        col_window_q[iw] <= {PGW_EYE_WORD_W{1'b0}};
       end
-      col_pro_q <= 2'd0;
+      col_prologue_q <= 2'd0;
       col_row_q <= {PGW_EYE_ROW_W{1'b0}};
       col_cell_q <= {PGW_EYE_CELL_IDX_W{1'b0}};
       col_strip_q <= {PGW_EYE_QUARTER_W{1'b0}};
       col_in_done_q <= 1'b0;
     end else if (filt_start || filt_flush || (col_emit && col_strip_end)) begin
       for (iw = 0; iw < WIN_ROWS; iw = iw + 1) begin
-        cw_q[iw] <= {PGW_EYE_WORD_W{1'b0}};
+        col_window_q[iw] <= {PGW_EYE_WORD_W{1'b0}};
       end
-      col_pro_q  <= 2'd0;
-      col_row_q  <= {PGW_EYE_ROW_W{1'b0}};
+      col_prologue_q <= 2'd0;
+      col_row_q <= {PGW_EYE_ROW_W{1'b0}};
       col_cell_q <= {PGW_EYE_CELL_IDX_W{1'b0}};
       if (filt_start || filt_flush) begin
         col_strip_q   <= {PGW_EYE_QUARTER_W{1'b0}};
@@ -176,12 +176,12 @@ module pgw_eye_filt (
       // Shift in the next row of the strip, zero below the map
       if (col_shift) begin
         for (iw = 0; iw < WIN_ROWS - 1; iw = iw + 1) begin
-          cw_q[iw] <= cw_q[iw+1];
+          col_window_q[iw] <= col_window_q[iw+1];
         end
-        cw_q[WIN_ROWS-1] <= col_take ? stg_word : {PGW_EYE_WORD_W{1'b0}};
+        col_window_q[WIN_ROWS-1] <= col_take ? stage_word : {PGW_EYE_WORD_W{1'b0}};
       end
-      if (col_pro_shift) begin
-        col_pro_q <= col_pro_q + 1'b1;
+      if (col_prologue_shift) begin
+        col_prologue_q <= col_prologue_q + 1'b1;
       end
       if (col_emit) begin
         col_cell_q <= col_cell_q + 1'b1;
@@ -215,7 +215,7 @@ module pgw_eye_filt (
   integer ik;
   always @(*) begin
     for (ik = 0; ik < PGW_EYE_TAPS; ik = ik + 1) begin
-      col_x[ik*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] = cw_q[ik][col_cell_q*PGW_EYE_CELL_W+:PGW_EYE_CELL_W];
+      col_x[ik*PGW_EYE_CELL_W+:PGW_EYE_CELL_W] = col_window_q[ik][col_cell_q*PGW_EYE_CELL_W+:PGW_EYE_CELL_W];
     end
   end
 

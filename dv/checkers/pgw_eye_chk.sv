@@ -33,7 +33,7 @@ module pgw_eye_chk #(
     grant_fill,
     filt_wr_req,
     read_lands,
-    stg_valid
+    stage_valid
 );
 
   localparam int ROWS = 64;
@@ -75,7 +75,7 @@ module pgw_eye_chk #(
   input logic grant_fill;
   input logic filt_wr_req;
   input logic read_lands;
-  input logic stg_valid;
+  input logic stage_valid;
 
   // Row stores as the interface defines them
   logic [15:0] store_q[NUM_CH][ROWS];
@@ -121,7 +121,7 @@ module pgw_eye_chk #(
   a_write_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) filt_wr_req |=> !filt_wr_req);
   a_read_lands_on_free_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) read_lands |-> !stg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) read_lands |-> !stage_valid);
 
   // One job at a time, for a locked channel
   a_job_channel_locked :
@@ -243,5 +243,5 @@ bind pgw_eye pgw_eye_chk #(
     .grant_fill(grant_fill),
     .filt_wr_req(filt_wr_req),
     .read_lands(rd_pipe_q[1]),
-    .stg_valid(stg_valid_q)
+    .stage_valid(stage_valid_q)
 );

@@ -92,7 +92,8 @@ module pgw_eye_filt (
   wire [PGW_EYE_CELL_W-1:0] row_cell = row_cells_left ? src_q[PGW_EYE_CELL_W-1:0] : {PGW_EYE_CELL_W{1'b0}};
   wire [PGW_EYE_COL_W-1:0] row_out_col = in_pos_q[PGW_EYE_COL_W-1:0] - 7'd2;
 
-  // Column pass window, rows r-2 to r+2 of the strip
+  // Column pass window, rows r-2 to r+2 of the strip. The window holds row-pass values in flops,
+  // so writing row r back in place never feeds a column result into a later output.
   reg [PGW_EYE_WORD_W-1:0] col_window_q[0:WIN_ROWS-1];
   reg [1:0] col_prologue_q;
   reg [PGW_EYE_ROW_W-1:0] col_row_q;

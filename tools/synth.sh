@@ -35,7 +35,7 @@ fi
 platform=$FLOW_HOME/platforms/asap7
 lib_dir=$platform/lib/NLDM
 
-# Name the RVT cells of each corner, the macro last
+# Name the RVT cells of each corner, the macros last
 corner_libs() {
   local corner=$1
   echo "$lib_dir/asap7sc7p5t_AO_RVT_${corner}_nldm_211120.lib.gz" \
@@ -43,7 +43,8 @@ corner_libs() {
     "$lib_dir/asap7sc7p5t_OA_RVT_${corner}_nldm_211120.lib.gz" \
     "$lib_dir/asap7sc7p5t_SEQ_RVT_${corner}_nldm_220123.lib" \
     "$lib_dir/asap7sc7p5t_SIMPLE_RVT_${corner}_nldm_211120.lib.gz" \
-    "$lib_dir/fakeram_256x64.lib"
+    "$lib_dir/fakeram_256x64.lib" \
+    "$lib_dir/fakeram_256x128.lib"
 }
 SYNTH_SLOW_LIBS=$(corner_libs SS)
 SYNTH_FAST_LIBS=$(corner_libs FF)

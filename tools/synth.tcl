@@ -14,6 +14,7 @@ foreach lib $env(SYNTH_SLOW_LIBS) {
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 read_lef $platform/lef/fakeram_256x64.lef
+read_lef $platform/lef/fakeram_256x128.lef
 flow_source $platform/setRC.tcl
 
 # Bar the cells that the router's platform bars

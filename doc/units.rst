@@ -264,8 +264,8 @@ code.
 Command bus training (pgw_cbt)
 ------------------------------
 
-The unit trains one rank at one set point per step: the CS delay, the six CA
-delays and VREF(CA). It centres CS first, deskews the six CA bits against each
+The unit trains the CS delay, the six CA delays and VREF(CA) of one rank at
+one set point per step. It centres CS first, deskews the six CA bits against each
 other, sweeps VREF(CA) with the deskewed bits moving together, asks
 ``pgw_eye`` for the best point of that two-dimensional eye, and centres each CA
 bit again at the chosen VREF(CA). The sequencer runs the step for rank 0 and

@@ -180,6 +180,7 @@ module tb_eye #(
   int map_limit;
   bit map_taken;
   bit map_ack_now;
+  bit map_hold;
   int map_data;
   int map_background_percent;
   int map_source_now;
@@ -513,10 +514,11 @@ module tb_eye #(
     clear_wants();
     pick_job();
 
-    // Keep a map read open or start a background one, never in the clock of an acknowledge
+    // Keep a map read open or start a background one, in the clock of an acknowledge only when holding
     if (map_open) begin
       csr_eye_map_req = 1'b1;
-    end else if (!map_ack_now && map_background_percent > 0 && below(100) < map_background_percent) begin
+    end else if ((!map_ack_now || map_hold) && map_background_percent > 0 &&
+                 below(100) < map_background_percent) begin
       start_map_read(below(WINDOWS));
       total_background_reads = total_background_reads + 1;
     end else begin
@@ -562,7 +564,7 @@ module tb_eye #(
       return;
     end
     for (index = 0; index < WINDOWS; index = index + 1) begin
-      while (map_open || map_ack_now) begin
+      while (map_open || (map_ack_now && !map_hold)) begin
         next_clock();
       end
       start_map_read(index);
@@ -694,6 +696,8 @@ module tb_eye #(
     csr_eye_value_margin = 4'(value_margin);
     csr_eye_run_margin = 7'(run_margin);
     csr_eye_min = 4'(min_max);
+    map_hold = below(3) == 0;
+    $display("tb_eye: %0s map reads", map_hold ? "back-to-back" : "spaced");
     $display("tb_eye: taps %0s row %0d %0d %0d %0d %0d column %0d %0d %0d %0d %0d margins %0d %0d min %0d",
              taps_kind, row_taps[0], row_taps[1], row_taps[2], row_taps[3], row_taps[4],
              col_taps[0], col_taps[1], col_taps[2], col_taps[3], col_taps[4], value_margin,

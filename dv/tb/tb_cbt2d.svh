@@ -138,6 +138,7 @@ integer cbt2d_start_code[MAX_CH][MAX_RANK][PGW_CA_W+1];
 integer cbt2d_rows[MAX_CH][MAX_RANK][64];
 integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
+integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
 // Expect every rank to start from the reset codes and the map's start code, as after a cold start
 task automatic cbt2d_expect_cold_start();
@@ -165,7 +166,14 @@ task automatic cbt2d_expect_from_pulses();
   end
 endtask
 
-initial cbt2d_expect_from_pulses();
+initial begin : cbt2d_init
+  integer c;
+  integer r;
+  cbt2d_expect_from_pulses();
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    for (r = 0; r < MAX_RANK; r = r + 1) cbt2d_eye_session[c][r] = -1;
+  end
+end
 
 function automatic integer cbt2d_id(input integer c, input integer r);
   return c * MAX_RANK + r;
@@ -416,12 +424,13 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
 endtask
 
 // Run the eye job in the model and hand its result on
-task automatic cbt2d_model_eye(input integer c, input integer r);
+task automatic cbt2d_model_eye(input integer c, input integer r, input integer session_num);
   integer row;
   integer col;
   integer max;
   integer no_eye;
   cbt2d_eye_job(c, r, row, col, max, no_eye);
+  cbt2d_eye_session[c][r] = session_num;
   void'(pgw_ref_cbt_eye(cbt2d_id(c, r), row, col, max, no_eye));
 endtask
 
@@ -445,7 +454,7 @@ task automatic cbt2d_end_session(input integer c, input integer r, input integer
   id = cbt2d_id(c, r);
   if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE &&
       cbt2d_session_done(c, r, session_num))
-    cbt2d_model_eye(c, r);
+    cbt2d_model_eye(c, r, session_num);
   cbt2d_collect(c, r, res);
   cbt2d_check_eye_traffic(c, r, session_num, res);
   $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r, session_num,
@@ -540,7 +549,8 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     end
 
     // Run the model's eye job once a pulse shows that the design's job has ended
-    if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE) cbt2d_model_eye(c, r);
+    if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE)
+      cbt2d_model_eye(c, r, session_now);
 
     // Compare the pulse with the model's expectation and feed it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
@@ -658,6 +668,33 @@ task automatic cbt2d_check_map(input integer c, input integer r);
   end
   $display("cbt2d: eye map window checked against ch%0d rank%0d's job, %0d words differ%0s", c, r,
            bad, bad == CBT2D_PRINT_LIMIT ? " or more" : "");
+endtask
+
+// Check the eye map window against the model's map of the engine's last finished job, which
+// cbt2d_analyse of that job's channel and rank must have replayed
+task automatic cbt2d_check_last_map();
+  integer i;
+  integer c;
+  integer r;
+  integer session_num;
+  c = -1;
+  for (i = eye_events.size() - 1; i >= 0 && c < 0; i = i - 1) begin
+    if (integer'(eye_events[i].kind) == EYE_EV_DONE) begin
+      c = integer'(eye_events[i].ch);
+      r = integer'(eye_events[i].rank);
+      session_num = integer'(eye_events[i].session);
+    end
+  end
+  if (c < 0) begin
+    fail("eye map: no eye job has ended, nothing to check");
+    return;
+  end
+  if (r >= NUM_RANK || cbt2d_eye_session[c][r] != session_num) begin
+    fail($sformatf("eye map: the last job (ch%0d rank%0d CBT entry %0d) was not replayed in the model",
+                   c, r, session_num));
+    return;
+  end
+  cbt2d_check_map(c, r);
 endtask
 
 // Check CH_EYE and CH_EDGE against the model's last run of one rank

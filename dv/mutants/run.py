@@ -89,6 +89,7 @@ def main():
     parser.add_argument("--only", nargs="*", help="run these mutant ids alone")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
+    parser.add_argument("--out", default=os.path.join(REPO, "build", "mutants"), help="results folder")
     args = parser.parse_args()
 
     rows = draw.read_table()
@@ -108,7 +109,7 @@ def main():
     if not rows:
         print("ERROR: no mutant selected", flush=True)
         return 1
-    out_root = os.path.join(REPO, "build", "mutants")
+    out_root = os.path.abspath(args.out)
     os.makedirs(out_root, exist_ok=True)
 
     # Run each named test on the clean RTL first

@@ -46,7 +46,6 @@ struct cbt_rank {
     int trial_in_probe;
     int probes;
     int active;
-    int probe_clipped;
     int patterns[MAX_TRIALS];
     int reference;
     int pulses;
@@ -177,7 +176,6 @@ static void open_probe(struct cbt_rank *rank, int id)
     int clipped;
 
     rank->trial_in_probe = 0;
-    rank->probe_clipped = 0;
     switch (rank->phase) {
     case PGW_REF_CBT_PHASE_CS:
         rank->codes[LANE_CS] = pgw_ref_edge_expected(edge_id(id, 0));
@@ -194,7 +192,6 @@ static void open_probe(struct cbt_rank *rank, int id)
         clipped = 0;
         for (lane = 0; lane < CA_BITS; lane++)
             rank->codes[lane] = clip_code(rank->deskew[lane] + column - COLUMN_ZERO, &clipped);
-        rank->probe_clipped = clipped;
         rank->row_clipped |= clipped;
         load_patterns(rank, id);
         break;

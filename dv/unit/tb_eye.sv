@@ -673,6 +673,14 @@ module tb_eye #(
       taps_kind = "identity";
       row_taps = '{0, 0, 64, 0, 0};
       col_taps = '{0, 0, 64, 0, 0};
+      if (below(2) == 0) begin
+        taps_kind = "split";
+        row_taps = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{0, 64, 0, 64, 0};
+      end
+      if (below(2) == 0) begin
+        taps_kind = "split";
+        col_taps = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{32, 0, 0, 0, 32};
+      end
     end else if (kind < 8) begin
       taps_kind = "extreme";
       for (k = 0; k < TAPS; k = k + 1) begin

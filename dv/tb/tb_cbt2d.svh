@@ -122,7 +122,6 @@ localparam integer CBT2D_RES_VREF_CODE = 6;
 localparam integer CBT2D_RES_FINAL = 7;
 localparam integer CBT2D_RES_SLOT = 8;
 localparam integer CBT2D_RES_CH_EDGE = 9;
-localparam integer CBT2D_RES_NONEMPTY = 10;
 localparam integer CBT2D_RES_REACHED = 11;
 localparam integer CBT2D_RES_ROWS_DONE = 12;
 
@@ -309,6 +308,18 @@ function automatic string cbt2d_seen_text(input pulse_t pl, input integer vref);
   text = "CA";
   for (i = 0; i < PGW_CA_W; i = i + 1) text = {text, $sformatf(" %0d", integer'(pl.codes[i*7+:7]))};
   return {text, $sformatf(" CS %0d pattern %b VREF(CA) %0d", integer'(pl.cs_code), pl.pattern, vref)};
+endfunction
+
+// Name what differs in a pulse
+function automatic string cbt2d_miss_text(input integer rc);
+  string text;
+  text = "";
+  if ((rc & CBT2D_MISS_CA) != 0) text = {text, " CA codes"};
+  if ((rc & CBT2D_MISS_CS) != 0) text = {text, " CS code"};
+  if ((rc & CBT2D_MISS_PATTERN) != 0) text = {text, " pattern"};
+  if ((rc & CBT2D_MISS_VREF) != 0) text = {text, " VREF(CA)"};
+  if ((rc & CBT2D_MISS_EXTRA) != 0) text = {text, " extra pulse"};
+  return {"differs in", text};
 endfunction
 
 // Take the model's results of a finished session
@@ -560,12 +571,15 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
       rc = pgw_ref_cbt_pulse(id, codes, integer'(pl.pattern), vref, feedback);
       if ((rc & 'hFF) != 0) begin
         fail($sformatf(
-             "ch%0d rank%0d session %0d pulse %0d at cycle %0d: seen %0s, model expected %0s",
+             "ch%0d rank%0d session %0d pulse %0d at cycle %0d (%0s): seen %0s, model expected %0s",
              c,
              r,
              res.sessions,
              k,
              integer'(pl.cyc),
+             cbt2d_miss_text(
+                 rc
+             ),
              cbt2d_seen_text(
                  pl, vref
              ),

@@ -613,9 +613,11 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
         (phase == CBT2D_PHASE_FAILED) ? $sformatf(" with error %0d", res.flags) : "");
     if (res.complete)
       $display(
-          "cbt2d: ch%0d rank%0d: model CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d) column %0d max %0d",
+          "cbt2d: ch%0d rank%0d: model CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d) column %0d max %0d, deskew %0d %0d %0d %0d %0d %0d",
           c, r, res.ca_code[0], res.ca_code[1], res.ca_code[2], res.ca_code[3], res.ca_code[4],
-          res.ca_code[5], res.cs_code, res.vref_row, res.vref_code, res.eye_col, res.eye_max);
+          res.ca_code[5], res.cs_code, res.vref_row, res.vref_code, res.eye_col, res.eye_max,
+          cbt2d_deskew[c][r][0], cbt2d_deskew[c][r][1], cbt2d_deskew[c][r][2],
+          cbt2d_deskew[c][r][3], cbt2d_deskew[c][r][4], cbt2d_deskew[c][r][5]);
   end
 endtask
 

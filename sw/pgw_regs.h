@@ -421,21 +421,32 @@
 #define PGW_SLOT_VREF_CA            51u
 #define PGW_SLOT_VREF_DQ            52u
 #define PGW_SLOT_HVREF              53u
-#define PGW_SLOT_CBT_EDGE           54u
-#define PGW_SLOT_CBT_STATUS         55u
+#define PGW_SLOT_CBT_RECORD         54u
+#define PGW_SLOT_CBT_POINT          54u
+#define PGW_SLOT_CBT_EYE            55u
+#define PGW_SLOT_CBT_CA_EDGES(i)    (56u + (unsigned)(i))
+#define PGW_SLOT_CBT_CS_EDGES       62u
+#define PGW_SLOT_CBT_LAST           62u
 #define PGW_SLOT_VALID              63u
 #define PGW_SLOT_VALID_MARK         0xA5C3u
 
 /* Slot formats */
 #define PGW_SLOT_CODE_MASK          0x007Fu
 #define PGW_SLOT_COARSE_MASK        0x000Fu
+#define PGW_SLOT_POINT_ROW_SHIFT    0u
+#define PGW_SLOT_POINT_ROW_MASK     0x003Fu
+#define PGW_SLOT_POINT_COL_SHIFT    8u
+#define PGW_SLOT_POINT_COL_MASK     0x7F00u
+#define PGW_SLOT_EYE_MAX_SHIFT      0u
+#define PGW_SLOT_EYE_MAX_MASK       0x000Fu
+#define PGW_SLOT_EYE_NO_EYE_MASK    0x0010u
+#define PGW_SLOT_EYE_ROWS_SHIFT     8u
+#define PGW_SLOT_EYE_ROWS_MASK      0x7F00u
 #define PGW_SLOT_EDGE_LEFT_SHIFT    0u
 #define PGW_SLOT_EDGE_LEFT_MASK     0x007Fu
+#define PGW_SLOT_EDGE_CLIP_LO_MASK  0x0080u
 #define PGW_SLOT_EDGE_RIGHT_SHIFT   8u
 #define PGW_SLOT_EDGE_RIGHT_MASK    0x7F00u
-#define PGW_SLOT_STATUS_FLAGS_SHIFT 0u
-#define PGW_SLOT_STATUS_FLAGS_MASK  0x000Fu
-#define PGW_SLOT_STATUS_CENTRE_SHIFT 8u
-#define PGW_SLOT_STATUS_CENTRE_MASK 0x7F00u
+#define PGW_SLOT_EDGE_CLIP_HI_MASK  0x8000u
 
 #endif /* PGW_REGS_H */

@@ -289,9 +289,23 @@ module tb_eye #(
     int max;
     int no_eye;
     longint length;
-    void'(pgw_ref_eye_run(c, job_trials[c], row_taps[0], row_taps[1], row_taps[2], row_taps[3],
-                          row_taps[4], col_taps[0], col_taps[1], col_taps[2], col_taps[3],
-                          col_taps[4], value_margin, run_margin, min_max));
+    void'(pgw_ref_eye_run(
+        c,
+        job_trials[c],
+        row_taps[0],
+        row_taps[1],
+        row_taps[2],
+        row_taps[3],
+        row_taps[4],
+        col_taps[0],
+        col_taps[1],
+        col_taps[2],
+        col_taps[3],
+        col_taps[4],
+        value_margin,
+        run_margin,
+        min_max
+    ));
     row = pgw_ref_eye_result(c, 0);
     col = pgw_ref_eye_result(c, 1);
     max = pgw_ref_eye_result(c, 2);
@@ -314,13 +328,23 @@ module tb_eye #(
     // The done comes a fixed time after the pick, plus one clock per read during the fill
     length = cycles - start_cycle;
     if (length < longint'(DONE_AFTER_PICK) || length > longint'(DONE_AFTER_PICK + reads_in_job)) begin
-      fail($sformatf("channel %0d job took %0d clocks from its pick, expected %0d%0s", c, length,
-                     DONE_AFTER_PICK, reads_in_job == 0 ? "" : $sformatf(
-                     " to %0d with %0d debug reads", DONE_AFTER_PICK + reads_in_job, reads_in_job)));
+      fail($sformatf(
+           "channel %0d job took %0d clocks from its pick, expected %0d%0s",
+           c,
+           length,
+           DONE_AFTER_PICK,
+           reads_in_job == 0 ? "" : $sformatf(
+               " to %0d with %0d debug reads", DONE_AFTER_PICK + reads_in_job, reads_in_job
+           )
+           ));
     end
     if (length + 1 > longint'(JOB_LIMIT_CLOCKS)) begin
-      fail($sformatf("channel %0d job took %0d clocks, over the %0d of the plan", c, length + 1,
-                     JOB_LIMIT_CLOCKS));
+      fail($sformatf(
+           "channel %0d job took %0d clocks, over the %0d of the plan",
+           c,
+           length + 1,
+           JOB_LIMIT_CLOCKS
+           ));
     end
     if (length > longest_job) begin
       longest_job = length;
@@ -351,8 +375,8 @@ module tb_eye #(
         if (!queued[c]) begin
           fail($sformatf("done of channel %0d without a job", c));
         end else if (running != c) begin
-          fail($sformatf("done of channel %0d while the round-robin order runs channel %0d", c,
-                         running));
+          fail($sformatf(
+               "done of channel %0d while the round-robin order runs channel %0d", c, running));
           queued[c] = 1'b0;
         end else begin
           check_done(c);
@@ -378,8 +402,13 @@ module tb_eye #(
       held_no_eye = eye_res_no_eye;
     end else if (eye_res_row !== held_row || eye_res_col !== held_col ||
                  eye_res_max !== held_max || eye_res_no_eye !== held_no_eye) begin
-      fail($sformatf("results changed to row %0d col %0d max %0d no eye %0d without a done",
-                     eye_res_row, eye_res_col, eye_res_max, eye_res_no_eye));
+      fail($sformatf(
+           "results changed to row %0d col %0d max %0d no eye %0d without a done",
+           eye_res_row,
+           eye_res_col,
+           eye_res_max,
+           eye_res_no_eye
+           ));
       held_row = eye_res_row;
       held_col = eye_res_col;
       held_max = eye_res_max;
@@ -397,8 +426,13 @@ module tb_eye #(
     if (rs_valid_q) begin
       total_rs_reads = total_rs_reads + 1;
       if (eye_rs_rdata !== 16'(rs_expect_q)) begin
-        fail($sformatf("row store channel %0d row %0d reads 0x%04h, expected 0x%04h",
-                       rs_addr_q >> 6, rs_addr_q & 63, eye_rs_rdata, rs_expect_q));
+        fail($sformatf(
+             "row store channel %0d row %0d reads 0x%04h, expected 0x%04h",
+             rs_addr_q >> 6,
+             rs_addr_q & 63,
+             eye_rs_rdata,
+             rs_expect_q
+             ));
       end
     end
 
@@ -409,15 +443,22 @@ module tb_eye #(
         fail("map read acknowledged without a request");
       end else begin
         map_taken = 1'b1;
-        map_data = int'(eye_map_rdata);
-        map_open = 1'b0;
+        map_data  = int'(eye_map_rdata);
+        map_open  = 1'b0;
         if (map_source != MAP_UNKNOWN && map_source_now == map_source) begin
           map_compared = map_compared + 1;
           if (map_data != window_expected(map_source, map_index)) begin
-            fail($sformatf("map window %0d (row %0d, columns %0d to %0d) reads 0x%08h, expected 0x%08h",
-                           map_index, map_index >> 4, (map_index & 15) * 8,
-                           (map_index & 15) * 8 + 7, map_data, window_expected(
-                           map_source, map_index)));
+            fail($sformatf(
+                 "map window %0d (row %0d, columns %0d to %0d) reads 0x%08h, expected 0x%08h",
+                 map_index,
+                 map_index >> 4,
+                 (map_index & 15) * 8,
+                 (map_index & 15) * 8 + 7,
+                 map_data,
+                 window_expected(
+                     map_source, map_index
+                 )
+                 ));
           end
         end
       end
@@ -426,8 +467,8 @@ module tb_eye #(
     end else if (map_open) begin
       map_wait = map_wait + 1;
       if (map_wait > map_limit) begin
-        fail($sformatf("map read of window %0d not acknowledged within %0d clocks", map_index,
-                       map_limit));
+        fail($sformatf(
+             "map read of window %0d not acknowledged within %0d clocks", map_index, map_limit));
         map_open = 1'b0;
       end
     end
@@ -517,12 +558,13 @@ module tb_eye #(
     // Keep a map read open or start a background one, in the clock of an acknowledge only when holding
     if (map_open) begin
       csr_eye_map_req = 1'b1;
-    end else if ((!map_ack_now || map_hold) && map_background_percent > 0 &&
-                 below(100) < map_background_percent) begin
+    end else if ((!map_ack_now || map_hold) && map_background_percent > 0 && below(
+            100
+        ) < map_background_percent) begin
       start_map_read(below(WINDOWS));
       total_background_reads = total_background_reads + 1;
     end else begin
-      csr_eye_map_req = 1'b0;
+      csr_eye_map_req  = 1'b0;
       csr_eye_map_addr = 10'(draw());
     end
 
@@ -582,8 +624,12 @@ module tb_eye #(
       end
     end
     if (map_compared != WINDOWS) begin
-      fail($sformatf("map check (%0s) compared %0d of %0d windows, the map changed during the check",
-                     why, map_compared, WINDOWS));
+      fail($sformatf(
+           "map check (%0s) compared %0d of %0d windows, the map changed during the check",
+           why,
+           map_compared,
+           WINDOWS
+           ));
     end else begin
       $display("tb_eye: map check (%0s): %0d windows of %0s match", why, map_compared,
                source == MAP_ZERO ? "the cleared map" : $sformatf("channel %0d", source));
@@ -657,29 +703,39 @@ module tb_eye #(
     end
     if (kind < 3) begin
       taps_kind = "default";
-      row_taps = '{4, 16, 24, 16, 4};
-      col_taps = '{4, 16, 24, 16, 4};
+      row_taps  = '{4, 16, 24, 16, 4};
+      col_taps  = '{4, 16, 24, 16, 4};
     end else if (kind < 5) begin
       taps_kind = "asymmetric";
-      row_taps = '{between(-20, 10), between(0, 30), between(10, 50), between(-10, 30),
-                   between(-30, 5)};
-      col_taps = '{between(-30, 5), between(-10, 30), between(10, 50), between(0, 30),
-                   between(-20, 10)};
+      row_taps = '{
+          between(-20, 10),
+          between(0, 30),
+          between(10, 50),
+          between(-10, 30),
+          between(-30, 5)
+      };
+      col_taps = '{
+          between(-30, 5),
+          between(-10, 30),
+          between(10, 50),
+          between(0, 30),
+          between(-20, 10)
+      };
     end else if (kind < 6) begin
       taps_kind = "sharpening";
-      row_taps = '{-8, -16, between(96, 127), -16, -8};
-      col_taps = '{between(-16, 0), -8, between(80, 127), -8, between(-16, 0)};
+      row_taps  = '{-8, -16, between(96, 127), -16, -8};
+      col_taps  = '{between(-16, 0), -8, between(80, 127), -8, between(-16, 0)};
     end else if (kind < 7) begin
       taps_kind = "identity";
-      row_taps = '{0, 0, 64, 0, 0};
-      col_taps = '{0, 0, 64, 0, 0};
+      row_taps  = '{0, 0, 64, 0, 0};
+      col_taps  = '{0, 0, 64, 0, 0};
       if (below(2) == 0) begin
         taps_kind = "split";
-        row_taps = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{0, 64, 0, 64, 0};
+        row_taps  = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{0, 64, 0, 64, 0};
       end
       if (below(2) == 0) begin
         taps_kind = "split";
-        col_taps = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{32, 0, 0, 0, 32};
+        col_taps  = below(2) == 0 ? '{64, 0, 0, 0, 64} : '{32, 0, 0, 0, 32};
       end
     end else if (kind < 8) begin
       taps_kind = "extreme";
@@ -706,25 +762,25 @@ module tb_eye #(
     csr_eye_min = 4'(min_max);
     map_hold = below(3) == 0;
     $display("tb_eye: %0s map reads", map_hold ? "back-to-back" : "spaced");
-    $display("tb_eye: taps %0s row %0d %0d %0d %0d %0d column %0d %0d %0d %0d %0d margins %0d %0d min %0d",
-             taps_kind, row_taps[0], row_taps[1], row_taps[2], row_taps[3], row_taps[4],
-             col_taps[0], col_taps[1], col_taps[2], col_taps[3], col_taps[4], value_margin,
-             run_margin, min_max);
+    $display(
+        "tb_eye: taps %0s row %0d %0d %0d %0d %0d column %0d %0d %0d %0d %0d margins %0d %0d min %0d",
+        taps_kind, row_taps[0], row_taps[1], row_taps[2], row_taps[3], row_taps[4], col_taps[0],
+        col_taps[1], col_taps[2], col_taps[3], col_taps[4], value_margin, run_margin, min_max);
   endtask
 
   // Make the 64 row entries of one map shape
   task automatic make_rows(output int rows_out[ROWS], output string kind_name);
-    int kind;
-    int r;
-    int centre_row;
-    int centre_col;
-    int half_rows;
-    int half_cols;
-    int half;
-    int left;
-    int right;
-    int noise;
-    int flags;
+    int  kind;
+    int  r;
+    int  centre_row;
+    int  centre_col;
+    int  half_rows;
+    int  half_cols;
+    int  half;
+    int  left;
+    int  right;
+    int  noise;
+    int  flags;
     real t;
     kind = below(20);
     centre_row = between(4, 59);
@@ -740,12 +796,12 @@ module tb_eye #(
       for (r = 0; r < ROWS; r = r + 1) begin
         t = real'(r - centre_row) / real'(half_rows);
         if (t * t < 1.0) begin
-          half = int'(real'(half_cols) * $sqrt(1.0 - t * t));
-          left = centre_col - half + between(-noise, noise);
+          half  = int'(real'(half_cols) * $sqrt(1.0 - t * t));
+          left  = centre_col - half + between(-noise, noise);
           right = centre_col + half + between(-noise, noise);
           flags = 0;
           if (left < 0) begin
-            left = 0;
+            left  = 0;
             flags = 32'h4000;
           end
           if (right > COLS - 1) begin
@@ -802,8 +858,10 @@ module tb_eye #(
       kind_name = "twin eyes";
       for (r = 0; r < ROWS; r = r + 1) begin
         if ((r >= 5 && r < 5 + half_rows / 2) || (r >= 40 && r < 40 + half_rows / 2)) begin
-          rows_out[r] = entry(centre_col - half_cols / 3 < 0 ? 0 : centre_col - half_cols / 3,
-                              centre_col + half_cols / 3 > 127 ? 127 : centre_col + half_cols / 3);
+          rows_out[r] = entry(
+              centre_col - half_cols / 3 < 0 ? 0 : centre_col - half_cols / 3,
+              centre_col + half_cols / 3 > 127 ? 127 : centre_col + half_cols / 3
+          );
         end
       end
     end else begin
@@ -839,7 +897,7 @@ module tb_eye #(
     for (r = 0; r < ROWS; r = r + 1) begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
         if (channels[c] && (!want_clear[c] || rows_of[c][r] != ENTRY_EMPTY || below(4) == 0)) begin
-          want_we[c] = 1'b1;
+          want_we[c]   = 1'b1;
           want_addr[c] = r;
           want_data[c] = rows_of[c][r];
         end
@@ -854,14 +912,16 @@ module tb_eye #(
     repeat (clocks) begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
         if (queued[c] && below(3) == 0) begin
-          case (below(4))
+          case (below(
+              4
+          ))
             0: want_clear[c] = 1'b1;
             1: begin
               want_req[c] = 1'b1;
               want_trials[c] = below(16);
             end
             default: begin
-              want_we[c] = 1'b1;
+              want_we[c]   = 1'b1;
               want_addr[c] = below(ROWS);
               want_data[c] = int'(draw() & 32'hFFFF);
             end
@@ -1137,8 +1197,9 @@ module tb_eye #(
              total_jobs, total_no_eye, total_cancels, total_running_cancels, total_resets);
     $display("tb_eye: %0d to %0d clocks from pick to done, %0d expected without debug reads",
              shortest_job, longest_job, DONE_AFTER_PICK);
-    $display("tb_eye: %0d map windows checked, %0d background map reads, %0d row-store reads, %0d locked inputs ignored",
-             total_windows, total_background_reads, total_rs_reads, total_ignored);
+    $display(
+        "tb_eye: %0d map windows checked, %0d background map reads, %0d row-store reads, %0d locked inputs ignored",
+        total_windows, total_background_reads, total_rs_reads, total_ignored);
     if (total_jobs == 0) begin
       fail("no job ran");
     end

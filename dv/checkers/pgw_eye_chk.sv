@@ -19,6 +19,7 @@ module pgw_eye_chk #(
     eye_res_no_eye,
     csr_eye_min,
     csr_eye_map_req,
+    csr_eye_map_addr,
     eye_map_ack,
     csr_eye_rs_addr,
     eye_rs_rdata,
@@ -61,6 +62,7 @@ module pgw_eye_chk #(
   input logic eye_res_no_eye;
   input logic [3:0] csr_eye_min;  // as the argmax sampled it
   input logic csr_eye_map_req;
+  input logic [9:0] csr_eye_map_addr;
   input logic eye_map_ack;
   input logic [7:0] csr_eye_rs_addr;
   input logic [15:0] eye_rs_rdata;
@@ -153,6 +155,14 @@ module pgw_eye_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) grant_dbg |-> ##2 eye_map_ack);
   a_map_ack_needs_grant :
   assert property (@(posedge clk) disable iff (!rst_n) eye_map_ack |-> $past(grant_dbg, 2));
+
+  // The requester may drop the request in the clock of the acknowledge
+  a_map_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_eye_map_req && !eye_map_ack |=> eye_map_ack || (csr_eye_map_req && $stable(
+      csr_eye_map_addr
+  )));
+
   a_map_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) map_wait_q <= MAP_WAIT_MAX);
 
@@ -229,6 +239,7 @@ bind pgw_eye pgw_eye_chk #(
     .eye_res_no_eye(eye_res_no_eye),
     .csr_eye_min(u_argmax.min_q),
     .csr_eye_map_req(csr_eye_map_req),
+    .csr_eye_map_addr(csr_eye_map_addr),
     .eye_map_ack(eye_map_ack),
     .csr_eye_rs_addr(csr_eye_rs_addr),
     .eye_rs_rdata(eye_rs_rdata),

@@ -534,7 +534,8 @@ Port                      Dir    Width  Description
 ``csr_eye_value_margin``  in     4      ``VALUE_MARGIN``
 ``csr_eye_run_margin``    in     7      ``RUN_MARGIN``
 ``csr_eye_min``           in     4      ``MIN``
-``csr_eye_map_req``       in     1      map debug read, held until ``eye_map_ack``
+``csr_eye_map_req``       in     1      map debug read, held with its address up to
+                                         the clock of ``eye_map_ack``
 ``csr_eye_map_addr``      in     10     map window index ``i``
 ``eye_map_ack``           out    1      one-clock pulse, ``eye_map_rdata`` valid
 ``eye_map_rdata``         out    32     bits ``[32*i[1:0] +: 32]`` of RAM word ``i[9:2]``
@@ -711,7 +712,8 @@ Debug reads
 ``pgw_csr`` reads the map and the row stores for the debug windows.
 
 A map read is served in the first clock in which the engine does not use the
-RAM. The fill gives way to a waiting read, and the two passes and the argmax
+RAM. A request that is still high in the clock after ``eye_map_ack`` is a new
+read. The fill gives way to a waiting read, and the two passes and the argmax
 leave a free clock within a few clocks. During the clear after reset, the read
 waits until the clear has ended. ``eye_map_ack`` comes two clocks after the
 clock in which the read takes the RAM, with the word as it is in the RAM at

@@ -1,0 +1,123 @@
+#!/usr/bin/env bash
+# Verilator run of one test
+#
+# Usage: tools/verilate.sh ROOT OUT BUILD TOP FILELIST SEED [+PLUSARG ...]
+# Same arguments and exit codes as tools/sim.sh: runs from ROOT, writes
+# OUT/sim.log, exits 0 when the model ran and passed its own checks, 1 when it
+# ran and failed, 3 when it did not build. The model of one BUILD, TOP and
+# FILELIST is built once into OUT/../verilator/BUILD_TOP and reused by later
+# tests of the same results folder.
+
+set -u
+
+if [ "$#" -lt 6 ]; then
+  echo "usage: tools/verilate.sh ROOT OUT BUILD TOP FILELIST SEED [+PLUSARG ...]" >&2
+  exit 3
+fi
+
+root=$1
+out=$2
+build=$3
+top=$4
+filelist=$5
+seed=$6
+shift 6
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+log=$out/sim.log
+rm -f "$log"
+
+cd "$root" || exit 3
+
+# Check the inputs
+for list in "rtl/pgw_${build}.f" rtl/pgw_sim_models.f "$filelist"; do
+  if [ ! -f "$list" ]; then
+    echo "ERROR: missing file list $list" | tee "$log"
+    exit 3
+  fi
+done
+if ! command -v verilator >/dev/null 2>&1; then
+  echo "ERROR: verilator is not on PATH" | tee "$log"
+  exit 3
+fi
+
+# Build the model once per build, top and file list, again when a source changes
+model_dir=$(dirname "$out")/verilator/${build}_${top}_$(echo "$filelist" | tr '/.' '__')
+mkdir -p "$model_dir"
+binary=$model_dir/obj/V$top
+
+# Build the C++ at -O0. The test process of a testbench becomes one very
+# large coroutine, which GCC had not compiled after 20 minutes at -Os.
+build_cmd=(
+  verilator
+  --binary
+  --timing
+  --assert
+  --timescale 1ns/1ps
+  --x-assign unique
+  --x-initial unique
+  -Wno-fatal
+  -Wno-lint
+  -Wno-style
+  -Wno-TIMESCALEMOD
+  -f "rtl/pgw_${build}.f"
+  -f rtl/pgw_sim_models.f
+  -f "$filelist"
+  --top-module "$top"
+  -Mdir "$model_dir/obj"
+  -j 2
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  -CFLAGS -O0
+)
+
+(
+  flock 9
+  stamp=$model_dir/sources.md5
+  sources=$(find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' \
+    -o -name '*.c' -o -name '*.h' -o -name '*.f' \) | sort | xargs cat | md5sum)
+  if [ -x "$binary" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$sources" ]; then
+    echo "verilate.sh: reusing $binary" >"$model_dir/build.log"
+    exit 0
+  fi
+  rm -f "$stamp" "$binary"
+  echo "verilate.sh: ${build_cmd[*]}" >"$model_dir/build.log"
+  "${build_cmd[@]}" >>"$model_dir/build.log" 2>&1
+  if [ ! -x "$binary" ]; then
+    exit 1
+  fi
+  echo "$sources" >"$stamp"
+) 9>"$model_dir/build.lock"
+built=$?
+
+cat "$model_dir/build.log" >"$log"
+if [ "$built" -ne 0 ]; then
+  grep -E '^%Error' "$model_dir/build.log" | head -5 >>"$log"
+  echo "ERROR: Verilator did not build the model" >>"$log"
+  exit 3
+fi
+
+# Start every register from a random state drawn from the seed. Verilator
+# takes a seed of 0 as a request for a random one, so pass the seed plus one.
+run_cmd=(
+  "$binary"
+  +verilator+rand+reset+2
+  "+verilator+seed+$((seed + 1))"
+  "$@"
+)
+
+echo "verilate.sh: ${run_cmd[*]}" >>"$log"
+"${run_cmd[@]}" >>"$log" 2>&1
+rc=$?
+
+# Mark errors and failed assertions with a plain ERROR line
+if grep -q -E '^(\[[0-9]+\] )?%Error|Assertion failed' "$log"; then
+  echo "ERROR: Verilator reported an error or a failed assertion" >>"$log"
+  [ "$rc" -eq 0 ] && rc=1
+fi
+
+echo "verilate.sh: model exit $rc" >>"$log"
+if [ "$rc" -ne 0 ]; then
+  exit 1
+fi
+exit 0

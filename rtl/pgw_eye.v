@@ -143,6 +143,7 @@ module pgw_eye (
       end
     end
   end
+
   wire [NUM_CH-1:0] pick_onehot = {{(NUM_CH - 1) {1'b0}}, 1'b1} << pick_chan;
 
   // Row stores

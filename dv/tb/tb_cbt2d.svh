@@ -371,6 +371,11 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
     ev = eye_events[i];
     if (integer'(ev.ch) != c || integer'(ev.rank) != r || integer'(ev.session) != session_num)
       continue;
+    if (ev.locked && integer'(ev.kind) != EYE_EV_DONE && integer'(ev.kind) != EYE_EV_CANCEL)
+      fail($sformatf("ch%0d rank%0d session %0d: %0s while the row store is locked at cycle %0d",
+                     c, r, session_num, integer'(ev.kind) == EYE_EV_WRITE ? "row write" :
+                     integer'(ev.kind) == EYE_EV_CLEAR ? "row store clear" : "eye request",
+                     integer'(ev.cyc)));
     case (integer'(ev.kind))
       EYE_EV_CLEAR: begin
         clears = clears + 1;

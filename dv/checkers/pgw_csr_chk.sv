@@ -278,7 +278,13 @@ module pgw_csr_chk #(
       word_addr < PGW_REG_CH_BASE + 16'(NUM_CH) * PGW_REG_CH_STRIDE &&
       ch_block_ofs[4:0] == PGW_REG_CH_EYE[4:0];
   // The read data left the register one clock before pready
-  wire [31:0] ch_eye_model_sel = ch_eye_model_q[ch_block_ofs[7:5]];
+  logic [31:0] ch_eye_model_sel;
+  always_comb begin
+    ch_eye_model_sel = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (int'(ch_block_ofs[7:5]) == c) ch_eye_model_sel = ch_eye_model_q[c];
+    end
+  end
   a_ch_eye_value :
   assert property (@(posedge clk) disable iff (!rst_n) ch_eye_read |-> prdata == $past(
       ch_eye_model_sel

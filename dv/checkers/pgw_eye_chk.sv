@@ -38,6 +38,7 @@ module pgw_eye_chk #(
 );
 
   localparam int ROWS = 64;
+  localparam int MAX_CH = 4;
   localparam logic [15:0] ENTRY_EMPTY = 16'h8000;
 
   // An idle engine finishes a job in about 19,000 clocks, so a channel waits at most one job per
@@ -80,12 +81,14 @@ module pgw_eye_chk #(
   input logic stage_valid;
 
   // Row stores as the interface defines them
-  logic [15:0] store_q[NUM_CH][ROWS];
+  // Sized for the largest build, so that two-bit channel numbers index it in every build
+  logic [15:0] store_q[MAX_CH][ROWS];
+  wire [MAX_CH-1:0] lock_all = MAX_CH'(eye_row_lock);
   logic [15:0] rs_expect_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_CH; c++) begin
+      for (int c = 0; c < MAX_CH; c++) begin
         for (int r = 0; r < ROWS; r++) store_q[c][r] <= ENTRY_EMPTY;
       end
       rs_expect_q <= '0;
@@ -127,7 +130,7 @@ module pgw_eye_chk #(
 
   // One job at a time, for a locked channel
   a_job_channel_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) job_run |-> eye_row_lock[job_chan]);
+  assert property (@(posedge clk) disable iff (!rst_n) job_run |-> lock_all[job_chan]);
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eye_done));
 

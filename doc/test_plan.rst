@@ -14,6 +14,10 @@ Every test runs on both builds with fixed seeds, from a random initial state
 of the design. ``make test`` runs the list in ``dv/tests/tests.txt`` and ends
 with a line ``N passed, N failed``.
 
+The rows ``tb_cbt_2d_s12_large_verilator`` and ``tb_cbt_2d_s12_small_verilator``
+run ``cbt_2d`` under Verilator as well, so that the testbench stays ready for
+line and branch coverage.
+
 Tests in the current release
 ----------------------------
 
@@ -93,7 +97,50 @@ Test                      What it shows
                           empty runs
 ``dly_unit``              ``pgw_dly`` alone against a model of every request, the
                           window rule and the reset values
+``eye_unit``              ``pgw_eye`` alone against the reference model: random
+                          row stores (ellipses, diamonds, flat tops, islands,
+                          twin eyes, empty and all-full maps, raw entries),
+                          default, asymmetric, negative, split and random taps,
+                          every result and the whole filtered map compared, row
+                          stores read every clock, locks, round-robin picks,
+                          cancels queued, running and in the pick clock, reset
+                          mid-job, and the exact job length
 ========================  ========================================================
+
+Accuracy and budget runs
+------------------------
+
+``cbt_accuracy`` resets the block before every run, draws new eyes for every
+rank and trains all channels from a cold start. An eye here is the CA bus of
+one rank, and it counts as within the target only when all six CA codes and
+the CS code lie within 2 taps of the device model's true centres and the
+chosen row lies within one row of the device model's widest composite row. A
+run with a failed training counts every rank as a miss.
+
+The eyes of one rank share one VREF(CA) centre. CS centering runs at the
+start code with every CA bit at its default code, so the default code must
+stay inside every skewed eye there. The test therefore keeps ``START`` at the
+value that the initial MRW list writes and puts the VREF(CA) centre 45% to 60%
+of the half-height above it (a diamond eye 4 rows above it), far enough that
+the tie set is not cut by the first row.
+
+=========================  =====  =====  ======================================
+Rows                       Build  Eyes   Eyes drawn
+=========================  =====  =====  ======================================
+``accuracy_s301``          large  64     mixed shapes, 30 taps of CA skew,
+                                         56 to 64 taps wide, 18 to 24 rows of
+                                         half-height, 32 rows swept
+``accuracy_s302``          large  64     as above
+``accuracy_s303``          small  48     as above
+``accuracy_ellipse60``     both   96     elliptical, 60 taps wide, 32 rows tall,
+                                         no skew (design-review finding 8)
+``skew30``                 both   96     elliptical, 46 to 48 taps wide, 30 taps
+                                         of CA skew (design-review finding 7)
+=========================  =====  =====  ======================================
+
+The rows cover 368 eyes, each with 5% edge noise. ``cbt_budget`` trains 64
+rows with the default table and configuration on every rank of both builds,
+12 ranks in all.
 
 Cover points
 ------------

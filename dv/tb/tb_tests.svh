@@ -894,6 +894,7 @@ task automatic check_trained(input integer sp, input bit cold);
   query_true_rows();
   misses = 0;
   for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, 1'b1, misses);
+  cbt2d_check_last_map();
   if (misses != 0)
     $display("check_trained: %0d codes or rows outside %0d taps of the true centres or the widest row",
              misses, CENTRE_TOLERANCE);

@@ -235,6 +235,7 @@ task automatic test_cbt_accuracy();
           shape_hits[eye_shape_of[c][r]] = shape_hits[eye_shape_of[c][r]] + 1;
       end
     end
+    cbt2d_check_last_map();
     $display("accuracy: after run %0d, %0d of %0d eyes within target", k + 1, hits, total);
   end
   for (k = 0; k < 3; k = k + 1)
@@ -292,6 +293,7 @@ task automatic test_cbt_budget();
   query_true_rows();
   misses = 0;
   for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, cfg_sp, 1'b1, 1'b0, misses);
+  cbt2d_check_last_map();
   worst = 0;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
@@ -457,7 +459,10 @@ endtask
 // Reset the block in the sweep, the eye job or the re-centering, then start in the first clock
 task automatic test_cbt_reset_phase();
   integer c;
+  integer k;
   integer phase;
+  reg [15:0] addr;
+  reg [31:0] v;
   string  name;
   config_random();
   pick_sp();
@@ -474,6 +479,17 @@ task automatic test_cbt_reset_phase();
     while (watch_row_pulses[0][0] == 0) @(negedge clk);
     repeat ($urandom_range(0, 40)) @(negedge clk);
   end else begin
+    // Read the map and the row store while the job runs
+    for (k = 0; k < 8; k = k + 1) begin
+      addr = PGW_REG_EYE_MAP_BASE + 16'(4 * $urandom_range(0, 1023));
+      reg_read(addr, v);
+      if (apb.last_waits < 3)
+        fail($sformatf("eye map read 0x%04h during the job with %0d wait states", addr,
+                       apb.last_waits));
+      addr = eye_rows_addr($urandom_range(0, NUM_CH - 1), $urandom_range(0, ROWS - 1));
+      reg_read(addr, v);
+      check_eq($sformatf("row-store read 0x%04h wait states during the job", addr), apb.last_waits, 2);
+    end
     repeat ($urandom_range(0, 4000)) @(negedge clk);
   end
   phy_query();
@@ -578,6 +594,7 @@ task automatic test_cbt_eye_stop();
         check_trained_ch(c, cfg_sp, 1'b1, 1'b1, n);
       end
     end
+    cbt2d_check_last_map();
     check_stop("sweep", 127, stop);
   end
 endtask

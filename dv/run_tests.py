@@ -15,10 +15,13 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILDS = ("large", "small")
 STATUSES = ("pass", "known")
 DEFAULT_TIMEOUT_S = 900
+DEFAULT_VERILATOR_TIMEOUT_S = 3600
+VERILATOR_WORD = "verilator"
+SCRIPTS = {"simulator": "sim.sh", "verilator": "verilate.sh"}
 
 
 class Test:
-    def __init__(self, name, build, top, filelist, seed, status, plusargs, where):
+    def __init__(self, name, build, top, filelist, seed, status, plusargs, where, runner):
         self.name = name
         self.build = build
         self.top = top
@@ -27,6 +30,7 @@ class Test:
         self.status = status
         self.plusargs = plusargs
         self.where = where
+        self.runner = runner
         self.result = "notrun"
         self.reason = ""
         self.seconds = 0.0
@@ -48,6 +52,10 @@ def parse_tests(path):
                 continue
             name, build, top, filelist, seed, status = fields[:6]
             plusargs = fields[6:]
+            runner = "simulator"
+            if plusargs and plusargs[0] == VERILATOR_WORD:
+                runner = "verilator"
+                plusargs = plusargs[1:]
             if build not in BUILDS:
                 errors.append(f"{where}: build {build!r} is not one of {', '.join(BUILDS)}")
             if status not in STATUSES:
@@ -60,7 +68,7 @@ def parse_tests(path):
                 if not plusarg.startswith("+"):
                     errors.append(f"{where}: extra field {plusarg!r} is not a plusarg")
             names.add(name)
-            tests.append(Test(name, build, top, filelist, seed, status, plusargs, where))
+            tests.append(Test(name, build, top, filelist, seed, status, plusargs, where, runner))
     return tests, errors
 
 
@@ -84,7 +92,7 @@ def run_one(test, args, counter, lock, total):
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     command = [
-        os.path.join(REPO, "tools", "sim.sh"),
+        os.path.join(REPO, "tools", SCRIPTS[test.runner]),
         args.root,
         out,
         test.build,
@@ -95,12 +103,14 @@ def run_one(test, args, counter, lock, total):
     with lock:
         counter[0] += 1
         index = counter[0]
-        print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed})", flush=True)
+        under = ", Verilator" if test.runner == "verilator" else ""
+        print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed}{under})", flush=True)
     start = time.monotonic()
     with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log:
         process = subprocess.Popen(command, stdout=runner_log, stderr=subprocess.STDOUT, start_new_session=True)
+        timeout = args.verilator_timeout if test.runner == "verilator" else args.timeout
         try:
-            code = process.wait(timeout=args.timeout)
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -110,7 +120,7 @@ def run_one(test, args, counter, lock, total):
     # Judge the run
     if code is None:
         test.result = "timeout"
-        test.reason = f"no end within {args.timeout} s"
+        test.reason = f"no end within {timeout:.0f} s"
     elif code == 3:
         test.result = "nobuild"
         test.reason = judge_log(os.path.join(out, "sim.log")) or "build failed"
@@ -164,6 +174,12 @@ def main():
         default=float(os.environ.get("TEST_TIMEOUT", DEFAULT_TIMEOUT_S)),
         help="wall-clock seconds a test",
     )
+    parser.add_argument(
+        "--verilator-timeout",
+        type=float,
+        default=float(os.environ.get("VERILATOR_TIMEOUT", DEFAULT_VERILATOR_TIMEOUT_S)),
+        help="wall-clock seconds a Verilator test, its model build included",
+    )
     parser.add_argument("--only", nargs="*", default=None, help="run these tests alone")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
@@ -189,7 +205,10 @@ def main():
 
     # Run in parallel
     jobs = max(1, min(args.jobs, len(tests)))
-    print(f"running {len(tests)} tests, {jobs} at once, {args.timeout:.0f} s limit each", flush=True)
+    limits = f"{args.timeout:.0f} s limit each"
+    if any(test.runner == "verilator" for test in tests):
+        limits += f", {args.verilator_timeout:.0f} s under Verilator"
+    print(f"running {len(tests)} tests, {jobs} at once, {limits}", flush=True)
     os.makedirs(args.out, exist_ok=True)
     lock = threading.Lock()
     counter = [0]

@@ -71,8 +71,9 @@ First review
      - The default test table keeps JEDEC-derived values for every repeated
        time and lists its shortened power-up waits. CBT pulses are paced by
        ``T_CACD`` from the table.
-     - ``cbt_budget``, both builds: 64 VREF(CA) rows with the default table,
-       every channel started in the same clock so that the eye jobs queue,
+     - ``cbt_budget``, both builds and both set points: 64 VREF(CA) rows with
+       the default table, every channel started in the same clock so that the
+       eye jobs queue,
        the DFI clocks of each rank's CBT printed and held to 400,000. The
        full-training target needs the remaining steps.
    * - Two-dimensional sweeps set every bit to one absolute delay, so the

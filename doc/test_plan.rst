@@ -139,8 +139,23 @@ Rows                       Build  Eyes   Eyes drawn
 =========================  =====  =====  ======================================
 
 The rows cover 368 eyes, each with 5% edge noise. ``cbt_budget`` trains 64
-rows with the default table and configuration on every rank of both builds,
-12 ranks in all.
+rows with the default table and configuration on every rank of both builds at
+both set points, 20 ranks in all. The four rank-0 jobs of the large build
+queue behind each other, which shows as steps of about 18,800 clocks between
+the channels' figures.
+
+Run time
+~~~~~~~~
+
+The 109 top-level rows that existed then (the Verilator rows and the two
+budget rows at set point 0 aside) were run two at a time on a
+shared 8-core machine whose load average stayed between 40 and 58. They took
+4,358 seconds of wall time in all, the 31 rows of the 2-D tests 1,373 of
+them. The longest rows were the large accuracy rows at 150 to 195 seconds and
+``restore_full`` at up to 780 seconds. Run again at a load average near 26,
+``restore_full`` took 26 seconds, so the figures above are inflated by the
+load several times over. At eight jobs on an idle machine the list is
+expected to take about five minutes, but that figure has not been measured.
 
 Cover points
 ------------

@@ -602,13 +602,11 @@ module pgw_cbt (
         if (cmd_op_q == PGW_OP_WAIT) begin
           cmd_valid_q <= 1'b0;
         end
-        state_q <= S_KILL_DRAIN;
-        act_q <= 1'b0;
+        state_q   <= S_KILL_DRAIN;
         cleanup_q <= 1'b0;
       end else if (abort_now) begin
         // Stop the searches and drain what is in flight
         state_q <= S_DRAIN;
-        act_q <= 1'b0;
         cleanup_q <= 1'b1;
         err_q <= PGW_ERR_ABORTED;
       end else begin

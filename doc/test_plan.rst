@@ -14,9 +14,9 @@ Every test runs on both builds with fixed seeds, from a random initial state
 of the design. ``make test`` runs the list in ``dv/tests/tests.txt`` and ends
 with a line ``N passed, N failed``.
 
-The rows ``tb_cbt_2d_s12_large_verilator`` and ``tb_cbt_2d_s12_small_verilator``
-run ``cbt_2d`` under Verilator as well, so that the testbench stays ready for
-line and branch coverage.
+The rows ``tb_regs_s81_large_verilator`` and ``tb_regs_s81_small_verilator``
+run the register test under Verilator, one per build, so that the testbench
+stays ready for line and branch coverage.
 
 Tests in the current release
 ----------------------------

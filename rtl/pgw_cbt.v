@@ -602,8 +602,7 @@ module pgw_cbt (
         if (cmd_op_q == PGW_OP_WAIT) begin
           cmd_valid_q <= 1'b0;
         end
-        state_q   <= S_KILL_DRAIN;
-        cleanup_q <= 1'b0;
+        state_q <= S_KILL_DRAIN;
       end else if (abort_now) begin
         // Stop the searches and drain what is in flight
         state_q <= S_DRAIN;
@@ -896,7 +895,6 @@ module pgw_cbt (
             dq_q <= {PGW_DQ_W{1'b0}};
             done_q <= 1'b1;
             ok_q <= !cleanup_q;
-            cleanup_q <= 1'b0;
             state_q <= S_IDLE;
           end
 

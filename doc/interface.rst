@@ -442,6 +442,8 @@ Step  Name                                Code  Step status
 6     write DQ deskew
 7     DRAM DQ VREF sweep
 8     oscillator baseline
+9     cleanup of a step
+10    restore of a trained set point
 ====  ==================================  ====  ============================
 
 Error codes in ``CH_STATE.ERR``:

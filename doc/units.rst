@@ -261,6 +261,16 @@ and ``RST_HI``, runs the device initialization of step 1, clears the trained
 flags of both set points and ends the run as failed with the cleanup timeout
 code.
 
+A restore runs under the cleanup bound ``WDOG[9]``, counted from its start.
+When the bound expires, the restore ends before it reads its next slot, the
+sequencer takes the defaults request and the run ends as failed with the
+watchdog code and step 10 (restore) as the failed step. A restore that follows
+a failed training keeps that training's error code and failed step instead.
+The sequencer does not retry a restore, and the stored set and the trained
+flag stay as they were, so the next start of the set point restores again.
+The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
+it ended, while the mirrors in ``pgw_dly`` take the defaults.
+
 Command bus training (pgw_cbt)
 ------------------------------
 

@@ -347,9 +347,9 @@ module tb_lpddr4 #(
     // Record a missed pulse with the feedback that stays on the lanes. A miss is a normal
     // outcome of CS training, so it is no violation.
     if (!st.eye_pass(st.sp, EYE_CS, int'(cs_code), vref, 1'b1)) begin
-      trial.cs_pass = 1'b0;
+      trial.cs_pass   = 1'b0;
       trial.pass_mask = 0;
-      trial.captured = int'(last_capture);
+      trial.captured  = int'(last_capture);
       cbt_trials.push_back(trial);
       return;
     end

@@ -432,7 +432,7 @@ package tb_pkg;
     tb_read_t reads[$];
 
     function new(int ch_index, int rank_index);
-      int  guard_code;
+      int guard_code;
       real drift;
       string shape_arg;
       int shape;
@@ -467,10 +467,10 @@ package tb_pkg;
       if (!$value$plusargs("ca_skew=%d", skew)) begin
         skew = 0;
       end
-      rng_eye = seed_of(seed, ch, rank, 1);
+      rng_eye   = seed_of(seed, ch, rank, 1);
       rng_noise = seed_of(seed, ch, rank, 2);
       rng_shape = seed_of(seed, ch, rank, 3);
-      extended = $test$plusargs("eye_shape") || skew > 0;
+      extended  = $test$plusargs("eye_shape") || skew > 0;
       guard_range(extended);
       draw_eyes(guard_code, $test$plusargs("no_eye_guard"), $test$plusargs("ca_islands"), drift,
                 extended, shape, skew);
@@ -557,10 +557,10 @@ package tb_pkg;
     function void draw_eyes(int guard_code, bit no_guard, bit islands, real drift, bit extended,
                             int shape, int skew);
       real limit;
-      int  tries;
-      int  base[NUM_SP];
-      int  vref_base[NUM_SP];
-      int  offset[CA_BITS];
+      int tries;
+      int base[NUM_SP];
+      int vref_base[NUM_SP];
+      int offset[CA_BITS];
       for (int s = 0; s < NUM_SP; s++) begin
         if (skew > 0) begin
           draw_skew(skew, offset);
@@ -671,17 +671,19 @@ package tb_pkg;
 
     function void print_eyes(int s);
       string text;
-      real lo;
-      real hi;
-      lo = eye_c0[s][0];
-      hi = eye_c0[s][0];
+      real   lo;
+      real   hi;
+      lo   = eye_c0[s][0];
+      hi   = eye_c0[s][0];
       text = "";
       for (int b = 0; b < EYE_BITS; b++) begin
         text = {
           text,
           $sformatf(
               " %0s:%0s/%0.0f/w%0.0f/v%0.0f",
-              b == EYE_CS ? "CS" : $sformatf("CA%0d", b),
+              b == EYE_CS ? "CS" : $sformatf(
+                  "CA%0d", b
+              ),
               shape_name(
                   eye_shape[s][b]
               ),
@@ -831,9 +833,9 @@ package tb_pkg;
     function int true_vref_row(int start, int step, int row_first, int row_last);
       real best;
       real opening;
-      int first;
-      int last;
-      int code;
+      int  first;
+      int  last;
+      int  code;
       best  = 0.0;
       first = -1;
       last  = -1;

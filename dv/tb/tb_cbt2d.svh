@@ -203,15 +203,24 @@ task automatic cbt2d_model_start(input integer c, input integer r, input pulse_t
   if (taken && noted == 0)
     $display(
         "cbt2d: ch%0d rank%0d: step-start codes and saved VREF(CA) taken from the priming pulse, not checked",
-        c, r);
+        c,
+        r
+    );
   if (taken) noted = 1;
-  void'(pgw_ref_cbt_config(id, CBT2D_CFG_TRIAL, cfg_trials | (cfg_thresh << 4) | (cfg_coarse << 8) |
-                           (cfg_hyst << 12) | (cfg_bound << 16)));
+  void'(pgw_ref_cbt_config(
+      id,
+      CBT2D_CFG_TRIAL,
+      cfg_trials | (cfg_thresh << 4) | (cfg_coarse << 8) | (cfg_hyst << 12) | (cfg_bound << 16)
+  ));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_PAT, cfg_pat_mode | (cfg_pat_seed << 8)));
-  void'(pgw_ref_cbt_config(id, CBT2D_CFG_CBT, cfg_row_first | (cfg_row_last << 8) |
-                           (cfg_seed_code << 16) | (cfg_cs_pattern << 24)));
+  void'(pgw_ref_cbt_config(
+      id,
+      CBT2D_CFG_CBT,
+      cfg_row_first | (cfg_row_last << 8) | (cfg_seed_code << 16) | (cfg_cs_pattern << 24)
+  ));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_VREF_MAP, cfg_vca_start | (cfg_vca_step << 8)));
-  for (b = 0; b < PGW_CA_W; b = b + 1) void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CA0 + b, start[b]));
+  for (b = 0; b < PGW_CA_W; b = b + 1)
+    void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CA0 + b, start[b]));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CS, start[PGW_CA_W]));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_ENTRY_VREF, entry));
   void'(pgw_ref_cbt_start(id));
@@ -247,7 +256,7 @@ function automatic integer cbt2d_feedback(input logic [15:0] sample);
   integer value;
   value = 0;
   for (i = 0; i < PGW_CA_W; i = i + 1)
-    value = value | (integer'(sample[table_entry(PGW_TBL_LANE_CAFB + i) & 15]) << i);
+  value = value | (integer'(sample[table_entry(PGW_TBL_LANE_CAFB+i)&15]) << i);
   return value;
 endfunction
 
@@ -260,26 +269,47 @@ task automatic cbt2d_eye_job(input integer c, input integer r, output integer ro
   void'(pgw_ref_eye_reset(id));
   for (i = 0; i < 64; i = i + 1)
     void'(pgw_ref_eye_row(id, i, pgw_ref_cbt_result(id, CBT2D_RES_ROW_ENTRY, i)));
-  void'(pgw_ref_eye_run(id, cfg_trials, cfg_eye[0] & 'hFF, (cfg_eye[0] >> 8) & 'hFF,
-                        (cfg_eye[0] >> 16) & 'hFF, (cfg_eye[0] >> 24) & 'hFF, cfg_eye[1] & 'hFF,
-                        cfg_eye[2] & 'hFF, (cfg_eye[2] >> 8) & 'hFF, (cfg_eye[2] >> 16) & 'hFF,
-                        (cfg_eye[2] >> 24) & 'hFF, cfg_eye[3] & 'hFF, cfg_eye[4] & 'hF,
-                        (cfg_eye[4] >> 8) & 'h7F, (cfg_eye[4] >> 16) & 'hF));
+  void'(pgw_ref_eye_run(
+      id,
+      cfg_trials,
+      cfg_eye[0] & 'hFF,
+      (cfg_eye[0] >> 8) & 'hFF,
+      (cfg_eye[0] >> 16) & 'hFF,
+      (cfg_eye[0] >> 24) & 'hFF,
+      cfg_eye[1] & 'hFF,
+      cfg_eye[2] & 'hFF,
+      (cfg_eye[2] >> 8) & 'hFF,
+      (cfg_eye[2] >> 16) & 'hFF,
+      (cfg_eye[2] >> 24) & 'hFF,
+      cfg_eye[3] & 'hFF,
+      cfg_eye[4] & 'hF,
+      (cfg_eye[4] >> 8) & 'h7F,
+      (cfg_eye[4] >> 16) & 'hF
+  ));
   row = pgw_ref_eye_result(id, 0);
   col = pgw_ref_eye_result(id, 1);
   max = pgw_ref_eye_result(id, 2);
   no_eye = pgw_ref_eye_result(id, 3);
-  $display("cbt2d: ch%0d rank%0d eye job in the model: row %0d column %0d max %0d no eye %0d", c, r,
-           row, col, max, no_eye);
+  $display("cbt2d: ch%0d rank%0d eye job in the model: row %0d column %0d max %0d no eye %0d", c,
+           r, row, col, max, no_eye);
 endtask
 
 // Describe the expected next pulse
 function automatic string cbt2d_expected_text(input integer id);
-  string text;
+  string  text;
   integer i;
-  text = $sformatf("%0s probe %0d trial %0d", cbt2d_phase_name(pgw_ref_cbt_expect(
-                   id, CBT2D_EXP_PHASE)), pgw_ref_cbt_expect(id, CBT2D_EXP_PROBE),
-                   pgw_ref_cbt_expect(id, CBT2D_EXP_TRIAL));
+  text = $sformatf(
+      "%0s probe %0d trial %0d",
+      cbt2d_phase_name(
+          pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)
+      ),
+      pgw_ref_cbt_expect(
+          id, CBT2D_EXP_PROBE
+      ),
+      pgw_ref_cbt_expect(
+          id, CBT2D_EXP_TRIAL
+      )
+  );
   if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_SWEEP)
     text = {text, $sformatf(" row %0d", pgw_ref_cbt_expect(id, CBT2D_EXP_ROW))};
   text = {text, ", CA"};
@@ -303,11 +333,13 @@ function automatic string cbt2d_expected_text(input integer id);
 endfunction
 
 function automatic string cbt2d_seen_text(input pulse_t pl, input integer vref);
-  string text;
+  string  text;
   integer i;
   text = "CA";
   for (i = 0; i < PGW_CA_W; i = i + 1) text = {text, $sformatf(" %0d", integer'(pl.codes[i*7+:7]))};
-  return {text, $sformatf(" CS %0d pattern %b VREF(CA) %0d", integer'(pl.cs_code), pl.pattern, vref)};
+  return {
+    text, $sformatf(" CS %0d pattern %b VREF(CA) %0d", integer'(pl.cs_code), pl.pattern, vref)
+  };
 endfunction
 
 // Name what differs in a pulse
@@ -349,15 +381,15 @@ endtask
 // Check one session's row-store writes, eye request and eye result against the model
 task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input integer session_num,
                                        inout cbt2d_t res);
-  integer id;
-  integer i;
-  integer reached;
-  integer rows_done;
-  integer clears;
-  integer writes;
-  integer requests;
-  integer dones;
-  integer next_row;
+  integer  id;
+  integer  i;
+  integer  reached;
+  integer  rows_done;
+  integer  clears;
+  integer  writes;
+  integer  requests;
+  integer  dones;
+  integer  next_row;
   eye_ev_t ev;
   id = cbt2d_id(c, r);
   reached = pgw_ref_cbt_result(id, CBT2D_RES_REACHED, 0);
@@ -372,25 +404,48 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
     if (integer'(ev.ch) != c || integer'(ev.rank) != r || integer'(ev.session) != session_num)
       continue;
     if (ev.locked && integer'(ev.kind) != EYE_EV_DONE && integer'(ev.kind) != EYE_EV_CANCEL)
-      fail($sformatf("ch%0d rank%0d session %0d: %0s while the row store is locked at cycle %0d",
-                     c, r, session_num, integer'(ev.kind) == EYE_EV_WRITE ? "row write" :
+      fail($sformatf(
+           "ch%0d rank%0d session %0d: %0s while the row store is locked at cycle %0d",
+           c,
+           r,
+           session_num,
+           integer'(ev.kind) == EYE_EV_WRITE ? "row write" :
                      integer'(ev.kind) == EYE_EV_CLEAR ? "row store clear" : "eye request",
-                     integer'(ev.cyc)));
+           integer'(ev.cyc)
+           ));
     case (integer'(ev.kind))
       EYE_EV_CLEAR: begin
         clears = clears + 1;
         if (writes != 0)
-          fail($sformatf("ch%0d rank%0d session %0d: row store cleared after %0d row writes", c, r,
-                         session_num, writes));
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: row store cleared after %0d row writes",
+               c,
+               r,
+               session_num,
+               writes
+               ));
       end
       EYE_EV_WRITE: begin
         writes = writes + 1;
         if (integer'(ev.addr) != next_row)
-          fail($sformatf("ch%0d rank%0d session %0d: row store write to row %0d, model row %0d", c,
-                         r, session_num, integer'(ev.addr), next_row));
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: row store write to row %0d, model row %0d",
+               c,
+               r,
+               session_num,
+               integer'(ev.addr),
+               next_row
+               ));
         else if (integer'(ev.data) != cbt2d_rows[c][r][next_row]) begin
-          fail($sformatf("ch%0d rank%0d session %0d: row %0d entry 0x%04h, model 0x%04h", c, r,
-                         session_num, next_row, integer'(ev.data), cbt2d_rows[c][r][next_row]));
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: row %0d entry 0x%04h, model 0x%04h",
+               c,
+               r,
+               session_num,
+               next_row,
+               integer'(ev.data),
+               cbt2d_rows[c][r][next_row]
+               ));
           res.mismatches = res.mismatches + 1;
         end
         next_row = next_row + 1;
@@ -403,15 +458,29 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
       EYE_EV_DONE: begin
         dones = dones + 1;
         if (reached < CBT2D_PHASE_EYE) begin
-          fail($sformatf("ch%0d rank%0d session %0d: eye job done before the model's sweep ended",
-                         c, r, session_num));
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: eye job done before the model's sweep ended",
+               c,
+               r,
+               session_num
+               ));
         end else if (integer'(ev.no_eye) != res.no_eye || integer'(ev.max) != res.eye_max ||
                      (!res.no_eye && (integer'(ev.row) != res.vref_row ||
                                       integer'(ev.col) != res.eye_col))) begin
           fail($sformatf(
                "ch%0d rank%0d session %0d: eye job row %0d column %0d max %0d no eye %0d, model row %0d column %0d max %0d no eye %0d",
-               c, r, session_num, integer'(ev.row), integer'(ev.col), integer'(ev.max),
-               integer'(ev.no_eye), res.vref_row, res.eye_col, res.eye_max, res.no_eye));
+               c,
+               r,
+               session_num,
+               integer'(ev.row),
+               integer'(ev.col),
+               integer'(ev.max),
+               integer'(ev.no_eye),
+               res.vref_row,
+               res.eye_col,
+               res.eye_max,
+               res.no_eye
+               ));
           res.mismatches = res.mismatches + 1;
         end
       end
@@ -422,21 +491,50 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
 
   // Compare the counts with the phases the model reached
   if (reached >= CBT2D_PHASE_SWEEP && clears != 1)
-    fail($sformatf("ch%0d rank%0d session %0d: %0d row store clears, expected 1", c, r, session_num,
-                   clears));
+    fail($sformatf(
+         "ch%0d rank%0d session %0d: %0d row store clears, expected 1", c, r, session_num, clears));
   if (reached < CBT2D_PHASE_SWEEP && (clears != 0 || writes != 0))
-    fail($sformatf("ch%0d rank%0d session %0d: %0d clears and %0d row writes before the sweep", c,
-                   r, session_num, clears, writes));
+    fail($sformatf(
+         "ch%0d rank%0d session %0d: %0d clears and %0d row writes before the sweep",
+         c,
+         r,
+         session_num,
+         clears,
+         writes
+         ));
   if (writes != rows_done && !(reached < CBT2D_PHASE_RECENTER && writes == rows_done - 1))
-    fail($sformatf("ch%0d rank%0d session %0d: %0d row writes, the model closed %0d rows", c, r,
-                   session_num, writes, rows_done));
+    fail($sformatf(
+         "ch%0d rank%0d session %0d: %0d row writes, the model closed %0d rows",
+         c,
+         r,
+         session_num,
+         writes,
+         rows_done
+         ));
   if (requests > 1 || (reached >= CBT2D_PHASE_RECENTER && requests != 1) ||
       (reached < CBT2D_PHASE_EYE && requests != 0))
-    fail($sformatf("ch%0d rank%0d session %0d: %0d eye requests, model reached %0s", c, r,
-                   session_num, requests, cbt2d_phase_name(reached)));
+    fail($sformatf(
+         "ch%0d rank%0d session %0d: %0d eye requests, model reached %0s",
+         c,
+         r,
+         session_num,
+         requests,
+         cbt2d_phase_name(
+             reached
+         )
+         ));
   if (dones > requests || (reached >= CBT2D_PHASE_RECENTER && dones != 1))
-    fail($sformatf("ch%0d rank%0d session %0d: %0d eye results for %0d requests, model reached %0s",
-                   c, r, session_num, dones, requests, cbt2d_phase_name(reached)));
+    fail($sformatf(
+         "ch%0d rank%0d session %0d: %0d eye results for %0d requests, model reached %0s",
+         c,
+         r,
+         session_num,
+         dones,
+         requests,
+         cbt2d_phase_name(
+             reached
+         )
+         ));
 endtask
 
 // Run the eye job in the model and hand its result on
@@ -468,8 +566,11 @@ task automatic cbt2d_end_session(input integer c, input integer r, input integer
                                  inout cbt2d_t res);
   integer id;
   id = cbt2d_id(c, r);
-  if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE &&
-      cbt2d_session_done(c, r, session_num))
+  if (pgw_ref_cbt_expect(
+          id, CBT2D_EXP_PHASE
+      ) == CBT2D_PHASE_EYE && cbt2d_session_done(
+          c, r, session_num
+      ))
     cbt2d_model_eye(c, r, session_num);
   cbt2d_collect(c, r, res);
   cbt2d_check_eye_traffic(c, r, session_num, res);
@@ -538,7 +639,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     // Start the model at every CBT entry
     if (integer'(pl.session) != session_now) begin
       if (session_now >= 0) cbt2d_end_session(c, r, session_now, res);
-      session_now = integer'(pl.session);
+      session_now  = integer'(pl.session);
       res.sessions = res.sessions + 1;
       cbt2d_model_start(c, r, pl, vref, noted);
     end
@@ -548,19 +649,40 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     feedback = cbt2d_feedback(pulse_fb[idx[k]]);
     for (i = 0; i < PGW_CA_W; i = i + 1) begin
       if (trial.codes[i] != integer'(pl.codes[i*7+:7])) begin
-        fail($sformatf("ch%0d rank%0d pulse %0d: device saw CA%0d code %0d, phy_ca_code %0d", c, r,
-                       k, i, trial.codes[i], integer'(pl.codes[i*7+:7])));
+        fail($sformatf(
+             "ch%0d rank%0d pulse %0d: device saw CA%0d code %0d, phy_ca_code %0d",
+             c,
+             r,
+             k,
+             i,
+             trial.codes[i],
+             integer'(pl.codes[i*7+:7])
+             ));
         res.mismatches = res.mismatches + 1;
       end
     end
     if (trial.cs_code != integer'(pl.cs_code) || trial.pattern != integer'(pl.pattern)) begin
-      fail($sformatf("ch%0d rank%0d pulse %0d: device saw CS code %0d pattern %b, PHY %0d %b", c, r,
-                     k, trial.cs_code, 6'(trial.pattern), integer'(pl.cs_code), pl.pattern));
+      fail($sformatf(
+           "ch%0d rank%0d pulse %0d: device saw CS code %0d pattern %b, PHY %0d %b",
+           c,
+           r,
+           k,
+           trial.cs_code,
+           6'(trial.pattern),
+           integer'(pl.cs_code),
+           pl.pattern
+           ));
       res.mismatches = res.mismatches + 1;
     end
     if (trial.captured != feedback) begin
-      fail($sformatf("ch%0d rank%0d pulse %0d: feedback %b, device drives %b", c, r, k, 6'(feedback),
-                     6'(trial.captured)));
+      fail($sformatf(
+           "ch%0d rank%0d pulse %0d: feedback %b, device drives %b",
+           c,
+           r,
+           k,
+           6'(feedback),
+           6'(trial.captured)
+           ));
       res.mismatches = res.mismatches + 1;
     end
 
@@ -613,16 +735,32 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     res.complete = (phase == CBT2D_PHASE_DONE) ? 1 : 0;
     res.flags = (phase == CBT2D_PHASE_FAILED) ? pgw_ref_cbt_expect(id, CBT2D_EXP_ERROR) : 0;
     $display(
-        "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions, %0d mismatches, last session %0s%0s",
-        c, r, res.trials, res.sessions, res.mismatches, cbt2d_phase_name(phase),
+        "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions, %0d mismatches, last session %0s%0s", c,
+        r, res.trials, res.sessions, res.mismatches, cbt2d_phase_name(phase),
         (phase == CBT2D_PHASE_FAILED) ? $sformatf(" with error %0d", res.flags) : "");
     if (res.complete)
       $display(
           "cbt2d: ch%0d rank%0d: model CA %0d %0d %0d %0d %0d %0d CS %0d, row %0d (VREF(CA) %0d) column %0d max %0d, deskew %0d %0d %0d %0d %0d %0d",
-          c, r, res.ca_code[0], res.ca_code[1], res.ca_code[2], res.ca_code[3], res.ca_code[4],
-          res.ca_code[5], res.cs_code, res.vref_row, res.vref_code, res.eye_col, res.eye_max,
-          cbt2d_deskew[c][r][0], cbt2d_deskew[c][r][1], cbt2d_deskew[c][r][2],
-          cbt2d_deskew[c][r][3], cbt2d_deskew[c][r][4], cbt2d_deskew[c][r][5]);
+          c,
+          r,
+          res.ca_code[0],
+          res.ca_code[1],
+          res.ca_code[2],
+          res.ca_code[3],
+          res.ca_code[4],
+          res.ca_code[5],
+          res.cs_code,
+          res.vref_row,
+          res.vref_code,
+          res.eye_col,
+          res.eye_max,
+          cbt2d_deskew[c][r][0],
+          cbt2d_deskew[c][r][1],
+          cbt2d_deskew[c][r][2],
+          cbt2d_deskew[c][r][3],
+          cbt2d_deskew[c][r][4],
+          cbt2d_deskew[c][r][5]
+      );
   end
 endtask
 
@@ -681,9 +819,17 @@ task automatic cbt2d_check_map(input integer c, input integer r);
   for (i = 0; i < 1024; i = i + 1) begin
     reg_read(PGW_REG_EYE_MAP_BASE + 16'(4 * i), v);
     if (v != 32'(pgw_ref_eye_window(cbt2d_id(c, r), i)) && bad < CBT2D_PRINT_LIMIT) begin
-      fail($sformatf("eye map window %0d (row %0d, columns %0d to %0d): seen 0x%08h, model 0x%08h",
-                     i, i / 16, 8 * (i % 16), 8 * (i % 16) + 7, v, pgw_ref_eye_window(
-                     cbt2d_id(c, r), i)));
+      fail($sformatf(
+           "eye map window %0d (row %0d, columns %0d to %0d): seen 0x%08h, model 0x%08h",
+           i,
+           i / 16,
+           8 * (i % 16),
+           8 * (i % 16) + 7,
+           v,
+           pgw_ref_eye_window(
+               cbt2d_id(c, r), i
+           )
+           ));
       bad = bad + 1;
     end
   end
@@ -711,8 +857,12 @@ task automatic cbt2d_check_last_map();
     return;
   end
   if (r >= NUM_RANK || cbt2d_eye_session[c][r] != session_num) begin
-    fail($sformatf("eye map: the last job (ch%0d rank%0d CBT entry %0d) was not replayed in the model",
-                   c, r, session_num));
+    fail($sformatf(
+         "eye map: the last job (ch%0d rank%0d CBT entry %0d) was not replayed in the model",
+         c,
+         r,
+         session_num
+         ));
     return;
   end
   cbt2d_check_map(c, r);
@@ -725,8 +875,8 @@ task automatic cbt2d_check_status(input integer c, input integer r, input cbt2d_
   if (res.no_eye)
     check_eq($sformatf("ch%0d CH_EYE", c), v, res.eye_max << 16 | (1 << 24) | (1 << 31));
   else
-    check_eq($sformatf("ch%0d CH_EYE", c), v, res.vref_row | (res.eye_col << 8) | (res.eye_max << 16) |
-             (1 << 31));
+    check_eq($sformatf("ch%0d CH_EYE", c), v,
+             res.vref_row | (res.eye_col << 8) | (res.eye_max << 16) | (1 << 31));
   reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
   check_eq($sformatf("ch%0d CH_EDGE", c), v, cbt2d_ch_edge[c][r]);
 endtask
@@ -754,9 +904,17 @@ task automatic cbt2d_accuracy(input integer c, input integer r, input cbt2d_t re
     total  = total + 1;
     if (offset <= 2 && offset >= -2) hits = hits + 1;
     else
-      $display("accuracy miss: ch%0d rank%0d %0s trained %0d, true centre %0d (%0d taps)", c, r,
-               (b < PGW_CA_W) ? $sformatf("CA%0d", b) : "CS",
-               (b < PGW_CA_W) ? res.ca_code[b] : res.cs_code, centre, offset);
+      $display(
+          "accuracy miss: ch%0d rank%0d %0s trained %0d, true centre %0d (%0d taps)",
+          c,
+          r,
+          (b < PGW_CA_W) ? $sformatf(
+              "CA%0d", b
+          ) : "CS",
+          (b < PGW_CA_W) ? res.ca_code[b] : res.cs_code,
+          centre,
+          offset
+      );
   end
 
   // Compare the VREF(CA) row within one step
@@ -765,6 +923,13 @@ task automatic cbt2d_accuracy(input integer c, input integer r, input cbt2d_t re
   total = total + 1;
   if (true_row >= 0 && offset <= 1 && offset >= -1) hits = hits + 1;
   else
-    $display("accuracy miss: ch%0d rank%0d VREF(CA) row %0d (code %0d), true row %0d (%0d rows)", c,
-             r, res.vref_row, res.vref_code, true_row, offset);
+    $display(
+        "accuracy miss: ch%0d rank%0d VREF(CA) row %0d (code %0d), true row %0d (%0d rows)",
+        c,
+        r,
+        res.vref_row,
+        res.vref_code,
+        true_row,
+        offset
+    );
 endtask

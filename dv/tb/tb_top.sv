@@ -556,8 +556,8 @@ module tb_top #(
   endfunction
 
   always @(negedge clk) begin : eye_monitor
-    integer c;
-    integer r;
+    integer  c;
+    integer  r;
     eye_ev_t ev;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       r = cbt_rank_of(c);
@@ -578,7 +578,7 @@ module tb_top #(
         eye_events.push_back(ev);
       end
       if (rst_n && dut.chan_eye_req[c] === 1'b1) begin
-        ev.kind = EYE_EV_REQUEST;
+        ev.kind   = EYE_EV_REQUEST;
         ev.trials = dut.chan_eye_trials[c*4+:4];
         eye_events.push_back(ev);
       end

@@ -67,7 +67,10 @@ int pgw_ref_pat_count(int id, int lane);
 /* Two-dimensional command bus training of one rank */
 #define PGW_REF_CBT_INSTANCES 16
 
-/* Configuration items: register values as written over APB, then the step-start codes of CA0 to CA5 and CS and the saved VREF(CA) code */
+/*
+ * Configuration items: register values as written over APB, then the
+ * step-start codes of CA0 to CA5 and CS and the saved VREF(CA) code
+ */
 #define PGW_REF_CBT_CFG_TRIAL 0
 #define PGW_REF_CBT_CFG_PAT 1
 #define PGW_REF_CBT_CFG_CBT 2

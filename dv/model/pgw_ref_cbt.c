@@ -102,7 +102,10 @@ static int row_code(const struct cbt_rank *rank, int row)
     return (rank->vref_start + row * rank->vref_step) & 0x7F;
 }
 
-static int lane_ended(int id, int lane) { return pgw_ref_edge_result(edge_id(id, lane), PGW_REF_EDGE_STATUS) >= 0; }
+static int lane_ended(int id, int lane)
+{
+    return pgw_ref_edge_result(edge_id(id, lane), PGW_REF_EDGE_STATUS) >= 0;
+}
 
 /* Remember lane 0 of a search that ended, as CH_EDGE shows it */
 static void note_edge(struct cbt_rank *rank, int id, int lane)
@@ -254,7 +257,8 @@ static void close_row(struct cbt_rank *rank, int id)
     int entry;
 
     entry = (pgw_ref_edge_result(eid, PGW_REF_EDGE_LEFT) & 0x7F) |
-            ((pgw_ref_edge_result(eid, PGW_REF_EDGE_RIGHT) & 0x7F) << 7) | (clip << 14) | (empty << 15);
+            ((pgw_ref_edge_result(eid, PGW_REF_EDGE_RIGHT) & 0x7F) << 7) | (clip << 14) |
+            (empty << 15);
     rank->row_store[rank->row] = entry;
     note_edge(rank, id, 0);
     if (!empty) {
@@ -629,7 +633,8 @@ int pgw_ref_cbt_slot(int id, int slot)
     if (slot == PGW_REF_CBT_SLOT_POINT)
         return (rank->eye_row & 0x3F) | ((rank->eye_col & 0x7F) << 8);
     if (slot == PGW_REF_CBT_SLOT_EYE)
-        return (rank->eye_max & 0xF) | ((rank->eye_no_eye & 1) << 4) | ((rank->nonempty_rows & 0x7F) << 8);
+        return (rank->eye_max & 0xF) | ((rank->eye_no_eye & 1) << 4) |
+               ((rank->nonempty_rows & 0x7F) << 8);
     if (slot >= PGW_REF_CBT_SLOT_EDGES && slot < PGW_REF_CBT_SLOT_EDGES + CA_BITS) {
         int lane = slot - PGW_REF_CBT_SLOT_EDGES;
 

@@ -427,7 +427,16 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
       end
       EYE_EV_WRITE: begin
         writes = writes + 1;
-        if (integer'(ev.addr) != next_row)
+        if (next_row > cfg_row_last)
+          fail($sformatf(
+               "ch%0d rank%0d session %0d: row store write to row %0d after the last row %0d",
+               c,
+               r,
+               session_num,
+               integer'(ev.addr),
+               cfg_row_last
+               ));
+        else if (integer'(ev.addr) != next_row)
           fail($sformatf(
                "ch%0d rank%0d session %0d: row store write to row %0d, model row %0d",
                c,

@@ -88,6 +88,10 @@ Test                      What it shows
 ``restore``               a return to a trained set point restores it without CBT
 ``restore_full``          every PHY code after a cold start and restore equals the
                           stored set, not the new defaults
+``restore_watchdog``      a restore stopped by the cleanup bound ``WDOG[9]`` fails
+                          with the watchdog code and step 10, takes the defaults
+                          and leaves the stored set and the trained flag alone,
+                          so the next start restores every code again
 ``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
                           READ as the last command before an initialization
 ``edge_unit``             ``pgw_edge`` alone against the reference model on random

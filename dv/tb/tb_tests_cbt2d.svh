@@ -463,7 +463,7 @@ task automatic test_cbt_reset_phase();
   integer phase;
   reg [15:0] addr;
   reg [31:0] v;
-  string  name;
+  string name;
   config_random();
   pick_sp();
   if (!$value$plusargs("phase=%s", name)) name = "sweep";
@@ -484,11 +484,12 @@ task automatic test_cbt_reset_phase();
       addr = PGW_REG_EYE_MAP_BASE + 16'(4 * $urandom_range(0, 1023));
       reg_read(addr, v);
       if (apb.last_waits < 3)
-        fail($sformatf("eye map read 0x%04h during the job with %0d wait states", addr,
-                       apb.last_waits));
+        fail($sformatf(
+             "eye map read 0x%04h during the job with %0d wait states", addr, apb.last_waits));
       addr = eye_rows_addr($urandom_range(0, NUM_CH - 1), $urandom_range(0, ROWS - 1));
       reg_read(addr, v);
-      check_eq($sformatf("row-store read 0x%04h wait states during the job", addr), apb.last_waits, 2);
+      check_eq($sformatf("row-store read 0x%04h wait states during the job", addr), apb.last_waits,
+               2);
     end
     repeat ($urandom_range(0, 4000)) @(negedge clk);
   end
@@ -599,6 +600,107 @@ task automatic test_cbt_eye_stop();
   end
 endtask
 
+// Stop a restore with the cleanup bound, then restore again
+task automatic test_restore_watchdog();
+  integer c;
+  integer r;
+  integer shortest;
+  integer checked;
+  integer distinct;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  config_random();
+  pick_sp();
+  config_list_vref(cfg_sp);
+
+  // Train, then time one restore
+  $display("restore_watchdog: train set point %0d", cfg_sp);
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(cfg_sp, 1'b1);
+  save_results(cfg_sp);
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(cfg_sp);
+  wait_inits();
+  shortest = 32'h7FFF_FFFF;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE after the first restore", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], cfg_sp));
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    $display("ch%0d: restore took %0d DFI clocks (CH_TIME)", c, v);
+    if (integer'(v) < shortest) shortest = integer'(v);
+  end
+
+  // Cut the bound to a third of the shortest restore
+  cfg_wdog[PGW_STEP_CLEANUP] = (shortest / 3 > 0) ? shortest / 3 : 1;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
+  $display("restore_watchdog: restore with WDOG[9] %0d clocks", cfg_wdog[PGW_STEP_CLEANUP]);
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(cfg_sp);
+  wait_inits();
+
+  // Failed with the watchdog code in the restore, defaults in place, store untouched
+  phy_query();
+  expect_defaults();
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses during the restore", pulses.size()));
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE after the stopped restore", c), v, ch_state_value(
+             PGW_OWN_MC,
+             PGW_STEP_IDLE,
+             0,
+             1,
+             1,
+             0,
+             0,
+             PGW_ERR_WATCHDOG,
+             PGW_STEP_RESTORE,
+             trained_sp[c],
+             cfg_sp
+             ));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    $display("ch%0d: CH_STEP_STATUS 0x%08h after the stopped restore", c, v);
+    if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
+    if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+
+      // The earlier restore and this one write the same stored VREF(CA)
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
+               saved_set[c][r][cfg_sp][PGW_SLOT_VREF_CA]);
+    end
+    check_phy_codes(c);
+  end
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+  check_results_saved(cfg_sp, "after the stopped restore");
+
+  // The next start restores again
+  cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
+  $display("restore_watchdog: restore again with the reset bound");
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(cfg_sp);
+  wait_inits();
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses during the restore", pulses.size()));
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE after the second restore", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], cfg_sp));
+  end
+  check_codes_stored(cfg_sp, cfg_default_code, cfg_hv_start, "after the second restore", checked,
+                     distinct);
+  $display(
+      "restore_watchdog: checked %0d PHY codes against the stored set, %0d differ from the defaults",
+      checked, distinct);
+  check_results_saved(cfg_sp, "after the second restore");
+endtask
+
 // Run a test of this file, found is clear when the name is not one of them
 task automatic run_test_cbt2d(input string name, output bit found);
   found = 1'b1;
@@ -610,6 +712,7 @@ task automatic run_test_cbt2d(input string name, output bit found);
     "cbt_island": test_cbt_island();
     "cbt_reset_phase": test_cbt_reset_phase();
     "cbt_eye_stop": test_cbt_eye_stop();
+    "restore_watchdog": test_restore_watchdog();
     default: found = 1'b0;
   endcase
 endtask

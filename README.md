@@ -78,9 +78,9 @@ and `doc/units.rst` (unit behaviour). Software includes `sw/pgw_regs.h`.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| CBT of one CA bit, trained code against the device model's true centre | 70 of 70 searches within 1 tap | within 2 taps for 95% of seeded eyes | `make test`, `cbt_one_bit` rows |
-| CBT result against the C reference model | equal in every search | bit for bit | `make test`, `cbt_one_bit` rows |
-| Cold start plus one-bit CBT of every rank, per channel | 2,692 to 7,864 DFI clocks | (CBT alone at most 400,000 per rank and set point) | `make test`, `CH_TIME` printed by `cbt_one_bit` |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 367 of 368 seeded eyes (elliptical, diamond, flat-topped, 30 taps of CA skew, 5% edge noise) | 95% of seeded eyes | `make test`, `cbt_accuracy` and `skew30` rows |
+| 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
+| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 166,946 to 223,639 DFI clocks at set point 1, 92,531 to 149,030 at set point 0 | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Worst setup slack at 1876 ps, slow corner, large build | +31.5 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +166.7 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Cells and registers, large build | about 135,000 and 24,700 | | `make synth` |
@@ -88,9 +88,8 @@ and `doc/units.rst` (unit behaviour). Software includes `sw/pgw_regs.h`.
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
-clocks at 533 MHz. The training figures above cover one CA bit at one VREF(CA)
-row, so they say nothing yet about the full-training target of 2,000,000
-clocks.
+clocks at 533 MHz. The CBT figures above cover command bus training only, so
+they say nothing yet about the full-training target of 2,000,000 clocks.
 
 ## Known issues
 

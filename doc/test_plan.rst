@@ -151,15 +151,13 @@ the channels' figures.
 Run time
 ~~~~~~~~
 
-The 109 top-level rows that existed then (the Verilator rows and the two
-budget rows at set point 0 aside) were run two at a time on a
-shared 8-core machine whose load average stayed between 40 and 58. They took
-4,358 seconds of wall time in all, the 31 rows of the 2-D tests 1,373 of
-them. The longest rows were the large accuracy rows at 150 to 195 seconds and
-``restore_full`` at up to 780 seconds. Run again at a load average near 26,
-``restore_full`` took 26 seconds, so the figures above are inflated by the
-load several times over. At eight jobs on an idle machine the list is
-expected to take about five minutes, but that figure has not been measured.
+The 111 top-level rows run by the simulator were run two at a time on a shared
+8-core machine whose load average stayed between 23 and 31. They took 2,468
+seconds of wall time in all, and the longest row, a large accuracy row, took
+69 seconds. At eight jobs that is about five minutes if the jobs do not slow
+each other down, which was not measured. An earlier run at a load average
+near 50 took 4,358 seconds for 109 rows, so the figures move with the load.
+The two ``restore_watchdog`` rows, added later, take a few seconds each.
 
 Cover points
 ------------

@@ -142,7 +142,13 @@ Rows                       Build  Eyes   Eyes drawn
                                          of CA skew (design-review finding 7)
 =========================  =====  =====  ======================================
 
-The rows cover 368 eyes, each with 5% edge noise. ``cbt_budget`` trains 64
+The rows cover 368 eyes, each with 5% edge noise. The ``accuracy_edge`` rows,
+a listed known issue, put elliptical eyes only 15% to 25% of the half-height
+(3 to 6 rows) above the first row. There the tie set is cut by the first row,
+the chosen row lands 2 to 3 rows above the true centre, and only 17 of 64
+eyes meet the target. Because ``START`` must equal the VREF(CA) that the
+initial MRW list writes and the sweep cannot go below ``START``, an eye centred
+close to that value is chosen high. ``cbt_budget`` trains 64
 rows with the default table and configuration on every rank of both builds at
 both set points, 20 ranks in all. The four rank-0 jobs of the large build
 queue behind each other, which shows as steps of about 18,800 clocks between

@@ -92,7 +92,9 @@ First review
      - ``cbt_accuracy`` on the review's case (``ellipse60`` rows, elliptical
        eyes 60 taps wide and 32 rows tall) and on elliptical, diamond and
        flat-topped eyes, all with 5% edge noise and every miss printed, both
-       builds.
+       builds. Eyes centred within a few rows of the first swept row are
+       chosen 2 to 3 rows high, because the tie set is cut there
+       (``accuracy_edge`` rows, a listed known issue).
    * - A retrain at 4x refresh stopped refresh for hundreds of microseconds.
      - Medium
      - A warm start issues REFab at the scaled ``tREFI`` between probes and

@@ -693,6 +693,11 @@ when ``L(Rc)`` is 0. With no eye, ``eye_res_no_eye`` is 1,
 With an eye, ``eye_res_no_eye`` is 0, ``eye_res_row`` is ``Rc``,
 ``eye_res_col`` is ``m(Rc)`` and ``eye_res_max`` is ``MAX``.
 
+The engine sees only the rows that the channel wrote. When the eye reaches past
+the first or last written row, the tie set is cut there and ``Rc`` moves
+inward by about half of the cut. Sweep enough rows on both sides of the
+expected centre to keep the tie set whole.
+
 Schedule and length
 ~~~~~~~~~~~~~~~~~~~
 

@@ -8,7 +8,7 @@ import os
 import re
 import sys
 
-MACROS = {"fakeram_256x64"}
+MACROS = {"fakeram_256x64", "fakeram_256x128"}
 PATH_COUNT = 10
 
 
@@ -218,8 +218,8 @@ def main():
         fail(findings, f"latches in the netlist: {latches}")
     if boxes:
         fail(findings, f"cells that no library defines: {boxes}")
-    if not macros:
-        fail(findings, "the RAM macro is missing from the netlist")
+    for cell in sorted(MACROS - set(macros)):
+        fail(findings, f"the RAM macro {cell} is missing from the netlist")
 
     # Count removed register bits by class and unit
     removed = read_text(f"{out}/removed_registers.tsv", findings) or ""

@@ -157,13 +157,12 @@ the channels' figures.
 Run time
 ~~~~~~~~
 
-The 111 top-level rows run by the simulator were run two at a time on a shared
-8-core machine whose load average stayed between 23 and 31. They took 2,468
-seconds of wall time in all, and the longest row, a large accuracy row, took
-69 seconds. At eight jobs that is about five minutes if the jobs do not slow
-each other down, which was not measured. An earlier run at a load average
-near 50 took 4,358 seconds for 109 rows, so the figures move with the load.
-The two ``restore_watchdog`` rows, added later, take a few seconds each.
+The 115 top-level rows run by the simulator were run two at a time on a shared
+8-core machine whose load average stayed between 17 and 22. They took 1,441
+seconds of wall time in all, and the longest row, the large ``skew30`` row,
+took 78 seconds. At eight jobs that is about three minutes if the jobs do not
+slow each other down, which was not measured. Earlier runs at higher loads
+took up to three times as long, so the figures move with the load.
 
 Cover points
 ------------

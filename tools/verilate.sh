@@ -74,7 +74,7 @@ build_cmd=(
 (
   flock 9
   stamp=$model_dir/sources.md5
-  sources=$(find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' \
+  sources=$(find -L rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' \
     -o -name '*.c' -o -name '*.h' -o -name '*.f' \) | sort | xargs cat | md5sum)
   if [ -x "$binary" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$sources" ]; then
     echo "verilate.sh: reusing $binary" >"$model_dir/build.log"

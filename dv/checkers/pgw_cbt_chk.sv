@@ -290,8 +290,9 @@ module pgw_cbt_chk #(
   else $error("pgw_cbt: VREF(CA) load answered without a request");
 
   a_sweep_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> !vload_open && !eye_open)
-  else $error("pgw_cbt: searches ended with a VREF(CA) load or an eye job open");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done |-> !vload_open && !eye_open && !dly_open && !cbt_dly_req_valid)
+  else $error("pgw_cbt: searches ended with a VREF(CA) load, an eye job or a code write open");
 
   // Eye engine handshakes
   a_eye_req_unlocked :

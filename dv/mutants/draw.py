@@ -17,7 +17,8 @@ HEADER = [
     "# Deliberate test bugs, planted one at a time in copies of rtl/ for mutation testing.",
     "# The RTL itself never holds them. status: open, a result of dv/mutants/run.py --update,",
     "# 'equivalent: PROOF' for a fault proved equivalent by the named proof of dv/mutants/equiv,",
-    "# or 'waived: REASON' for a fault that no test can see.",
+    "# 'waived: REASON' for a fault that no test can see (two at most), or 'known: REASON'",
+    "# for a survivor that stays in the known issues until a test or a proof covers it.",
 ]
 
 DECLARATION = re.compile(

@@ -253,42 +253,135 @@ step is aborted and cleaned up, and the sequence above starts over at step 2.
 Update windows
 --------------
 
-Drift tracking asks for an update window when its period expires. The current
-release does not contain tracking, so ``mc_dfi_phyupd_req`` and
-``mc_dfi_ctrlupd_ack`` stay low and a ``mc_dfi_ctrlupd_req`` is never
-acknowledged, which the DFI allows. The ownership state machine already has
-the UPD state, the phyupd handshake with its withdrawal, and the blackout
-meter. The rules below bind the complete block.
+Drift tracking (``pgw_trk``) asks for an update window when its period
+expires, or at once when a code has not yet reached its target. This section
+gives how a channel gets a window and how it ends one. The program that runs
+inside the window is given in the unit specification.
 
-A channel first asks the stagger arbiter, which grants one channel at a time
-and lets it keep the grant from its request to its release.
+Getting the grant
+~~~~~~~~~~~~~~~~~
 
-* If the controller raises ``mc_dfi_ctrlupd_req`` while the channel has an
-  update due and the grant, no phyupd request of the channel is pending and
-  the window program fits (below), the block raises ``mc_dfi_ctrlupd_ack`` and
-  uses that window. It never acknowledges a ctrlupd while its own phyupd
-  request is pending.
-* Otherwise the block raises ``mc_dfi_phyupd_req`` with type 2'b00 (the
-  DRAM-access type) and holds it until ``mc_dfi_phyupd_ack``. The controller
-  must precharge all banks before it acknowledges. The request and the
-  acknowledge both stay high until the block releases the window.
-* If ``T_PHYUPD_RESP`` clocks pass without an acknowledge, the block lowers the
-  request, sets the protocol error interrupt, passes the grant on and asks
-  again later. An acknowledge that arrives while no request is up is ignored
-  and sets the protocol error interrupt.
+A channel asks the stagger arbiter for the grant while it is in MC, has an
+update due, runs no back-off and sees ``mc_dfi_init_start`` low. It keeps
+asking while its phyupd request is up, while it checks a ctrlupd request and
+while it is in UPD. It does not ask in the clock after a release, so a waiting
+channel gets the grant before the same channel takes a second window.
 
-A window lasts from the acknowledge (the block's for ctrlupd, the
-controller's for phyupd) to the release. At the acknowledge the block reads
-how long its class gaps still hold the first command of the window. If that
-wait plus the program's worst-case length exceeds ``BLACKOUT_LIMIT``, the
-block releases at once without a command and asks again after a back-off.
-Before it releases a window, the block waits until every class gap of its
-last command has expired and its reads have returned, so any controller
-command is legal in the first clock after the release.
+The arbiter grants one channel at a time. It picks the first asking channel at
+or after a rotating pointer, which is channel 0 after reset, and moves the
+pointer past each new winner. The winner keeps the grant for as long as it
+asks. No two channels are therefore ever in UPD in the same clock, and another
+channel waits at most ``T_PHYUPD_RESP`` clocks plus one window for each
+channel ahead of it.
 
-The blackout meter counts the clocks of every UPD window. It keeps the longest
-window of each channel and the number of windows, and flags a window longer than
-``BLACKOUT_LIMIT``.
+In the first clock in which a channel holds the grant, it takes one of two
+paths.
+
+* If ``mc_dfi_ctrlupd_req`` is high, the block checks the fit (below). When the
+  program fits and ``mc_dfi_ctrlupd_req`` has stayed high, the block raises
+  ``mc_dfi_ctrlupd_ack`` three clocks after that first clock and the channel
+  enters UPD in the same clock. Otherwise the block leaves the request
+  unacknowledged, which the DFI allows, counts the refusal in
+  ``CH_UPD.NO_FIT`` and starts the back-off.
+* Otherwise the block raises ``mc_dfi_phyupd_req`` with ``mc_dfi_phyupd_type``
+  2'b00 (the DRAM-access type) in the next clock.
+
+A ctrlupd request is never acknowledged while the channel has no update due,
+while it does not hold the grant or while its own phyupd request is up.
+
+The phyupd request
+~~~~~~~~~~~~~~~~~~
+
+The controller must precharge all banks before it acknowledges. An
+acknowledge that the block samples in any clock in which
+``mc_dfi_phyupd_req`` is high grants the window, and the channel is in UPD
+from the next clock. The request stays high until the release.
+
+If ``T_PHYUPD_RESP`` clocks with the request high pass without an acknowledge,
+the request falls in the next clock. This withdrawal sets the channel's
+protocol error interrupt, counts in ``CH_UPD.TIMEOUTS``, gives the grant up
+and starts the back-off. ``T_PHYUPD_RESP`` = 0 acts as 1.
+
+A rising edge of ``mc_dfi_phyupd_ack`` in a clock in which the request is low
+is a late acknowledge. The block ignores it, sets the protocol error interrupt
+and counts it in ``CH_UPD.LATE_ACKS``. An acknowledge that rises in the clock
+of the withdrawal is late in this sense.
+
+The fit check
+~~~~~~~~~~~~~
+
+With its request ``pgw_trk`` reports ``W``, the worst-case length of its next
+program: the clocks from the clock in which it gets the engines to the last
+clock of the window, when no class gap of the controller holds its first
+command. Let ``E`` be the first clock of the window (the first clock in UPD).
+For every command that has appeared on the PHY side up to and including clock
+``E``, take its clock plus the class gap of its class (see the command engine
+in the unit specification) minus ``E``. ``G`` is the largest of these values,
+or 0 when none is positive. The program fits when
+
+   ``max(G, 3) + W <= BLACKOUT_LIMIT``
+
+A phyupd window is checked in clock ``E+2``. When the program fits,
+``pgw_trk`` gets the engines in clock ``E+3``. When it does not fit, the block
+issues no command and releases in clock ``E+3``, so the window lasts four
+clocks. It then counts the window in ``CH_UPD.NO_FIT`` and starts the
+back-off.
+
+A ctrlupd request is checked before it is acknowledged, and ``pgw_trk`` gets
+the engines in clock ``E``, the clock in which the acknowledge rises. The
+controller must send no command from the clock in which it raises
+``mc_dfi_ctrlupd_req`` until the window ends, so ``G`` covers its last
+command.
+
+The release
+~~~~~~~~~~~
+
+After ``pgw_trk`` reports its program done, the block releases in the first
+later clock ``c`` in which every response of its own commands has returned and
+a command on the PHY side in clock ``c+2`` would keep every class gap of the
+block's commands. A window in which the block issued no command releases in
+the first clock after the program's end. The channel is in UPD from ``E`` to
+``c``. In clock ``c+1`` the phyupd request or the ctrlupd acknowledge falls and
+the channel is in MC, so the controller's first command reaches the PHY in
+clock ``c+2`` and every controller command is legal there.
+
+The block holds ``mc_dfi_ctrlupd_ack`` high from ``E`` to ``c`` whatever
+``mc_dfi_ctrlupd_req`` does in that time. The controller keeps
+``mc_dfi_ctrlupd_req`` high until the acknowledge falls.
+
+Back-off
+~~~~~~~~
+
+A back-off lasts ``UPD_CFG.BACKOFF`` clocks and starts in the clock after a
+withdrawal, after a release without a fit, or after the check that refused a
+ctrlupd request. While it runs, the channel does not ask for the grant. An
+accepted initialization ends it.
+
+Blackout meter
+~~~~~~~~~~~~~~
+
+The meter counts the clocks in which the channel is in UPD, from ``E`` to
+``c``. For a phyupd window these are the clocks from the one after the
+acknowledge to the last one with ``mc_dfi_phyupd_req`` high, and for a ctrlupd
+window the clocks with ``mc_dfi_ctrlupd_ack`` high. The meter keeps the
+longest window of each channel in ``CH_BLACKOUT`` (255 for any longer window)
+and the number of windows, and sets the over flag when a window lasts more
+than ``BLACKOUT_LIMIT`` clocks. A window released after a failed fit is
+counted as well.
+
+Stops
+~~~~~
+
+When ``mc_dfi_init_start`` rises, tracking stops at once. A pending phyupd
+request and a running ctrlupd check are dropped when the initialization is
+accepted, without a protocol error. Inside a window the engine takes no new
+command while ``mc_dfi_init_start`` is high. The commands in flight finish, and
+the channel enters INIT as soon as no response is owed, which ends the window.
+A software abort does not end a window, because a window is not a training
+step.
+
+The gather phase of a set-point change, which also stops tracking, is not in
+the current release.
 
 Registers
 ---------
@@ -336,7 +429,7 @@ Offset      Name                Access  Reset           Fields
                                                         [16+C-1:16] retrain request,
                                                         [24+C-1:24] protocol error
 0x0014      ``IRQ_MASK``        RW      0               same bits, 1 enables the interrupt
-0x0018      ``STEP_EN``         RW      0x003           [8:0] one enable per training step
+0x0018      ``STEP_EN``         RW      0x103           [8:0] one enable per training step
 0x001C      ``TRIAL_CFG``       RW      0x00403888      [3:0] ``TRIALS`` (N), [7:4] ``THRESH`` (T),
                                                         [11:8] ``COARSE`` (S), [14:12] ``HYST`` (k),
                                                         [23:16] ``BOUND`` (B)
@@ -351,6 +444,8 @@ Offset      Name                Access  Reset           Fields
 0x0038      ``DEFAULT_CODE``    RW      0x40            [6:0] default for every delay code
 0x003C      ``BLACKOUT_LIMIT``  RW      0x40            [7:0] longest allowed window in clocks
 0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
+0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
+                                                        asks for the grant again
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
                                                         (0 to 8), ``i`` = 9 for cleanup
 0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
@@ -360,6 +455,9 @@ Offset      Name                Access  Reset           Fields
 0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
 0x0110+32c  ``CH_EDGE[c]``      RO      0               last CBT search: [6:0] left, [14:8] right,
                                                         [22:16] centre, [27:24] status flags
+0x011C+32c  ``CH_UPD[c]``       RO      0               [7:0] ``TIMEOUTS``, [15:8] ``LATE_ACKS``,
+                                                        [23:16] ``NO_FIT``, [31:24] ``CTRLUPD``,
+                                                        each saturating at 255
 0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
 0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
 ==========  ==================  ======  ==============  =============================================
@@ -370,8 +468,15 @@ initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
 software clears it. Bits of ``STEP_EN`` for steps that the current release does
 not build always read as zero and are reported as disabled, and writes to them
-are ignored, so the register resets to 0x003 (0x1FF once every step is
+are ignored, so the register resets to 0x103 (0x1FF once every step is
 built).
+
+``UPD_CFG.BACKOFF`` is read when a back-off starts and can be written at any
+time. ``CH_UPD`` counts, per channel, the phyupd requests withdrawn after
+``T_PHYUPD_RESP`` (``TIMEOUTS``), the late acknowledges (``LATE_ACKS``), the
+windows released and the ctrlupd requests refused because the program did not
+fit (``NO_FIT``), and the ctrlupd windows taken (``CTRLUPD``). Reset clears the
+counts.
 
 The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
 walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must
@@ -387,7 +492,8 @@ block last wrote or, before any write, ``START``.
 Bits       Name             Meaning
 =========  ===============  ===========================================================
 [1:0]      ``OWN``          ownership state: 0 RESET, 1 INIT, 2 MC, 3 UPD
-[7:4]      ``STEP``         running step, 15 when idle
+[7:4]      ``STEP``         running step, 9 cleanup, 10 restore, 11 re-acquire,
+                            15 when idle
 [8]        ``BUSY``         training, restoring or initializing
 [9]        ``DONE``         the last initialization completed
 [10]       ``FAILED``       the last initialization failed a step
@@ -596,13 +702,27 @@ restore reads of the results store             channels, one request per clock. 
                                                and the order among channels is free
 Two channels ask for the eye engine            Round-robin, one job at a time (eye engine
                                                not in the current release)
-Two channels ask for the stagger grant in      The lower channel number wins in that clock,
-one clock                                      then the grant rotates (tracking not in the
-                                               current release)
+Two or more channels ask for the stagger       The first of them at or after the rotating
+grant in one clock                             pointer wins (the lowest number after reset),
+                                               and the pointer moves past it. The others
+                                               keep asking
 ``mc_dfi_ctrlupd_req`` while the channel's     Not acknowledged. The channel keeps its own
-own phyupd request is pending                  request
-``mc_dfi_init_start`` during an update         The window's command in flight finishes,
-window                                         the window ends, then INIT starts
+own phyupd request is pending                  request until the acknowledge or the timeout
+``mc_dfi_ctrlupd_req`` and the grant in the    The ctrlupd request is checked for the fit
+same clock, no phyupd request pending          and no phyupd request is raised
+``mc_dfi_ctrlupd_req`` with no update due      Not acknowledged
+``mc_dfi_phyupd_ack`` in the clock in which    The acknowledge grants the window
+the request has been high for
+``T_PHYUPD_RESP`` clocks
+``mc_dfi_phyupd_ack`` rising in the clock of   Ignored as a late acknowledge, with the
+the withdrawal or later                        protocol error interrupt and a count in
+                                               ``CH_UPD.LATE_ACKS``
+``mc_dfi_init_start`` while a phyupd request   The initialization is accepted and the
+is pending                                     request falls, with no protocol error
+``mc_dfi_init_start`` during an update         Tracking stops at once. The window's commands
+window                                         in flight finish, the window ends, then INIT
+                                               starts
+Software abort during an update window         Ignored. The window runs to its release
 ``mc_dfi_init_start`` during a step            The step is aborted with cleanup, then the
                                                sequence restarts
 Software abort in the same clock as the        The step's completion wins and the abort is

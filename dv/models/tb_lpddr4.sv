@@ -395,17 +395,57 @@ module tb_lpddr4 #(
     vref_lanes_prev = lanes;
   endfunction
 
-  function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t);
+  function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t,
+                                     bit is_cal = 1'b0);
     tb_read_t entry;
     entry.rank = RANK;
     entry.cycle = st.cycle;
     entry.t = t;
     entry.is_mrr = is_mrr;
+    entry.is_cal = is_cal;
     entry.value = value;
     entry.bank = bank;
     entry.row = row;
     entry.col = col;
     st.reads.push_back(entry);
+  endfunction
+
+  // Start a DQS oscillator run, timed by F_OSC_RUNTIME in units of 16 CK, or open-ended at zero
+  function automatic void osc_start(longint t);
+    int runtime;
+    st.osc_update(t);
+    runtime = st.field(st.fsp_wr(), F_OSC_RUNTIME);
+    st.osc_running = 1'b1;
+    st.osc_start_t = t;
+    st.osc_end_t = (runtime == 0) ? -1 : t + 16 * longint'(runtime);
+    st.osc_runs++;
+    trk_event(CH, RANK, EV_OSC_START, 0, st.cycle);
+  endfunction
+
+  // Stop an open-ended run and latch its count, a stop of a timed run latches it early
+  function automatic void osc_stop(longint t);
+    st.osc_update(t);
+    if (st.osc_running) begin
+      st.osc_latch($realtime);
+    end
+  endfunction
+
+  // Flag a count read while a run is still going, which returns the previous count
+  function automatic void osc_read(int ma, longint t);
+    st.osc_update(t);
+    st.osc_reads++;
+    if (st.osc_running) begin
+      if (st.osc_end_t < 0) begin
+        st.violation("OSC", $sformatf("MR%0d read while an open-ended oscillator run is going", ma));
+      end else begin
+        st.violation("OSC", $sformatf(
+                     "MR%0d read %0d CK after the oscillator start, %0d CK before the run ends",
+                     ma,
+                     t - st.osc_start_t,
+                     st.osc_end_t - t
+                     ));
+      end
+    end
   endfunction
 
   // Check the gaps before a command
@@ -481,12 +521,34 @@ module tb_lpddr4 #(
         t_mrw = t;
       end
       P_MRR1: begin
-        push_read(1'b1, st.mr_read(int'(a2)), 0, 0, 0, t);
+        ma = int'(a2);
+        if (ma == tbl_field_ma(F_OSC_LSB) || ma == tbl_field_ma(F_OSC_MSB)) begin
+          osc_read(ma, t);
+        end
+        push_read(1'b1, st.mr_read(ma), 0, 0, 0, t);
+        if (ma == tbl_field_ma(F_OSC_LSB)) begin
+          trk_event(CH, RANK, EV_OSC_LSB, st.mr_read(ma), st.cycle);
+        end else if (ma == tbl_field_ma(F_OSC_MSB)) begin
+          trk_event(CH, RANK, EV_OSC_MSB, st.mr_read(ma), st.cycle);
+        end else if (ma == tbl_field_ma(F_REF_RATE)) begin
+          trk_event(CH, RANK, EV_MR4, st.mr_read(ma), st.cycle);
+        end
         t_mrr = t;
       end
       P_MPC: begin
         if (op == tbl_mpc(MPC_ZQ_START)) begin
           t_zq_start = t;
+        end
+        if (op == tbl_mpc(MPC_OSC_START)) begin
+          osc_start(t);
+        end
+        if (op == tbl_mpc(MPC_OSC_STOP)) begin
+          osc_stop(t);
+        end
+        if (op == tbl_mpc(MPC_RD_DQCAL) || op == tbl_mpc(MPC_RD_FIFO)) begin
+          push_read(1'b0, st.mr_read(tbl_field_ma(F_RDQ_PAT0)) | (st.mr_read(tbl_field_ma(F_RDQ_PAT1)) << 8),
+                    st.mr_read(tbl_field_ma(F_RDQ_INV0)) | (st.mr_read(tbl_field_ma(F_RDQ_INV1)) << 8), 0, 0,
+                    t, 1'b1);
         end
         if (zq_latch) begin
           t_zq_latch = t;
@@ -691,6 +753,7 @@ module tb_lpddr4 #(
       if (st.in_reset) begin
         leave_reset(t0);
       end
+      st.osc_update(t0);
       watch_vref_lanes(t0);
       if (train_dqs[tbl_vref_strobe_byte()] && st.cbt && !cke[0]) begin
         strobe(t0);

@@ -34,8 +34,8 @@ module tb_phy #(
     input  wire [           1:0] train_dqs,
     output wire [          15:0] dq_sample,
     output wire [           1:0] gate_dqs,
-    output wire [NUM_RANK*2-1:0] trk_dqs,
-    output wire                  trk_valid
+    output reg  [NUM_RANK*2-1:0] trk_dqs,
+    output reg                   trk_valid
 );
 
   import tb_pkg::*;
@@ -127,8 +127,21 @@ module tb_phy #(
 
   assign dq_sample = (train_dq_oe & train_dq) | (~train_dq_oe & dev_level);
   assign gate_dqs  = 2'b00;
-  assign trk_dqs   = '0;
-  assign trk_valid = 1'b0;
+
+  // Tracking sampler position of a rank and byte in taps
+  function automatic int sampler_position(int rank, int y);
+    int sp;
+    sp = dev_get(CH, 0).sp;
+    return int'(gate_coarse[(rank*2+y)*4+:4]) * tbl_timing(sp, T_TAPS_PER_CK) +
+        int'(trk_code[(rank*2+y)*7+:7]);
+  endfunction
+
+  // Level of the tracking sampler, high once its position is past the read DQS edge
+  function automatic bit sampler_level(int rank, int y);
+    return real'(sampler_position(rank, y)) > dev_get(CH, rank).rdqs_edge(y);
+  endfunction
+
+  int trk_sample_count[NUM_RANK];
 
   function automatic void phy_violation(string rule, string detail);
     phy_errors++;
@@ -174,6 +187,11 @@ module tb_phy #(
     dfi_rddata = '0;
     dfi_rddata_dbi = '0;
     dfi_rddata_valid = '0;
+    trk_dqs = '0;
+    trk_valid = 1'b0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      trk_sample_count[r] = 0;
+    end
     for (int r = 0; r < NUM_RANK; r++) begin
       void'(dev_get(CH, r));
     end
@@ -209,6 +227,7 @@ module tb_phy #(
     // Fill the phases that are due
     data  = '0;
     valid = '0;
+    trk_valid <= 1'b0;
     while (rd_slots.size() > 0 && rd_slots[0].due <= cycle) begin
       rd_slot_t slot;
       slot = rd_slots.pop_front();
@@ -216,6 +235,19 @@ module tb_phy #(
       if (!burst_valid || burst_used == 4) begin
         burst_valid = next_burst(slot.cycle);
         burst_used  = 0;
+
+        // Sample DQS of every byte of the burst's rank with the first phase of a calibration burst
+        if (burst_valid && burst.is_cal) begin
+          logic [NUM_RANK*2-1:0] levels;
+          levels = '0;
+          for (int y = 0; y < 2; y++) begin
+            levels[burst.rank*2+y] = sampler_level(burst.rank, y);
+          end
+          trk_dqs <= levels;
+          trk_valid <= 1'b1;
+          trk_sample_count[burst.rank]++;
+          trk_event(CH, burst.rank, EV_SAMPLE, int'(levels[burst.rank*2+:2]), cycle);
+        end
       end
       if (!burst_valid) begin
         phy_violation("READ", $sformatf(
@@ -226,6 +258,8 @@ module tb_phy #(
         logic [15:0] word;
         if (burst.is_mrr) begin
           word = {8'h00, burst.value[7:0]};
+        end else if (burst.is_cal) begin
+          word = tb_cal_word(burst.value, burst.bank, 2 * burst_used + j);
         end else begin
           word = tb_read_word(CH, burst.rank, burst.bank, burst.row, burst.col, 2 * burst_used + j);
         end
@@ -359,6 +393,71 @@ module tb_phy #(
 
   function automatic int get_sp();
     return dev(0).sp;
+  endfunction
+
+  // Tracking API
+
+  function automatic void set_trk_rate(int rank, int y, real taps_per_us);
+    dev(rank).set_trk_rate(y, taps_per_us);
+  endfunction
+
+  function automatic void step_trk(int rank, int y, real taps);
+    dev(rank).step_trk(y, taps);
+  endfunction
+
+  function automatic real trk_drift(int rank, int y);
+    return dev(rank).drift_now(y);
+  endfunction
+
+  function automatic void set_rdqs_edge(int rank, int y, real position);
+    tb_dev_state st;
+    st = dev(rank);
+    st.rdqs_edge0[y] = position - st.drift_now(y);
+  endfunction
+
+  function automatic real rdqs_edge(int rank, int y);
+    return dev(rank).rdqs_edge(y);
+  endfunction
+
+  function automatic void set_wdq_centre(int rank, int lane, real centre);
+    tb_dev_state st;
+    st = dev(rank);
+    st.wdq_centre0[lane] = centre - st.drift_now((lane < 16) ? lane / 8 : lane - 16);
+  endfunction
+
+  function automatic real wdq_centre(int rank, int lane);
+    return dev(rank).wdq_centre(lane);
+  endfunction
+
+  function automatic void set_osc(int rank, int base, real counts_per_tap);
+    tb_dev_state st;
+    st = dev(rank);
+    st.osc_base = base;
+    st.osc_per_tap = counts_per_tap;
+  endfunction
+
+  function automatic int osc_now(int rank);
+    return dev(rank).osc_value($realtime);
+  endfunction
+
+  function automatic int osc_runs(int rank);
+    return dev(rank).osc_runs;
+  endfunction
+
+  function automatic int osc_reads(int rank);
+    return dev(rank).osc_reads;
+  endfunction
+
+  function automatic void set_ref_rate(int rank, int value);
+    dev(rank).set_ref_rate(value);
+  endfunction
+
+  function automatic int trk_samples(int rank);
+    return trk_sample_count[rank];
+  endfunction
+
+  function automatic int trk_position(int rank, int y);
+    return sampler_position(rank, y);
   endfunction
 
 endmodule

@@ -15,6 +15,8 @@ package tb_pkg;
   localparam int EYE_BITS = 7;
   localparam int EYE_CS = 6;
   localparam int TAP_MAX = 127;
+  localparam int BYTES = 2;
+  localparam int LANES = 18;
 
   // Table blocks
   localparam int TBL_TIMING_STRIDE = 'h20;
@@ -60,6 +62,7 @@ package tb_pkg;
   localparam int T_PRE_GAP = 26;
   localparam int T_MPC = 27;
   localparam int T_PHYUPD_RESP = 28;
+  localparam int T_TAPS_PER_CK = 29;
 
   // Field descriptors
   localparam int F_CBT = 0;
@@ -69,6 +72,14 @@ package tb_pkg;
   localparam int F_WRLEV = 4;
   localparam int F_VREF_CA = 5;
   localparam int F_VREF_DQ = 6;
+  localparam int F_OSC_LSB = 7;
+  localparam int F_OSC_MSB = 8;
+  localparam int F_REF_RATE = 9;
+  localparam int F_RDQ_PAT0 = 10;
+  localparam int F_RDQ_PAT1 = 11;
+  localparam int F_RDQ_INV0 = 12;
+  localparam int F_RDQ_INV1 = 13;
+  localparam int F_OSC_RUNTIME = 14;
 
   // MPC operands
   localparam int MPC_ZQ_START = 0;
@@ -106,11 +117,48 @@ package tb_pkg;
     longint cycle;
     longint t;
     bit is_mrr;
+    bit is_cal;
     int value;
     int bank;
     int row;
     int col;
   } tb_read_t;
+
+  // Tracking events seen by the models, in order, for the reference model
+  localparam int EV_OSC_LSB = 0;
+  localparam int EV_OSC_MSB = 1;
+  localparam int EV_MR4 = 2;
+  localparam int EV_SAMPLE = 3;
+  localparam int EV_OSC_START = 4;
+
+  typedef struct {
+    int ch;
+    int rank;
+    int kind;
+    int value;
+    longint cycle;
+  } trk_event_t;
+
+  trk_event_t trk_events[$];
+
+  function automatic void trk_event(int ch, int rank, int kind, int value, longint cycle);
+    trk_event_t e;
+    e.ch = ch;
+    e.rank = rank;
+    e.kind = kind;
+    e.value = value;
+    e.cycle = cycle;
+    trk_events.push_back(e);
+  endfunction
+
+  // Data of a read DQ calibration burst: pattern bit of the beat, inverted per DQ
+  function automatic logic [15:0] tb_cal_word(int pattern, int invert, int beat);
+    logic [15:0] word;
+    for (int d = 0; d < 16; d++) begin
+      word[d] = pattern[beat&15] ^ invert[d];
+    end
+    return word;
+  endfunction
 
   // Violations over every model
   int unsigned model_errors;
@@ -394,6 +442,26 @@ package tb_pkg;
     // Read bursts decoded and not yet returned
     tb_read_t reads[$];
 
+    // Drift of the DQS tree per byte, in taps, and the true positions at zero drift
+    real trk_d0[BYTES];
+    real trk_rate[BYTES];
+    real trk_tref[BYTES];
+    real rdqs_edge0[BYTES];
+    real wdq_centre0[LANES];
+
+    // DQS interval oscillator, times in CK phases
+    int osc_base;
+    real osc_per_tap;
+    bit osc_running;
+    longint osc_start_t;
+    longint osc_end_t;
+    int osc_count;
+    int osc_runs;
+    int osc_reads;
+
+    // Refresh-rate field of MR4, which follows the temperature
+    int ref_rate = 3;
+
     function new(int ch_index, int rank_index);
       int  guard_code;
       real drift;
@@ -428,6 +496,101 @@ package tb_pkg;
       in_reset = 1'b0;
       cycle = 0;
       errors = 0;
+      draw_tracking(guard_code);
+    endfunction
+
+    // Draw the read DQS edges and the oscillator near the reset code, with no drift
+    function void draw_tracking(int guard_code);
+      for (int y = 0; y < BYTES; y++) begin
+        trk_d0[y] = 0.0;
+        trk_rate[y] = 0.0;
+        trk_tref[y] = 0.0;
+        rdqs_edge0[y] = real'(guard_code + rand_range(1'b0, -6, 6)) + 0.5;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        wdq_centre0[l] = real'(guard_code);
+      end
+      osc_base = rand_range(1'b0, 600, 1400);
+      osc_per_tap = 4.0;
+      osc_running = 1'b0;
+      osc_start_t = 0;
+      osc_end_t = 0;
+      osc_count = 0;
+      osc_runs = 0;
+      osc_reads = 0;
+    endfunction
+
+    // Drift of one byte at a time in ns
+    function real drift_at(int y, real t_ns);
+      return trk_d0[y] + trk_rate[y] * (t_ns - trk_tref[y]) / 1000.0;
+    endfunction
+
+    function real drift_now(int y);
+      return drift_at(y, $realtime);
+    endfunction
+
+    // Change the drift rate, the drift continuing from where it is now
+    function void set_trk_rate(int y, real taps_per_us);
+      trk_d0[y] = drift_now(y);
+      trk_tref[y] = $realtime;
+      trk_rate[y] = taps_per_us;
+    endfunction
+
+    // Jump the drift by a number of taps now
+    function void step_trk(int y, real taps);
+      trk_d0[y] = drift_now(y) + taps;
+      trk_tref[y] = $realtime;
+    endfunction
+
+    // Read DQS edge now, in taps of the tracking sampler's combined position
+    function real rdqs_edge(int y);
+      return rdqs_edge0[y] + drift_now(y);
+    endfunction
+
+    // Write DQ eye centre now, lanes 16 and 17 being DBI0 and DBI1
+    function real wdq_centre(int l);
+      int y;
+      y = (l < 16) ? l / 8 : l - 16;
+      return wdq_centre0[l] + drift_now(y);
+    endfunction
+
+    // Oscillator count of a run ending at a time, falling as the DQS tree slows
+    function int osc_value(real t_ns);
+      real d;
+      real v;
+      d = (drift_at(0, t_ns) + drift_at(1, t_ns)) / 2.0;
+      v = real'(osc_base) - d * osc_per_tap;
+      if (v < 0.0) begin
+        return 0;
+      end
+      if (v > 65535.0) begin
+        return 65535;
+      end
+      return int'($floor(v + 0.5));
+    endfunction
+
+    // Latch the count of a run whose time is up into the count registers
+    function void osc_update(longint t);
+      if (osc_running && osc_end_t >= 0 && t >= osc_end_t) begin
+        osc_latch($realtime);
+      end
+    endfunction
+
+    function void osc_latch(real t_ns);
+      osc_count = osc_value(t_ns);
+      osc_running = 1'b0;
+      for (int f = 0; f < 2; f++) begin
+        set_field(f, F_OSC_LSB, osc_count & 'hFF);
+        set_field(f, F_OSC_MSB, (osc_count >> 8) & 'hFF);
+      end
+    endfunction
+
+    // Set the refresh-rate field of MR4 in both copies, kept across a device reset
+    function void set_ref_rate(int value);
+      ref_rate = value;
+      for (int f = 0; f < 2; f++) begin
+        set_field(f, F_REF_RATE, value);
+      end
     endfunction
 
     // Draw from the eye stream or the noise stream, splitmix64
@@ -646,8 +809,10 @@ package tb_pkg;
         end
         set_field(f, F_VREF_CA, vref_default);
         set_field(f, F_VREF_DQ, VREF_DEFAULT);
+        set_field(f, F_REF_RATE, ref_rate);
       end
       vref_pending = 1'b0;
+      osc_running = 1'b0;
     endfunction
 
     // Move a latched VREF(CA) into the FSP_WR copy once its time has come

@@ -12,7 +12,10 @@ Engine ownership
 
 Inside a channel, the sequencer ``pgw_seq`` grants the channel's engines to one
 step unit at a time: itself (device initialization, restore and the reset
-fallback) or ``pgw_cbt``. The engines are the command port of ``pgw_dfi``, the
+fallback), ``pgw_cbt`` or ``pgw_trk`` (the oscillator baseline and the
+re-acquire after a restore). Inside an update window ``pgw_trk`` holds the
+engines from the clock in which ``pgw_dfi`` hands them over until it reports
+that it holds them no longer, while the sequencer is idle. The engines are the command port of ``pgw_dfi``, the
 probe port between ``pgw_edge`` and the owner, and the write and apply port of
 ``pgw_dly``. ``pgw_chan`` routes each engine port to the owner named by
 ``pgw_seq`` and holds every other unit's requests off. The owner changes only
@@ -23,7 +26,8 @@ Command engine (pgw_dfi)
 
 The owner sends commands on a valid/ready port. An owner may withdraw a
 ``WAIT`` that has not been accepted, and holds every other command until it is
-accepted. Each command has an operation, a rank, a mode-register address or MPC
+accepted. While ``mc_dfi_init_start`` is high the engine accepts nothing, and
+an owner may then withdraw any command. Each command has an operation, a rank, a mode-register address or MPC
 operand, data, a CA pattern and a wait index. The engine issues every command
 in one DFI clock, in the clock after it is accepted, on all four phases as
 below. ``CS`` is raised for the addressed rank only. Phases not listed carry
@@ -216,8 +220,8 @@ Sequencer (pgw_seq)
 -------------------
 
 The sequencer starts when ``pgw_dfi`` reports an accepted initialization whose
-``mc_dfi_init_start`` has fallen. It samples the configuration, records the set
-point and takes these steps.
+``mc_dfi_init_start`` has fallen and ``pgw_trk`` no longer holds the engines.
+It samples the configuration, records the set point and takes these steps.
 
 1. Device initialization, on a cold start only: ``RST_LO``, wait ``T_INIT1``,
    ``RST_HI``, wait ``T_INIT3``, ``CKE_HI`` on every rank, wait ``T_INIT5``. Then
@@ -228,9 +232,14 @@ point and takes these steps.
 2. If the set point is trained and ``RETRAIN`` was not set: restore. For each
    rank, slots 0 to 53 are read from the results store into the shadow
    registers and applied, then VREF(CA) and VREF(DQ) are written to the rank's
-   devices as field writes with the stored codes. Then go to step 5.
-3. Training: the enabled and built steps 1 to 8 in order, command bus training
-   for rank 0 and then rank 1. A step that fails (watchdog, no pass, bound, no
+   devices as field writes with the stored codes. If ``STEP_EN[8]`` is set,
+   ``pgw_trk`` then re-acquires the set point as step 11 for rank 0 and then
+   rank 1, under the watchdog ``WDOG[8]`` and with the same retries as a
+   training step. Then go to step 5.
+   A re-acquire that still fails ends the run as failed with the failed step
+   8 and keeps the codes that its cleanup left.
+3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
+   then rank 1. ``pgw_cbt`` runs step 1 and ``pgw_trk`` step 8. A step that fails (watchdog, no pass, bound, no
    eye) is cleaned up and tried again up to ``RETRY_CFG`` times. A step that
    still fails, or a software abort, ends the training as failed.
 4. On success, the result set of every rank (slots 0 to 53 from

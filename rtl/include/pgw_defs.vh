@@ -105,6 +105,7 @@ localparam [3:0] PGW_STEP_WVREF = 4'd7;
 localparam [3:0] PGW_STEP_OSC = 4'd8;
 localparam [3:0] PGW_STEP_CLEANUP = 4'd9;
 localparam [3:0] PGW_STEP_RESTORE = 4'd10;
+localparam [3:0] PGW_STEP_REACQ = 4'd11;
 localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 
@@ -175,3 +176,5 @@ localparam [2:0] PGW_DLY_APPLY_LIMIT = 3'd2;
 localparam [2:0] PGW_DLY_SNAPSHOT = 3'd3;
 localparam [2:0] PGW_DLY_RESTORE = 3'd4;
 localparam [2:0] PGW_DLY_DEFAULTS = 3'd5;
+localparam [2:0] PGW_DLY_TRACK = 3'd6;
+localparam [2:0] PGW_DLY_MARK = 3'd7;

@@ -42,6 +42,7 @@ localparam [4:0] PGW_T_PRE_GAP = 5'd26;
 localparam [4:0] PGW_T_MPC = 5'd27;
 localparam [4:0] PGW_T_PHYUPD_RESP = 5'd28;
 localparam [4:0] PGW_T_TAPS_PER_CK = 5'd29;
+localparam [4:0] PGW_T_OSC_RUN = 5'd30;
 localparam [4:0] PGW_T_NONE = 5'd31;
 
 // Mode-register field descriptors
@@ -90,6 +91,9 @@ localparam integer PGW_TBL_LANE_VREF_STROBE = 'h9E;
 localparam integer PGW_TBL_LANE_WLFB0 = 'h9F;
 localparam integer PGW_TBL_LANE_WLFB1 = 'hA0;
 localparam integer PGW_LANE_IDX_W = 4;
+
+// Tracking entries
+localparam integer PGW_TBL_F_TEMP = 'hA4;
 
 // MPC operands
 localparam integer PGW_TBL_MPC_ZQ_START = 'hA8;

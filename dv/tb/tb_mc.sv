@@ -60,7 +60,18 @@ module tb_mc #(
     output wire [31:0] mc_cmd_count,
     output wire [31:0] reset_cmd_count,
     output wire [31:0] rd_phase_count,
-    output wire [31:0] ctrlupd_count
+    output wire [31:0] ctrlupd_count,
+
+    // Update window control from the test
+    input wire [ 1:0] pre_ack_cmd,
+    input wire [15:0] ctrlupd_hold,
+    input wire        late_ack_en,
+
+    // Update window status to the test
+    output wire [31:0] phyupd_ack_count,
+    output wire [31:0] ctrlupd_ack_count,
+    output wire [31:0] late_ack_count,
+    output wire [31:0] pre_ack_count
 );
 
   `include "pgw_defs.vh"
@@ -75,6 +86,20 @@ module tb_mc #(
   // Traffic states
   localparam integer TR_IDLE = 0;
   localparam integer TR_OPEN = 1;
+
+  // Commands sent right before an acknowledge, and the delay that never acknowledges
+  localparam integer PRE_NONE = 0;
+  localparam integer PRE_REFAB = 1;
+  localparam integer PRE_WRITE = 2;
+  localparam integer PRE_READ = 3;
+  localparam integer ACK_NEVER = 16'hFFFF;
+
+  // Steps of the command sent before an acknowledge
+  localparam integer PA_IDLE = 0;
+  localparam integer PA_ACT = 1;
+  localparam integer PA_ACCESS = 2;
+  localparam integer PA_DRAIN = 3;
+  localparam integer PA_ACK = 4;
 
   integer errors;
   integer mc_cmds;
@@ -97,6 +122,14 @@ module tb_mc #(
   integer rd_outstanding;
   integer ctrlupd_left;
   integer phyupd_wait;
+  integer phyupd_acks;
+  integer ctrlupd_acks;
+  integer late_acks;
+  integer pre_acks;
+  integer pa_state;
+  integer pa_wait;
+  integer late_wait;
+  reg ctrlupd_taken;
 
   assign mc_dfi_init_start = start_q | force_start;
   assign error_count = errors;
@@ -104,6 +137,10 @@ module tb_mc #(
   assign reset_cmd_count = reset_cmds;
   assign rd_phase_count = rd_phases;
   assign ctrlupd_count = ctrlupds;
+  assign phyupd_ack_count = phyupd_acks;
+  assign ctrlupd_ack_count = ctrlupd_acks;
+  assign late_ack_count = late_acks;
+  assign pre_ack_count = pre_acks;
 
   // Count a failed check
   task automatic fail(input string what);
@@ -125,6 +162,10 @@ module tb_mc #(
     reset_cmds = 0;
     rd_phases = 0;
     ctrlupds = 0;
+    phyupd_acks = 0;
+    ctrlupd_acks = 0;
+    late_acks = 0;
+    pre_acks = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     start_q = 1'b0;
     mc_dfi_frequency = 1'b0;
@@ -185,12 +226,16 @@ module tb_mc #(
       rd_outstanding <= 0;
       ctrlupd_left <= 0;
       phyupd_wait <= 0;
+      pa_state <= PA_IDLE;
+      pa_wait <= 0;
+      late_wait <= -1;
+      ctrlupd_taken <= 1'b0;
     end else begin
       // Devices out of reset with CKE high on every rank
       mc_dfi_reset_n <= 1'b1;
       mc_dfi_cke <= '1;
       if (mc_dfi_init_start) pre_init <= 1'b0;
-      owned = mc_dfi_init_complete && !(mc_dfi_phyupd_req && mc_dfi_phyupd_ack);
+      owned = mc_dfi_init_complete && !(mc_dfi_phyupd_req && mc_dfi_phyupd_ack) && !mc_dfi_ctrlupd_ack;
 
       // Read and write data enables at fixed offsets
       mc_dfi_rddata_en <= rden_sched[0] ? 4'hF : 4'h0;
@@ -208,7 +253,7 @@ module tb_mc #(
       mc_dfi_cs <= '0;
 
       allowed = traffic_en && !init_active && !mc_dfi_init_start && !mc_dfi_ctrlupd_req &&
-          !mc_dfi_phyupd_req && !mc_dfi_phyupd_ack && (pre_init || owned);
+          !mc_dfi_ctrlupd_ack && !mc_dfi_phyupd_req && !mc_dfi_phyupd_ack && (pre_init || owned);
       if (tr_wait > 0) tr_wait <= tr_wait - 1;
 
       // Pick and issue the next command
@@ -257,29 +302,106 @@ module tb_mc #(
       traffic_idle <= (tr_state == TR_IDLE) && (tr_wait <= 1) && (rden_sched == 8'h0) &&
           (wren_sched == 8'h0) && (mc_dfi_rddata_en == 4'h0) && (mc_dfi_wrdata_en == 4'h0);
 
-      // Offer update windows that must never be taken
+      // Offer update windows, hold an offer until it is taken or its time is up
       if (mc_dfi_ctrlupd_req) begin
-        if (ctrlupd_left <= 1) mc_dfi_ctrlupd_req <= 1'b0;
-        ctrlupd_left <= ctrlupd_left - 1;
-      end else if (ctrlupd_en && owned && !init_active && !mc_dfi_init_start && tr_state == TR_IDLE &&
-                   rden_sched == 8'h0 && wren_sched == 8'h0 && $urandom_range(
-              0, 199
-          ) == 0) begin
+        if (mc_dfi_ctrlupd_ack) begin
+          if (!ctrlupd_taken) ctrlupd_acks <= ctrlupd_acks + 1;
+          ctrlupd_taken <= 1'b1;
+        end else if (ctrlupd_taken) begin
+          mc_dfi_ctrlupd_req <= 1'b0;
+          ctrlupd_taken <= 1'b0;
+        end else begin
+          if (ctrlupd_left <= 1) mc_dfi_ctrlupd_req <= 1'b0;
+          ctrlupd_left <= ctrlupd_left - 1;
+        end
+      end else if (ctrlupd_en && owned && !init_active && !mc_dfi_init_start && !mc_dfi_ctrlupd_ack &&
+                   tr_state == TR_IDLE && rden_sched == 8'h0 && wren_sched == 8'h0 &&
+                   mc_dfi_rddata_en == 4'h0 && mc_dfi_wrdata_en == 4'h0 && pa_state == PA_IDLE &&
+                   !mc_dfi_phyupd_req && $urandom_range(0, 199) == 0) begin
         mc_dfi_ctrlupd_req <= 1'b1;
-        ctrlupd_left <= 4 + $urandom_range(0, 16);
+        ctrlupd_left <= (ctrlupd_hold != 16'd0) ? integer'(ctrlupd_hold) : 4 + $urandom_range(0, 16);
+        ctrlupd_taken <= 1'b0;
         ctrlupds <= ctrlupds + 1;
       end
 
-      // Grant PHY update requests after the programmed delay
+      // Grant PHY update requests after the programmed delay, with a command right before
       if (mc_dfi_phyupd_req && !mc_dfi_phyupd_ack) begin
-        if (phyupd_wait >= integer'(phyupd_delay) && tr_state == TR_IDLE) mc_dfi_phyupd_ack <= 1'b1;
         phyupd_wait <= phyupd_wait + 1;
+        late_wait <= phyupd_wait + 1;
+        if (pa_wait > 0) pa_wait <= pa_wait - 1;
+        case (pa_state)
+          PA_IDLE: begin
+            if (phyupd_delay != ACK_NEVER[15:0] && phyupd_wait >= integer'(phyupd_delay) &&
+                tr_state == TR_IDLE && tr_wait == 0 && rden_sched == 8'h0 && wren_sched == 8'h0) begin
+              if (pre_ack_cmd == PRE_REFAB[1:0]) begin
+                drive_cmd(0, 6'b101000, 6'h0, 1'b0);
+                mc_cmds <= mc_cmds + 1;
+                pre_acks <= pre_acks + 1;
+                pa_state <= PA_ACK;
+              end else if (pre_ack_cmd != PRE_NONE[1:0]) begin
+                drive_cmd(0, 6'b000001, 6'b000011, 1'b1);
+                mc_dfi_address[8:6] <= 3'd5;
+                mc_cmds <= mc_cmds + 1;
+                pa_wait <= 5;
+                pa_state <= PA_ACT;
+              end else begin
+                mc_dfi_phyupd_ack <= 1'b1;
+                phyupd_acks <= phyupd_acks + 1;
+              end
+            end
+          end
+          PA_ACT: begin
+            // Read or write with auto-precharge, so every bank is closed at the acknowledge
+            if (pa_wait <= 1) begin
+              if (pre_ack_cmd == PRE_READ[1:0]) begin
+                drive_cmd(0, 6'b000010, 6'b010010, 1'b1);
+                rden_sched[RDEN_OFS] <= 1'b1;
+              end else begin
+                drive_cmd(0, 6'b000100, 6'b010010, 1'b1);
+                wren_sched[WREN_OFS] <= 1'b1;
+              end
+              mc_dfi_address[11:6] <= {1'b1, 2'($urandom), 3'd5};
+              mc_cmds <= mc_cmds + 1;
+              pre_acks <= pre_acks + 1;
+              pa_state <= PA_DRAIN;
+            end
+          end
+          PA_DRAIN: begin
+            if (rden_sched == 8'h0 && wren_sched == 8'h0) pa_state <= PA_ACK;
+          end
+          default: begin
+            mc_dfi_phyupd_ack <= 1'b1;
+            phyupd_acks <= phyupd_acks + 1;
+            pa_state <= PA_IDLE;
+          end
+        endcase
       end else if (!mc_dfi_phyupd_req) begin
         mc_dfi_phyupd_ack <= 1'b0;
         phyupd_wait <= 0;
+        pa_state <= PA_IDLE;
+
+        // Acknowledge a withdrawn request once, late, when asked to
+        if (late_wait >= 0) begin
+          if (late_ack_en && phyupd_delay != ACK_NEVER[15:0] && late_wait >= integer'(phyupd_delay) &&
+              !mc_dfi_phyupd_ack && allowed_late(late_wait)) begin
+            mc_dfi_phyupd_ack <= 1'b1;
+            late_acks <= late_acks + 1;
+            late_wait <= -1;
+          end else if (late_wait > integer'(phyupd_delay) + 8 || phyupd_delay == ACK_NEVER[15:0] ||
+                       !late_ack_en) begin
+            late_wait <= -1;
+          end else begin
+            late_wait <= late_wait + 1;
+          end
+        end
       end
     end
   end
+
+  // A late acknowledge goes out only while the bus is idle
+  function automatic bit allowed_late(input integer waited);
+    return tr_state == TR_IDLE && rden_sched == 8'h0 && wren_sched == 8'h0 && waited >= 0;
+  endfunction
 
   // Initialization sequence
 
@@ -384,12 +506,16 @@ module tb_mc #(
   reg     [          15:0] prev_rddata_dbi;
   reg     [           3:0] prev_rddata_valid;
   reg                      prev_phyupd_req;
+  reg                      prev_ctrlupd_ack;
+  reg                      prev_ctrlupd_req;
   integer                  outstanding_seen;
 
   initial begin
     prev_valid = 1'b0;
     outstanding_seen = 0;
     prev_phyupd_req = 1'b0;
+    prev_ctrlupd_ack = 1'b0;
+    prev_ctrlupd_req = 1'b0;
   end
 
   always @(negedge clk) begin : pass_check
@@ -454,8 +580,15 @@ module tb_mc #(
       if (mc_dfi_init_start && !mc_dfi_init_complete && phy_dfi_cs !== '0)
         fail($sformatf("phy_dfi_cs %b while init_start is high in INIT", phy_dfi_cs));
 
-      // Update handshakes of this release
-      if (mc_dfi_ctrlupd_ack !== 1'b0) fail("mc_dfi_ctrlupd_ack high");
+      // Update handshakes
+      if (mc_dfi_ctrlupd_ack === 1'b1 && !prev_ctrlupd_ack && !prev_ctrlupd_req)
+        fail("mc_dfi_ctrlupd_ack rose without a ctrlupd request");
+      if (mc_dfi_ctrlupd_ack !== 1'b0 && mc_dfi_ctrlupd_ack !== 1'b1)
+        fail("mc_dfi_ctrlupd_ack unknown");
+      if (mc_dfi_ctrlupd_ack === 1'b1 && mc_dfi_phyupd_req === 1'b1)
+        fail("mc_dfi_ctrlupd_ack high while the channel's phyupd request is up");
+      prev_ctrlupd_ack = (mc_dfi_ctrlupd_ack === 1'b1);
+      prev_ctrlupd_req = (mc_dfi_ctrlupd_req === 1'b1);
       if (mc_dfi_phyupd_type !== 2'b00)
         fail($sformatf("mc_dfi_phyupd_type %b", mc_dfi_phyupd_type));
       if (mc_dfi_phyupd_req === 1'b1 && !prev_phyupd_req && !phyupd_allowed)
@@ -467,7 +600,8 @@ module tb_mc #(
       prev_phyupd_req = (mc_dfi_phyupd_req === 1'b1);
 
       // Keep this clock's values for the next
-      mc_now = (mc_dfi_init_complete === 1'b1) && !(mc_dfi_phyupd_req === 1'b1 && mc_dfi_phyupd_ack === 1'b1);
+      mc_now = (mc_dfi_init_complete === 1'b1) && !(mc_dfi_phyupd_req === 1'b1 && mc_dfi_phyupd_ack === 1'b1) &&
+          !(mc_dfi_ctrlupd_ack === 1'b1);
       prev_valid = 1'b1;
       prev_mc = mc_now;
       prev_address = mc_dfi_address;

@@ -2574,6 +2574,8 @@ task automatic test_init_after_traffic();
   tail_armed = 1'b0;
 endtask
 
+`include "tb_tests_trk.svh"
+
 task automatic run_test(input string name);
   case (name)
     "cbt_one_bit": test_cbt_one_bit();
@@ -2590,7 +2592,11 @@ task automatic run_test(input string name);
     "restore": test_restore();
     "restore_full": test_restore_full();
     "init_after_traffic": test_init_after_traffic();
-    default: fail($sformatf("unknown test '%0s'", name));
+    default: begin
+      bit known;
+      run_trk_test(name, known);
+      if (!known) fail($sformatf("unknown test '%0s'", name));
+    end
   endcase
 endtask
 
@@ -2604,7 +2610,8 @@ task automatic finish_test();
     if (q_dev_errors[c] != 0)
       fail($sformatf("device model of ch%0d reported %0d errors", c, q_dev_errors[c]));
   end
-  total = errors + apb.errors + monitor_errors + code_errors;
+  report_blackout();
+  total = errors + apb.errors + monitor_errors + code_errors + win_errors;
   for (c = 0; c < NUM_CH; c = c + 1) total = total + integer'(mc_errors[c*32+:32]);
   $display("tb_top: test %0s ended at cycle %0d with %0d errors (test %0d, APB %0d, monitors %0d)",
            test_name, cyc, total, errors, apb.errors, monitor_errors + code_errors);

@@ -17,6 +17,7 @@ module tb_top #(
   localparam integer RANK_CODES_W = 1024;
   localparam integer MAX_CH = 4;
   localparam integer MAX_RANK = 2;
+  localparam integer BLACKOUT_TARGET = 64;
 
   // Clock, reset and counters
   reg clk = 1'b0;
@@ -211,6 +212,13 @@ module tb_top #(
   wire [NUM_CH*32-1:0] mc_reset_cmds;
   wire [NUM_CH*32-1:0] mc_rd_phases;
   wire [NUM_CH*32-1:0] mc_ctrlupds;
+  reg [NUM_CH*2-1:0] mc_pre_ack_cmd;
+  reg [NUM_CH*16-1:0] mc_ctrlupd_hold;
+  reg [NUM_CH-1:0] mc_late_ack_en;
+  wire [NUM_CH*32-1:0] mc_phyupd_acks;
+  wire [NUM_CH*32-1:0] mc_ctrlupd_acks;
+  wire [NUM_CH*32-1:0] mc_late_acks;
+  wire [NUM_CH*32-1:0] mc_pre_acks;
 
   // Device model requests and answers
   typedef struct packed {
@@ -291,7 +299,14 @@ module tb_top #(
           .mc_cmd_count        (mc_cmds[gc*32+:32]),
           .reset_cmd_count     (mc_reset_cmds[gc*32+:32]),
           .rd_phase_count      (mc_rd_phases[gc*32+:32]),
-          .ctrlupd_count       (mc_ctrlupds[gc*32+:32])
+          .ctrlupd_count       (mc_ctrlupds[gc*32+:32]),
+          .pre_ack_cmd         (mc_pre_ack_cmd[gc*2+:2]),
+          .ctrlupd_hold        (mc_ctrlupd_hold[gc*16+:16]),
+          .late_ack_en         (mc_late_ack_en[gc]),
+          .phyupd_ack_count    (mc_phyupd_acks[gc*32+:32]),
+          .ctrlupd_ack_count   (mc_ctrlupd_acks[gc*32+:32]),
+          .late_ack_count      (mc_late_acks[gc*32+:32]),
+          .pre_ack_count       (mc_pre_acks[gc*32+:32])
       );
 
       tb_phy #(
@@ -541,7 +556,7 @@ module tb_top #(
     reg in_mc;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       now_codes = channel_codes(c);
-      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !(mc_dfi_phyupd_req[c] && mc_dfi_phyupd_ack[c]);
+      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !window_open(c);
       if (prev_in_mc[c] === 1'b1 && in_mc && now_codes !== prev_codes[c]) begin
         $display("ERROR ch%0d PHY codes changed in MC at %0t", c, $time);
         code_errors = code_errors + 1;
@@ -550,6 +565,93 @@ module tb_top #(
       prev_in_mc[c] = in_mc;
     end
   end
+
+  // Update window monitor
+
+  integer win_len[MAX_CH];
+  integer win_max[MAX_CH];
+  integer win_count[MAX_CH];
+  integer win_start[MAX_CH];
+  integer win_total;
+  integer win_errors;
+  reg win_was_open[MAX_CH];
+
+  initial begin : window_init
+    integer c;
+    win_total  = 0;
+    win_errors = 0;
+    for (c = 0; c < MAX_CH; c = c + 1) begin
+      win_len[c] = 0;
+      win_max[c] = 0;
+      win_count[c] = 0;
+      win_start[c] = 0;
+      win_was_open[c] = 1'b0;
+      win_acked[c] = 1'b0;
+    end
+  end
+
+  reg win_acked[MAX_CH];
+
+  // The controller does not own the channel from a phyupd acknowledge or a ctrlupd acknowledge on
+  function automatic bit window_open(input integer c);
+    return (mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) ||
+        mc_dfi_ctrlupd_ack[c] === 1'b1;
+  endfunction
+
+  // Count a window's clocks at the DFI as the specification defines them: the clocks after the
+  // phyupd acknowledge clock while the request is high, or the clocks with the ctrlupd acknowledge
+  always @(negedge clk) begin : window_monitor
+    integer c;
+    integer open_now;
+    reg counted;
+    open_now = 0;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      counted = 1'b0;
+      if (rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
+        counted = 1'b1;
+      end else if (rst_n && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
+        counted = win_acked[c];
+        win_acked[c] = 1'b1;
+      end else begin
+        win_acked[c] = 1'b0;
+      end
+      if (!rst_n) begin
+        win_was_open[c] = 1'b0;
+        win_len[c] = 0;
+      end else if (counted) begin
+        if (!win_was_open[c]) begin
+          win_start[c] = cyc;
+          win_len[c] = 0;
+        end
+        win_len[c] = win_len[c] + 1;
+        win_was_open[c] = 1'b1;
+        open_now = open_now + 1;
+      end else if (win_was_open[c]) begin
+        win_was_open[c] = 1'b0;
+        win_count[c] = win_count[c] + 1;
+        win_total = win_total + 1;
+        if (win_len[c] > win_max[c]) win_max[c] = win_len[c];
+        window_closed(c, win_start[c], win_len[c]);
+      end
+    end
+    if (open_now > 1) begin
+      $display("ERROR update windows of %0d channels open at once at %0t", open_now, $time);
+      win_errors = win_errors + 1;
+    end
+  end
+
+  // Print the longest window of every channel and fail above the target
+  task automatic report_blackout();
+    integer c;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      $display("blackout: ch%0d max %0d clocks over %0d windows", c, win_max[c], win_count[c]);
+      if (win_max[c] > BLACKOUT_TARGET) begin
+        $display("ERROR blackout: ch%0d window of %0d clocks exceeds %0d", c, win_max[c],
+                 BLACKOUT_TARGET);
+        win_errors = win_errors + 1;
+      end
+    end
+  endtask
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -574,7 +676,10 @@ module tb_top #(
     rst_n = 1'b0;
     mc_traffic_en = '0;
     mc_ctrlupd_en = '0;
-    mc_phyupd_allowed = '0;
+    mc_phyupd_allowed = '1;
+    mc_pre_ack_cmd = '0;
+    mc_ctrlupd_hold = '0;
+    mc_late_ack_en = '0;
     mc_freq = '0;
     mc_force_start = '0;
     mc_phyupd_delay = '0;

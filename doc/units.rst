@@ -198,8 +198,14 @@ Request                   Effect
 ========================  ==================================================
 write                     shadow codes of one group of one rank, lane mask
 apply                     active takes shadow for every code
-apply with step limit     every active code moves toward its shadow by at
-                          most ``STEP_LIMIT`` and reports whether all arrived
+apply with step limit     every write DQ code moves toward its shadow by at
+                          most ``STEP_LIMIT``, every other code takes its
+                          shadow, and the answer reports whether all arrived
+track                     for one rank, the write DQ shadows of the masked
+                          lanes take their targets and each byte's gate,
+                          coarse and sampler shadows take its move
+mark                      the trained copies of the masked write DQ lanes of
+                          one rank take their active codes
 snapshot                  snapshot takes active for every code of every rank
 restore                   shadow and active take the snapshot
 defaults                  shadow and active take ``DEFAULT_CODE`` for every
@@ -207,6 +213,32 @@ defaults                  shadow and active take ``DEFAULT_CODE`` for every
                           ``START`` codes for the three VREF slots
 read                      one active code by rank and slot, a clock later
 ========================  ==================================================
+
+Each write DQ and DBI lane of each rank also has a trained copy, which only
+``mark`` writes and which reset loads with 64. A ``track`` request carries the
+offset in ``codes[7:0]`` as a two's complement number, and the move of byte
+``y`` in ``codes[8+2*y +: 2]`` (``01`` one tap later, ``10`` one tap earlier,
+anything else none). The target of a masked lane is its trained code plus the
+offset, held at 0 or 127.
+
+A move ``d`` of a byte acts on its coarse shadow ``c``, gate fine shadow ``f``
+and sampler shadow ``t``, with ``T`` taken from ``dly_taps_per_ck``. Let
+``f1 = f + d`` and ``t1 = t + d``.
+
+* When both lie in 0 to 127, the shadows take them.
+* When one is above 127 and ``c`` is below 15, the move carries. If
+  ``f1 - T`` and ``t1 - T`` both lie in 0 to 127, the shadows take ``c + 1``,
+  ``f1 - T`` and ``t1 - T``.
+* When one is below 0 and ``c`` is above 0, the move borrows. If ``f1 + T``
+  and ``t1 + T`` both lie in 0 to 127, the shadows take ``c - 1``, ``f1 + T``
+  and ``t1 + T``.
+* Otherwise the byte keeps its shadows and the move saturates.
+
+Both combined positions ``c*T + f`` and ``c*T + t`` therefore move by ``d``.
+As long as ``T + |f - t|`` is at most 128, a move saturates only at the ends of
+the combined range. The answer to a ``track`` request has ``dly_rsp_sat`` high
+when a target was held at 0 or 127 or a move saturated. Every other answer has
+it low.
 
 Apply, restore and defaults wait while the channel is in MC or RESET, so an
 active code can change only in INIT or UPD. The unit accepts one request at a
@@ -314,25 +346,293 @@ Word ``a`` is bits ``[16*a[1:0] +: 16]`` of RAM word ``a[9:2]``. A write reads
 the RAM word, merges the slot and writes the word back. The store's port serves
 one request at a time, round-robin over APB and the channels.
 
-Rules for units not yet built
------------------------------
+Drift tracking (pgw_trk)
+------------------------
 
-These rules bind the tracking, eye and remaining training units, which the
-current release does not contain. They are fixed here so that the finished
-units and their tests follow them.
+``pgw_trk`` keeps the write DQ codes and the read DQS edge of a trained set
+point in place while the channel carries traffic. It holds the engines in two
+cases. The sequencer starts it as a step, for the oscillator baseline (step 8)
+and for the re-acquire after a restore. ``pgw_dfi`` hands it the engines inside
+an update window. In this section ``R`` is ``NUM_RANK``, ``N`` is
+``TRK_CTRL.BURSTS`` (0 acts as 1), ``s`` is the set point of the channel's last
+tracking step and ``T`` is ``T_TAPS_PER_CK`` of that set point.
 
-* A restore of a set point that was tracked before the controller left it
-  runs each rank's DQS oscillator once, applies the full write DQ offset
-  from that count, and searches each byte's read DQS edge again with the
-  tracking sampler, moving the gate to match, before
-  ``mc_dfi_init_complete`` rises. Traffic therefore never resumes with the
-  drift correction of the time the set point was left.
-* The read gate and the tracking sampler are tracked as one combined
-  position, ``coarse * T_TAPS_PER_CK + fine``. A move past fine tap 127 or
-  below 0 carries into or borrows from the coarse field, and the position
-  saturates (with its flag) only at the ends of the combined range.
-* The write DQ target code is the trained code plus
-  ``round((count - baseline) * gain)``. The baseline never moves, and the
-  active code moves toward the target by at most ``STEP_LIMIT`` per window.
-* A window asked for only to finish a step-limited change applies the
-  remainder and issues no MRR, MPC or read.
+Ports
+~~~~~
+
+=========================  =====  ===========  ==================================================
+Port                       Dir    Width        Description
+=========================  =====  ===========  ==================================================
+``seq_step_start``         in     1            step start pulse, as for ``pgw_cbt``
+``seq_step_id``            in     4            8 baseline, 11 (``PGW_STEP_REACQ``) re-acquire
+``seq_step_rank``          in     1            rank of the step
+``seq_step_sp``            in     1            set point of the step
+``seq_step_abort``         in     1            run the cleanup and end
+``seq_step_kill``          in     1            end without cleanup and without ``trk_done``
+``trk_done``               out    1            step end pulse
+``trk_ok``                 out    1            step passed, valid with ``trk_done``
+``trk_err``                out    4            error code, valid with ``trk_done``
+``trk_busy``               out    1            a step is running or draining
+``trk_upd_due``            out    1            an update window is wanted
+``trk_upd_len``            out    8            worst-case length ``W`` of the next window
+``dfi_upd_go``             in     1            pulse: the window is open and the engines are
+                                               handed over
+``trk_upd_done``           out    1            pulse: the window program has ended
+``trk_eng``                out    1            ``pgw_trk`` holds the engines
+``mc_dfi_init_start``      in     1            stops tracking while high
+``dfi_own_state``          in     2            ownership state of the channel
+``trk_cmd_valid``          out    1            command port, as for ``pgw_cbt``
+``cmd_ready``              in     1            command taken
+``trk_cmd_op``             out    4            operation
+``trk_cmd_rank``           out    1            rank
+``trk_cmd_addr``           out    6            mode-register address
+``trk_cmd_data``           out    8            data or MPC operand
+``trk_cmd_ca``             out    6            CA pattern, always zero
+``trk_cmd_wait_idx``       out    5            wait index
+``rsp_valid``              in     1            command response
+``rsp_data``               in     16           response data
+``trk_dly_req_valid``      out    1            ``pgw_dly`` request
+``dly_req_ready``          in     1            request taken
+``trk_dly_req_op``         out    3            operation
+``trk_dly_req_rank``       out    1            rank
+``trk_dly_req_group``      out    4            code group
+``trk_dly_req_mask``       out    18           lane mask
+``trk_dly_req_codes``      out    18*7         codes
+``dly_rsp_valid``          in     1            request answered
+``dly_rsp_at_target``      in     1            every active code equals its shadow
+``dly_rsp_sat``            in     1            a target or a move saturated
+``trk_taps_per_ck``        out    8            ``T`` for the combined moves of ``pgw_dly``
+``dly_gate_code``          in     R*2*7        active gate fine codes
+``dly_gate_coarse``        in     R*2*4        active gate coarse fields
+``dly_trk_code``           in     R*2*7        active tracking sampler codes
+``phy_trk_dqs``            in     R*2          tracking sampler levels
+``phy_trk_valid``          in     1            the sampler levels are valid
+``csr_table``              in     table        timing and mode-register table
+``csr_trk_en``             in     1            ``TRK_CTRL.EN``
+``csr_trk_bursts``         in     2            ``TRK_CTRL.BURSTS``
+``csr_trk_bound``          in     8            ``TRK_CTRL.BOUND``
+``csr_trk_dist``           in     8            ``TRK_CTRL.DIST``
+``csr_trk_period``         in     32           ``TRK_PERIOD``
+``csr_trk_gain``           in     16           ``TRK_GAIN``
+``csr_trk_mr4_low``        in     8            ``TRK_MR4.LOW``
+``csr_trk_mr4_high``       in     8            ``TRK_MR4.HIGH``
+``trk_tracked``            out    1            ``CH_TRK.TRACKED``
+``trk_retrain``            out    1            ``CH_TRK.RETRAIN``
+``trk_sat``                out    1            ``CH_TRK.SAT``
+``trk_bound``              out    1            ``CH_TRK.BOUND``
+``trk_rem_due``            out    1            ``CH_TRK.REM``
+``trk_mr4``                out    8            ``CH_TRK.MR4``
+``trk_full_count``         out    8            ``CH_TRK.FULL_WINS``
+``trk_rem_count``          out    8            ``CH_TRK.REM_WINS``
+``trk_evt_retrain``        out    1            pulse that sets the retrain request interrupt
+=========================  =====  ===========  ==================================================
+
+``pgw_chan`` routes the command and ``pgw_dly`` ports to ``pgw_trk`` while
+``trk_eng`` is high or the sequencer names ``pgw_trk`` as the owner.
+
+Steps follow the ``pgw_cbt`` handshake. ``pgw_trk`` starts on
+``seq_step_start`` with step 8 or 11, is busy from the next clock, and ends
+with one ``trk_done`` pulse. An abort runs the cleanup, which waits for every
+response in flight and then restores every code from the snapshot taken at the
+step's start, and ends with ``trk_ok`` low and error 4. A kill ends the step at
+once without ``trk_done``. The unit then starts nothing new, withdraws a
+presented ``WAIT``, holds any other presented request until it is taken, and
+stays busy until every response in flight has returned.
+
+Windows use this handshake with ``pgw_dfi``. ``trk_upd_due`` rises when a
+window is due (below) and stays high until ``trk_upd_done`` or a stop.
+The window's kind, full or remainder, is fixed when ``trk_upd_due`` rises, and
+``trk_upd_len`` is the ``W`` of that kind and stays stable while the request is
+up. ``dfi_upd_go`` hands the engines over, and ``trk_eng`` is high from that
+clock until the program has ended and nothing is in flight. ``trk_upd_done``
+pulses once the apply has answered and every command response has returned.
+``pgw_dfi`` then releases the window after the class gaps of the last command.
+A window that ``pgw_dfi`` does not open (no fit, time-out, back-off) is not
+seen by ``pgw_trk``, which keeps its request up.
+
+Tracking state
+~~~~~~~~~~~~~~
+
+For each set point the unit keeps a tracked flag, each rank's baseline count,
+and each rank's and byte's kept position (gate coarse field, gate fine code and
+sampler code). Reset clears the tracked flags. A step other than 8 and 11
+that the sequencer starts at a set point clears that set point's flag, because
+training changes the codes. Step 8 sets it when it passes on the last rank.
+
+The unit also keeps one run flag per rank, which says that the rank's DQS
+oscillator was started after the last ``mc_dfi_init_start``. Step 8 and the
+re-acquire set it when they start the rank's run at their end.
+
+Tracking is active while ``TRK_CTRL.EN`` is set, the set point ``s`` is
+tracked, every rank's run flag is set and the channel is in MC or UPD.
+
+Stop
+~~~~
+
+While ``mc_dfi_init_start`` is high, and whenever the channel is in INIT or
+RESET outside a tracking step, tracking is stopped. The unit clears every run
+flag, so runs started before the stop are never read, and drops
+``trk_upd_due``. A window program in progress is abandoned. The unit sends no
+new command or request, withdraws a command that is presented but not accepted
+(the engine accepts nothing while ``mc_dfi_init_start`` is high), waits for
+the responses in flight and then drops ``trk_eng``. An abandoned window does
+not change the kept positions. The sticky status bits ``RETRAIN``, ``SAT`` and
+``BOUND`` are cleared when the channel enters INIT.
+
+Period and due
+~~~~~~~~~~~~~~
+
+The period timer counts the clocks in which tracking is active. It is cleared
+while tracking is not active and in the clock of ``dfi_upd_go`` of every full
+window. The run age counts the clocks since the last accepted oscillator start
+of any rank.
+
+* A full window is due when the timer has reached ``TRK_PERIOD`` of set point
+  ``s`` and the run age has reached ``T_OSC_RUN``.
+* A remainder window is due when the last apply of a window answered that a
+  code has not reached its target.
+
+When both are due as the request rises, the window is full. A full window also
+finishes any remainder.
+
+Window program
+~~~~~~~~~~~~~~
+
+A full window sends these commands in this order, each with wait index 31:
+
+1. For each rank ``r`` from 0: MRR of ``F_OSC_LSB`` and MRR of ``F_OSC_MSB``.
+2. MRR of the ``F_TEMP`` field (entry 0xA4) on rank ``m``, where ``m`` is the
+   number of full windows started since reset modulo ``R``.
+3. For each rank ``r`` from 0: ``N`` MPC read bursts (``MPC_RD``) with the read
+   DQ calibration operand (entry 0xAE).
+4. For each rank ``r`` from 0: MPC with the oscillator start operand (entry
+   0xAA).
+
+A field value is ``(data >> lowest) & (2^(width) - 1)`` with the descriptor's
+lowest bit and width. The count of rank ``r`` is ``256 * MSB + LSB`` of its two
+fields.
+
+Once rank ``r``'s count and samples are in, the unit sends one ``TRACK``
+request for rank ``r`` with the rank's offset, all 18 write DQ lanes and each
+byte's move. After the last ``TRACK`` it sends one apply with step limit. The
+program ends when that apply has answered and every command response has
+returned. The unit then takes the active gate, coarse and sampler codes of
+every rank as the kept positions of set point ``s``.
+
+A remainder window sends no command. It sends one apply with step limit and
+ends when that apply has answered.
+
+Samples and the edge move
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every read of the program takes a place in the unit's read order, and each
+clock with ``phy_trk_valid`` high returns the oldest read still in it. The
+samples of an ``MPC_RD`` burst of rank ``r`` are the bits
+``phy_trk_dqs[2*r+y]`` of that clock. Samples of MRR bursts, and valid clocks
+while no read of the unit is in flight, are ignored.
+
+The move of byte ``y`` of rank ``r`` is one tap earlier (-1) when all ``N``
+samples are high, one tap later (+1) when all are low, and zero otherwise.
+
+Write offset
+~~~~~~~~~~~~
+
+``GAIN`` is ``TRK_GAIN`` as a two's complement number with 8 fraction bits.
+The offset of rank ``r`` is
+
+``offset = floor(((count - baseline) * GAIN + 128) / 256)``
+
+computed exactly, so halves round up. ``baseline`` is the rank's baseline count
+of set point ``s``. The target of each write DQ and DBI lane is its trained
+code plus the offset, held at 0 or 127. The unit sends an offset outside -128
+to 127 as its limit, and that counts as saturated. The baseline never moves,
+so the offset never accumulates.
+
+MR4
+~~~
+
+The ``F_TEMP`` value of each full window is kept as ``CH_TRK.MR4``. A value
+above ``TRK_MR4.HIGH`` or below ``TRK_MR4.LOW`` sets ``CH_TRK.RETRAIN``, and
+``trk_evt_retrain`` pulses when that sets the bit from zero. Software then
+starts a retrain through the controller.
+
+Worst-case length
+~~~~~~~~~~~~~~~~~
+
+With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
+``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
+
+* full: ``W = (n - 1)*g + max(T_RDLAT + 10, g + R*h) + 6``,
+* remainder: ``W = 8``,
+
+each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release
+when no class gap is pending at ``dfi_upd_go``. It includes 2 clocks before
+the first command and 2 clocks for the release. A full program therefore ends
+within ``W - 4`` clocks of the acceptance of its first command, and a
+remainder program within ``W - 4`` clocks of ``dfi_upd_go``. ``pgw_dfi`` adds
+the pending class-gap wait at the acknowledge and compares the sum with
+``BLACKOUT_LIMIT``. The bound assumes that the command engine accepts a read
+while fewer than eight responses are pending and that ``T_RDLAT + 2`` is at
+most ``8*g``.
+
+Edge acquisition
+~~~~~~~~~~~~~~~~
+
+Step 8 and the re-acquire search the read DQS edge of one rank with the
+tracking sampler, starting from the rank's active codes. Each probe sends
+``N`` ``MPC_RD`` bursts to the rank and takes each byte's move as in a window.
+
+* At the first probe, a byte with a zero move has found its edge. Any other
+  byte takes the move's sign as its direction and moves.
+* At a later probe, a byte moves again while its move keeps that sign, and has
+  found its edge at the first probe whose move differs, without moving.
+
+Every move is one ``TRACK`` request with no write DQ lane and the bytes'
+moves, followed by a plain apply. The search ends when both bytes have found
+their edges, or after ``TRK_CTRL.BOUND`` probes (0 acts as 1), in which case
+it ends at the bound and sets ``CH_TRK.BOUND``.
+
+Oscillator baseline (step 8)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For rank ``r`` at set point ``s`` the step takes these steps.
+
+1. Snapshot the codes.
+2. MPC with the oscillator start operand, ``WAIT`` with index 30
+   (``T_OSC_RUN``), then MRR of ``F_OSC_LSB`` and ``F_OSC_MSB``. The count is
+   the rank's baseline.
+3. Acquire the rank's edge. The gate keeps its distance from the sampler,
+   which is its trained offset.
+4. ``MARK`` request for the rank, so the active write DQ codes become the
+   trained codes.
+5. MPC with the oscillator start operand, and set the rank's run flag.
+6. Take the rank's active codes as its kept position. On the last rank, mark
+   ``s`` tracked.
+
+An acquisition that ends at the bound fails the step with error 6 (bound), and
+the sequencer retries it as any failed step.
+
+Re-acquire (step 11)
+~~~~~~~~~~~~~~~~~~~~
+
+The sequencer runs step 11 for each rank after every restore while
+``STEP_EN[8]`` is set. If ``s`` is not tracked, the step passes in the next
+clock and sends nothing. Otherwise, for rank ``r``:
+
+1. Snapshot the codes.
+2. Write the rank's kept position into the gate, coarse and sampler shadows
+   and apply it.
+3. Run the oscillator as in step 8 item 2, and compute the offset from that
+   count and the kept baseline.
+4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
+   moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its
+   interrupt. The step still passes. The read gate training that would follow
+   is not built in this release.
+5. ``MARK`` request for the rank (the restore has loaded the trained codes),
+   a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
+   a plain apply, so the full offset takes effect at once.
+6. MPC with the oscillator start operand, set the run flag and take the
+   kept position as in step 8.
+
+Traffic therefore never resumes with the drift correction of the time the set
+point was left.

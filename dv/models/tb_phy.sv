@@ -136,12 +136,15 @@ module tb_phy #(
         int'(trk_code[(rank*2+y)*7+:7]);
   endfunction
 
-  // Level of the tracking sampler, high once its position is past the read DQS edge
+  // Level of the tracking sampler, high at or past the read DQS edge
   function automatic bit sampler_level(int rank, int y);
-    return real'(sampler_position(rank, y)) > dev_get(CH, rank).rdqs_edge(y);
+    return real'(sampler_position(rank, y)) >= dev_get(CH, rank).rdqs_edge(y);
   endfunction
 
   int trk_sample_count[NUM_RANK];
+  logic [NUM_RANK*2-1:0] burst_levels;
+  logic [NUM_RANK*2-1:0] trk_levels;
+  bit trk_taken;
 
   function automatic void phy_violation(string rule, string detail);
     phy_errors++;
@@ -227,7 +230,8 @@ module tb_phy #(
     // Fill the phases that are due
     data  = '0;
     valid = '0;
-    trk_valid <= 1'b0;
+    trk_levels = '0;
+    trk_taken = 1'b0;
     while (rd_slots.size() > 0 && rd_slots[0].due <= cycle) begin
       rd_slot_t slot;
       slot = rd_slots.pop_front();
@@ -236,18 +240,23 @@ module tb_phy #(
         burst_valid = next_burst(slot.cycle);
         burst_used  = 0;
 
-        // Sample DQS of every byte of the burst's rank with the first phase of a calibration burst
-        if (burst_valid && burst.is_cal) begin
-          logic [NUM_RANK*2-1:0] levels;
-          levels = '0;
+        // Sample DQS of both bytes of the burst's rank when the burst starts to return
+        if (burst_valid) begin
+          burst_levels = '0;
           for (int y = 0; y < 2; y++) begin
-            levels[burst.rank*2+y] = sampler_level(burst.rank, y);
+            burst_levels[burst.rank*2+y] = sampler_level(burst.rank, y);
           end
-          trk_dqs <= levels;
-          trk_valid <= 1'b1;
-          trk_sample_count[burst.rank]++;
-          trk_event(CH, burst.rank, EV_SAMPLE, int'(levels[burst.rank*2+:2]), cycle);
+          if (burst.is_cal) begin
+            trk_sample_count[burst.rank]++;
+            trk_event(CH, burst.rank, EV_SAMPLE, int'(burst_levels[burst.rank*2+:2]), cycle);
+          end
         end
+      end
+
+      // Show the levels of the first burst that returns in this clock
+      if (burst_valid && !trk_taken) begin
+        trk_levels = burst_levels;
+        trk_taken  = 1'b1;
       end
       if (!burst_valid) begin
         phy_violation("READ", $sformatf(
@@ -269,6 +278,8 @@ module tb_phy #(
     end
     dfi_rddata <= data;
     dfi_rddata_valid <= valid;
+    trk_valid <= valid != 4'h0;
+    trk_dqs <= trk_levels;
     dfi_rddata_dbi <= '0;
 
     // Report a lane driven from both ends

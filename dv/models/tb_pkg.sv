@@ -63,6 +63,7 @@ package tb_pkg;
   localparam int T_MPC = 27;
   localparam int T_PHYUPD_RESP = 28;
   localparam int T_TAPS_PER_CK = 29;
+  localparam int T_OSC_RUN = 30;
 
   // Field descriptors
   localparam int F_CBT = 0;
@@ -510,8 +511,8 @@ package tb_pkg;
       for (int l = 0; l < LANES; l++) begin
         wdq_centre0[l] = real'(guard_code);
       end
-      osc_base = rand_range(1'b0, 600, 1400);
-      osc_per_tap = 4.0;
+      osc_base = rand_range(1'b0, 2000, 3000);
+      osc_per_tap = 16.0;
       osc_running = 1'b0;
       osc_start_t = 0;
       osc_end_t = 0;
@@ -767,7 +768,7 @@ package tb_pkg;
     // Mode registers
     function bit mr_shared(int ma);
       return ma == tbl_field_ma(F_CBT) || ma == tbl_field_ma(F_FSP_WR) ||
-          ma == tbl_field_ma(F_FSP_OP);
+          ma == tbl_field_ma(F_FSP_OP) || ma == tbl_field_ma(F_OSC_RUNTIME);
     endfunction
 
     function int fsp_wr();

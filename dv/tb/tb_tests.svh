@@ -27,6 +27,7 @@ localparam integer KIND_RO = 1;
 localparam integer EYE_CS = PGW_CA_W;
 localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
 localparam integer KIND_RW = 2;
+localparam integer REF_RATE_NOMINAL = 3;
 
 typedef struct packed {
   int left;
@@ -1342,6 +1343,8 @@ task automatic predict_init_mrs(input integer sp, input integer vref_ca_default)
     ma = tb_pkg::tbl_field_ma(tb_pkg::F_VREF_DQ);
     expected_mr[f][ma] =
         tb_pkg::tbl_field_put(tb_pkg::F_VREF_DQ, expected_mr[f][ma], VREF_CA_DEVICE_DEFAULT);
+    ma = tb_pkg::tbl_field_ma(tb_pkg::F_REF_RATE);
+    expected_mr[f][ma] = tb_pkg::tbl_field_put(tb_pkg::F_REF_RATE, expected_mr[f][ma], REF_RATE_NOMINAL);
   end
   fsp = 0;
   for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
@@ -1354,6 +1357,8 @@ task automatic predict_init_mrs(input integer sp, input integer vref_ca_default)
             tb_pkg::F_FSP_WR
         ) || ma == tb_pkg::tbl_field_ma(
             tb_pkg::F_FSP_OP
+        ) || ma == tb_pkg::tbl_field_ma(
+            tb_pkg::F_OSC_RUNTIME
         )) begin
       expected_mr[0][ma] = entry & 'hFF;
       expected_mr[1][ma] = entry & 'hFF;
@@ -1382,6 +1387,10 @@ task automatic check_init_mrs(input integer sp);
       for (c = 0; c < NUM_CH; c = c + 1) begin
         for (r = 0; r < NUM_RANK; r = r + 1) begin
           predict_init_mrs(sp, vref_power_on[c][r]);
+
+          // Skip the oscillator count, which holds a measurement
+          if (a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_LSB) || a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_MSB))
+            continue;
           if (q_mr[c][r] != expected_mr[f][a] && bad < 20) begin
             fail($sformatf(
                  "ch%0d rank%0d FSP%0d MR%0d: seen 0x%02h, expected 0x%02h after the initial list of set point %0d",

@@ -175,8 +175,31 @@ Port                   Dir    Width     Description
 ``phy_trk_valid``      in     C         the tracking sampler levels are valid
 =====================  =====  ========  ==================================================
 
-``phy_gate_dqs``, ``phy_trk_dqs`` and ``phy_trk_valid`` are inputs for read gate
-training and tracking. The current release does not use them.
+``phy_gate_dqs`` is an input for read gate training, which the current release
+does not use.
+
+Each rank and byte has a tracking sampler. It sits at the combined position
+``phy_gate_coarse * T_TAPS_PER_CK + phy_trk_code`` of its rank and byte, on the
+same tap scale as the read gate, so the gate and the sampler share the coarse
+field. It reads high when that position is at or past the rising DQS edge of
+the read burst, and low before it. For every MPC read burst (read DQ
+calibration or read FIFO), ``phy_trk_valid`` is high for one clock, the clock
+in which the burst's first phase returns on ``phy_dfi_rddata_valid``. In that
+clock, bit ``2*r + y`` of ``phy_trk_dqs`` holds the level that the sampler of
+rank ``r`` and byte ``y`` took during the burst, if the burst addressed rank
+``r``, and zero otherwise. ``phy_trk_valid`` stays low for every other read.
+
+The block uses the devices' DQS oscillator as follows. An MPC with the
+oscillator start operand starts a run on the addressed rank, and the count of
+the run reads back with MRR as ``F_OSC_MSB`` (high byte) and ``F_OSC_LSB``
+(low byte). The block reads a count no earlier than ``T_OSC_RUN`` clocks after
+the start of its run and never sends the oscillator stop. It does not write
+``F_OSC_RUNTIME``, so the initial MRW list must set the run time, and
+``T_OSC_RUN`` must cover it. The block uses a count only through its
+difference from the rank's baseline count, which ``TRK_GAIN`` converts into the
+write DQ offset in taps. The testbench's device model lets the count fall by 4
+for each tap of added write delay, which the reset value of ``TRK_GAIN``
+(-1/4) matches.
 
 DFI ownership
 -------------
@@ -262,7 +285,8 @@ Getting the grant
 ~~~~~~~~~~~~~~~~~
 
 A channel asks the stagger arbiter for the grant while it is in MC, has an
-update due, runs no back-off and sees ``mc_dfi_init_start`` low. It keeps
+update due, runs no back-off and sees ``mc_dfi_init_start`` and
+``mc_dfi_phyupd_ack`` low. It keeps
 asking while its phyupd request is up, while it checks a ctrlupd request and
 while it is in UPD. It does not ask in the clock after a release, so a waiting
 channel gets the grant before the same channel takes a second window.
@@ -446,6 +470,13 @@ Offset      Name                Access  Reset           Fields
 0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
 0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
                                                         asks for the grant again
+0x0074      ``TRK_CTRL``        RW      0x00082021      [0] ``EN``, [5:4] ``BURSTS`` (N),
+                                                        [15:8] ``BOUND`` (acquisition probes),
+                                                        [23:16] ``DIST`` (re-acquire taps)
+0x0078      ``TRK_PERIOD``      RW      0x10A80640      [15:0] tracking period at set point 0,
+                                                        [31:16] at set point 1, DFI clocks
+0x007C      ``TRK_GAIN``        RW      0x0000FFC0      [15:0] signed gain, 8 fraction bits
+0x00C0      ``TRK_MR4``         RW      0x00000501      [7:0] ``LOW``, [15:8] ``HIGH`` MR4 threshold
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
                                                         (0 to 8), ``i`` = 9 for cleanup
 0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
@@ -455,6 +486,7 @@ Offset      Name                Access  Reset           Fields
 0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
 0x0110+32c  ``CH_EDGE[c]``      RO      0               last CBT search: [6:0] left, [14:8] right,
                                                         [22:16] centre, [27:24] status flags
+0x0118+32c  ``CH_TRK[c]``       RO      0               tracking status, see below
 0x011C+32c  ``CH_UPD[c]``       RO      0               [7:0] ``TIMEOUTS``, [15:8] ``LATE_ACKS``,
                                                         [23:16] ``NO_FIT``, [31:24] ``CTRLUPD``,
                                                         each saturating at 255
@@ -504,6 +536,27 @@ Bits       Name             Meaning
 [25:24]    ``TRAINED``      one bit per set point: a complete result set is stored
 [26]       ``SP``           set point of the last accepted initialization
 =========  ===============  ===========================================================
+
+``CH_TRK`` fields:
+
+=========  ===============  ===========================================================
+Bits       Name             Meaning
+=========  ===============  ===========================================================
+[7:0]      ``MR4``          ``F_TEMP`` value of the last full window
+[8]        ``TRACKED``      tracking is active (the set point is tracked and every
+                            rank's oscillator run was started after the last
+                            initialization started)
+[9]        ``RETRAIN``      an MR4 value crossed a threshold, or a re-acquire ended at
+                            its bound or moved more than ``DIST``
+[10]       ``SAT``          a write DQ target or a gate and sampler move saturated
+[11]       ``BOUND``        an edge acquisition ended at its bound
+[12]       ``REM``          a remainder window is due
+[23:16]    ``FULL_WINS``    full windows run, saturating at 255
+[31:24]    ``REM_WINS``     remainder windows run, saturating at 255
+=========  ===============  ===========================================================
+
+``RETRAIN``, ``SAT`` and ``BOUND`` stay set until the channel's next
+initialization is accepted. The window counts clear only at reset.
 
 Step numbers and status values:
 
@@ -566,6 +619,8 @@ Index        Entries                    Format
 0x9D         CBT mode lane              DQ lane held high while in CBT
 0x9E         VREF(CA) strobe            [0] byte whose DQS latches VREF(CA)
 0x9F-0xA0    write-leveling feedback    DQ lane of byte 0 and byte 1
+0xA4         MR4 temperature field      ``F_TEMP``, field descriptor format as 0x40-0x4F,
+                                        read by tracking and compared with ``TRK_MR4``
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
@@ -613,6 +668,7 @@ Offset  Name                Minimum time
 28      ``T_PHYUPD_RESP``   longest wait for ``mc_dfi_phyupd_ack``
 29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
                             gate's coarse carry in tracking
+30      ``T_OSC_RUN``       DQS oscillator start to the first read of its count
 ======  ==================  ========================================================
 
 Field descriptors (offset within 0x40):

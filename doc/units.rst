@@ -46,6 +46,8 @@ MRR            0      1     ``001110``
                3      0     ``000000``
 MPC            0      1     ``000000`` with CA5 = OP[6]
                1      0     OP[5:0]
+MPC_RD         0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
 REFAB          0      1     ``101000`` (all banks)
                1      0     ``000000``
 CBT pulse      0      1     pattern
@@ -56,14 +58,18 @@ CA bit ``i`` is bit ``i`` of the 6-bit value, so ``000110`` means CA1 and CA2
 high. ``CKE_LO`` and ``CKE_HI`` set the addressed rank's CKE on all phases from
 their issue clock on. ``RST_LO`` drives ``phy_dfi_reset_n`` low and every CKE
 low, and ``RST_HI`` drives ``phy_dfi_reset_n`` high. ``WAIT`` issues nothing.
-MRR also drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue clock.
+MRR and ``MPC_RD`` also drive ``phy_dfi_rddata_en`` to ``4'b1111`` in their
+issue clock. ``MPC_RD`` is an MPC that returns a read burst (read DQ
+calibration or read FIFO). Like MRR, it issues only once the controller's reads
+have returned.
 
 The MPC operand is taken from ``data[6:0]``. The engine decodes every
 command on the PHY side, the controller's included, by the first-edge CA of
 each phase whose ``CS`` is high. The block's own CBT pulses are left out,
 because the device does not decode commands in CBT. ACT-1, RD-1, WR-1 and
 MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
-CAS-2 and MRW-2 continue one.
+CAS-2 and MRW-2 continue one. The block's own ``MPC_RD`` counts as a command
+of class MRR, because its burst is as long as an MRR's.
 
 Two kinds of timer hold a command back.
 
@@ -84,11 +90,12 @@ outputs.
 
 Every command returns exactly one response, in order. ``WAIT``, MRW, MPC,
 REFAB, ``CKE_*`` and ``RST_*`` respond in their issue clock with zero data.
-MRR responds when its data returns, with ``[7:0]`` taken from DQ[7:0] of the
-first beat of the first valid phase. A CBT pulse responds ``T_ADR`` clocks
+MRR and ``MPC_RD`` respond when their data returns, with ``[7:0]`` taken from
+DQ[7:0] of the first beat of the first valid phase. A CBT pulse responds ``T_ADR`` clocks
 after its issue clock, with ``phy_dq_sample`` of that clock as ``[15:0]``. The
-engine accepts a command while fewer than four responses are pending, so CBT
+engine accepts a command while fewer than eight responses are pending, so CBT
 pulses can be issued every ``T_CACD`` clocks while their feedback is on the
+way, and a window's reads can follow each other while their data is on the
 way.
 
 The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly

@@ -5,3 +5,4 @@ dv/tb/tb_top.sv
 -f dv/models.f
 -f dv/checkers/checkers.f
 dv/model/pgw_ref.c
+dv/model/pgw_ref_trk.c

@@ -31,7 +31,9 @@ module pgw_dly (
     dly_wdq_code,
     dly_hvref_code,
     dly_vref_ca,
-    dly_vref_dq
+    dly_vref_dq,
+    dly_taps_per_ck,
+    dly_rsp_sat
 );
 
   parameter integer NUM_RANK = 2;
@@ -79,11 +81,24 @@ module pgw_dly (
   output wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
   output wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_dq;
 
+  // Tracking moves
+  input wire [7:0] dly_taps_per_ck;
+  output wire dly_rsp_sat;
+
   localparam integer SLOTS = PGW_NUM_DLY_SLOTS;
   localparam integer RANK_CODES_W = SLOTS * PGW_TAP_W;
   localparam integer STEP_W = 4;
   localparam integer READ_RANKS = 2;
   localparam integer READ_SLOTS = 1 << PGW_SLOT_W;
+  localparam integer OFFSET_W = 8;
+  localparam integer MOVE_W = 2;
+  localparam integer POS_W = 10;
+  localparam integer MOVE_RES_W = 1 + PGW_COARSE_W + 2 * PGW_TAP_W;
+  localparam [PGW_COARSE_W-1:0] COARSE_MAX = {PGW_COARSE_W{1'b1}};
+  localparam [MOVE_W-1:0] MOVE_LATER = 2'b01;
+  localparam [MOVE_W-1:0] MOVE_EARLIER = 2'b10;
+  localparam signed [POS_W-1:0] POS_MAX = PGW_TAP_MAX[POS_W-1:0];
+  localparam signed [POS_W-1:0] POS_ZERO = 0;
 
   // Slot kinds
   localparam integer KIND_DELAY = 0;
@@ -140,9 +155,57 @@ module pgw_dly (
     end
   endfunction
 
+  // Check a combined position for the fine range
+  function automatic in_range;
+    input signed [POS_W-1:0] code;
+    begin
+      in_range = (code >= POS_ZERO) && (code <= POS_MAX);
+    end
+  endfunction
+
+  // Move the gate and the sampler of one byte together, with carry and borrow
+  function automatic [MOVE_RES_W-1:0] byte_move;
+    input [PGW_COARSE_W-1:0] coarse;
+    input [PGW_TAP_W-1:0] gate;
+    input [PGW_TAP_W-1:0] sampler;
+    input [MOVE_W-1:0] move;
+    input [7:0] taps;
+    reg signed [POS_W-1:0] step;
+    reg signed [POS_W-1:0] span;
+    reg signed [POS_W-1:0] gate_next;
+    reg signed [POS_W-1:0] sampler_next;
+    reg signed [POS_W-1:0] gate_wrap;
+    reg signed [POS_W-1:0] sampler_wrap;
+    reg over;
+    reg under;
+    reg wrap_ok;
+    begin
+      step = (move == MOVE_LATER) ? 1 : ((move == MOVE_EARLIER) ? -1 : 0);
+      span = $signed({{(POS_W - 8) {1'b0}}, taps});
+      gate_next = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, gate}) + step;
+      sampler_next = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, sampler}) + step;
+      over = (gate_next > POS_MAX) || (sampler_next > POS_MAX);
+      under = (gate_next < POS_ZERO) || (sampler_next < POS_ZERO);
+      gate_wrap = over ? gate_next - span : gate_next + span;
+      sampler_wrap = over ? sampler_next - span : sampler_next + span;
+      wrap_ok = in_range(gate_wrap) && in_range(sampler_wrap);
+      byte_move = {1'b0, coarse, gate, sampler};
+      if (!over && !under) begin
+        byte_move = {1'b0, coarse, gate_next[PGW_TAP_W-1:0], sampler_next[PGW_TAP_W-1:0]};
+      end else if (over && coarse != COARSE_MAX && wrap_ok) begin
+        byte_move = {1'b0, coarse + 1'b1, gate_wrap[PGW_TAP_W-1:0], sampler_wrap[PGW_TAP_W-1:0]};
+      end else if (under && coarse != 0 && wrap_ok) begin
+        byte_move = {1'b0, coarse - 1'b1, gate_wrap[PGW_TAP_W-1:0], sampler_wrap[PGW_TAP_W-1:0]};
+      end else begin
+        byte_move = {1'b1, coarse, gate, sampler};
+      end
+    end
+  endfunction
+
   reg dly_busy_q;
   reg dly_rsp_valid_q;
   reg dly_at_target_q;
+  reg dly_sat_q;
   reg [PGW_TAP_W-1:0] dly_rd_data_q;
 
   wire [NUM_RANK*RANK_CODES_W-1:0] dly_active_flat;
@@ -156,6 +219,17 @@ module pgw_dly (
   wire do_snapshot;
   wire do_restore;
   wire do_defaults;
+  wire do_track;
+  wire do_mark;
+  wire [NUM_RANK*PGW_LANES-1:0] target_sat;
+  wire [NUM_RANK*PGW_BYTES-1:0] move_sat;
+  wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] move_coarse;
+  wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_gate;
+  wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_sampler;
+  wire [OFFSET_W-1:0] track_offset = dly_req_codes[OFFSET_W-1:0];
+  wire signed [POS_W-1:0] offset_wide = $signed(
+      {{(POS_W - OFFSET_W) {track_offset[OFFSET_W-1]}}, track_offset}
+  );
   wire [READ_RANKS*READ_SLOTS*PGW_TAP_W-1:0] read_flat;
 
   // Accept one request at a time, and hold code changes until the window opens
@@ -174,6 +248,8 @@ module pgw_dly (
   assign do_snapshot = req_fire && rank_ok && (dly_req_op == PGW_DLY_SNAPSHOT);
   assign do_restore = req_fire && rank_ok && (dly_req_op == PGW_DLY_RESTORE);
   assign do_defaults = req_fire && rank_ok && (dly_req_op == PGW_DLY_DEFAULTS);
+  assign do_track = req_fire && rank_ok && (dly_req_op == PGW_DLY_TRACK);
+  assign do_mark = req_fire && rank_ok && (dly_req_op == PGW_DLY_MARK);
 
   // Code registers
   genvar r;
@@ -195,11 +271,10 @@ module pgw_dly (
 
         wire [WIDTH-1:0] default_code;
         wire [WIDTH-1:0] write_code;
-        wire [WIDTH:0] rise;
-        wire [WIDTH:0] fall;
-        wire [WIDTH:0] limit;
-        wire [WIDTH-1:0] limit_code;
+        wire [WIDTH-1:0] apply_limit_code;
+        wire [WIDTH-1:0] track_code;
         wire write_hit;
+        wire track_hit;
 
         // Select the defaults value
         if (KIND == KIND_VREF_CA) begin : g_default_vref_ca
@@ -219,17 +294,53 @@ module pgw_dly (
             dly_req_mask[LANE];
         assign write_code = dly_req_codes[LANE*PGW_TAP_W+:WIDTH];
 
-        // Step toward the shadow code by at most the limit
-        if (WIDTH > STEP_W) begin : g_wide_limit
-          assign limit = {{(WIDTH + 1 - STEP_W) {1'b0}}, csr_step_limit};
-        end else begin : g_narrow_limit
-          assign limit = {1'b0, csr_step_limit[WIDTH-1:0]};
+        // Step the write DQ codes toward the shadow by at most the limit. Other
+        // codes take the shadow at once, so a gate carry lands in one apply.
+        if (GROUP == PGW_GRP_WDQ) begin : g_apply_limited
+          wire [WIDTH:0] limit = {{(WIDTH + 1 - STEP_W) {1'b0}}, csr_step_limit};
+          wire [WIDTH:0] rise = {1'b0, shadow_q} - {1'b0, active_q};
+          wire [WIDTH:0] fall = {1'b0, active_q} - {1'b0, shadow_q};
+
+          assign apply_limit_code = (shadow_q > active_q) ?
+              ((rise <= limit) ? shadow_q : active_q + limit[WIDTH-1:0]) :
+              ((fall <= limit) ? shadow_q : active_q - limit[WIDTH-1:0]);
+        end else begin : g_apply_full
+          assign apply_limit_code = shadow_q;
         end
-        assign rise = {1'b0, shadow_q} - {1'b0, active_q};
-        assign fall = {1'b0, active_q} - {1'b0, shadow_q};
-        assign limit_code = (shadow_q > active_q) ?
-            ((rise <= limit) ? shadow_q : active_q + limit[WIDTH-1:0]) :
-            ((fall <= limit) ? shadow_q : active_q - limit[WIDTH-1:0]);
+
+        // Form the tracking target or move of this slot
+        if (GROUP == PGW_GRP_WDQ) begin : g_track_wdq
+          reg [PGW_TAP_W-1:0] trained_q;
+          wire signed [POS_W-1:0] trained_wide = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, trained_q});
+          wire signed [POS_W-1:0] target_sum = trained_wide + offset_wide;
+
+          assign track_hit = do_track && (dly_req_rank == r) && dly_req_mask[LANE];
+          assign track_code = (target_sum < POS_ZERO) ? {WIDTH{1'b0}} :
+              ((target_sum > POS_MAX) ? {WIDTH{1'b1}} : target_sum[WIDTH-1:0]);
+          assign target_sat[r*PGW_LANES+LANE] = track_hit && ((target_sum < POS_ZERO) ||
+              (target_sum > POS_MAX));
+
+          // Keep the trained code
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              trained_q <= RESET_CODE;
+            end else if (do_mark && (dly_req_rank == r) && dly_req_mask[LANE]) begin
+              trained_q <= active_q;
+            end
+          end
+        end else if (GROUP == PGW_GRP_GATE) begin : g_track_gate
+          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_code = move_gate[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
+        end else if (GROUP == PGW_GRP_GATE_COARSE) begin : g_track_coarse
+          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_code = move_coarse[(r*PGW_BYTES+LANE)*PGW_COARSE_W+:PGW_COARSE_W];
+        end else if (GROUP == PGW_GRP_TRK) begin : g_track_sampler
+          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_code = move_sampler[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
+        end else begin : g_track_none
+          assign track_hit  = 1'b0;
+          assign track_code = shadow_q;
+        end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -243,8 +354,11 @@ module pgw_dly (
             if (do_apply) begin
               active_q <= shadow_q;
             end
+            if (track_hit) begin
+              shadow_q <= track_code;
+            end
             if (do_limit) begin
-              active_q <= limit_code;
+              active_q <= apply_limit_code;
             end
             if (do_snapshot) begin
               snap_q <= active_q;
@@ -295,15 +409,42 @@ module pgw_dly (
     end
   endgenerate
 
+  // Move each byte's gate and sampler for a track request
+  genvar y;
+  generate
+    for (r = 0; r < NUM_RANK; r = r + 1) begin : g_move_rank
+      for (y = 0; y < PGW_BYTES; y = y + 1) begin : g_move_byte
+        localparam integer BYTE = r * PGW_BYTES + y;
+        wire [MOVE_RES_W-1:0] result;
+
+        assign result = byte_move(
+            dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE_COARSE+y)*PGW_TAP_W+:PGW_COARSE_W],
+            dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE+y)*PGW_TAP_W+:PGW_TAP_W],
+            dly_shadow_flat[(r*SLOTS+PGW_SLOT_TRK+y)*PGW_TAP_W+:PGW_TAP_W],
+            dly_req_codes[OFFSET_W+y*MOVE_W+:MOVE_W],
+            dly_taps_per_ck
+        );
+        assign move_sat[BYTE] = do_track && (dly_req_rank == r) && result[MOVE_RES_W-1];
+        assign move_coarse[BYTE*PGW_COARSE_W+:PGW_COARSE_W] = result[2*PGW_TAP_W+:PGW_COARSE_W];
+        assign move_gate[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[PGW_TAP_W+:PGW_TAP_W];
+        assign move_sampler[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[0+:PGW_TAP_W];
+      end
+    end
+  endgenerate
+
   // Respond one clock after the change, with the arrival of every code
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dly_busy_q <= 1'b0;
       dly_rsp_valid_q <= 1'b0;
       dly_at_target_q <= 1'b0;
+      dly_sat_q <= 1'b0;
     end else begin
       dly_busy_q <= req_fire;
       dly_rsp_valid_q <= dly_busy_q;
+      if (req_fire) begin
+        dly_sat_q <= |target_sat || |move_sat;
+      end
       if (dly_busy_q) begin
         dly_at_target_q <= (dly_active_flat == dly_shadow_flat);
       end
@@ -334,6 +475,7 @@ module pgw_dly (
 
   assign dly_rsp_valid = dly_rsp_valid_q;
   assign dly_rsp_at_target = dly_at_target_q;
+  assign dly_rsp_sat = dly_sat_q;
   assign dly_rd_data = dly_rd_data_q;
 
 endmodule

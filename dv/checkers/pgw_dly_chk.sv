@@ -13,7 +13,12 @@ module pgw_dly_chk #(
     parameter [2:0] DLY_APPLY = 1,
     parameter [2:0] DLY_APPLY_LIMIT = 2,
     parameter [2:0] DLY_RESTORE = 4,
-    parameter [2:0] DLY_DEFAULTS = 5
+    parameter [2:0] DLY_DEFAULTS = 5,
+    parameter [2:0] DLY_TRACK = 6,
+    parameter [2:0] DLY_MARK = 7,
+    parameter integer SLOT_GATE = 9,
+    parameter integer SLOT_TRK = 13,
+    parameter integer SLOT_WDQ = 33
 ) (
     input wire clk,
     input wire rst_n,
@@ -140,10 +145,30 @@ module pgw_dly_chk #(
       dly_rsp_valid |-> (dly_rsp_at_target == (dly_active_flat == dly_shadow_flat)))
   else $error("pgw_dly: dly_rsp_at_target does not match the codes");
 
-  // Step each code toward its shadow by at most the limit
+  // Leave the active codes alone on track and mark
+  a_track_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_fire && ((dly_req_op == DLY_TRACK) || (dly_req_op == DLY_MARK))) |=>
+      $stable(
+      dly_active_flat
+  ))
+  else $error("pgw_dly: track or mark changed an active code");
+
+  a_mark_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_fire && (dly_req_op == DLY_MARK)) |=> $stable(
+      dly_shadow_flat
+  ))
+  else $error("pgw_dly: mark changed a shadow code");
+
+  // Step each write DQ code toward its shadow by at most the limit, and bring
+  // every other code to its shadow
   genvar i;
   generate
     for (i = 0; i < NUM_RANK * SLOTS; i = i + 1) begin : g_code
+      localparam integer SLOT = i % SLOTS;
+      localparam bit LIMITED = (SLOT >= SLOT_WDQ) && (SLOT < SLOT_WDQ + LANES);
+      localparam bit TRACKED = LIMITED || ((SLOT >= SLOT_GATE) && (SLOT < SLOT_TRK + BYTES));
       wire [TAP_W-1:0] active = dly_active_flat[i*TAP_W+:TAP_W];
       wire [TAP_W-1:0] shadow = dly_shadow_flat[i*TAP_W+:TAP_W];
       reg limit_q;
@@ -167,9 +192,19 @@ module pgw_dly_chk #(
         end
       end
 
+      a_limit_full :
+      assert property (@(posedge clk) disable iff (!rst_n) (limit_q && !LIMITED) |-> (active == shadow_q))
+      else $error("pgw_dly: code %0d did not take its shadow on a limited apply", i);
+
+      // Change only the tracked groups on a track request
+      a_track_groups :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (req_fire && (dly_req_op == DLY_TRACK) && !TRACKED) |=> (shadow == shadow_q))
+      else $error("pgw_dly: track changed the shadow of code %0d", i);
+
       a_limit_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          limit_q |-> (((distance <= step_q) && (active == shadow_q)) ||
+          (limit_q && LIMITED) |-> (((distance <= step_q) && (active == shadow_q)) ||
           ((distance > step_q) && (moved == step_q) &&
           ((step_q == '0) || ((shadow_q > active_q) == (active > active_q))))))
       else
@@ -199,7 +234,12 @@ bind pgw_dly pgw_dly_chk #(
     .DLY_APPLY(PGW_DLY_APPLY),
     .DLY_APPLY_LIMIT(PGW_DLY_APPLY_LIMIT),
     .DLY_RESTORE(PGW_DLY_RESTORE),
-    .DLY_DEFAULTS(PGW_DLY_DEFAULTS)
+    .DLY_DEFAULTS(PGW_DLY_DEFAULTS),
+    .DLY_TRACK(PGW_DLY_TRACK),
+    .DLY_MARK(PGW_DLY_MARK),
+    .SLOT_GATE(PGW_SLOT_GATE),
+    .SLOT_TRK(PGW_SLOT_TRK),
+    .SLOT_WDQ(PGW_SLOT_WDQ)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),

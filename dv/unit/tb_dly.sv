@@ -19,6 +19,8 @@ module tb_dly #(
   localparam integer FREE_BOUND = 16;
   localparam integer OPEN_BOUND = 16;
   localparam integer MAX_PRINTED_ERRORS = 200;
+  localparam integer OPS = 8;
+  localparam integer COARSE_MAX = 15;
 
   reg clk;
   reg rst_n;
@@ -51,6 +53,8 @@ module tb_dly #(
   wire [PGW_VCODE_W-1:0] dly_hvref_code;
   wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
   wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_dq;
+  reg [7:0] dly_taps_per_ck;
+  wire dly_rsp_sat;
 
   pgw_dly #(
       .NUM_RANK(NUM_RANK)
@@ -85,10 +89,13 @@ module tb_dly #(
       .dly_wdq_code     (dly_wdq_code),
       .dly_hvref_code   (dly_hvref_code),
       .dly_vref_ca      (dly_vref_ca),
-      .dly_vref_dq      (dly_vref_dq)
+      .dly_vref_dq      (dly_vref_dq),
+      .dly_taps_per_ck  (dly_taps_per_ck),
+      .dly_rsp_sat      (dly_rsp_sat)
   );
 
   typedef int codes_t[RANKS][SLOTS];
+  typedef int trained_t[RANKS][PGW_LANES];
 
   // Run state
   int unsigned rng_state;
@@ -106,6 +113,8 @@ module tb_dly #(
   codes_t post_shadow;
   codes_t post_active;
   codes_t post_snapshot;
+  trained_t trained;
+  trained_t post_trained;
   codes_t seen;
   codes_t last_seen;
   codes_t shown;
@@ -117,6 +126,7 @@ module tb_dly #(
   int pend_op;
   int pend_index;
   int pend_at_target;
+  int pend_sat;
   int pend_open;
   int pend_changes;
   int switched;
@@ -147,9 +157,12 @@ module tb_dly #(
   reg [PGW_VCODE_W-1:0] pre_vref_ca_start;
   reg [PGW_VCODE_W-1:0] pre_vref_dq_start;
   reg [PGW_VCODE_W-1:0] pre_hvref_start;
+  reg [7:0] pre_taps_per_ck;
 
   // Totals
-  int op_count[6];
+  int op_count[OPS];
+  int sat_seen;
+  int carries_seen;
   int closed_waits;
   int back_to_back;
   int at_target_seen[2];
@@ -210,6 +223,8 @@ module tb_dly #(
       PGW_DLY_SNAPSHOT: return "snapshot";
       PGW_DLY_RESTORE: return "restore";
       PGW_DLY_DEFAULTS: return "defaults";
+      PGW_DLY_TRACK: return "track";
+      PGW_DLY_MARK: return "mark";
       default: return "unknown";
     endcase
   endfunction
@@ -263,25 +278,75 @@ module tb_dly #(
         shadow[rank][slot]   = active[rank][slot];
         snapshot[rank][slot] = active[rank][slot];
       end
+      for (slot = 0; slot < PGW_LANES; slot = slot + 1) begin
+        trained[rank][slot] = RESET_DELAY;
+      end
     end
     shown   = active;
     pending = 0;
     offered = 0;
   endtask
 
+  function automatic int fine_ok(input int code);
+    return (code >= 0 && code <= PGW_TAP_MAX) ? 1 : 0;
+  endfunction
+
+  // Move one byte's gate and sampler by one tap, with carry and borrow
+  task automatic model_move(input int move, input int taps, inout int coarse, inout int gate,
+                            inout int sampler, output int sat);
+    int step;
+    int gate_next;
+    int sampler_next;
+    sat = 0;
+    step = (move == 1) ? 1 : ((move == 2) ? -1 : 0);
+    gate_next = gate + step;
+    sampler_next = sampler + step;
+    if (fine_ok(gate_next) && fine_ok(sampler_next)) begin
+      gate = gate_next;
+      sampler = sampler_next;
+    end else if (gate_next > PGW_TAP_MAX || sampler_next > PGW_TAP_MAX) begin
+      if (coarse < COARSE_MAX && fine_ok(gate_next - taps) && fine_ok(sampler_next - taps)) begin
+        coarse = coarse + 1;
+        gate = gate_next - taps;
+        sampler = sampler_next - taps;
+        carries_seen = carries_seen + 1;
+      end else begin
+        sat = 1;
+      end
+    end else begin
+      if (coarse > 0 && fine_ok(gate_next + taps) && fine_ok(sampler_next + taps)) begin
+        coarse = coarse - 1;
+        gate = gate_next + taps;
+        sampler = sampler_next + taps;
+        carries_seen = carries_seen + 1;
+      end else begin
+        sat = 1;
+      end
+    end
+  endtask
+
   // Work out the effect of one request from the values it was taken with
   task automatic model_request(
       input int op, input int rank, input int group, input reg [PGW_LANES-1:0] mask,
       input reg [PGW_LANE_CODES_W-1:0] codes, input int limit, input int default_code,
-      input int vref_ca, input int vref_dq, input int hvref, output int at_target);
+      input int vref_ca, input int vref_dq, input int hvref, input int taps, output int at_target,
+      output int sat);
     int r;
     int slot;
     int lane;
     int diff;
+    int offset;
+    int target;
+    int byte_sat;
+    int coarse;
+    int gate;
+    int sampler;
     post_shadow = shadow;
     post_active = active;
     post_snapshot = snapshot;
+    post_trained = trained;
     at_target = 1;
+    sat = 0;
     case (op)
       PGW_DLY_WRITE: begin
         for (lane = 0; lane < group_lanes(group); lane = lane + 1) begin
@@ -301,10 +366,12 @@ module tb_dly #(
         for (r = 0; r < NUM_RANK; r = r + 1) begin
           for (slot = 0; slot < SLOTS; slot = slot + 1) begin
             diff = shadow[r][slot] - active[r][slot];
-            if (diff > limit) begin
-              diff = limit;
-            end else if (diff < -limit) begin
-              diff = -limit;
+            if (slot >= PGW_SLOT_WDQ && slot < PGW_SLOT_WDQ + PGW_LANES) begin
+              if (diff > limit) begin
+                diff = limit;
+              end else if (diff < -limit) begin
+                diff = -limit;
+              end
             end
             post_active[r][slot] = active[r][slot] + diff;
             if (post_active[r][slot] != shadow[r][slot]) begin
@@ -319,6 +386,42 @@ module tb_dly #(
       PGW_DLY_RESTORE: begin
         post_shadow = snapshot;
         post_active = snapshot;
+      end
+      PGW_DLY_TRACK: begin
+        if (rank < NUM_RANK) begin
+          offset = int'($signed(codes[7:0]));
+          for (lane = 0; lane < PGW_LANES; lane = lane + 1) begin
+            if (mask[lane]) begin
+              target = trained[rank][lane] + offset;
+              if (target < 0 || target > PGW_TAP_MAX) begin
+                sat = 1;
+                target = target < 0 ? 0 : PGW_TAP_MAX;
+              end
+              post_shadow[rank][PGW_SLOT_WDQ+lane] = target;
+            end
+          end
+          for (lane = 0; lane < PGW_BYTES; lane = lane + 1) begin
+            coarse = shadow[rank][PGW_SLOT_GATE_COARSE+lane];
+            gate = shadow[rank][PGW_SLOT_GATE+lane];
+            sampler = shadow[rank][PGW_SLOT_TRK+lane];
+            model_move(int'(codes[8+2*lane+:2]), taps, coarse, gate, sampler, byte_sat);
+            if (byte_sat != 0) begin
+              sat = 1;
+            end
+            post_shadow[rank][PGW_SLOT_GATE_COARSE+lane] = coarse;
+            post_shadow[rank][PGW_SLOT_GATE+lane] = gate;
+            post_shadow[rank][PGW_SLOT_TRK+lane] = sampler;
+          end
+        end
+      end
+      PGW_DLY_MARK: begin
+        if (rank < NUM_RANK) begin
+          for (lane = 0; lane < PGW_LANES; lane = lane + 1) begin
+            if (mask[lane]) begin
+              post_trained[rank][lane] = active[rank][PGW_SLOT_WDQ+lane];
+            end
+          end
+        end
       end
       default: begin
         for (r = 0; r < RANKS; r = r + 1) begin
@@ -460,6 +563,19 @@ module tb_dly #(
       end
       at_target_seen[pend_at_target] = at_target_seen[pend_at_target] + 1;
     end
+    if (dly_rsp_sat !== 1'(pend_sat)) begin
+      fail($sformatf(
+           "request %0d (%0s): sat %0b, expected %0d",
+           pend_index,
+           op_name(
+               pend_op
+           ),
+           dly_rsp_sat,
+           pend_sat
+           ));
+    end
+    sat_seen = sat_seen + pend_sat;
+    trained  = post_trained;
     shadow   = post_shadow;
     active   = post_active;
     snapshot = post_snapshot;
@@ -475,6 +591,7 @@ module tb_dly #(
     int slot;
     int expected;
     int other;
+    int sat;
     codes_t matched;
 
     // Check the reset values
@@ -510,11 +627,13 @@ module tb_dly #(
       end
       model_request(int'(pre_op), int'(pre_rank), int'(pre_group), pre_mask, pre_codes,
                     int'(pre_step_limit), int'(pre_default_code), int'(pre_vref_ca_start),
-                    int'(pre_vref_dq_start), int'(pre_hvref_start), at_target);
+                    int'(pre_vref_dq_start), int'(pre_hvref_start), int'(pre_taps_per_ck),
+                    at_target, sat);
       pending = 1;
       pend_op = int'(pre_op);
       pend_index = offer_index;
       pend_at_target = at_target;
+      pend_sat = sat;
       pend_open = pre_window ? 1 : 0;
       pend_edge = edges;
       pend_changes = visible_same(active, post_active) ? 0 : 1;
@@ -606,6 +725,7 @@ module tb_dly #(
     pre_vref_ca_start = csr_vref_ca_start;
     pre_vref_dq_start = csr_vref_dq_start;
     pre_hvref_start = csr_hvref_start;
+    pre_taps_per_ck = dly_taps_per_ck;
     if (pre_valid && $isunknown(pre_ready)) begin
       fail("req_ready unknown");
     end
@@ -646,6 +766,8 @@ module tb_dly #(
   task automatic offer(input int index, input int op);
     int lane;
     int group;
+    int edge_write;
+    int near_code;
     dly_req_valid = 1'b1;
     dly_req_op = 3'(op);
     dly_req_rank = NUM_RANK == 2 ? 1'(below(2)) : 1'b0;
@@ -656,6 +778,21 @@ module tb_dly #(
       dly_req_codes[lane*PGW_TAP_W+:PGW_TAP_W] = group == PGW_GRP_GATE_COARSE ? PGW_TAP_W
           '(below(1 << PGW_COARSE_W)) : PGW_TAP_W'(below(2) == 0 ? below(128) : between(54, 74));
     end
+
+    // Push the gate and sampler toward the ends of their ranges now and then
+    edge_write = (op == PGW_DLY_WRITE) && (group == PGW_GRP_GATE || group == PGW_GRP_TRK);
+    if (edge_write && below(2) == 0) begin
+      for (lane = 0; lane < PGW_BYTES; lane = lane + 1) begin
+        near_code = below(2) == 0 ? below(3) : between(125, 127);
+        dly_req_codes[lane*PGW_TAP_W+:PGW_TAP_W] = PGW_TAP_W'(near_code);
+      end
+    end
+
+    // Draw an offset and the byte moves for a track request
+    if (op == PGW_DLY_TRACK) begin
+      dly_req_codes[7:0] = below(4) == 0 ? 8'(draw()) : 8'(between(-8, 8));
+      dly_req_codes[8+:2*PGW_BYTES] = (2 * PGW_BYTES)'(draw());
+    end
     offered = 1;
     offer_index = index;
     offer_edge = edges;
@@ -664,12 +801,14 @@ module tb_dly #(
   function automatic int pick_op();
     int choice;
     choice = below(100);
-    if (choice < 40) return PGW_DLY_WRITE;
-    if (choice < 52) return PGW_DLY_APPLY;
-    if (choice < 72) return PGW_DLY_APPLY_LIMIT;
-    if (choice < 82) return PGW_DLY_SNAPSHOT;
-    if (choice < 92) return PGW_DLY_RESTORE;
-    return PGW_DLY_DEFAULTS;
+    if (choice < 30) return PGW_DLY_WRITE;
+    if (choice < 40) return PGW_DLY_APPLY;
+    if (choice < 56) return PGW_DLY_APPLY_LIMIT;
+    if (choice < 63) return PGW_DLY_SNAPSHOT;
+    if (choice < 70) return PGW_DLY_RESTORE;
+    if (choice < 75) return PGW_DLY_DEFAULTS;
+    if (choice < 92) return PGW_DLY_TRACK;
+    return PGW_DLY_MARK;
   endfunction
 
   // Change the configuration inputs while nothing is offered or in flight
@@ -679,6 +818,7 @@ module tb_dly #(
     csr_vref_ca_start = PGW_VCODE_W'(draw());
     csr_vref_dq_start = PGW_VCODE_W'(draw());
     csr_hvref_start = PGW_VCODE_W'(draw());
+    dly_taps_per_ck = below(4) == 0 ? 8'(draw()) : 8'(between(1, 80));
   endtask
 
   // Check that requests are taken and answered in time
@@ -805,7 +945,9 @@ module tb_dly #(
     reads_checked = 0;
     code_changes = 0;
     resets_done = 0;
-    for (op = 0; op < 6; op = op + 1) begin
+    sat_seen = 0;
+    carries_seen = 0;
+    for (op = 0; op < OPS; op = op + 1) begin
       op_count[op] = 0;
     end
     seed = 1;
@@ -911,6 +1053,8 @@ module tb_dly #(
     $display("tb_dly: write %0d apply %0d apply-limit %0d snapshot %0d restore %0d defaults %0d",
              op_count[PGW_DLY_WRITE], op_count[PGW_DLY_APPLY], op_count[PGW_DLY_APPLY_LIMIT],
              op_count[PGW_DLY_SNAPSHOT], op_count[PGW_DLY_RESTORE], op_count[PGW_DLY_DEFAULTS]);
+    $display("tb_dly: track %0d mark %0d, %0d saturated answers, %0d carries or borrows",
+             op_count[PGW_DLY_TRACK], op_count[PGW_DLY_MARK], sat_seen, carries_seen);
     $display(
         "tb_dly: at target %0d, short of target %0d, %0d offered in a closed window, %0d back to back",
         at_target_seen[1], at_target_seen[0], closed_waits, back_to_back);

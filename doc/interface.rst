@@ -182,12 +182,13 @@ Each rank and byte has a tracking sampler. It sits at the combined position
 ``phy_gate_coarse * T_TAPS_PER_CK + phy_trk_code`` of its rank and byte, on the
 same tap scale as the read gate, so the gate and the sampler share the coarse
 field. It reads high when that position is at or past the rising DQS edge of
-the read burst, and low before it. For every MPC read burst (read DQ
-calibration or read FIFO), ``phy_trk_valid`` is high for one clock, the clock
-in which the burst's first phase returns on ``phy_dfi_rddata_valid``. In that
-clock, bit ``2*r + y`` of ``phy_trk_dqs`` holds the level that the sampler of
-rank ``r`` and byte ``y`` took during the burst, if the burst addressed rank
-``r``, and zero otherwise. ``phy_trk_valid`` stays low for every other read.
+the read burst, and low before it. ``phy_trk_valid`` is high in exactly the
+clocks in which ``phy_dfi_rddata_valid`` has a bit set. In such a clock, bit
+``2*r + y`` of ``phy_trk_dqs`` holds the level that the sampler of rank ``r``
+and byte ``y`` took during the first read burst that returns in that clock, if
+that burst addressed rank ``r``, and zero otherwise. The PHY samples every read
+burst (MRR, MPC read bursts and the controller's reads). The block uses only
+the samples of its own MPC read calibration bursts.
 
 The block uses the devices' DQS oscillator as follows. An MPC with the
 oscillator start operand starts a run on the addressed rank, and the count of
@@ -197,9 +198,8 @@ the start of its run and never sends the oscillator stop. It does not write
 ``F_OSC_RUNTIME``, so the initial MRW list must set the run time, and
 ``T_OSC_RUN`` must cover it. The block uses a count only through its
 difference from the rank's baseline count, which ``TRK_GAIN`` converts into the
-write DQ offset in taps. The testbench's device model lets the count fall by 4
-for each tap of added write delay, which the reset value of ``TRK_GAIN``
-(-1/4) matches.
+write DQ offset in taps. Set ``TRK_GAIN`` to the write DQ delay change in taps
+per count, which is negative because the count falls as the DQS tree slows.
 
 DFI ownership
 -------------

@@ -532,10 +532,11 @@ ends when that apply has answered.
 Samples and the edge move
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every ``MPC_RD`` burst of the unit takes a place in its burst order, and each
-clock with ``phy_trk_valid`` high returns the oldest burst still in it. The
-samples of a burst of rank ``r`` are the bits ``phy_trk_dqs[2*r+y]`` of that
-clock. A valid clock while no burst of the unit is in flight is ignored.
+Every read of the unit (MRR or ``MPC_RD``) takes a place in its read order,
+and each clock with ``phy_trk_valid`` high returns the oldest read still in
+it. The samples of an ``MPC_RD`` burst of rank ``r`` are the bits
+``phy_trk_dqs[2*r+y]`` of that clock. The samples of MRR reads, and valid
+clocks while no read of the unit is in flight, are ignored.
 
 The move of byte ``y`` of rank ``r`` is one tap earlier (-1) when all ``N``
 samples are high, one tap later (+1) when all are low, and zero otherwise.

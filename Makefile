@@ -54,7 +54,7 @@ test-model:
 	@mkdir -p $(BUILD_DIR)/model
 	@echo "test: reference model self-test"
 	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD_DIR)/model/pgw_ref_selftest \
-	  dv/model/pgw_ref_selftest.c dv/model/pgw_ref.c
+	  dv/model/pgw_ref_selftest.c $(filter-out dv/model/pgw_ref_selftest.c,$(wildcard dv/model/*.c)) -lm
 	$(BUILD_DIR)/model/pgw_ref_selftest
 
 mutants:

@@ -8,6 +8,8 @@ ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 BUILD_DIR := build
 BUILDS := large small
 JOBS ?= $(shell nproc)
+MODEL_SELFTESTS := $(wildcard dv/model/*selftest.c)
+MODEL_SOURCES := $(filter-out $(MODEL_SELFTESTS),$(wildcard dv/model/*.c))
 
 ifneq ($(CURDIR),$(ROOT))
 $(error run make in $(ROOT), for example make -C $(ROOT))
@@ -52,10 +54,12 @@ test: test-model
 
 test-model:
 	@mkdir -p $(BUILD_DIR)/model
-	@echo "test: reference model self-test"
-	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD_DIR)/model/pgw_ref_selftest \
-	  dv/model/pgw_ref_selftest.c $(filter-out dv/model/pgw_ref_selftest.c,$(wildcard dv/model/*.c)) -lm
-	$(BUILD_DIR)/model/pgw_ref_selftest
+	@for selftest in $(MODEL_SELFTESTS); do \
+	  name=$$(basename $$selftest .c); \
+	  echo "test: reference model $$name"; \
+	  gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD_DIR)/model/$$name $$selftest $(MODEL_SOURCES) -lm; \
+	  $(BUILD_DIR)/model/$$name; \
+	done
 
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS)

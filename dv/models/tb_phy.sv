@@ -443,7 +443,9 @@ module tb_phy #(
   function automatic void set_osc(int rank, int base, real counts_per_tap);
     tb_dev_state st;
     st = dev(rank);
-    st.osc_base = base;
+    if (base >= 0) begin
+      st.osc_base = base;
+    end
     st.osc_per_tap = counts_per_tap;
   endfunction
 

@@ -2620,7 +2620,8 @@ task automatic finish_test();
       fail($sformatf("device model of ch%0d reported %0d errors", c, q_dev_errors[c]));
   end
   report_blackout();
-  total = errors + apb.errors + monitor_errors + code_errors + win_errors;
+  total = errors + apb.errors + monitor_errors + code_errors + win_errors + trk_model_errors +
+      trk_residual_errors;
   for (c = 0; c < NUM_CH; c = c + 1) total = total + integer'(mc_errors[c*32+:32]);
   $display("tb_top: test %0s ended at cycle %0d with %0d errors (test %0d, APB %0d, monitors %0d)",
            test_name, cyc, total, errors, apb.errors, monitor_errors + code_errors);

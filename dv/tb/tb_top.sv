@@ -235,6 +235,32 @@ module tb_top #(
   eye_t eye_cmds[$];
   event phy_setup_ev;
   event phy_query_ev;
+
+  // Tracking model requests: drift rate, drift step, edge, oscillator slope and MR4
+  typedef struct {
+    int  ch;
+    int  rank;
+    int  index;
+    int  kind;
+    real value;
+  } trk_cmd_t;
+
+  localparam integer TRK_CMD_RATE = 0;
+  localparam integer TRK_CMD_STEP = 1;
+  localparam integer TRK_CMD_EDGE = 2;
+  localparam integer TRK_CMD_WDQ = 3;
+  localparam integer TRK_CMD_OSC_SLOPE = 4;
+  localparam integer TRK_CMD_REF_RATE = 5;
+
+  trk_cmd_t trk_cmds[$];
+  event trk_setup_ev;
+  event trk_query_ev;
+  real q_rdqs_edge[MAX_CH][MAX_RANK][PGW_BYTES];
+  real q_wdq_centre[MAX_CH][MAX_RANK][PGW_LANES];
+  real q_drift[MAX_CH][MAX_RANK][PGW_BYTES];
+  integer q_osc_runs[MAX_CH][MAX_RANK];
+  integer q_osc_reads[MAX_CH][MAX_RANK];
+  integer q_trk_samples[MAX_CH][MAX_RANK];
   integer q_cmd_eye_check;
   integer q_phy_sp;
   integer q_mr_fsp;
@@ -356,6 +382,40 @@ module tb_top #(
         end
         phy.set_cmd_eye_check(q_cmd_eye_check != 0);
         phy.set_sp(q_phy_sp);
+      end
+
+      // Carry out tracking model requests for this channel
+      always @(trk_setup_ev) begin : trk_setup
+        integer i;
+        for (i = 0; i < trk_cmds.size(); i = i + 1) begin
+          if (trk_cmds[i].ch == gc) begin
+            case (trk_cmds[i].kind)
+              TRK_CMD_RATE: phy.set_trk_rate(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_STEP: phy.step_trk(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_EDGE: phy.set_rdqs_edge(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_WDQ: phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_OSC_SLOPE:
+              phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
+              default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
+            endcase
+          end
+        end
+      end
+
+      always @(trk_query_ev) begin : trk_query
+        integer r;
+        integer y;
+        integer l;
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          for (y = 0; y < PGW_BYTES; y = y + 1) begin
+            q_rdqs_edge[gc][r][y] = phy.rdqs_edge(r, y);
+            q_drift[gc][r][y] = phy.trk_drift(r, y);
+          end
+          for (l = 0; l < PGW_LANES; l = l + 1) q_wdq_centre[gc][r][l] = phy.wdq_centre(r, l);
+          q_osc_runs[gc][r] = phy.osc_runs(r);
+          q_osc_reads[gc][r] = phy.osc_reads(r);
+          q_trk_samples[gc][r] = phy.trk_samples(r);
+        end
       end
 
       always @(phy_query_ev) begin : phy_query
@@ -591,6 +651,7 @@ module tb_top #(
   end
 
   reg win_acked[MAX_CH];
+  reg win_ctrl[MAX_CH];
 
   // The controller does not own the channel from a phyupd acknowledge or a ctrlupd acknowledge on
   function automatic bit window_open(input integer c);
@@ -609,9 +670,11 @@ module tb_top #(
       counted = 1'b0;
       if (rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
         counted = 1'b1;
+        win_ctrl[c] = 1'b1;
       end else if (rst_n && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
         counted = win_acked[c];
         win_acked[c] = 1'b1;
+        win_ctrl[c] = 1'b0;
       end else begin
         win_acked[c] = 1'b0;
       end
@@ -631,7 +694,7 @@ module tb_top #(
         win_count[c] = win_count[c] + 1;
         win_total = win_total + 1;
         if (win_len[c] > win_max[c]) win_max[c] = win_len[c];
-        window_closed(c, win_start[c], win_len[c]);
+        window_closed(c, win_start[c], win_len[c], win_ctrl[c]);
       end
     end
     if (open_now > 1) begin

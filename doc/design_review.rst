@@ -26,27 +26,28 @@ First review
      - The target code is the trained code plus the rounded product of the
        count delta and the gain, and the active code moves toward it. The
        baseline never moves.
-     - Not yet. Planned: a drift step that then holds, residual checked for
-       200 us and codes matched to the reference model.
+     - ``trk_step_hold``, both builds, steps of 3 taps up and down: the
+       residual is checked for 200 us after the step, and every tracking
+       code is matched to the reference model after every window.
    * - Each rank's oscillator was read every 16 us from a run 16 us old, and
        the gate moved one tap per 16 us, equal to the drift rate, so the
        large build lagged about three taps.
      - High
      - Every window reads and restarts every rank's oscillator and samples
        every rank's DQS edge with its own tracking sampler.
-     - Not yet. Planned: the tracking residual target at the maximum drift
-       rate on both ranks of every channel, both builds.
+     - ``trk_residual``, both builds, both directions: 1 ms at one tap per
+       16 us on every rank of every channel with the 8 us period, the
+       residual checked against the models' true positions.
    * - A REFab or WRITE just before the acknowledge holds the first command of
        the window, which the window budget ignored.
      - High
      - The timing counters see the controller's commands. At the acknowledge
        the pending wait plus the program's worst case is compared with the
        limit, and the window is released at once when it does not fit.
-     - The class-gap timers are in ``pgw_dfi`` and checked by the device
-       model on every test. ``init_after_traffic`` ends controller traffic
-       with a REFab, WRITE or READ right before an initialization and checks
-       the block's first command against each gap. The update windows are not
-       built. Planned: windows after REFab, WRITE and READ, both builds.
+     - ``trk_pre_ack`` with a REFab, a WRITE and a READ right before every
+       acknowledge, both builds, and the blackout target printed by every
+       tracking run. ``init_after_traffic`` covers the same gaps before an
+       initialization.
    * - No pass at any VREF, or a watchdog expiry at a row outside the CA
        eye, left the CA codes and VREF(CA) at sweep values, so the exit
        commands were not decodable and the device stayed in CBT.
@@ -95,15 +96,17 @@ First review
      - A request is withdrawn after ``T_PHYUPD_RESP`` with a protocol error,
        a ctrlupd is not acknowledged while the channel's own request is
        pending, and a late acknowledge is ignored and flagged.
-     - The withdrawal is in ``pgw_dfi`` but no unit asks for windows yet.
-       Planned: acknowledge delays up to and past the limit on one channel
-       while the others track.
+     - ``trk_late_ack`` with channel 0 acknowledging after 240 and 300
+       clocks and never, both builds, with the residual target on the other
+       channels, and ``trk_ctrlupd``. The top-level monitor checks that no two
+       channels are in a window at once in every test.
    * - A window asked for at once to finish a step-limited change re-read the
        oscillator before its run had ended.
      - Medium
      - Such a window applies the remainder only.
-     - Not yet. Planned: a drift step larger than the step limit with the
-       device model checking the oscillator run time.
+     - ``trk_step_limit``, both builds, a step of 6 taps with a step limit
+       of 1, with the device model flagging any count read before its run
+       has ended.
    * - Smaller cases without a worked example: tracking state per set point,
        an abort that must cancel a queued eye job, saturation of tracked
        codes, and APB reads with at least one wait state.
@@ -139,8 +142,10 @@ Second review
      - A restore of a tracked set point runs each rank's oscillator, applies
        the full write offset and searches the read DQS edge again before
        ``dfi_init_complete``. The rule is in the unit specification.
-     - Not yet, tracking is not built. Planned: a 320 us stay at the other
-       set point under drift.
+     - ``trk_other_sp``, both builds: 320 us at set point 0 while the model
+       drifts, then the residual checked from the first clock of traffic
+       back at set point 1, and the re-acquired write codes matched to the
+       reference model's offset.
    * - After a cleanup timeout the devices were reset but later treated as
        initialized, and the other set point was restored onto them.
      - High
@@ -162,5 +167,7 @@ Second review
      - Taps per CK are a table value per set point. Tracking carries and
        borrows between the coarse and fine fields of the gate and the
        tracking sampler and saturates only at the ends of the combined range.
-     - Not yet, tracking is not built. Planned: a tracked edge starting at
-       fine tap 125 and drifting later.
+     - ``trk_gate_carry``, both builds: edges near fine tap 117 drifting
+       later past 127 and back, matched to the reference model's carry after
+       every window. A borrow below fine tap 0 is checked only by the
+       reference model's self-test.

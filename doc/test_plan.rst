@@ -57,6 +57,54 @@ Test                      What it shows
                           window rule and the reset values
 ========================  ========================================================
 
+Tracking tests
+--------------
+
+Every tracking test starts cold at set point 1 with the oscillator baseline
+enabled, then drifts the device model's read DQS edges, write DQ eye centres
+and oscillator counts together. After every update window the tracking
+reference model takes the window's reads (the oscillator counts, the MR4
+value and the sampler levels of each calibration burst) and every write DQ,
+gate, coarse and sampler code at the PHY must equal its result. The window
+monitor measures every window at the DFI, fails any two channels in a window
+at once, and every run prints ``blackout: chN max M clocks`` and fails above
+64. While a test checks the residual, every write DQ and DBI code must stay
+within 2 taps of its eye centre and every sampler position within 2 taps of
+the read DQS edge, checked every 16 clocks in MC.
+
+======================  ============================================================
+Test                    What it shows
+======================  ============================================================
+``trk_residual``        1 ms of drift at one tap per 16 us, up or down, on every rank
+                        of every channel with controller traffic: the residual target
+``trk_late_ack``        channel 0 acknowledges after 240 or 300 clocks or never,
+                        past ``T_PHYUPD_RESP`` with a late acknowledge, while the
+                        other channels meet the residual target. Checks the
+                        time-out and late-acknowledge counts
+``trk_pre_ack``         a REFab, WRITE or READ right before every acknowledge. After
+                        a REFab the window must be released without a fit, after a
+                        WRITE or READ it must fit
+``trk_ctrlupd``         the controller offers ctrlupd windows, which the block takes
+                        when an update is due, counted on both sides
+``trk_all_due``         every channel due at once with acknowledges 40 clocks short
+                        of the limit, windows shared out evenly
+``trk_step_hold``       a drift step of 3 taps that then holds for 200 us
+``trk_step_limit``      a step of 6 taps with a step limit of 1, finished in
+                        remainder windows, with the oscillator run time checked
+``trk_other_sp``        a 320 us stay at set point 0 while drifting, the residual
+                        checked from the first clock of traffic back at set point 1
+``trk_gate_carry``      read DQS edges near fine tap 117 drifting past 127, so the
+                        gate and sampler carry into the coarse field, and back
+``trk_mr4``             MR4 at each threshold and one step past it, with the retrain
+                        status, its interrupt and the reference model
+``trk_mid_window``      a software abort, a ``dfi_init_start`` and a reset in the
+                        middle of a window, with an APB read and ``dfi_init_start``
+                        in the first clock after the reset
+======================  ============================================================
+
+A borrow from the coarse field needs more drift than a short test gives, so
+only the reference model's self-test covers it.
+
 Cover points
 ------------
 
@@ -74,10 +122,6 @@ Planned with the remaining units
 These tests come with the units that make them possible. Each answers a row
 of the design review.
 
-* Tracking: drift step that then holds (residual for 200 us), maximum drift
-  rate on every rank, late and missing phyupd acknowledges, windows after
-  REFab, WRITE and READ, step-limited changes, a long stay at the other set
-  point, and a gate edge drifting past fine tap 127.
 * 2-D sweeps: 30 taps of per-bit skew, the accuracy target over seeded eyes
   (elliptical, diamond and flat-topped) with 5% edge noise, no passing point
   at any VREF.

@@ -5,9 +5,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_ram_sp.v" -match "*'rst_n'*"  // the
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'csr_vref_dq_step'*"  // read by the DRAM DQ VREF sweep, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'csr_hvref_step'*"  // read by the host read VREF sweep, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'phy_gate_dqs'*"  // read gate training input, unit not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'phy_trk_dqs'*"  // tracking sampler input, unit not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'phy_trk_valid'*"  // tracking sampler input, unit not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dfi_upd_open'*"  // update window for tracking, unit not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_rsp_at_target'*"  // step-limited apply result for tracking, unit not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dfi_upd_open'*"  // window-open level, read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_vref_dq'*"  // VREF(DQ) mirror for the DRAM DQ VREF sweep, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  // composite count for the 2-D sweeps, not yet built

@@ -104,7 +104,18 @@ module pgw_chan (
     chan_res_addr,
     chan_res_wdata,
     res_rvalid,
-    res_rdata
+    res_rdata,
+    csr_backoff,
+    csr_trk_en,
+    csr_trk_bursts,
+    csr_trk_bound,
+    csr_trk_dist,
+    csr_trk_period,
+    csr_trk_gain,
+    csr_trk_mr4_low,
+    csr_trk_mr4_high,
+    chan_upd_stat,
+    chan_trk_stat
 );
 
   parameter integer NUM_RANK = 2;
@@ -233,6 +244,21 @@ module pgw_chan (
   input wire res_rvalid;
   input wire [15:0] res_rdata;
 
+  // Update window and tracking configuration
+  input wire [15:0] csr_backoff;
+  input wire csr_trk_en;
+  input wire [1:0] csr_trk_bursts;
+  input wire [7:0] csr_trk_bound;
+  input wire [7:0] csr_trk_dist;
+  input wire [31:0] csr_trk_period;
+  input wire [15:0] csr_trk_gain;
+  input wire [7:0] csr_trk_mr4_low;
+  input wire [7:0] csr_trk_mr4_high;
+
+  // Update handshake and tracking status
+  output wire [31:0] chan_upd_stat;
+  output wire [31:0] chan_trk_stat;
+
   // Engine port wires
   wire dfi_init_req;
   wire dfi_init_sp;
@@ -291,6 +317,47 @@ module pgw_chan (
   wire [PGW_LANE_CODES_W-1:0] seq_dly_req_codes;
   wire seq_dly_rd_rank;
   wire [PGW_SLOT_W-1:0] seq_dly_rd_slot;
+
+  // Step result wires
+  wire step_busy;
+  wire step_done;
+  wire step_ok;
+  wire [PGW_ERR_W-1:0] step_err;
+
+  // Tracking wires
+  wire trk_done;
+  wire trk_ok;
+  wire [PGW_ERR_W-1:0] trk_err;
+  wire trk_busy;
+  wire trk_upd_due;
+  wire [7:0] trk_upd_len;
+  wire dfi_upd_go;
+  wire trk_upd_done;
+  wire trk_eng;
+  wire trk_cmd_valid;
+  wire [PGW_OP_W-1:0] trk_cmd_op;
+  wire trk_cmd_rank;
+  wire [5:0] trk_cmd_addr;
+  wire [7:0] trk_cmd_data;
+  wire [PGW_CA_W-1:0] trk_cmd_ca;
+  wire [PGW_TIDX_W-1:0] trk_cmd_wait_idx;
+  wire trk_dly_req_valid;
+  wire [2:0] trk_dly_req_op;
+  wire trk_dly_req_rank;
+  wire [PGW_GRP_W-1:0] trk_dly_req_group;
+  wire [PGW_LANES-1:0] trk_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] trk_dly_req_codes;
+  wire dly_rsp_sat;
+  wire [7:0] trk_taps_per_ck;
+  wire trk_tracked;
+  wire trk_retrain;
+  wire trk_sat;
+  wire trk_bound;
+  wire trk_rem_due;
+  wire [7:0] trk_mr4;
+  wire [7:0] trk_full_count;
+  wire [7:0] trk_rem_count;
+  wire trk_evt_retrain;
 
   // Command bus training wires
   wire cbt_done;
@@ -357,21 +424,34 @@ module pgw_chan (
 
   // Select the engine owner
   wire owner_is_cbt = (seq_owner == PGW_OWNER_CBT);
+  wire owner_is_trk = ~owner_is_cbt & ((seq_owner == PGW_OWNER_TRK) | trk_eng);
 
-  assign cmd_valid = owner_is_cbt ? cbt_cmd_valid : seq_cmd_valid;
-  assign cmd_op = owner_is_cbt ? cbt_cmd_op : seq_cmd_op;
-  assign cmd_rank = owner_is_cbt ? cbt_cmd_rank : seq_cmd_rank;
-  assign cmd_addr = owner_is_cbt ? cbt_cmd_addr : seq_cmd_addr;
-  assign cmd_data = owner_is_cbt ? cbt_cmd_data : seq_cmd_data;
-  assign cmd_ca = owner_is_cbt ? cbt_cmd_ca : seq_cmd_ca;
-  assign cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx : seq_cmd_wait_idx;
+  assign cmd_valid = owner_is_cbt ? cbt_cmd_valid : (owner_is_trk ? trk_cmd_valid : seq_cmd_valid);
+  assign cmd_op = owner_is_cbt ? cbt_cmd_op : (owner_is_trk ? trk_cmd_op : seq_cmd_op);
+  assign cmd_rank = owner_is_cbt ? cbt_cmd_rank : (owner_is_trk ? trk_cmd_rank : seq_cmd_rank);
+  assign cmd_addr = owner_is_cbt ? cbt_cmd_addr : (owner_is_trk ? trk_cmd_addr : seq_cmd_addr);
+  assign cmd_data = owner_is_cbt ? cbt_cmd_data : (owner_is_trk ? trk_cmd_data : seq_cmd_data);
+  assign cmd_ca = owner_is_cbt ? cbt_cmd_ca : (owner_is_trk ? trk_cmd_ca : seq_cmd_ca);
+  assign cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx :
+      (owner_is_trk ? trk_cmd_wait_idx : seq_cmd_wait_idx);
 
-  assign dly_req_valid = owner_is_cbt ? cbt_dly_req_valid : seq_dly_req_valid;
-  assign dly_req_op = owner_is_cbt ? cbt_dly_req_op : seq_dly_req_op;
-  assign dly_req_rank = owner_is_cbt ? cbt_dly_req_rank : seq_dly_req_rank;
-  assign dly_req_group = owner_is_cbt ? cbt_dly_req_group : seq_dly_req_group;
-  assign dly_req_mask = owner_is_cbt ? cbt_dly_req_mask : seq_dly_req_mask;
-  assign dly_req_codes = owner_is_cbt ? cbt_dly_req_codes : seq_dly_req_codes;
+  assign dly_req_valid = owner_is_cbt ? cbt_dly_req_valid :
+      (owner_is_trk ? trk_dly_req_valid : seq_dly_req_valid);
+  assign dly_req_op = owner_is_cbt ? cbt_dly_req_op : (owner_is_trk ? trk_dly_req_op : seq_dly_req_op);
+  assign dly_req_rank = owner_is_cbt ? cbt_dly_req_rank :
+      (owner_is_trk ? trk_dly_req_rank : seq_dly_req_rank);
+  assign dly_req_group = owner_is_cbt ? cbt_dly_req_group :
+      (owner_is_trk ? trk_dly_req_group : seq_dly_req_group);
+  assign dly_req_mask = owner_is_cbt ? cbt_dly_req_mask :
+      (owner_is_trk ? trk_dly_req_mask : seq_dly_req_mask);
+  assign dly_req_codes = owner_is_cbt ? cbt_dly_req_codes :
+      (owner_is_trk ? trk_dly_req_codes : seq_dly_req_codes);
+
+  // Merge the step results of the two step units
+  assign step_busy = cbt_busy | trk_busy;
+  assign step_done = cbt_done | trk_done;
+  assign step_ok = trk_done ? trk_ok : cbt_ok;
+  assign step_err = trk_done ? trk_err : cbt_err;
 
   // Drive the training sideband only while training owns it
   assign phy_train_dq_oe = owner_is_cbt ? cbt_dq_oe : {PGW_DQ_W{1'b0}};
@@ -380,10 +460,19 @@ module pgw_chan (
 
   assign dfi_window_open = (dfi_own_state == PGW_OWN_INIT) || (dfi_own_state == PGW_OWN_UPD);
 
-  // Tracking is not built, so no window is asked for
-  assign chan_upd_req = 1'b0;
-  assign chan_evt_retrain = 1'b0;
+  assign chan_evt_retrain = trk_evt_retrain;
   assign chan_evt_proto = dfi_proto_err;
+  assign chan_trk_stat = {
+    trk_rem_count,
+    trk_full_count,
+    3'b000,
+    trk_rem_due,
+    trk_bound,
+    trk_sat,
+    trk_retrain,
+    trk_tracked,
+    trk_mr4
+  };
 
   // Status
   assign chan_own = dfi_own_state;
@@ -444,14 +533,19 @@ module pgw_chan (
       .rsp_valid(rsp_valid),
       .rsp_data(rsp_data),
       .dfi_cmd_idle(dfi_cmd_idle),
-      .upd_req(1'b0),
+      .upd_req(trk_upd_due),
       .upd_grant(arb_upd_grant),
       .dfi_upd_open(dfi_upd_open),
-      .upd_done(1'b0),
+      .upd_done(trk_upd_done),
       .dfi_proto_err(dfi_proto_err),
       .dfi_blk_max(chan_blk_max),
       .dfi_blk_over(chan_blk_over),
-      .dfi_blk_count(chan_blk_count)
+      .dfi_blk_count(chan_blk_count),
+      .csr_backoff(csr_backoff),
+      .upd_len(trk_upd_len),
+      .dfi_upd_req(chan_upd_req),
+      .dfi_upd_go(dfi_upd_go),
+      .dfi_upd_stat(chan_upd_stat)
   );
 
   pgw_seq #(
@@ -480,10 +574,10 @@ module pgw_chan (
       .seq_step_sp(seq_step_sp),
       .seq_step_abort(seq_step_abort),
       .seq_step_kill(seq_step_kill),
-      .step_busy(cbt_busy),
-      .step_done(cbt_done),
-      .step_ok(cbt_ok),
-      .step_err(cbt_err),
+      .step_busy(step_busy),
+      .step_done(step_done),
+      .step_ok(step_ok),
+      .step_err(step_err),
       .cbt_edge_info(cbt_edge_info),
       .seq_cmd_valid(seq_cmd_valid),
       .cmd_ready(cmd_ready),
@@ -526,7 +620,8 @@ module pgw_chan (
       .seq_step_status(chan_step_status),
       .seq_time(chan_time),
       .seq_evt_done(chan_evt_done),
-      .seq_evt_fail(chan_evt_fail)
+      .seq_evt_fail(chan_evt_fail),
+      .trk_eng(trk_eng)
   );
 
   pgw_cbt #(
@@ -696,7 +791,77 @@ module pgw_chan (
       .dly_wdq_code(phy_wdq_code),
       .dly_hvref_code(phy_hvref_code),
       .dly_vref_ca(dly_vref_ca),
-      .dly_vref_dq(dly_vref_dq)
+      .dly_vref_dq(dly_vref_dq),
+      .dly_taps_per_ck(trk_taps_per_ck),
+      .dly_rsp_sat(dly_rsp_sat)
+  );
+
+  pgw_trk #(
+      .NUM_RANK(NUM_RANK)
+  ) u_trk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_trk_en(csr_trk_en),
+      .csr_trk_bursts(csr_trk_bursts),
+      .csr_trk_bound(csr_trk_bound),
+      .csr_trk_dist(csr_trk_dist),
+      .csr_trk_period(csr_trk_period),
+      .csr_trk_gain(csr_trk_gain),
+      .csr_trk_mr4_low(csr_trk_mr4_low),
+      .csr_trk_mr4_high(csr_trk_mr4_high),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_sp(seq_step_sp),
+      .seq_step_abort(seq_step_abort & owner_is_trk),
+      .seq_step_kill(seq_step_kill & owner_is_trk),
+      .trk_done(trk_done),
+      .trk_ok(trk_ok),
+      .trk_err(trk_err),
+      .trk_busy(trk_busy),
+      .trk_upd_due(trk_upd_due),
+      .trk_upd_len(trk_upd_len),
+      .dfi_upd_go(dfi_upd_go),
+      .trk_upd_done(trk_upd_done),
+      .trk_eng(trk_eng),
+      .mc_dfi_init_start(mc_dfi_init_start),
+      .dfi_own_state(dfi_own_state),
+      .trk_cmd_valid(trk_cmd_valid),
+      .cmd_ready(cmd_ready & owner_is_trk),
+      .trk_cmd_op(trk_cmd_op),
+      .trk_cmd_rank(trk_cmd_rank),
+      .trk_cmd_addr(trk_cmd_addr),
+      .trk_cmd_data(trk_cmd_data),
+      .trk_cmd_ca(trk_cmd_ca),
+      .trk_cmd_wait_idx(trk_cmd_wait_idx),
+      .rsp_valid(rsp_valid & owner_is_trk),
+      .rsp_data(rsp_data),
+      .trk_dly_req_valid(trk_dly_req_valid),
+      .dly_req_ready(dly_req_ready & owner_is_trk),
+      .trk_dly_req_op(trk_dly_req_op),
+      .trk_dly_req_rank(trk_dly_req_rank),
+      .trk_dly_req_group(trk_dly_req_group),
+      .trk_dly_req_mask(trk_dly_req_mask),
+      .trk_dly_req_codes(trk_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid & owner_is_trk),
+      .dly_rsp_at_target(dly_rsp_at_target),
+      .dly_rsp_sat(dly_rsp_sat),
+      .trk_taps_per_ck(trk_taps_per_ck),
+      .dly_gate_code(phy_gate_code),
+      .dly_gate_coarse(phy_gate_coarse),
+      .dly_trk_code(phy_trk_code),
+      .phy_trk_dqs(phy_trk_dqs),
+      .phy_trk_valid(phy_trk_valid),
+      .trk_tracked(trk_tracked),
+      .trk_retrain(trk_retrain),
+      .trk_sat(trk_sat),
+      .trk_bound(trk_bound),
+      .trk_rem_due(trk_rem_due),
+      .trk_mr4(trk_mr4),
+      .trk_full_count(trk_full_count),
+      .trk_rem_count(trk_rem_count),
+      .trk_evt_retrain(trk_evt_retrain)
   );
 
 endmodule

@@ -69,7 +69,18 @@ module pgw_csr (
     ch_res_addr,
     ch_res_wdata,
     csr_res_rvalid,
-    csr_res_rdata
+    csr_res_rdata,
+    csr_backoff,
+    csr_trk_en,
+    csr_trk_bursts,
+    csr_trk_bound,
+    csr_trk_dist,
+    csr_trk_period,
+    csr_trk_gain,
+    csr_trk_mr4_low,
+    csr_trk_mr4_high,
+    ch_upd_stat,
+    ch_trk_stat
 );
 
   parameter integer NUM_CH = 4;
@@ -159,6 +170,19 @@ module pgw_csr (
   output wire [NUM_CH-1:0] csr_res_rvalid;
   output wire [15:0] csr_res_rdata;
 
+  // Update window and tracking registers
+  output wire [15:0] csr_backoff;
+  output wire csr_trk_en;
+  output wire [1:0] csr_trk_bursts;
+  output wire [7:0] csr_trk_bound;
+  output wire [7:0] csr_trk_dist;
+  output wire [31:0] csr_trk_period;
+  output wire [15:0] csr_trk_gain;
+  output wire [7:0] csr_trk_mr4_low;
+  output wire [7:0] csr_trk_mr4_high;
+  input wire [NUM_CH*32-1:0] ch_upd_stat;
+  input wire [NUM_CH*32-1:0] ch_trk_stat;
+
   // Local sizes
   localparam integer SEL_W = 5;
   localparam integer IDX_W = PGW_RES_ADDR_W;
@@ -200,7 +224,8 @@ module pgw_csr (
   localparam [SEL_W-1:0] SEL_CH_EDGE = 5'd23;
   localparam [SEL_W-1:0] SEL_TABLE = 5'd24;
   localparam [SEL_W-1:0] SEL_RESULTS = 5'd25;
-  localparam integer SEL_COUNT = 26;
+  localparam [SEL_W-1:0] SEL_TRK = 5'd31;
+  localparam integer SEL_COUNT = 32;
   localparam [SEL_COUNT-1:0] SEL_ONE = 1;
 
   // Fixed read values
@@ -235,6 +260,12 @@ module pgw_csr (
   reg dec_guarded;
   reg dec_trial_bad;
   wire dec_err;
+  wire trk_dec_hit;
+  wire [IDX_W-1:0] trk_dec_idx;
+  wire trk_dec_unit_bad;
+  wire trk_dec_read_only;
+  wire trk_dec_guarded;
+  wire [PGW_APB_DATA_W-1:0] trk_rd_data;
 
   wire [2:0] dec_chan = paddr[CH_BLOCK_LSB-1:CH_STRIDE_LSB];
   wire [4:0] dec_chan_ofs = {paddr[CH_STRIDE_LSB-1:WORD_LSB], 2'b00};
@@ -303,6 +334,13 @@ module pgw_csr (
         default: dec_sel = SEL_NONE;
       endcase
     end
+
+    // Take the update window and tracking registers from their block
+    if (trk_dec_hit) begin
+      dec_sel = SEL_TRK;
+      dec_idx = trk_dec_idx;
+      dec_unit_bad = trk_dec_unit_bad;
+    end
   end
 
   // Classify the access
@@ -317,6 +355,10 @@ module pgw_csr (
       dec_guarded = 1'b1;
       SEL_VREF_CA_MAP, SEL_VREF_DQ_MAP, SEL_HVREF_MAP, SEL_DEFAULT_CODE: dec_guarded = 1'b1;
       SEL_BLACKOUT_LIMIT, SEL_STEP_LIMIT, SEL_WDOG, SEL_TABLE: dec_guarded = 1'b1;
+      SEL_TRK: begin
+        dec_read_only = trk_dec_read_only;
+        dec_guarded   = trk_dec_guarded;
+      end
       default: dec_guarded = 1'b0;
     endcase
     dec_trial_bad = (dec_sel == SEL_TRIAL_CFG) &&
@@ -690,6 +732,7 @@ module pgw_csr (
       SEL_CH_TIME: rd_mux = chan_time_rd;
       SEL_CH_EDGE: rd_mux = chan_edge_rd;
       SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_entry[apb_idx_q[PGW_TBL_IDX_W-1:0]];
+      SEL_TRK: rd_mux = trk_rd_data;
       default: rd_mux = {PGW_APB_DATA_W{1'b0}};
     endcase
   end
@@ -737,6 +780,35 @@ module pgw_csr (
   assign csr_default_code = default_code_q;
   assign csr_blackout_limit = blackout_limit_q;
   assign csr_step_limit = step_limit_q;
+
+  // Update window and tracking registers
+  pgw_csr_trk #(
+      .NUM_CH(NUM_CH)
+  ) u_trk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .trk_dec_hit(trk_dec_hit),
+      .trk_dec_idx(trk_dec_idx),
+      .trk_dec_unit_bad(trk_dec_unit_bad),
+      .trk_dec_read_only(trk_dec_read_only),
+      .trk_dec_guarded(trk_dec_guarded),
+      .trk_wr(wr_en[SEL_TRK]),
+      .apb_idx(apb_idx_q),
+      .apb_wdata(apb_wdata_q),
+      .trk_rd_data(trk_rd_data),
+      .csr_backoff(csr_backoff),
+      .csr_trk_en(csr_trk_en),
+      .csr_trk_bursts(csr_trk_bursts),
+      .csr_trk_bound(csr_trk_bound),
+      .csr_trk_dist(csr_trk_dist),
+      .csr_trk_period(csr_trk_period),
+      .csr_trk_gain(csr_trk_gain),
+      .csr_trk_mr4_low(csr_trk_mr4_low),
+      .csr_trk_mr4_high(csr_trk_mr4_high),
+      .ch_upd_stat(ch_upd_stat),
+      .ch_trk_stat(ch_trk_stat)
+  );
 
   // Results store
   pgw_csr_res #(

@@ -60,7 +60,12 @@ module pgw_dfi (
     dfi_proto_err,
     dfi_blk_max,
     dfi_blk_over,
-    dfi_blk_count
+    dfi_blk_count,
+    csr_backoff,
+    upd_len,
+    dfi_upd_req,
+    dfi_upd_go,
+    dfi_upd_stat
 );
 
   parameter integer NUM_RANK = 2;
@@ -143,12 +148,23 @@ module pgw_dfi (
   output wire dfi_blk_over;
   output wire [15:0] dfi_blk_count;
 
+  // Window program, stagger request and handshake counts
+  input wire [15:0] csr_backoff;
+  input wire [7:0] upd_len;
+  output wire dfi_upd_req;
+  output wire dfi_upd_go;
+  output wire [31:0] dfi_upd_stat;
+
   // Local sizes
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
   localparam integer BLK_LEN_W = 9;
   localparam integer BLK_MAX_W = 8;
   localparam integer BLK_COUNT_W = 16;
   localparam [1:0] PHYUPD_TYPE_DRAM = 2'b00;
+  localparam integer FIT_W = 9;
+  localparam integer BACKOFF_W = 16;
+  localparam integer STAT_W = 8;
+  localparam [FIT_W-1:0] FIT_FLOOR = 3;
 
   // Timing block of the current set point
   reg sp_q;
@@ -188,6 +204,7 @@ module pgw_dfi (
   wire ctrl_rd_zero;
   wire blk_rd_busy;
   wire blk_quiet;
+  wire gap_fits;
   wire [PGW_ADDR_W-1:0] eng_address;
   wire [PGW_PHASES*NUM_RANK-1:0] eng_cs;
   wire [PGW_PHASES*NUM_RANK-1:0] eng_cke;
@@ -214,15 +231,58 @@ module pgw_dfi (
   wire init_fall = own_init & init_hold_q & ~mc_dfi_init_start;
   wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q));
 
-  // Request, grant and withdraw update windows
-  wire phyupd_raise = own_mc & ~phyupd_req_q & upd_req & upd_grant & ~mc_dfi_init_start;
+  // Window check and back-off state
+  reg ctl_chk1_q;
+  reg ctl_chk2_q;
+  reg ctl_ack_q;
+  reg phy_chk1_q;
+  reg phy_chk2_q;
+  reg phy_chk3_q;
+  reg upd_go_q;
+  reg upd_run_q;
+  reg no_fit_q;
+  reg win_cmd_q;
+  reg rel_q;
+  reg [FIT_W-1:0] fit_limit_q;
+  reg fit_room_q;
+  reg backoff_on_q;
+  reg [BACKOFF_W-1:0] backoff_q;
+  reg [STAT_W-1:0] stat_timeout_q;
+  reg [STAT_W-1:0] stat_late_q;
+  reg [STAT_W-1:0] stat_no_fit_q;
+  reg [STAT_W-1:0] stat_ctrlupd_q;
+
+  // Ask for the stagger grant
+  wire ctl_busy = ctl_chk1_q | ctl_chk2_q;
+  wire upd_ask = own_mc & upd_req & ~backoff_on_q & ~mc_dfi_init_start & ~mc_dfi_phyupd_ack &
+      ~rel_q & ~phyupd_req_q & ~ctl_busy;
+  wire upd_take = upd_ask & upd_grant;
+
+  // Take an offered ctrlupd window, or raise a phyupd request
+  wire ctl_start = upd_take & mc_dfi_ctrlupd_req;
+  wire phyupd_raise = upd_take & ~mc_dfi_ctrlupd_req;
+  wire window_fits = gap_fits & fit_room_q & upd_req;
+  wire ctl_judge = ctl_chk2_q & mc_dfi_ctrlupd_req & ~init_accept;
+  wire ctl_take = ctl_judge & window_fits;
+  wire ctl_refuse = ctl_judge & ~window_fits;
+
+  // Grant, withdraw and flag the phyupd request
   wire phyupd_grant = own_mc & phyupd_req_q & mc_dfi_phyupd_ack & ~init_accept;
   wire phyupd_expire = own_mc & phyupd_req_q & ~mc_dfi_phyupd_ack & phyupd_timer_zero_q &
       ~init_accept;
   wire phyupd_stray = mc_dfi_phyupd_ack & ~phyupd_ack_q & ~phyupd_req_q;
-  wire upd_end = own_upd & upd_done;
-  wire upd_close = own_upd & upd_end_q & blk_quiet & ~init_accept;
   wire [PGW_TBL_W-1:0] phyupd_timer_load = (|phyupd_resp) ? phyupd_resp - 1'b1 : {PGW_TBL_W{1'b0}};
+
+  // Judge a phyupd window two clocks after its first clock
+  wire phy_judge = phy_chk3_q & own_upd & ~init_accept;
+  wire phy_fit = phy_judge & window_fits;
+  wire phy_no_fit = phy_judge & ~window_fits;
+
+  // End the window once the block is quiet, or at once when it issued nothing
+  wire upd_end = own_upd & upd_run_q & upd_done;
+  wire win_cmd = win_cmd_q | ~cmd_idle;
+  wire upd_close = own_upd & upd_end_q & (blk_quiet | ~win_cmd) & ~init_accept;
+  wire backoff_start = phyupd_expire | ctl_refuse | (upd_close & no_fit_q);
 
   // Choose the next owner
   always @* begin
@@ -236,7 +296,7 @@ module pgw_dfi (
       end
       PGW_OWN_MC: begin
         if (init_accept) own_next = PGW_OWN_INIT;
-        else if (phyupd_grant) own_next = PGW_OWN_UPD;
+        else if (phyupd_grant || ctl_take) own_next = PGW_OWN_UPD;
       end
       PGW_OWN_UPD: begin
         if (init_accept) own_next = PGW_OWN_INIT;
@@ -287,7 +347,7 @@ module pgw_dfi (
       if (phyupd_raise) phyupd_req_q <= 1'b1;
       else if (init_accept || phyupd_expire || upd_close) phyupd_req_q <= 1'b0;
       if (init_accept || upd_close) upd_end_q <= 1'b0;
-      else if (upd_end) upd_end_q <= 1'b1;
+      else if (upd_end || phy_no_fit) upd_end_q <= 1'b1;
       if (phyupd_raise) begin
         phyupd_timer_q <= phyupd_timer_load;
         phyupd_timer_zero_q <= ~|phyupd_timer_load;
@@ -295,6 +355,78 @@ module pgw_dfi (
         if (|phyupd_timer_q) phyupd_timer_q <= phyupd_timer_q - 1'b1;
         phyupd_timer_zero_q <= ~|phyupd_timer_q[PGW_TBL_W-1:1];
       end
+    end
+  end
+
+  // Check the fit, hand the engines over and count the handshakes
+  wire [FIT_W:0] fit_room = {2'b00, csr_blackout_limit} - {2'b00, upd_len};
+  wire fit_room_ok = ~fit_room[FIT_W] & (fit_room[FIT_W-1:0] >= FIT_FLOOR);
+  wire [FIT_W-1:0] fit_phy_limit = fit_room[FIT_W-1:0] - FIT_FLOOR;
+  wire [STAT_W-1:0] stat_max = {STAT_W{1'b1}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_chk1_q <= 1'b0;
+      ctl_chk2_q <= 1'b0;
+      ctl_ack_q <= 1'b0;
+      phy_chk1_q <= 1'b0;
+      phy_chk2_q <= 1'b0;
+      phy_chk3_q <= 1'b0;
+      upd_go_q <= 1'b0;
+      upd_run_q <= 1'b0;
+      no_fit_q <= 1'b0;
+      win_cmd_q <= 1'b0;
+      rel_q <= 1'b0;
+      fit_limit_q <= {FIT_W{1'b0}};
+      fit_room_q <= 1'b0;
+      backoff_on_q <= 1'b0;
+      backoff_q <= {BACKOFF_W{1'b0}};
+      stat_timeout_q <= {STAT_W{1'b0}};
+      stat_late_q <= {STAT_W{1'b0}};
+      stat_no_fit_q <= {STAT_W{1'b0}};
+      stat_ctrlupd_q <= {STAT_W{1'b0}};
+    end else begin
+      ctl_chk1_q <= ctl_start & ~init_accept;
+      ctl_chk2_q <= ctl_chk1_q & mc_dfi_ctrlupd_req & ~init_accept;
+      phy_chk1_q <= phyupd_grant;
+      phy_chk2_q <= phy_chk1_q & ~init_accept;
+      phy_chk3_q <= phy_chk2_q & ~init_accept;
+      upd_go_q <= ctl_take | phy_fit;
+      rel_q <= upd_close;
+
+      // Pick the limit of the check one clock ahead
+      fit_room_q <= fit_room_ok;
+      fit_limit_q <= ctl_chk1_q ? fit_room[FIT_W-1:0] : fit_phy_limit;
+
+      if (init_accept || upd_close) ctl_ack_q <= 1'b0;
+      else if (ctl_take) ctl_ack_q <= 1'b1;
+
+      if (init_accept || upd_end || upd_close) upd_run_q <= 1'b0;
+      else if (ctl_take || phy_fit) upd_run_q <= 1'b1;
+
+      if (init_accept || upd_close) no_fit_q <= 1'b0;
+      else if (phy_no_fit) no_fit_q <= 1'b1;
+
+      if (~own_upd) win_cmd_q <= 1'b0;
+      else if (~cmd_idle) win_cmd_q <= 1'b1;
+
+      // Hold the grant request off for the back-off
+      if (init_accept) begin
+        backoff_on_q <= 1'b0;
+        backoff_q <= {BACKOFF_W{1'b0}};
+      end else if (backoff_start) begin
+        backoff_on_q <= |csr_backoff;
+        backoff_q <= csr_backoff;
+      end else if (backoff_on_q) begin
+        backoff_on_q <= |backoff_q[BACKOFF_W-1:1];
+        backoff_q <= backoff_q - 1'b1;
+      end
+
+      if (phyupd_expire && stat_timeout_q != stat_max) stat_timeout_q <= stat_timeout_q + 1'b1;
+      if (phyupd_stray && stat_late_q != stat_max) stat_late_q <= stat_late_q + 1'b1;
+      if ((phy_no_fit || ctl_refuse) && stat_no_fit_q != stat_max)
+        stat_no_fit_q <= stat_no_fit_q + 1'b1;
+      if (ctl_take && stat_ctrlupd_q != stat_max) stat_ctrlupd_q <= stat_ctrlupd_q + 1'b1;
     end
   end
 
@@ -321,7 +453,7 @@ module pgw_dfi (
 
   // Let the engine issue after the fall or inside an open window, until its
   // owner is done
-  assign eng_run = (own_init & ~init_hold_q & ~init_end_q) | (upd_open_q & ~upd_end_q);
+  assign eng_run = (own_init & ~init_hold_q & ~init_end_q) | (upd_run_q & ~upd_end_q);
 
   pgw_dfi_cmd #(
       .NUM_RANK(NUM_RANK)
@@ -357,7 +489,9 @@ module pgw_dfi (
       .eng_reset_n(eng_reset_n),
       .eng_rddata_en(eng_rddata_en),
       .blk_rd_busy(blk_rd_busy),
-      .blk_quiet(blk_quiet)
+      .blk_quiet(blk_quiet),
+      .fit_limit(fit_limit_q),
+      .gap_fits(gap_fits)
   );
 
   pgw_dfi_mux #(
@@ -411,14 +545,14 @@ module pgw_dfi (
   assign dfi_blk_max = blk_max_q;
   assign dfi_blk_over = blk_over_q;
   assign dfi_blk_count = blk_count_q;
-
-  // Controller updates are never taken in this release
-  assign mc_dfi_ctrlupd_ack = 1'b0;
+  assign mc_dfi_ctrlupd_ack = ctl_ack_q;
+  assign dfi_upd_req = upd_ask | phyupd_req_q | ctl_busy | own_upd;
+  assign dfi_upd_go = upd_go_q;
+  assign dfi_upd_stat = {stat_ctrlupd_q, stat_no_fit_q, stat_late_q, stat_timeout_q};
 
   // Table entries outside the timing blocks are read by other units
   wire unused_dfi = &{
     1'b0,
-    mc_dfi_ctrlupd_req,
     csr_table[PGW_TBL_BUS_W-1:(PGW_TBL_TIMING_SP1+PGW_TIMING_ENTRIES)*PGW_TBL_W]
   };
 

@@ -32,7 +32,9 @@ module pgw_dfi_cmd (
     eng_reset_n,
     eng_rddata_en,
     blk_rd_busy,
-    blk_quiet
+    blk_quiet,
+    fit_limit,
+    gap_fits
 );
 
   parameter integer NUM_RANK = 2;
@@ -43,12 +45,13 @@ module pgw_dfi_cmd (
   // Local sizes
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
   localparam integer RSP_W = 16;
-  localparam integer RSP_DEPTH = 4;
-  localparam integer RSP_PTR_W = 2;
-  localparam integer RSP_CNT_W = 3;
+  localparam integer RSP_DEPTH = 8;
+  localparam integer RSP_PTR_W = 3;
+  localparam integer RSP_CNT_W = 4;
   localparam integer MRR_BYTE_W = 8;
   localparam integer BEATS_PER_PHASE = PGW_BEATS / PGW_PHASES;
   localparam integer NUM_GAPS = 8;
+  localparam integer FIT_W = 9;
 
   // First-edge CA fields: CA5 carries a parameter, ACT is told by CA1:CA0
   localparam integer CA_CMD_W = PGW_CA_W - 1;
@@ -130,6 +133,10 @@ module pgw_dfi_cmd (
   output wire blk_rd_busy;
   output wire blk_quiet;
 
+  // Window fit check
+  input wire [FIT_W-1:0] fit_limit;
+  output wire gap_fits;
+
   integer i;
   integer p;
   genvar g;
@@ -172,7 +179,9 @@ module pgw_dfi_cmd (
   reg [NUM_GAPS-1:0] gap_zero_q;
   reg [NUM_GAPS-1:0] gap_near_q;
   reg [NUM_GAPS-1:0] gap_hit_q;
+  wire [NUM_GAPS-1:0] gap_within;
   reg dec_en_q;
+  reg rd_cal_q;
 
   // Engine levels
   reg [NUM_RANK-1:0] cke_lvl_q;
@@ -197,10 +206,12 @@ module pgw_dfi_cmd (
   // Accept a command only when it can issue in the next clock
   wire op_wait = (op_q == PGW_OP_WAIT);
   wire op_mrr = (op_q == PGW_OP_MRR);
+  wire op_rd_cal = (op_q == PGW_OP_MPC_RD);
+  wire op_read = op_mrr | op_rd_cal;
   wire op_cbt = (op_q == PGW_OP_CBT);
   wire gap_clear = &gap_zero_q;
 
-  assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) & (~op_mrr | ctrl_rd_zero) &
+  assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) & (~op_read | ctrl_rd_zero) &
       ~rsp_full_q & eng_run & ~mc_dfi_init_start;
 
   wire cmd_go = cmd_valid & cmd_ready;
@@ -261,12 +272,15 @@ module pgw_dfi_cmd (
     end
   end
 
-  // Decode every command on the PHY side except CBT pulses
+  // Decode every command on the PHY side except CBT pulses, and time the
+  // block's own read-calibration MPC as a read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_en_q <= 1'b1;
+      rd_cal_q <= 1'b0;
     end else begin
       dec_en_q <= ~(cmd_go & op_cbt);
+      rd_cal_q <= cmd_go & op_rd_cal;
     end
   end
 
@@ -277,6 +291,7 @@ module pgw_dfi_cmd (
     gap_hit = {NUM_GAPS{1'b0}};
     for (p = 0; p < PGW_PHASES; p = p + 1) begin
       phase_class = ca_class(phy_dfi_address[p*PGW_CA_W+:CA_CMD_W]);
+      if (rd_cal_q && phase_class == PGW_CLASS_MPC) phase_class = PGW_CLASS_MRR;
       if (dec_en_q && |phy_dfi_cs[p*NUM_RANK+:NUM_RANK]) begin
         for (i = 0; i < NUM_GAPS; i = i + 1) begin
           if (phase_class == GAP_CLASS[i*PGW_CLASS_W+:PGW_CLASS_W]) gap_hit[i] = 1'b1;
@@ -326,6 +341,9 @@ module pgw_dfi_cmd (
       wire gap_dec_low = ~|gap_q[PGW_TBL_W-1:2] & ~&gap_q[1:0];
       wire gap_near = (~gap_hit_q[g] | gap_late_low) & gap_dec_low & ~(gap_hit[g] & gap_late_some);
 
+      // Compare the remainder with the window's fit limit
+      assign gap_within[g] = (gap_q <= {{(PGW_TBL_W - FIT_W) {1'b0}}, fit_limit});
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gap_late_q <= {PGW_TBL_W{1'b0}};
@@ -374,6 +392,12 @@ module pgw_dfi_cmd (
           phase_cs[0] = 1'b1;
           eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
           eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
+        end
+        PGW_OP_MPC_RD: begin
+          phase_cs[0] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
+          eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
+          eng_rddata_en = {PGW_PHASES{1'b1}};
         end
         PGW_OP_REFAB: begin
           phase_cs[0] = 1'b1;
@@ -518,7 +542,7 @@ module pgw_dfi_cmd (
             slot_cbt_q[i] <= 1'b1;
             slot_due_q[i] <= ~|adr_entry;
             slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
-          end else if (op_mrr) begin
+          end else if (op_read) begin
             slot_mrr_q[i] <= 1'b1;
           end else begin
             slot_done_q[i] <= 1'b1;
@@ -566,5 +590,10 @@ module pgw_dfi_cmd (
   // gap. An empty queue also means that the PHY command of this clock is not
   // the block's.
   assign blk_quiet = &gap_near_q & ~mc_prev_q & rsp_idle_q;
+
+  // From two clocks after its command on, a class-gap count holds one less
+  // than the clocks left to the end of the gap, and the caller's limit
+  // allows for that offset.
+  assign gap_fits = &gap_within;
 
 endmodule

@@ -16,6 +16,7 @@ rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
 rtl/pgw_csr_res.v
+rtl/pgw_csr_trk.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v
 rtl/pgw_top.v

@@ -70,7 +70,8 @@ module pgw_seq (
     seq_step_status,
     seq_time,
     seq_evt_done,
-    seq_evt_fail
+    seq_evt_fail,
+    trk_eng
 );
 
   parameter integer NUM_RANK = 2;
@@ -169,6 +170,9 @@ module pgw_seq (
   output reg seq_evt_done;
   output reg seq_evt_fail;
 
+  // Tracking holds the engines inside an update window
+  input wire trk_eng;
+
   // Sequencer states
   localparam integer ST_W = 5;
   localparam [ST_W-1:0] ST_IDLE = 5'd0;
@@ -216,6 +220,7 @@ module pgw_seq (
   reg req_pend_q;
   reg req_pend_sp_q;
   reg restart_q;
+  reg reacq_q;
 
   // Step progress
   reg [PGW_STEP_W-1:0] cur_step_q;
@@ -310,7 +315,9 @@ module pgw_seq (
 
   // Select the watchdog bounds
   wire [WDOG_SEL_W-1:0] wdog_wide = {{(WDOG_SEL_W - PGW_NUM_WDOG * PGW_TIME_W) {1'b0}}, csr_wdog};
-  wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[cur_step_q*PGW_TIME_W+:PGW_TIME_W];
+  // Time and report the re-acquire as the oscillator baseline step
+  wire [PGW_STEP_W-1:0] stat_step = reacq_q ? PGW_STEP_OSC : cur_step_q;
+  wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[stat_step*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_init = csr_wdog[PGW_STEP_DEVINIT*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_cleanup = csr_wdog[PGW_STEP_CLEANUP*PGW_TIME_W+:PGW_TIME_W];
   wire wd_expired = wd_on_q && (wd_rem_q[PGW_TIME_W-1:1] == 0);
@@ -319,10 +326,11 @@ module pgw_seq (
   wire [15:0] en_wide = {{(16 - PGW_NUM_STEPS) {1'b0}}, en_q};
   wire step_enabled = en_wide[cur_step_q];
   wire step_last_rank = (cur_rank_q == LAST_RANK);
-  wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT : PGW_OWNER_SEQ;
+  wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT :
+      ((cur_step_q == PGW_STEP_OSC || reacq_q) ? PGW_OWNER_TRK : PGW_OWNER_SEQ);
 
-  // Accept a request
-  wire start_req = dfi_init_req || req_pend_q;
+  // Accept a request once tracking has given the engines back
+  wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;
   wire start_sp = dfi_init_req ? dfi_init_sp : req_pend_sp_q;
   wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
   wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
@@ -359,6 +367,7 @@ module pgw_seq (
       req_pend_q <= 1'b0;
       req_pend_sp_q <= 1'b0;
       restart_q <= 1'b0;
+      reacq_q <= 1'b0;
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
       attempt_q <= 4'd0;
@@ -411,8 +420,8 @@ module pgw_seq (
       if (wd_on_q && wd_rem_q != 0) wd_rem_q <= wd_rem_q - 1'b1;
       if (busy_q) seq_time <= seq_time + 1'b1;
 
-      // Remember requests that arrive while busy
-      if (state_q != ST_IDLE) begin
+      // Remember requests that arrive while busy or while tracking drains
+      if (state_q != ST_IDLE || trk_eng) begin
         if (dfi_init_req) begin
           req_pend_q <= 1'b1;
           req_pend_sp_q <= dfi_init_sp;
@@ -425,6 +434,7 @@ module pgw_seq (
           if (start_req) begin
             req_pend_q <= 1'b0;
             restart_q <= 1'b0;
+            reacq_q <= 1'b0;
             busy_q <= 1'b1;
             seq_time <= 32'd1;
             sp_q <= start_sp;
@@ -600,8 +610,8 @@ module pgw_seq (
             seq_failed <= 1'b1;
             seq_aborted <= (why_q == WHY_SOFT);
             seq_err <= PGW_ERR_CLEANUP_TIMEOUT;
-            seq_fail_step <= cur_step_q;
-            seq_step_status[2*cur_step_q+:2] <= PGW_SST_FAILED;
+            seq_fail_step <= stat_step;
+            seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
             state_q <= ST_KILL;
           end
         end
@@ -614,6 +624,13 @@ module pgw_seq (
             attempt_q <= 4'd0;
             if (restart_now) begin
               state_q <= ST_END;
+            end else if (done_ok_q && reacq_q) begin
+              if (step_last_rank) begin
+                state_q <= ST_END;
+              end else begin
+                cur_rank_q <= cur_rank_q + 1'b1;
+                state_q <= ST_STEP_OWN;
+              end
             end else if (done_ok_q) begin
               if (step_last_rank) begin
                 seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
@@ -633,9 +650,9 @@ module pgw_seq (
               seq_aborted <= (why_q == WHY_SOFT);
               seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED :
                   ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
-              seq_fail_step <= cur_step_q;
-              seq_step_status[2*cur_step_q+:2] <= PGW_SST_FAILED;
-              state_q <= ST_FAIL;
+              seq_fail_step <= stat_step;
+              seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
+              state_q <= reacq_q ? ST_END : ST_FAIL;
             end
           end
         end
@@ -688,6 +705,12 @@ module pgw_seq (
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_END;
               state_q <= ST_DLY;
+            end else if (en_q[PGW_STEP_OSC] && !run_fail_q) begin
+              reacq_q <= 1'b1;
+              cur_step_q <= PGW_STEP_REACQ;
+              cur_rank_q <= 1'b0;
+              attempt_q <= 4'd0;
+              state_q <= ST_STEP_OWN;
             end else begin
               state_q <= ST_END;
             end

@@ -211,6 +211,19 @@ module pgw_top (
   wire [NUM_CH-1:0] ch_upd_req;
   wire [NUM_CH-1:0] arb_upd_grant;
 
+  // Update window and tracking registers
+  wire [15:0] csr_backoff;
+  wire csr_trk_en;
+  wire [1:0] csr_trk_bursts;
+  wire [7:0] csr_trk_bound;
+  wire [7:0] csr_trk_dist;
+  wire [31:0] csr_trk_period;
+  wire [15:0] csr_trk_gain;
+  wire [7:0] csr_trk_mr4_low;
+  wire [7:0] csr_trk_mr4_high;
+  wire [NUM_CH*32-1:0] ch_upd_stat;
+  wire [NUM_CH*32-1:0] ch_trk_stat;
+
   pgw_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
@@ -218,7 +231,7 @@ module pgw_top (
   );
 
   pgw_csr #(
-      .NUM_CH(NUM_CH),
+      .NUM_CH  (NUM_CH),
       .NUM_RANK(NUM_RANK)
   ) u_csr (
       .clk(clk),
@@ -289,7 +302,18 @@ module pgw_top (
       .ch_res_addr(ch_res_addr),
       .ch_res_wdata(ch_res_wdata),
       .csr_res_rvalid(csr_res_rvalid),
-      .csr_res_rdata(csr_res_rdata)
+      .csr_res_rdata(csr_res_rdata),
+      .csr_backoff(csr_backoff),
+      .csr_trk_en(csr_trk_en),
+      .csr_trk_bursts(csr_trk_bursts),
+      .csr_trk_bound(csr_trk_bound),
+      .csr_trk_dist(csr_trk_dist),
+      .csr_trk_period(csr_trk_period),
+      .csr_trk_gain(csr_trk_gain),
+      .csr_trk_mr4_low(csr_trk_mr4_low),
+      .csr_trk_mr4_high(csr_trk_mr4_high),
+      .ch_upd_stat(ch_upd_stat),
+      .ch_trk_stat(ch_trk_stat)
   );
 
   pgw_seq_arb #(
@@ -410,7 +434,18 @@ module pgw_top (
           .chan_res_addr(ch_res_addr[ch*8+:8]),
           .chan_res_wdata(ch_res_wdata[ch*16+:16]),
           .res_rvalid(csr_res_rvalid[ch]),
-          .res_rdata(csr_res_rdata)
+          .res_rdata(csr_res_rdata),
+          .csr_backoff(csr_backoff),
+          .csr_trk_en(csr_trk_en),
+          .csr_trk_bursts(csr_trk_bursts),
+          .csr_trk_bound(csr_trk_bound),
+          .csr_trk_dist(csr_trk_dist),
+          .csr_trk_period(csr_trk_period),
+          .csr_trk_gain(csr_trk_gain),
+          .csr_trk_mr4_low(csr_trk_mr4_low),
+          .csr_trk_mr4_high(csr_trk_mr4_high),
+          .chan_upd_stat(ch_upd_stat[ch*32+:32]),
+          .chan_trk_stat(ch_trk_stat[ch*32+:32])
       );
     end
   endgenerate

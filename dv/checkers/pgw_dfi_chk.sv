@@ -53,7 +53,15 @@ module pgw_dfi_chk (
     dfi_upd_open,
     dfi_blk_max,
     dfi_blk_over,
-    dfi_blk_count
+    dfi_blk_count,
+    mc_dfi_ctrlupd_req,
+    upd_req,
+    upd_grant,
+    upd_len,
+    dfi_upd_req,
+    dfi_upd_go,
+    dfi_proto_err,
+    csr_backoff
 );
 
   parameter integer NUM_RANK = 2;
@@ -114,8 +122,17 @@ module pgw_dfi_chk (
   input wire [7:0] dfi_blk_max;
   input wire dfi_blk_over;
   input wire [15:0] dfi_blk_count;
+  input wire mc_dfi_ctrlupd_req;
+  input wire upd_req;
+  input wire upd_grant;
+  input wire [7:0] upd_len;
+  input wire dfi_upd_req;
+  input wire dfi_upd_go;
+  input wire dfi_proto_err;
+  input wire [15:0] csr_backoff;
 
-  localparam integer MAX_PENDING = 4;
+  localparam integer MAX_PENDING = 8;
+  localparam integer FIT_FLOOR = 3;
 
   wire own_reset = (dfi_own_state == PGW_OWN_RESET);
   wire own_init = (dfi_own_state == PGW_OWN_INIT);
@@ -189,6 +206,7 @@ module pgw_dfi_chk (
   // Model the class gaps of the block's own commands, except CBT pulses. Each
   // remainder counts the clocks from now to the first legal command.
   logic cbt_issue;
+  logic rdcal_issue;
   int gap_rem_q[PGW_TIMING_ENTRIES];
   int gap_rem[PGW_TIMING_ENTRIES];
   int gap_worst;
@@ -202,6 +220,7 @@ module pgw_dfi_chk (
         if (phy_dfi_cs[p*NUM_RANK+:NUM_RANK] != '0) begin
           int t;
           t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
+          if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
           if (t >= 0 && timing(t) > gap_rem[t]) gap_rem[t] = timing(t);
         end
       end
@@ -214,11 +233,109 @@ module pgw_dfi_chk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cbt_issue <= 1'b0;
+      cbt_issue   <= 1'b0;
+      rdcal_issue <= 1'b0;
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= 0;
     end else begin
-      cbt_issue <= accept && (cmd_op == PGW_OP_CBT);
+      cbt_issue   <= accept && (cmd_op == PGW_OP_CBT);
+      rdcal_issue <= accept && (cmd_op == PGW_OP_MPC_RD);
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= gap_rem[t];
+    end
+  end
+
+  // Model the class gaps of every command on the PHY side, the controller's
+  // included, for the fit check of the update windows
+  int all_rem_q[PGW_TIMING_ENTRIES];
+  int all_rem[PGW_TIMING_ENTRIES];
+  int all_worst;
+
+  always_comb begin
+    for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
+      all_rem[t] = (all_rem_q[t] > 0) ? all_rem_q[t] - 1 : 0;
+    end
+    if (!cbt_issue) begin
+      for (int p = 0; p < PGW_PHASES; p++) begin
+        if (phy_dfi_cs[p*NUM_RANK+:NUM_RANK] != '0) begin
+          int t;
+          t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
+          if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
+          if (t >= 0 && timing(t) > all_rem[t]) all_rem[t] = timing(t);
+        end
+      end
+    end
+    all_worst = 0;
+    for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
+      if (all_rem[t] > all_worst) all_worst = all_rem[t];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < PGW_TIMING_ENTRIES; t++) all_rem_q[t] <= 0;
+    end else begin
+      for (int t = 0; t < PGW_TIMING_ENTRIES; t++) all_rem_q[t] <= all_rem[t];
+    end
+  end
+
+  // The program fits when max(G, 3) + W is within the limit, with G taken in
+  // the window's first clock
+  int   fit_need;
+  logic fit_now;
+
+  always_comb begin
+    fit_need = ((all_worst > FIT_FLOOR) ? all_worst : FIT_FLOOR) + int'(upd_len);
+    fit_now  = fit_need <= int'(csr_blackout_limit);
+  end
+
+  // Keep the fit and bound of the open window and its length
+  logic win_fit;
+  logic win_went;
+  int   win_bound;
+  int   win_len;
+  wire  win_first = own_upd && (own_prev != PGW_OWN_UPD);
+  wire  fit_cur = win_first ? fit_now : win_fit;
+
+  // Count the window's clocks so that the count equals them in each clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_fit   <= 1'b0;
+      win_went  <= 1'b0;
+      win_bound <= 0;
+      win_len   <= 0;
+    end else if (win_first) begin
+      win_fit   <= fit_now;
+      win_went  <= dfi_upd_go;
+      win_bound <= fit_need;
+      win_len   <= 2;
+    end else if (own_upd) begin
+      if (dfi_upd_go) win_went <= 1'b1;
+      win_len <= win_len + 1;
+    end
+  end
+
+  // Age the phyupd request and run the back-off
+  int   req_age;
+  int   resp_limit;
+  int   backoff_left;
+  logic req_prev;
+  wire  req_withdrawn = req_prev && !mc_dfi_phyupd_req && own_mc && (own_prev == PGW_OWN_MC);
+
+  always_comb begin
+    resp_limit = (timing(PGW_T_PHYUPD_RESP) == 0) ? 1 : timing(PGW_T_PHYUPD_RESP);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_age <= 0;
+      backoff_left <= 0;
+      req_prev <= 1'b0;
+    end else begin
+      req_prev <= mc_dfi_phyupd_req;
+      if (mc_dfi_phyupd_req && own_mc && !mc_dfi_phyupd_ack) req_age <= req_age + 1;
+      else req_age <= 0;
+      if (own_init) backoff_left <= 0;
+      else if (req_withdrawn) backoff_left <= int'(csr_backoff) - 1;
+      else if (backoff_left > 0) backoff_left <= backoff_left - 1;
     end
   end
 
@@ -232,7 +349,7 @@ module pgw_dfi_chk (
   end
 
   wire mc_first = own_mc && (own_prev != PGW_OWN_MC);
-  wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT);
+  wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT) && (cmd_op != PGW_OP_MPC_RD);
 
   // Pass controller traffic through one register stage
   a_mc_command :
@@ -339,7 +456,7 @@ module pgw_dfi_chk (
   // owner may withdraw it instead, but never change it.
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready && (cmd_op != PGW_OP_WAIT) |=> cmd_valid &&
+    cmd_valid && !cmd_ready && (cmd_op != PGW_OP_WAIT) |=> mc_dfi_init_start || cmd_valid &&
         $stable(
       {cmd_op, cmd_rank, cmd_addr, cmd_data, cmd_ca, cmd_wait_idx}
   ))
@@ -353,7 +470,7 @@ module pgw_dfi_chk (
   ))
   else $error("pgw_dfi_chk: WAIT changed before it was taken");
 
-  // Owe at most four responses and never answer unasked
+  // Owe at most eight responses and never answer unasked
   a_pending_max :
   assert property (@(posedge clk) disable iff (!rst_n) pending <= MAX_PENDING)
   else $error("pgw_dfi_chk: %0d responses pending", pending);
@@ -417,7 +534,7 @@ module pgw_dfi_chk (
       own_upd
   ) |-> $past(
       own_mc && mc_dfi_phyupd_req && mc_dfi_phyupd_ack
-  ))
+  ) || mc_dfi_ctrlupd_ack)
   else $error("pgw_dfi_chk: UPD entered without a granted request");
 
   a_enter_init :
@@ -456,8 +573,9 @@ module pgw_dfi_chk (
   else $error("pgw_dfi_chk: update window open outside UPD");
 
   a_upd_req :
-  assert property (@(posedge clk) disable iff (!rst_n) own_upd |-> mc_dfi_phyupd_req)
-  else $error("pgw_dfi_chk: UPD without a held request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    own_upd |-> mc_dfi_phyupd_req ^ mc_dfi_ctrlupd_ack)
+  else $error("pgw_dfi_chk: UPD without exactly one held handshake");
 
   a_upd_req_owner :
   assert property (@(posedge clk) disable iff (!rst_n) own_reset || own_init |-> !mc_dfi_phyupd_req)
@@ -467,9 +585,85 @@ module pgw_dfi_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mc_dfi_phyupd_type == 2'b00)
   else $error("pgw_dfi_chk: update type is not the DRAM-access type");
 
-  a_ctrlupd :
-  assert property (@(posedge clk) disable iff (!rst_n) !mc_dfi_ctrlupd_ack)
-  else $error("pgw_dfi_chk: controller update acknowledged");
+  a_ctrlupd_ack_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_dfi_ctrlupd_ack |-> own_upd)
+  else $error("pgw_dfi_chk: ctrlupd acknowledge outside UPD");
+
+  // Acknowledge a ctrlupd only when an update is due, the grant is held, no
+  // phyupd request is up, the request stayed high and the program fits
+  a_ctrlupd_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mc_dfi_ctrlupd_ack
+  ) |-> $past(
+      upd_req && upd_grant && !mc_dfi_phyupd_req && mc_dfi_ctrlupd_req && own_mc, 3
+  ) && $past(
+      mc_dfi_ctrlupd_req, 2
+  ) && $past(
+      mc_dfi_ctrlupd_req, 1
+  ) && fit_now && dfi_upd_go)
+  else $error("pgw_dfi_chk: ctrlupd acknowledged when not allowed");
+
+  // Hold the grant from the request through the window
+  a_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mc_dfi_phyupd_req || mc_dfi_ctrlupd_ack || own_upd |-> upd_grant && dfi_upd_req)
+  else $error("pgw_dfi_chk: update handshake or window without the stagger grant");
+
+  // Hold the phyupd request until the acknowledge or the timeout
+  a_req_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mc_dfi_phyupd_req && own_mc |-> req_age < resp_limit)
+  else $error("pgw_dfi_chk: phyupd request held %0d clocks without acknowledge", req_age + 1);
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      mc_dfi_phyupd_req
+  ) && own_mc && $past(
+      own_mc
+  ) |-> $past(
+      req_age
+  ) == resp_limit - 1)
+  else $error("pgw_dfi_chk: phyupd request withdrawn after %0d clocks", $past(req_age) + 1);
+
+  a_req_withdraw_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      mc_dfi_phyupd_req
+  ) && own_mc && $past(
+      own_mc
+  ) |-> dfi_proto_err)
+  else $error("pgw_dfi_chk: phyupd withdrawal not flagged");
+
+  a_late_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mc_dfi_phyupd_ack
+  ) && !mc_dfi_phyupd_req |=> dfi_proto_err && !own_upd)
+  else $error("pgw_dfi_chk: late acknowledge not ignored and flagged");
+
+  a_backoff :
+  assert property (@(posedge clk) disable iff (!rst_n) backoff_left > 0 && own_mc |-> !dfi_upd_req)
+  else $error("pgw_dfi_chk: grant asked for %0d clocks before the back-off ends", backoff_left);
+
+  // Check the fit of every window against the independent gap model
+  a_fit_phy_go :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      own_upd
+  ) && !mc_dfi_ctrlupd_ack && fit_now && upd_req |-> ##3 (dfi_upd_go || !own_upd))
+  else $error("pgw_dfi_chk: fitting phyupd window not handed over");
+
+  a_fit_phy_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      own_upd
+  ) && !mc_dfi_ctrlupd_ack && !fit_now |-> ##3 !dfi_upd_go ##1 !own_upd)
+  else $error("pgw_dfi_chk: phyupd window that does not fit not released in its fourth clock");
+
+  a_fit_go :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_upd_go |-> own_upd && fit_cur)
+  else $error("pgw_dfi_chk: window handed over although it does not fit");
+
+  a_fit_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    own_upd && (own_prev == PGW_OWN_UPD) && win_went |-> win_len <= win_bound)
+  else $error("pgw_dfi_chk: window of %0d clocks over its bound %0d", win_len, win_bound);
 
   // Let the blackout meter only grow
   a_blk_grow :
@@ -551,5 +745,13 @@ bind pgw_dfi pgw_dfi_chk #(
     .dfi_upd_open(dfi_upd_open),
     .dfi_blk_max(dfi_blk_max),
     .dfi_blk_over(dfi_blk_over),
-    .dfi_blk_count(dfi_blk_count)
+    .dfi_blk_count(dfi_blk_count),
+    .mc_dfi_ctrlupd_req(mc_dfi_ctrlupd_req),
+    .upd_req(upd_req),
+    .upd_grant(upd_grant),
+    .upd_len(upd_len),
+    .dfi_upd_req(dfi_upd_req),
+    .dfi_upd_go(dfi_upd_go),
+    .dfi_proto_err(dfi_proto_err),
+    .csr_backoff(csr_backoff)
 );

@@ -42,16 +42,23 @@ module pgw_seq_chk #(
     input wire [7:0] seq_res_addr,
     input wire [15:0] seq_res_wdata,
     input wire seq_evt_done,
-    input wire seq_evt_fail
+    input wire seq_evt_fail,
+    input wire trk_eng
 );
 
   localparam [2:0] OWNER_SEQ = 3'd0;
   localparam [2:0] OWNER_CBT = 3'd1;
+  localparam [2:0] OWNER_TRK = 3'd4;
+  localparam [3:0] STEP_OSC = 4'd8;
+  localparam [3:0] STEP_REACQ = 4'd11;
   localparam [3:0] OP_CBT = 4'd4;
   localparam [5:0] SLOT_VALID = 6'd63;
   localparam [15:0] VALID_MARK = 16'hA5C3;
   localparam integer TIME_W = 24;
   localparam integer CLEANUP = 9;
+
+  // Time the re-acquire with the oscillator baseline's bound
+  wire [3:0] wdog_id = (seq_step_id == STEP_REACQ) ? STEP_OSC : seq_step_id;
 
   // Track the running step and its age
   reg running;
@@ -66,7 +73,7 @@ module pgw_seq_chk #(
     end else if (seq_step_start) begin
       running <= 1'b1;
       age <= '0;
-      limit <= csr_wdog[seq_step_id*TIME_W+:TIME_W] + csr_wdog[CLEANUP*TIME_W+:TIME_W];
+      limit <= csr_wdog[wdog_id*TIME_W+:TIME_W] + csr_wdog[CLEANUP*TIME_W+:TIME_W];
     end else if (running) begin
       if (step_done || seq_step_kill) running <= 1'b0;
       age <= age + 1'b1;
@@ -76,7 +83,7 @@ module pgw_seq_chk #(
   // Engine ownership
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_owner == OWNER_SEQ || seq_owner == OWNER_CBT);
+      seq_owner == OWNER_SEQ || seq_owner == OWNER_CBT || seq_owner == OWNER_TRK);
 
   a_owner_change_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seq_owner != $past(
@@ -104,6 +111,19 @@ module pgw_seq_chk #(
   a_owner_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_step_start && seq_step_id == 4'd1 |-> seq_owner == OWNER_CBT);
+
+  a_owner_step_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_step_start && (seq_step_id == STEP_OSC || seq_step_id == STEP_REACQ)
+      |-> seq_owner == OWNER_TRK);
+
+  // Start a run only once tracking has given the engines back
+  a_trk_start :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_init_accept |-> !trk_eng);
+
+  a_trk_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_eng && seq_owner != OWNER_TRK |-> !seq_busy);
 
   a_owner_back :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_busy |-> seq_owner == OWNER_SEQ);
@@ -269,5 +289,6 @@ bind pgw_seq pgw_seq_chk #(
     .seq_res_addr(seq_res_addr),
     .seq_res_wdata(seq_res_wdata),
     .seq_evt_done(seq_evt_done),
-    .seq_evt_fail(seq_evt_fail)
+    .seq_evt_fail(seq_evt_fail),
+    .trk_eng(trk_eng)
 );

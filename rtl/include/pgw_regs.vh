@@ -23,6 +23,13 @@ localparam [15:0] PGW_REG_BLACKOUT_LIMIT = 16'h003C;
 localparam [15:0] PGW_REG_STEP_LIMIT = 16'h0040;
 localparam [15:0] PGW_REG_WDOG_BASE = 16'h0080;
 
+// Update window and tracking registers
+localparam [15:0] PGW_REG_UPD_CFG = 16'h0070;
+localparam [15:0] PGW_REG_TRK_CTRL = 16'h0074;
+localparam [15:0] PGW_REG_TRK_PERIOD = 16'h0078;
+localparam [15:0] PGW_REG_TRK_GAIN = 16'h007C;
+localparam [15:0] PGW_REG_TRK_MR4 = 16'h00C0;
+
 // Per-channel status block
 localparam [15:0] PGW_REG_CH_BASE = 16'h0100;
 localparam [15:0] PGW_REG_CH_STRIDE = 16'h0020;
@@ -31,6 +38,8 @@ localparam [15:0] PGW_REG_CH_STEP_STATUS = 16'h0004;
 localparam [15:0] PGW_REG_CH_BLACKOUT = 16'h0008;
 localparam [15:0] PGW_REG_CH_TIME = 16'h000C;
 localparam [15:0] PGW_REG_CH_EDGE = 16'h0010;
+localparam [15:0] PGW_REG_CH_TRK = 16'h0018;
+localparam [15:0] PGW_REG_CH_UPD = 16'h001C;
 
 // Windows
 localparam [15:0] PGW_REG_TABLE_BASE = 16'h1000;
@@ -87,3 +96,24 @@ localparam [31:0] PGW_RST_DEFAULT_CODE = 32'h0000_0040;
 localparam [31:0] PGW_RST_BLACKOUT_LIMIT = 32'h0000_0040;
 localparam [31:0] PGW_RST_STEP_LIMIT = 32'h0000_0001;
 localparam [31:0] PGW_RST_WDOG = 32'h0010_0000;
+localparam [31:0] PGW_RST_UPD_CFG = 32'h0000_0100;
+localparam [31:0] PGW_RST_TRK_CTRL = 32'h0008_2021;
+localparam [31:0] PGW_RST_TRK_PERIOD = 32'h10A8_0640;
+localparam [31:0] PGW_RST_TRK_GAIN = 32'h0000_FFC0;
+localparam [31:0] PGW_RST_TRK_MR4 = 32'h0000_0501;
+
+// UPD_CFG fields
+localparam integer PGW_UC_BACKOFF_LSB = 0;
+
+// TRK_CTRL fields
+localparam integer PGW_TK_EN_BIT = 0;
+localparam integer PGW_TK_BURSTS_LSB = 4;
+localparam integer PGW_TK_BOUND_LSB = 8;
+localparam integer PGW_TK_DIST_LSB = 16;
+
+// TRK_MR4 fields
+localparam integer PGW_TM_LOW_LSB = 0;
+localparam integer PGW_TM_HIGH_LSB = 8;
+
+// CH_TRK bits that read back
+localparam [31:0] PGW_CH_TRK_MASK = 32'hFFFF_1FFF;

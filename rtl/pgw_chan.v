@@ -460,6 +460,7 @@ module pgw_chan (
 
   assign dfi_window_open = (dfi_own_state == PGW_OWN_INIT) || (dfi_own_state == PGW_OWN_UPD);
 
+  // Events and tracking status
   assign chan_evt_retrain = trk_evt_retrain;
   assign chan_evt_proto = dfi_proto_err;
   assign chan_trk_stat = {

@@ -15,6 +15,8 @@ rtl/pgw_seq_res.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
+rtl/pgw_trk_calc.v
+rtl/pgw_trk.v
 rtl/pgw_csr_res.v
 rtl/pgw_csr_trk.v
 rtl/pgw_csr.v

@@ -21,6 +21,11 @@
 #define PGW_DEFAULT_CODE        0x0038u
 #define PGW_BLACKOUT_LIMIT      0x003Cu
 #define PGW_STEP_LIMIT          0x0040u
+#define PGW_UPD_CFG             0x0070u
+#define PGW_TRK_CTRL            0x0074u
+#define PGW_TRK_PERIOD          0x0078u
+#define PGW_TRK_GAIN            0x007Cu
+#define PGW_TRK_MR4             0x00C0u
 
 /* Watchdog bounds, WDOG[0] to WDOG[8] per step and WDOG[9] for cleanup */
 #define PGW_WDOG_BASE           0x0080u
@@ -36,12 +41,16 @@
 #define PGW_CH_BLACKOUT_OFS     0x0008u
 #define PGW_CH_TIME_OFS         0x000Cu
 #define PGW_CH_EDGE_OFS         0x0010u
+#define PGW_CH_TRK_OFS          0x0018u
+#define PGW_CH_UPD_OFS          0x001Cu
 #define PGW_CH_REG(c, ofs)      (PGW_CH_BASE + PGW_CH_STRIDE * (unsigned)(c) + (ofs))
 #define PGW_CH_STATE(c)         PGW_CH_REG((c), PGW_CH_STATE_OFS)
 #define PGW_CH_STEP_STATUS(c)   PGW_CH_REG((c), PGW_CH_STEP_STATUS_OFS)
 #define PGW_CH_BLACKOUT(c)      PGW_CH_REG((c), PGW_CH_BLACKOUT_OFS)
 #define PGW_CH_TIME(c)          PGW_CH_REG((c), PGW_CH_TIME_OFS)
 #define PGW_CH_EDGE(c)          PGW_CH_REG((c), PGW_CH_EDGE_OFS)
+#define PGW_CH_TRK(c)           PGW_CH_REG((c), PGW_CH_TRK_OFS)
+#define PGW_CH_UPD(c)           PGW_CH_REG((c), PGW_CH_UPD_OFS)
 
 /* Table and results windows */
 #define PGW_TABLE_BASE          0x1000u
@@ -64,6 +73,11 @@
 #define PGW_BLACKOUT_LIMIT_RESET 0x00000040u
 #define PGW_STEP_LIMIT_RESET    0x00000001u
 #define PGW_WDOG_RESET          0x00100000u
+#define PGW_UPD_CFG_RESET       0x00000100u
+#define PGW_TRK_CTRL_RESET      0x00082021u
+#define PGW_TRK_PERIOD_RESET    0x10A80640u
+#define PGW_TRK_GAIN_RESET      0x0000FFC0u
+#define PGW_TRK_MR4_RESET       0x00000501u
 #define PGW_TABLE_RESET         0x00000000u
 #define PGW_RESULTS_RESET       0x00000000u
 
@@ -194,6 +208,9 @@
 #define PGW_STEP_WVREF              7u
 #define PGW_STEP_OSC                8u
 #define PGW_STEP_COUNT              9u
+#define PGW_STEP_CLEANUP            9u
+#define PGW_STEP_RESTORE            10u
+#define PGW_STEP_REACQ              11u
 #define PGW_STEP_IDLE               15u
 
 /* CH_STEP_STATUS, two bits per step */
@@ -278,6 +295,7 @@
 #define PGW_T_MPC                   27u
 #define PGW_T_PHYUPD_RESP           28u
 #define PGW_T_TAPS_PER_CK           29u
+#define PGW_T_OSC_RUN               30u
 
 /* Mode-register field descriptors and their base values */
 #define PGW_TBL_FIELD               0x40u
@@ -333,6 +351,9 @@
 #define PGW_TBL_LANE_WLFB0          0x9Fu
 #define PGW_TBL_LANE_WLFB1          0xA0u
 
+/* Tracking entries */
+#define PGW_TBL_F_TEMP              0xA4u
+
 /* MPC operands */
 #define PGW_TBL_MPC_ZQ_START        0xA8u
 #define PGW_TBL_MPC_ZQ_LATCH        0xA9u
@@ -378,5 +399,58 @@
 #define PGW_SLOT_STATUS_FLAGS_MASK  0x000Fu
 #define PGW_SLOT_STATUS_CENTRE_SHIFT 8u
 #define PGW_SLOT_STATUS_CENTRE_MASK 0x7F00u
+
+/* UPD_CFG fields */
+#define PGW_UPD_BACKOFF_SHIFT       0u
+#define PGW_UPD_BACKOFF_MASK        0x0000FFFFu
+
+/* TRK_CTRL fields */
+#define PGW_TRK_EN_SHIFT            0u
+#define PGW_TRK_EN_MASK             0x00000001u
+#define PGW_TRK_BURSTS_SHIFT        4u
+#define PGW_TRK_BURSTS_MASK         0x00000030u
+#define PGW_TRK_BOUND_SHIFT         8u
+#define PGW_TRK_BOUND_MASK          0x0000FF00u
+#define PGW_TRK_DIST_SHIFT          16u
+#define PGW_TRK_DIST_MASK           0x00FF0000u
+
+/* TRK_PERIOD fields, DFI clocks per set point */
+#define PGW_TRK_PERIOD_SP0_SHIFT    0u
+#define PGW_TRK_PERIOD_SP0_MASK     0x0000FFFFu
+#define PGW_TRK_PERIOD_SP1_SHIFT    16u
+#define PGW_TRK_PERIOD_SP1_MASK     0xFFFF0000u
+
+/* TRK_GAIN, signed with 8 fraction bits */
+#define PGW_TRK_GAIN_MASK           0x0000FFFFu
+#define PGW_TRK_GAIN_FRAC_BITS      8u
+
+/* TRK_MR4 fields */
+#define PGW_TRK_MR4_LOW_SHIFT       0u
+#define PGW_TRK_MR4_LOW_MASK        0x000000FFu
+#define PGW_TRK_MR4_HIGH_SHIFT      8u
+#define PGW_TRK_MR4_HIGH_MASK       0x0000FF00u
+
+/* CH_TRK fields */
+#define PGW_CHT_MR4_SHIFT           0u
+#define PGW_CHT_MR4_MASK            0x000000FFu
+#define PGW_CHT_TRACKED_MASK        0x00000100u
+#define PGW_CHT_RETRAIN_MASK        0x00000200u
+#define PGW_CHT_SAT_MASK            0x00000400u
+#define PGW_CHT_BOUND_MASK          0x00000800u
+#define PGW_CHT_REM_MASK            0x00001000u
+#define PGW_CHT_FULL_WINS_SHIFT     16u
+#define PGW_CHT_FULL_WINS_MASK      0x00FF0000u
+#define PGW_CHT_REM_WINS_SHIFT      24u
+#define PGW_CHT_REM_WINS_MASK       0xFF000000u
+
+/* CH_UPD fields, each saturating at 255 */
+#define PGW_CHU_TIMEOUTS_SHIFT      0u
+#define PGW_CHU_TIMEOUTS_MASK       0x000000FFu
+#define PGW_CHU_LATE_ACKS_SHIFT     8u
+#define PGW_CHU_LATE_ACKS_MASK      0x0000FF00u
+#define PGW_CHU_NO_FIT_SHIFT        16u
+#define PGW_CHU_NO_FIT_MASK         0x00FF0000u
+#define PGW_CHU_CTRLUPD_SHIFT       24u
+#define PGW_CHU_CTRLUPD_MASK        0xFF000000u
 
 #endif /* PGW_REGS_H */

@@ -205,6 +205,8 @@ module pgw_csr_chk #(
   wire guarded = word_addr == PGW_REG_CTRL ||
       (word_addr >= PGW_REG_STEP_EN && word_addr <= PGW_REG_STEP_LIMIT) ||
       (word_addr >= PGW_REG_WDOG_BASE && word_addr < WDOG_END) ||
+      (word_addr >= PGW_REG_TRK_CTRL && word_addr <= PGW_REG_TRK_GAIN) ||
+      word_addr == PGW_REG_TRK_MR4 ||
       (paddr[15:12] == PGW_REG_TABLE_BASE[15:12]);
   wire [1:0] results_channel = paddr[11:10];
   wire results_rank = paddr[9];
@@ -221,6 +223,9 @@ module pgw_csr_chk #(
   a_refuse_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && pwrite && guarded && |ch_busy |-> pslverr);
+  a_take_backoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && pwrite && word_addr == PGW_REG_UPD_CFG && pstrb == 4'hF |-> !pslverr);
   a_refuse_trials :
   assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite && trials_bad |-> pslverr);
   a_refuse_results_unit :

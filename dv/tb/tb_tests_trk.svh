@@ -280,6 +280,7 @@ task automatic trk_cold_start(input integer sp);
   set_table_valid();
   clear_monitor(1'b1);
   tb_pkg::trk_events.delete();
+  for (c = 0; c < NUM_CH; c = c + 1) trk_pending[c].delete();
   trk_model_on = '1;
   request_init_all(sp);
   wait_inits();
@@ -633,6 +634,8 @@ endtask
 // Residual target: every rank drifts at the maximum rate for at least 1 ms
 task automatic test_trk_residual();
   integer c;
+  integer r;
+  integer y;
   integer us;
   real rate;
   string dir;
@@ -641,6 +644,15 @@ task automatic test_trk_residual();
   if (!$value$plusargs("dir=%s", dir)) dir = "up";
   if (!$value$plusargs("run_us=%d", us)) us = 1000;
   rate = (dir == "down") ? -DRIFT_MAX : DRIFT_MAX;
+
+  // Start the edges high enough that a millisecond of falling drift stays above tap 0
+  if (dir == "down") begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, 88.5 + real'(2 * r + y));
+    end
+    trk_apply();
+  end
   trk_cold_start(1);
   mc_traffic_en = '1;
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, rate);

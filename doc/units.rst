@@ -509,7 +509,7 @@ A full window sends these commands in this order, each with wait index 31:
 
 1. For each rank ``r`` from 0: MRR of ``F_OSC_LSB`` and MRR of ``F_OSC_MSB``.
 2. MRR of the ``F_TEMP`` field (entry 0xA4) on rank ``m``, where ``m`` is the
-   number of full windows started since reset modulo ``R``.
+   number of full windows completed since reset modulo ``R``.
 3. For each rank ``r`` from 0: ``N`` MPC read bursts (``MPC_RD``) with the read
    DQ calibration operand (entry 0xAE).
 4. For each rank ``r`` from 0: MPC with the oscillator start operand (entry

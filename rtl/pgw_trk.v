@@ -1,0 +1,1182 @@
+// Drift tracking
+
+module pgw_trk (
+    clk,
+    rst_n,
+    csr_table,
+    csr_trk_en,
+    csr_trk_bursts,
+    csr_trk_bound,
+    csr_trk_dist,
+    csr_trk_period,
+    csr_trk_gain,
+    csr_trk_mr4_low,
+    csr_trk_mr4_high,
+    seq_step_start,
+    seq_step_id,
+    seq_step_rank,
+    seq_step_sp,
+    seq_step_abort,
+    seq_step_kill,
+    trk_done,
+    trk_ok,
+    trk_err,
+    trk_busy,
+    trk_upd_due,
+    trk_upd_len,
+    dfi_upd_go,
+    trk_upd_done,
+    trk_eng,
+    mc_dfi_init_start,
+    dfi_own_state,
+    trk_cmd_valid,
+    cmd_ready,
+    trk_cmd_op,
+    trk_cmd_rank,
+    trk_cmd_addr,
+    trk_cmd_data,
+    trk_cmd_ca,
+    trk_cmd_wait_idx,
+    rsp_valid,
+    rsp_data,
+    trk_dly_req_valid,
+    dly_req_ready,
+    trk_dly_req_op,
+    trk_dly_req_rank,
+    trk_dly_req_group,
+    trk_dly_req_mask,
+    trk_dly_req_codes,
+    dly_rsp_valid,
+    dly_rsp_at_target,
+    dly_rsp_sat,
+    trk_taps_per_ck,
+    dly_gate_code,
+    dly_gate_coarse,
+    dly_trk_code,
+    phy_trk_dqs,
+    phy_trk_valid,
+    trk_tracked,
+    trk_retrain,
+    trk_sat,
+    trk_bound,
+    trk_rem_due,
+    trk_mr4,
+    trk_full_count,
+    trk_rem_count,
+    trk_evt_retrain
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  // Local sizes
+  localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
+  localparam integer COUNT_W = 16;
+  localparam integer PERIOD_W = 16;
+  localparam integer LEN_W = 8;
+  localparam integer OFFSET_W = 8;
+  localparam integer MOVE_W = 2;
+  localparam integer FIELD_W = 8;
+  localparam integer WIN_W = 8;
+  localparam integer PROBE_W = 8;
+  localparam integer BYTE_CODES_W = PGW_BYTES * PGW_TAP_W;
+  localparam integer KEEP_W = PGW_COARSE_W + 2 * PGW_TAP_W;
+  localparam integer RANK_KEEP_W = PGW_BYTES * KEEP_W;
+  localparam integer BYTE_MOVES_W = PGW_BYTES * MOVE_W;
+  localparam integer FIFO_DEPTH = 8;
+  localparam integer FIFO_PTR_W = 3;
+  localparam integer FIFO_CNT_W = 4;
+  localparam integer LAST_RANK_I = NUM_RANK - 1;
+  localparam [0:0] LAST_RANK = LAST_RANK_I[0:0];
+  localparam [1:0] RANKS = NUM_RANK[1:0];
+  localparam [LEN_W-1:0] LEN_REMAINDER = 8;
+
+  // Byte moves toward the edge
+  localparam [MOVE_W-1:0] MOVE_NONE = 2'b00;
+  localparam [MOVE_W-1:0] MOVE_LATER = 2'b01;
+  localparam [MOVE_W-1:0] MOVE_EARLIER = 2'b10;
+
+  // Commands in the response order
+  localparam integer KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_OTHER = 3'd0;
+  localparam [KIND_W-1:0] KIND_LSB = 3'd1;
+  localparam [KIND_W-1:0] KIND_MSB = 3'd2;
+  localparam [KIND_W-1:0] KIND_TEMP = 3'd3;
+  localparam [KIND_W-1:0] KIND_BURST = 3'd4;
+  localparam integer ENTRY_W = KIND_W + 1;
+
+  // Command lists
+  localparam integer LIST_W = 2;
+  localparam [LIST_W-1:0] LIST_WINDOW = 2'd0;
+  localparam [LIST_W-1:0] LIST_OSC = 2'd1;
+  localparam [LIST_W-1:0] LIST_PROBE = 2'd2;
+  localparam [LIST_W-1:0] LIST_RUN = 2'd3;
+
+  // Positions within a list
+  localparam integer POS_W = 3;
+  localparam [POS_W-1:0] POS_LSB = 3'd0;
+  localparam [POS_W-1:0] POS_MSB = 3'd1;
+  localparam [POS_W-1:0] POS_TEMP = 3'd2;
+  localparam [POS_W-1:0] POS_BURST = 3'd3;
+  localparam [POS_W-1:0] POS_START = 3'd4;
+  localparam [POS_W-1:0] POS_WAIT = 3'd5;
+  localparam [POS_W-1:0] POS_END = 3'd6;
+
+  // Unit states
+  localparam integer ST_W = 5;
+  localparam [ST_W-1:0] ST_IDLE = 5'd0;
+  localparam [ST_W-1:0] ST_DLY = 5'd1;
+  localparam [ST_W-1:0] ST_CMD = 5'd2;
+  localparam [ST_W-1:0] ST_KEEP = 5'd3;
+  localparam [ST_W-1:0] ST_OSC = 5'd4;
+  localparam [ST_W-1:0] ST_OSC_DONE = 5'd5;
+  localparam [ST_W-1:0] ST_PROBE = 5'd6;
+  localparam [ST_W-1:0] ST_DECIDE = 5'd7;
+  localparam [ST_W-1:0] ST_PROBE_APPLY = 5'd8;
+  localparam [ST_W-1:0] ST_PROBE_NEXT = 5'd9;
+  localparam [ST_W-1:0] ST_ACQ_END = 5'd10;
+  localparam [ST_W-1:0] ST_OFFSET = 5'd11;
+  localparam [ST_W-1:0] ST_OFFSET_APPLY = 5'd12;
+  localparam [ST_W-1:0] ST_RUN = 5'd13;
+  localparam [ST_W-1:0] ST_FINISH = 5'd14;
+  localparam [ST_W-1:0] ST_FAIL = 5'd15;
+  localparam [ST_W-1:0] ST_CLEAN = 5'd16;
+  localparam [ST_W-1:0] ST_ABORTED = 5'd17;
+  localparam [ST_W-1:0] ST_DRAIN = 5'd18;
+  localparam [ST_W-1:0] ST_WINDOW = 5'd19;
+  localparam [ST_W-1:0] ST_WIN_END = 5'd20;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Table and configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tracking timings, three field descriptors and two operands are read
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire csr_trk_en;
+  input wire [1:0] csr_trk_bursts;
+  input wire [7:0] csr_trk_bound;
+  input wire [7:0] csr_trk_dist;
+  input wire [2*PERIOD_W-1:0] csr_trk_period;
+  input wire [15:0] csr_trk_gain;
+  input wire [FIELD_W-1:0] csr_trk_mr4_low;
+  input wire [FIELD_W-1:0] csr_trk_mr4_high;
+
+  // Step control
+  input wire seq_step_start;
+  input wire [PGW_STEP_W-1:0] seq_step_id;
+  input wire seq_step_rank;
+  input wire seq_step_sp;
+  input wire seq_step_abort;
+  input wire seq_step_kill;
+  output reg trk_done;
+  output reg trk_ok;
+  output reg [PGW_ERR_W-1:0] trk_err;
+  output wire trk_busy;
+
+  // Update windows
+  output wire trk_upd_due;
+  output wire [LEN_W-1:0] trk_upd_len;
+  input wire dfi_upd_go;
+  output reg trk_upd_done;
+  output wire trk_eng;
+  input wire mc_dfi_init_start;
+  input wire [1:0] dfi_own_state;
+
+  // Command port
+  output wire trk_cmd_valid;
+  input wire cmd_ready;
+  output reg [PGW_OP_W-1:0] trk_cmd_op;
+  output reg trk_cmd_rank;
+  output reg [5:0] trk_cmd_addr;
+  output reg [7:0] trk_cmd_data;
+  output wire [PGW_CA_W-1:0] trk_cmd_ca;
+  output reg [PGW_TIDX_W-1:0] trk_cmd_wait_idx;
+  input wire rsp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // MRR data carries one byte
+  input wire [15:0] rsp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Delay register port
+  output wire trk_dly_req_valid;
+  input wire dly_req_ready;
+  output reg [PGW_DLY_OP_W-1:0] trk_dly_req_op;
+  output reg trk_dly_req_rank;
+  output reg [PGW_GRP_W-1:0] trk_dly_req_group;
+  output reg [PGW_LANES-1:0] trk_dly_req_mask;
+  output reg [PGW_LANE_CODES_W-1:0] trk_dly_req_codes;
+  input wire dly_rsp_valid;
+  input wire dly_rsp_at_target;
+  input wire dly_rsp_sat;
+  output wire [7:0] trk_taps_per_ck;
+
+  // Active gate and sampler codes
+  input wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] dly_gate_code;
+  input wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] dly_gate_coarse;
+  input wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] dly_trk_code;
+
+  // Tracking sampler
+  input wire [NUM_RANK*PGW_BYTES-1:0] phy_trk_dqs;
+  input wire phy_trk_valid;
+
+  // Status
+  output wire trk_tracked;
+  output reg trk_retrain;
+  output reg trk_sat;
+  output reg trk_bound;
+  output wire trk_rem_due;
+  output reg [FIELD_W-1:0] trk_mr4;
+  output reg [WIN_W-1:0] trk_full_count;
+  output reg [WIN_W-1:0] trk_rem_count;
+  output reg trk_evt_retrain;
+
+  integer i;
+  genvar g;
+
+  // Take a field from MRR data with its descriptor
+  function automatic [FIELD_W-1:0] field_value;
+    input [7:0] data;
+    input [PGW_FD_OFS_W-1:0] lowest;
+    input [PGW_FD_WID_W-1:0] width;
+    reg [FIELD_W-1:0] mask;
+    begin
+      mask = ~({FIELD_W{1'b1}} << ({1'b0, width} + 4'd1));
+      field_value = (data >> lowest) & mask;
+    end
+  endfunction
+
+  // Decide a byte's move from its samples
+  function automatic [MOVE_W-1:0] byte_move;
+    input all_high;
+    input all_low;
+    begin
+      byte_move = all_high ? MOVE_EARLIER : (all_low ? MOVE_LATER : MOVE_NONE);
+    end
+  endfunction
+
+  // Table entries
+  reg sp_q;
+
+  wire [TIMING_BUS_W-1:0] tbl_sp0 = csr_table[PGW_TBL_TIMING_SP0*PGW_TBL_W+:TIMING_BUS_W];
+  wire [TIMING_BUS_W-1:0] tbl_sp1 = csr_table[PGW_TBL_TIMING_SP1*PGW_TBL_W+:TIMING_BUS_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Five timing entries of the block are read
+  wire [TIMING_BUS_W-1:0] tbl_cur = sp_q ? tbl_sp1 : tbl_sp0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PGW_TBL_W-1:0] t_mrr = tbl_cur[PGW_T_MRR*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] t_mpc = tbl_cur[PGW_T_MPC*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] t_rdlat = tbl_cur[PGW_T_RDLAT*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] t_taps = tbl_cur[PGW_T_TAPS_PER_CK*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] t_osc_run = tbl_cur[PGW_T_OSC_RUN*PGW_TBL_W+:PGW_TBL_W];
+  localparam integer FD_LSB = (PGW_TBL_FIELD + {28'd0, PGW_F_OSC_LSB}) * PGW_TBL_W;
+  localparam integer FD_MSB = (PGW_TBL_FIELD + {28'd0, PGW_F_OSC_MSB}) * PGW_TBL_W;
+  localparam integer FD_TEMP = PGW_TBL_F_TEMP * PGW_TBL_W;
+  wire [PGW_FD_MA_W-1:0] lsb_ma = csr_table[FD_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] lsb_lowest = csr_table[FD_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] lsb_width = csr_table[FD_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [PGW_FD_MA_W-1:0] msb_ma = csr_table[FD_MSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] msb_lowest = csr_table[FD_MSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] msb_width = csr_table[FD_MSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [PGW_FD_MA_W-1:0] temp_ma = csr_table[FD_TEMP+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] temp_lowest = csr_table[FD_TEMP+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] temp_width = csr_table[FD_TEMP+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [6:0] mpc_osc_start = csr_table[PGW_TBL_MPC_OSC_START*PGW_TBL_W+:7];
+  wire [6:0] mpc_rd_cal = csr_table[PGW_TBL_MPC_RD_DQCAL*PGW_TBL_W+:7];
+  wire [PERIOD_W-1:0] period = csr_trk_period[sp_q*PERIOD_W+:PERIOD_W];
+  wire [1:0] bursts = (csr_trk_bursts == 2'd0) ? 2'd1 : csr_trk_bursts;
+  wire [PROBE_W-1:0] probe_bound = (csr_trk_bound == 8'd0) ? 8'd1 : csr_trk_bound;
+
+  assign trk_taps_per_ck = (|t_taps[PGW_TBL_W-1:8]) ? 8'hFF : t_taps[7:0];
+  assign trk_cmd_ca = {PGW_CA_W{1'b0}};
+
+  // Unit state
+  reg [ST_W-1:0] state_q;
+  reg [ST_W-1:0] after_q;
+  reg step_q;
+  reg reacq_q;
+  reg kill_q;
+  reg clean_q;
+  reg window_q;
+  reg full_q;
+  reg rank_q;
+
+  // Tracking state per set point
+  reg [1:0] tracked_q;
+  reg [2*NUM_RANK*COUNT_W-1:0] baseline_q;
+  reg [2*NUM_RANK*RANK_KEEP_W-1:0] keep_q;
+  reg [NUM_RANK-1:0] run_q;
+  reg [PGW_TBL_W-1:0] run_age_q;
+  reg [PERIOD_W-1:0] timer_q;
+  reg rem_q;
+  reg due_q;
+  reg due_full_q;
+  reg [LEN_W-1:0] len_q;
+  reg temp_rank_q;
+  reg [1:0] own_prev_q;
+
+  // Counts, samples and offsets of the program
+  reg [NUM_RANK*FIELD_W-1:0] lsb_q;
+  reg [NUM_RANK*COUNT_W-1:0] count_q;
+  reg [NUM_RANK*PGW_BYTES-1:0] all_high_q;
+  reg [NUM_RANK*PGW_BYTES-1:0] all_low_q;
+  reg [NUM_RANK*2-1:0] bursts_seen_q;
+  reg [NUM_RANK*OFFSET_W-1:0] offset_q;
+  reg [NUM_RANK-1:0] offset_valid_q;
+  reg [NUM_RANK-1:0] offset_clamped_q;
+  reg [1:0] track_rank_q;
+  reg apply_sent_q;
+
+  // Edge acquisition of one rank
+  reg [PGW_BYTES-1:0] found_q;
+  reg [BYTE_MOVES_W-1:0] dir_q;
+  reg [PGW_BYTES*PROBE_W-1:0] moves_q;
+  reg [PROBE_W-1:0] probes_q;
+  reg acq_bound_q;
+  reg [1:0] keep_step_q;
+
+  // Command list
+  reg list_on_q;
+  reg [LIST_W-1:0] list_q;
+  reg [POS_W-1:0] pos_q;
+  reg pos_rank_q;
+  reg [1:0] pos_sub_q;
+  reg cmd_valid_q;
+  reg [KIND_W-1:0] cmd_kind_q;
+
+  // Delay request
+  reg dly_valid_q;
+  reg dly_wait_q;
+
+  // Response and read order
+  reg [ENTRY_W-1:0] rsp_fifo_q[0:FIFO_DEPTH-1];
+  reg [FIFO_PTR_W-1:0] rsp_head_q;
+  reg [FIFO_PTR_W-1:0] rsp_tail_q;
+  reg [FIFO_CNT_W-1:0] rsp_count_q;
+  reg [ENTRY_W-1:0] rd_fifo_q[0:FIFO_DEPTH-1];
+  reg [FIFO_PTR_W-1:0] rd_head_q;
+  reg [FIFO_PTR_W-1:0] rd_tail_q;
+  reg [FIFO_CNT_W-1:0] rd_count_q;
+
+  // Offset pipeline
+  wire calc_out_valid;
+  wire calc_out_rank;
+  wire [OFFSET_W-1:0] calc_offset;
+  wire calc_clamped;
+  wire [LEN_W-1:0] len_full;
+  reg calc_go_q;
+  reg calc_rank_q;
+  reg [COUNT_W-1:0] calc_count_q;
+  reg [COUNT_W-1:0] calc_base_q;
+
+  // Handshakes of this clock
+  wire cmd_fire = cmd_valid_q && cmd_ready;
+  wire dly_fire = dly_valid_q && dly_req_ready;
+  wire dly_idle = !dly_valid_q && !dly_wait_q;
+  wire rsp_take = rsp_valid && (rsp_count_q != 0);
+  wire rd_take = phy_trk_valid && (rd_count_q != 0);
+  wire [ENTRY_W-1:0] rsp_entry = rsp_fifo_q[rsp_head_q];
+  wire [ENTRY_W-1:0] rd_entry = rd_fifo_q[rd_head_q];
+  wire [KIND_W-1:0] rsp_kind = rsp_entry[KIND_W:1];
+  wire rsp_rank = (NUM_RANK > 1) && rsp_entry[0];
+  wire [KIND_W-1:0] rd_kind = rd_entry[KIND_W:1];
+  wire rd_rank = (NUM_RANK > 1) && rd_entry[0];
+  wire all_in = (rsp_count_q == 0) && !cmd_valid_q && !list_on_q;
+  wire [FIELD_W-1:0] rsp_field_lsb = field_value(rsp_data[7:0], lsb_lowest, lsb_width);
+  wire [FIELD_W-1:0] rsp_field_msb = field_value(rsp_data[7:0], msb_lowest, msb_width);
+  wire [FIELD_W-1:0] rsp_field_temp = field_value(rsp_data[7:0], temp_lowest, temp_width);
+  wire temp_out = (rsp_field_temp > csr_trk_mr4_high) || (rsp_field_temp < csr_trk_mr4_low);
+
+  // Step starts addressed to this unit
+  wire start_base = seq_step_start && (seq_step_id == PGW_STEP_OSC) && (state_q == ST_IDLE);
+  wire start_reacq = seq_step_start && (seq_step_id == PGW_STEP_REACQ) && (state_q == ST_IDLE);
+  wire start_other = seq_step_start && (seq_step_id != PGW_STEP_REACQ);
+  wire step_rank = (NUM_RANK > 1) && seq_step_rank;
+
+  // Judge tracking and the due windows
+  wire own_live = (dfi_own_state == PGW_OWN_MC) || (dfi_own_state == PGW_OWN_UPD);
+  wire runs_all = &run_q;
+  wire active = csr_trk_en && tracked_q[sp_q] && runs_all && own_live && !mc_dfi_init_start;
+  wire full_due = active && (timer_q >= period) && (run_age_q >= t_osc_run);
+  wire rem_due = active && rem_q;
+  wire due_rise = !due_q && (state_q == ST_IDLE) && !step_q && (full_due || rem_due);
+  wire go_take = dfi_upd_go && due_q && (state_q == ST_IDLE);
+  wire stop_window = window_q && mc_dfi_init_start && (state_q != ST_DRAIN);
+  wire step_ending = (state_q == ST_FINISH) || (state_q == ST_FAIL) || (state_q == ST_ABORTED);
+  wire abort_step = step_q && seq_step_abort && !kill_q && !clean_q && !step_ending &&
+      (state_q != ST_IDLE);
+  wire kill_step = step_q && seq_step_kill && !kill_q && (state_q != ST_IDLE);
+
+  // Moves of every rank and byte from the samples
+  wire [NUM_RANK*BYTE_MOVES_W-1:0] moves_now;
+
+  generate
+    for (g = 0; g < NUM_RANK * PGW_BYTES; g = g + 1) begin : g_moves
+      assign moves_now[g*MOVE_W+:MOVE_W] = byte_move(all_high_q[g], all_low_q[g]);
+    end
+  endgenerate
+
+  wire [BYTE_MOVES_W-1:0] rank_moves = moves_now[rank_q*BYTE_MOVES_W+:BYTE_MOVES_W];
+  wire [OFFSET_W-1:0] rank_offset = offset_q[rank_q*OFFSET_W+:OFFSET_W];
+
+  // Active codes of the step's rank as a kept position
+  wire [NUM_RANK*RANK_KEEP_W-1:0] codes_keep;
+
+  generate
+    for (g = 0; g < NUM_RANK * PGW_BYTES; g = g + 1) begin : g_keep
+      assign codes_keep[g*KEEP_W+:KEEP_W] = {
+        dly_gate_coarse[g*PGW_COARSE_W+:PGW_COARSE_W],
+        dly_gate_code[g*PGW_TAP_W+:PGW_TAP_W],
+        dly_trk_code[g*PGW_TAP_W+:PGW_TAP_W]
+      };
+    end
+  endgenerate
+
+  wire [1:0] sp_rank = sp_q * RANKS + {1'b0, rank_q};
+  wire [1:0] sp_rsp_rank = sp_q * RANKS + {1'b0, rsp_rank};
+  wire [RANK_KEEP_W-1:0] kept_rank = keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W];
+
+  // Decide the acquisition of each byte at this probe
+  reg [PGW_BYTES-1:0] found_next;
+  reg [BYTE_MOVES_W-1:0] dir_next;
+  reg [BYTE_MOVES_W-1:0] step_moves;
+  reg [PGW_BYTES-1:0] over_dist;
+
+  always @* begin
+    for (i = 0; i < PGW_BYTES; i = i + 1) begin
+      found_next[i] = found_q[i];
+      dir_next[i*MOVE_W+:MOVE_W] = dir_q[i*MOVE_W+:MOVE_W];
+      step_moves[i*MOVE_W+:MOVE_W] = MOVE_NONE;
+      if (!found_q[i]) begin
+        if (rank_moves[i*MOVE_W+:MOVE_W] == MOVE_NONE) begin
+          found_next[i] = 1'b1;
+        end else if (probes_q == 0) begin
+          dir_next[i*MOVE_W+:MOVE_W]   = rank_moves[i*MOVE_W+:MOVE_W];
+          step_moves[i*MOVE_W+:MOVE_W] = rank_moves[i*MOVE_W+:MOVE_W];
+        end else if (rank_moves[i*MOVE_W+:MOVE_W] == dir_q[i*MOVE_W+:MOVE_W]) begin
+          step_moves[i*MOVE_W+:MOVE_W] = rank_moves[i*MOVE_W+:MOVE_W];
+        end else begin
+          found_next[i] = 1'b1;
+        end
+      end
+      over_dist[i] = (moves_q[i*PROBE_W+:PROBE_W] > csr_trk_dist);
+    end
+  end
+
+  // Find the next command of the list
+  reg [POS_W-1:0] next_pos;
+  reg next_rank;
+  reg [1:0] next_sub;
+
+  always @* begin
+    next_pos  = POS_END;
+    next_rank = pos_rank_q;
+    next_sub  = 2'd0;
+    case (pos_q)
+      POS_START: begin
+        if (list_q == LIST_OSC) begin
+          next_pos = POS_WAIT;
+        end else if (list_q == LIST_WINDOW && pos_rank_q != LAST_RANK) begin
+          next_pos  = POS_START;
+          next_rank = 1'b1;
+        end
+      end
+      POS_WAIT: next_pos = POS_LSB;
+      POS_LSB:  next_pos = POS_MSB;
+      POS_MSB: begin
+        if (list_q == LIST_WINDOW) begin
+          if (pos_rank_q != LAST_RANK) begin
+            next_pos  = POS_LSB;
+            next_rank = 1'b1;
+          end else begin
+            next_pos = POS_TEMP;
+          end
+        end
+      end
+      POS_TEMP: begin
+        next_pos  = POS_BURST;
+        next_rank = 1'b0;
+      end
+      POS_BURST: begin
+        if (pos_sub_q + 2'd1 < {1'b0, bursts}) begin
+          next_pos = POS_BURST;
+          next_sub = pos_sub_q + 2'd1;
+        end else if (list_q == LIST_WINDOW) begin
+          if (pos_rank_q != LAST_RANK) begin
+            next_pos  = POS_BURST;
+            next_rank = 1'b1;
+          end else begin
+            next_pos  = POS_START;
+            next_rank = 1'b0;
+          end
+        end
+      end
+      default:  next_pos = POS_END;
+    endcase
+  end
+
+  // Present the command of a list position
+  task automatic present;
+    input [POS_W-1:0] pos;
+    input rank;
+    begin
+      cmd_valid_q <= (pos != POS_END);
+      trk_cmd_rank <= (NUM_RANK > 1) && rank;
+      trk_cmd_addr <= 6'd0;
+      trk_cmd_data <= 8'd0;
+      trk_cmd_wait_idx <= PGW_T_NONE;
+      cmd_kind_q <= KIND_OTHER;
+      case (pos)
+        POS_LSB: begin
+          trk_cmd_op   <= PGW_OP_MRR;
+          trk_cmd_addr <= lsb_ma;
+          cmd_kind_q   <= KIND_LSB;
+        end
+        POS_MSB: begin
+          trk_cmd_op   <= PGW_OP_MRR;
+          trk_cmd_addr <= msb_ma;
+          cmd_kind_q   <= KIND_MSB;
+        end
+        POS_TEMP: begin
+          trk_cmd_op   <= PGW_OP_MRR;
+          trk_cmd_rank <= (NUM_RANK > 1) && temp_rank_q;
+          trk_cmd_addr <= temp_ma;
+          cmd_kind_q   <= KIND_TEMP;
+        end
+        POS_BURST: begin
+          trk_cmd_op   <= PGW_OP_MPC_RD;
+          trk_cmd_data <= {1'b0, mpc_rd_cal};
+          cmd_kind_q   <= KIND_BURST;
+        end
+        POS_START: begin
+          trk_cmd_op   <= PGW_OP_MPC;
+          trk_cmd_data <= {1'b0, mpc_osc_start};
+        end
+        default: begin
+          trk_cmd_op <= PGW_OP_WAIT;
+          trk_cmd_wait_idx <= PGW_T_OSC_RUN;
+        end
+      endcase
+    end
+  endtask
+
+  // Present one delay request
+  task automatic request;
+    input [PGW_DLY_OP_W-1:0] op;
+    input [PGW_GRP_W-1:0] group;
+    input [PGW_LANES-1:0] mask;
+    input [PGW_LANE_CODES_W-1:0] codes;
+    begin
+      dly_valid_q <= 1'b1;
+      trk_dly_req_op <= op;
+      trk_dly_req_rank <= rank_q;
+      trk_dly_req_group <= group;
+      trk_dly_req_mask <= mask;
+      trk_dly_req_codes <= codes;
+    end
+  endtask
+
+  // Widen a track request's offset and moves to the codes field
+  function automatic [PGW_LANE_CODES_W-1:0] track_codes;
+    input [OFFSET_W-1:0] offset;
+    input [BYTE_MOVES_W-1:0] moves;
+    begin
+      track_codes = {{(PGW_LANE_CODES_W - OFFSET_W - BYTE_MOVES_W) {1'b0}}, moves, offset};
+    end
+  endfunction
+
+  // Widen the kept codes of one field to the codes field
+  function automatic [PGW_LANE_CODES_W-1:0] keep_codes;
+    input [RANK_KEEP_W-1:0] keep;
+    input [1:0] field;
+    reg [BYTE_CODES_W-1:0] codes;
+    integer y;
+    begin
+      codes = {BYTE_CODES_W{1'b0}};
+      for (y = 0; y < PGW_BYTES; y = y + 1) begin
+        case (field)
+          2'd0: codes[y*PGW_TAP_W+:PGW_TAP_W] = keep[y*KEEP_W+PGW_TAP_W+:PGW_TAP_W];
+          2'd1: codes[y*PGW_TAP_W+:PGW_TAP_W] = keep[y*KEEP_W+:PGW_TAP_W];
+          default: begin
+            codes[y*PGW_TAP_W+:PGW_TAP_W] = {
+              {(PGW_TAP_W - PGW_COARSE_W) {1'b0}}, keep[y*KEEP_W+2*PGW_TAP_W+:PGW_COARSE_W]
+            };
+          end
+        endcase
+      end
+      keep_codes = {{(PGW_LANE_CODES_W - BYTE_CODES_W) {1'b0}}, codes};
+    end
+  endfunction
+
+  localparam [PGW_LANES-1:0] ALL_LANES = {PGW_LANES{1'b1}};
+  localparam [PGW_LANES-1:0] BYTE_LANES = {{(PGW_LANES - PGW_BYTES) {1'b0}}, {PGW_BYTES{1'b1}}};
+  localparam [PGW_LANES-1:0] NO_LANES = {PGW_LANES{1'b0}};
+  localparam [PGW_LANE_CODES_W-1:0] NO_CODES = {PGW_LANE_CODES_W{1'b0}};
+
+  // Main sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      after_q <= ST_IDLE;
+      step_q <= 1'b0;
+      reacq_q <= 1'b0;
+      kill_q <= 1'b0;
+      clean_q <= 1'b0;
+      window_q <= 1'b0;
+      full_q <= 1'b0;
+      rank_q <= 1'b0;
+      sp_q <= 1'b0;
+      tracked_q <= 2'b00;
+      baseline_q <= {2 * NUM_RANK * COUNT_W{1'b0}};
+      keep_q <= {2 * NUM_RANK * RANK_KEEP_W{1'b0}};
+      run_q <= {NUM_RANK{1'b0}};
+      rem_q <= 1'b0;
+      due_q <= 1'b0;
+      due_full_q <= 1'b0;
+      len_q <= LEN_REMAINDER;
+      temp_rank_q <= 1'b0;
+      offset_valid_q <= {NUM_RANK{1'b0}};
+      offset_q <= {NUM_RANK * OFFSET_W{1'b0}};
+      offset_clamped_q <= {NUM_RANK{1'b0}};
+      all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+      all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+      bursts_seen_q <= {NUM_RANK * 2{1'b0}};
+      track_rank_q <= 2'd0;
+      apply_sent_q <= 1'b0;
+      found_q <= {PGW_BYTES{1'b0}};
+      dir_q <= {BYTE_MOVES_W{1'b0}};
+      moves_q <= {PGW_BYTES * PROBE_W{1'b0}};
+      probes_q <= {PROBE_W{1'b0}};
+      acq_bound_q <= 1'b0;
+      keep_step_q <= 2'd0;
+      list_on_q <= 1'b0;
+      list_q <= LIST_WINDOW;
+      pos_q <= POS_END;
+      pos_rank_q <= 1'b0;
+      pos_sub_q <= 2'd0;
+      cmd_valid_q <= 1'b0;
+      cmd_kind_q <= KIND_OTHER;
+      trk_cmd_op <= PGW_OP_WAIT;
+      trk_cmd_rank <= 1'b0;
+      trk_cmd_addr <= 6'd0;
+      trk_cmd_data <= 8'd0;
+      trk_cmd_wait_idx <= PGW_T_NONE;
+      dly_valid_q <= 1'b0;
+      dly_wait_q <= 1'b0;
+      trk_dly_req_op <= PGW_DLY_WRITE;
+      trk_dly_req_rank <= 1'b0;
+      trk_dly_req_group <= PGW_GRP_CA;
+      trk_dly_req_mask <= NO_LANES;
+      trk_dly_req_codes <= NO_CODES;
+      trk_done <= 1'b0;
+      trk_ok <= 1'b0;
+      trk_err <= PGW_ERR_NONE;
+      trk_upd_done <= 1'b0;
+      trk_retrain <= 1'b0;
+      trk_sat <= 1'b0;
+      trk_bound <= 1'b0;
+      trk_full_count <= {WIN_W{1'b0}};
+      trk_rem_count <= {WIN_W{1'b0}};
+      trk_evt_retrain <= 1'b0;
+      trk_mr4 <= {FIELD_W{1'b0}};
+    end else begin
+      trk_done <= 1'b0;
+      trk_upd_done <= 1'b0;
+      trk_evt_retrain <= 1'b0;
+
+      // Clear the sticky status when an initialization is accepted
+      if (own_prev_q != PGW_OWN_INIT && dfi_own_state == PGW_OWN_INIT) begin
+        trk_retrain <= 1'b0;
+        trk_sat <= 1'b0;
+        trk_bound <= 1'b0;
+      end
+
+      // Forget the runs and any remainder on an initialization start
+      if (mc_dfi_init_start) begin
+        run_q <= {NUM_RANK{1'b0}};
+        rem_q <= 1'b0;
+      end
+
+      // Training at a set point invalidates its tracking state
+      if (start_other) begin
+        tracked_q[seq_step_sp] <= 1'b0;
+      end
+
+      // Raise the window request with its kind and length
+      if (due_rise) begin
+        due_q <= 1'b1;
+        due_full_q <= full_due;
+        len_q <= full_due ? len_full : LEN_REMAINDER;
+      end
+
+      // Take the MR4 value
+      if (rsp_take && rsp_kind == KIND_TEMP) begin
+        trk_mr4 <= rsp_field_temp;
+        if (temp_out) begin
+          trk_retrain <= 1'b1;
+          trk_evt_retrain <= !trk_retrain;
+        end
+      end
+
+      // Narrow the samples of each rank's bursts
+      if (rd_take && rd_kind == KIND_BURST) begin
+        for (i = 0; i < PGW_BYTES; i = i + 1) begin
+          all_high_q[rd_rank*PGW_BYTES+i] <= all_high_q[rd_rank*PGW_BYTES+i] &
+              phy_trk_dqs[rd_rank*PGW_BYTES+i];
+          all_low_q[rd_rank*PGW_BYTES+i] <= all_low_q[rd_rank*PGW_BYTES+i] &
+              !phy_trk_dqs[rd_rank*PGW_BYTES+i];
+        end
+        bursts_seen_q[rd_rank*2+:2] <= bursts_seen_q[rd_rank*2+:2] + 2'd1;
+      end
+
+      // Take each offset as it leaves the pipeline
+      if (calc_out_valid) begin
+        offset_q[calc_out_rank*OFFSET_W+:OFFSET_W] <= calc_offset;
+        offset_clamped_q[calc_out_rank] <= calc_clamped;
+        offset_valid_q[calc_out_rank] <= 1'b1;
+      end
+
+      // Step the command list on each accepted command
+      if (cmd_fire) begin
+        if (list_on_q && !kill_q && state_q != ST_CLEAN && state_q != ST_DRAIN) begin
+          pos_q <= next_pos;
+          pos_rank_q <= next_rank;
+          pos_sub_q <= next_sub;
+          present(next_pos, next_rank);
+          if (next_pos == POS_END) list_on_q <= 1'b0;
+        end else begin
+          cmd_valid_q <= 1'b0;
+          list_on_q   <= 1'b0;
+        end
+      end
+
+      // Track the delay request
+      if (dly_fire) begin
+        dly_valid_q <= 1'b0;
+        dly_wait_q  <= 1'b1;
+      end else if (dly_rsp_valid && dly_wait_q) begin
+        dly_wait_q <= 1'b0;
+        if (trk_dly_req_op == PGW_DLY_TRACK && dly_rsp_sat) trk_sat <= 1'b1;
+        if (trk_dly_req_op == PGW_DLY_APPLY_LIMIT) rem_q <= !dly_rsp_at_target;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          kill_q  <= 1'b0;
+          clean_q <= 1'b0;
+          if (start_base || start_reacq) begin
+            step_q <= 1'b1;
+            reacq_q <= start_reacq;
+            window_q <= 1'b0;
+            rank_q <= step_rank;
+            sp_q <= seq_step_sp;
+            if (start_base) tracked_q[seq_step_sp] <= 1'b0;
+            if (start_reacq && !tracked_q[seq_step_sp]) begin
+              trk_done <= 1'b1;
+              trk_ok   <= 1'b1;
+              trk_err  <= PGW_ERR_NONE;
+              step_q   <= 1'b0;
+            end else begin
+              request(PGW_DLY_SNAPSHOT, PGW_GRP_CA, NO_LANES, NO_CODES);
+              keep_step_q <= 2'd0;
+              after_q <= start_reacq ? ST_KEEP : ST_OSC;
+              state_q <= ST_DLY;
+            end
+          end else if (go_take) begin
+            window_q <= 1'b1;
+            full_q   <= due_full_q;
+            if (due_full_q) begin
+              all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+              all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+              bursts_seen_q <= {NUM_RANK * 2{1'b0}};
+              offset_valid_q <= {NUM_RANK{1'b0}};
+              track_rank_q <= 2'd0;
+              apply_sent_q <= 1'b0;
+              list_on_q <= 1'b1;
+              list_q <= LIST_WINDOW;
+              pos_q <= POS_LSB;
+              pos_rank_q <= 1'b0;
+              pos_sub_q <= 2'd0;
+              present(POS_LSB, 1'b0);
+              state_q <= ST_WINDOW;
+            end else begin
+              request(PGW_DLY_APPLY_LIMIT, PGW_GRP_CA, NO_LANES, NO_CODES);
+              after_q <= ST_WIN_END;
+              state_q <= ST_DLY;
+            end
+          end
+        end
+
+        // Wait for the delay request's answer
+        ST_DLY: begin
+          if (!dly_valid_q && !dly_wait_q) state_q <= after_q;
+        end
+
+        // Wait for the command list and every response
+        ST_CMD: begin
+          if (all_in) state_q <= after_q;
+        end
+
+        // Put the kept position of the re-acquired set point back
+        ST_KEEP: begin
+          keep_step_q <= keep_step_q + 2'd1;
+          after_q <= (keep_step_q == 2'd3) ? ST_OSC : ST_KEEP;
+          state_q <= ST_DLY;
+          case (keep_step_q)
+            2'd0: request(PGW_DLY_WRITE, PGW_GRP_GATE, BYTE_LANES, keep_codes(kept_rank, 2'd0));
+            2'd1: request(PGW_DLY_WRITE, PGW_GRP_TRK, BYTE_LANES, keep_codes(kept_rank, 2'd1));
+            2'd2: begin
+              request(PGW_DLY_WRITE, PGW_GRP_GATE_COARSE, BYTE_LANES, keep_codes(kept_rank, 2'd2));
+            end
+            default: request(PGW_DLY_APPLY, PGW_GRP_CA, NO_LANES, NO_CODES);
+          endcase
+        end
+
+        // Run the oscillator once and read its count
+        ST_OSC: begin
+          offset_valid_q <= {NUM_RANK{1'b0}};
+          list_on_q <= 1'b1;
+          list_q <= LIST_OSC;
+          pos_q <= POS_START;
+          pos_rank_q <= rank_q;
+          pos_sub_q <= 2'd0;
+          present(POS_START, rank_q);
+          after_q <= ST_OSC_DONE;
+          state_q <= ST_CMD;
+        end
+
+        ST_OSC_DONE: begin
+          if (!reacq_q) begin
+            baseline_q[sp_rank*COUNT_W+:COUNT_W] <= count_q[rank_q*COUNT_W+:COUNT_W];
+          end
+          found_q <= {PGW_BYTES{1'b0}};
+          dir_q <= {BYTE_MOVES_W{1'b0}};
+          moves_q <= {PGW_BYTES * PROBE_W{1'b0}};
+          probes_q <= {PROBE_W{1'b0}};
+          acq_bound_q <= 1'b0;
+          state_q <= ST_PROBE;
+        end
+
+        // Sample the edge with one probe of bursts
+        ST_PROBE: begin
+          all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+          all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
+          bursts_seen_q <= {NUM_RANK * 2{1'b0}};
+          list_on_q <= 1'b1;
+          list_q <= LIST_PROBE;
+          pos_q <= POS_BURST;
+          pos_rank_q <= rank_q;
+          pos_sub_q <= 2'd0;
+          present(POS_BURST, rank_q);
+          after_q <= ST_DECIDE;
+          state_q <= ST_CMD;
+        end
+
+        ST_DECIDE: begin
+          found_q <= found_next;
+          dir_q <= dir_next;
+          probes_q <= probes_q + 1'b1;
+          for (i = 0; i < PGW_BYTES; i = i + 1) begin
+            if (step_moves[i*MOVE_W+:MOVE_W] != MOVE_NONE) begin
+              moves_q[i*PROBE_W+:PROBE_W] <= moves_q[i*PROBE_W+:PROBE_W] + 1'b1;
+            end
+          end
+          if (|step_moves) begin
+            request(PGW_DLY_TRACK, PGW_GRP_CA, NO_LANES, track_codes(8'd0, step_moves));
+            after_q <= ST_PROBE_APPLY;
+            state_q <= ST_DLY;
+          end else begin
+            state_q <= ST_PROBE_NEXT;
+          end
+        end
+
+        ST_PROBE_APPLY: begin
+          request(PGW_DLY_APPLY, PGW_GRP_CA, NO_LANES, NO_CODES);
+          after_q <= ST_PROBE_NEXT;
+          state_q <= ST_DLY;
+        end
+
+        ST_PROBE_NEXT: begin
+          if (&found_q) begin
+            state_q <= ST_ACQ_END;
+          end else if (probes_q >= probe_bound) begin
+            acq_bound_q <= 1'b1;
+            trk_bound <= 1'b1;
+            state_q <= ST_ACQ_END;
+          end else begin
+            state_q <= ST_PROBE;
+          end
+        end
+
+        // Close the acquisition and take the trained write codes
+        ST_ACQ_END: begin
+          if (!reacq_q && acq_bound_q) begin
+            state_q <= ST_FAIL;
+          end else begin
+            if (reacq_q && (acq_bound_q || |over_dist)) begin
+              trk_retrain <= 1'b1;
+              trk_evt_retrain <= !trk_retrain;
+            end
+            request(PGW_DLY_MARK, PGW_GRP_WDQ, ALL_LANES, NO_CODES);
+            after_q <= reacq_q ? ST_OFFSET : ST_RUN;
+            state_q <= ST_DLY;
+          end
+        end
+
+        // Apply the full write offset of the re-acquire at once
+        ST_OFFSET: begin
+          if (offset_valid_q[rank_q]) begin
+            if (offset_clamped_q[rank_q]) trk_sat <= 1'b1;
+            request(PGW_DLY_TRACK, PGW_GRP_WDQ, ALL_LANES, track_codes(
+                    rank_offset, {BYTE_MOVES_W{1'b0}}));
+            after_q <= ST_OFFSET_APPLY;
+            state_q <= ST_DLY;
+          end
+        end
+
+        ST_OFFSET_APPLY: begin
+          request(PGW_DLY_APPLY, PGW_GRP_CA, NO_LANES, NO_CODES);
+          after_q <= ST_RUN;
+          state_q <= ST_DLY;
+        end
+
+        // Start the run that the first window reads
+        ST_RUN: begin
+          list_on_q <= 1'b1;
+          list_q <= LIST_RUN;
+          pos_q <= POS_START;
+          pos_rank_q <= rank_q;
+          pos_sub_q <= 2'd0;
+          present(POS_START, rank_q);
+          after_q <= ST_FINISH;
+          state_q <= ST_CMD;
+        end
+
+        ST_FINISH: begin
+          keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W] <= codes_keep[rank_q*RANK_KEEP_W+:RANK_KEEP_W];
+          run_q[rank_q] <= 1'b1;
+          if (!reacq_q && rank_q == LAST_RANK) tracked_q[sp_q] <= 1'b1;
+          trk_done <= 1'b1;
+          trk_ok   <= 1'b1;
+          trk_err  <= PGW_ERR_NONE;
+          step_q   <= 1'b0;
+          state_q  <= ST_IDLE;
+        end
+
+        ST_FAIL: begin
+          trk_done <= 1'b1;
+          trk_ok   <= 1'b0;
+          trk_err  <= PGW_ERR_BOUND;
+          step_q   <= 1'b0;
+          state_q  <= ST_IDLE;
+        end
+
+        // Restore the snapshot once nothing is in flight
+        ST_CLEAN: begin
+          if (rsp_count_q == 0 && !cmd_valid_q && dly_idle) begin
+            request(PGW_DLY_RESTORE, PGW_GRP_CA, NO_LANES, NO_CODES);
+            after_q <= ST_ABORTED;
+            state_q <= ST_DLY;
+          end
+        end
+
+        ST_ABORTED: begin
+          trk_done <= 1'b1;
+          trk_ok   <= 1'b0;
+          trk_err  <= PGW_ERR_ABORTED;
+          step_q   <= 1'b0;
+          state_q  <= ST_IDLE;
+        end
+
+        // Let everything in flight return, then let the engines go
+        ST_DRAIN: begin
+          if (rsp_count_q == 0 && !cmd_valid_q && dly_idle) begin
+            step_q   <= 1'b0;
+            window_q <= 1'b0;
+            state_q  <= ST_IDLE;
+          end
+        end
+
+        // Send the window's commands and its track requests as ranks finish
+        ST_WINDOW: begin
+          if (dly_idle && !apply_sent_q) begin
+            if (track_rank_q < RANKS) begin
+              if (offset_valid_q[track_rank_q[0]] && bursts_seen_q[track_rank_q[0]*2+:2] ==
+                  bursts) begin
+                if (offset_clamped_q[track_rank_q[0]]) trk_sat <= 1'b1;
+                dly_valid_q <= 1'b1;
+                trk_dly_req_op <= PGW_DLY_TRACK;
+                trk_dly_req_rank <= track_rank_q[0];
+                trk_dly_req_group <= PGW_GRP_WDQ;
+                trk_dly_req_mask <= ALL_LANES;
+                trk_dly_req_codes <= track_codes(
+                    offset_q[track_rank_q[0]*OFFSET_W+:OFFSET_W],
+                    moves_now[track_rank_q[0]*BYTE_MOVES_W+:BYTE_MOVES_W]
+                );
+                track_rank_q <= track_rank_q + 2'd1;
+              end
+            end else if (all_in) begin
+              request(PGW_DLY_APPLY_LIMIT, PGW_GRP_CA, NO_LANES, NO_CODES);
+              apply_sent_q <= 1'b1;
+            end
+          end
+          if (apply_sent_q && dly_idle) state_q <= ST_WIN_END;
+        end
+
+        ST_WIN_END: begin
+          trk_upd_done <= 1'b1;
+          due_q <= 1'b0;
+          window_q <= 1'b0;
+          if (full_q) begin
+            keep_q[sp_q*NUM_RANK*RANK_KEEP_W+:NUM_RANK*RANK_KEEP_W] <= codes_keep;
+            temp_rank_q <= (NUM_RANK > 1) && !temp_rank_q;
+            if (~&trk_full_count) trk_full_count <= trk_full_count + 1'b1;
+          end else begin
+            if (~&trk_rem_count) trk_rem_count <= trk_rem_count + 1'b1;
+          end
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+
+      // Stop a window on an initialization start
+      if (stop_window) begin
+        due_q <= 1'b0;
+        list_on_q <= 1'b0;
+        cmd_valid_q <= 1'b0;
+        apply_sent_q <= 1'b0;
+        state_q <= ST_DRAIN;
+      end
+
+      // Clean up after an abort, or drain after a kill
+      // A presented WAIT is withdrawn, any other command is held until taken
+      if (kill_step || abort_step) begin
+        list_on_q <= 1'b0;
+        if (cmd_fire || trk_cmd_op == PGW_OP_WAIT) cmd_valid_q <= 1'b0;
+      end
+      if (kill_step) begin
+        kill_q  <= 1'b1;
+        state_q <= ST_DRAIN;
+      end else if (abort_step) begin
+        clean_q <= 1'b1;
+        state_q <= ST_CLEAN;
+      end
+
+      // Drop a window request on an initialization start
+      if (mc_dfi_init_start && state_q == ST_IDLE) due_q <= 1'b0;
+    end
+  end
+
+  // Gather the counts and the samples as they return
+  wire [COUNT_W-1:0] count_new = {rsp_field_msb, lsb_q[rsp_rank*FIELD_W+:FIELD_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsb_q <= {NUM_RANK * FIELD_W{1'b0}};
+      count_q <= {NUM_RANK * COUNT_W{1'b0}};
+      calc_go_q <= 1'b0;
+      calc_rank_q <= 1'b0;
+      calc_count_q <= {COUNT_W{1'b0}};
+      calc_base_q <= {COUNT_W{1'b0}};
+    end else begin
+      calc_go_q <= 1'b0;
+      if (rsp_take && rsp_kind == KIND_LSB) begin
+        lsb_q[rsp_rank*FIELD_W+:FIELD_W] <= rsp_field_lsb;
+      end
+      if (rsp_take && rsp_kind == KIND_MSB) begin
+        count_q[rsp_rank*COUNT_W+:COUNT_W] <= count_new;
+        calc_go_q <= 1'b1;
+        calc_rank_q <= rsp_rank;
+        calc_count_q <= count_new;
+        calc_base_q <= baseline_q[sp_rsp_rank*COUNT_W+:COUNT_W];
+      end
+    end
+  end
+
+  // Keep the response and read order
+  wire [ENTRY_W-1:0] cmd_entry = {cmd_kind_q, trk_cmd_rank};
+  wire cmd_read = (cmd_kind_q != KIND_OTHER);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_head_q  <= {FIFO_PTR_W{1'b0}};
+      rsp_tail_q  <= {FIFO_PTR_W{1'b0}};
+      rsp_count_q <= {FIFO_CNT_W{1'b0}};
+      rd_head_q   <= {FIFO_PTR_W{1'b0}};
+      rd_tail_q   <= {FIFO_PTR_W{1'b0}};
+      rd_count_q  <= {FIFO_CNT_W{1'b0}};
+      for (i = 0; i < FIFO_DEPTH; i = i + 1) begin
+        rsp_fifo_q[i] <= {ENTRY_W{1'b0}};
+        rd_fifo_q[i]  <= {ENTRY_W{1'b0}};
+      end
+    end else begin
+      if (cmd_fire) begin
+        rsp_fifo_q[rsp_tail_q] <= cmd_entry;
+        rsp_tail_q <= rsp_tail_q + 1'b1;
+      end
+      if (rsp_take) rsp_head_q <= rsp_head_q + 1'b1;
+      rsp_count_q <= rsp_count_q + {{(FIFO_CNT_W - 1) {1'b0}}, cmd_fire} -
+          {{(FIFO_CNT_W - 1) {1'b0}}, rsp_take};
+      if (cmd_fire && cmd_read) begin
+        rd_fifo_q[rd_tail_q] <= cmd_entry;
+        rd_tail_q <= rd_tail_q + 1'b1;
+      end
+      if (rd_take) rd_head_q <= rd_head_q + 1'b1;
+      rd_count_q <= rd_count_q + {{(FIFO_CNT_W - 1) {1'b0}}, cmd_fire && cmd_read} -
+          {{(FIFO_CNT_W - 1) {1'b0}}, rd_take};
+    end
+  end
+
+  // Count the period and the age of the last oscillator start
+  wire run_start = cmd_fire && (trk_cmd_op == PGW_OP_MPC);
+  wire timer_clear = !active || (go_take && due_full_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= {PERIOD_W{1'b0}};
+      run_age_q <= {PGW_TBL_W{1'b0}};
+      own_prev_q <= PGW_OWN_RESET;
+    end else begin
+      own_prev_q <= dfi_own_state;
+      if (timer_clear) timer_q <= {PERIOD_W{1'b0}};
+      else if (~&timer_q) timer_q <= timer_q + 1'b1;
+      if (run_start) run_age_q <= {PGW_TBL_W{1'b0}};
+      else if (~&run_age_q) run_age_q <= run_age_q + 1'b1;
+    end
+  end
+
+  pgw_trk_calc u_calc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .calc_in_valid(calc_go_q),
+      .calc_in_rank(calc_rank_q),
+      .calc_count(calc_count_q),
+      .calc_baseline(calc_base_q),
+      .calc_gain(csr_trk_gain),
+      .calc_out_valid(calc_out_valid),
+      .calc_out_rank(calc_out_rank),
+      .calc_offset(calc_offset),
+      .calc_clamped(calc_clamped),
+      .len_num_rank(RANKS),
+      .len_bursts(bursts),
+      .len_t_mrr(t_mrr),
+      .len_t_mpc(t_mpc),
+      .len_t_rdlat(t_rdlat),
+      .len_full(len_full)
+  );
+
+  // Outputs
+  assign trk_busy = step_q;
+  assign trk_eng = (state_q != ST_IDLE);
+  assign trk_upd_due = due_q;
+  assign trk_upd_len = len_q;
+  assign trk_cmd_valid = cmd_valid_q;
+  assign trk_dly_req_valid = dly_valid_q;
+  assign trk_tracked = active;
+  assign trk_rem_due = rem_q;
+
+endmodule

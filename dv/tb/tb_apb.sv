@@ -130,10 +130,12 @@ module tb_apb #(
       endcase
     end
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return KIND_RW;
+    if (addr >= PGW_REG_UPD_CFG && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4) return KIND_RW;
     if (addr >= PGW_REG_CH_BASE && addr < PGW_REG_CH_BASE + 4 * PGW_REG_CH_STRIDE) begin
       ch  = (addr - PGW_REG_CH_BASE) / PGW_REG_CH_STRIDE;
       ofs = (addr - PGW_REG_CH_BASE) % PGW_REG_CH_STRIDE;
-      if (ch >= NUM_CH || ofs > PGW_REG_CH_EDGE) return KIND_NONE;
+      if (ch >= NUM_CH) return KIND_NONE;
+      if (ofs > PGW_REG_CH_EDGE && ofs != PGW_REG_CH_TRK && ofs != PGW_REG_CH_UPD) return KIND_NONE;
       return KIND_RO;
     end
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES)
@@ -164,6 +166,9 @@ module tb_apb #(
       PGW_REG_DEFAULT_CODE: return 32'h0000_007F;
       PGW_REG_BLACKOUT_LIMIT: return 32'h0000_00FF;
       PGW_REG_STEP_LIMIT: return 32'h0000_000F;
+      PGW_REG_UPD_CFG, PGW_REG_TRK_GAIN, PGW_REG_TRK_MR4: return 32'h0000_FFFF;
+      PGW_REG_TRK_CTRL: return 32'h00FF_FF31;
+      PGW_REG_TRK_PERIOD: return 32'hFFFF_FFFF;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return 32'h00FF_FFFF;
@@ -192,6 +197,11 @@ module tb_apb #(
       PGW_REG_DEFAULT_CODE: return PGW_RST_DEFAULT_CODE;
       PGW_REG_BLACKOUT_LIMIT: return PGW_RST_BLACKOUT_LIMIT;
       PGW_REG_STEP_LIMIT: return PGW_RST_STEP_LIMIT;
+      PGW_REG_UPD_CFG: return PGW_RST_UPD_CFG;
+      PGW_REG_TRK_CTRL: return PGW_RST_TRK_CTRL;
+      PGW_REG_TRK_PERIOD: return PGW_RST_TRK_PERIOD;
+      PGW_REG_TRK_GAIN: return PGW_RST_TRK_GAIN;
+      PGW_REG_TRK_MR4: return PGW_RST_TRK_MR4;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return PGW_RST_WDOG;
@@ -206,6 +216,7 @@ module tb_apb #(
     addr = addr_in & 16'hFFFC;
     if (addr == PGW_REG_CTRL) return 1'b1;
     if (addr >= PGW_REG_STEP_EN && addr <= PGW_REG_STEP_LIMIT) return 1'b1;
+    if (addr >= PGW_REG_TRK_CTRL && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4) return 1'b1;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return 1'b1;
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES) return 1'b1;
     return 1'b0;

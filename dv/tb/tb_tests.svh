@@ -1058,8 +1058,12 @@ task automatic test_regs();
   // Every mapped register
   for (addr = 16'h0000; addr <= PGW_REG_STEP_LIMIT; addr = addr + 4) list.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
+  for (addr = PGW_REG_UPD_CFG; addr <= PGW_REG_TRK_GAIN; addr = addr + 4) list.push_back(addr);
+  list.push_back(PGW_REG_TRK_MR4);
   for (i = 0; i < NUM_CH; i = i + 1) begin
     for (addr = 0; addr <= PGW_REG_CH_EDGE; addr = addr + 4) list.push_back(ch_reg(i, addr));
+    list.push_back(ch_reg(i, PGW_REG_CH_TRK));
+    list.push_back(ch_reg(i, PGW_REG_CH_UPD));
   end
   for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1) list.push_back(PGW_REG_TABLE_BASE + 16'(4 * i));
 
@@ -1133,11 +1137,10 @@ task automatic test_regs();
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
   bad.push_back(16'h0044);
-  bad.push_back(16'h007C);
   bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
+  bad.push_back(16'h00C4);
   bad.push_back(16'h00FC);
   bad.push_back(ch_reg(0, 16'h0014));
-  bad.push_back(ch_reg(0, 16'h001C));
   bad.push_back(16'h0180);
   bad.push_back(16'h0200);
   bad.push_back(16'h0FFC);

@@ -89,6 +89,10 @@ module pgw_trk (
   localparam integer FIFO_PTR_W = 3;
   localparam integer FIFO_CNT_W = 4;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
+
+  // Per-rank state is sized for two ranks, so that a rank index never passes
+  // the end of a vector in the build with one rank
+  localparam integer RANK_SLOTS = 2;
   localparam [0:0] LAST_RANK = LAST_RANK_I[0:0];
   localparam [1:0] RANKS = NUM_RANK[1:0];
   localparam [LEN_W-1:0] LEN_REMAINDER = 8;
@@ -306,9 +310,9 @@ module pgw_trk (
 
   // Tracking state per set point
   reg [1:0] tracked_q;
-  reg [2*NUM_RANK*COUNT_W-1:0] baseline_q;
-  reg [2*NUM_RANK*RANK_KEEP_W-1:0] keep_q;
-  reg [NUM_RANK-1:0] run_q;
+  reg [2*RANK_SLOTS*COUNT_W-1:0] baseline_q;
+  reg [2*RANK_SLOTS*RANK_KEEP_W-1:0] keep_q;
+  reg [RANK_SLOTS-1:0] run_q;
   reg [PGW_TBL_W-1:0] run_age_q;
   reg [PERIOD_W-1:0] timer_q;
   reg rem_q;
@@ -319,14 +323,14 @@ module pgw_trk (
   reg [1:0] own_prev_q;
 
   // Counts, samples and offsets of the program
-  reg [NUM_RANK*FIELD_W-1:0] lsb_q;
-  reg [NUM_RANK*COUNT_W-1:0] count_q;
-  reg [NUM_RANK*PGW_BYTES-1:0] all_high_q;
-  reg [NUM_RANK*PGW_BYTES-1:0] all_low_q;
-  reg [NUM_RANK*2-1:0] bursts_seen_q;
-  reg [NUM_RANK*OFFSET_W-1:0] offset_q;
-  reg [NUM_RANK-1:0] offset_valid_q;
-  reg [NUM_RANK-1:0] offset_clamped_q;
+  reg [RANK_SLOTS*FIELD_W-1:0] lsb_q;
+  reg [RANK_SLOTS*COUNT_W-1:0] count_q;
+  reg [RANK_SLOTS*PGW_BYTES-1:0] all_high_q;
+  reg [RANK_SLOTS*PGW_BYTES-1:0] all_low_q;
+  reg [RANK_SLOTS*2-1:0] bursts_seen_q;
+  reg [RANK_SLOTS*OFFSET_W-1:0] offset_q;
+  reg [RANK_SLOTS-1:0] offset_valid_q;
+  reg [RANK_SLOTS-1:0] offset_clamped_q;
   reg [1:0] track_rank_q;
   reg apply_sent_q;
 
@@ -398,7 +402,8 @@ module pgw_trk (
 
   // Judge tracking and the due windows
   wire own_live = (dfi_own_state == PGW_OWN_MC) || (dfi_own_state == PGW_OWN_UPD);
-  wire runs_all = &run_q;
+  localparam [RANK_SLOTS-1:0] RANK_ABSENT = (NUM_RANK > 1) ? 2'b00 : 2'b10;
+  wire runs_all = &(run_q | RANK_ABSENT);
   wire active = csr_trk_en && tracked_q[sp_q] && runs_all && own_live && !mc_dfi_init_start;
   wire full_due = active && (timer_q >= period) && (run_age_q >= t_osc_run);
   wire rem_due = active && rem_q;
@@ -411,10 +416,10 @@ module pgw_trk (
   wire kill_step = step_q && seq_step_kill && !kill_q && (state_q != ST_IDLE);
 
   // Moves of every rank and byte from the samples
-  wire [NUM_RANK*BYTE_MOVES_W-1:0] moves_now;
+  wire [RANK_SLOTS*BYTE_MOVES_W-1:0] moves_now;
 
   generate
-    for (g = 0; g < NUM_RANK * PGW_BYTES; g = g + 1) begin : g_moves
+    for (g = 0; g < RANK_SLOTS * PGW_BYTES; g = g + 1) begin : g_moves
       assign moves_now[g*MOVE_W+:MOVE_W] = byte_move(all_high_q[g], all_low_q[g]);
     end
   endgenerate
@@ -423,20 +428,27 @@ module pgw_trk (
   wire [OFFSET_W-1:0] rank_offset = offset_q[rank_q*OFFSET_W+:OFFSET_W];
 
   // Active codes of the step's rank as a kept position
-  wire [NUM_RANK*RANK_KEEP_W-1:0] codes_keep;
+  wire [RANK_SLOTS*RANK_KEEP_W-1:0] codes_keep;
+  wire [RANK_SLOTS*PGW_BYTES-1:0] trk_dqs_all;
 
   generate
-    for (g = 0; g < NUM_RANK * PGW_BYTES; g = g + 1) begin : g_keep
-      assign codes_keep[g*KEEP_W+:KEEP_W] = {
-        dly_gate_coarse[g*PGW_COARSE_W+:PGW_COARSE_W],
-        dly_gate_code[g*PGW_TAP_W+:PGW_TAP_W],
-        dly_trk_code[g*PGW_TAP_W+:PGW_TAP_W]
-      };
+    for (g = 0; g < RANK_SLOTS * PGW_BYTES; g = g + 1) begin : g_keep
+      if (g < NUM_RANK * PGW_BYTES) begin : g_built
+        assign codes_keep[g*KEEP_W+:KEEP_W] = {
+          dly_gate_coarse[g*PGW_COARSE_W+:PGW_COARSE_W],
+          dly_gate_code[g*PGW_TAP_W+:PGW_TAP_W],
+          dly_trk_code[g*PGW_TAP_W+:PGW_TAP_W]
+        };
+        assign trk_dqs_all[g] = phy_trk_dqs[g];
+      end else begin : g_absent
+        assign codes_keep[g*KEEP_W+:KEEP_W] = {KEEP_W{1'b0}};
+        assign trk_dqs_all[g] = 1'b0;
+      end
     end
   endgenerate
 
-  wire [1:0] sp_rank = sp_q * RANKS + {1'b0, rank_q};
-  wire [1:0] sp_rsp_rank = sp_q * RANKS + {1'b0, rsp_rank};
+  wire [1:0] sp_rank = {sp_q, rank_q};
+  wire [1:0] sp_rsp_rank = {sp_q, rsp_rank};
   wire [RANK_KEEP_W-1:0] kept_rank = keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W];
 
   // Decide the acquisition of each byte at this probe
@@ -630,20 +642,20 @@ module pgw_trk (
       rank_q <= 1'b0;
       sp_q <= 1'b0;
       tracked_q <= 2'b00;
-      baseline_q <= {2 * NUM_RANK * COUNT_W{1'b0}};
-      keep_q <= {2 * NUM_RANK * RANK_KEEP_W{1'b0}};
-      run_q <= {NUM_RANK{1'b0}};
+      baseline_q <= {2 * RANK_SLOTS * COUNT_W{1'b0}};
+      keep_q <= {2 * RANK_SLOTS * RANK_KEEP_W{1'b0}};
+      run_q <= {RANK_SLOTS{1'b0}};
       rem_q <= 1'b0;
       due_q <= 1'b0;
       due_full_q <= 1'b0;
       len_q <= LEN_REMAINDER;
       temp_rank_q <= 1'b0;
-      offset_valid_q <= {NUM_RANK{1'b0}};
-      offset_q <= {NUM_RANK * OFFSET_W{1'b0}};
-      offset_clamped_q <= {NUM_RANK{1'b0}};
-      all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-      all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-      bursts_seen_q <= {NUM_RANK * 2{1'b0}};
+      offset_valid_q <= {RANK_SLOTS{1'b0}};
+      offset_q <= {RANK_SLOTS * OFFSET_W{1'b0}};
+      offset_clamped_q <= {RANK_SLOTS{1'b0}};
+      all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+      all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+      bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
       track_rank_q <= 2'd0;
       apply_sent_q <= 1'b0;
       found_q <= {PGW_BYTES{1'b0}};
@@ -696,7 +708,7 @@ module pgw_trk (
 
       // Forget the runs and any remainder on an initialization start
       if (mc_dfi_init_start) begin
-        run_q <= {NUM_RANK{1'b0}};
+        run_q <= {RANK_SLOTS{1'b0}};
         rem_q <= 1'b0;
       end
 
@@ -725,9 +737,9 @@ module pgw_trk (
       if (rd_take && rd_kind == KIND_BURST) begin
         for (i = 0; i < PGW_BYTES; i = i + 1) begin
           all_high_q[rd_rank*PGW_BYTES+i] <= all_high_q[rd_rank*PGW_BYTES+i] &
-              phy_trk_dqs[rd_rank*PGW_BYTES+i];
+              trk_dqs_all[rd_rank*PGW_BYTES+i];
           all_low_q[rd_rank*PGW_BYTES+i] <= all_low_q[rd_rank*PGW_BYTES+i] &
-              !phy_trk_dqs[rd_rank*PGW_BYTES+i];
+              !trk_dqs_all[rd_rank*PGW_BYTES+i];
         end
         bursts_seen_q[rd_rank*2+:2] <= bursts_seen_q[rd_rank*2+:2] + 2'd1;
       end
@@ -789,10 +801,10 @@ module pgw_trk (
             window_q <= 1'b1;
             full_q   <= due_full_q;
             if (due_full_q) begin
-              all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-              all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-              bursts_seen_q <= {NUM_RANK * 2{1'b0}};
-              offset_valid_q <= {NUM_RANK{1'b0}};
+              all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+              all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+              bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
+              offset_valid_q <= {RANK_SLOTS{1'b0}};
               track_rank_q <= 2'd0;
               apply_sent_q <= 1'b0;
               list_on_q <= 1'b1;
@@ -837,7 +849,7 @@ module pgw_trk (
 
         // Run the oscillator once and read its count
         ST_OSC: begin
-          offset_valid_q <= {NUM_RANK{1'b0}};
+          offset_valid_q <= {RANK_SLOTS{1'b0}};
           list_on_q <= 1'b1;
           list_q <= LIST_OSC;
           pos_q <= POS_START;
@@ -862,9 +874,9 @@ module pgw_trk (
 
         // Sample the edge with one probe of bursts
         ST_PROBE: begin
-          all_high_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-          all_low_q <= {NUM_RANK * PGW_BYTES{1'b1}};
-          bursts_seen_q <= {NUM_RANK * 2{1'b0}};
+          all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+          all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
+          bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
           list_on_q <= 1'b1;
           list_q <= LIST_PROBE;
           pos_q <= POS_BURST;
@@ -1031,7 +1043,7 @@ module pgw_trk (
           due_q <= 1'b0;
           window_q <= 1'b0;
           if (full_q) begin
-            keep_q[sp_q*NUM_RANK*RANK_KEEP_W+:NUM_RANK*RANK_KEEP_W] <= codes_keep;
+            keep_q[sp_q*RANK_SLOTS*RANK_KEEP_W+:RANK_SLOTS*RANK_KEEP_W] <= codes_keep;
             temp_rank_q <= (NUM_RANK > 1) && !temp_rank_q;
             if (~&trk_full_count) trk_full_count <= trk_full_count + 1'b1;
           end else begin
@@ -1076,8 +1088,8 @@ module pgw_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lsb_q <= {NUM_RANK * FIELD_W{1'b0}};
-      count_q <= {NUM_RANK * COUNT_W{1'b0}};
+      lsb_q <= {RANK_SLOTS * FIELD_W{1'b0}};
+      count_q <= {RANK_SLOTS * COUNT_W{1'b0}};
       calc_go_q <= 1'b0;
       calc_rank_q <= 1'b0;
       calc_count_q <= {COUNT_W{1'b0}};

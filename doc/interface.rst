@@ -664,7 +664,9 @@ Offset  Name                Minimum time
 24      ``T_WR_GAP``        controller WRITE to the block's next command
 25      ``T_ACT_GAP``       controller ACT to the block's next command
 26      ``T_PRE_GAP``       controller PRE to the block's next command
-27      ``T_MPC``           MPC to the next command
+27      ``T_MPC``           MPC to the next command, except an MPC that returns a
+                            read burst (read DQ calibration or read FIFO), which
+                            ``T_MRR`` times like an MRR
 28      ``T_PHYUPD_RESP``   longest wait for ``mc_dfi_phyupd_ack``
 29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
                             gate's coarse carry in tracking

@@ -113,7 +113,7 @@
 /* STEP_EN, one bit per step, and the steps this release builds */
 #define PGW_STEP_EN_BIT(s)          (1u << (unsigned)(s))
 #define PGW_STEP_EN_MASK            0x000001FFu
-#define PGW_STEPS_BUILT             0x00000003u
+#define PGW_STEPS_BUILT             0x00000103u
 
 /* TRIAL_CFG fields */
 #define PGW_TRIAL_TRIALS_SHIFT      0u

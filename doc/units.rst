@@ -285,8 +285,8 @@ It samples the configuration, records the set point and takes these steps.
    ``pgw_dly``, slots 54 and 55 from the last CBT search, zero in 56 to 62, and
    the valid mark in 63 last) is written to the results store, and the set
    point is marked trained. On failure, the set point's stored set is restored
-   as in step 2 when it is trained, and the defaults request is used when it
-   is not.
+   as in step 2 when it is trained, without the re-acquire, and the defaults
+   request is used when it is not.
 5. ``mc_dfi_init_complete`` rises and the status and interrupt are updated.
 
 Trained flags are cleared by reset, so the first start of each set point after

@@ -553,7 +553,13 @@ module tb_lpddr4 #(
         if (zq_latch) begin
           t_zq_latch = t;
         end
-        t_mpc = t;
+
+        // An MPC that returns a read burst is timed like an MRR
+        if (op == tbl_mpc(MPC_RD_DQCAL) || op == tbl_mpc(MPC_RD_FIFO)) begin
+          t_mrr = t;
+        end else begin
+          t_mpc = t;
+        end
       end
       P_REF: begin
         if (a1[5]) begin

@@ -250,6 +250,7 @@ task automatic trk_config_defaults();
 endtask
 
 task automatic trk_write_config();
+  reg_write(PGW_REG_STEP_EN, 32'h103);
   reg_write(PGW_REG_TRK_CTRL, 32'(1 | (trk_bursts << 4) | (trk_bound << 8) | (trk_dist << 16)));
   reg_write(PGW_REG_TRK_GAIN, 32'(trk_gain & 'hFFFF));
   reg_write(PGW_REG_STEP_LIMIT, 32'(trk_step_limit));

@@ -171,6 +171,10 @@ task automatic write_config();
   reg_write(PGW_REG_RETRY_CFG, 32'(cfg_retry));
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1)
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
+
+  // Leave out the oscillator baseline and tracking, which the tracking tests turn on
+  reg_write(PGW_REG_STEP_EN, 32'h003);
+  reg_write(PGW_REG_TRK_CTRL, PGW_RST_TRK_CTRL & ~32'h1);
   $display(
       "config: bit %0d row %0d (VREF(CA) code %0d) seed code %0d, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
       cfg_bit, cfg_row, row_code(), cfg_seed_code, cfg_trials, cfg_thresh, cfg_coarse, cfg_hyst,
@@ -371,6 +375,7 @@ function automatic [31:0] step_status_value(input integer s0, input integer s1, 
   reg [31:0] v;
   v = 32'(s0 | (s1 << 2));
   for (s = 2; s < PGW_NUM_STEPS; s = s + 1) v = v | 32'(rest << (2 * s));
+
   return v;
 endfunction
 
@@ -517,6 +522,7 @@ task automatic check_phy_codes(input integer c, input integer trained_bit,
     for (i = 0; i < PGW_BYTES; i = i + 1) begin
       check_eq($sformatf("ch%0d rank%0d phy_wdqs_code byte %0d", c, r, i),
                phy_wdqs_code[(k*2+i)*7+:7], cfg_default_code);
+
       check_eq($sformatf("ch%0d rank%0d phy_gate_code byte %0d", c, r, i),
                phy_gate_code[(k*2+i)*7+:7], cfg_default_code);
       check_eq($sformatf("ch%0d rank%0d phy_gate_coarse byte %0d", c, r, i),

@@ -570,7 +570,7 @@ With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
 ``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
 
 * full: ``W = (n - 1)*g + max(T_RDLAT + 10, g + R*h) + 6``,
-* remainder: ``W = 8``,
+* remainder: ``W = 12``,
 
 each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release
 when no class gap is pending at ``dfi_upd_go``. It includes 2 clocks before

@@ -95,7 +95,7 @@ module pgw_trk (
   localparam integer RANK_SLOTS = 2;
   localparam [0:0] LAST_RANK = LAST_RANK_I[0:0];
   localparam [1:0] RANKS = NUM_RANK[1:0];
-  localparam [LEN_W-1:0] LEN_REMAINDER = 8;
+  localparam [LEN_W-1:0] LEN_REMAINDER = 12;
 
   // Byte moves toward the edge
   localparam [MOVE_W-1:0] MOVE_NONE = 2'b00;

@@ -52,7 +52,7 @@ module pgw_trk_chk #(
     input wire [1:0] bursts
 );
 
-  localparam integer REMAINDER_LEN = 8;
+  localparam integer REMAINDER_LEN = 12;
   localparam integer LEN_EDGES = 4;
 
   wire cmd_fire = trk_cmd_valid && cmd_ready;

@@ -622,8 +622,8 @@ the sequencer retries it as any failed step.
 Re-acquire (step 11)
 ~~~~~~~~~~~~~~~~~~~~
 
-The sequencer runs step 11 for each rank after every restore while
-``STEP_EN[8]`` is set. If ``s`` is not tracked, the step passes in the next
+The sequencer runs step 11 for each rank after the restore of a trained set
+point (sequencer step 2) while ``STEP_EN[8]`` is set. If ``s`` is not tracked, the step passes in the next
 clock and sends nothing. Otherwise, for rank ``r``:
 
 1. Snapshot the codes.

@@ -7,3 +7,4 @@ dv/checkers/pgw_seq_arb_chk.sv
 dv/checkers/pgw_cbt_chk.sv
 dv/checkers/pgw_csr_chk.sv
 dv/checkers/pgw_top_chk.sv
+dv/checkers/pgw_trk_chk.sv

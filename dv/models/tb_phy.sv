@@ -211,6 +211,12 @@ module tb_phy #(
     last_rank <= phase3_rank;
     sp = dev_get(CH, 0).sp;
 
+    // Forget the reads in flight while the devices are in reset, as the devices do
+    if (dfi_reset_n !== 1'b1) begin
+      rd_slots.delete();
+      burst_valid = 1'b0;
+    end
+
     // Queue the read enables
     rdlat = tbl_timing(sp, T_RDLAT);
     if (rdlat < 2 && !rdlat_reported) begin

@@ -186,6 +186,11 @@ function automatic integer field_of(input integer entry, input integer data);
   return (data >> field_lsb(entry)) & ((1 << field_width(entry)) - 1);
 endfunction
 
+// TRK_GAIN as a signed number
+function automatic integer gain_signed();
+  return (trk_gain & 'h8000) ? (trk_gain & 'hFFFF) - 'h10000 : (trk_gain & 'hFFFF);
+endfunction
+
 // Model requests
 
 task automatic trk_cmd(input integer c, input integer r, input integer index, input integer kind,
@@ -265,6 +270,7 @@ endtask
 task automatic trk_cold_start(input integer sp);
   integer c;
   integer r;
+  integer l;
   do_reset(8);
   record_power_on_vref();
   cfg_sp = sp;
@@ -273,6 +279,11 @@ task automatic trk_cold_start(input integer sp);
     for (r = 0; r < NUM_RANK; r = r + 1) trk_cmd(c, r, 0, TRK_CMD_OSC_SLOPE, OSC_PER_TAP);
     trk_init_kind[c] = INIT_TRAIN;
   end
+
+  // Centre the write DQ eyes on the default code, which stands in for write DQ training
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (l = 0; l < PGW_LANES; l = l + 1) trk_cmd(c, r, l, TRK_CMD_WDQ, real'(cfg_default_code));
   trk_apply();
   write_config();
   load_table();
@@ -413,7 +424,7 @@ function automatic void trk_init_done(input integer c);
         trk_model_fail($sformatf("ch%0d rank%0d: no oscillator count read in the re-acquire", c, r));
         continue;
       end
-      offset = pgw_ref_trk_offset(count[r], trk_baseline[c][sp][r], trk_gain);
+      offset = pgw_ref_trk_offset(count[r], trk_baseline[c][sp][r], gain_signed());
       if (offset < -128) offset = -128;
       if (offset > 127) offset = 127;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
@@ -597,9 +608,9 @@ task automatic trk_report();
     reg_read(ch_reg(c, PGW_REG_CH_BLACKOUT), b);
     $display("trk: ch%0d windows full %0d remainder %0d no-fit %0d (CH_TRK 0x%08h, CH_UPD 0x%08h, CH_BLACKOUT 0x%08h)",
              c, trk_windows_full[c], trk_windows_rem[c], trk_windows_nofit[c], v, u, b);
-    if (b[7:0] != 8'(win_max[c] > 255 ? 255 : win_max[c]))
-      fail($sformatf("ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d", c, b[7:0],
-                     win_max[c]));
+    if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
+      fail($sformatf("ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d since reset", c,
+                     b[7:0], win_max_reset[c]));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       if (trk_residual_on[c])
         $display("residual: ch%0d rank%0d read max %0.2f taps, write max %0.2f taps", c, r,

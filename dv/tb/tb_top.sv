@@ -630,6 +630,7 @@ module tb_top #(
 
   integer win_len[MAX_CH];
   integer win_max[MAX_CH];
+  integer win_max_reset[MAX_CH];
   integer win_count[MAX_CH];
   integer win_start[MAX_CH];
   integer win_total;
@@ -643,6 +644,7 @@ module tb_top #(
     for (c = 0; c < MAX_CH; c = c + 1) begin
       win_len[c] = 0;
       win_max[c] = 0;
+      win_max_reset[c] = 0;
       win_count[c] = 0;
       win_start[c] = 0;
       win_was_open[c] = 1'b0;
@@ -681,6 +683,7 @@ module tb_top #(
       if (!rst_n) begin
         win_was_open[c] = 1'b0;
         win_len[c] = 0;
+        win_max_reset[c] = 0;
       end else if (counted) begin
         if (!win_was_open[c]) begin
           win_start[c] = cyc;
@@ -694,6 +697,7 @@ module tb_top #(
         win_count[c] = win_count[c] + 1;
         win_total = win_total + 1;
         if (win_len[c] > win_max[c]) win_max[c] = win_len[c];
+        if (win_len[c] > win_max_reset[c]) win_max_reset[c] = win_len[c];
         window_closed(c, win_start[c], win_len[c], win_ctrl[c]);
       end
     end

@@ -85,9 +85,6 @@ module pgw_trk (
   localparam integer KEEP_W = PGW_COARSE_W + 2 * PGW_TAP_W;
   localparam integer RANK_KEEP_W = PGW_BYTES * KEEP_W;
   localparam integer BYTE_MOVES_W = PGW_BYTES * MOVE_W;
-  localparam integer FIFO_DEPTH = 8;
-  localparam integer FIFO_PTR_W = 3;
-  localparam integer FIFO_CNT_W = 4;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
 
   // Per-rank state is sized for two ranks, so that a rank index never passes
@@ -97,19 +94,8 @@ module pgw_trk (
   localparam [1:0] RANKS = NUM_RANK[1:0];
   localparam [LEN_W-1:0] LEN_REMAINDER = 12;
 
-  // Byte moves toward the edge
+  // A byte that holds its position
   localparam [MOVE_W-1:0] MOVE_NONE = 2'b00;
-  localparam [MOVE_W-1:0] MOVE_LATER = 2'b01;
-  localparam [MOVE_W-1:0] MOVE_EARLIER = 2'b10;
-
-  // Commands in the response order
-  localparam integer KIND_W = 3;
-  localparam [KIND_W-1:0] KIND_OTHER = 3'd0;
-  localparam [KIND_W-1:0] KIND_LSB = 3'd1;
-  localparam [KIND_W-1:0] KIND_MSB = 3'd2;
-  localparam [KIND_W-1:0] KIND_TEMP = 3'd3;
-  localparam [KIND_W-1:0] KIND_BURST = 3'd4;
-  localparam integer ENTRY_W = KIND_W + 1;
 
   // Command lists
   localparam integer LIST_W = 2;
@@ -117,16 +103,6 @@ module pgw_trk (
   localparam [LIST_W-1:0] LIST_OSC = 2'd1;
   localparam [LIST_W-1:0] LIST_PROBE = 2'd2;
   localparam [LIST_W-1:0] LIST_RUN = 2'd3;
-
-  // Positions within a list
-  localparam integer POS_W = 3;
-  localparam [POS_W-1:0] POS_LSB = 3'd0;
-  localparam [POS_W-1:0] POS_MSB = 3'd1;
-  localparam [POS_W-1:0] POS_TEMP = 3'd2;
-  localparam [POS_W-1:0] POS_BURST = 3'd3;
-  localparam [POS_W-1:0] POS_START = 3'd4;
-  localparam [POS_W-1:0] POS_WAIT = 3'd5;
-  localparam [POS_W-1:0] POS_END = 3'd6;
 
   // Unit states
   localparam integer ST_W = 5;
@@ -193,12 +169,12 @@ module pgw_trk (
   // Command port
   output wire trk_cmd_valid;
   input wire cmd_ready;
-  output reg [PGW_OP_W-1:0] trk_cmd_op;
-  output reg trk_cmd_rank;
-  output reg [5:0] trk_cmd_addr;
-  output reg [7:0] trk_cmd_data;
+  output wire [PGW_OP_W-1:0] trk_cmd_op;
+  output wire trk_cmd_rank;
+  output wire [5:0] trk_cmd_addr;
+  output wire [7:0] trk_cmd_data;
   output wire [PGW_CA_W-1:0] trk_cmd_ca;
-  output reg [PGW_TIDX_W-1:0] trk_cmd_wait_idx;
+  output wire [PGW_TIDX_W-1:0] trk_cmd_wait_idx;
   input wire rsp_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // MRR data carries one byte
@@ -240,27 +216,6 @@ module pgw_trk (
 
   integer i;
   genvar g;
-
-  // Take a field from MRR data with its descriptor
-  function automatic [FIELD_W-1:0] field_value;
-    input [7:0] data;
-    input [PGW_FD_OFS_W-1:0] lowest;
-    input [PGW_FD_WID_W-1:0] width;
-    reg [FIELD_W-1:0] mask;
-    begin
-      mask = ~({FIELD_W{1'b1}} << ({1'b0, width} + 4'd1));
-      field_value = (data >> lowest) & mask;
-    end
-  endfunction
-
-  // Decide a byte's move from its samples
-  function automatic [MOVE_W-1:0] byte_move;
-    input all_high;
-    input all_low;
-    begin
-      byte_move = all_high ? MOVE_EARLIER : (all_low ? MOVE_LATER : MOVE_NONE);
-    end
-  endfunction
 
   // Table entries
   reg sp_q;
@@ -323,11 +278,8 @@ module pgw_trk (
   reg [1:0] own_prev_q;
 
   // Counts, samples and offsets of the program
-  reg [RANK_SLOTS*FIELD_W-1:0] lsb_q;
-  reg [RANK_SLOTS*COUNT_W-1:0] count_q;
-  reg [RANK_SLOTS*PGW_BYTES-1:0] all_high_q;
-  reg [RANK_SLOTS*PGW_BYTES-1:0] all_low_q;
-  reg [RANK_SLOTS*2-1:0] bursts_seen_q;
+  wire [RANK_SLOTS*COUNT_W-1:0] count_q;
+  wire [RANK_SLOTS*2-1:0] bursts_seen_q;
   reg [RANK_SLOTS*OFFSET_W-1:0] offset_q;
   reg [RANK_SLOTS-1:0] offset_valid_q;
   reg [RANK_SLOTS-1:0] offset_clamped_q;
@@ -343,27 +295,21 @@ module pgw_trk (
   reg [1:0] keep_step_q;
 
   // Command list
-  reg list_on_q;
-  reg [LIST_W-1:0] list_q;
-  reg [POS_W-1:0] pos_q;
-  reg pos_rank_q;
-  reg [1:0] pos_sub_q;
-  reg cmd_valid_q;
-  reg [KIND_W-1:0] cmd_kind_q;
+  wire [LIST_W-1:0] list_kind;
+  wire list_start;
+  wire list_cancel;
+  wire samples_clear;
+  wire cmd_idle;
+  wire run_start;
+  wire count_valid;
+  wire count_rank;
+  wire temp_valid;
+  wire [FIELD_W-1:0] temp_value;
+  wire [RANK_SLOTS*BYTE_MOVES_W-1:0] moves_now;
 
   // Delay request
   reg dly_valid_q;
   reg dly_wait_q;
-
-  // Response and read order
-  reg [ENTRY_W-1:0] rsp_fifo_q[0:FIFO_DEPTH-1];
-  reg [FIFO_PTR_W-1:0] rsp_head_q;
-  reg [FIFO_PTR_W-1:0] rsp_tail_q;
-  reg [FIFO_CNT_W-1:0] rsp_count_q;
-  reg [ENTRY_W-1:0] rd_fifo_q[0:FIFO_DEPTH-1];
-  reg [FIFO_PTR_W-1:0] rd_head_q;
-  reg [FIFO_PTR_W-1:0] rd_tail_q;
-  reg [FIFO_CNT_W-1:0] rd_count_q;
 
   // Offset pipeline
   wire calc_out_valid;
@@ -377,22 +323,9 @@ module pgw_trk (
   reg [COUNT_W-1:0] calc_base_q;
 
   // Handshakes of this clock
-  wire cmd_fire = cmd_valid_q && cmd_ready;
   wire dly_fire = dly_valid_q && dly_req_ready;
   wire dly_idle = !dly_valid_q && !dly_wait_q;
-  wire rsp_take = rsp_valid && (rsp_count_q != 0);
-  wire rd_take = phy_trk_valid && (rd_count_q != 0);
-  wire [ENTRY_W-1:0] rsp_entry = rsp_fifo_q[rsp_head_q];
-  wire [ENTRY_W-1:0] rd_entry = rd_fifo_q[rd_head_q];
-  wire [KIND_W-1:0] rsp_kind = rsp_entry[KIND_W:1];
-  wire rsp_rank = (NUM_RANK > 1) && rsp_entry[0];
-  wire [KIND_W-1:0] rd_kind = rd_entry[KIND_W:1];
-  wire rd_rank = (NUM_RANK > 1) && rd_entry[0];
-  wire all_in = (rsp_count_q == 0) && !cmd_valid_q && !list_on_q;
-  wire [FIELD_W-1:0] rsp_field_lsb = field_value(rsp_data[7:0], lsb_lowest, lsb_width);
-  wire [FIELD_W-1:0] rsp_field_msb = field_value(rsp_data[7:0], msb_lowest, msb_width);
-  wire [FIELD_W-1:0] rsp_field_temp = field_value(rsp_data[7:0], temp_lowest, temp_width);
-  wire temp_out = (rsp_field_temp > csr_trk_mr4_high) || (rsp_field_temp < csr_trk_mr4_low);
+  wire temp_out = (temp_value > csr_trk_mr4_high) || (temp_value < csr_trk_mr4_low);
 
   // Step starts addressed to this unit
   wire start_base = seq_step_start && (seq_step_id == PGW_STEP_OSC) && (state_q == ST_IDLE);
@@ -415,19 +348,10 @@ module pgw_trk (
       (state_q != ST_IDLE);
   wire kill_step = step_q && seq_step_kill && !kill_q && (state_q != ST_IDLE);
 
-  // Moves of every rank and byte from the samples
-  wire [RANK_SLOTS*BYTE_MOVES_W-1:0] moves_now;
-
-  generate
-    for (g = 0; g < RANK_SLOTS * PGW_BYTES; g = g + 1) begin : g_moves
-      assign moves_now[g*MOVE_W+:MOVE_W] = byte_move(all_high_q[g], all_low_q[g]);
-    end
-  endgenerate
-
   wire [BYTE_MOVES_W-1:0] rank_moves = moves_now[rank_q*BYTE_MOVES_W+:BYTE_MOVES_W];
   wire [OFFSET_W-1:0] rank_offset = offset_q[rank_q*OFFSET_W+:OFFSET_W];
 
-  // Active codes of the step's rank as a kept position
+  // Active codes as kept positions, and the sampler levels of every rank
   wire [RANK_SLOTS*RANK_KEEP_W-1:0] codes_keep;
   wire [RANK_SLOTS*PGW_BYTES-1:0] trk_dqs_all;
 
@@ -448,7 +372,7 @@ module pgw_trk (
   endgenerate
 
   wire [1:0] sp_rank = {sp_q, rank_q};
-  wire [1:0] sp_rsp_rank = {sp_q, rsp_rank};
+  wire [1:0] sp_count_rank = {sp_q, count_rank};
   wire [RANK_KEEP_W-1:0] kept_rank = keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W];
 
   // Decide the acquisition of each byte at this probe
@@ -478,102 +402,15 @@ module pgw_trk (
     end
   end
 
-  // Find the next command of the list
-  reg [POS_W-1:0] next_pos;
-  reg next_rank;
-  reg [1:0] next_sub;
+  // Start a command list from the one-clock states and a full window's grant
+  wire win_start = go_take && due_full_q;
 
-  always @* begin
-    next_pos  = POS_END;
-    next_rank = pos_rank_q;
-    next_sub  = 2'd0;
-    case (pos_q)
-      POS_START: begin
-        if (list_q == LIST_OSC) begin
-          next_pos = POS_WAIT;
-        end else if (list_q == LIST_WINDOW && pos_rank_q != LAST_RANK) begin
-          next_pos  = POS_START;
-          next_rank = 1'b1;
-        end
-      end
-      POS_WAIT: next_pos = POS_LSB;
-      POS_LSB:  next_pos = POS_MSB;
-      POS_MSB: begin
-        if (list_q == LIST_WINDOW) begin
-          if (pos_rank_q != LAST_RANK) begin
-            next_pos  = POS_LSB;
-            next_rank = 1'b1;
-          end else begin
-            next_pos = POS_TEMP;
-          end
-        end
-      end
-      POS_TEMP: begin
-        next_pos  = POS_BURST;
-        next_rank = 1'b0;
-      end
-      POS_BURST: begin
-        if (pos_sub_q + 2'd1 < {1'b0, bursts}) begin
-          next_pos = POS_BURST;
-          next_sub = pos_sub_q + 2'd1;
-        end else if (list_q == LIST_WINDOW) begin
-          if (pos_rank_q != LAST_RANK) begin
-            next_pos  = POS_BURST;
-            next_rank = 1'b1;
-          end else begin
-            next_pos  = POS_START;
-            next_rank = 1'b0;
-          end
-        end
-      end
-      default:  next_pos = POS_END;
-    endcase
-  end
-
-  // Present the command of a list position
-  task automatic present;
-    input [POS_W-1:0] pos;
-    input rank;
-    begin
-      cmd_valid_q <= (pos != POS_END);
-      trk_cmd_rank <= (NUM_RANK > 1) && rank;
-      trk_cmd_addr <= 6'd0;
-      trk_cmd_data <= 8'd0;
-      trk_cmd_wait_idx <= PGW_T_NONE;
-      cmd_kind_q <= KIND_OTHER;
-      case (pos)
-        POS_LSB: begin
-          trk_cmd_op   <= PGW_OP_MRR;
-          trk_cmd_addr <= lsb_ma;
-          cmd_kind_q   <= KIND_LSB;
-        end
-        POS_MSB: begin
-          trk_cmd_op   <= PGW_OP_MRR;
-          trk_cmd_addr <= msb_ma;
-          cmd_kind_q   <= KIND_MSB;
-        end
-        POS_TEMP: begin
-          trk_cmd_op   <= PGW_OP_MRR;
-          trk_cmd_rank <= (NUM_RANK > 1) && temp_rank_q;
-          trk_cmd_addr <= temp_ma;
-          cmd_kind_q   <= KIND_TEMP;
-        end
-        POS_BURST: begin
-          trk_cmd_op   <= PGW_OP_MPC_RD;
-          trk_cmd_data <= {1'b0, mpc_rd_cal};
-          cmd_kind_q   <= KIND_BURST;
-        end
-        POS_START: begin
-          trk_cmd_op   <= PGW_OP_MPC;
-          trk_cmd_data <= {1'b0, mpc_osc_start};
-        end
-        default: begin
-          trk_cmd_op <= PGW_OP_WAIT;
-          trk_cmd_wait_idx <= PGW_T_OSC_RUN;
-        end
-      endcase
-    end
-  endtask
+  assign list_start = win_start || (state_q == ST_OSC) || (state_q == ST_PROBE) ||
+      (state_q == ST_RUN);
+  assign list_kind = win_start ? LIST_WINDOW : ((state_q == ST_OSC) ? LIST_OSC :
+      ((state_q == ST_PROBE) ? LIST_PROBE : LIST_RUN));
+  assign list_cancel = kill_step || abort_step || stop_window;
+  assign samples_clear = win_start || (state_q == ST_PROBE);
 
   // Present one delay request
   task automatic request;
@@ -653,9 +490,6 @@ module pgw_trk (
       offset_valid_q <= {RANK_SLOTS{1'b0}};
       offset_q <= {RANK_SLOTS * OFFSET_W{1'b0}};
       offset_clamped_q <= {RANK_SLOTS{1'b0}};
-      all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-      all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-      bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
       track_rank_q <= 2'd0;
       apply_sent_q <= 1'b0;
       found_q <= {PGW_BYTES{1'b0}};
@@ -664,18 +498,6 @@ module pgw_trk (
       probes_q <= {PROBE_W{1'b0}};
       acq_bound_q <= 1'b0;
       keep_step_q <= 2'd0;
-      list_on_q <= 1'b0;
-      list_q <= LIST_WINDOW;
-      pos_q <= POS_END;
-      pos_rank_q <= 1'b0;
-      pos_sub_q <= 2'd0;
-      cmd_valid_q <= 1'b0;
-      cmd_kind_q <= KIND_OTHER;
-      trk_cmd_op <= PGW_OP_WAIT;
-      trk_cmd_rank <= 1'b0;
-      trk_cmd_addr <= 6'd0;
-      trk_cmd_data <= 8'd0;
-      trk_cmd_wait_idx <= PGW_T_NONE;
       dly_valid_q <= 1'b0;
       dly_wait_q <= 1'b0;
       trk_dly_req_op <= PGW_DLY_WRITE;
@@ -690,10 +512,10 @@ module pgw_trk (
       trk_retrain <= 1'b0;
       trk_sat <= 1'b0;
       trk_bound <= 1'b0;
+      trk_mr4 <= {FIELD_W{1'b0}};
       trk_full_count <= {WIN_W{1'b0}};
       trk_rem_count <= {WIN_W{1'b0}};
       trk_evt_retrain <= 1'b0;
-      trk_mr4 <= {FIELD_W{1'b0}};
     end else begin
       trk_done <= 1'b0;
       trk_upd_done <= 1'b0;
@@ -725,23 +547,12 @@ module pgw_trk (
       end
 
       // Take the MR4 value
-      if (rsp_take && rsp_kind == KIND_TEMP) begin
-        trk_mr4 <= rsp_field_temp;
+      if (temp_valid) begin
+        trk_mr4 <= temp_value;
         if (temp_out) begin
           trk_retrain <= 1'b1;
           trk_evt_retrain <= !trk_retrain;
         end
-      end
-
-      // Narrow the samples of each rank's bursts
-      if (rd_take && rd_kind == KIND_BURST) begin
-        for (i = 0; i < PGW_BYTES; i = i + 1) begin
-          all_high_q[rd_rank*PGW_BYTES+i] <= all_high_q[rd_rank*PGW_BYTES+i] &
-              trk_dqs_all[rd_rank*PGW_BYTES+i];
-          all_low_q[rd_rank*PGW_BYTES+i] <= all_low_q[rd_rank*PGW_BYTES+i] &
-              !trk_dqs_all[rd_rank*PGW_BYTES+i];
-        end
-        bursts_seen_q[rd_rank*2+:2] <= bursts_seen_q[rd_rank*2+:2] + 2'd1;
       end
 
       // Take each offset as it leaves the pipeline
@@ -749,20 +560,6 @@ module pgw_trk (
         offset_q[calc_out_rank*OFFSET_W+:OFFSET_W] <= calc_offset;
         offset_clamped_q[calc_out_rank] <= calc_clamped;
         offset_valid_q[calc_out_rank] <= 1'b1;
-      end
-
-      // Step the command list on each accepted command
-      if (cmd_fire) begin
-        if (list_on_q && !kill_q && state_q != ST_CLEAN && state_q != ST_DRAIN) begin
-          pos_q <= next_pos;
-          pos_rank_q <= next_rank;
-          pos_sub_q <= next_sub;
-          present(next_pos, next_rank);
-          if (next_pos == POS_END) list_on_q <= 1'b0;
-        end else begin
-          cmd_valid_q <= 1'b0;
-          list_on_q   <= 1'b0;
-        end
       end
 
       // Track the delay request
@@ -801,18 +598,9 @@ module pgw_trk (
             window_q <= 1'b1;
             full_q   <= due_full_q;
             if (due_full_q) begin
-              all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-              all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-              bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
               offset_valid_q <= {RANK_SLOTS{1'b0}};
               track_rank_q <= 2'd0;
               apply_sent_q <= 1'b0;
-              list_on_q <= 1'b1;
-              list_q <= LIST_WINDOW;
-              pos_q <= POS_LSB;
-              pos_rank_q <= 1'b0;
-              pos_sub_q <= 2'd0;
-              present(POS_LSB, 1'b0);
               state_q <= ST_WINDOW;
             end else begin
               request(PGW_DLY_APPLY_LIMIT, PGW_GRP_CA, NO_LANES, NO_CODES);
@@ -824,12 +612,12 @@ module pgw_trk (
 
         // Wait for the delay request's answer
         ST_DLY: begin
-          if (!dly_valid_q && !dly_wait_q) state_q <= after_q;
+          if (dly_idle) state_q <= after_q;
         end
 
         // Wait for the command list and every response
         ST_CMD: begin
-          if (all_in) state_q <= after_q;
+          if (cmd_idle) state_q <= after_q;
         end
 
         // Put the kept position of the re-acquired set point back
@@ -850,12 +638,6 @@ module pgw_trk (
         // Run the oscillator once and read its count
         ST_OSC: begin
           offset_valid_q <= {RANK_SLOTS{1'b0}};
-          list_on_q <= 1'b1;
-          list_q <= LIST_OSC;
-          pos_q <= POS_START;
-          pos_rank_q <= rank_q;
-          pos_sub_q <= 2'd0;
-          present(POS_START, rank_q);
           after_q <= ST_OSC_DONE;
           state_q <= ST_CMD;
         end
@@ -874,15 +656,6 @@ module pgw_trk (
 
         // Sample the edge with one probe of bursts
         ST_PROBE: begin
-          all_high_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-          all_low_q <= {RANK_SLOTS * PGW_BYTES{1'b1}};
-          bursts_seen_q <= {RANK_SLOTS * 2{1'b0}};
-          list_on_q <= 1'b1;
-          list_q <= LIST_PROBE;
-          pos_q <= POS_BURST;
-          pos_rank_q <= rank_q;
-          pos_sub_q <= 2'd0;
-          present(POS_BURST, rank_q);
           after_q <= ST_DECIDE;
           state_q <= ST_CMD;
         end
@@ -957,12 +730,6 @@ module pgw_trk (
 
         // Start the run that the first window reads
         ST_RUN: begin
-          list_on_q <= 1'b1;
-          list_q <= LIST_RUN;
-          pos_q <= POS_START;
-          pos_rank_q <= rank_q;
-          pos_sub_q <= 2'd0;
-          present(POS_START, rank_q);
           after_q <= ST_FINISH;
           state_q <= ST_CMD;
         end
@@ -988,7 +755,7 @@ module pgw_trk (
 
         // Restore the snapshot once nothing is in flight
         ST_CLEAN: begin
-          if (rsp_count_q == 0 && !cmd_valid_q && dly_idle) begin
+          if (cmd_idle && dly_idle) begin
             request(PGW_DLY_RESTORE, PGW_GRP_CA, NO_LANES, NO_CODES);
             after_q <= ST_ABORTED;
             state_q <= ST_DLY;
@@ -1005,19 +772,19 @@ module pgw_trk (
 
         // Let everything in flight return, then let the engines go
         ST_DRAIN: begin
-          if (rsp_count_q == 0 && !cmd_valid_q && dly_idle) begin
+          if (cmd_idle && dly_idle) begin
             step_q   <= 1'b0;
             window_q <= 1'b0;
             state_q  <= ST_IDLE;
           end
         end
 
-        // Send the window's commands and its track requests as ranks finish
+        // Send the track request of each rank once its counts and samples are in
         ST_WINDOW: begin
           if (dly_idle && !apply_sent_q) begin
             if (track_rank_q < RANKS) begin
-              if (offset_valid_q[track_rank_q[0]] && bursts_seen_q[track_rank_q[0]*2+:2] ==
-                  bursts) begin
+              if (offset_valid_q[track_rank_q[0]] &&
+                  bursts_seen_q[track_rank_q[0]*2+:2] == bursts) begin
                 if (offset_clamped_q[track_rank_q[0]]) trk_sat <= 1'b1;
                 dly_valid_q <= 1'b1;
                 trk_dly_req_op <= PGW_DLY_TRACK;
@@ -1030,7 +797,7 @@ module pgw_trk (
                 );
                 track_rank_q <= track_rank_q + 2'd1;
               end
-            end else if (all_in) begin
+            end else if (cmd_idle) begin
               request(PGW_DLY_APPLY_LIMIT, PGW_GRP_CA, NO_LANES, NO_CODES);
               apply_sent_q <= 1'b1;
             end
@@ -1058,18 +825,11 @@ module pgw_trk (
       // Stop a window on an initialization start
       if (stop_window) begin
         due_q <= 1'b0;
-        list_on_q <= 1'b0;
-        cmd_valid_q <= 1'b0;
         apply_sent_q <= 1'b0;
         state_q <= ST_DRAIN;
       end
 
       // Clean up after an abort, or drain after a kill
-      // A presented WAIT is withdrawn, any other command is held until taken
-      if (kill_step || abort_step) begin
-        list_on_q <= 1'b0;
-        if (cmd_fire || trk_cmd_op == PGW_OP_WAIT) cmd_valid_q <= 1'b0;
-      end
       if (kill_step) begin
         kill_q  <= 1'b1;
         state_q <= ST_DRAIN;
@@ -1083,69 +843,25 @@ module pgw_trk (
     end
   end
 
-  // Gather the counts and the samples as they return
-  wire [COUNT_W-1:0] count_new = {rsp_field_msb, lsb_q[rsp_rank*FIELD_W+:FIELD_W]};
-
+  // Kick the offset pipeline with each count and the baseline of its rank
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lsb_q <= {RANK_SLOTS * FIELD_W{1'b0}};
-      count_q <= {RANK_SLOTS * COUNT_W{1'b0}};
       calc_go_q <= 1'b0;
       calc_rank_q <= 1'b0;
       calc_count_q <= {COUNT_W{1'b0}};
       calc_base_q <= {COUNT_W{1'b0}};
     end else begin
-      calc_go_q <= 1'b0;
-      if (rsp_take && rsp_kind == KIND_LSB) begin
-        lsb_q[rsp_rank*FIELD_W+:FIELD_W] <= rsp_field_lsb;
+      calc_go_q <= count_valid;
+      if (count_valid) begin
+        calc_rank_q  <= count_rank;
+        calc_count_q <= count_q[count_rank*COUNT_W+:COUNT_W];
+        calc_base_q  <= baseline_q[sp_count_rank*COUNT_W+:COUNT_W];
       end
-      if (rsp_take && rsp_kind == KIND_MSB) begin
-        count_q[rsp_rank*COUNT_W+:COUNT_W] <= count_new;
-        calc_go_q <= 1'b1;
-        calc_rank_q <= rsp_rank;
-        calc_count_q <= count_new;
-        calc_base_q <= baseline_q[sp_rsp_rank*COUNT_W+:COUNT_W];
-      end
-    end
-  end
-
-  // Keep the response and read order
-  wire [ENTRY_W-1:0] cmd_entry = {cmd_kind_q, trk_cmd_rank};
-  wire cmd_read = (cmd_kind_q != KIND_OTHER);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_head_q  <= {FIFO_PTR_W{1'b0}};
-      rsp_tail_q  <= {FIFO_PTR_W{1'b0}};
-      rsp_count_q <= {FIFO_CNT_W{1'b0}};
-      rd_head_q   <= {FIFO_PTR_W{1'b0}};
-      rd_tail_q   <= {FIFO_PTR_W{1'b0}};
-      rd_count_q  <= {FIFO_CNT_W{1'b0}};
-      for (i = 0; i < FIFO_DEPTH; i = i + 1) begin
-        rsp_fifo_q[i] <= {ENTRY_W{1'b0}};
-        rd_fifo_q[i]  <= {ENTRY_W{1'b0}};
-      end
-    end else begin
-      if (cmd_fire) begin
-        rsp_fifo_q[rsp_tail_q] <= cmd_entry;
-        rsp_tail_q <= rsp_tail_q + 1'b1;
-      end
-      if (rsp_take) rsp_head_q <= rsp_head_q + 1'b1;
-      rsp_count_q <= rsp_count_q + {{(FIFO_CNT_W - 1) {1'b0}}, cmd_fire} -
-          {{(FIFO_CNT_W - 1) {1'b0}}, rsp_take};
-      if (cmd_fire && cmd_read) begin
-        rd_fifo_q[rd_tail_q] <= cmd_entry;
-        rd_tail_q <= rd_tail_q + 1'b1;
-      end
-      if (rd_take) rd_head_q <= rd_head_q + 1'b1;
-      rd_count_q <= rd_count_q + {{(FIFO_CNT_W - 1) {1'b0}}, cmd_fire && cmd_read} -
-          {{(FIFO_CNT_W - 1) {1'b0}}, rd_take};
     end
   end
 
   // Count the period and the age of the last oscillator start
-  wire run_start = cmd_fire && (trk_cmd_op == PGW_OP_MPC);
-  wire timer_clear = !active || (go_take && due_full_q);
+  wire timer_clear = !active || win_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1160,6 +876,52 @@ module pgw_trk (
       else if (~&run_age_q) run_age_q <= run_age_q + 1'b1;
     end
   end
+
+  pgw_trk_cmd #(
+      .NUM_RANK(NUM_RANK)
+  ) u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bursts(bursts),
+      .cfg_lsb_ma(lsb_ma),
+      .cfg_lsb_lowest(lsb_lowest),
+      .cfg_lsb_width(lsb_width),
+      .cfg_msb_ma(msb_ma),
+      .cfg_msb_lowest(msb_lowest),
+      .cfg_msb_width(msb_width),
+      .cfg_temp_ma(temp_ma),
+      .cfg_temp_lowest(temp_lowest),
+      .cfg_temp_width(temp_width),
+      .cfg_osc_start(mpc_osc_start),
+      .cfg_rd_cal(mpc_rd_cal),
+      .list_start(list_start),
+      .list_kind(list_kind),
+      .list_rank(win_start ? 1'b0 : rank_q),
+      .list_temp_rank(temp_rank_q),
+      .list_cancel(list_cancel),
+      .cmd_withdraw(stop_window),
+      .samples_clear(samples_clear),
+      .trk_cmd_valid(trk_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .trk_cmd_op(trk_cmd_op),
+      .trk_cmd_rank(trk_cmd_rank),
+      .trk_cmd_addr(trk_cmd_addr),
+      .trk_cmd_data(trk_cmd_data),
+      .trk_cmd_wait_idx(trk_cmd_wait_idx),
+      .rsp_valid(rsp_valid),
+      .rsp_byte(rsp_data[7:0]),
+      .phy_trk_valid(phy_trk_valid),
+      .trk_dqs(trk_dqs_all),
+      .cmd_idle(cmd_idle),
+      .cmd_run_start(run_start),
+      .count_valid(count_valid),
+      .count_rank(count_rank),
+      .count_all(count_q),
+      .temp_valid(temp_valid),
+      .temp_value(temp_value),
+      .rank_moves(moves_now),
+      .bursts_seen(bursts_seen_q)
+  );
 
   pgw_trk_calc u_calc (
       .clk(clk),
@@ -1186,7 +948,6 @@ module pgw_trk (
   assign trk_eng = (state_q != ST_IDLE);
   assign trk_upd_due = due_q;
   assign trk_upd_len = len_q;
-  assign trk_cmd_valid = cmd_valid_q;
   assign trk_dly_req_valid = dly_valid_q;
   assign trk_tracked = active;
   assign trk_rem_due = rem_q;

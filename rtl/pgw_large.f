@@ -16,6 +16,7 @@ rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
 rtl/pgw_trk_calc.v
+rtl/pgw_trk_cmd.v
 rtl/pgw_trk.v
 rtl/pgw_csr_res.v
 rtl/pgw_csr_trk.v

@@ -339,10 +339,11 @@ module tb_mc #(
                 pre_acks <= pre_acks + 1;
                 pa_state <= PA_ACK;
               end else if (pre_ack_cmd != PRE_NONE[1:0]) begin
+                // Open the bank early enough that the access, not the ACT, sets the entry wait
                 drive_cmd(0, 6'b000001, 6'b000011, 1'b1);
                 mc_dfi_address[8:6] <= 3'd5;
                 mc_cmds <= mc_cmds + 1;
-                pa_wait <= 5;
+                pa_wait <= tval(mc_dfi_frequency, PGW_T_ACT_GAP) - tval(mc_dfi_frequency, PGW_T_WR_GAP) + 4;
                 pa_state <= PA_ACT;
               end else begin
                 mc_dfi_phyupd_ack <= 1'b1;

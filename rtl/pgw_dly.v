@@ -204,7 +204,6 @@ module pgw_dly (
 
   reg dly_busy_q;
   reg dly_rsp_valid_q;
-  reg dly_at_target_q;
   reg dly_sat_q;
   reg [PGW_TAP_W-1:0] dly_rd_data_q;
 
@@ -226,7 +225,30 @@ module pgw_dly (
   wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] move_coarse;
   wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_gate;
   wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_sampler;
-  wire [OFFSET_W-1:0] track_offset = dly_req_codes[OFFSET_W-1:0];
+  // Take a track request into registers and act on it in the next clock, so
+  // that the byte moves do not share a clock with the request's path
+  reg track_go_q;
+  reg track_rank_q;
+  reg [PGW_LANES-1:0] track_mask_q;
+  reg [OFFSET_W+PGW_BYTES*MOVE_W-1:0] track_codes_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_go_q <= 1'b0;
+      track_rank_q <= 1'b0;
+      track_mask_q <= {PGW_LANES{1'b0}};
+      track_codes_q <= {(OFFSET_W + PGW_BYTES * MOVE_W) {1'b0}};
+    end else begin
+      track_go_q <= do_track;
+      if (do_track) begin
+        track_rank_q  <= dly_req_rank;
+        track_mask_q  <= dly_req_mask;
+        track_codes_q <= dly_req_codes[OFFSET_W+PGW_BYTES*MOVE_W-1:0];
+      end
+    end
+  end
+
+  wire [OFFSET_W-1:0] track_offset = track_codes_q[OFFSET_W-1:0];
   wire signed [POS_W-1:0] offset_wide = $signed(
       {{(POS_W - OFFSET_W) {track_offset[OFFSET_W-1]}}, track_offset}
   );
@@ -314,7 +336,7 @@ module pgw_dly (
           wire signed [POS_W-1:0] trained_wide = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, trained_q});
           wire signed [POS_W-1:0] target_sum = trained_wide + offset_wide;
 
-          assign track_hit = do_track && (dly_req_rank == r) && dly_req_mask[LANE];
+          assign track_hit = track_go_q && (track_rank_q == r) && track_mask_q[LANE];
           assign track_code = (target_sum < POS_ZERO) ? {WIDTH{1'b0}} :
               ((target_sum > POS_MAX) ? {WIDTH{1'b1}} : target_sum[WIDTH-1:0]);
           assign target_sat[r*PGW_LANES+LANE] = track_hit && ((target_sum < POS_ZERO) ||
@@ -329,13 +351,13 @@ module pgw_dly (
             end
           end
         end else if (GROUP == PGW_GRP_GATE) begin : g_track_gate
-          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_hit  = track_go_q && (track_rank_q == r);
           assign track_code = move_gate[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
         end else if (GROUP == PGW_GRP_GATE_COARSE) begin : g_track_coarse
-          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_hit  = track_go_q && (track_rank_q == r);
           assign track_code = move_coarse[(r*PGW_BYTES+LANE)*PGW_COARSE_W+:PGW_COARSE_W];
         end else if (GROUP == PGW_GRP_TRK) begin : g_track_sampler
-          assign track_hit  = do_track && (dly_req_rank == r);
+          assign track_hit  = track_go_q && (track_rank_q == r);
           assign track_code = move_sampler[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
         end else begin : g_track_none
           assign track_hit  = 1'b0;
@@ -421,10 +443,10 @@ module pgw_dly (
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE_COARSE+y)*PGW_TAP_W+:PGW_COARSE_W],
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE+y)*PGW_TAP_W+:PGW_TAP_W],
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_TRK+y)*PGW_TAP_W+:PGW_TAP_W],
-            dly_req_codes[OFFSET_W+y*MOVE_W+:MOVE_W],
+            track_codes_q[OFFSET_W+y*MOVE_W+:MOVE_W],
             dly_taps_per_ck
         );
-        assign move_sat[BYTE] = do_track && (dly_req_rank == r) && result[MOVE_RES_W-1];
+        assign move_sat[BYTE] = track_go_q && (track_rank_q == r) && result[MOVE_RES_W-1];
         assign move_coarse[BYTE*PGW_COARSE_W+:PGW_COARSE_W] = result[2*PGW_TAP_W+:PGW_COARSE_W];
         assign move_gate[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[PGW_TAP_W+:PGW_TAP_W];
         assign move_sampler[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[0+:PGW_TAP_W];
@@ -432,21 +454,21 @@ module pgw_dly (
     end
   endgenerate
 
-  // Respond one clock after the change, with the arrival of every code
+  // Respond one clock after the change. A track request changes the shadows a
+  // clock later than the others, so the arrival of every code is compared in
+  // the response's own clock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dly_busy_q <= 1'b0;
       dly_rsp_valid_q <= 1'b0;
-      dly_at_target_q <= 1'b0;
       dly_sat_q <= 1'b0;
     end else begin
       dly_busy_q <= req_fire;
       dly_rsp_valid_q <= dly_busy_q;
       if (req_fire) begin
+        dly_sat_q <= 1'b0;
+      end else if (track_go_q) begin
         dly_sat_q <= |target_sat || |move_sat;
-      end
-      if (dly_busy_q) begin
-        dly_at_target_q <= (dly_active_flat == dly_shadow_flat);
       end
     end
   end
@@ -474,7 +496,7 @@ module pgw_dly (
   end
 
   assign dly_rsp_valid = dly_rsp_valid_q;
-  assign dly_rsp_at_target = dly_at_target_q;
+  assign dly_rsp_at_target = (dly_active_flat == dly_shadow_flat);
   assign dly_rsp_sat = dly_sat_q;
   assign dly_rd_data = dly_rd_data_q;
 

@@ -249,7 +249,6 @@ module pgw_trk (
   wire [1:0] bursts = (csr_trk_bursts == 2'd0) ? 2'd1 : csr_trk_bursts;
   wire [PROBE_W-1:0] probe_bound = (csr_trk_bound == 8'd0) ? 8'd1 : csr_trk_bound;
 
-  assign trk_taps_per_ck = (|t_taps[PGW_TBL_W-1:8]) ? 8'hFF : t_taps[7:0];
   assign trk_cmd_ca = {PGW_CA_W{1'b0}};
 
   // Unit state
@@ -317,10 +316,6 @@ module pgw_trk (
   wire [OFFSET_W-1:0] calc_offset;
   wire calc_clamped;
   wire [LEN_W-1:0] len_full;
-  reg calc_go_q;
-  reg calc_rank_q;
-  reg [COUNT_W-1:0] calc_count_q;
-  reg [COUNT_W-1:0] calc_base_q;
 
   // Handshakes of this clock
   wire dly_fire = dly_valid_q && dly_req_ready;
@@ -373,6 +368,8 @@ module pgw_trk (
 
   wire [1:0] sp_rank = {sp_q, rank_q};
   wire [1:0] sp_count_rank = {sp_q, count_rank};
+  wire [COUNT_W-1:0] calc_count = count_q[count_rank*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] calc_base = baseline_q[sp_count_rank*COUNT_W+:COUNT_W];
   wire [RANK_KEEP_W-1:0] kept_rank = keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W];
 
   // Decide the acquisition of each byte at this probe
@@ -843,22 +840,18 @@ module pgw_trk (
     end
   end
 
-  // Kick the offset pipeline with each count and the baseline of its rank
+  // Register the taps per CK for the moves in the delay registers
+  reg [7:0] taps_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_go_q <= 1'b0;
-      calc_rank_q <= 1'b0;
-      calc_count_q <= {COUNT_W{1'b0}};
-      calc_base_q <= {COUNT_W{1'b0}};
+      taps_q <= 8'd0;
     end else begin
-      calc_go_q <= count_valid;
-      if (count_valid) begin
-        calc_rank_q  <= count_rank;
-        calc_count_q <= count_q[count_rank*COUNT_W+:COUNT_W];
-        calc_base_q  <= baseline_q[sp_count_rank*COUNT_W+:COUNT_W];
-      end
+      taps_q <= (|t_taps[PGW_TBL_W-1:8]) ? 8'hFF : t_taps[7:0];
     end
   end
+
+  assign trk_taps_per_ck = taps_q;
 
   // Count the period and the age of the last oscillator start
   wire timer_clear = !active || win_start;
@@ -926,10 +919,10 @@ module pgw_trk (
   pgw_trk_calc u_calc (
       .clk(clk),
       .rst_n(rst_n),
-      .calc_in_valid(calc_go_q),
-      .calc_in_rank(calc_rank_q),
-      .calc_count(calc_count_q),
-      .calc_baseline(calc_base_q),
+      .calc_in_valid(count_valid),
+      .calc_in_rank(count_rank),
+      .calc_count(calc_count),
+      .calc_baseline(calc_base),
       .calc_gain(csr_trk_gain),
       .calc_out_valid(calc_out_valid),
       .calc_out_rank(calc_out_rank),

@@ -104,6 +104,7 @@ integer trk_mr4_low;
 integer trk_mr4_high;
 integer trk_backoff;
 integer trk_verbose = 0;
+bit trk_two_sp_eyes = 1'b0;
 
 // Checks that are on, per channel
 reg [MAX_CH-1:0] trk_residual_on = '0;
@@ -274,7 +275,10 @@ task automatic trk_cold_start(input integer sp);
   do_reset(8);
   record_power_on_vref();
   cfg_sp = sp;
-  eyes_normal();
+
+  // Keep the codes trained at one set point inside the CA eyes of the other
+  if (trk_two_sp_eyes) eyes_two_sp();
+  else eyes_normal();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) trk_cmd(c, r, 0, TRK_CMD_OSC_SLOPE, OSC_PER_TAP);
     trk_init_kind[c] = INIT_TRAIN;
@@ -302,20 +306,27 @@ endtask
 task automatic trk_init_all(input integer sp, input integer kind);
   integer c;
   integer n;
+  reg [NUM_CH-1:0] moved;
   for (c = 0; c < NUM_CH; c = c + 1) trk_init_kind[c] = kind;
   request_init_all(sp);
 
-  // Move the models to the set point once every channel has accepted, before any command
+  // Move each channel's models to the set point once it has accepted, before any command
   n = 0;
-  while (mc_dfi_init_complete != '0 && n < 20000) begin
+  moved = '0;
+  while (moved != {NUM_CH{1'b1}} && n < 20000) begin
     @(negedge clk);
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (!moved[c] && mc_dfi_init_complete[c] === 1'b0) begin
+        trk_cmd(c, 0, 0, TRK_CMD_SP, real'(sp));
+        moved[c] = 1'b1;
+      end
+    end
+    trk_apply();
     n = n + 1;
   end
-  if (mc_dfi_init_complete != '0) fail("init_complete did not fall on every channel");
+  if (moved != {NUM_CH{1'b1}}) fail("init_complete did not fall on every channel");
   q_phy_sp = sp;
   cfg_sp = sp;
-  ->phy_setup_ev;
-  #(0.01);
   wait_inits();
 endtask
 
@@ -851,6 +862,7 @@ task automatic test_trk_other_sp();
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("stay_us=%d", stay)) stay = 320;
+  trk_two_sp_eyes = 1'b1;
   trk_cold_start(1);
   mc_traffic_en = '1;
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);

@@ -251,6 +251,7 @@ module tb_top #(
   localparam integer TRK_CMD_WDQ = 3;
   localparam integer TRK_CMD_OSC_SLOPE = 4;
   localparam integer TRK_CMD_REF_RATE = 5;
+  localparam integer TRK_CMD_SP = 6;
 
   trk_cmd_t trk_cmds[$];
   event trk_setup_ev;
@@ -396,6 +397,7 @@ module tb_top #(
               TRK_CMD_WDQ: phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
               TRK_CMD_OSC_SLOPE:
               phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
+              TRK_CMD_SP: phy.set_sp(integer'(trk_cmds[i].value));
               default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
             endcase
           end

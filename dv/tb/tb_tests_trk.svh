@@ -271,7 +271,6 @@ endtask
 task automatic trk_cold_start(input integer sp);
   integer c;
   integer r;
-  integer l;
   do_reset(8);
   record_power_on_vref();
   cfg_sp = sp;
@@ -283,11 +282,6 @@ task automatic trk_cold_start(input integer sp);
     for (r = 0; r < NUM_RANK; r = r + 1) trk_cmd(c, r, 0, TRK_CMD_OSC_SLOPE, OSC_PER_TAP);
     trk_init_kind[c] = INIT_TRAIN;
   end
-
-  // Centre the write DQ eyes on the default code, which stands in for write DQ training
-  for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (l = 0; l < PGW_LANES; l = l + 1) trk_cmd(c, r, l, TRK_CMD_WDQ, real'(cfg_default_code));
   trk_apply();
   write_config();
   load_table();
@@ -427,6 +421,9 @@ function automatic void trk_init_done(input integer c);
       for (l = 0; l < PGW_LANES; l = l + 1) trk_trained[c][sp][r][l] = phy_wdq(c, r, l);
     end
     trk_has_baseline[c][sp] = 1;
+
+    // Centre the write DQ eyes on the trained codes, which stands in for write DQ training
+    trk_recentre[c] = 1'b1;
     $display("trk: ch%0d set point %0d trained, baselines %0d %0d", c, sp, count[0],
              (NUM_RANK > 1) ? count[1] : 0);
   end else if (trk_has_baseline[c][sp]) begin

@@ -254,6 +254,7 @@ module tb_top #(
   localparam integer TRK_CMD_SP = 6;
 
   trk_cmd_t trk_cmds[$];
+  reg [MAX_CH-1:0] trk_recentre = '0;
   event trk_setup_ev;
   event trk_query_ev;
   real q_rdqs_edge[MAX_CH][MAX_RANK][PGW_BYTES];
@@ -401,6 +402,18 @@ module tb_top #(
               default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
             endcase
           end
+        end
+      end
+
+      // Put the write DQ eye centres on the PHY's write codes when asked
+      always @(negedge clk) begin : wdq_recentre
+        integer r;
+        integer l;
+        if (trk_recentre[gc]) begin
+          for (r = 0; r < NUM_RANK; r = r + 1)
+          for (l = 0; l < PGW_LANES; l = l + 1)
+          phy.set_wdq_centre(r, l, real'(phy_wdq_code[((gc*NUM_RANK+r)*PGW_LANES+l)*PGW_TAP_W+:PGW_TAP_W]));
+          trk_recentre[gc] = 1'b0;
         end
       end
 

@@ -376,10 +376,12 @@ The block holds ``mc_dfi_ctrlupd_ack`` high from ``E`` to ``c`` whatever
 Back-off
 ~~~~~~~~
 
-A back-off lasts ``UPD_CFG.BACKOFF`` clocks and starts in the clock after a
-withdrawal, after a release without a fit, or after the check that refused a
-ctrlupd request. While it runs, the channel does not ask for the grant. An
-accepted initialization ends it.
+A back-off lasts ``UPD_CFG.BACKOFF`` clocks. It starts in the clock in which
+a withdrawn phyupd request falls, in the clock after the release of a window
+that did not fit, or in the clock after the check that refused a ctrlupd
+request (the third clock after the channel's first granted clock). While it
+runs, the channel does not ask for the grant. An accepted initialization ends
+it.
 
 Blackout meter
 ~~~~~~~~~~~~~~

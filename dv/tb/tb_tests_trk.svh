@@ -93,6 +93,7 @@ localparam real OSC_PER_TAP = 16.0;
 localparam integer CH_TRK_RETRAIN_BIT = 9;
 localparam integer CH_TRK_SAT_BIT = 10;
 localparam integer CH_TRK_TRACKED_BIT = 8;
+localparam integer CH_TRK_BOUND_BIT = 11;
 
 // Tracking configuration of a test
 integer trk_bursts;
@@ -110,6 +111,7 @@ bit trk_two_sp_eyes = 1'b0;
 reg [MAX_CH-1:0] trk_residual_on = '0;
 reg [MAX_CH-1:0] trk_model_on = '0;
 reg [MAX_CH-1:0] trk_model_ready = '0;
+reg [MAX_CH-1:0] trk_abandoned = '0;
 integer trk_init_kind[MAX_CH];
 
 // Results kept per channel
@@ -290,7 +292,13 @@ task automatic trk_cold_start(input integer sp);
   set_table_valid();
   clear_monitor(1'b1);
   tb_pkg::trk_events.delete();
-  for (c = 0; c < NUM_CH; c = c + 1) trk_pending[c].delete();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    trk_pending[c].delete();
+    trk_windows_full[c]  = 0;
+    trk_windows_rem[c]   = 0;
+    trk_windows_nofit[c] = 0;
+  end
+  trk_abandoned = '0;
   trk_model_on = '1;
   request_init_all(sp);
   wait_inits();
@@ -501,6 +509,7 @@ function automatic void window_closed(input integer c, input integer start, inpu
     $display("window: ch%0d %0s from cycle %0d, %0d clocks, %0d reads", c, is_ctrl ? "ctrlupd" : "phyupd",
              start, length, trk_pending[c].size());
   if (!trk_model_on[c] || !trk_model_ready[c] || mc_dfi_init_start[c] === 1'b1) begin
+    if (mc_dfi_init_start[c] === 1'b1) trk_abandoned[c] = 1'b1;
     trk_pending[c].delete();
     return;
   end
@@ -610,12 +619,31 @@ task automatic trk_report();
   reg [31:0] v;
   reg [31:0] u;
   reg [31:0] b;
+
+  // Check that tracking is active, then stop it so that no window races the counter reads
   for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_TRK), v);
+    check_eq($sformatf("ch%0d CH_TRK.TRACKED", c), v[CH_TRK_TRACKED_BIT], 1);
+  end
+  reg_write(PGW_REG_TRK_CTRL, 32'(0 | (trk_bursts << 4) | (trk_bound << 8) | (trk_dist << 16)));
+  repeat (600) @(posedge clk);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (window_open(c)) fail($sformatf("ch%0d still in a window 600 clocks after tracking stopped", c));
     reg_read(ch_reg(c, PGW_REG_CH_TRK), v);
     reg_read(ch_reg(c, PGW_REG_CH_UPD), u);
     reg_read(ch_reg(c, PGW_REG_CH_BLACKOUT), b);
     $display("trk: ch%0d windows full %0d remainder %0d no-fit %0d (CH_TRK 0x%08h, CH_UPD 0x%08h, CH_BLACKOUT 0x%08h)",
              c, trk_windows_full[c], trk_windows_rem[c], trk_windows_nofit[c], v, u, b);
+    if (b[31:16] != 16'(win_count_reset[c]))
+      fail($sformatf("ch%0d CH_BLACKOUT counts %0d windows, the DFI monitor %0d since reset", c, b[31:16],
+                     win_count_reset[c]));
+    if (!trk_abandoned[c]) begin
+      check_eq($sformatf("ch%0d CH_TRK.FULL_WINS", c), v[23:16], trk_windows_full[c] > 255 ? 255 : trk_windows_full[c]);
+      check_eq($sformatf("ch%0d CH_TRK.REM_WINS", c), v[31:24], trk_windows_rem[c] > 255 ? 255 : trk_windows_rem[c]);
+      check_eq($sformatf("ch%0d CH_UPD.NO_FIT", c), u[23:16], trk_windows_nofit[c] > 255 ? 255 : trk_windows_nofit[c]);
+    end
+    check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], 0);
+    check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], 0);
     if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
       fail($sformatf("ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d since reset", c,
                      b[7:0], win_max_reset[c]));

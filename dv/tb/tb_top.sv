@@ -646,6 +646,7 @@ module tb_top #(
   integer win_len[MAX_CH];
   integer win_max[MAX_CH];
   integer win_max_reset[MAX_CH];
+  integer win_count_reset[MAX_CH];
   integer win_count[MAX_CH];
   integer win_start[MAX_CH];
   integer win_total;
@@ -660,6 +661,7 @@ module tb_top #(
       win_len[c] = 0;
       win_max[c] = 0;
       win_max_reset[c] = 0;
+      win_count_reset[c] = 0;
       win_count[c] = 0;
       win_start[c] = 0;
       win_was_open[c] = 1'b0;
@@ -699,6 +701,7 @@ module tb_top #(
         win_was_open[c] = 1'b0;
         win_len[c] = 0;
         win_max_reset[c] = 0;
+        win_count_reset[c] = 0;
       end else if (counted) begin
         if (!win_was_open[c]) begin
           win_start[c] = cyc;
@@ -713,6 +716,7 @@ module tb_top #(
         win_total = win_total + 1;
         if (win_len[c] > win_max[c]) win_max[c] = win_len[c];
         if (win_len[c] > win_max_reset[c]) win_max_reset[c] = win_len[c];
+        if (win_count_reset[c] < 16'hFFFF) win_count_reset[c] = win_count_reset[c] + 1;
         window_closed(c, win_start[c], win_len[c], win_ctrl[c]);
       end
     end

@@ -569,7 +569,7 @@ Worst-case length
 With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
 ``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
 
-* full: ``W = (n - 1)*g + max(T_RDLAT + 12, g + R*h) + 6``,
+* full: ``W = (n - 1)*g + max(T_RDLAT + 10, g + R*h) + 6``,
 * remainder: ``W = 12``,
 
 each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release

@@ -320,6 +320,9 @@ module pgw_trk (
   // Handshakes of this clock
   wire dly_fire = dly_valid_q && dly_req_ready;
   wire dly_idle = !dly_valid_q && !dly_wait_q;
+
+  // Let a window's next request follow in the clock after an answer
+  wire dly_free = !dly_valid_q && (!dly_wait_q || dly_rsp_valid);
   wire temp_out = (temp_value > csr_trk_mr4_high) || (temp_value < csr_trk_mr4_low);
 
   // Step starts addressed to this unit
@@ -601,8 +604,9 @@ module pgw_trk (
               state_q <= ST_WINDOW;
             end else begin
               request(PGW_DLY_APPLY_LIMIT, PGW_GRP_CA, NO_LANES, NO_CODES);
-              after_q <= ST_WIN_END;
-              state_q <= ST_DLY;
+              track_rank_q <= RANKS;
+              apply_sent_q <= 1'b1;
+              state_q <= ST_WINDOW;
             end
           end
         end
@@ -778,7 +782,7 @@ module pgw_trk (
 
         // Send the track request of each rank once its counts and samples are in
         ST_WINDOW: begin
-          if (dly_idle && !apply_sent_q) begin
+          if (dly_free && !apply_sent_q) begin
             if (track_rank_q < RANKS) begin
               if (offset_valid_q[track_rank_q[0]] &&
                   bursts_seen_q[track_rank_q[0]*2+:2] == bursts) begin
@@ -799,12 +803,14 @@ module pgw_trk (
               apply_sent_q <= 1'b1;
             end
           end
-          if (apply_sent_q && dly_idle) state_q <= ST_WIN_END;
+          if (apply_sent_q && dly_wait_q && dly_rsp_valid) begin
+            trk_upd_done <= 1'b1;
+            due_q <= 1'b0;
+            state_q <= ST_WIN_END;
+          end
         end
 
         ST_WIN_END: begin
-          trk_upd_done <= 1'b1;
-          due_q <= 1'b0;
           window_q <= 1'b0;
           if (full_q) begin
             keep_q[sp_q*RANK_SLOTS*RANK_KEEP_W+:RANK_SLOTS*RANK_KEEP_W] <= codes_keep;

@@ -579,8 +579,9 @@ within ``W - 4`` clocks of the acceptance of its first command, and a
 remainder program within ``W - 4`` clocks of ``dfi_upd_go``. ``pgw_dfi`` adds
 the pending class-gap wait at the acknowledge and compares the sum with
 ``BLACKOUT_LIMIT``. The bound assumes that the command engine accepts a read
-while fewer than eight responses are pending and that ``T_RDLAT + 2`` is at
-most ``8*g``.
+while fewer than eight responses are pending, that ``T_RDLAT + 2`` is at most
+``8*g``, and that the controller's reads have returned when the first command
+can issue, because the engine holds the unit's first MRR until they have.
 
 Edge acquisition
 ~~~~~~~~~~~~~~~~
@@ -602,7 +603,7 @@ it ends at the bound and sets ``CH_TRK.BOUND``.
 Oscillator baseline (step 8)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For rank ``r`` at set point ``s`` the step takes these steps.
+For rank ``r`` at set point ``s`` the step runs as follows.
 
 1. Snapshot the codes.
 2. MPC with the oscillator start operand, ``WAIT`` with index 30
@@ -623,8 +624,8 @@ Re-acquire (step 11)
 ~~~~~~~~~~~~~~~~~~~~
 
 The sequencer runs step 11 for each rank after the restore of a trained set
-point (sequencer step 2) while ``STEP_EN[8]`` is set. If ``s`` is not tracked, the step passes in the next
-clock and sends nothing. Otherwise, for rank ``r``:
+point (sequencer step 2) while ``STEP_EN[8]`` is set. If ``s`` is not tracked,
+the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 
 1. Snapshot the codes.
 2. Write the rank's kept position into the gate, coarse and sampler shadows

@@ -545,8 +545,9 @@ Bits       Name             Meaning
 Bits       Name             Meaning
 =========  ===============  ===========================================================
 [7:0]      ``MR4``          ``F_TEMP`` value of the last full window
-[8]        ``TRACKED``      tracking is active (the set point is tracked and every
-                            rank's oscillator run was started after the last
+[8]        ``TRACKED``      tracking is active (``EN`` is set, the channel is in MC
+                            or UPD, its set point is tracked and every rank's
+                            oscillator run was started after the last
                             initialization started)
 [9]        ``RETRAIN``      an MR4 value crossed a threshold, or a re-acquire ended at
                             its bound or moved more than ``DIST``

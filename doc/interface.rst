@@ -340,8 +340,11 @@ clock of the window, when no class gap of the controller holds its first
 command. Let ``E`` be the first clock of the window (the first clock in UPD).
 For every command that has appeared on the PHY side up to and including clock
 ``E``, take its clock plus the class gap of its class (see the command engine
-in the unit specification) minus ``E``. ``G`` is the largest of these values,
-or 0 when none is positive. The program fits when
+in the unit specification) minus ``E``. For every clock up to and including
+``E`` in which a read enable of the controller appeared on the PHY side, take
+that clock plus ``T_RDLAT + 2`` minus ``E``, because the block's first read
+issues only once the controller's reads have returned. ``G`` is the largest
+of these values, or 0 when none is positive. The program fits when
 
    ``max(G, 3) + W <= BLACKOUT_LIMIT``
 
@@ -371,7 +374,10 @@ clock ``c+2`` and every controller command is legal there.
 
 The block holds ``mc_dfi_ctrlupd_ack`` high from ``E`` to ``c`` whatever
 ``mc_dfi_ctrlupd_req`` does in that time. The controller keeps
-``mc_dfi_ctrlupd_req`` high until the acknowledge falls.
+``mc_dfi_ctrlupd_req`` high until the acknowledge falls. A controller that
+gives up its request in the clock in which the acknowledge rises has still
+been granted the window, and it sends no command while the acknowledge is
+high.
 
 Back-off
 ~~~~~~~~
@@ -772,6 +778,8 @@ own phyupd request is pending                  request until the acknowledge or 
 ``mc_dfi_ctrlupd_req`` and the grant in the    The ctrlupd request is checked for the fit
 same clock, no phyupd request pending          and no phyupd request is raised
 ``mc_dfi_ctrlupd_req`` with no update due      Not acknowledged
+``mc_dfi_ctrlupd_req`` falling in the clock    The window is taken and runs to its release.
+in which the acknowledge rises                 The controller sends no command meanwhile
 ``mc_dfi_phyupd_ack`` in the clock in which    The acknowledge grants the window
 the request has been high for
 ``T_PHYUPD_RESP`` clocks

@@ -491,7 +491,8 @@ module pgw_dfi (
       .blk_rd_busy(blk_rd_busy),
       .blk_quiet(blk_quiet),
       .fit_limit(fit_limit_q),
-      .gap_fits(gap_fits)
+      .gap_fits(gap_fits),
+      .phy_rd_en(phy_dfi_rddata_en)
   );
 
   pgw_dfi_mux #(

@@ -34,7 +34,8 @@ module pgw_dfi_cmd (
     blk_rd_busy,
     blk_quiet,
     fit_limit,
-    gap_fits
+    gap_fits,
+    phy_rd_en
 );
 
   parameter integer NUM_RANK = 2;
@@ -136,6 +137,7 @@ module pgw_dfi_cmd (
   // Window fit check
   input wire [FIT_W-1:0] fit_limit;
   output wire gap_fits;
+  input wire [PGW_PHASES-1:0] phy_rd_en;
 
   integer i;
   integer p;
@@ -591,9 +593,35 @@ module pgw_dfi_cmd (
   // the block's.
   assign blk_quiet = &gap_near_q & ~mc_prev_q & rsp_idle_q;
 
+  // Time the controller's read returns as one more gap for the fit check.
+  // The block's first read issues T_RDLAT + 2 clocks after the controller's
+  // last read enable, so the count loads that, less the same late offset.
+  wire [PGW_TBL_W-1:0] rdlat_entry = tbl_cur[PGW_T_RDLAT*PGW_TBL_W+:PGW_TBL_W];
+  wire rd_ret_hit = mc_prev_q & |phy_rd_en;
+  reg rd_ret_hit_q;
+  reg [PGW_TBL_W-1:0] rd_ret_late_q;
+  reg [PGW_TBL_W-1:0] rd_ret_q;
+
+  wire rd_ret_take = rd_ret_hit_q & (rd_ret_late_q >= rd_ret_q);
+  wire [PGW_TBL_W-1:0] rd_ret_dec = (|rd_ret_q) ? rd_ret_q - 1'b1 : {PGW_TBL_W{1'b0}};
+  wire [PGW_TBL_W-1:0] rd_ret_late = (|rdlat_entry) ? rdlat_entry - 1'b1 : {PGW_TBL_W{1'b0}};
+  wire rd_ret_within = (rd_ret_q <= {{(PGW_TBL_W - FIT_W) {1'b0}}, fit_limit});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ret_hit_q <= 1'b0;
+      rd_ret_late_q <= {PGW_TBL_W{1'b0}};
+      rd_ret_q <= {PGW_TBL_W{1'b0}};
+    end else begin
+      rd_ret_hit_q <= rd_ret_hit;
+      rd_ret_late_q <= rd_ret_late;
+      rd_ret_q <= rd_ret_take ? rd_ret_late_q : rd_ret_dec;
+    end
+  end
+
   // From two clocks after its command on, a class-gap count holds one less
   // than the clocks left to the end of the gap, and the caller's limit
   // allows for that offset.
-  assign gap_fits = &gap_within;
+  assign gap_fits = &gap_within & rd_ret_within;
 
 endmodule

@@ -133,6 +133,7 @@ module pgw_dfi_chk (
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
+  localparam integer RD_RET_LAG = 2;
 
   wire own_reset = (dfi_own_state == PGW_OWN_RESET);
   wire own_init = (dfi_own_state == PGW_OWN_INIT);
@@ -248,6 +249,8 @@ module pgw_dfi_chk (
   int all_rem_q[PGW_TIMING_ENTRIES];
   int all_rem[PGW_TIMING_ENTRIES];
   int all_worst;
+  int rd_ret_rem_q;
+  int rd_ret_rem;
 
   always_comb begin
     for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
@@ -263,7 +266,12 @@ module pgw_dfi_chk (
         end
       end
     end
-    all_worst = 0;
+    rd_ret_rem = (rd_ret_rem_q > 0) ? rd_ret_rem_q - 1 : 0;
+    if (own_prev == PGW_OWN_MC && phy_dfi_rddata_en != '0) begin
+      if (timing(PGW_T_RDLAT) + RD_RET_LAG > rd_ret_rem)
+        rd_ret_rem = timing(PGW_T_RDLAT) + RD_RET_LAG;
+    end
+    all_worst = rd_ret_rem;
     for (int t = 0; t < PGW_TIMING_ENTRIES; t++) begin
       if (all_rem[t] > all_worst) all_worst = all_rem[t];
     end
@@ -272,8 +280,10 @@ module pgw_dfi_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) all_rem_q[t] <= 0;
+      rd_ret_rem_q <= 0;
     end else begin
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) all_rem_q[t] <= all_rem[t];
+      rd_ret_rem_q <= rd_ret_rem;
     end
   end
 

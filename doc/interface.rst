@@ -286,10 +286,10 @@ Getting the grant
 
 A channel asks the stagger arbiter for the grant while it is in MC, has an
 update due, runs no back-off and sees ``mc_dfi_init_start`` and
-``mc_dfi_phyupd_ack`` low. It keeps
-asking while its phyupd request is up, while it checks a ctrlupd request and
-while it is in UPD. It does not ask in the clock after a release, so a waiting
-channel gets the grant before the same channel takes a second window.
+``mc_dfi_phyupd_ack`` low. It keeps asking while its phyupd request is up,
+while it checks a ctrlupd request and while it is in UPD. It does not ask in
+the clock after a release, so a waiting channel gets the grant before the same
+channel takes a second window.
 
 The arbiter grants one channel at a time. It picks the first asking channel at
 or after a rotating pointer, which is channel 0 after reset, and moves the

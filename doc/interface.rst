@@ -435,15 +435,16 @@ and a refused write changes nothing:
 * the address is not in the map below,
 * a write to a read-only register or to the results window,
 * a write with ``pstrb`` other than ``4'b1111``,
-* a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, the watchdog registers or
-  the table window while any channel is busy (``CH_STATE.BUSY``),
+* a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, ``TRK_CTRL`` to
+  ``TRK_GAIN``, ``TRK_MR4``, the watchdog registers or the table window while
+  any channel is busy (``CH_STATE.BUSY``),
 * a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
   larger than the trial count,
 * an access to the per-channel block or the results window of a channel that
   the build does not have.
 
-``ABORT``, ``IRQ_STATUS`` and ``IRQ_MASK`` can be written at any time, and every
-register can be read at any time.
+``ABORT``, ``IRQ_STATUS``, ``IRQ_MASK`` and ``UPD_CFG`` can be written at any
+time, and every register can be read at any time.
 
 Register map
 ~~~~~~~~~~~~

@@ -130,6 +130,8 @@ module tb_mc #(
   integer pa_wait;
   integer late_wait;
   reg ctrlupd_taken;
+  reg ctrlupd_ack_seen;
+  integer ctrlupd_late;
 
   assign mc_dfi_init_start = start_q | force_start;
   assign error_count = errors;
@@ -164,6 +166,7 @@ module tb_mc #(
     ctrlupds = 0;
     phyupd_acks = 0;
     ctrlupd_acks = 0;
+    ctrlupd_late = 0;
     late_acks = 0;
     pre_acks = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
@@ -230,6 +233,7 @@ module tb_mc #(
       pa_wait <= 0;
       late_wait <= -1;
       ctrlupd_taken <= 1'b0;
+      ctrlupd_ack_seen <= 1'b0;
     end else begin
       // Devices out of reset with CKE high on every rank
       mc_dfi_reset_n <= 1'b1;
@@ -302,10 +306,19 @@ module tb_mc #(
       traffic_idle <= (tr_state == TR_IDLE) && (tr_wait <= 1) && (rden_sched == 8'h0) &&
           (wren_sched == 8'h0) && (mc_dfi_rddata_en == 4'h0) && (mc_dfi_wrdata_en == 4'h0);
 
+      // Count every acknowledge once, also one that comes as the offer ends
+      if (mc_dfi_ctrlupd_ack && !ctrlupd_ack_seen) begin
+        ctrlupd_acks <= ctrlupd_acks + 1;
+        if (!mc_dfi_ctrlupd_req) begin
+          ctrlupd_late <= ctrlupd_late + 1;
+          $display("tb_mc ch%0d: ctrlupd acknowledged in the clock its request fell at %0t", CH, $time);
+        end
+      end
+      ctrlupd_ack_seen <= mc_dfi_ctrlupd_ack;
+
       // Offer update windows, hold an offer until it is taken or its time is up
       if (mc_dfi_ctrlupd_req) begin
         if (mc_dfi_ctrlupd_ack) begin
-          if (!ctrlupd_taken) ctrlupd_acks <= ctrlupd_acks + 1;
           ctrlupd_taken <= 1'b1;
         end else if (ctrlupd_taken) begin
           mc_dfi_ctrlupd_req <= 1'b0;

@@ -1202,7 +1202,6 @@ task automatic test_regs();
   eyes_normal();
   write_config();
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), PGW_RST_WDOG);
-  reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
   reg_write(PGW_REG_STEP_LIMIT, PGW_RST_STEP_LIMIT);
   reg_write(PGW_REG_BLACKOUT_LIMIT, PGW_RST_BLACKOUT_LIMIT);
   load_table();

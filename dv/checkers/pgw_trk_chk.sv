@@ -202,6 +202,15 @@ module pgw_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) trk_upd_done |-> $past(window_q && trk_eng))
   else $error("pgw_trk: window done outside a window");
 
+  // Keep the window flag only while the unit holds the engines
+  a_window_eng :
+  assert property (@(posedge clk) disable iff (!rst_n) window_q |-> trk_eng)
+  else $error("pgw_trk: window flag set while the engines are released");
+
+  a_step_eng :
+  assert property (@(posedge clk) disable iff (!rst_n) step_q |-> trk_eng)
+  else $error("pgw_trk: step flag set while the engines are released");
+
   a_step_done :
   assert property (@(posedge clk) disable iff (!rst_n) trk_done |-> !window_q)
   else $error("pgw_trk: step done inside a window");

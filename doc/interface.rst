@@ -303,10 +303,12 @@ paths.
 
 * If ``mc_dfi_ctrlupd_req`` is high, the block checks the fit (below). When the
   program fits and ``mc_dfi_ctrlupd_req`` has stayed high, the block raises
-  ``mc_dfi_ctrlupd_ack`` three clocks after that first clock and the channel
-  enters UPD in the same clock. Otherwise the block leaves the request
-  unacknowledged, which the DFI allows, counts the refusal in
-  ``CH_UPD.NO_FIT`` and starts the back-off.
+  ``mc_dfi_ctrlupd_ack`` three clocks after that first clock. If the request
+  is still high in the clock in which the acknowledge rises, the channel
+  enters UPD in the next clock. If it has fallen, the acknowledge falls again
+  in the next clock and no window is taken. When the program does not fit,
+  the block leaves the request unacknowledged, which the DFI allows, counts
+  the refusal in ``CH_UPD.NO_FIT`` and starts the back-off.
 * Otherwise the block raises ``mc_dfi_phyupd_req`` with ``mc_dfi_phyupd_type``
   2'b00 (the DRAM-access type) in the next clock.
 
@@ -355,10 +357,10 @@ clocks. It then counts the window in ``CH_UPD.NO_FIT`` and starts the
 back-off.
 
 A ctrlupd request is checked before it is acknowledged, and ``pgw_trk`` gets
-the engines in clock ``E``, the clock in which the acknowledge rises. The
+the engines in clock ``E``, the clock after the acknowledge rises. The
 controller must send no command from the clock in which it raises
-``mc_dfi_ctrlupd_req`` until the window ends, so ``G`` covers its last
-command.
+``mc_dfi_ctrlupd_req`` until the window ends or it lowers the request, so
+``G`` covers its last command.
 
 The release
 ~~~~~~~~~~~
@@ -372,12 +374,9 @@ the first clock after the program's end. The channel is in UPD from ``E`` to
 the channel is in MC, so the controller's first command reaches the PHY in
 clock ``c+2`` and every controller command is legal there.
 
-The block holds ``mc_dfi_ctrlupd_ack`` high from ``E`` to ``c`` whatever
-``mc_dfi_ctrlupd_req`` does in that time. The controller keeps
-``mc_dfi_ctrlupd_req`` high until the acknowledge falls. A controller that
-gives up its request in the clock in which the acknowledge rises has still
-been granted the window, and it sends no command while the acknowledge is
-high.
+The block holds ``mc_dfi_ctrlupd_ack`` high from the clock before ``E`` to
+``c`` whatever ``mc_dfi_ctrlupd_req`` does after ``E``. The controller keeps
+``mc_dfi_ctrlupd_req`` high until the acknowledge falls.
 
 Back-off
 ~~~~~~~~
@@ -395,7 +394,7 @@ Blackout meter
 The meter counts the clocks in which the channel is in UPD, from ``E`` to
 ``c``. For a phyupd window these are the clocks from the one after the
 acknowledge to the last one with ``mc_dfi_phyupd_req`` high, and for a ctrlupd
-window the clocks with ``mc_dfi_ctrlupd_ack`` high. The meter keeps the
+window the clocks with ``mc_dfi_ctrlupd_ack`` high except the first. The meter keeps the
 longest window of each channel in ``CH_BLACKOUT`` (255 for any longer window)
 and the number of windows, and sets the over flag when a window lasts more
 than ``BLACKOUT_LIMIT`` clocks. A window released after a failed fit is
@@ -779,8 +778,9 @@ own phyupd request is pending                  request until the acknowledge or 
 ``mc_dfi_ctrlupd_req`` and the grant in the    The ctrlupd request is checked for the fit
 same clock, no phyupd request pending          and no phyupd request is raised
 ``mc_dfi_ctrlupd_req`` with no update due      Not acknowledged
-``mc_dfi_ctrlupd_req`` falling in the clock    The window is taken and runs to its release.
-in which the acknowledge rises                 The controller sends no command meanwhile
+``mc_dfi_ctrlupd_req`` falling in the clock    No window is taken. The acknowledge falls in
+in which the acknowledge rises                 the next clock, and a controller command of
+                                               that clock passes to the PHY
 ``mc_dfi_phyupd_ack`` in the clock in which    The acknowledge grants the window
 the request has been high for
 ``T_PHYUPD_RESP`` clocks

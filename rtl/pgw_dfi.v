@@ -253,7 +253,7 @@ module pgw_dfi (
   reg [STAT_W-1:0] stat_ctrlupd_q;
 
   // Ask for the stagger grant
-  wire ctl_busy = ctl_chk1_q | ctl_chk2_q;
+  wire ctl_busy = ctl_chk1_q | ctl_chk2_q | ctl_ack_q;
   wire upd_ask = own_mc & upd_req & ~backoff_on_q & ~mc_dfi_init_start & ~mc_dfi_phyupd_ack &
       ~rel_q & ~phyupd_req_q & ~ctl_busy;
   wire upd_take = upd_ask & upd_grant;
@@ -265,6 +265,11 @@ module pgw_dfi (
   wire ctl_judge = ctl_chk2_q & mc_dfi_ctrlupd_req & ~init_accept;
   wire ctl_take = ctl_judge & window_fits;
   wire ctl_refuse = ctl_judge & ~window_fits;
+
+  // Open the ctrlupd window only if the request is still up in the clock of
+  // the acknowledge, and otherwise drop the acknowledge again
+  wire ctl_enter = own_mc & ctl_ack_q & mc_dfi_ctrlupd_req & ~init_accept;
+  wire ctl_drop = own_mc & ctl_ack_q & ~mc_dfi_ctrlupd_req;
 
   // Grant, withdraw and flag the phyupd request
   wire phyupd_grant = own_mc & phyupd_req_q & mc_dfi_phyupd_ack & ~init_accept;
@@ -296,7 +301,7 @@ module pgw_dfi (
       end
       PGW_OWN_MC: begin
         if (init_accept) own_next = PGW_OWN_INIT;
-        else if (phyupd_grant || ctl_take) own_next = PGW_OWN_UPD;
+        else if (phyupd_grant || ctl_enter) own_next = PGW_OWN_UPD;
       end
       PGW_OWN_UPD: begin
         if (init_accept) own_next = PGW_OWN_INIT;
@@ -362,6 +367,7 @@ module pgw_dfi (
   wire [FIT_W:0] fit_room = {2'b00, csr_blackout_limit} - {2'b00, upd_len};
   wire fit_room_ok = ~fit_room[FIT_W] & (fit_room[FIT_W-1:0] >= FIT_FLOOR);
   wire [FIT_W-1:0] fit_phy_limit = fit_room[FIT_W-1:0] - FIT_FLOOR;
+  wire [FIT_W-1:0] fit_ctl_limit = fit_room[FIT_W-1:0] + 1'b1;
   wire [STAT_W-1:0] stat_max = {STAT_W{1'b1}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -391,18 +397,18 @@ module pgw_dfi (
       phy_chk1_q <= phyupd_grant;
       phy_chk2_q <= phy_chk1_q & ~init_accept;
       phy_chk3_q <= phy_chk2_q & ~init_accept;
-      upd_go_q <= ctl_take | phy_fit;
+      upd_go_q <= ctl_enter | phy_fit;
       rel_q <= upd_close;
 
       // Pick the limit of the check one clock ahead
       fit_room_q <= fit_room_ok;
-      fit_limit_q <= ctl_chk1_q ? fit_room[FIT_W-1:0] : fit_phy_limit;
+      fit_limit_q <= ctl_chk1_q ? fit_ctl_limit : fit_phy_limit;
 
-      if (init_accept || upd_close) ctl_ack_q <= 1'b0;
+      if (init_accept || upd_close || ctl_drop) ctl_ack_q <= 1'b0;
       else if (ctl_take) ctl_ack_q <= 1'b1;
 
       if (init_accept || upd_end || upd_close) upd_run_q <= 1'b0;
-      else if (ctl_take || phy_fit) upd_run_q <= 1'b1;
+      else if (ctl_enter || phy_fit) upd_run_q <= 1'b1;
 
       if (init_accept || upd_close) no_fit_q <= 1'b0;
       else if (phy_no_fit) no_fit_q <= 1'b1;
@@ -426,7 +432,7 @@ module pgw_dfi (
       if (phyupd_stray && stat_late_q != stat_max) stat_late_q <= stat_late_q + 1'b1;
       if ((phy_no_fit || ctl_refuse) && stat_no_fit_q != stat_max)
         stat_no_fit_q <= stat_no_fit_q + 1'b1;
-      if (ctl_take && stat_ctrlupd_q != stat_max) stat_ctrlupd_q <= stat_ctrlupd_q + 1'b1;
+      if (ctl_enter && stat_ctrlupd_q != stat_max) stat_ctrlupd_q <= stat_ctrlupd_q + 1'b1;
     end
   end
 

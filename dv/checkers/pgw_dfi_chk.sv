@@ -544,7 +544,9 @@ module pgw_dfi_chk (
       own_upd
   ) |-> $past(
       own_mc && mc_dfi_phyupd_req && mc_dfi_phyupd_ack
-  ) || mc_dfi_ctrlupd_ack)
+  ) || $past(
+      own_mc && mc_dfi_ctrlupd_req && mc_dfi_ctrlupd_ack
+  ))
   else $error("pgw_dfi_chk: UPD entered without a granted request");
 
   a_enter_init :
@@ -596,11 +598,14 @@ module pgw_dfi_chk (
   else $error("pgw_dfi_chk: update type is not the DRAM-access type");
 
   a_ctrlupd_ack_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) mc_dfi_ctrlupd_ack |-> own_upd)
-  else $error("pgw_dfi_chk: ctrlupd acknowledge outside UPD");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mc_dfi_ctrlupd_ack |-> own_upd || (own_mc && !$past(
+      mc_dfi_ctrlupd_ack
+  )))
+  else $error("pgw_dfi_chk: ctrlupd acknowledge outside UPD after its first clock");
 
   // Acknowledge a ctrlupd only when an update is due, the grant is held, no
-  // phyupd request is up, the request stayed high and the program fits
+  // phyupd request is up and the request stayed high
   a_ctrlupd_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       mc_dfi_ctrlupd_ack
@@ -610,8 +615,27 @@ module pgw_dfi_chk (
       mc_dfi_ctrlupd_req, 2
   ) && $past(
       mc_dfi_ctrlupd_req, 1
-  ) && fit_now && dfi_upd_go)
+  ))
   else $error("pgw_dfi_chk: ctrlupd acknowledged when not allowed");
+
+  // Open the window in the next clock only if the request is still up
+  a_ctrlupd_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mc_dfi_ctrlupd_ack
+  ) && mc_dfi_ctrlupd_req && !mc_dfi_init_start |=> own_upd || own_init)
+  else $error("pgw_dfi_chk: acknowledged ctrlupd window not opened");
+
+  a_ctrlupd_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mc_dfi_ctrlupd_ack
+  ) && !mc_dfi_ctrlupd_req |=> !mc_dfi_ctrlupd_ack && !own_upd)
+  else $error("pgw_dfi_chk: acknowledge kept after the request fell");
+
+  // Take a ctrlupd window only when the program fits
+  a_ctrlupd_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_first && mc_dfi_ctrlupd_ack |-> fit_now && dfi_upd_go)
+  else $error("pgw_dfi_chk: ctrlupd window taken although it does not fit");
 
   // Hold the grant from the request through the window
   a_grant_held :

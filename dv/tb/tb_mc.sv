@@ -306,12 +306,14 @@ module tb_mc #(
       traffic_idle <= (tr_state == TR_IDLE) && (tr_wait <= 1) && (rden_sched == 8'h0) &&
           (wren_sched == 8'h0) && (mc_dfi_rddata_en == 4'h0) && (mc_dfi_wrdata_en == 4'h0);
 
-      // Count every acknowledge once, also one that comes as the offer ends
+      // Count each acknowledge once, a window only when the offer was still up
       if (mc_dfi_ctrlupd_ack && !ctrlupd_ack_seen) begin
-        ctrlupd_acks <= ctrlupd_acks + 1;
-        if (!mc_dfi_ctrlupd_req) begin
+        if (mc_dfi_ctrlupd_req) begin
+          ctrlupd_acks <= ctrlupd_acks + 1;
+        end else begin
           ctrlupd_late <= ctrlupd_late + 1;
-          $display("tb_mc ch%0d: ctrlupd acknowledged in the clock its request fell at %0t", CH, $time);
+          $display("tb_mc ch%0d: ctrlupd acknowledged in the clock its request fell, no window, at %0t",
+                   CH, $time);
         end
       end
       ctrlupd_ack_seen <= mc_dfi_ctrlupd_ack;

@@ -666,11 +666,15 @@ module tb_top #(
       win_start[c] = 0;
       win_was_open[c] = 1'b0;
       win_acked[c] = 1'b0;
+      ctrl_prev_ack[c] = 1'b0;
+      ctrl_taken[c] = 1'b0;
     end
   end
 
   reg win_acked[MAX_CH];
   reg win_ctrl[MAX_CH];
+  reg ctrl_prev_ack[MAX_CH];
+  reg ctrl_taken[MAX_CH];
 
   // The controller does not own the channel from a phyupd acknowledge or a ctrlupd acknowledge on
   function automatic bit window_open(input integer c);
@@ -679,7 +683,7 @@ module tb_top #(
   endfunction
 
   // Count a window's clocks at the DFI as the specification defines them: the clocks after the
-  // phyupd acknowledge clock while the request is high, or the clocks with the ctrlupd acknowledge
+  // acknowledge clock while the phyupd request or the ctrlupd acknowledge is high
   always @(negedge clk) begin : window_monitor
     integer c;
     integer open_now;
@@ -688,7 +692,9 @@ module tb_top #(
     for (c = 0; c < NUM_CH; c = c + 1) begin
       counted = 1'b0;
       if (rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
-        counted = 1'b1;
+        // A ctrlupd window starts after the acknowledge clock, and only when the request was still up
+        if (!ctrl_prev_ack[c]) ctrl_taken[c] = (mc_dfi_ctrlupd_req[c] === 1'b1);
+        counted = ctrl_prev_ack[c] && ctrl_taken[c];
         win_ctrl[c] = 1'b1;
       end else if (rst_n && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
         counted = win_acked[c];
@@ -697,6 +703,7 @@ module tb_top #(
       end else begin
         win_acked[c] = 1'b0;
       end
+      ctrl_prev_ack[c] = rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1;
       if (!rst_n) begin
         win_was_open[c] = 1'b0;
         win_len[c] = 0;

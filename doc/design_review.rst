@@ -112,7 +112,10 @@ First review
        codes, and APB reads with at least one wait state.
      - Low
      - Each is in the specification.
-     - APB wait states in ``regs``. The others are not built yet.
+     - APB wait states in ``regs``. Tracking state per set point in
+       ``trk_other_sp``, which tracks set point 0 with its own baseline and
+       returns to the state of set point 1. The saturation of tracked codes
+       at 0 and 127 has no test yet, and the eye job is not built.
 
 Second review
 -------------

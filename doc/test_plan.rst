@@ -66,9 +66,12 @@ and oscillator counts together. After every update window the tracking
 reference model takes the window's reads (the oscillator counts, the MR4
 value and the sampler levels of each calibration burst) and every write DQ,
 gate, coarse and sampler code at the PHY must equal its result. The window
-monitor measures every window at the DFI, fails any two channels in a window
-at once, and every run prints ``blackout: chN max M clocks`` and fails above
-64. While a test checks the residual, every write DQ and DBI code must stay
+monitor measures every window at the DFI as the block's meter counts it, from
+the clock after the acknowledge to the last clock of the phyupd request or
+the ctrlupd acknowledge. It fails any two channels in a window at once, and
+every run prints ``blackout: chN max M clocks`` and fails above 64. At the
+end of a run the test stops tracking and compares ``CH_BLACKOUT``,
+``CH_TRK`` and ``CH_UPD`` with the monitor's counts. While a test checks the residual, every write DQ and DBI code must stay
 within 2 taps of its eye centre and every sampler position within 2 taps of
 the read DQS edge, checked every 16 clocks in MC.
 
@@ -103,7 +106,12 @@ Test                    What it shows
 ======================  ============================================================
 
 A borrow from the coarse field needs more drift than a short test gives, so
-only the reference model's self-test covers it.
+only the reference model's self-test covers it. The training tests above run
+with ``STEP_EN`` at 0x003 and tracking off, so that their expectations stay
+those of command bus training alone.
+
+The planted faults of ``pgw_trk`` (M0032 to M0039) and the stagger-request
+fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 
 Cover points
 ------------

@@ -396,7 +396,7 @@ module tb_lpddr4 #(
   endfunction
 
   function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t,
-                                     bit is_cal = 1'b0);
+                                    bit is_cal = 1'b0);
     tb_read_t entry;
     entry.rank = RANK;
     entry.cycle = st.cycle;
@@ -436,7 +436,8 @@ module tb_lpddr4 #(
     st.osc_reads++;
     if (st.osc_running) begin
       if (st.osc_end_t < 0) begin
-        st.violation("OSC", $sformatf("MR%0d read while an open-ended oscillator run is going", ma));
+        st.violation("OSC", $sformatf("MR%0d read while an open-ended oscillator run is going", ma
+                     ));
       end else begin
         st.violation("OSC", $sformatf(
                      "MR%0d read %0d CK after the oscillator start, %0d CK before the run ends",
@@ -546,9 +547,9 @@ module tb_lpddr4 #(
           osc_stop(t);
         end
         if (op == tbl_mpc(MPC_RD_DQCAL) || op == tbl_mpc(MPC_RD_FIFO)) begin
-          push_read(1'b0, st.mr_read(tbl_field_ma(F_RDQ_PAT0)) | (st.mr_read(tbl_field_ma(F_RDQ_PAT1)) << 8),
-                    st.mr_read(tbl_field_ma(F_RDQ_INV0)) | (st.mr_read(tbl_field_ma(F_RDQ_INV1)) << 8), 0, 0,
-                    t, 1'b1);
+          push_read(1'b0, st.mr_read(tbl_field_ma(F_RDQ_PAT0)) | (st.mr_read(
+                    tbl_field_ma(F_RDQ_PAT1)) << 8), st.mr_read(tbl_field_ma(F_RDQ_INV0)
+                    ) | (st.mr_read(tbl_field_ma(F_RDQ_INV1)) << 8), 0, 0, t, 1'b1);
         end
         if (zq_latch) begin
           t_zq_latch = t;

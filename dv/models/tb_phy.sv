@@ -132,8 +132,9 @@ module tb_phy #(
   function automatic int sampler_position(int rank, int y);
     int sp;
     sp = dev_get(CH, 0).sp;
-    return int'(gate_coarse[(rank*2+y)*4+:4]) * tbl_timing(sp, T_TAPS_PER_CK) +
-        int'(trk_code[(rank*2+y)*7+:7]);
+    return int'(gate_coarse[(rank*2+y)*4+:4]) * tbl_timing(
+        sp, T_TAPS_PER_CK
+    ) + int'(trk_code[(rank*2+y)*7+:7]);
   endfunction
 
   // Level of the tracking sampler, high at or past the read DQS edge
@@ -234,7 +235,7 @@ module tb_phy #(
     end
 
     // Fill the phases that are due
-    data  = '0;
+    data = '0;
     valid = '0;
     trk_levels = '0;
     trk_taken = 1'b0;

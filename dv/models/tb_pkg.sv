@@ -532,14 +532,14 @@ package tb_pkg;
 
     // Change the drift rate, the drift continuing from where it is now
     function void set_trk_rate(int y, real taps_per_us);
-      trk_d0[y] = drift_now(y);
+      trk_d0[y]   = drift_now(y);
       trk_tref[y] = $realtime;
       trk_rate[y] = taps_per_us;
     endfunction
 
     // Jump the drift by a number of taps now
     function void step_trk(int y, real taps);
-      trk_d0[y] = drift_now(y) + taps;
+      trk_d0[y]   = drift_now(y) + taps;
       trk_tref[y] = $realtime;
     endfunction
 
@@ -578,7 +578,7 @@ package tb_pkg;
     endfunction
 
     function void osc_latch(real t_ns);
-      osc_count = osc_value(t_ns);
+      osc_count   = osc_value(t_ns);
       osc_running = 1'b0;
       for (int f = 0; f < 2; f++) begin
         set_field(f, F_OSC_LSB, osc_count & 'hFF);
@@ -813,7 +813,7 @@ package tb_pkg;
         set_field(f, F_REF_RATE, ref_rate);
       end
       vref_pending = 1'b0;
-      osc_running = 1'b0;
+      osc_running  = 1'b0;
     endfunction
 
     // Move a latched VREF(CA) into the FSP_WR copy once its time has come

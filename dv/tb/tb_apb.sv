@@ -130,7 +130,8 @@ module tb_apb #(
       endcase
     end
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return KIND_RW;
-    if (addr >= PGW_REG_UPD_CFG && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4) return KIND_RW;
+    if (addr >= PGW_REG_UPD_CFG && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4)
+      return KIND_RW;
     if (addr >= PGW_REG_CH_BASE && addr < PGW_REG_CH_BASE + 4 * PGW_REG_CH_STRIDE) begin
       ch  = (addr - PGW_REG_CH_BASE) / PGW_REG_CH_STRIDE;
       ofs = (addr - PGW_REG_CH_BASE) % PGW_REG_CH_STRIDE;
@@ -216,7 +217,8 @@ module tb_apb #(
     addr = addr_in & 16'hFFFC;
     if (addr == PGW_REG_CTRL) return 1'b1;
     if (addr >= PGW_REG_STEP_EN && addr <= PGW_REG_STEP_LIMIT) return 1'b1;
-    if (addr >= PGW_REG_TRK_CTRL && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4) return 1'b1;
+    if (addr >= PGW_REG_TRK_CTRL && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4)
+      return 1'b1;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return 1'b1;
     if (addr >= PGW_REG_TABLE_BASE && addr < PGW_REG_TABLE_BASE + 4 * PGW_TBL_ENTRIES) return 1'b1;
     return 1'b0;

@@ -312,8 +312,9 @@ module tb_mc #(
           ctrlupd_acks <= ctrlupd_acks + 1;
         end else begin
           ctrlupd_late <= ctrlupd_late + 1;
-          $display("tb_mc ch%0d: ctrlupd acknowledged in the clock its request fell, no window, at %0t",
-                   CH, $time);
+          $display(
+              "tb_mc ch%0d: ctrlupd acknowledged in the clock its request fell, no window, at %0t",
+              CH, $time);
         end
       end
       ctrlupd_ack_seen <= mc_dfi_ctrlupd_ack;
@@ -332,9 +333,13 @@ module tb_mc #(
       end else if (ctrlupd_en && owned && !init_active && !mc_dfi_init_start && !mc_dfi_ctrlupd_ack &&
                    tr_state == TR_IDLE && rden_sched == 8'h0 && wren_sched == 8'h0 &&
                    mc_dfi_rddata_en == 4'h0 && mc_dfi_wrdata_en == 4'h0 && pa_state == PA_IDLE &&
-                   !mc_dfi_phyupd_req && $urandom_range(0, 199) == 0) begin
+                   !mc_dfi_phyupd_req && $urandom_range(
+              0, 199
+          ) == 0) begin
         mc_dfi_ctrlupd_req <= 1'b1;
-        ctrlupd_left <= (ctrlupd_hold != 16'd0) ? integer'(ctrlupd_hold) : 4 + $urandom_range(0, 16);
+        ctrlupd_left <= (ctrlupd_hold != 16'd0) ? integer'(ctrlupd_hold) : 4 + $urandom_range(
+            0, 16
+        );
         ctrlupd_taken <= 1'b0;
         ctrlupds <= ctrlupds + 1;
       end
@@ -342,7 +347,7 @@ module tb_mc #(
       // Grant PHY update requests after the programmed delay, with a command right before
       if (mc_dfi_phyupd_req && !mc_dfi_phyupd_ack) begin
         phyupd_wait <= phyupd_wait + 1;
-        late_wait <= phyupd_wait + 1;
+        late_wait   <= phyupd_wait + 1;
         if (pa_wait > 0) pa_wait <= pa_wait - 1;
         case (pa_state)
           PA_IDLE: begin
@@ -350,7 +355,7 @@ module tb_mc #(
                 tr_state == TR_IDLE && tr_wait == 0 && rden_sched == 8'h0 && wren_sched == 8'h0) begin
               if (pre_ack_cmd == PRE_REFAB[1:0]) begin
                 drive_cmd(0, 6'b101000, 6'h0, 1'b0);
-                mc_cmds <= mc_cmds + 1;
+                mc_cmds  <= mc_cmds + 1;
                 pre_acks <= pre_acks + 1;
                 pa_state <= PA_ACK;
               end else if (pre_ack_cmd != PRE_NONE[1:0]) begin
@@ -358,7 +363,11 @@ module tb_mc #(
                 drive_cmd(0, 6'b000001, 6'b000011, 1'b1);
                 mc_dfi_address[8:6] <= 3'd5;
                 mc_cmds <= mc_cmds + 1;
-                pa_wait <= tval(mc_dfi_frequency, PGW_T_ACT_GAP) - tval(mc_dfi_frequency, PGW_T_WR_GAP) + 4;
+                pa_wait <= tval(
+                    mc_dfi_frequency, PGW_T_ACT_GAP
+                ) - tval(
+                    mc_dfi_frequency, PGW_T_WR_GAP
+                ) + 4;
                 pa_state <= PA_ACT;
               end else begin
                 mc_dfi_phyupd_ack <= 1'b1;
@@ -399,7 +408,9 @@ module tb_mc #(
         // Acknowledge a withdrawn request once, late, when asked to
         if (late_wait >= 0) begin
           if (late_ack_en && phyupd_delay != ACK_NEVER[15:0] && late_wait >= integer'(phyupd_delay) &&
-              !mc_dfi_phyupd_ack && allowed_late(late_wait)) begin
+              !mc_dfi_phyupd_ack && allowed_late(
+                  late_wait
+              )) begin
             mc_dfi_phyupd_ack <= 1'b1;
             late_acks <= late_acks + 1;
             late_wait <= -1;

@@ -152,19 +152,19 @@ end
 // Codes at the PHY
 
 function automatic integer phy_wdq(input integer c, input integer r, input integer l);
-  return integer'(phy_wdq_code[((c * NUM_RANK + r) * PGW_LANES + l) * PGW_TAP_W+:PGW_TAP_W]);
+  return integer'(phy_wdq_code[((c*NUM_RANK+r)*PGW_LANES+l)*PGW_TAP_W+:PGW_TAP_W]);
 endfunction
 
 function automatic integer phy_gate(input integer c, input integer r, input integer y);
-  return integer'(phy_gate_code[((c * NUM_RANK + r) * PGW_BYTES + y) * PGW_TAP_W+:PGW_TAP_W]);
+  return integer'(phy_gate_code[((c*NUM_RANK+r)*PGW_BYTES+y)*PGW_TAP_W+:PGW_TAP_W]);
 endfunction
 
 function automatic integer phy_coarse(input integer c, input integer r, input integer y);
-  return integer'(phy_gate_coarse[((c * NUM_RANK + r) * PGW_BYTES + y) * PGW_COARSE_W+:PGW_COARSE_W]);
+  return integer'(phy_gate_coarse[((c*NUM_RANK+r)*PGW_BYTES+y)*PGW_COARSE_W+:PGW_COARSE_W]);
 endfunction
 
 function automatic integer phy_sampler(input integer c, input integer r, input integer y);
-  return integer'(phy_trk_code[((c * NUM_RANK + r) * PGW_BYTES + y) * PGW_TAP_W+:PGW_TAP_W]);
+  return integer'(phy_trk_code[((c*NUM_RANK+r)*PGW_BYTES+y)*PGW_TAP_W+:PGW_TAP_W]);
 endfunction
 
 function automatic integer taps_per_ck(input integer sp);
@@ -223,7 +223,7 @@ task automatic drift_channel(input integer c, input real rate);
   integer r;
   integer y;
   for (r = 0; r < NUM_RANK; r = r + 1)
-  for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_RATE, rate);
+    for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_RATE, rate);
   trk_apply();
 endtask
 
@@ -232,7 +232,7 @@ task automatic step_channel(input integer c, input real taps);
   integer r;
   integer y;
   for (r = 0; r < NUM_RANK; r = r + 1)
-  for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_STEP, taps);
+    for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_STEP, taps);
   trk_apply();
 endtask
 
@@ -264,9 +264,10 @@ task automatic trk_write_config();
   reg_write(PGW_REG_STEP_LIMIT, 32'(trk_step_limit));
   reg_write(PGW_REG_TRK_MR4, 32'(trk_mr4_low | (trk_mr4_high << 8)));
   reg_write(PGW_REG_UPD_CFG, 32'(trk_backoff));
-  $display("tracking config: bursts %0d, bound %0d, distance %0d, gain 0x%04h, step limit %0d, MR4 %0d to %0d, back-off %0d",
-           trk_bursts, trk_bound, trk_dist, trk_gain & 'hFFFF, trk_step_limit, trk_mr4_low,
-           trk_mr4_high, trk_backoff);
+  $display(
+      "tracking config: bursts %0d, bound %0d, distance %0d, gain 0x%04h, step limit %0d, MR4 %0d to %0d, back-off %0d",
+      trk_bursts, trk_bound, trk_dist, trk_gain & 'hFFFF, trk_step_limit, trk_mr4_low,
+      trk_mr4_high, trk_backoff);
 endtask
 
 // Start every channel cold with tracking configured
@@ -299,7 +300,7 @@ task automatic trk_cold_start(input integer sp);
     trk_windows_nofit[c] = 0;
   end
   trk_abandoned = '0;
-  trk_model_on = '1;
+  trk_model_on  = '1;
   request_init_all(sp);
   wait_inits();
 endtask
@@ -328,7 +329,7 @@ task automatic trk_init_all(input integer sp, input integer kind);
   end
   if (moved != {NUM_CH{1'b1}}) fail("init_complete did not fall on every channel");
   q_phy_sp = sp;
-  cfg_sp = sp;
+  cfg_sp   = sp;
   wait_inits();
 endtask
 
@@ -352,13 +353,28 @@ endfunction
 function automatic void trk_model_config(input integer c);
   integer sp;
   sp = mc_dfi_frequency[c];
-  void'(pgw_ref_trk_fields(field_lsb(PGW_TBL_FIELD + tb_pkg::F_OSC_LSB),
-                           field_width(PGW_TBL_FIELD + tb_pkg::F_OSC_LSB),
-                           field_lsb(PGW_TBL_FIELD + tb_pkg::F_OSC_MSB),
-                           field_width(PGW_TBL_FIELD + tb_pkg::F_OSC_MSB), field_lsb('hA4),
-                           field_width('hA4)));
-  void'(pgw_ref_trk_config(c, NUM_RANK, trk_bursts, trk_gain, trk_step_limit, taps_per_ck(sp),
-                           trk_mr4_low, trk_mr4_high));
+  void'(pgw_ref_trk_fields(
+      field_lsb(
+          PGW_TBL_FIELD + tb_pkg::F_OSC_LSB
+      ),
+      field_width(
+          PGW_TBL_FIELD + tb_pkg::F_OSC_LSB
+      ),
+      field_lsb(
+          PGW_TBL_FIELD + tb_pkg::F_OSC_MSB
+      ),
+      field_width(
+          PGW_TBL_FIELD + tb_pkg::F_OSC_MSB
+      ),
+      field_lsb(
+          'hA4
+      ),
+      field_width(
+          'hA4)
+  ));
+  void'(pgw_ref_trk_config(
+      c, NUM_RANK, trk_bursts, trk_gain, trk_step_limit, taps_per_ck(sp), trk_mr4_low, trk_mr4_high
+  ));
 endfunction
 
 // Load the reference model from the PHY codes, with the trained codes and baselines of the set point
@@ -388,20 +404,22 @@ function automatic void trk_counts(input integer c, output integer count[MAX_RAN
                                    output integer seen[MAX_RANK]);
   integer r;
   integer i;
-  integer low[MAX_RANK];
+  integer low [MAX_RANK];
   integer high[MAX_RANK];
   for (r = 0; r < MAX_RANK; r = r + 1) begin
-    low[r] = 0;
+    low[r]  = 0;
     high[r] = 0;
     seen[r] = 0;
   end
   for (i = 0; i < trk_pending[c].size(); i = i + 1) begin
     if (trk_pending[c][i].kind == tb_pkg::EV_OSC_LSB) begin
-      low[trk_pending[c][i].rank] = field_of(PGW_TBL_FIELD + tb_pkg::F_OSC_LSB, trk_pending[c][i].value);
+      low[trk_pending[c][i].rank] =
+          field_of(PGW_TBL_FIELD + tb_pkg::F_OSC_LSB, trk_pending[c][i].value);
       seen[trk_pending[c][i].rank] = seen[trk_pending[c][i].rank] | 1;
     end
     if (trk_pending[c][i].kind == tb_pkg::EV_OSC_MSB) begin
-      high[trk_pending[c][i].rank] = field_of(PGW_TBL_FIELD + tb_pkg::F_OSC_MSB, trk_pending[c][i].value);
+      high[trk_pending[c][i].rank] =
+          field_of(PGW_TBL_FIELD + tb_pkg::F_OSC_MSB, trk_pending[c][i].value);
       seen[trk_pending[c][i].rank] = seen[trk_pending[c][i].rank] | 2;
     end
   end
@@ -424,7 +442,8 @@ function automatic void trk_init_done(input integer c);
   bad = 0;
   if (trk_init_kind[c] == INIT_TRAIN) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      if (seen[r] != 3) trk_model_fail($sformatf("ch%0d rank%0d: no baseline count read in the training", c, r));
+      if (seen[r] != 3)
+        trk_model_fail($sformatf("ch%0d rank%0d: no baseline count read in the training", c, r));
       trk_baseline[c][sp][r] = count[r];
       for (l = 0; l < PGW_LANES; l = l + 1) trk_trained[c][sp][r][l] = phy_wdq(c, r, l);
     end
@@ -437,7 +456,8 @@ function automatic void trk_init_done(input integer c);
   end else if (trk_has_baseline[c][sp]) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       if (seen[r] != 3) begin
-        trk_model_fail($sformatf("ch%0d rank%0d: no oscillator count read in the re-acquire", c, r));
+        trk_model_fail($sformatf("ch%0d rank%0d: no oscillator count read in the re-acquire", c, r
+                       ));
         continue;
       end
       offset = pgw_ref_trk_offset(count[r], trk_baseline[c][sp][r], gain_signed());
@@ -450,8 +470,18 @@ function automatic void trk_init_done(input integer c);
         if (phy_wdq(c, r, l) != expected && bad < 4) begin
           trk_model_fail($sformatf(
                          "ch%0d rank%0d lane %0d after the re-acquire: write code %0d, expected %0d (trained %0d, offset %0d from count %0d, baseline %0d)",
-                         c, r, l, phy_wdq(c, r, l), expected, trk_trained[c][sp][r][l], offset,
-                         count[r], trk_baseline[c][sp][r]));
+                         c,
+                         r,
+                         l,
+                         phy_wdq(
+                             c, r, l
+                         ),
+                         expected,
+                         trk_trained[c][sp][r][l],
+                         offset,
+                         count[r],
+                         trk_baseline[c][sp][r]
+                         ));
           bad = bad + 1;
         end
       end
@@ -477,20 +507,61 @@ function automatic void trk_compare(input integer c, input string when);
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     for (l = 0; l < PGW_LANES; l = l + 1) begin
       if (phy_wdq(c, r, l) != pgw_ref_trk_code(c, r, REF_WDQ, l) && bad < 4) begin
-        trk_model_fail($sformatf("ch%0d rank%0d lane %0d %0s: write code %0d, model %0d", c, r, l,
-                                 when, phy_wdq(c, r, l), pgw_ref_trk_code(c, r, REF_WDQ, l)));
+        trk_model_fail($sformatf(
+                       "ch%0d rank%0d lane %0d %0s: write code %0d, model %0d",
+                       c,
+                       r,
+                       l,
+                       when,
+                       phy_wdq(
+                           c, r, l
+                       ),
+                       pgw_ref_trk_code(
+                           c, r, REF_WDQ, l
+                       )
+                       ));
         bad = bad + 1;
       end
     end
     for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      if ((phy_gate(c, r, y) != pgw_ref_trk_code(c, r, REF_GATE, y) ||
-           phy_coarse(c, r, y) != pgw_ref_trk_code(c, r, REF_COARSE, y) ||
-           phy_sampler(c, r, y) != pgw_ref_trk_code(c, r, REF_SAMPLER, y)) && bad < 4) begin
+      if ((phy_gate(
+              c, r, y
+          ) != pgw_ref_trk_code(
+              c, r, REF_GATE, y
+          ) || phy_coarse(
+              c, r, y
+          ) != pgw_ref_trk_code(
+              c, r, REF_COARSE, y
+          ) || phy_sampler(
+              c, r, y
+          ) != pgw_ref_trk_code(
+              c, r, REF_SAMPLER, y
+          )) && bad < 4) begin
         trk_model_fail($sformatf(
                        "ch%0d rank%0d byte %0d %0s: gate %0d coarse %0d sampler %0d, model %0d %0d %0d",
-                       c, r, y, when, phy_gate(c, r, y), phy_coarse(c, r, y), phy_sampler(c, r, y),
-                       pgw_ref_trk_code(c, r, REF_GATE, y), pgw_ref_trk_code(c, r, REF_COARSE, y),
-                       pgw_ref_trk_code(c, r, REF_SAMPLER, y)));
+                       c,
+                       r,
+                       y,
+                       when,
+                       phy_gate(
+                           c, r, y
+                       ),
+                       phy_coarse(
+                           c, r, y
+                       ),
+                       phy_sampler(
+                           c, r, y
+                       ),
+                       pgw_ref_trk_code(
+                           c, r, REF_GATE, y
+                       ),
+                       pgw_ref_trk_code(
+                           c, r, REF_COARSE, y
+                       ),
+                       pgw_ref_trk_code(
+                           c, r, REF_SAMPLER, y
+                       )
+                       ));
         bad = bad + 1;
       end
     end
@@ -506,8 +577,14 @@ function automatic void window_closed(input integer c, input integer start, inpu
   tb_pkg::trk_event_t e;
   trk_drain_events();
   if (trk_verbose != 0)
-    $display("window: ch%0d %0s from cycle %0d, %0d clocks, %0d reads", c, is_ctrl ? "ctrlupd" : "phyupd",
-             start, length, trk_pending[c].size());
+    $display(
+        "window: ch%0d %0s from cycle %0d, %0d clocks, %0d reads",
+        c,
+        is_ctrl ? "ctrlupd" : "phyupd",
+        start,
+        length,
+        trk_pending[c].size()
+    );
   if (!trk_model_on[c] || !trk_model_ready[c] || mc_dfi_init_start[c] === 1'b1) begin
     if (mc_dfi_init_start[c] === 1'b1) trk_abandoned[c] = 1'b1;
     trk_pending[c].delete();
@@ -541,8 +618,9 @@ function automatic void window_closed(input integer c, input integer start, inpu
   if (reads > 0) begin
     missing = pgw_ref_trk_window(c, 1);
     if (missing != 0)
-      trk_model_fail($sformatf("ch%0d full window at cycle %0d: %0d reads or sample sets missing", c, start,
-                               missing));
+      trk_model_fail(
+          $sformatf(
+          "ch%0d full window at cycle %0d: %0d reads or sample sets missing", c, start, missing));
     trk_windows_full[c] = trk_windows_full[c] + 1;
   end else if (!is_ctrl && length == 4) begin
     trk_windows_nofit[c] = trk_windows_nofit[c] + 1;
@@ -561,7 +639,7 @@ always @(negedge clk) begin : trk_init_monitor
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (!rst_n) begin
       trk_prev_complete[c] = 1'b0;
-      trk_model_ready[c] = 1'b0;
+      trk_model_ready[c]   = 1'b0;
     end else begin
       if (mc_dfi_init_complete[c] === 1'b1 && !trk_prev_complete[c] && trk_model_on[c])
         trk_init_done(c);
@@ -591,8 +669,9 @@ always @(negedge clk) begin : trk_residual_monitor
           if (err < 0.0) err = -err;
           if (err > trk_read_max[c][r]) trk_read_max[c][r] = err;
           if (err > real'(RESIDUAL_TARGET) + 0.5 && trk_residual_errors < 8) begin
-            $display("ERROR residual: ch%0d rank%0d byte %0d sampler at %0d, read DQS edge %0.2f (cycle %0d, %0t)",
-                     c, r, y, sampler_position(c, r, y), q_rdqs_edge[c][r][y], cyc, $time);
+            $display(
+                "ERROR residual: ch%0d rank%0d byte %0d sampler at %0d, read DQS edge %0.2f (cycle %0d, %0t)",
+                c, r, y, sampler_position(c, r, y), q_rdqs_edge[c][r][y], cyc, $time);
             trk_residual_errors = trk_residual_errors + 1;
           end
         end
@@ -601,8 +680,9 @@ always @(negedge clk) begin : trk_residual_monitor
           if (err < 0.0) err = -err;
           if (err > trk_write_max[c][r]) trk_write_max[c][r] = err;
           if (err > real'(RESIDUAL_TARGET) && trk_residual_errors < 8) begin
-            $display("ERROR residual: ch%0d rank%0d lane %0d write code %0d, eye centre %0.2f (cycle %0d, %0t)",
-                     c, r, l, phy_wdq(c, r, l), q_wdq_centre[c][r][l], cyc, $time);
+            $display(
+                "ERROR residual: ch%0d rank%0d lane %0d write code %0d, eye centre %0.2f (cycle %0d, %0t)",
+                c, r, l, phy_wdq(c, r, l), q_wdq_centre[c][r][l], cyc, $time);
             trk_residual_errors = trk_residual_errors + 1;
           end
         end
@@ -628,36 +708,58 @@ task automatic trk_report();
   reg_write(PGW_REG_TRK_CTRL, 32'(0 | (trk_bursts << 4) | (trk_bound << 8) | (trk_dist << 16)));
   repeat (600) @(posedge clk);
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    if (window_open(c)) fail($sformatf("ch%0d still in a window 600 clocks after tracking stopped", c));
+    if (window_open(c))
+      fail($sformatf("ch%0d still in a window 600 clocks after tracking stopped", c));
     reg_read(ch_reg(c, PGW_REG_CH_TRK), v);
     reg_read(ch_reg(c, PGW_REG_CH_UPD), u);
     reg_read(ch_reg(c, PGW_REG_CH_BLACKOUT), b);
-    $display("trk: ch%0d windows full %0d remainder %0d no-fit %0d (CH_TRK 0x%08h, CH_UPD 0x%08h, CH_BLACKOUT 0x%08h)",
-             c, trk_windows_full[c], trk_windows_rem[c], trk_windows_nofit[c], v, u, b);
+    $display(
+        "trk: ch%0d windows full %0d remainder %0d no-fit %0d (CH_TRK 0x%08h, CH_UPD 0x%08h, CH_BLACKOUT 0x%08h)",
+        c, trk_windows_full[c], trk_windows_rem[c], trk_windows_nofit[c], v, u, b);
     if (b[31:16] != 16'(win_count_reset[c]))
-      fail($sformatf("ch%0d CH_BLACKOUT counts %0d windows, the DFI monitor %0d since reset", c, b[31:16],
-                     win_count_reset[c]));
+      fail($sformatf(
+           "ch%0d CH_BLACKOUT counts %0d windows, the DFI monitor %0d since reset",
+           c,
+           b[31:16],
+           win_count_reset[c]
+           ));
     if (!trk_abandoned[c]) begin
-      check_eq($sformatf("ch%0d CH_TRK.FULL_WINS", c), v[23:16], trk_windows_full[c] > 255 ? 255 : trk_windows_full[c]);
-      check_eq($sformatf("ch%0d CH_TRK.REM_WINS", c), v[31:24], trk_windows_rem[c] > 255 ? 255 : trk_windows_rem[c]);
+      check_eq($sformatf("ch%0d CH_TRK.FULL_WINS", c), v[23:16],
+               trk_windows_full[c] > 255 ? 255 : trk_windows_full[c]);
+      check_eq($sformatf("ch%0d CH_TRK.REM_WINS", c), v[31:24],
+               trk_windows_rem[c] > 255 ? 255 : trk_windows_rem[c]);
       // Refused ctrlupd requests open no window, so they count only in the block
       if (mc_ctrlupd_en[c]) begin
         if (u[23:16] < (trk_windows_nofit[c] > 255 ? 255 : trk_windows_nofit[c]))
-          fail($sformatf("ch%0d CH_UPD.NO_FIT %0d below the %0d windows released without a fit", c, u[23:16],
-                         trk_windows_nofit[c]));
+          fail($sformatf(
+               "ch%0d CH_UPD.NO_FIT %0d below the %0d windows released without a fit",
+               c,
+               u[23:16],
+               trk_windows_nofit[c]
+               ));
       end else begin
-        check_eq($sformatf("ch%0d CH_UPD.NO_FIT", c), u[23:16], trk_windows_nofit[c] > 255 ? 255 : trk_windows_nofit[c]);
+        check_eq($sformatf("ch%0d CH_UPD.NO_FIT", c), u[23:16],
+                 trk_windows_nofit[c] > 255 ? 255 : trk_windows_nofit[c]);
       end
     end
     check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], 0);
     check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], 0);
     if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
-      fail($sformatf("ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d since reset", c,
-                     b[7:0], win_max_reset[c]));
+      fail($sformatf(
+           "ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d since reset",
+           c,
+           b[7:0],
+           win_max_reset[c]
+           ));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       if (trk_residual_on[c])
-        $display("residual: ch%0d rank%0d read max %0.2f taps, write max %0.2f taps", c, r,
-                 trk_read_max[c][r], trk_write_max[c][r]);
+        $display(
+            "residual: ch%0d rank%0d read max %0.2f taps, write max %0.2f taps",
+            c,
+            r,
+            trk_read_max[c][r],
+            trk_write_max[c][r]
+        );
     end
   end
   $display("trk: %0d reference model mismatches, %0d residual violations", trk_model_errors,
@@ -683,7 +785,8 @@ task automatic trk_require_windows(input integer minimum);
   integer c;
   for (c = 0; c < NUM_CH; c = c + 1)
     if (trk_residual_on[c] && trk_windows_full[c] < minimum)
-      fail($sformatf("ch%0d ran %0d full windows, at least %0d expected", c, trk_windows_full[c], minimum));
+      fail($sformatf(
+           "ch%0d ran %0d full windows, at least %0d expected", c, trk_windows_full[c], minimum));
 endtask
 
 // Residual target: every rank drifts at the maximum rate for at least 1 ms
@@ -740,16 +843,19 @@ task automatic test_trk_late_ack();
   $display("trk: ch0 acknowledges after %0d clocks, T_PHYUPD_RESP %0d", delay, resp);
   trk_run_us(us);
   reg_read(ch_reg(0, PGW_REG_CH_UPD), u);
-  $display("trk: ch0 time-outs %0d, late acknowledges %0d (controller sent %0d late)", u[7:0], u[15:8],
-           mc_late_acks[0+:32]);
+  $display("trk: ch0 time-outs %0d, late acknowledges %0d (controller sent %0d late)", u[7:0],
+           u[15:8], mc_late_acks[0+:32]);
   if (delay >= resp) begin
     if (u[7:0] == 0) fail("ch0 never withdrew its request after T_PHYUPD_RESP");
     if (mc_late_acks[0+:32] != 0 && u[15:8] == 0) fail("ch0 counted no late acknowledge");
     if (mc_phyupd_acks[0+:32] != 0 && delay != ACK_NEVER)
-      fail($sformatf("ch0 controller acknowledged %0d live requests after a delay past the limit",
-                     mc_phyupd_acks[0+:32]));
+      fail($sformatf(
+           "ch0 controller acknowledged %0d live requests after a delay past the limit",
+           mc_phyupd_acks[0+:32]
+           ));
   end else begin
-    if (u[7:0] != 0) fail($sformatf("ch0 withdrew %0d requests acknowledged within T_PHYUPD_RESP", u[7:0]));
+    if (u[7:0] != 0)
+      fail($sformatf("ch0 withdrew %0d requests acknowledged within T_PHYUPD_RESP", u[7:0]));
   end
   trk_require_windows(us / 10);
   trk_report();
@@ -775,8 +881,10 @@ task automatic test_trk_pre_ack();
   trk_run_us(kind == PRE_REFAB ? 40 : 200);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_UPD), u);
-    $display("trk: ch%0d commands before an acknowledge %0d, no-fit %0d", c, mc_pre_acks[c*32+:32], u[23:16]);
-    if (mc_pre_acks[c*32+:32] == 0) fail($sformatf("ch%0d sent no command before an acknowledge", c));
+    $display("trk: ch%0d commands before an acknowledge %0d, no-fit %0d", c, mc_pre_acks[c*32+:32],
+             u[23:16]);
+    if (mc_pre_acks[c*32+:32] == 0)
+      fail($sformatf("ch%0d sent no command before an acknowledge", c));
     if (kind == PRE_REFAB && (u[23:16] == 0 || trk_windows_nofit[c] == 0))
       fail($sformatf("ch%0d took a window right after a REFab", c));
     if (kind != PRE_REFAB && u[23:16] != 0)
@@ -812,11 +920,12 @@ task automatic test_trk_ctrlupd();
   trk_run_us(400);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_UPD), u);
-    $display("trk: ch%0d ctrlupd offered %0d, taken %0d (CH_UPD.CTRLUPD %0d)", c, mc_ctrlupds[c*32+:32],
-             mc_ctrlupd_acks[c*32+:32], u[31:24]);
+    $display("trk: ch%0d ctrlupd offered %0d, taken %0d (CH_UPD.CTRLUPD %0d)", c,
+             mc_ctrlupds[c*32+:32], mc_ctrlupd_acks[c*32+:32], u[31:24]);
     if (mc_ctrlupd_acks[c*32+:32] == 0) fail($sformatf("ch%0d took no ctrlupd window", c));
     if (u[31:24] != 8'(mc_ctrlupd_acks[c*32+:32] > 255 ? 255 : mc_ctrlupd_acks[c*32+:32]))
-      fail($sformatf("ch%0d CH_UPD.CTRLUPD %0d, controller saw %0d", c, u[31:24], mc_ctrlupd_acks[c*32+:32]));
+      fail($sformatf(
+           "ch%0d CH_UPD.CTRLUPD %0d, controller saw %0d", c, u[31:24], mc_ctrlupd_acks[c*32+:32]));
   end
   trk_require_windows(30);
   trk_report();
@@ -830,7 +939,8 @@ task automatic test_trk_all_due();
   config_defaults();
   trk_config_defaults();
   trk_cold_start(1);
-  for (c = 0; c < NUM_CH; c = c + 1) mc_phyupd_delay[c*16+:16] = 16'(timing(1, PGW_T_PHYUPD_RESP) - 40);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    mc_phyupd_delay[c*16+:16] = 16'(timing(1, PGW_T_PHYUPD_RESP) - 40);
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
   trk_residual_on = '1;
   trk_run_us(300);
@@ -882,7 +992,8 @@ task automatic test_trk_step_limit();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_TRK), v);
     if (v[31:24] == 0 || trk_windows_rem[c] == 0)
-      fail($sformatf("ch%0d ran no remainder window after a step of %0.1f taps (CH_TRK 0x%08h)", c, taps, v));
+      fail($sformatf(
+           "ch%0d ran no remainder window after a step of %0.1f taps (CH_TRK 0x%08h)", c, taps, v));
   end
   trk_report();
 endtask
@@ -925,8 +1036,8 @@ task automatic test_trk_gate_carry();
   trk_config_defaults();
   trk_bound = 64;
   for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, 116.5 + real'(y));
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, 116.5 + real'(y));
   trk_apply();
   trk_cold_start(1);
   mc_traffic_en = '1;
@@ -935,8 +1046,8 @@ task automatic test_trk_gate_carry();
   trk_run_us(300);
   carried = 0;
   for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (y = 0; y < PGW_BYTES; y = y + 1) if (phy_coarse(c, r, y) > 0) carried = carried + 1;
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) if (phy_coarse(c, r, y) > 0) carried = carried + 1;
   $display("trk: %0d bytes carried into the coarse field", carried);
   if (carried != NUM_CH * NUM_RANK * PGW_BYTES) fail("not every byte carried past fine tap 127");
   // Drift back down across the carry point, where the fine codes stay above zero
@@ -959,11 +1070,19 @@ task automatic mr4_expect(input integer value, input bit retrain);
     reg_read(ch_reg(c, PGW_REG_CH_TRK), v);
     $display("trk: ch%0d MR4 %0d gives CH_TRK 0x%08h", c, value, v);
     check_eq($sformatf("ch%0d CH_TRK.MR4 after MR4 %0d", c, value), v[7:0], value);
-    check_eq($sformatf("ch%0d CH_TRK.RETRAIN after MR4 %0d", c, value), v[CH_TRK_RETRAIN_BIT], retrain);
-    check_eq($sformatf("ch%0d retrain interrupt after MR4 %0d", c, value), irq[PGW_IRQ_RETRAIN_LSB+c], retrain);
+    check_eq($sformatf("ch%0d CH_TRK.RETRAIN after MR4 %0d", c, value), v[CH_TRK_RETRAIN_BIT],
+             retrain);
+    check_eq($sformatf("ch%0d retrain interrupt after MR4 %0d", c, value),
+             irq[PGW_IRQ_RETRAIN_LSB+c], retrain);
     if (pgw_ref_trk_result(c, 0, REF_RETRAIN, 0) != integer'(retrain))
-      fail($sformatf("ch%0d reference model retrain %0d after MR4 %0d", c, pgw_ref_trk_result(c, 0, REF_RETRAIN, 0),
-                     value));
+      fail($sformatf(
+           "ch%0d reference model retrain %0d after MR4 %0d",
+           c,
+           pgw_ref_trk_result(
+               c, 0, REF_RETRAIN, 0
+           ),
+           value
+           ));
   end
 endtask
 
@@ -992,7 +1111,9 @@ endtask
 task automatic wait_window(input integer c, input integer into);
   integer n;
   n = 0;
-  while (!window_open(c) && n < 200000) begin
+  while (!window_open(
+      c
+  ) && n < 200000) begin
     @(negedge clk);
     n = n + 1;
   end
@@ -1018,7 +1139,8 @@ task automatic test_trk_mid_window();
   reg_write(PGW_REG_ABORT, 32'h1);
   trk_run_us(20);
   reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
-  if (v[11]) fail($sformatf("ch0 reports an abort after an abort inside a window (CH_STATE 0x%08h)", v));
+  if (v[11])
+    fail($sformatf("ch0 reports an abort after an abort inside a window (CH_STATE 0x%08h)", v));
   trk_residual_on = '1;
   trk_run_us(30);
 
@@ -1056,7 +1178,7 @@ task automatic test_trk_mid_window();
 
   // Start again and track
   trk_cold_start(1);
-  mc_traffic_en = '1;
+  mc_traffic_en   = '1;
   trk_residual_on = '1;
   trk_run_us(50);
   trk_require_windows(4);

@@ -392,12 +392,14 @@ module tb_top #(
         for (i = 0; i < trk_cmds.size(); i = i + 1) begin
           if (trk_cmds[i].ch == gc) begin
             case (trk_cmds[i].kind)
-              TRK_CMD_RATE: phy.set_trk_rate(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_RATE:
+              phy.set_trk_rate(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
               TRK_CMD_STEP: phy.step_trk(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
-              TRK_CMD_EDGE: phy.set_rdqs_edge(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
-              TRK_CMD_WDQ: phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
-              TRK_CMD_OSC_SLOPE:
-              phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
+              TRK_CMD_EDGE:
+              phy.set_rdqs_edge(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_WDQ:
+              phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_OSC_SLOPE: phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
               TRK_CMD_SP: phy.set_sp(integer'(trk_cmds[i].value));
               default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
             endcase
@@ -412,7 +414,8 @@ module tb_top #(
         if (trk_recentre[gc]) begin
           for (r = 0; r < NUM_RANK; r = r + 1)
           for (l = 0; l < PGW_LANES; l = l + 1)
-          phy.set_wdq_centre(r, l, real'(phy_wdq_code[((gc*NUM_RANK+r)*PGW_LANES+l)*PGW_TAP_W+:PGW_TAP_W]));
+          phy.set_wdq_centre(
+              r, l, real'(phy_wdq_code[((gc*NUM_RANK+r)*PGW_LANES+l)*PGW_TAP_W+:PGW_TAP_W]));
           trk_recentre[gc] = 1'b0;
         end
       end
@@ -712,7 +715,7 @@ module tb_top #(
       end else if (counted) begin
         if (!win_was_open[c]) begin
           win_start[c] = cyc;
-          win_len[c] = 0;
+          win_len[c]   = 0;
         end
         win_len[c] = win_len[c] + 1;
         win_was_open[c] = 1'b1;

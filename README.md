@@ -79,7 +79,10 @@ and `doc/units.rst` (unit behaviour). Software includes `sw/pgw_regs.h`.
 | Worst setup slack at 1876 ps, slow corner, large build | +31.5 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +166.7 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Cells and registers, large build | about 135,000 and 24,700 | | `make synth` |
-| Planted faults (31 drawn, 1 dropped as unbuildable) | 21 killed, 7 proved equivalent, 2 waived | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.58 taps | within 2 taps | `make test`, `tb_trk_*` rows print `residual:` lines |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 58 DFI clocks (large), 56 (small) | at most 64 | `make test`, every `tb_trk_*` run prints `blackout: chN max M clocks` |
+| Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `tb_trk_*` rows |
+| Planted faults (39 drawn, 1 dropped as unbuildable) | 27 killed, 7 proved equivalent, 4 waived | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -96,14 +99,24 @@ clocks.
   exit at the low set point with a frequency-set-point switch while CKE is low)
   needs a clock-change handshake that is not designed yet.
 - Not built: the eye engine, write leveling, read gate training, read and
-  write DQ deskew, the host and DRAM VREF sweeps, drift tracking and the
-  update-window requests. CBT trains one CA bit at one VREF(CA) row. The
-  targets for full training, the tracking blackout, the tracking residual and
-  the 2-D accuracy are therefore not measured.
-- Two planted faults are waived rather than killed or proved: M0017 (a reset
-  value in the sequencer, whose miter proof stayed undecided) and M0021 (the
-  stagger request, which has no effect until tracking is built). Their
-  reasons are in `dv/mutants/mutants.tsv`.
+  write DQ deskew and the host and DRAM VREF sweeps. CBT trains one CA bit at
+  one VREF(CA) row. The targets for full training and the 2-D accuracy are
+  therefore not measured. Tracking works from the default write DQ codes, and
+  the tracking tests place the device model's write DQ eye centres on them in
+  place of write DQ training.
+- The tracking residual and blackout figures come from the 34 fixed-seed
+  `tb_trk_*` runs, not from a sweep of seeds. A borrow of the read gate from
+  its coarse field is checked only by the reference model's self-test,
+  because no short run drifts far enough. The tracking tests run the PHY at
+  one clock, so a stay at set point 0 is timed in clocks of the set point 1
+  period.
+- Four planted faults are waived rather than killed or proved, two more
+  than the target allows: M0017 (a reset value in the sequencer, whose miter
+  proof stayed undecided) and M0036, M0038 and M0039 (padding bits of the
+  tracking unit's requests to `pgw_dly`, which `pgw_dly` never reads, so no
+  port can see them). No equivalence proof was run for the three. Their
+  reasons are in `dv/mutants/mutants.tsv`. M0021 (the stagger request) is now
+  killed by `tb_trk_all_due_s341_small`.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.

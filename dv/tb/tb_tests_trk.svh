@@ -112,6 +112,7 @@ reg [MAX_CH-1:0] trk_residual_on = '0;
 reg [MAX_CH-1:0] trk_model_on = '0;
 reg [MAX_CH-1:0] trk_model_ready = '0;
 reg [MAX_CH-1:0] trk_abandoned = '0;
+reg [MAX_CH-1:0] trk_expect_retrain = '0;
 integer trk_init_kind[MAX_CH];
 
 // Results kept per channel
@@ -743,6 +744,7 @@ task automatic trk_report();
       end
     end
     check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], 0);
+    check_eq($sformatf("ch%0d CH_TRK.RETRAIN", c), v[CH_TRK_RETRAIN_BIT], trk_expect_retrain[c]);
     check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], 0);
     if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
       fail($sformatf(
@@ -1002,6 +1004,7 @@ endtask
 task automatic test_trk_other_sp();
   integer c;
   integer stay;
+  reg [31:0] v;
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("stay_us=%d", stay)) stay = 320;
@@ -1022,6 +1025,13 @@ task automatic test_trk_other_sp();
   $display("trk: back to set point 1");
   trk_residual_on = '1;
   trk_init_all(1, INIT_RESTORE);
+
+  // The edges moved further than TRK_CTRL.DIST while away, so the re-acquire asks for a retrain
+  trk_expect_retrain = '1;
+  reg_read(PGW_REG_IRQ_STATUS, v);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    check_eq($sformatf("ch%0d retrain interrupt after the re-acquire", c), v[PGW_IRQ_RETRAIN_LSB+c],
+             1);
   trk_run_us(100);
   trk_report();
 endtask

@@ -114,8 +114,9 @@ First review
      - Each is in the specification.
      - APB wait states in ``regs``. Tracking state per set point in
        ``trk_other_sp``, which tracks set point 0 with its own baseline and
-       returns to the state of set point 1. The saturation of tracked codes
-       at 0 and 127 has no test yet, and the eye job is not built.
+       returns to the state of set point 1. ``trk_saturate`` holds the
+       write DQ targets at 127 and checks the flag. A gate or sampler move
+       that saturates has no top-level test, and the eye job is not built.
 
 Second review
 -------------

@@ -103,10 +103,13 @@ Test                    What it shows
 ``trk_mid_window``      a software abort, a ``dfi_init_start`` and a reset in the
                         middle of a window, with an APB read and ``dfi_init_start``
                         in the first clock after the reset
+``trk_saturate``        an oversized gain drives every write DQ target to the end
+                        of the range, where it holds with ``CH_TRK.SAT`` set
 ======================  ============================================================
 
-A borrow from the coarse field needs more drift than a short test gives, so
-only the reference model's self-test covers it. The training tests above run
+A borrow from the coarse field, and a gate or sampler move that saturates,
+need more drift than a short test gives, so only the reference model's
+self-test covers them. The training tests above run
 with ``STEP_EN`` at 0x003 and tracking off, so that their expectations stay
 those of command bus training alone.
 

@@ -113,6 +113,7 @@ reg [MAX_CH-1:0] trk_model_on = '0;
 reg [MAX_CH-1:0] trk_model_ready = '0;
 reg [MAX_CH-1:0] trk_abandoned = '0;
 reg [MAX_CH-1:0] trk_expect_retrain = '0;
+reg [MAX_CH-1:0] trk_expect_sat = '0;
 integer trk_init_kind[MAX_CH];
 
 // Results kept per channel
@@ -743,7 +744,7 @@ task automatic trk_report();
                  trk_windows_nofit[c] > 255 ? 255 : trk_windows_nofit[c]);
       end
     end
-    check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], 0);
+    check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], trk_expect_sat[c]);
     check_eq($sformatf("ch%0d CH_TRK.RETRAIN", c), v[CH_TRK_RETRAIN_BIT], trk_expect_retrain[c]);
     check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], 0);
     if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
@@ -1195,6 +1196,36 @@ task automatic test_trk_mid_window();
   trk_report();
 endtask
 
+// Write offsets past the code range with an oversized gain, held at 0 or 127 and flagged
+task automatic test_trk_saturate();
+  integer c;
+  integer r;
+  integer l;
+  integer sat;
+  config_defaults();
+  trk_config_defaults();
+  trk_gain = 16'h7FFF;
+  trk_step_limit = 15;
+  trk_cold_start(1);
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, -DRIFT_MAX);
+  trk_run_us(60);
+
+  // Every write code must have reached a limit, as the reference model has it
+  sat = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1)
+    for (l = 0; l < PGW_LANES; l = l + 1)
+    if (phy_wdq(c, r, l) == 0 || phy_wdq(c, r, l) == 127) sat = sat + 1;
+    if (pgw_ref_trk_result(c, 0, REF_SAT, 0) == 1) trk_expect_sat[c] = 1'b1;
+  end
+  $display("trk: %0d of %0d write codes at a limit", sat, NUM_CH * NUM_RANK * PGW_LANES);
+  if (sat != NUM_CH * NUM_RANK * PGW_LANES) fail("write codes did not reach the ends of the range");
+  if (trk_expect_sat != {NUM_CH{1'b1}})
+    fail("the reference model saw no saturation in the last window");
+  trk_report();
+endtask
+
 // Run a tracking test by name, known low when the name is not one
 task automatic run_trk_test(input string name, output bit known);
   known = 1'b1;
@@ -1211,6 +1242,7 @@ task automatic run_trk_test(input string name, output bit known);
     "trk_gate_carry": test_trk_gate_carry();
     "trk_mr4": test_trk_mr4();
     "trk_mid_window": test_trk_mid_window();
+    "trk_saturate": test_trk_saturate();
     default: known = 1'b0;
   endcase
 endtask

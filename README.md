@@ -104,7 +104,7 @@ clocks.
   therefore not measured. Tracking works from the default write DQ codes, and
   the tracking tests place the device model's write DQ eye centres on them in
   place of write DQ training.
-- The tracking residual and blackout figures come from the 34 fixed-seed
+- The tracking residual and blackout figures come from the fixed-seed
   `tb_trk_*` runs, not from a sweep of seeds. A borrow of the read gate from
   its coarse field is checked only by the reference model's self-test,
   because no short run drifts far enough. The tracking tests run the PHY at

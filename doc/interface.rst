@@ -595,8 +595,13 @@ Code  Name                  Cause
 4     aborted               software abort
 5     cleanup timeout       cleanup exceeded ``WDOG[9]``, the devices were reset
 6     bound                 every searched lane hit the probe bound
-7     protocol              an update handshake timed out or was acknowledged late
+7     protocol              reserved for the controller errors of a set-point change,
+                            which the current release does not build
 ====  ====================  ===================================================
+
+Update handshake errors (a withdrawn phyupd request or a late acknowledge) do
+not change ``ERR``. They set the channel's protocol error interrupt and count in
+``CH_UPD``.
 
 The interrupt bit ``done`` of a channel is set when its run ends
 successfully, and ``failed`` when it ends failed or aborted. Both are set, and

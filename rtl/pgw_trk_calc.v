@@ -64,48 +64,117 @@ module pgw_trk_calc (
   input wire [TIME_W-1:0] len_t_rdlat;
   output wire [LEN_W-1:0] len_full;
 
-  // Subtract the baseline
-  reg diff_valid_q;
-  reg diff_rank_q;
-  reg signed [DIFF_W-1:0] diff_q;
-  reg signed [GAIN_W-1:0] gain_q;
+  // Take the magnitudes and the sign of the product. Synthesis builds a
+  // multiplier from a slow encoder and a long ripple adder, so the product is
+  // formed below from gated rows of the difference in an add tree of four
+  // registered levels.
+  // Register the operands
+  reg in_valid_q;
+  reg in_rank_q;
+  reg [COUNT_W-1:0] in_count_q;
+  reg [COUNT_W-1:0] in_base_q;
+  reg [GAIN_W-1:0] in_gain_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_valid_q <= 1'b0;
-      diff_rank_q <= 1'b0;
-      diff_q <= {DIFF_W{1'b0}};
-      gain_q <= {GAIN_W{1'b0}};
+      in_valid_q <= 1'b0;
+      in_rank_q  <= 1'b0;
+      in_count_q <= {COUNT_W{1'b0}};
+      in_base_q  <= {COUNT_W{1'b0}};
+      in_gain_q  <= {GAIN_W{1'b0}};
     end else begin
-      diff_valid_q <= calc_in_valid;
+      in_valid_q <= calc_in_valid;
       if (calc_in_valid) begin
-        diff_rank_q <= calc_in_rank;
-        diff_q <= $signed({1'b0, calc_count}) - $signed({1'b0, calc_baseline});
-        gain_q <= $signed(calc_gain);
+        in_rank_q  <= calc_in_rank;
+        in_count_q <= calc_count;
+        in_base_q  <= calc_baseline;
+        in_gain_q  <= calc_gain;
       end
     end
   end
 
-  // Multiply by the gain
-  reg prod_valid_q;
-  reg prod_rank_q;
-  reg signed [PROD_W-1:0] prod_q;
+  reg mag_valid_q;
+  reg mag_rank_q;
+  reg mag_neg_q;
+  reg [COUNT_W-1:0] diff_mag_q;
+  reg [GAIN_W-1:0] gain_mag_q;
+
+  wire count_low = (in_count_q < in_base_q);
+  wire [COUNT_W-1:0] count_up = in_count_q - in_base_q;
+  wire [COUNT_W-1:0] count_down = in_base_q - in_count_q;
+  wire [GAIN_W-1:0] gain_abs = in_gain_q[GAIN_W-1] ? -in_gain_q : in_gain_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_valid_q <= 1'b0;
-      prod_rank_q <= 1'b0;
-      prod_q <= {PROD_W{1'b0}};
+      mag_valid_q <= 1'b0;
+      mag_rank_q  <= 1'b0;
+      mag_neg_q   <= 1'b0;
+      diff_mag_q  <= {COUNT_W{1'b0}};
+      gain_mag_q  <= {GAIN_W{1'b0}};
     end else begin
-      prod_valid_q <= diff_valid_q;
-      if (diff_valid_q) begin
-        prod_rank_q <= diff_rank_q;
-        prod_q <= diff_q * gain_q;
+      mag_valid_q <= in_valid_q;
+      if (in_valid_q) begin
+        mag_rank_q <= in_rank_q;
+        mag_neg_q  <= count_low ^ in_gain_q[GAIN_W-1];
+        diff_mag_q <= count_low ? count_down : count_up;
+        gain_mag_q <= gain_abs;
       end
     end
   end
 
-  // Add half a tap so that the shift rounds halves up
+  // Add the gated rows in pairs, then the pair sums in pairs, and so on
+  localparam integer PAIRS = GAIN_W / 2;
+  localparam integer SUM1_W = COUNT_W + 2;
+  localparam integer SUM2_W = COUNT_W + 4;
+  localparam integer SUM3_W = COUNT_W + 8;
+  localparam integer MAG_PROD_W = COUNT_W + GAIN_W;
+
+  reg [3:0] tree_valid_q;
+  reg [3:0] tree_rank_q;
+  reg [3:0] tree_neg_q;
+  reg [PAIRS*SUM1_W-1:0] sum1_q;
+  reg [PAIRS/2*SUM2_W-1:0] sum2_q;
+  reg [PAIRS/4*SUM3_W-1:0] sum3_q;
+  reg [MAG_PROD_W-1:0] prod_q;
+
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid_q <= 4'd0;
+      tree_rank_q <= 4'd0;
+      tree_neg_q <= 4'd0;
+      sum1_q <= {PAIRS * SUM1_W{1'b0}};
+      sum2_q <= {PAIRS / 2 * SUM2_W{1'b0}};
+      sum3_q <= {PAIRS / 4 * SUM3_W{1'b0}};
+      prod_q <= {MAG_PROD_W{1'b0}};
+    end else begin
+      tree_valid_q <= {tree_valid_q[2:0], mag_valid_q};
+      tree_rank_q  <= {tree_rank_q[2:0], mag_rank_q};
+      tree_neg_q   <= {tree_neg_q[2:0], mag_neg_q};
+      for (k = 0; k < PAIRS; k = k + 1) begin
+        sum1_q[k*SUM1_W+:SUM1_W] <=
+            ({2'b00, diff_mag_q} & {SUM1_W{gain_mag_q[2*k]}}) +
+            ({1'b0, diff_mag_q, 1'b0} & {SUM1_W{gain_mag_q[2*k+1]}});
+      end
+      for (k = 0; k < PAIRS / 2; k = k + 1) begin
+        sum2_q[k*SUM2_W+:SUM2_W] <= {2'b00, sum1_q[2*k*SUM1_W+:SUM1_W]} +
+            {sum1_q[(2*k+1)*SUM1_W+:SUM1_W], 2'b00};
+      end
+      for (k = 0; k < PAIRS / 4; k = k + 1) begin
+        sum3_q[k*SUM3_W+:SUM3_W] <= {4'b0000, sum2_q[2*k*SUM2_W+:SUM2_W]} +
+            {sum2_q[(2*k+1)*SUM2_W+:SUM2_W], 4'b0000};
+      end
+      prod_q <= {8'd0, sum3_q[0+:SUM3_W]} + {sum3_q[SUM3_W+:SUM3_W], 8'd0};
+    end
+  end
+
+  wire prod_valid = tree_valid_q[3];
+  wire prod_rank = tree_rank_q[3];
+  wire prod_neg = tree_neg_q[3];
+
+  // Apply the sign and add half a tap in one add, so that the shift rounds
+  // halves up. A negative product -P is ~P + 1, so it takes the half plus one.
   reg round_valid_q;
   reg round_rank_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,16 +182,20 @@ module pgw_trk_calc (
   reg signed [ROUND_W-1:0] round_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [ROUND_W-1:0] prod_wide = {{(ROUND_W - MAG_PROD_W) {1'b0}}, prod_q};
+  wire [ROUND_W-1:0] prod_signed = prod_neg ? ~prod_wide : prod_wide;
+  wire [ROUND_W-1:0] round_add = prod_neg ? ROUND_HALF + 1'b1 : ROUND_HALF;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_valid_q <= 1'b0;
       round_rank_q <= 1'b0;
       round_q <= {ROUND_W{1'b0}};
     end else begin
-      round_valid_q <= prod_valid_q;
-      if (prod_valid_q) begin
-        round_rank_q <= prod_rank_q;
-        round_q <= $signed({prod_q[PROD_W-1], prod_q}) + ROUND_HALF;
+      round_valid_q <= prod_valid;
+      if (prod_valid) begin
+        round_rank_q <= prod_rank;
+        round_q <= $signed(prod_signed + round_add);
       end
     end
   end

@@ -113,7 +113,7 @@ self-test covers them. The training tests above run
 with ``STEP_EN`` at 0x003 and tracking off, so that their expectations stay
 those of command bus training alone.
 
-The planted faults of ``pgw_trk`` (M0032 to M0039) and the stagger-request
+The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 
 Cover points

@@ -112,7 +112,7 @@ clocks.
   period.
 - Four planted faults are waived rather than killed or proved, two more
   than the target allows: M0017 (a reset value in the sequencer, whose miter
-  proof stayed undecided) and M0036, M0038 and M0039 (padding bits of the
+  proof stayed undecided) and M0064, M0066 and M0067 (padding bits of the
   tracking unit's requests to `pgw_dly`, which `pgw_dly` never reads, so no
   port can see them). No equivalence proof was run for the three. Their
   reasons are in `dv/mutants/mutants.tsv`. M0021 (the stagger request) is now

@@ -175,8 +175,31 @@ Port                   Dir    Width     Description
 ``phy_trk_valid``      in     C         the tracking sampler levels are valid
 =====================  =====  ========  ==================================================
 
-``phy_gate_dqs``, ``phy_trk_dqs`` and ``phy_trk_valid`` are inputs for read gate
-training and tracking. The current release does not use them.
+``phy_gate_dqs`` is an input for read gate training, which the current release
+does not use.
+
+Each rank and byte has a tracking sampler. It sits at the combined position
+``phy_gate_coarse * T_TAPS_PER_CK + phy_trk_code`` of its rank and byte, on the
+same tap scale as the read gate, so the gate and the sampler share the coarse
+field. It reads high when that position is at or past the rising DQS edge of
+the read burst, and low before it. ``phy_trk_valid`` is high in exactly the
+clocks in which ``phy_dfi_rddata_valid`` has a bit set. In such a clock, bit
+``2*r + y`` of ``phy_trk_dqs`` holds the level that the sampler of rank ``r``
+and byte ``y`` took during the first read burst that returns in that clock, if
+that burst addressed rank ``r``, and zero otherwise. The PHY samples every read
+burst (MRR, MPC read bursts and the controller's reads). The block uses only
+the samples of its own MPC read calibration bursts.
+
+The block uses the devices' DQS oscillator as follows. An MPC with the
+oscillator start operand starts a run on the addressed rank, and the count of
+the run reads back with MRR as ``F_OSC_MSB`` (high byte) and ``F_OSC_LSB``
+(low byte). The block reads a count no earlier than ``T_OSC_RUN`` clocks after
+the start of its run and never sends the oscillator stop. It does not write
+``F_OSC_RUNTIME``, so the initial MRW list must set the run time, and
+``T_OSC_RUN`` must cover it. The block uses a count only through its
+difference from the rank's baseline count, which ``TRK_GAIN`` converts into the
+write DQ offset in taps. Set ``TRK_GAIN`` to the write DQ delay change in taps
+per count, which is negative because the count falls as the DQS tree slows.
 
 DFI ownership
 -------------
@@ -253,42 +276,143 @@ step is aborted and cleaned up, and the sequence above starts over at step 2.
 Update windows
 --------------
 
-Drift tracking asks for an update window when its period expires. The current
-release does not contain tracking, so ``mc_dfi_phyupd_req`` and
-``mc_dfi_ctrlupd_ack`` stay low and a ``mc_dfi_ctrlupd_req`` is never
-acknowledged, which the DFI allows. The ownership state machine already has
-the UPD state, the phyupd handshake with its withdrawal, and the blackout
-meter. The rules below bind the complete block.
+Drift tracking (``pgw_trk``) asks for an update window when its period
+expires, or at once when a code has not yet reached its target. This section
+gives how a channel gets a window and how it ends one. The program that runs
+inside the window is given in the unit specification.
 
-A channel first asks the stagger arbiter, which grants one channel at a time
-and lets it keep the grant from its request to its release.
+Getting the grant
+~~~~~~~~~~~~~~~~~
 
-* If the controller raises ``mc_dfi_ctrlupd_req`` while the channel has an
-  update due and the grant, no phyupd request of the channel is pending and
-  the window program fits (below), the block raises ``mc_dfi_ctrlupd_ack`` and
-  uses that window. It never acknowledges a ctrlupd while its own phyupd
-  request is pending.
-* Otherwise the block raises ``mc_dfi_phyupd_req`` with type 2'b00 (the
-  DRAM-access type) and holds it until ``mc_dfi_phyupd_ack``. The controller
-  must precharge all banks before it acknowledges. The request and the
-  acknowledge both stay high until the block releases the window.
-* If ``T_PHYUPD_RESP`` clocks pass without an acknowledge, the block lowers the
-  request, sets the protocol error interrupt, passes the grant on and asks
-  again later. An acknowledge that arrives while no request is up is ignored
-  and sets the protocol error interrupt.
+A channel asks the stagger arbiter for the grant while it is in MC, has an
+update due, runs no back-off and sees ``mc_dfi_init_start`` and
+``mc_dfi_phyupd_ack`` low. It keeps asking while its phyupd request is up,
+while it checks a ctrlupd request and while it is in UPD. It does not ask in
+the clock after a release, so a waiting channel gets the grant before the same
+channel takes a second window.
 
-A window lasts from the acknowledge (the block's for ctrlupd, the
-controller's for phyupd) to the release. At the acknowledge the block reads
-how long its class gaps still hold the first command of the window. If that
-wait plus the program's worst-case length exceeds ``BLACKOUT_LIMIT``, the
-block releases at once without a command and asks again after a back-off.
-Before it releases a window, the block waits until every class gap of its
-last command has expired and its reads have returned, so any controller
-command is legal in the first clock after the release.
+The arbiter grants one channel at a time. It picks the first asking channel at
+or after a rotating pointer, which is channel 0 after reset, and moves the
+pointer past each new winner. The winner keeps the grant for as long as it
+asks. No two channels are therefore ever in UPD in the same clock, and another
+channel waits at most ``T_PHYUPD_RESP`` clocks plus one window for each
+channel ahead of it.
 
-The blackout meter counts the clocks of every UPD window. It keeps the longest
-window of each channel and the number of windows, and flags a window longer than
-``BLACKOUT_LIMIT``.
+In the first clock in which a channel holds the grant, it takes one of two
+paths.
+
+* If ``mc_dfi_ctrlupd_req`` is high, the block checks the fit (below). When the
+  program fits and ``mc_dfi_ctrlupd_req`` has stayed high, the block raises
+  ``mc_dfi_ctrlupd_ack`` three clocks after that first clock. If the request
+  is still high in the clock in which the acknowledge rises, the channel
+  enters UPD in the next clock. If it has fallen, the acknowledge falls again
+  in the next clock and no window is taken. When the program does not fit,
+  the block leaves the request unacknowledged, which the DFI allows, counts
+  the refusal in ``CH_UPD.NO_FIT`` and starts the back-off.
+* Otherwise the block raises ``mc_dfi_phyupd_req`` with ``mc_dfi_phyupd_type``
+  2'b00 (the DRAM-access type) in the next clock.
+
+A ctrlupd request is never acknowledged while the channel has no update due,
+while it does not hold the grant or while its own phyupd request is up.
+
+The phyupd request
+~~~~~~~~~~~~~~~~~~
+
+The controller must precharge all banks before it acknowledges. An
+acknowledge that the block samples in any clock in which
+``mc_dfi_phyupd_req`` is high grants the window, and the channel is in UPD
+from the next clock. The request stays high until the release.
+
+If ``T_PHYUPD_RESP`` clocks with the request high pass without an acknowledge,
+the request falls in the next clock. This withdrawal sets the channel's
+protocol error interrupt, counts in ``CH_UPD.TIMEOUTS``, gives the grant up
+and starts the back-off. ``T_PHYUPD_RESP`` = 0 acts as 1.
+
+A rising edge of ``mc_dfi_phyupd_ack`` in a clock in which the request is low
+is a late acknowledge. The block ignores it, sets the protocol error interrupt
+and counts it in ``CH_UPD.LATE_ACKS``. An acknowledge that rises in the clock
+of the withdrawal is late in this sense.
+
+The fit check
+~~~~~~~~~~~~~
+
+With its request ``pgw_trk`` reports ``W``, the worst-case length of its next
+program: the clocks from the clock in which it gets the engines to the last
+clock of the window, when no class gap of the controller holds its first
+command. Let ``E`` be the first clock of the window (the first clock in UPD).
+For every command that has appeared on the PHY side up to and including clock
+``E``, take its clock plus the class gap of its class (see the command engine
+in the unit specification) minus ``E``. For every clock up to and including
+``E`` in which a read enable of the controller appeared on the PHY side, take
+that clock plus ``T_RDLAT + 2`` minus ``E``, because the block's first read
+issues only once the controller's reads have returned. ``G`` is the largest
+of these values, or 0 when none is positive. The program fits when
+
+   ``max(G, 3) + W <= BLACKOUT_LIMIT``
+
+A phyupd window is checked in clock ``E+2``. When the program fits,
+``pgw_trk`` gets the engines in clock ``E+3``. When it does not fit, the block
+issues no command and releases in clock ``E+3``, so the window lasts four
+clocks. It then counts the window in ``CH_UPD.NO_FIT`` and starts the
+back-off.
+
+A ctrlupd request is checked before it is acknowledged, and ``pgw_trk`` gets
+the engines in clock ``E``, the clock after the acknowledge rises. The
+controller must send no command from the clock in which it raises
+``mc_dfi_ctrlupd_req`` until the window ends or it lowers the request, so
+``G`` covers its last command.
+
+The release
+~~~~~~~~~~~
+
+After ``pgw_trk`` reports its program done, the block releases in the first
+later clock ``c`` in which every response of its own commands has returned and
+a command on the PHY side in clock ``c+2`` would keep every class gap of the
+block's commands. A window in which the block issued no command releases in
+the first clock after the program's end. The channel is in UPD from ``E`` to
+``c``. In clock ``c+1`` the phyupd request or the ctrlupd acknowledge falls and
+the channel is in MC, so the controller's first command reaches the PHY in
+clock ``c+2`` and every controller command is legal there.
+
+The block holds ``mc_dfi_ctrlupd_ack`` high from the clock before ``E`` to
+``c`` whatever ``mc_dfi_ctrlupd_req`` does after ``E``. The controller keeps
+``mc_dfi_ctrlupd_req`` high until the acknowledge falls.
+
+Back-off
+~~~~~~~~
+
+A back-off lasts ``UPD_CFG.BACKOFF`` clocks. It starts in the clock in which
+a withdrawn phyupd request falls, in the clock after the release of a window
+that did not fit, or in the clock after the check that refused a ctrlupd
+request (the third clock after the channel's first granted clock). While it
+runs, the channel does not ask for the grant. An accepted initialization ends
+it.
+
+Blackout meter
+~~~~~~~~~~~~~~
+
+The meter counts the clocks in which the channel is in UPD, from ``E`` to
+``c``. For a phyupd window these are the clocks from the one after the
+acknowledge to the last one with ``mc_dfi_phyupd_req`` high, and for a ctrlupd
+window the clocks with ``mc_dfi_ctrlupd_ack`` high except the first. The meter keeps the
+longest window of each channel in ``CH_BLACKOUT`` (255 for any longer window)
+and the number of windows, and sets the over flag when a window lasts more
+than ``BLACKOUT_LIMIT`` clocks. A window released after a failed fit is
+counted as well.
+
+Stops
+~~~~~
+
+When ``mc_dfi_init_start`` rises, tracking stops at once. A pending phyupd
+request and a running ctrlupd check are dropped when the initialization is
+accepted, without a protocol error. Inside a window the engine takes no new
+command while ``mc_dfi_init_start`` is high. The commands in flight finish, and
+the channel enters INIT as soon as no response is owed, which ends the window.
+A software abort does not end a window, because a window is not a training
+step.
+
+The gather phase of a set-point change, which also stops tracking, is not in
+the current release.
 
 Registers
 ---------
@@ -314,8 +438,9 @@ and a refused write changes nothing:
 * a write to a read-only register or to the results window,
 * a write with ``pstrb`` other than ``4'b1111``,
 * a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, ``EYE_ROW_LO`` to
-  ``EYE_CFG``, the watchdog registers or the table window while any channel is
-  busy (``CH_STATE.BUSY``),
+  ``EYE_CFG``, ``TRK_CTRL`` to ``TRK_GAIN``, ``TRK_MR4``, the watchdog
+  registers or the table window while any channel is busy
+  (``CH_STATE.BUSY``),
 * a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
   larger than the trial count,
 * a write to ``CBT_CFG`` whose ``ROW_FIRST`` is larger than its ``ROW_LAST``,
@@ -323,8 +448,8 @@ and a refused write changes nothing:
 * an access to the per-channel block, the results window or the row-store
   window of a channel that the build does not have.
 
-``ABORT``, ``IRQ_STATUS`` and ``IRQ_MASK`` can be written at any time, and every
-register can be read at any time.
+``ABORT``, ``IRQ_STATUS``, ``IRQ_MASK`` and ``UPD_CFG`` can be written at any
+time, and every register can be read at any time.
 
 Register map
 ~~~~~~~~~~~~
@@ -342,7 +467,7 @@ Offset      Name                Access  Reset           Fields
                                                         [16+C-1:16] retrain request,
                                                         [24+C-1:24] protocol error
 0x0014      ``IRQ_MASK``        RW      0               same bits, 1 enables the interrupt
-0x0018      ``STEP_EN``         RW      0x003           [8:0] one enable per training step
+0x0018      ``STEP_EN``         RW      0x103           [8:0] one enable per training step
 0x001C      ``TRIAL_CFG``       RW      0x00403888      [3:0] ``TRIALS`` (N), [7:4] ``THRESH`` (T),
                                                         [11:8] ``COARSE`` (S), [14:12] ``HYST`` (k),
                                                         [23:16] ``BOUND`` (B)
@@ -369,6 +494,15 @@ Offset      Name                Access  Reset           Fields
 0x0054      ``EYE_CFG``         RW      0x00040401      [3:0] ``VALUE_MARGIN``,
                                                         [14:8] ``RUN_MARGIN``,
                                                         [19:16] ``MIN``
+0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
+                                                        asks for the grant again
+0x0074      ``TRK_CTRL``        RW      0x00082021      [0] ``EN``, [5:4] ``BURSTS`` (N),
+                                                        [15:8] ``BOUND`` (acquisition probes),
+                                                        [23:16] ``DIST`` (re-acquire taps)
+0x0078      ``TRK_PERIOD``      RW      0x10A80640      [15:0] tracking period at set point 0,
+                                                        [31:16] at set point 1, DFI clocks
+0x007C      ``TRK_GAIN``        RW      0x0000FFC0      [15:0] signed gain, 8 fraction bits
+0x00C0      ``TRK_MR4``         RW      0x00000501      [7:0] ``LOW``, [15:8] ``HIGH`` MR4 threshold
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
                                                         (0 to 8), ``i`` = 9 for cleanup
 0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
@@ -385,6 +519,10 @@ Offset      Name                Access  Reset           Fields
 0x0114+32c  ``CH_EYE[c]``       RO      0               last eye job: [5:0] ``ROW``, [14:8] ``COL``,
                                                         [19:16] ``MAX``, [24] ``NO_EYE``,
                                                         [31] ``VALID``
+0x0118+32c  ``CH_TRK[c]``       RO      0               tracking status, see below
+0x011C+32c  ``CH_UPD[c]``       RO      0               [7:0] ``TIMEOUTS``, [15:8] ``LATE_ACKS``,
+                                                        [23:16] ``NO_FIT``, [31:24] ``CTRLUPD``,
+                                                        each saturating at 255
 0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
 0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
 0x3000+4i   ``EYE_MAP[i]``      RO      0               bits [32*i[1:0]+31:32*i[1:0]] of eye map
@@ -399,8 +537,15 @@ initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
 software clears it. Bits of ``STEP_EN`` for steps that the current release does
 not build always read as zero and are reported as disabled, and writes to them
-are ignored, so the register resets to 0x003 (0x1FF once every step is
+are ignored, so the register resets to 0x103 (0x1FF once every step is
 built).
+
+``UPD_CFG.BACKOFF`` is read when a back-off starts and can be written at any
+time. ``CH_UPD`` counts, per channel, the phyupd requests withdrawn after
+``T_PHYUPD_RESP`` (``TIMEOUTS``), the late acknowledges (``LATE_ACKS``), the
+windows released and the ctrlupd requests refused because the program did not
+fit (``NO_FIT``), and the ctrlupd windows taken (``CTRLUPD``). Reset clears the
+counts.
 
 The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
 walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must
@@ -416,7 +561,8 @@ block last wrote or, before any write, ``START``.
 Bits       Name             Meaning
 =========  ===============  ===========================================================
 [1:0]      ``OWN``          ownership state: 0 RESET, 1 INIT, 2 MC, 3 UPD
-[7:4]      ``STEP``         running step, 15 when idle
+[7:4]      ``STEP``         running step, 9 cleanup, 10 restore, 11 re-acquire,
+                            15 when idle
 [8]        ``BUSY``         training, restoring or initializing
 [9]        ``DONE``         the last initialization completed
 [10]       ``FAILED``       the last initialization failed a step
@@ -427,6 +573,28 @@ Bits       Name             Meaning
 [25:24]    ``TRAINED``      one bit per set point: a complete result set is stored
 [26]       ``SP``           set point of the last accepted initialization
 =========  ===============  ===========================================================
+
+``CH_TRK`` fields:
+
+=========  ===============  ===========================================================
+Bits       Name             Meaning
+=========  ===============  ===========================================================
+[7:0]      ``MR4``          ``F_TEMP`` value of the last full window
+[8]        ``TRACKED``      tracking is active (``EN`` is set, the channel is in MC
+                            or UPD, its set point is tracked and every rank's
+                            oscillator run was started after the last
+                            initialization started)
+[9]        ``RETRAIN``      an MR4 value crossed a threshold, or a re-acquire ended at
+                            its bound or moved more than ``DIST``
+[10]       ``SAT``          a write DQ target or a gate and sampler move saturated
+[11]       ``BOUND``        an edge acquisition ended at its bound
+[12]       ``REM``          a remainder window is due
+[23:16]    ``FULL_WINS``    full windows run, saturating at 255
+[31:24]    ``REM_WINS``     remainder windows run, saturating at 255
+=========  ===============  ===========================================================
+
+``RETRAIN``, ``SAT`` and ``BOUND`` stay set until the channel's next
+initialization is accepted. The window counts clear only at reset.
 
 Step numbers and status values:
 
@@ -458,8 +626,13 @@ Code  Name                  Cause
 4     aborted               software abort
 5     cleanup timeout       cleanup exceeded ``WDOG[9]``, the devices were reset
 6     bound                 every searched lane hit the probe bound
-7     protocol              an update handshake timed out or was acknowledged late
+7     protocol              reserved for the controller errors of a set-point change,
+                            which the current release does not build
 ====  ====================  ===================================================
+
+Update handshake errors (a withdrawn phyupd request or a late acknowledge) do
+not change ``ERR``. They set the channel's protocol error interrupt and count in
+``CH_UPD``.
 
 The interrupt bit ``done`` of a channel is set when its run ends
 successfully, and ``failed`` when it ends failed or aborted. Both are set, and
@@ -538,6 +711,8 @@ Index        Entries                    Format
 0x9D         CBT mode lane              DQ lane held high while in CBT
 0x9E         VREF(CA) strobe            [0] byte whose DQS latches VREF(CA)
 0x9F-0xA0    write-leveling feedback    DQ lane of byte 0 and byte 1
+0xA4         MR4 temperature field      ``F_TEMP``, field descriptor format as 0x40-0x4F,
+                                        read by tracking and compared with ``TRK_MR4``
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
@@ -581,10 +756,13 @@ Offset  Name                Minimum time
 24      ``T_WR_GAP``        controller WRITE to the block's next command
 25      ``T_ACT_GAP``       controller ACT to the block's next command
 26      ``T_PRE_GAP``       controller PRE to the block's next command
-27      ``T_MPC``           MPC to the next command
+27      ``T_MPC``           MPC to the next command, except an MPC that returns a
+                            read burst (read DQ calibration or read FIFO), which
+                            ``T_MRR`` times like an MRR
 28      ``T_PHYUPD_RESP``   longest wait for ``mc_dfi_phyupd_ack``
 29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
                             gate's coarse carry in tracking
+30      ``T_OSC_RUN``       DQS oscillator start to the first read of its count
 ======  ==================  ========================================================
 
 Field descriptors (offset within 0x40):
@@ -696,13 +874,30 @@ runs                                           fill pauses for the read, and the
                                                the RAM as it is at that moment
 APB read of ``EYE_MAP`` in the map clear       The read waits until the clear ends
 after reset
-Two channels ask for the stagger grant in      The lower channel number wins in that clock,
-one clock                                      then the grant rotates (tracking not in the
-                                               current release)
+Two or more channels ask for the stagger       The first of them at or after the rotating
+grant in one clock                             pointer wins (the lowest number after reset),
+                                               and the pointer moves past it. The others
+                                               keep asking
 ``mc_dfi_ctrlupd_req`` while the channel's     Not acknowledged. The channel keeps its own
-own phyupd request is pending                  request
-``mc_dfi_init_start`` during an update         The window's command in flight finishes,
-window                                         the window ends, then INIT starts
+own phyupd request is pending                  request until the acknowledge or the timeout
+``mc_dfi_ctrlupd_req`` and the grant in the    The ctrlupd request is checked for the fit
+same clock, no phyupd request pending          and no phyupd request is raised
+``mc_dfi_ctrlupd_req`` with no update due      Not acknowledged
+``mc_dfi_ctrlupd_req`` falling in the clock    No window is taken. The acknowledge falls in
+in which the acknowledge rises                 the next clock, and a controller command of
+                                               that clock passes to the PHY
+``mc_dfi_phyupd_ack`` in the clock in which    The acknowledge grants the window
+the request has been high for
+``T_PHYUPD_RESP`` clocks
+``mc_dfi_phyupd_ack`` rising in the clock of   Ignored as a late acknowledge, with the
+the withdrawal or later                        protocol error interrupt and a count in
+                                               ``CH_UPD.LATE_ACKS``
+``mc_dfi_init_start`` while a phyupd request   The initialization is accepted and the
+is pending                                     request falls, with no protocol error
+``mc_dfi_init_start`` during an update         Tracking stops at once. The window's commands
+window                                         in flight finish, the window ends, then INIT
+                                               starts
+Software abort during an update window         Ignored. The window runs to its release
 ``mc_dfi_init_start`` during a step            The step is aborted with cleanup, then the
                                                sequence restarts
 Software abort in the same clock as the        The step's completion wins and the abort is

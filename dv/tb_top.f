@@ -7,3 +7,4 @@ dv/tb/tb_top.sv
 dv/model/pgw_ref.c
 dv/model/pgw_ref_cbt.c
 dv/model/pgw_ref_eye.c
+dv/model/pgw_ref_trk.c

@@ -21,7 +21,11 @@ rtl/pgw_eye_rows.v
 rtl/pgw_eye_filt.v
 rtl/pgw_eye_argmax.v
 rtl/pgw_eye.v
+rtl/pgw_trk_calc.v
+rtl/pgw_trk_cmd.v
+rtl/pgw_trk.v
 rtl/pgw_csr_res.v
+rtl/pgw_csr_trk.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v
 rtl/pgw_top.v

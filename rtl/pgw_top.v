@@ -239,6 +239,19 @@ module pgw_top (
   wire [NUM_CH-1:0] ch_upd_req;
   wire [NUM_CH-1:0] arb_upd_grant;
 
+  // Update window and tracking registers
+  wire [15:0] csr_backoff;
+  wire csr_trk_en;
+  wire [1:0] csr_trk_bursts;
+  wire [7:0] csr_trk_bound;
+  wire [7:0] csr_trk_dist;
+  wire [31:0] csr_trk_period;
+  wire [15:0] csr_trk_gain;
+  wire [7:0] csr_trk_mr4_low;
+  wire [7:0] csr_trk_mr4_high;
+  wire [NUM_CH*32-1:0] ch_upd_stat;
+  wire [NUM_CH*32-1:0] ch_trk_stat;
+
   pgw_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
@@ -334,7 +347,18 @@ module pgw_top (
       .eye_map_ack(eye_map_ack),
       .eye_map_rdata(eye_map_rdata),
       .csr_eye_rs_addr(csr_eye_rs_addr),
-      .eye_rs_rdata(eye_rs_rdata)
+      .eye_rs_rdata(eye_rs_rdata),
+      .csr_backoff(csr_backoff),
+      .csr_trk_en(csr_trk_en),
+      .csr_trk_bursts(csr_trk_bursts),
+      .csr_trk_bound(csr_trk_bound),
+      .csr_trk_dist(csr_trk_dist),
+      .csr_trk_period(csr_trk_period),
+      .csr_trk_gain(csr_trk_gain),
+      .csr_trk_mr4_low(csr_trk_mr4_low),
+      .csr_trk_mr4_high(csr_trk_mr4_high),
+      .ch_upd_stat(ch_upd_stat),
+      .ch_trk_stat(ch_trk_stat)
   );
 
   pgw_eye #(
@@ -500,7 +524,18 @@ module pgw_top (
           .eye_res_row(eye_res_row),
           .eye_res_col(eye_res_col),
           .eye_res_max(eye_res_max),
-          .eye_res_no_eye(eye_res_no_eye)
+          .eye_res_no_eye(eye_res_no_eye),
+          .csr_backoff(csr_backoff),
+          .csr_trk_en(csr_trk_en),
+          .csr_trk_bursts(csr_trk_bursts),
+          .csr_trk_bound(csr_trk_bound),
+          .csr_trk_dist(csr_trk_dist),
+          .csr_trk_period(csr_trk_period),
+          .csr_trk_gain(csr_trk_gain),
+          .csr_trk_mr4_low(csr_trk_mr4_low),
+          .csr_trk_mr4_high(csr_trk_mr4_high),
+          .chan_upd_stat(ch_upd_stat[ch*32+:32]),
+          .chan_trk_stat(ch_trk_stat[ch*32+:32])
       );
     end
   endgenerate

@@ -33,6 +33,7 @@ localparam integer EYE_CS = PGW_CA_W;
 localparam integer EYE_BITS = PGW_CA_W + 1;
 localparam integer VREF_CA_DEVICE_DEFAULT = 'h4D;
 localparam integer ROWS = 64;
+localparam integer REF_RATE_NOMINAL = 3;
 
 // Eye engine registers, EYE_ROW_LO to EYE_CFG
 localparam integer EYE_REGS = 5;
@@ -191,6 +192,10 @@ task automatic write_config();
   for (i = 0; i < EYE_REGS; i = i + 1) reg_write(PGW_REG_EYE_ROW_LO + 16'(4 * i), 32'(cfg_eye[i]));
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1)
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
+
+  // Leave out the oscillator baseline and tracking, which the tracking tests turn on
+  reg_write(PGW_REG_STEP_EN, 32'h003);
+  reg_write(PGW_REG_TRK_CTRL, PGW_RST_TRK_CTRL & ~32'h1);
   $display(
       "config: rows %0d to %0d (VREF(CA) codes %0d to %0d), seed code %0d, CS pattern 0x%02h, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
       cfg_row_first, cfg_row_last, row_code(cfg_row_first), row_code(cfg_row_last), cfg_seed_code,
@@ -656,6 +661,7 @@ function automatic [31:0] step_status_value(input integer s0, input integer s1, 
   reg [31:0] v;
   v = 32'(s0 | (s1 << 2));
   for (s = 2; s < PGW_NUM_STEPS; s = s + 1) v = v | 32'(rest << (2 * s));
+
   return v;
 endfunction
 
@@ -695,6 +701,7 @@ task automatic check_phy_codes(input integer c);
     for (i = 0; i < PGW_BYTES; i = i + 1) begin
       check_eq($sformatf("ch%0d rank%0d phy_wdqs_code byte %0d", c, r, i),
                phy_wdqs_code[(k*2+i)*7+:7], cfg_default_code);
+
       check_eq($sformatf("ch%0d rank%0d phy_gate_code byte %0d", c, r, i),
                phy_gate_code[(k*2+i)*7+:7], cfg_default_code);
       check_eq($sformatf("ch%0d rank%0d phy_gate_coarse byte %0d", c, r, i),
@@ -1402,8 +1409,12 @@ task automatic test_regs();
   for (addr = 16'h0000; addr <= PGW_REG_EYE_ROW_LO + 4 * (EYE_REGS - 1); addr = addr + 4)
     list.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
+  for (addr = PGW_REG_UPD_CFG; addr <= PGW_REG_TRK_GAIN; addr = addr + 4) list.push_back(addr);
+  list.push_back(PGW_REG_TRK_MR4);
   for (i = 0; i < NUM_CH; i = i + 1) begin
     for (addr = 0; addr <= PGW_REG_CH_EYE; addr = addr + 4) list.push_back(ch_reg(i, addr));
+    list.push_back(ch_reg(i, PGW_REG_CH_TRK));
+    list.push_back(ch_reg(i, PGW_REG_CH_UPD));
   end
   for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1) list.push_back(PGW_REG_TABLE_BASE + 16'(4 * i));
 
@@ -1507,11 +1518,10 @@ task automatic test_regs();
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
   bad.push_back(PGW_REG_EYE_ROW_LO + 16'(4 * EYE_REGS));
-  bad.push_back(16'h007C);
+  bad.push_back(16'h006C);
   bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
+  bad.push_back(16'h00C4);
   bad.push_back(16'h00FC);
-  bad.push_back(ch_reg(0, 16'h0018));
-  bad.push_back(ch_reg(0, 16'h001C));
   bad.push_back(16'h0180);
   bad.push_back(16'h0200);
   bad.push_back(16'h0FFC);
@@ -1570,7 +1580,6 @@ task automatic test_regs();
   eyes_normal();
   write_config();
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), PGW_RST_WDOG);
-  reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
   reg_write(PGW_REG_STEP_LIMIT, PGW_RST_STEP_LIMIT);
   reg_write(PGW_REG_BLACKOUT_LIMIT, PGW_RST_BLACKOUT_LIMIT);
   load_table();
@@ -1711,6 +1720,8 @@ task automatic predict_init_mrs(input integer sp, input integer vref_ca_default)
     ma = tb_pkg::tbl_field_ma(tb_pkg::F_VREF_DQ);
     expected_mr[f][ma] =
         tb_pkg::tbl_field_put(tb_pkg::F_VREF_DQ, expected_mr[f][ma], VREF_CA_DEVICE_DEFAULT);
+    ma = tb_pkg::tbl_field_ma(tb_pkg::F_REF_RATE);
+    expected_mr[f][ma] = tb_pkg::tbl_field_put(tb_pkg::F_REF_RATE, expected_mr[f][ma], REF_RATE_NOMINAL);
   end
   fsp = 0;
   for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
@@ -1723,6 +1734,8 @@ task automatic predict_init_mrs(input integer sp, input integer vref_ca_default)
             tb_pkg::F_FSP_WR
         ) || ma == tb_pkg::tbl_field_ma(
             tb_pkg::F_FSP_OP
+        ) || ma == tb_pkg::tbl_field_ma(
+            tb_pkg::F_OSC_RUNTIME
         )) begin
       expected_mr[0][ma] = entry & 'hFF;
       expected_mr[1][ma] = entry & 'hFF;
@@ -1751,6 +1764,10 @@ task automatic check_init_mrs(input integer sp);
       for (c = 0; c < NUM_CH; c = c + 1) begin
         for (r = 0; r < NUM_RANK; r = r + 1) begin
           predict_init_mrs(sp, vref_power_on[c][r]);
+
+          // Skip the oscillator count, which holds a measurement
+          if (a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_LSB) || a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_MSB))
+            continue;
           if (q_mr[c][r] != expected_mr[f][a] && bad < 20) begin
             fail($sformatf(
                  "ch%0d rank%0d FSP%0d MR%0d: seen 0x%02h, expected 0x%02h after the initial list of set point %0d",
@@ -2946,6 +2963,7 @@ task automatic test_init_after_traffic();
 endtask
 
 `include "tb_tests_cbt2d.svh"
+`include "tb_tests_trk.svh"
 
 task automatic run_test(input string name);
   bit found;
@@ -2965,8 +2983,11 @@ task automatic run_test(input string name);
     "restore_full": test_restore_full();
     "init_after_traffic": test_init_after_traffic();
     default: begin
+      bit known;
       run_test_cbt2d(name, found);
-      if (!found) fail($sformatf("unknown test '%0s'", name));
+      known = found;
+      if (!known) run_trk_test(name, known);
+      if (!known) fail($sformatf("unknown test '%0s'", name));
     end
   endcase
 endtask
@@ -2981,7 +3002,9 @@ task automatic finish_test();
     if (q_dev_errors[c] != 0)
       fail($sformatf("device model of ch%0d reported %0d errors", c, q_dev_errors[c]));
   end
-  total = errors + apb.errors + monitor_errors + code_errors;
+  report_blackout();
+  total = errors + apb.errors + monitor_errors + code_errors + win_errors + trk_model_errors +
+      trk_residual_errors;
   for (c = 0; c < NUM_CH; c = c + 1) total = total + integer'(mc_errors[c*32+:32]);
   $display("tb_top: test %0s ended at cycle %0d with %0d errors (test %0d, APB %0d, monitors %0d)",
            test_name, cyc, total, errors, apb.errors, monitor_errors + code_errors);

@@ -17,6 +17,7 @@ module tb_top #(
   localparam integer RANK_CODES_W = 1024;
   localparam integer MAX_CH = 4;
   localparam integer MAX_RANK = 2;
+  localparam integer BLACKOUT_TARGET = 64;
 
   // Clock, reset and counters
   reg clk = 1'b0;
@@ -211,6 +212,13 @@ module tb_top #(
   wire [NUM_CH*32-1:0] mc_reset_cmds;
   wire [NUM_CH*32-1:0] mc_rd_phases;
   wire [NUM_CH*32-1:0] mc_ctrlupds;
+  reg [NUM_CH*2-1:0] mc_pre_ack_cmd;
+  reg [NUM_CH*16-1:0] mc_ctrlupd_hold;
+  reg [NUM_CH-1:0] mc_late_ack_en;
+  wire [NUM_CH*32-1:0] mc_phyupd_acks;
+  wire [NUM_CH*32-1:0] mc_ctrlupd_acks;
+  wire [NUM_CH*32-1:0] mc_late_acks;
+  wire [NUM_CH*32-1:0] mc_pre_acks;
 
   // Device model requests and answers
   typedef struct packed {
@@ -227,6 +235,34 @@ module tb_top #(
   eye_t eye_cmds[$];
   event phy_setup_ev;
   event phy_query_ev;
+
+  // Tracking model requests: drift rate, drift step, edge, oscillator slope and MR4
+  typedef struct {
+    int  ch;
+    int  rank;
+    int  index;
+    int  kind;
+    real value;
+  } trk_cmd_t;
+
+  localparam integer TRK_CMD_RATE = 0;
+  localparam integer TRK_CMD_STEP = 1;
+  localparam integer TRK_CMD_EDGE = 2;
+  localparam integer TRK_CMD_WDQ = 3;
+  localparam integer TRK_CMD_OSC_SLOPE = 4;
+  localparam integer TRK_CMD_REF_RATE = 5;
+  localparam integer TRK_CMD_SP = 6;
+
+  trk_cmd_t trk_cmds[$];
+  reg [MAX_CH-1:0] trk_recentre = '0;
+  event trk_setup_ev;
+  event trk_query_ev;
+  real q_rdqs_edge[MAX_CH][MAX_RANK][PGW_BYTES];
+  real q_wdq_centre[MAX_CH][MAX_RANK][PGW_LANES];
+  real q_drift[MAX_CH][MAX_RANK][PGW_BYTES];
+  integer q_osc_runs[MAX_CH][MAX_RANK];
+  integer q_osc_reads[MAX_CH][MAX_RANK];
+  integer q_trk_samples[MAX_CH][MAX_RANK];
   integer q_cmd_eye_check;
   integer q_phy_sp;
   integer q_mr_fsp;
@@ -291,7 +327,14 @@ module tb_top #(
           .mc_cmd_count        (mc_cmds[gc*32+:32]),
           .reset_cmd_count     (mc_reset_cmds[gc*32+:32]),
           .rd_phase_count      (mc_rd_phases[gc*32+:32]),
-          .ctrlupd_count       (mc_ctrlupds[gc*32+:32])
+          .ctrlupd_count       (mc_ctrlupds[gc*32+:32]),
+          .pre_ack_cmd         (mc_pre_ack_cmd[gc*2+:2]),
+          .ctrlupd_hold        (mc_ctrlupd_hold[gc*16+:16]),
+          .late_ack_en         (mc_late_ack_en[gc]),
+          .phyupd_ack_count    (mc_phyupd_acks[gc*32+:32]),
+          .ctrlupd_ack_count   (mc_ctrlupd_acks[gc*32+:32]),
+          .late_ack_count      (mc_late_acks[gc*32+:32]),
+          .pre_ack_count       (mc_pre_acks[gc*32+:32])
       );
 
       tb_phy #(
@@ -341,6 +384,56 @@ module tb_top #(
         end
         phy.set_cmd_eye_check(q_cmd_eye_check != 0);
         phy.set_sp(q_phy_sp);
+      end
+
+      // Carry out tracking model requests for this channel
+      always @(trk_setup_ev) begin : trk_setup
+        integer i;
+        for (i = 0; i < trk_cmds.size(); i = i + 1) begin
+          if (trk_cmds[i].ch == gc) begin
+            case (trk_cmds[i].kind)
+              TRK_CMD_RATE:
+              phy.set_trk_rate(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_STEP: phy.step_trk(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_EDGE:
+              phy.set_rdqs_edge(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_WDQ:
+              phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
+              TRK_CMD_OSC_SLOPE: phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
+              TRK_CMD_SP: phy.set_sp(integer'(trk_cmds[i].value));
+              default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
+            endcase
+          end
+        end
+      end
+
+      // Put the write DQ eye centres on the PHY's write codes when asked
+      always @(negedge clk) begin : wdq_recentre
+        integer r;
+        integer l;
+        if (trk_recentre[gc]) begin
+          for (r = 0; r < NUM_RANK; r = r + 1)
+          for (l = 0; l < PGW_LANES; l = l + 1)
+          phy.set_wdq_centre(
+              r, l, real'(phy_wdq_code[((gc*NUM_RANK+r)*PGW_LANES+l)*PGW_TAP_W+:PGW_TAP_W]));
+          trk_recentre[gc] = 1'b0;
+        end
+      end
+
+      always @(trk_query_ev) begin : trk_query
+        integer r;
+        integer y;
+        integer l;
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          for (y = 0; y < PGW_BYTES; y = y + 1) begin
+            q_rdqs_edge[gc][r][y] = phy.rdqs_edge(r, y);
+            q_drift[gc][r][y] = phy.trk_drift(r, y);
+          end
+          for (l = 0; l < PGW_LANES; l = l + 1) q_wdq_centre[gc][r][l] = phy.wdq_centre(r, l);
+          q_osc_runs[gc][r] = phy.osc_runs(r);
+          q_osc_reads[gc][r] = phy.osc_reads(r);
+          q_trk_samples[gc][r] = phy.trk_samples(r);
+        end
       end
 
       always @(phy_query_ev) begin : phy_query
@@ -623,7 +716,7 @@ module tb_top #(
     reg in_mc;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       now_codes = channel_codes(c);
-      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !(mc_dfi_phyupd_req[c] && mc_dfi_phyupd_ack[c]);
+      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !window_open(c);
       if (prev_in_mc[c] === 1'b1 && in_mc && now_codes !== prev_codes[c]) begin
         $display("ERROR ch%0d PHY codes changed in MC at %0t", c, $time);
         code_errors = code_errors + 1;
@@ -632,6 +725,111 @@ module tb_top #(
       prev_in_mc[c] = in_mc;
     end
   end
+
+  // Update window monitor
+
+  integer win_len[MAX_CH];
+  integer win_max[MAX_CH];
+  integer win_max_reset[MAX_CH];
+  integer win_count_reset[MAX_CH];
+  integer win_count[MAX_CH];
+  integer win_start[MAX_CH];
+  integer win_total;
+  integer win_errors;
+  reg win_was_open[MAX_CH];
+
+  initial begin : window_init
+    integer c;
+    win_total  = 0;
+    win_errors = 0;
+    for (c = 0; c < MAX_CH; c = c + 1) begin
+      win_len[c] = 0;
+      win_max[c] = 0;
+      win_max_reset[c] = 0;
+      win_count_reset[c] = 0;
+      win_count[c] = 0;
+      win_start[c] = 0;
+      win_was_open[c] = 1'b0;
+      win_acked[c] = 1'b0;
+      ctrl_prev_ack[c] = 1'b0;
+      ctrl_taken[c] = 1'b0;
+    end
+  end
+
+  reg win_acked[MAX_CH];
+  reg win_ctrl[MAX_CH];
+  reg ctrl_prev_ack[MAX_CH];
+  reg ctrl_taken[MAX_CH];
+
+  // The controller does not own the channel from a phyupd acknowledge or a ctrlupd acknowledge on
+  function automatic bit window_open(input integer c);
+    return (mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) ||
+        mc_dfi_ctrlupd_ack[c] === 1'b1;
+  endfunction
+
+  // Count a window's clocks at the DFI as the specification defines them: the clocks after the
+  // acknowledge clock while the phyupd request or the ctrlupd acknowledge is high
+  always @(negedge clk) begin : window_monitor
+    integer c;
+    integer open_now;
+    reg counted;
+    open_now = 0;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      counted = 1'b0;
+      if (rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
+        // A ctrlupd window starts after the acknowledge clock, and only when the request was still up
+        if (!ctrl_prev_ack[c]) ctrl_taken[c] = (mc_dfi_ctrlupd_req[c] === 1'b1);
+        counted = ctrl_prev_ack[c] && ctrl_taken[c];
+        win_ctrl[c] = 1'b1;
+      end else if (rst_n && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
+        counted = win_acked[c];
+        win_acked[c] = 1'b1;
+        win_ctrl[c] = 1'b0;
+      end else begin
+        win_acked[c] = 1'b0;
+      end
+      ctrl_prev_ack[c] = rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1;
+      if (!rst_n) begin
+        win_was_open[c] = 1'b0;
+        win_len[c] = 0;
+        win_max_reset[c] = 0;
+        win_count_reset[c] = 0;
+      end else if (counted) begin
+        if (!win_was_open[c]) begin
+          win_start[c] = cyc;
+          win_len[c]   = 0;
+        end
+        win_len[c] = win_len[c] + 1;
+        win_was_open[c] = 1'b1;
+        open_now = open_now + 1;
+      end else if (win_was_open[c]) begin
+        win_was_open[c] = 1'b0;
+        win_count[c] = win_count[c] + 1;
+        win_total = win_total + 1;
+        if (win_len[c] > win_max[c]) win_max[c] = win_len[c];
+        if (win_len[c] > win_max_reset[c]) win_max_reset[c] = win_len[c];
+        if (win_count_reset[c] < 16'hFFFF) win_count_reset[c] = win_count_reset[c] + 1;
+        window_closed(c, win_start[c], win_len[c], win_ctrl[c]);
+      end
+    end
+    if (open_now > 1) begin
+      $display("ERROR update windows of %0d channels open at once at %0t", open_now, $time);
+      win_errors = win_errors + 1;
+    end
+  end
+
+  // Print the longest window of every channel and fail above the target
+  task automatic report_blackout();
+    integer c;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      $display("blackout: ch%0d max %0d clocks over %0d windows", c, win_max[c], win_count[c]);
+      if (win_max[c] > BLACKOUT_TARGET) begin
+        $display("ERROR blackout: ch%0d window of %0d clocks exceeds %0d", c, win_max[c],
+                 BLACKOUT_TARGET);
+        win_errors = win_errors + 1;
+      end
+    end
+  endtask
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -656,7 +854,10 @@ module tb_top #(
     rst_n = 1'b0;
     mc_traffic_en = '0;
     mc_ctrlupd_en = '0;
-    mc_phyupd_allowed = '0;
+    mc_phyupd_allowed = '1;
+    mc_pre_ack_cmd = '0;
+    mc_ctrlupd_hold = '0;
+    mc_late_ack_en = '0;
     mc_freq = '0;
     mc_force_start = '0;
     mc_phyupd_delay = '0;

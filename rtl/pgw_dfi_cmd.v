@@ -461,21 +461,36 @@ module pgw_dfi_cmd (
   assign eng_cke = {PGW_PHASES{cke_lvl_next}};
   assign eng_reset_n = rst_lvl_next;
 
-  // Pick the oldest MRR that waits for data
-  reg [RSP_DEPTH-1:0] mrr_pick;
-  reg mrr_found;
-  reg [RSP_PTR_W-1:0] mrr_slot;
+  // Queue the slots of issued reads in issue order
+  // Read data returns in issue order, so the oldest waiting read is the head of
+  // this queue. It replaces a rotating search from the response head, which set
+  // the critical path into the slot data.
+  reg [RSP_DEPTH*RSP_PTR_W-1:0] mrr_order_q;
+  reg [RSP_PTR_W-1:0] mrr_rd_q;
+  reg [RSP_PTR_W-1:0] mrr_wr_q;
+  reg [RSP_CNT_W-1:0] mrr_count_q;
 
-  always @* begin
-    mrr_pick  = {RSP_DEPTH{1'b0}};
-    mrr_found = 1'b0;
-    mrr_slot  = rsp_head_q;
-    for (i = 0; i < RSP_DEPTH; i = i + 1) begin
-      mrr_slot = rsp_head_q + i[RSP_PTR_W-1:0];
-      if (!mrr_found && slot_mrr_q[mrr_slot]) begin
-        mrr_pick[mrr_slot] = 1'b1;
-        mrr_found = 1'b1;
+  wire mrr_waiting = |mrr_count_q;
+  wire mrr_push = cmd_go & op_read;
+  wire mrr_pop = mrr_waiting & |phy_dfi_rddata_valid;
+  wire [RSP_PTR_W-1:0] mrr_slot = mrr_order_q[mrr_rd_q*RSP_PTR_W+:RSP_PTR_W];
+  wire [RSP_DEPTH-1:0] mrr_pick = mrr_waiting ? ({{(RSP_DEPTH - 1) {1'b0}}, 1'b1} << mrr_slot) :
+      {RSP_DEPTH{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrr_order_q <= {RSP_DEPTH * RSP_PTR_W{1'b0}};
+      mrr_rd_q <= {RSP_PTR_W{1'b0}};
+      mrr_wr_q <= {RSP_PTR_W{1'b0}};
+      mrr_count_q <= {RSP_CNT_W{1'b0}};
+    end else begin
+      if (mrr_push) begin
+        mrr_order_q[mrr_wr_q*RSP_PTR_W+:RSP_PTR_W] <= rsp_tail_q;
+        mrr_wr_q <= mrr_wr_q + 1'b1;
       end
+      if (mrr_pop) mrr_rd_q <= mrr_rd_q + 1'b1;
+      mrr_count_q <= mrr_count_q + {{(RSP_CNT_W - 1) {1'b0}}, mrr_push} -
+          {{(RSP_CNT_W - 1) {1'b0}}, mrr_pop};
     end
   end
 

@@ -260,7 +260,10 @@ task automatic trk_config_defaults();
 endtask
 
 task automatic trk_write_config();
-  reg_write(PGW_REG_STEP_EN, 32'h103);
+  // Train device initialization and the baseline only, unless +trk_cbt asks for
+  // command bus training too, so that drift during a long CBT does not move the
+  // edges before the baseline
+  reg_write(PGW_REG_STEP_EN, $test$plusargs("trk_cbt") ? 32'h103 : 32'h101);
   reg_write(PGW_REG_TRK_CTRL, 32'(1 | (trk_bursts << 4) | (trk_bound << 8) | (trk_dist << 16)));
   reg_write(PGW_REG_TRK_GAIN, 32'(trk_gain & 'hFFFF));
   reg_write(PGW_REG_STEP_LIMIT, 32'(trk_step_limit));

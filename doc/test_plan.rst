@@ -15,8 +15,10 @@ of the design. ``make test`` runs the list in ``dv/tests/tests.txt`` and ends
 with a line ``N passed, N failed``.
 
 The rows ``tb_regs_s81_large_verilator`` and ``tb_regs_s81_small_verilator``
-run the register test under Verilator, one per build, so that the testbench
-stays ready for line and branch coverage.
+run the register test under Verilator, one per build, and
+``eye_unit_1_large_verilator`` and ``eye_unit_4_small_verilator`` do the same
+for the eye engine's own testbench, so that the testbenches stay ready for line
+and branch coverage.
 
 Tests in the current release
 ----------------------------
@@ -167,8 +169,9 @@ took up to three times as long, so the figures move with the load.
 Tracking tests
 --------------
 
-Every tracking test starts cold at set point 1 with the oscillator baseline
-enabled, then drifts the device model's read DQS edges, write DQ eye centres
+Every tracking test starts cold at set point 1 with device initialization and
+the oscillator baseline enabled and command bus training off (``+trk_cbt``
+enables it), then drifts the device model's read DQS edges, write DQ eye centres
 and oscillator counts together. After every update window the tracking
 reference model takes the window's reads (the oscillator counts, the MR4
 value and the sampler levels of each calibration burst) and every write DQ,
@@ -213,6 +216,12 @@ Test                    What it shows
 ``trk_saturate``        an oversized gain drives every write DQ target to the end
                         of the range, where it holds with ``CH_TRK.SAT`` set
 ======================  ============================================================
+
+Three tracking rows are listed known failures. ``trk_ctrlupd_s331_small``
+takes no ctrlupd window on channel 1. ``trk_ctrlupd_cbt_s331_large`` and
+``trk_mid_window_cbt_s401_small`` run with command bus training before the
+baseline, and the first trips the command engine's fit check assertion while
+the second finds the baseline search at its probe bound.
 
 A borrow from the coarse field, and a gate or sampler move that saturates,
 need more drift than a short test gives, so only the reference model's

@@ -1,29 +1,30 @@
 # Pungwe-CBT
 
-Pungwe-CBT is an LPDDR4/4X training block that sits on the DFI between a
-memory controller and a four-channel, two-rank PHY. It owns the command path
-during initialization, passes controller traffic through a registered mux with
-a constant delay of one clock at all other times, and is configured over APB4.
-Every mode-register address, opcode field, lane and timing value comes from a
-table that software loads. Production timing values come from the JEDEC
-LPDDR4 specification.
+Pungwe-CBT is an LPDDR4/4X training and drift-tracking block that sits on the
+DFI between a memory controller and a four-channel, two-rank PHY. It owns the
+command path during initialization and inside granted update windows, passes
+controller traffic through a registered mux with a constant delay of one clock
+at all other times, and is configured over APB4. Every mode-register address,
+opcode field, lane and timing value comes from a table that software loads.
+Production timing values come from the JEDEC LPDDR4 specification.
 
 ```
-                 APB4                               irq
-                   |                                 ^
-             +-----------+   table, configuration     |
-             |  pgw_csr  |----------------------------+
-             | (results  |                            |
-             |   store)  |                            |
-             +-----------+                            |
-                   |                                  |
-   +---------------+----------------------------------+--------+
-   | pgw_chan x NUM_CH                                          |
-   |   pgw_seq ---- pgw_cbt                                     |
-   |      |           |    \                                    |
-   |   pgw_dfi     pgw_pat  pgw_edge      pgw_dly               |
-   +------------------------------------------------------------+
-     ^ DFI (controller)    v DFI (PHY)    v delay/VREF codes   ^ sampled DQ
+                 APB4                                      irq
+                   |                                        ^
+             +-----------+   table, configuration, status    |
+             |  pgw_csr  |-----------------------------------+
+             | (results  |        +-----------+   stagger arbiter
+             |   store)  |        |  pgw_eye  |   (pgw_seq_arb)
+             +-----------+        | map RAM   |        |
+                   |              +-----------+        |
+                   |        row stores, jobs |         |
+   +---------------+-------------------------+---------+--------+
+   | pgw_chan x NUM_CH                                           |
+   |   pgw_seq ---- pgw_cbt ---------------- pgw_trk             |
+   |      |           |      \                  |                |
+   |   pgw_dfi     pgw_pat  pgw_edge         pgw_dly             |
+   +-------------------------------------------------------------+
+     ^ DFI (controller)    v DFI (PHY)    v delay/VREF codes   ^ sampled DQ, DQS
 ```
 
 ## Features
@@ -35,28 +36,40 @@ The current release contains:
   routed to their issuer,
 - the DFI frequency-change sequence for every initialization, with the
   table-valid rule after reset,
-- a command engine for MRW, MRR, MPC, CBT pulses, CKE and RESET, timed by the
-  table and by the controller's own last commands,
+- a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
+  pulses, CKE and RESET, timed by the table and by the controller's own last
+  commands,
 - device initialization on a cold start, and a sequencer with a cycle watchdog
   on every step, retries, software abort, cleanup and a device-reset fallback,
-- command bus training of one CA bit at one VREF(CA) for every rank, with the
-  full CBT entry, VREF(CA) update, exit and cleanup,
-- PRBS7, PRBS15, PRBS23 and walking-one patterns with per-bit compare,
-- a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
-  for up to 18 lanes in lockstep,
-- shadow, active and snapshot delay registers that change only in granted
-  windows,
-- APB4 registers, the table, status, interrupt and a results store for two
-  set points,
+- two-dimensional command bus training of every rank: CS centering, per-bit
+  deskew of the six CA bits, a VREF(CA) sweep on one composite lane at a
+  common offset, the eye job, the chosen VREF(CA) and per-bit re-centering,
+  with every result stored and restored,
 - the eye engine, shared by the channels: a row store per channel, the map of
   64 by 128 pass counts in one RAM macro, the separable 5x5 filter on one
   pipelined multiply-accumulate datapath, the argmax with its value margin and
   run-margin tie set, round-robin jobs with lock and cancel, and debug windows
-  of the map and the row stores.
+  of the map and the row stores,
+- PRBS7, PRBS15, PRBS23 and walking-one patterns with per-bit compare,
+- a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
+  for up to 18 lanes in lockstep,
+- drift tracking per channel: the oscillator baseline step, update windows
+  with the DQS oscillator count, MR4 polling and read-calibration bursts on
+  the PHY's tracking sampler, write DQ targets from the count with a pipelined
+  gain, the read gate and tracking sampler moved as one position with carry
+  and borrow, a step limit per window, retrain requests on MR4 thresholds and
+  a re-acquire on every restore of a tracked set point,
+- the phyupd and ctrlupd handshakes with the stagger arbiter, the fit check
+  against the blackout limit, withdrawal after `T_PHYUPD_RESP`, back-off and
+  the blackout meter,
+- shadow, active, trained and snapshot delay registers that change only in
+  initialization or granted windows,
+- APB4 registers, the table, status, interrupt and a results store for two
+  set points.
 
-Not yet built: write leveling, read gate training, DQ deskew
-and VREF sweeps, drift tracking, and the update-window requests. See the known
-issues below.
+Not yet built: write leveling, read gate training, read and write DQ deskew,
+the host and DRAM VREF sweeps, refresh during a warm retrain, and set-point
+clock switching. See the known issues below.
 
 ## Builds
 
@@ -68,74 +81,102 @@ issues below.
 ## Use
 
 Run `make lint test elab` from the repository root. The tests print a closing
-line `N passed, N failed`. `bash .ci/run` runs the same checks as CI. The tools
-behind each target and their versions are listed in `tools/README.rst`.
+line `N passed, N failed`. `bash .ci/run` runs the same checks as CI, and
+`make mutants-ci` runs the planted faults. The tools behind each target and
+their versions are listed in `tools/README.rst`.
 
 The specification is in `doc/interface.rst` (ports, registers, table, results)
-and `doc/units.rst` (unit behaviour). Software includes `sw/pgw_regs.h`.
+and `doc/units.rst` (unit behaviour). The tests are described in
+`doc/test_plan.rst`. Software includes `sw/pgw_regs.h`.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 367 of 368 seeded eyes (elliptical, diamond, flat-topped, 30 taps of CA skew, 5% edge noise) | 95% of seeded eyes | `make test`, `cbt_accuracy` and `skew30` rows |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 367 of 368 seeded eyes (elliptical, diamond, flat-topped, 30 taps of CA skew, 5% edge noise). Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
+| Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
+| Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 166,946 to 223,639 DFI clocks at set point 1, 92,531 to 149,030 at set point 0 | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +31.5 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
-| Worst setup slack at 1876 ps, slow corner, small build | +166.7 ps (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
-| Cells and registers, large build | about 135,000 and 24,700 | | `make synth` |
-| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.58 taps | within 2 taps | `make test`, `tb_trk_*` rows print `residual:` lines |
-| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 58 DFI clocks (large), 56 (small) | at most 64 | `make test`, every `tb_trk_*` run prints `blackout: chN max M clocks` |
-| Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `tb_trk_*` rows |
-| Planted faults (39 drawn, 1 dropped as unbuildable) | 27 killed, 7 proved equivalent, 4 waived | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 58 DFI clocks (large), 59 (small) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
+| Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
+| Worst setup slack at 1876 ps, slow corner, large build | SYNTH_LARGE | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, small build | SYNTH_SMALL | no negative slack | `make synth` |
+| Cells and registers, large build | SYNTH_CELLS | | `make synth` |
+| Planted faults in the table | 58: 40 killed, 9 proved equivalent, 2 waived, 7 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
-clocks at 533 MHz. The CBT figures above cover command bus training only, so
-they say nothing yet about the full-training target of 2,000,000 clocks.
+clocks at 533 MHz. The CBT figures cover command bus training only, so they
+say nothing yet about the full-training target of 2,000,000 clocks. The
+accuracy, budget, residual and blackout figures come from fixed seeds, one
+run per row.
 
 ## Known issues
 
 - The MRW writes of device initialization and of CBT entry and exit go out at
-  the untrained default CA codes. If the CA eye at the high set point lies far
-  from those codes, the devices misread them and CBT fails. The test
-  `cbt_far_eye` shows it and is listed as a known failure. The fix (entry and
-  exit at the low set point with a frequency-set-point switch while CKE is low)
-  needs a clock-change handshake that is not designed yet.
-- Not built: write leveling, read gate training, read and
-  write DQ deskew, the host and DRAM VREF sweeps, drift tracking and the
-  update-window requests. CBT trains one CA bit at one VREF(CA) row. The
-  targets for full training, the tracking blackout, the tracking residual and
-  the 2-D accuracy are therefore not measured.
-- Two planted faults are waived rather than killed or proved: M0017 (a reset
-  value in the sequencer, whose miter proof stayed undecided) and M0021 (the
-  stagger request, which has no effect until tracking is built). Their
-  reasons are in `dv/mutants/mutants.tsv`.
-- Not built: the eye engine, write leveling, read gate training, read and
-  write DQ deskew and the host and DRAM VREF sweeps. CBT trains one CA bit at
-  one VREF(CA) row. The targets for full training and the 2-D accuracy are
-  therefore not measured. Tracking works from the default write DQ codes, and
-  the tracking tests place the device model's write DQ eye centres on them in
-  place of write DQ training.
-- The tracking residual and blackout figures come from the fixed-seed
-  `tb_trk_*` runs, not from a sweep of seeds. A borrow of the read gate from
-  its coarse field is checked only by the reference model's self-test,
-  because no short run drifts far enough. The tracking tests run the PHY at
-  one clock, so a stay at set point 0 is timed in clocks of the set point 1
-  period.
-- Four planted faults are waived rather than killed or proved, two more
-  than the target allows: M0017 (a reset value in the sequencer, whose miter
-  proof stayed undecided) and M0064, M0066 and M0067 (padding bits of the
-  tracking unit's requests to `pgw_dly`, which `pgw_dly` never reads, so no
-  port can see them). No equivalence proof was run for the three. Their
-  reasons are in `dv/mutants/mutants.tsv`. M0021 (the stagger request) is now
-  killed by `tb_trk_all_due_s341_small`.
+  the untrained default CA codes, because set-point clock switching is not
+  built. If the CA eye at the high set point lies far from those codes, the
+  devices misread them and CBT fails. The test `cbt_far_eye` shows it and is
+  listed as a known failure.
+- An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
+  chosen 2 to 3 rows high (17 of 64 eyes within target in
+  `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below
+  `VREF_CA_MAP.START`, which must equal the boot VREF(CA), so the tie set is
+  cut at the first row. The accuracy rows draw their eyes higher to stay clear
+  of this.
+- CS centering runs once, at the entry VREF(CA) with every CA bit at its
+  step-start code, and CS is not searched again at the chosen VREF(CA). With
+  30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
+  centering can fail with no pass.
+- Not built: write leveling, read gate training, read and write DQ deskew,
+  the host and DRAM VREF sweeps, refresh during a warm retrain and set-point
+  clock switching. The full-training target is therefore not measured.
+  Tracking works from the codes that training leaves (the defaults for write
+  DQ and the gate), and the tracking tests place the device model's write DQ
+  eye centres on them in place of write DQ training. A re-acquire that finds
+  the read DQS edge moved past its distance sets the retrain request instead
+  of retraining the gate.
+- Seven planted faults survive their tests with no proof: M0033, M0034,
+  M0036, M0037, M0046 and M0047 in the eye engine (reset values and an
+  unreachable default, whose miter proofs timed out or were not run) and
+  M0055 in command bus training. They are listed as known survivors in
+  `dv/mutants/mutants.tsv`, which `make mutants-ci` reports without failing.
+  Two faults are waived with their reasons: M0017 (a sequencer reset value
+  whose proof stayed undecided) and M0041 (a bit that is set only for a run
+  length of zero). The older proofs of M0007, M0011, M0017, M0020, M0024 and
+  M0028 were not run again after this release's changes to those units.
+- The tracking residual and blackout figures come from one fixed seed per
+  test. A borrow of the read gate from its coarse field, and a gate or sampler
+  move that saturates, are checked only by the reference model's self-test,
+  because no short run drifts far enough. The abort and kill paths of the
+  tracking steps have no committed test. The tracking tests run the PHY at one
+  clock, so a stay at set point 0 is timed in clocks of the set point 1 period.
+- The training tests run with `STEP_EN` at 0x003 and tracking off, and the
+  tracking tests with `STEP_EN` at 0x101 (device initialization and the
+  oscillator baseline, no CBT), so no passing test covers the reset
+  configuration with CBT and tracking together. With CBT before the baseline
+  (`+trk_cbt`), `trk_ctrlupd_cbt` trips the command engine's checker with a
+  ctrlupd window taken although it did not fit, and `trk_mid_window_cbt`
+  finds the baseline's edge search at its probe bound. Both are listed known
+  failures and were not analysed. The first may be a fault of the fit check
+  or of its checker, so the blackout bound is shown only for runs without CBT.
+- The block acknowledges a ctrlupd only in the few clocks between an update
+  falling due and its own phyupd request, so it rarely takes one.
+  `trk_ctrlupd_s331_small` saw no ctrlupd window taken on channel 1 in 400 us
+  and is a listed known failure.
+- The per-rank CBT record (result slots 54 to 62) is kept per rank, not per
+  set point, so a run without CBT can write one set point's record into the
+  other set point's result set. After a stopped restore the devices keep any
+  VREF field already written while the mirrors take the defaults.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.
-- Coverage, formal proofs of the block's properties and the Verilator run of
-  the top-level testbench are not part of CI yet. The unit and top-level
-  testbenches were run in Verilator by hand for some seeds only.
+- Coverage and formal proofs of the block's properties are not part of CI
+  yet. `make test` runs two top-level tests and two eye unit tests under
+  Verilator as well, and each Verilator build of the top-level testbench
+  takes about ten minutes.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,
   tRFCab and the controller-to-block gaps) were typed in without a copy of the
   JEDEC standard at hand and are not checked against it.

@@ -553,12 +553,18 @@ module pgw_dfi_cmd (
           slot_due_q[i] <= ~|slot_timer_q[i*PGW_TBL_W+1+:PGW_TBL_W-1];
         end
 
+        // Preload the timer of a free slot
+        // The load does not wait for the issue, which keeps the controller's
+        // init start off the timer path. A free slot's timer is never read.
+        if (!(slot_cbt_q[i] | slot_mrr_q[i] | slot_done_q[i])) begin
+          slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
+        end
+
         // Open the slot of an issued command
         if (cmd_go && rsp_tail_q == i[RSP_PTR_W-1:0]) begin
           if (op_cbt) begin
             slot_cbt_q[i] <= 1'b1;
             slot_due_q[i] <= ~|adr_entry;
-            slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
           end else if (op_read) begin
             slot_mrr_q[i] <= 1'b1;
           end else begin

@@ -549,15 +549,17 @@ module pgw_dfi_cmd (
           slot_mrr_q[i] <= 1'b0;
           slot_data_q[i*RSP_W+:RSP_W] <= mrr_word;
         end else if (slot_cbt_q[i]) begin
-          slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] - 1'b1;
           slot_due_q[i] <= ~|slot_timer_q[i*PGW_TBL_W+1+:PGW_TBL_W-1];
         end
 
-        // Preload the timer of a free slot
-        // The load does not wait for the issue, which keeps the controller's
-        // init start off the timer path. A free slot's timer is never read.
+        // Preload the timer of a free slot and count down a CBT slot
+        // Neither waits for the issue, a retire or a fill, which keeps the
+        // controller's init start and the read returns off the timer path. The
+        // timer is read only while its slot waits for CBT feedback.
         if (!(slot_cbt_q[i] | slot_mrr_q[i] | slot_done_q[i])) begin
           slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
+        end else if (slot_cbt_q[i]) begin
+          slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] - 1'b1;
         end
 
         // Open the slot of an issued command

@@ -164,20 +164,7 @@ module tb_edge #(
   end
 
   // Draw from a seeded xorshift generator
-  function automatic int unsigned draw();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int below(input int limit);
-    return int'(draw() % int'(limit));
-  endfunction
-
-  function automatic int between(input int low, input int high);
-    return low + below(high - low + 1);
-  endfunction
+  `include "tb_unit_rng.svh"
 
   task automatic fail(input string what);
     errors = errors + 1;

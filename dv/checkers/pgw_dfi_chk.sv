@@ -631,6 +631,32 @@ module pgw_dfi_chk (
   ) && !mc_dfi_ctrlupd_req |=> !mc_dfi_ctrlupd_ack && !own_upd)
   else $error("pgw_dfi_chk: acknowledge kept after the request fell");
 
+  // Follow the controller's ctrlupd offer from its rise to the fall of the
+  // acknowledge, the span in which the controller sends no command
+  logic ctl_req_prev;
+  logic ctl_ack_prev;
+  logic ctl_offer_q;
+  wire  ctl_offer_rise = mc_dfi_ctrlupd_req && !ctl_req_prev;
+  wire  ctl_ack_fall = ctl_ack_prev && !mc_dfi_ctrlupd_ack;
+  wire  ctl_offer = mc_dfi_ctrlupd_req && (ctl_offer_rise || ctl_offer_q) && !ctl_ack_fall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_req_prev <= 1'b0;
+      ctl_ack_prev <= 1'b0;
+      ctl_offer_q  <= 1'b0;
+    end else begin
+      ctl_req_prev <= mc_dfi_ctrlupd_req;
+      ctl_ack_prev <= mc_dfi_ctrlupd_ack;
+      ctl_offer_q  <= ctl_offer;
+    end
+  end
+
+  a_ctrlupd_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_offer && (own_mc || own_upd) |-> mc_dfi_cs == '0)
+  else $error("pgw_dfi_chk: controller command while its ctrlupd request is up");
+
   // Take a ctrlupd window only when the program fits
   a_ctrlupd_fit :
   assert property (@(posedge clk) disable iff (!rst_n)

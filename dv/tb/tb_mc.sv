@@ -71,7 +71,10 @@ module tb_mc #(
     output wire [31:0] phyupd_ack_count,
     output wire [31:0] ctrlupd_ack_count,
     output wire [31:0] late_ack_count,
-    output wire [31:0] pre_ack_count
+    output wire [31:0] pre_ack_count,
+
+    // Chance of a ctrlupd offer per idle clock, one in this many, 0 for 200
+    input wire [7:0] ctrlupd_odds
 );
 
   `include "pgw_defs.vh"
@@ -199,6 +202,7 @@ module tb_mc #(
   always @(posedge clk or negedge rst_n) begin : traffic
     reg allowed;
     reg owned;
+    reg offer;
     reg seeded;
     integer rank;
     integer bank;
@@ -260,8 +264,16 @@ module tb_mc #(
           !mc_dfi_ctrlupd_ack && !mc_dfi_phyupd_req && !mc_dfi_phyupd_ack && (pre_init || owned);
       if (tr_wait > 0) tr_wait <= tr_wait - 1;
 
+      // Decide a ctrlupd offer first, so that no command goes out in the clock it rises
+      offer = !mc_dfi_ctrlupd_req && ctrlupd_en && owned && !init_active && !mc_dfi_init_start &&
+          !mc_dfi_ctrlupd_ack && tr_state == TR_IDLE && rden_sched == 8'h0 && wren_sched == 8'h0 &&
+          mc_dfi_rddata_en == 4'h0 && mc_dfi_wrdata_en == 4'h0 && pa_state == PA_IDLE &&
+          !mc_dfi_phyupd_req && $urandom_range(
+              0, (ctrlupd_odds == 8'd0) ? 199 : integer'(ctrlupd_odds) - 1
+          ) == 0;
+
       // Pick and issue the next command
-      if (tr_wait == 0 && (pre_init || owned)) begin
+      if (tr_wait == 0 && (pre_init || owned) && !offer) begin
         if (tr_state == TR_OPEN && (!allowed || tr_accesses == 0)) begin
           drive_cmd(tr_rank, 6'b010000, 6'h0, 1'b0);
           mc_dfi_address[8:6] <= 3'(tr_bank);
@@ -330,12 +342,7 @@ module tb_mc #(
           if (ctrlupd_left <= 1) mc_dfi_ctrlupd_req <= 1'b0;
           ctrlupd_left <= ctrlupd_left - 1;
         end
-      end else if (ctrlupd_en && owned && !init_active && !mc_dfi_init_start && !mc_dfi_ctrlupd_ack &&
-                   tr_state == TR_IDLE && rden_sched == 8'h0 && wren_sched == 8'h0 &&
-                   mc_dfi_rddata_en == 4'h0 && mc_dfi_wrdata_en == 4'h0 && pa_state == PA_IDLE &&
-                   !mc_dfi_phyupd_req && $urandom_range(
-              0, 199
-          ) == 0) begin
+      end else if (offer) begin
         mc_dfi_ctrlupd_req <= 1'b1;
         ctrlupd_left <= (ctrlupd_hold != 16'd0) ? integer'(ctrlupd_hold) : 4 + $urandom_range(
             0, 16

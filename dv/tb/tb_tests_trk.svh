@@ -260,10 +260,19 @@ task automatic trk_config_defaults();
 endtask
 
 task automatic trk_write_config();
+  reg [31:0] steps;
+
   // Train device initialization and the baseline only, unless +trk_cbt asks for
   // command bus training too, so that drift during a long CBT does not move the
-  // edges before the baseline
-  reg_write(PGW_REG_STEP_EN, $test$plusargs("trk_cbt") ? 32'h103 : 32'h101);
+  // edges before the baseline. +trk_default_steps writes back the reset value.
+  if ($test$plusargs("trk_default_steps")) begin
+    reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
+    reg_read(PGW_REG_STEP_EN, steps);
+    check_eq("STEP_EN after writing its reset value", steps, PGW_RST_STEP_EN & 32'(PGW_STEPS_BUILT));
+    $display("tracking config: default training steps, STEP_EN 0x%03h", steps);
+  end else begin
+    reg_write(PGW_REG_STEP_EN, $test$plusargs("trk_cbt") ? 32'h103 : 32'h101);
+  end
   reg_write(PGW_REG_TRK_CTRL, 32'(1 | (trk_bursts << 4) | (trk_bound << 8) | (trk_dist << 16)));
   reg_write(PGW_REG_TRK_GAIN, 32'(trk_gain & 'hFFFF));
   reg_write(PGW_REG_STEP_LIMIT, 32'(trk_step_limit));
@@ -277,6 +286,12 @@ endtask
 
 // Start every channel cold with tracking configured
 task automatic trk_cold_start(input integer sp);
+  trk_cold_start_begin(sp);
+  wait_inits();
+endtask
+
+// Configure, then ask every channel for a cold start without waiting for it
+task automatic trk_cold_start_begin(input integer sp);
   integer c;
   integer r;
   do_reset(8);
@@ -305,17 +320,26 @@ task automatic trk_cold_start(input integer sp);
     trk_windows_nofit[c] = 0;
   end
   trk_abandoned = '0;
+  trk_expect_sat = '0;
   trk_model_on  = '1;
   request_init_all(sp);
-  wait_inits();
 endtask
 
 // Start one initialization of every channel and wait for it
 task automatic trk_init_all(input integer sp, input integer kind);
+  trk_init_all_begin(sp, kind);
+  wait_inits();
+endtask
+
+// Start one initialization of every channel and return once every channel accepted it
+task automatic trk_init_all_begin(input integer sp, input integer kind);
   integer c;
   integer n;
   reg [NUM_CH-1:0] moved;
   for (c = 0; c < NUM_CH; c = c + 1) trk_init_kind[c] = kind;
+
+  // Clear the sticky saturation with the initialization
+  trk_expect_sat = '0;
   request_init_all(sp);
 
   // Move each channel's models to the set point once it has accepted, before any command
@@ -335,7 +359,6 @@ task automatic trk_init_all(input integer sp, input integer kind);
   if (moved != {NUM_CH{1'b1}}) fail("init_complete did not fall on every channel");
   q_phy_sp = sp;
   cfg_sp   = sp;
-  wait_inits();
 endtask
 
 // Event stream
@@ -454,8 +477,10 @@ function automatic void trk_init_done(input integer c);
     end
     trk_has_baseline[c][sp] = 1;
 
-    // Centre the write DQ eyes on the trained codes, which stands in for write DQ training
-    trk_recentre[c] = 1'b1;
+    // Centre the write DQ eyes on the trained codes, which stands in for write DQ training.
+    // The device model has one write eye for both set points, so only the first set point
+    // trained moves it.
+    if (!trk_has_baseline[c][1-sp]) trk_recentre[c] = 1'b1;
     $display("trk: ch%0d set point %0d trained, baselines %0d %0d", c, sp, count[0],
              (NUM_RANK > 1) ? count[1] : 0);
   end else if (trk_has_baseline[c][sp]) begin
@@ -627,6 +652,9 @@ function automatic void window_closed(input integer c, input integer start, inpu
           $sformatf(
           "ch%0d full window at cycle %0d: %0d reads or sample sets missing", c, start, missing));
     trk_windows_full[c] = trk_windows_full[c] + 1;
+
+    // Follow CH_TRK.SAT, which holds until the next initialization
+    if (pgw_ref_trk_result(c, 0, REF_SAT, 0) == 1) trk_expect_sat[c] = 1'b1;
   end else if (!is_ctrl && length == 4) begin
     trk_windows_nofit[c] = trk_windows_nofit[c] + 1;
   end else begin
@@ -833,6 +861,7 @@ task automatic test_trk_late_ack();
   integer delay;
   integer us;
   integer resp;
+  integer acks_before;
   reg [31:0] u;
   config_defaults();
   trk_config_defaults();
@@ -843,6 +872,11 @@ task automatic test_trk_late_ack();
   mc_traffic_en = '1;
   mc_phyupd_delay[0+:16] = 16'(delay);
   mc_late_ack_en[0] = 1'b1;
+
+  // Count only the acknowledges after the delay is set, because channel 0 may have
+  // tracked while a slower channel still trained
+  @(posedge clk);
+  acks_before = mc_phyupd_acks[0+:32];
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
   trk_residual_on = '1;
   if (delay >= resp) trk_residual_on[0] = 1'b0;
@@ -854,10 +888,10 @@ task automatic test_trk_late_ack();
   if (delay >= resp) begin
     if (u[7:0] == 0) fail("ch0 never withdrew its request after T_PHYUPD_RESP");
     if (mc_late_acks[0+:32] != 0 && u[15:8] == 0) fail("ch0 counted no late acknowledge");
-    if (mc_phyupd_acks[0+:32] != 0 && delay != ACK_NEVER)
+    if (mc_phyupd_acks[0+:32] != acks_before && delay != ACK_NEVER)
       fail($sformatf(
            "ch0 controller acknowledged %0d live requests after a delay past the limit",
-           mc_phyupd_acks[0+:32]
+           mc_phyupd_acks[0+:32] - acks_before
            ));
   end else begin
     if (u[7:0] != 0)
@@ -917,8 +951,11 @@ task automatic test_trk_ctrlupd();
   trk_cold_start(1);
   mc_traffic_en = '1;
   mc_ctrlupd_en = '1;
+  // Offer often enough that an offer is up when an update falls due on every channel, which
+  // one offer in 200 idle clocks left to chance
   for (c = 0; c < NUM_CH; c = c + 1) begin
     mc_ctrlupd_hold[c*16+:16] = 16'd40;
+    mc_ctrlupd_odds[c*8+:8]   = 8'd16;
     mc_phyupd_delay[c*16+:16] = 16'd120;
   end
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, -DRIFT_MAX);
@@ -942,6 +979,8 @@ task automatic test_trk_all_due();
   integer c;
   integer lo;
   integer hi;
+  integer shared;
+  integer windows_before[MAX_CH];
   config_defaults();
   trk_config_defaults();
   trk_cold_start(1);
@@ -949,12 +988,16 @@ task automatic test_trk_all_due();
     mc_phyupd_delay[c*16+:16] = 16'(timing(1, PGW_T_PHYUPD_RESP) - 40);
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
   trk_residual_on = '1;
+
+  // Count from here, because a channel that trained sooner has tracked longer
+  for (c = 0; c < NUM_CH; c = c + 1) windows_before[c] = trk_windows_full[c];
   trk_run_us(300);
-  lo = trk_windows_full[0];
-  hi = trk_windows_full[0];
+  lo = trk_windows_full[0] - windows_before[0];
+  hi = lo;
   for (c = 1; c < NUM_CH; c = c + 1) begin
-    if (trk_windows_full[c] < lo) lo = trk_windows_full[c];
-    if (trk_windows_full[c] > hi) hi = trk_windows_full[c];
+    shared = trk_windows_full[c] - windows_before[c];
+    if (shared < lo) lo = shared;
+    if (shared > hi) hi = shared;
   end
   if (hi - lo > 1) fail($sformatf("full windows per channel range from %0d to %0d", lo, hi));
   trk_require_windows(30);
@@ -1008,6 +1051,8 @@ endtask
 task automatic test_trk_other_sp();
   integer c;
   integer stay;
+  integer trained_us;
+  realtime left_at;
   reg [31:0] v;
   config_defaults();
   trk_config_defaults();
@@ -1019,16 +1064,21 @@ task automatic test_trk_other_sp();
   trk_residual_on = '1;
   trk_run_us(50);
 
-  // Leave for set point 0, which trains, and stay there while drifting
+  // Leave for set point 0, which trains, and stay there while drifting. The stay counts
+  // from the departure, so a long training at set point 0 is part of it.
   trk_residual_on = '0;
   $display("trk: to set point 0 for %0d us", stay);
+  left_at = $realtime;
   trk_init_all(0, INIT_TRAIN);
-  trk_run_us(stay);
+  trained_us = integer'(($realtime - left_at) / 1000.0);
+  $display("trk: set point 0 trained after %0d us of the stay", trained_us);
+  if (trained_us < stay) trk_run_us(stay - trained_us);
 
   // Come back: restore with re-acquire, residual from the first clock of traffic
   $display("trk: back to set point 1");
+  trk_init_all_begin(1, INIT_RESTORE);
   trk_residual_on = '1;
-  trk_init_all(1, INIT_RESTORE);
+  wait_inits();
 
   // The edges moved further than TRK_CTRL.DIST while away, so the re-acquire asks for a retrain
   trk_expect_retrain = '1;
@@ -1138,13 +1188,20 @@ endtask
 // Reset, software abort and init_start in the middle of a window
 task automatic test_trk_mid_window();
   integer c;
+  integer r;
+  integer y;
   integer into;
+  real first_edge[MAX_CH][MAX_RANK][PGW_BYTES];
   reg [31:0] v;
   bit err;
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("into=%d", into)) into = 12;
   trk_cold_start(1);
+  trk_query();
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) first_edge[c][r][y] = q_rdqs_edge[c][r][y];
   mc_traffic_en = '1;
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
 
@@ -1190,8 +1247,16 @@ task automatic test_trk_mid_window();
   mc_force_start <= '0;
   repeat (3) @(posedge clk);
 
-  // Start again and track
+  // Start again from the edges of the first start, still, because the baseline search
+  // starts at the default code and reaches only TRK_CTRL.BOUND taps from it
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    drift_channel(c, 0.0);
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, first_edge[c][r][y]);
+  end
+  trk_apply();
   trk_cold_start(1);
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
   mc_traffic_en   = '1;
   trk_residual_on = '1;
   trk_run_us(50);
@@ -1229,6 +1294,8 @@ task automatic test_trk_saturate();
   trk_report();
 endtask
 
+`include "tb_tests_trk2.svh"
+
 // Run a tracking test by name, known low when the name is not one
 task automatic run_trk_test(input string name, output bit known);
   known = 1'b1;
@@ -1246,6 +1313,6 @@ task automatic run_trk_test(input string name, output bit known);
     "trk_mr4": test_trk_mr4();
     "trk_mid_window": test_trk_mid_window();
     "trk_saturate": test_trk_saturate();
-    default: known = 1'b0;
+    default: run_trk2_test(name, known);
   endcase
 endtask

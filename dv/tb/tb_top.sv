@@ -219,6 +219,7 @@ module tb_top #(
   wire [NUM_CH*32-1:0] mc_ctrlupd_acks;
   wire [NUM_CH*32-1:0] mc_late_acks;
   wire [NUM_CH*32-1:0] mc_pre_acks;
+  reg [NUM_CH*8-1:0] mc_ctrlupd_odds;
 
   // Device model requests and answers
   typedef struct packed {
@@ -334,7 +335,8 @@ module tb_top #(
           .phyupd_ack_count    (mc_phyupd_acks[gc*32+:32]),
           .ctrlupd_ack_count   (mc_ctrlupd_acks[gc*32+:32]),
           .late_ack_count      (mc_late_acks[gc*32+:32]),
-          .pre_ack_count       (mc_pre_acks[gc*32+:32])
+          .pre_ack_count       (mc_pre_acks[gc*32+:32]),
+          .ctrlupd_odds        (mc_ctrlupd_odds[gc*8+:8])
       );
 
       tb_phy #(
@@ -857,6 +859,7 @@ module tb_top #(
     mc_phyupd_allowed = '1;
     mc_pre_ack_cmd = '0;
     mc_ctrlupd_hold = '0;
+    mc_ctrlupd_odds = '0;
     mc_late_ack_en = '0;
     mc_freq = '0;
     mc_force_start = '0;

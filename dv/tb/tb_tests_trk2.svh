@@ -1,0 +1,212 @@
+// Tracking step stops, borrow and saturation tests
+
+localparam integer CH_STATE_STEP_LSB = 4;
+localparam integer CH_STATE_BUSY_BIT = 8;
+localparam integer CH_STATE_DONE_BIT = 9;
+localparam integer CH_STATE_FAILED_BIT = 10;
+localparam integer CH_STATE_ABORTED_BIT = 11;
+localparam integer CH_STATE_TRAINED_LSB = 24;
+
+// Poll a channel's running step until it shows, every few clocks
+task automatic trk_wait_step(input integer c, input integer step, input integer every,
+                             input integer timeout);
+  integer n;
+  reg [31:0] v;
+  n = 0;
+  forever begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    if (v[CH_STATE_STEP_LSB+:4] == 4'(step)) break;
+    repeat (every) @(posedge clk);
+    n = n + every;
+    if (n > timeout) begin
+      fail($sformatf("ch%0d never ran step %0d (CH_STATE 0x%08h)", c, step, v));
+      break;
+    end
+  end
+  $display("trk: ch%0d in step %0d at cycle %0d", c, step, cyc);
+endtask
+
+// Stop the running step with a software abort or an init start, then follow with an
+// APB read and an init start in the first clock after the stop
+task automatic trk_stop_step(input integer c, input string how);
+  integer hold;
+  reg [31:0] v;
+  bit err;
+  hold = $urandom_range(1, 40);
+  if (how == "abort") begin
+    reg_write(PGW_REG_ABORT, 32'(1 << c));
+    $display("trk: ch%0d software abort at cycle %0d", c, cyc);
+  end else begin
+    mc_force_start[c] <= 1'b1;
+    repeat (hold) @(posedge clk);
+    mc_force_start[c] <= 1'b0;
+    @(posedge clk);
+    $display("trk: ch%0d init_start held %0d clocks, fell at cycle %0d", c, hold, cyc);
+  end
+
+  // Read CH_STATE and raise init_start again right away
+  mc_force_start[c] <= 1'b1;
+  apb.read(ch_reg(c, PGW_REG_CH_STATE), v, err);
+  if (err) fail("first-clock read of CH_STATE refused");
+  check_eq($sformatf("ch%0d CH_STATE.OWN right after the stop", c), v[1:0], PGW_OWN_INIT);
+  check_eq($sformatf("ch%0d CH_STATE.BUSY right after the stop", c), v[CH_STATE_BUSY_BIT], 1);
+  hold = $urandom_range(1, 40);
+  repeat (hold) @(posedge clk);
+  mc_force_start[c] <= 1'b0;
+  $display("trk: ch%0d init_start again for %0d clocks, CH_STATE 0x%08h", c, hold, v);
+endtask
+
+// Check that a channel's last initialization passed at a set point
+task automatic trk_check_passed(input integer c, input integer sp);
+  reg [31:0] v;
+  reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+  $display("trk: ch%0d CH_STATE 0x%08h", c, v);
+  check_eq($sformatf("ch%0d CH_STATE.DONE", c), v[CH_STATE_DONE_BIT], 1);
+  check_eq($sformatf("ch%0d CH_STATE.FAILED", c), v[CH_STATE_FAILED_BIT], 0);
+  check_eq($sformatf("ch%0d CH_STATE.ABORTED", c), v[CH_STATE_ABORTED_BIT], 0);
+  check_eq($sformatf("ch%0d CH_STATE.TRAINED of set point %0d", c, sp),
+           v[CH_STATE_TRAINED_LSB+sp], 1);
+endtask
+
+// Software abort or init_start in the baseline step or in the re-acquire
+task automatic test_trk_stop();
+  integer c;
+  integer target;
+  integer into;
+  string how;
+  string step;
+  config_defaults();
+  trk_config_defaults();
+  if (!$value$plusargs("stop=%s", how)) how = "abort";
+  if (!$value$plusargs("step=%s", step)) step = "baseline";
+  if (!$value$plusargs("ch=%d", target)) target = NUM_CH - 1;
+  into = $urandom_range(0, 150);
+  $display("trk: %0s in the %0s step of ch%0d, %0d clocks after the step shows", how, step, target,
+           into);
+
+  // Leave the stopped channel's initialization out of the reference model until it passes
+  if (step == "baseline") begin
+    trk_cold_start_begin(1);
+    trk_model_on[target] = 1'b0;
+    trk_wait_step(target, PGW_STEP_OSC, 16, 2000000);
+    repeat (into) @(posedge clk);
+    trk_stop_step(target, how);
+    wait_inits();
+    trk_init_kind[target] = INIT_TRAIN;
+  end else begin
+    trk_cold_start(1);
+    mc_traffic_en = '1;
+    for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
+    trk_residual_on = '1;
+    trk_run_us(40);
+    trk_residual_on = '0;
+    mc_traffic_en   = '0;
+    trk_model_on[target] = 1'b0;
+    trk_init_all_begin(1, INIT_RESTORE);
+    trk_wait_step(target, PGW_STEP_REACQ, 4, 200000);
+    repeat (into) @(posedge clk);
+    trk_stop_step(target, how);
+    wait_inits();
+    trk_init_kind[target] = INIT_RESTORE;
+  end
+  trk_model_on[target] = 1'b1;
+  trk_init_done(target);
+  trk_check_passed(target, 1);
+
+  // Track after the stop with the residual target
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
+  trk_residual_on = '1;
+  trk_run_us(60);
+  trk_require_windows(4);
+  trk_report();
+endtask
+
+// A gate and sampler carried into the coarse field at set point 0, then borrowed back
+task automatic test_trk_borrow();
+  integer c;
+  integer r;
+  integer y;
+  integer us;
+  integer carried;
+  integer borrowed;
+  reg [MAX_CH*MAX_RANK*PGW_BYTES-1:0] was_carried;
+  config_defaults();
+  trk_config_defaults();
+  if (!$value$plusargs("run_us=%d", us)) us = 800;
+
+  // Let the baseline search reach the edges past fine tap 127 from the default code
+  trk_bound = 96;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, 128.5 + real'(y));
+  trk_apply();
+  trk_cold_start(0);
+  was_carried = '0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1)
+        if (phy_coarse(c, r, y) > 0) was_carried[(c*MAX_RANK+r)*PGW_BYTES+y] = 1'b1;
+  $display("trk: %0d bytes in the coarse field after the baseline, taps per CK %0d",
+           $countones(was_carried), taps_per_ck(0));
+  if ($countones(was_carried) != NUM_CH * NUM_RANK * PGW_BYTES)
+    fail("not every byte carried into the coarse field in the baseline");
+
+  // Drift down past the carry point until the fine codes borrow
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, -DRIFT_MAX);
+  trk_residual_on = '1;
+  trk_run_us(us);
+  borrowed = 0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1)
+        if (was_carried[(c*MAX_RANK+r)*PGW_BYTES+y] && phy_coarse(c, r, y) == 0)
+          borrowed = borrowed + 1;
+  $display("trk: %0d bytes borrowed back from the coarse field", borrowed);
+  if (borrowed != NUM_CH * NUM_RANK * PGW_BYTES) fail("not every byte borrowed below fine tap 0");
+  trk_require_windows(us / 10);
+  trk_report();
+endtask
+
+// A gate and sampler driven below combined tap 0, held there with CH_TRK.SAT
+task automatic test_trk_edge_sat();
+  integer c;
+  integer r;
+  integer y;
+  integer at_zero;
+  config_defaults();
+  trk_config_defaults();
+
+  // Start the edges a few taps above 0, within reach of the baseline search
+  trk_bound = 80;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) trk_cmd(c, r, y, TRK_CMD_EDGE, 5.5 + real'(y));
+  trk_apply();
+  trk_cold_start(1);
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, -DRIFT_MAX);
+  trk_run_us(240);
+
+  // Every sampler must sit at combined tap 0, as in the reference model
+  at_zero = 0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) if (sampler_position(c, r, y) == 0) at_zero = at_zero + 1;
+  $display("trk: %0d of %0d samplers at combined tap 0", at_zero, NUM_CH * NUM_RANK * PGW_BYTES);
+  if (at_zero != NUM_CH * NUM_RANK * PGW_BYTES) fail("not every sampler held at combined tap 0");
+  if (trk_expect_sat != {NUM_CH{1'b1}}) fail("the reference model saw no saturated move");
+  trk_report();
+endtask
+
+// Run a test of this file by name, known low when the name is not one
+task automatic run_trk2_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "trk_stop": test_trk_stop();
+    "trk_borrow": test_trk_borrow();
+    "trk_edge_sat": test_trk_edge_sat();
+    default: known = 1'b0;
+  endcase
+endtask

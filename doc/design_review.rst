@@ -28,7 +28,8 @@ First review
        baseline never moves.
      - ``trk_step_hold``, both builds, steps of 3 taps up and down: the
        residual is checked for 200 us after the step, and every tracking
-       code is matched to the reference model after every window.
+       code is matched to the reference model after every window. Each row
+       runs with and without command bus training before the baseline.
    * - Each rank's oscillator was read every 16 us from a run 16 us old, and
        the gate moved one tap per 16 us, equal to the drift rate, so the
        large build lagged about three taps.
@@ -37,7 +38,8 @@ First review
        every rank's DQS edge with its own tracking sampler.
      - ``trk_residual``, both builds, both directions: 1 ms at one tap per
        16 us on every rank of every channel with the 8 us period, the
-       residual checked against the models' true positions.
+       residual checked against the models' true positions, with and without
+       command bus training before the baseline.
    * - A REFab or WRITE just before the acknowledge holds the first command of
        the window, which the window budget ignored.
      - High
@@ -46,7 +48,9 @@ First review
        limit, and the window is released at once when it does not fit.
      - ``trk_pre_ack`` with a REFab, a WRITE and a READ right before every
        acknowledge, both builds, and the blackout target printed by every
-       tracking run. ``init_after_traffic`` covers the same gaps before an
+       tracking run. ``trk_ctrlupd`` offers ctrlupd windows right after
+       REFab and PRE commands, which the block must refuse or take by the
+       fit rule. ``init_after_traffic`` covers the same gaps before an
        initialization.
    * - No pass at any VREF, or a watchdog expiry at a row outside the CA
        eye, left the CA codes and VREF(CA) at sweep values, so the exit
@@ -111,15 +115,18 @@ First review
        pending, and a late acknowledge is ignored and flagged.
      - ``trk_late_ack`` with channel 0 acknowledging after 240 and 300
        clocks and never, both builds, with the residual target on the other
-       channels, and ``trk_ctrlupd``. The top-level monitor checks that no two
-       channels are in a window at once in every test.
+       channels, and ``trk_ctrlupd``, in which every channel must take
+       ctrlupd windows while the checker holds the grant and the pending
+       phyupd rule. The top-level monitor checks that no two channels are in
+       a window at once in every test.
    * - A window asked for at once to finish a step-limited change re-read the
        oscillator before its run had ended.
      - Medium
      - Such a window applies the remainder only.
      - ``trk_step_limit``, both builds, a step of 6 taps with a step limit
        of 1, with the device model flagging any count read before its run
-       has ended.
+       has ended, with and without command bus training before the
+       baseline.
    * - Smaller cases without a worked example: tracking state per set point,
        an abort that must cancel a queued eye job, saturation of tracked
        codes, and APB reads with at least one wait state.
@@ -129,8 +136,8 @@ First review
        in ``cbt_eye_stop``. Tracking state per set point in
        ``trk_other_sp``, which tracks set point 0 with its own baseline and
        returns to the state of set point 1. ``trk_saturate`` holds the
-       write DQ targets at 127 and checks the flag. A gate or sampler move
-       that saturates has no top-level test.
+       write DQ targets at 127 and checks the flag. ``trk_edge_sat`` holds
+       every sampler at combined tap 0 and checks the flag.
 
 Second review
 -------------
@@ -161,9 +168,12 @@ Second review
        the full write offset and searches the read DQS edge again before
        ``dfi_init_complete``. The rule is in the unit specification.
      - ``trk_other_sp``, both builds: 320 us at set point 0 while the model
-       drifts, then the residual checked from the first clock of traffic
-       back at set point 1, and the re-acquired write codes matched to the
-       reference model's offset.
+       drifts, counted from the departure, then the residual checked from
+       the first clock of traffic back at set point 1, and the re-acquired
+       write codes matched to the reference model's offset. The ``default``
+       rows train set point 0 with command bus training inside the stay.
+       ``trk_stop`` aborts the re-acquire or stops it with
+       ``dfi_init_start`` and checks the re-acquire that follows.
    * - After a cleanup timeout the devices were reset but later treated as
        initialized, and the other set point was restored onto them.
      - High
@@ -187,5 +197,6 @@ Second review
        tracking sampler and saturates only at the ends of the combined range.
      - ``trk_gate_carry``, both builds: edges near fine tap 117 drifting
        later past 127 and back, matched to the reference model's carry after
-       every window. A borrow below fine tap 0 is checked only by the
-       reference model's self-test.
+       every window. ``trk_borrow`` carries the edges into the coarse field
+       at set point 0 and drifts them back until every byte borrows below
+       fine tap 0.

@@ -165,13 +165,18 @@ seconds of wall time in all, and the longest row, the large ``skew30`` row,
 took 78 seconds. At eight jobs that is about three minutes if the jobs do not
 slow each other down, which was not measured. Earlier runs at higher loads
 took up to three times as long, so the figures move with the load.
-=======
+
 Tracking tests
 --------------
 
-Every tracking test starts cold at set point 1 with device initialization and
-the oscillator baseline enabled and command bus training off (``+trk_cbt``
-enables it), then drifts the device model's read DQS edges, write DQ eye centres
+Every tracking test starts cold with tracking enabled, at set point 1 unless
+its row says otherwise. Each test runs with two sets of training steps. The
+plain rows enable device initialization and the oscillator baseline only
+(``STEP_EN`` 0x101, and ``+trk_cbt`` adds command bus training), so that no
+drift runs during a long training. The rows named ``default`` write the reset
+value of ``STEP_EN`` back and check the value read, which enables command bus
+training before the baseline as the reset configuration does. The test then
+drifts the device model's read DQS edges, write DQ eye centres
 and oscillator counts together. After every update window the tracking
 reference model takes the window's reads (the oscillator counts, the MR4
 value and the sampler levels of each calibration burst) and every write DQ,
@@ -197,35 +202,55 @@ Test                    What it shows
 ``trk_pre_ack``         a REFab, WRITE or READ right before every acknowledge. After
                         a REFab the window must be released without a fit, after a
                         WRITE or READ it must fit
-``trk_ctrlupd``         the controller offers ctrlupd windows, which the block takes
-                        when an update is due, counted on both sides
+``trk_ctrlupd``         the controller offers a ctrlupd window in one idle clock in 16
+                        and holds it 40 clocks, so that an offer is often up when an
+                        update falls due. The block takes it then, every channel must
+                        take at least one, and both sides count the same windows
 ``trk_all_due``         every channel due at once with acknowledges 40 clocks short
                         of the limit, windows shared out evenly
 ``trk_step_hold``       a drift step of 3 taps that then holds for 200 us
 ``trk_step_limit``      a step of 6 taps with a step limit of 1, finished in
                         remainder windows, with the oscillator run time checked
-``trk_other_sp``        a 320 us stay at set point 0 while drifting, the residual
-                        checked from the first clock of traffic back at set point 1
+``trk_other_sp``        a 320 us stay at set point 0 while drifting, counted from the
+                        departure so that the training at set point 0 is part of it,
+                        the residual checked from the first clock of traffic back at
+                        set point 1
 ``trk_gate_carry``      read DQS edges near fine tap 117 drifting past 127, so the
                         gate and sampler carry into the coarse field, and back
 ``trk_mr4``             MR4 at each threshold and one step past it, with the retrain
                         status, its interrupt and the reference model
 ``trk_mid_window``      a software abort, a ``dfi_init_start`` and a reset in the
                         middle of a window, with an APB read and ``dfi_init_start``
-                        in the first clock after the reset
+                        in the first clock after the reset. The cold start after the
+                        reset begins with the drift stopped and the edges where the
+                        first start found them, because the baseline search starts at
+                        the default code and reaches ``TRK_CTRL.BOUND`` taps
 ``trk_saturate``        an oversized gain drives every write DQ target to the end
                         of the range, where it holds with ``CH_TRK.SAT`` set
+``trk_stop``            a software abort (``+stop=abort``) or a ``dfi_init_start``
+                        held 1 to 40 clocks (``+stop=start``) in the oscillator
+                        baseline of a cold start or in the re-acquire after a restore
+                        (``+step=reacq``), 0 to 150 clocks after ``CH_STATE`` shows
+                        the step. In the first clock after the abort write, or after
+                        the stopping ``dfi_init_start`` falls, ``dfi_init_start``
+                        rises, and an APB read of ``CH_STATE`` follows right
+                        behind and must show INIT and busy. The restarted run must
+                        pass, its baseline or re-acquired write codes must match the
+                        reference model, and tracking must then meet the residual
+                        target
+``trk_borrow``          at set point 0, with 85 taps per CK, read DQS edges at fine
+                        taps 128 and 129 that the baseline carries into the coarse
+                        field, then 800 us of falling drift until every gate and
+                        sampler borrows back below fine tap 0
+``trk_edge_sat``        read DQS edges a few taps above 0 drifting below it, so that
+                        every sampler holds at combined tap 0 with ``CH_TRK.SAT`` set
 ======================  ============================================================
 
-Three tracking rows are listed known failures. ``trk_ctrlupd_s331_small``
-takes no ctrlupd window on channel 1. ``trk_ctrlupd_cbt_s331_large`` and
-``trk_mid_window_cbt_s401_small`` run with command bus training before the
-baseline, and the first trips the command engine's fit check assertion while
-the second finds the baseline search at its probe bound.
-
-A borrow from the coarse field, and a gate or sampler move that saturates,
-need more drift than a short test gives, so only the reference model's
-self-test covers them. The training tests above run
+``CH_TRK.SAT`` is expected from the reference model, set by any full window
+whose write targets or edge moves saturated and cleared when an initialization
+starts. A move past the top of the combined gate and sampler range (coarse
+field 15) needs far more drift than any test runs, so only the reference
+model's self-test covers it. The training tests above run
 with ``STEP_EN`` at 0x003 and tracking off, so that their expectations stay
 those of command bus training alone.
 

@@ -148,24 +148,23 @@ run per row.
   length of zero). The older proofs of M0007, M0011, M0017, M0020, M0024 and
   M0028 were not run again after this release's changes to those units.
 - The tracking residual and blackout figures come from one fixed seed per
-  test. A borrow of the read gate from its coarse field, and a gate or sampler
-  move that saturates, are checked only by the reference model's self-test,
-  because no short run drifts far enough. The abort and kill paths of the
-  tracking steps have no committed test. The tracking tests run the PHY at one
-  clock, so a stay at set point 0 is timed in clocks of the set point 1 period.
-- The training tests run with `STEP_EN` at 0x003 and tracking off, and the
-  tracking tests with `STEP_EN` at 0x101 (device initialization and the
-  oscillator baseline, no CBT), so no passing test covers the reset
-  configuration with CBT and tracking together. With CBT before the baseline
-  (`+trk_cbt`), `trk_ctrlupd_cbt` trips the command engine's checker with a
-  ctrlupd window taken although it did not fit, and `trk_mid_window_cbt`
-  finds the baseline's edge search at its probe bound. Both are listed known
-  failures and were not analysed. The first may be a fault of the fit check
-  or of its checker, so the blackout bound is shown only for runs without CBT.
-- The block acknowledges a ctrlupd only in the few clocks between an update
-  falling due and its own phyupd request, so it rarely takes one.
-  `trk_ctrlupd_s331_small` saw no ctrlupd window taken on channel 1 in 400 us
-  and is a listed known failure.
+  test. A gate or sampler move past the top of the combined range (coarse
+  field 15) is checked only by the reference model's self-test, because no
+  run drifts that far. The tracking tests run the PHY at one clock, so a stay
+  at set point 0 is timed in clocks of the set point 1 period.
+- After a reset or a long stop, the baseline searches the read DQS edge from
+  the default code with at most `TRK_CTRL.BOUND` probes (32 by default). When
+  drift has moved the edge farther, the search ends at its bound, sets
+  `CH_TRK.BOUND` and the step is retried, as seen in `trk_mid_window` before
+  its second cold start was changed to begin with the edges where the first
+  one found them. By the same rule a return to a tracked set point after more
+  than about 500 us away at one tap per 16 us ends the re-acquire at its
+  bound with the retrain request, and the read edge then closes at one tap
+  per window. No test runs that case.
+- The controller model offers ctrlupd windows at random, and the block takes
+  one only when an offer is up as an update falls due, because it raises its
+  own phyupd request in the next clock otherwise. `trk_ctrlupd` offers in one
+  idle clock in 16 so that every channel takes some.
 - The per-rank CBT record (result slots 54 to 62) is kept per rank, not per
   set point, so a run without CBT can write one set point's record into the
   other set point's result set. After a stopped restore the devices keep any

@@ -368,7 +368,9 @@ The release
 After ``pgw_trk`` reports its program done, the block releases in the first
 later clock ``c`` in which every response of its own commands has returned and
 a command on the PHY side in clock ``c+2`` would keep every class gap of the
-block's commands. A window in which the block issued no command releases in
+block's commands. The block takes the data of its own reads from a register,
+so a read has returned one clock after ``phy_dfi_rddata_valid`` shows it. A
+window in which the block issued no command releases in
 the first clock after the program's end. The channel is in UPD from ``E`` to
 ``c``. In clock ``c+1`` the phyupd request or the ctrlupd acknowledge falls and
 the channel is in MC, so the controller's first command reaches the PHY in

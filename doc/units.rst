@@ -90,8 +90,11 @@ outputs.
 
 Every command returns exactly one response, in order. ``WAIT``, MRW, MPC,
 REFAB, ``CKE_*`` and ``RST_*`` respond in their issue clock with zero data.
-MRR and ``MPC_RD`` respond when their data returns, with ``[7:0]`` taken from
-DQ[7:0] of the first beat of the first valid phase. A CBT pulse responds ``T_ADR`` clocks
+MRR and ``MPC_RD`` respond in the clock after their data returns, with
+``[7:0]`` taken from DQ[7:0] of the first beat of the first valid phase. The
+engine registers ``phy_dfi_rddata_valid`` and that byte before it completes
+the response, because the valid arrives late in the clock. A CBT pulse
+responds ``T_ADR`` clocks
 after its issue clock, with ``phy_dq_sample`` of that clock as ``[15:0]``. The
 engine accepts a command while fewer than eight responses are pending, so CBT
 pulses can be issued every ``T_CACD`` clocks while their feedback is on the
@@ -1018,7 +1021,7 @@ Worst-case length
 With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
 ``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
 
-* full: ``W = (n - 1)*g + max(T_RDLAT + 10, g + R*h) + 6``,
+* full: ``W = (n - 1)*g + max(T_RDLAT + 11, g + R*h) + 6``,
 * remainder: ``W = 12``,
 
 each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release
@@ -1028,7 +1031,7 @@ within ``W - 4`` clocks of the acceptance of its first command, and a
 remainder program within ``W - 4`` clocks of ``dfi_upd_go``. ``pgw_dfi`` adds
 the pending class-gap wait at the acknowledge and compares the sum with
 ``BLACKOUT_LIMIT``. The bound assumes that the command engine accepts a read
-while fewer than eight responses are pending, that ``T_RDLAT + 2`` is at most
+while fewer than eight responses are pending, that ``T_RDLAT + 3`` is at most
 ``8*g``, and that the controller's reads have returned when the first command
 can issue, because the engine holds the unit's first MRR until they have.
 

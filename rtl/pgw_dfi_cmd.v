@@ -461,6 +461,10 @@ module pgw_dfi_cmd (
   assign eng_cke = {PGW_PHASES{cke_lvl_next}};
   assign eng_reset_n = rst_lvl_next;
 
+  // Registered read return
+  reg rd_return_q;
+  reg [MRR_BYTE_W-1:0] mrr_byte_q;
+
   // Queue the slots of issued reads in issue order
   // Read data returns in issue order, so the oldest waiting read is the head of
   // this queue. It replaces a rotating search from the response head, which set
@@ -472,7 +476,7 @@ module pgw_dfi_cmd (
 
   wire mrr_waiting = |mrr_count_q;
   wire mrr_push = cmd_go & op_read;
-  wire mrr_pop = mrr_waiting & |phy_dfi_rddata_valid;
+  wire mrr_pop = mrr_waiting & rd_return_q;
   wire [RSP_PTR_W-1:0] mrr_slot = mrr_order_q[mrr_rd_q*RSP_PTR_W+:RSP_PTR_W];
   wire [RSP_DEPTH-1:0] mrr_pick = mrr_waiting ? ({{(RSP_DEPTH - 1) {1'b0}}, 1'b1} << mrr_slot) :
       {RSP_DEPTH{1'b0}};
@@ -506,10 +510,21 @@ module pgw_dfi_cmd (
     end
   end
 
+  // Register the read returns. The PHY's valid arrives late in the clock, so
+  // the block's own reads complete one clock after their data returns.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_return_q <= 1'b0;
+      mrr_byte_q  <= {MRR_BYTE_W{1'b0}};
+    end else begin
+      rd_return_q <= |phy_dfi_rddata_valid;
+      mrr_byte_q  <= mrr_byte;
+    end
+  end
+
   // Complete responses
-  wire rd_return = |phy_dfi_rddata_valid;
-  wire [RSP_W-1:0] mrr_word = {{(RSP_W - MRR_BYTE_W) {1'b0}}, mrr_byte};
-  wire [RSP_DEPTH-1:0] mrr_fill = rd_return ? mrr_pick : {RSP_DEPTH{1'b0}};
+  wire [RSP_W-1:0] mrr_word = {{(RSP_W - MRR_BYTE_W) {1'b0}}, mrr_byte_q};
+  wire [RSP_DEPTH-1:0] mrr_fill = rd_return_q ? mrr_pick : {RSP_DEPTH{1'b0}};
   wire [RSP_DEPTH-1:0] cbt_fill = slot_cbt_q & slot_due_q;
   wire [PGW_TBL_W-1:0] adr_entry = tbl_cur[PGW_T_ADR*PGW_TBL_W+:PGW_TBL_W];
 

@@ -38,7 +38,7 @@ module pgw_trk_calc (
   localparam signed [ROUND_W-FRAC_W-1:0] OFFSET_LO = -(1 <<< (OFFSET_W - 1));
 
   // Fixed clocks of a full window around its reads
-  localparam [SUM_W-1:0] LEN_RETURN = 10;
+  localparam [SUM_W-1:0] LEN_RETURN = 11;
   localparam [SUM_W-1:0] LEN_EDGES = 6;
   localparam [LEN_W-1:0] GAP_MIN = 2;
 

@@ -73,7 +73,7 @@ module pgw_trk_chk #(
     h = (h > 255) ? 255 : h;
     rdlat = (rdlat > 255) ? 255 : rdlat;
     reads = NUM_RANK * (2 + n);
-    tail = ((rdlat + 10) > (g + NUM_RANK * h)) ? rdlat + 10 : g + NUM_RANK * h;
+    tail = ((rdlat + 11) > (g + NUM_RANK * h)) ? rdlat + 11 : g + NUM_RANK * h;
     len = reads * g + tail + 6;
     return (len > 255) ? 255 : len;
   endfunction

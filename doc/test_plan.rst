@@ -237,7 +237,13 @@ Test                    What it shows
                         behind and must show INIT and busy. The restarted run must
                         pass, its baseline or re-acquired write codes must match the
                         reference model, and tracking must then meet the residual
-                        target
+                        target. ``+stop=kill`` cuts ``WDOG[8]`` to 40 to 200 clocks
+                        and ``WDOG[9]`` to 1 to 4, so that the sequencer kills the
+                        baseline on every channel. Each channel must end failed
+                        with the cleanup timeout code at step 8 and no trained set
+                        point, a ``dfi_init_start`` in the first clock after
+                        ``dfi_init_complete`` must end the same way, and with the
+                        bounds restored every channel must train and track
 ``trk_borrow``          at set point 0, with 85 taps per CK, read DQS edges at fine
                         taps 128 and 129 that the baseline carries into the coarse
                         field, then 800 us of falling drift until every gate and

@@ -68,7 +68,65 @@ task automatic trk_check_passed(input integer c, input integer sp);
            v[CH_STATE_TRAINED_LSB+sp], 1);
 endtask
 
-// Software abort or init_start in the baseline step or in the re-acquire
+// Wait for a channel's init_complete to rise
+task automatic trk_wait_complete(input integer c, input integer timeout);
+  integer n;
+  n = 0;
+  while (mc_dfi_init_complete[c] !== 1'b1 || mc_dfi_init_start[c] !== 1'b0) begin
+    @(posedge clk);
+    n = n + 1;
+    if (n > timeout) begin
+      fail($sformatf("ch%0d init_complete did not rise within %0d clocks", c, timeout));
+      break;
+    end
+  end
+endtask
+
+// Baseline step killed after its watchdog and a cleanup timeout on every channel
+task automatic trk_kill_baseline(input integer target);
+  integer c;
+  integer hold;
+  reg [31:0] v;
+  bit err;
+  cfg_wdog[PGW_STEP_OSC] = $urandom_range(40, 200);
+  cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 4);
+  $display("trk: WDOG[8] %0d and WDOG[9] %0d clocks", cfg_wdog[PGW_STEP_OSC],
+           cfg_wdog[PGW_STEP_CLEANUP]);
+  trk_cold_start_begin(1);
+  trk_model_on = '0;
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("trk: ch%0d after the kill, CH_STATE 0x%08h", c, v);
+    check_eq($sformatf("ch%0d CH_STATE.FAILED after the kill", c), v[CH_STATE_FAILED_BIT], 1);
+    check_eq($sformatf("ch%0d CH_STATE.ERR after the kill", c), v[19:16], 5);
+    check_eq($sformatf("ch%0d CH_STATE.FAIL_STEP after the kill", c), v[23:20], PGW_STEP_OSC);
+    check_eq($sformatf("ch%0d CH_STATE.TRAINED after the kill", c), v[25:24], 0);
+  end
+
+  // Start again in the first clock after the target's init_complete, with the same bounds
+  mc_force_start[target] <= 1'b1;
+  apb.read(ch_reg(target, PGW_REG_CH_STATE), v, err);
+  if (err) fail("first-clock read of CH_STATE refused");
+  hold = $urandom_range(1, 40);
+  repeat (hold) @(posedge clk);
+  mc_force_start[target] <= 1'b0;
+  $display("trk: ch%0d init_start for %0d clocks, CH_STATE 0x%08h", target, hold, v);
+  @(posedge clk);
+  trk_wait_complete(target, 200000);
+  reg_read(ch_reg(target, PGW_REG_CH_STATE), v);
+  check_eq($sformatf("ch%0d CH_STATE.ERR after the second kill", target), v[19:16], 5);
+
+  // Restore the bounds and train every channel
+  cfg_wdog[PGW_STEP_OSC] = PGW_RST_WDOG;
+  cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_OSC), 32'(cfg_wdog[PGW_STEP_OSC]));
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
+  trk_model_on = '1;
+  trk_init_all(1, INIT_TRAIN);
+endtask
+
+// Software abort, init_start or kill in the baseline step, or abort or init_start in the re-acquire
 task automatic test_trk_stop();
   integer c;
   integer target;
@@ -85,7 +143,9 @@ task automatic test_trk_stop();
            into);
 
   // Leave the stopped channel's initialization out of the reference model until it passes
-  if (step == "baseline") begin
+  if (how == "kill") begin
+    trk_kill_baseline(target);
+  end else if (step == "baseline") begin
     trk_cold_start_begin(1);
     trk_model_on[target] = 1'b0;
     trk_wait_step(target, PGW_STEP_OSC, 16, 2000000);
@@ -109,8 +169,10 @@ task automatic test_trk_stop();
     wait_inits();
     trk_init_kind[target] = INIT_RESTORE;
   end
-  trk_model_on[target] = 1'b1;
-  trk_init_done(target);
+  if (how != "kill") begin
+    trk_model_on[target] = 1'b1;
+    trk_init_done(target);
+  end
   trk_check_passed(target, 1);
 
   // Track after the stop with the residual target

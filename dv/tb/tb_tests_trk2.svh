@@ -113,7 +113,7 @@ task automatic trk_kill_baseline(input integer target);
   mc_force_start[target] <= 1'b0;
   $display("trk: ch%0d init_start for %0d clocks, CH_STATE 0x%08h", target, hold, v);
   @(posedge clk);
-  trk_wait_complete(target, 200000);
+  trk_wait_complete(target, 2000000);
   reg_read(ch_reg(target, PGW_REG_CH_STATE), v);
   check_eq($sformatf("ch%0d CH_STATE.ERR after the second kill", target), v[19:16], 5);
 

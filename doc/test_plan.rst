@@ -262,6 +262,10 @@ those of command bus training alone.
 
 The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
+M0090 to M0095 were drawn from ``pgw_trk`` and ``pgw_dfi`` for the stop and
+ctrlupd tests. M0090, M0092 and M0093 are killed there. M0091, M0094 and
+M0095 survived both the test they were drawn for and a second tracking test,
+and are listed as known survivors.
 
 Cover points
 ------------

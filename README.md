@@ -104,7 +104,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, large build | -66.7 ps on 66 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks, 620 ps input delay) | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | -18.7 ps on 8 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
 | Cells and registers, large build | about 201,000 and 41,100 | | `make synth` |
-| Planted faults in the table | 58: 40 killed, 9 proved equivalent, 2 waived, 7 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Planted faults in the table | 64: 43 killed, 9 proved equivalent, 2 waived, 10 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -138,10 +138,12 @@ run per row.
   eye centres on them in place of write DQ training. A re-acquire that finds
   the read DQS edge moved past its distance sets the retrain request instead
   of retraining the gate.
-- Seven planted faults survive their tests with no proof: M0033, M0034,
+- Ten planted faults survive their tests with no proof: M0033, M0034,
   M0036, M0037, M0046 and M0047 in the eye engine (reset values and an
-  unreachable default, whose miter proofs timed out or were not run) and
-  M0055 in command bus training. They are listed as known survivors in
+  unreachable default, whose miter proofs timed out or were not run),
+  M0055 in command bus training, and M0091, M0094 and M0095 in tracking and
+  the update windows (a count capture outside a response, a timer reset value
+  and a read count saturation, each run against two tracking tests). They are listed as known survivors in
   `dv/mutants/mutants.tsv`, which `make mutants-ci` reports without failing.
   Two faults are waived with their reasons: M0017 (a sequencer reset value
   whose proof stayed undecided) and M0041 (a bit that is set only for a run

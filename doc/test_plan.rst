@@ -264,8 +264,11 @@ The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 M0090 to M0095 were drawn from ``pgw_trk`` and ``pgw_dfi`` for the stop and
 ctrlupd tests. M0090, M0092 and M0093 are killed there. M0091, M0094 and
-M0095 survived both the test they were drawn for and a second tracking test,
-and are listed as known survivors.
+M0095 survived the test they were drawn for and at least one more tracking
+test, and are listed as known survivors with their reasons. The
+``trk_residual_mrr_sp0`` row runs at set point 0 with ``T_MRR`` stretched to
+12 and one calibration burst, so that a full window just fits the limit, and
+is the third test tried on M0091.
 
 Cover points
 ------------

@@ -257,6 +257,7 @@ task automatic trk_config_defaults();
   trk_backoff = PGW_RST_UPD_CFG[15:0];
   void'($value$plusargs("trk_bound=%d", trk_bound));
   void'($value$plusargs("step_limit=%d", trk_step_limit));
+  void'($value$plusargs("trk_bursts=%d", trk_bursts));
 endtask
 
 task automatic trk_write_config();
@@ -829,13 +830,23 @@ task automatic test_trk_residual();
   integer r;
   integer y;
   integer us;
+  integer sp;
+  integer mrr;
   real rate;
   string dir;
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("dir=%s", dir)) dir = "up";
   if (!$value$plusargs("run_us=%d", us)) us = 1000;
+  if (!$value$plusargs("sp=%d", sp)) sp = 1;
   rate = (dir == "down") ? -DRIFT_MAX : DRIFT_MAX;
+
+  // Stretch T_MRR past the read latency when asked, so that the block's read
+  // responses run out between the two count reads of a rank
+  if ($value$plusargs("t_mrr=%d", mrr)) begin
+    tb_pkg::tbl[(sp ? PGW_TBL_TIMING_SP1 : PGW_TBL_TIMING_SP0)+PGW_T_MRR] = mrr;
+    $display("trk: T_MRR %0d at set point %0d", mrr, sp);
+  end
 
   // Start the edges high enough that a millisecond of falling drift stays above tap 0
   if (dir == "down") begin
@@ -845,7 +856,7 @@ task automatic test_trk_residual();
     end
     trk_apply();
   end
-  trk_cold_start(1);
+  trk_cold_start(sp);
   mc_traffic_en = '1;
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, rate);
   trk_residual_on = '1;

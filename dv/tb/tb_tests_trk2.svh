@@ -44,7 +44,7 @@ task automatic trk_stop_step(input integer c, input string how);
     $display("trk: ch%0d init_start held %0d clocks, fell at cycle %0d", c, hold, cyc);
   end
 
-  // Read CH_STATE and raise init_start again right away
+  // Raise init_start and read CH_STATE right away
   mc_force_start[c] <= 1'b1;
   apb.read(ch_reg(c, PGW_REG_CH_STATE), v, err);
   if (err) fail("first-clock read of CH_STATE refused");
@@ -53,7 +53,7 @@ task automatic trk_stop_step(input integer c, input string how);
   hold = $urandom_range(1, 40);
   repeat (hold) @(posedge clk);
   mc_force_start[c] <= 1'b0;
-  $display("trk: ch%0d init_start again for %0d clocks, CH_STATE 0x%08h", c, hold, v);
+  $display("trk: ch%0d init_start for %0d clocks after the stop, CH_STATE 0x%08h", c, hold, v);
 endtask
 
 // Check that a channel's last initialization passed at a set point
@@ -139,8 +139,9 @@ task automatic test_trk_stop();
   if (!$value$plusargs("step=%s", step)) step = "baseline";
   if (!$value$plusargs("ch=%d", target)) target = NUM_CH - 1;
   into = $urandom_range(0, 150);
-  $display("trk: %0s in the %0s step of ch%0d, %0d clocks after the step shows", how, step, target,
-           into);
+  if (how != "kill")
+    $display("trk: %0s in the %0s step of ch%0d, %0d clocks after the step shows", how, step,
+             target, into);
 
   // Leave the stopped channel's initialization out of the reference model until it passes
   if (how == "kill") begin

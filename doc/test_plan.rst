@@ -252,6 +252,13 @@ Test                    What it shows
                         every sampler holds at combined tap 0 with ``CH_TRK.SAT`` set
 ======================  ============================================================
 
+One tracking row is a listed known failure. In
+``trk_other_sp_default_s371_large`` the training of set point 0, with command
+bus training on four channels of two ranks, takes 542 us, so the channels
+are away longer than the 320 us stay. The edges drift 34 taps, the
+re-acquire ends at its bound of 32 probes, and the residual exceeds 2 taps at
+the first clock of traffic back at set point 1.
+
 ``CH_TRK.SAT`` is expected from the reference model, set by any full window
 whose write targets or edge moves saturated and cleared when an initialization
 starts. A move past the top of the combined gate and sampler range (coarse

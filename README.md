@@ -99,7 +99,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 166,946 to 223,639 DFI clocks at set point 1, 92,531 to 149,030 at set point 0 | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
-| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 58 DFI clocks (large), 59 (small) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
 | Worst setup slack at 1876 ps, slow corner, large build | -66.7 ps on 66 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks, 620 ps input delay) | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | -18.7 ps on 8 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
@@ -162,7 +162,11 @@ run per row.
   one found them. By the same rule a return to a tracked set point after more
   than about 500 us away at one tap per 16 us ends the re-acquire at its
   bound with the retrain request, and the read edge then closes at one tap
-  per window. No test runs that case.
+  per window. `trk_other_sp_default_s371_large` shows it: training set point
+  0 with CBT on four channels of two ranks takes 542 us, longer than the
+  320 us stay, so the re-acquire ends at its bound and the sampler is 3 taps
+  from the read DQS edge at the first clock of traffic back. It is a listed
+  known failure.
 - The controller model offers ctrlupd windows at random, and the block takes
   one only when an offer is up as an update falls due, because it raises its
   own phyupd request in the next clock otherwise. `trk_ctrlupd` offers in one

@@ -101,8 +101,8 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | -66.7 ps on 66 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks, 620 ps input delay) | no negative slack | `make synth` |
-| Worst setup slack at 1876 ps, slow corner, small build | -18.7 ps on 8 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks) | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, large build | -66.7 ps on 66 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks, 620 ps input delay), measured before the read returns were registered and not measured since | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, small build | +107.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 29 ps left in the layout estimate of the same run | no negative slack | `make synth` |
 | Cells and registers, large build | about 201,000 and 41,100 | | `make synth` |
 | Planted faults in the table | 64: 43 killed, 9 proved equivalent, 2 waived, 10 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
@@ -175,14 +175,13 @@ run per row.
   set point, so a run without CBT can write one set point's record into the
   other set point's result set. After a stopped restore the devices keep any
   VREF field already written while the mirrors take the defaults.
-- Setup is not met at 1876 ps in synthesis: -66.7 ps in the large build and
-  -18.7 ps in the small build, every failing endpoint on the path from the
-  PHY's `phy_dfi_rddata_valid` input through the command engine's read-return
-  select into its response slots. Earlier runs of this release missed by up to
-  154.9 ps on other paths of the command engine's response queue, which were
-  restructured. The remaining fix, capturing read returns for the block's own
-  reads one clock later from the registered PHY data, changes the window
-  length and is not made yet.
+- The command engine now completes the block's own read responses from the
+  registered PHY returns, one clock later, and a full update window is one
+  clock longer. The small build then meets setup at 1876 ps in synthesis with
+  +107.2 ps, its worst path inside the command engine's wait-index read. The
+  large build was not synthesized again. Before the change it missed by
+  -66.7 ps, every failing endpoint on the path from `phy_dfi_rddata_valid`,
+  which the change registers.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.

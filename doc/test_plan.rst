@@ -252,6 +252,12 @@ Test                    What it shows
                         every sampler holds at combined tap 0 with ``CH_TRK.SAT`` set
 ======================  ============================================================
 
+The 102 tracking rows were run two at a time on the shared machine. They
+took 48 minutes of wall time and 5,603 seconds of run time in all, and the
+longest row, the large ``default`` row of the killed baseline, took 175
+seconds. The ``default`` rows take two to four times as long as the plain
+ones because of command bus training.
+
 One tracking row is a listed known failure. In
 ``trk_other_sp_default_s371_large`` the training of set point 0, with command
 bus training on four channels of two ranks, takes 542 us, so the channels

@@ -255,7 +255,7 @@ Test                    What it shows
 The 102 tracking rows were run two at a time on the shared machine. They
 took 48 minutes of wall time and 5,603 seconds of run time in all, and the
 longest row, the large ``default`` row of the killed baseline, took 175
-seconds. The ``default`` rows take two to four times as long as the plain
+seconds. The ``default`` rows took 1.1 to 4.7 times as long as the plain
 ones because of command bus training.
 
 One tracking row is a listed known failure. In

@@ -170,8 +170,8 @@ Tracking tests
 --------------
 
 Every tracking test starts cold with tracking enabled, at set point 1 unless
-its row says otherwise. Each test runs with two sets of training steps. The
-plain rows enable device initialization and the oscillator baseline only
+its row says otherwise. Every test but the stretched ``T_MRR`` row runs with
+two sets of training steps. The plain rows enable device initialization and the oscillator baseline only
 (``STEP_EN`` 0x101, and ``+trk_cbt`` adds command bus training), so that no
 drift runs during a long training. The rows named ``default`` write the reset
 value of ``STEP_EN`` back and check the value read, which enables command bus

@@ -84,9 +84,10 @@ Two kinds of timer hold a command back.
   command. ``WAIT`` is issued in the clock that it ends, so a chain of waits
   adds up. Index 31 means no wait.
 
-Both timers use the timing block of the channel's current set point. A
-command's issue clock is the clock in which it appears at the ``phy_dfi_*``
-outputs.
+Both timers use the timing block of the set point that the clock runs at,
+``clk_sp``, and so does the feedback time ``T_ADR`` of a CBT pulse. That set
+point can differ from the one being trained. A command's issue clock is the
+clock in which it appears at the ``phy_dfi_*`` outputs.
 
 Every command returns exactly one response, in order. ``WAIT``, MRW, MPC,
 REFAB, ``CKE_*`` and ``RST_*`` respond in their issue clock with zero data.
@@ -100,6 +101,23 @@ way.
 
 The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly
 ``T_RDLAT`` clocks later, in the same phase.
+
+Clock switches
+~~~~~~~~~~~~~~
+
+The engine accepts nothing, ``WAIT`` included, while ``clk_sw_busy`` is high,
+and for ``T_SW_CKEH`` clocks after it falls. Every command after a switch,
+whether a ``CKE_HI``, a CBT pulse or the ``WAIT`` in front of a VREF(CA)
+strobe, therefore issues at least ``T_SW_CKEH`` clocks after the clock runs at
+its new set point. Because ``clk_sw_busy`` is high after reset until the clock
+runs at set point 0, no command leaves the block before that. The engine counts
+running clocks, so a clock that stops during a switch stretches no wait.
+
+The engine reports ``dfi_sw_safe`` while a switch cannot cut a command short.
+It is high in ownership ``RESET``. In ``INIT`` it is high when no response is
+owed, every class gap has expired, and either ``phy_dfi_reset_n`` is low or
+the CKE of every rank has been low for at least ``T_SW_CKEL`` clocks. It is
+low in ``MC`` and ``UPD``.
 
 Pattern generator and compare (pgw_pat)
 ---------------------------------------
@@ -319,6 +337,43 @@ flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
 it ended, while the mirrors in ``pgw_dly`` take the defaults.
 
+Set-point switches
+------------------
+
+The coordinator ``pgw_seq_clk`` in ``pgw_top`` makes every clock switch, and
+each channel meets it at barriers. A channel reaches a barrier when the unit
+that owns its engines waits there and its command engine reports
+``dfi_sw_safe``. The signals between the coordinator and each ``pgw_chan``
+are these.
+
+==================  =====  =====  ===============================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ===============================================
+``clk_sp``          in     1      set point that the clock runs at, ``clk_sp_cur``
+                                  after one register in ``pgw_top``
+``clk_sw_busy``     in     1      a switch is in flight, ``clk_sp_req`` differs
+                                  from ``clk_sp``
+``chan_sw_ready``   out    1      the channel waits at a barrier and a switch is
+                                  safe
+``chan_sw_ask``     out    1      ``pgw_cbt`` waits at a borrowed-clock barrier
+                                  for ``clk_sp`` to become ``chan_sw_sp``
+``chan_sw_sp``      out    1      set point asked for by ``chan_sw_ask``
+``chan_sw_op``      out    1      the sequencer waits for the operating switch
+``chan_own_state``  out    2      ownership state of ``pgw_dfi``
+``chan_init_sp``    out    1      set point named by the accepted initialization
+==================  =====  =====  ===============================================
+
+Inside the channel, ``chan_sw_ready`` is ``dfi_sw_safe`` and'ed with the or of
+``cbt_sw_ask`` and the sequencer's ``seq_sw_park`` and ``seq_sw_op``. A parked
+channel is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_ready``
+fall in the clock in which ``clk_sp`` equals ``chan_sw_sp``, so a barrier that
+has just been passed never looks like a new request.
+
+The coordinator switches the clock to a borrowed set point ``X`` when every
+gathered channel is ready and at least one asks for ``X``, with ``X``
+different from ``clk_sp``. It makes the operating switch when every gathered
+channel is ready with ``chan_sw_op`` and none asks.
+
 Command bus training (pgw_cbt)
 ------------------------------
 
@@ -363,7 +418,9 @@ Entry
 1. Snapshot the codes. Keep the rank's current VREF(CA) mirror as the saved
    code. The saved code is also the entry VREF(CA).
 2. Write ``F_CBT`` = 1. Drive the CBT mode lane high. After ``T_CACKEL``,
-   ``CKE_LO`` for the rank, then wait ``T_CAENT``.
+   ``CKE_LO`` for the rank, then wait ``T_CAENT``. At a borrowed clock the
+   other rank's ``CKE_LO`` and the first barrier come before the ``T_CAENT``
+   wait, as described below.
 3. Load the entry VREF(CA) as described below, with the ``T_VREFCA_LONG``
    wait.
 
@@ -495,20 +552,68 @@ Exit
 = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the code of row ``R``.
 Release every driven DQ lane, and report the step done.
 
+Every write of ``F_CBT`` uses the base entry of the set point that the clock
+runs at when the step starts, with the ``F_FSP_WR`` field set to the step's set
+point. When ``F_FSP_WR`` and ``F_CBT`` name the same mode register, both fields
+go out in the one MRW. Otherwise the unit writes ``F_FSP_WR`` as a field write
+of its own in front of the entry write. ``F_VREF_CA`` then lands in the copy
+of the step's set point. With the default table the writes of a step at set
+point 0 carry ``MR13`` = ``0x09`` and ``0x08``, and those of set point 1
+carry ``0xC9`` and ``0xC8`` at its own clock and ``0x49`` and ``0x48`` at the
+borrowed clock.
+
+Borrowed clock
+~~~~~~~~~~~~~~
+
+The step runs at a borrowed clock when its set point differs from ``clk_sp``
+at the step start. This is the first training of a set point above 0 in a cold
+start. The devices cannot decode commands at that set point's clock before its
+CA codes are trained, so the unit enters and exits CBT at the clock of the step
+start (set point 0, the home set point) and trains at the clock of the step's
+set point (the target). Both ranks have CKE low across each switch. The unit
+holds ``cbt_borrowed`` high from the step start to ``cbt_done``, and its
+points are these.
+
+1. Entry at the home clock: the snapshot, ``F_CBT`` = 1, the mode lane and
+   ``CKE_LO`` for the rank as above, then ``CKE_LO`` for the other rank.
+2. First barrier. ``cbt_sw_ask`` is high with ``cbt_sw_sp`` naming the target
+   until ``clk_sp`` equals the target.
+3. At the target's clock, the ``T_CAENT`` wait, the entry VREF(CA) load and
+   phases 2 to 8. Every command waits ``T_SW_CKEH`` after the switch, as the
+   command engine describes.
+4. Second barrier, with CKE still low. ``cbt_sw_ask`` is high with
+   ``cbt_sw_sp`` naming the home set point until ``clk_sp`` equals it.
+5. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
+   rank, and the rest of the exit as above.
+
+So every rank sees one entry and one exit per step, whatever happens between
+them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
+clock up to the saved VREF(CA) load, with CKE low. While fewer than
+``RETRY_CFG`` retries have been used, the unit pulses ``cbt_retry`` and starts
+the next attempt at phase 2 without leaving CBT. A borrowed step's result is
+therefore final, and the sequencer does not retry it. An abort or a watchdog
+expiry ends the attempts. The unit asks for the home set point only once the
+codes and VREF(CA) are back, so the cleanup order at a borrowed clock is
+restore codes and VREF(CA), switch back, exit.
+
+In a single-rank build the other rank's ``CKE`` commands are left out.
+
 Failures and cleanup
 ~~~~~~~~~~~~~~~~~~~~
 
 A failure (no pass, bound, no eye), an abort or a watchdog expiry ends the
 running phase and runs the cleanup, and the step reports the failure's code,
 the watchdog code or the aborted code. The sequencer then retries the step up
-to ``RETRY_CFG`` times, and every attempt starts again from the entry.
+to ``RETRY_CFG`` times, and every attempt starts again from the entry. At a
+borrowed clock the unit retries inside the step instead, as described above.
 
 The cleanup first waits for every response in flight and cancels the eye job
 if one is queued or running. If CKE of the rank is low, the CA and CS codes
 are restored from the snapshot, the saved VREF(CA) code is loaded (after a
-``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. Then, if CBT was
-entered, the exit above follows with the saved VREF(CA) code in place of the
-chosen one. Last, every code is restored from the snapshot and the DQ lanes
+``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. At a borrowed clock the
+second barrier follows. It passes at once when the clock never left the home
+set point. Then, if CBT was entered, the exit above follows with the saved
+VREF(CA) code in place of the chosen one. Last, every code is restored from the snapshot and the DQ lanes
 are released. The exit commands are decodable because the CA bus is back at
 its codes and VREF(CA) from before the step.
 

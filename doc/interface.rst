@@ -32,7 +32,9 @@ Clock and reset
 
 There is one clock, ``clk``, the DFI clock. It runs at 533 MHz at the high set
 point, which is one quarter of CK at 4266 MT/s. APB runs on the same clock, so
-there is no clock-domain crossing inside the block.
+there is no clock-domain crossing inside the block. The block chooses the set
+point of this clock through the set-point clock port, as described in "Set
+points and the clock".
 
 There is one reset, ``rst_n``. It is asserted asynchronously and released
 through a two-flop synchronizer, so the block leaves reset on the second rising
@@ -41,6 +43,7 @@ edge of ``clk`` after ``rst_n`` rises. While the block is in reset:
 * ``pready`` is low, so no APB transfer completes,
 * ``irq``, ``mc_dfi_init_complete``, ``mc_dfi_phyupd_req`` and
   ``mc_dfi_ctrlupd_ack`` are low, and ``mc_dfi_rddata_valid`` is all zero,
+* ``clk_sp_req`` is low, so the block asks for set point 0,
 * ``phy_dfi_reset_n`` is low, every ``phy_dfi_cs``, ``phy_dfi_cke``,
   ``phy_dfi_wrdata_en`` and ``phy_dfi_rddata_en`` bit is low,
 * every PHY code output holds its reset value (the ``DEFAULT_CODE`` reset
@@ -57,7 +60,9 @@ every configuration register can always be written while ``TABLE_VALID`` is
 clear, because no channel can be training.
 
 In the first clock after reset ends, the block accepts an APB transfer and
-samples ``mc_dfi_init_start`` normally.
+samples ``mc_dfi_init_start`` normally. It sends no command on any channel
+until ``clk_sp_cur`` reads 0, so an accepted initialization waits for the
+clock to reach set point 0.
 
 Ports
 -----
@@ -82,6 +87,30 @@ Port           Dir    Width  Description
 ``pslverr``    out    1      transfer refused, valid while ``pready`` is high
 ``irq``        out    1      level interrupt, ``IRQ_STATUS & IRQ_MASK``
 =============  =====  =====  ==========================================
+
+Set-point clock
+~~~~~~~~~~~~~~~
+
+These two ports are the last in the port list of ``pgw_top``. They connect to
+the SoC clock unit that generates ``clk``.
+
+==============  =====  =====  ==================================================
+Port            Dir    Width  Description
+==============  =====  =====  ==================================================
+``clk_sp_req``  out    1      set point that the block wants the clock to run at,
+                              driven from a flop, 0 in reset
+``clk_sp_cur``  in     1      set point that the clock runs at now, a level from
+                              the clock unit, synchronous to ``clk``
+==============  =====  =====  ==================================================
+
+The block registers ``clk_sp_cur`` once and uses only the registered value, so
+it sees a change one clock late. The clock unit starts a switch when
+``clk_sp_req`` changes. It may stop ``clk`` during the switch and never
+produces a short pulse. It changes ``clk_sp_cur`` to the new set point while
+or right after the switch happens, and it holds ``clk_sp_cur`` steady
+otherwise. A switch must end within ``T_SW_MAX`` running clocks of the change
+of ``clk_sp_req``. ``clk_sp_req`` changes only as described in "Set points and
+the clock", and never while any rank that is not held in reset has CKE high.
 
 DFI, controller side
 ~~~~~~~~~~~~~~~~~~~~
@@ -240,38 +269,171 @@ otherwise.
 Initialization and frequency change
 -----------------------------------
 
-Every initialization follows the DFI frequency-change sequence, whether or not
-the frequency changes.
+Every initialization follows the DFI frequency-change handshake, whether or
+not the set point changes. The controller never changes the clock itself. The
+block asks the clock unit for the set point that the initialization names.
 
-1. The controller raises ``mc_dfi_init_start`` with ``mc_dfi_frequency`` valid
+1. The controller leaves every rank of the channel idle with all banks
+   precharged and raises ``mc_dfi_init_start`` with ``mc_dfi_frequency`` valid
    and stable. It may do so in any state.
 2. The block accepts the request in the next clock if ``TABLE_VALID`` is set,
    and otherwise as soon as it is set. On acceptance it drops
    ``mc_dfi_init_complete`` (if high) and enters INIT. If a command of its own
    is in progress (an update window), it finishes that command first and
    accepts afterwards.
-3. While ``mc_dfi_init_start`` stays high, the block sends no command. The
-   controller may change the clock in this time.
-4. The controller lowers ``mc_dfi_init_start``. From the next clock the block
-   works at the new set point.
-5. The block initializes the devices (cold start only), then trains the set
+3. While ``mc_dfi_init_start`` stays high, the block sends no command on the
+   channel.
+4. The controller lowers ``mc_dfi_init_start``. The request then reaches the
+   channel's sequencer, and the channel counts as gathered for a set-point
+   change.
+5. When the initialization names the set point that the clock runs at and no
+   change is running, the channel works on its own. Otherwise it takes part
+   in a set-point change as described in "Set points and the clock".
+6. The block initializes the devices (cold start only), then trains the set
    point or restores it from the results store, and raises
    ``mc_dfi_init_complete``. The channel enters MC in the same clock. The
    block raises it only once every class gap and wait that started at its own
    last command has expired and its reads have returned, so any controller
-   command is legal in the first clock of MC.
+   command is legal in the first clock of MC. In a change it raises it only
+   after the operating switch, at the clock of the named set point.
 
 The first initialization after reset is a cold start. Software can ask for
 another cold start with ``CTRL.COLD_START``. A cold start runs the device
-initialization (reset, CKE, the initial mode registers of the set point and ZQ
-calibration) before training. A set point that has a complete result set in the
-store (slot 63 holds the valid mark) is restored instead of trained, unless
-``CTRL.RETRAIN`` is set. A channel whose training fails still raises
-``mc_dfi_init_complete``, with its default codes restored, a failure status and
-the interrupt, so the controller is never left waiting.
+initialization (reset, CKE, the initial mode registers of both set points and
+ZQ calibration) before training, always at the set point 0 clock. A set point
+that has a complete result set in the store (slot 63 holds the valid mark) is
+restored instead of trained, unless ``CTRL.RETRAIN`` is set. A channel whose
+training fails still raises ``mc_dfi_init_complete``, with its default codes
+restored, a failure status and the interrupt, so the controller is never left
+waiting.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
-step is aborted and cleaned up, and the sequence above starts over at step 2.
+step is aborted and cleaned up at the clock it runs at, and the sequence above
+starts over at step 2. A channel that takes part in a change and restarts in
+this way leaves the change and starts again after the change has ended.
+
+Set points and the clock
+------------------------
+
+One clock runs the block, the DFI and every channel, so the set point of the
+clock is shared by all channels and a change of set point involves every
+channel. Set point 0 is the boot set point. As a condition on the system, it
+must be slow enough that the devices decode commands sent with the
+``DEFAULT_CODE`` CA and CS codes and the default VREF(CA). The block then
+follows one rule. It sends a command at a set point's clock only when the
+rank's CA and CS codes are trained for that set point, or when the clock runs
+at set point 0. Every switch of the clock happens with CKE low on every rank
+that is not held in reset.
+
+The devices keep two copies of their mode registers. FSP-WR (``F_FSP_WR``)
+selects the copy that an MRW writes, and FSP-OP (``F_FSP_OP``) the copy that
+the device operates with. ``F_CBT``, ``F_FSP_WR`` and ``F_FSP_OP`` share one
+mode register in the default table (MR13). A write of these fields uses the
+base entry of the set point that the clock runs at, and the fields that one
+operation sets go out together in one MRW. The base entries of set point
+``s`` must therefore hold FSP-OP = ``s``, FSP-WR = ``s`` and CBT off.
+
+* Before the initial MRW list of set point ``s``, the device initialization
+  writes ``F_FSP_WR`` = ``s``. It writes the list of set point 1 first and
+  that of set point 0 last, so the devices end with FSP-WR = 0 and FSP-OP = 0.
+  The lists must leave FSP-OP at 0, and an entry that writes MR13 must keep
+  FSP-WR at the list's own set point.
+* The operating switch to ``s`` writes ``F_FSP_OP`` = ``s`` and ``F_FSP_WR`` =
+  ``s`` in one MRW (MR13 = 0xC8 at the set point 0 clock and 0x08 at the set
+  point 1 clock with the default table).
+* Command bus training writes ``F_CBT`` with ``F_FSP_WR`` set to the set point
+  being trained, as the unit specification describes.
+
+Set-point changes
+~~~~~~~~~~~~~~~~~
+
+A change to set point ``s`` starts when an initialization names a set point
+other than the one the clock runs at. The block runs one change at a time, for
+one target. An initialization that names another set point waits until the
+change has ended, and so does an initialization that is accepted on a channel
+after the change has gathered. A change runs in these phases, with a barrier
+before every switch. At a barrier the block waits until every channel of the
+change has stopped sending commands with CKE low, waits ``T_SW_CKEL``, changes
+``clk_sp_req``, waits until ``clk_sp_cur`` matches, and waits ``T_SW_CKEH``
+before any channel sends its next command.
+
+1. Gather. From the start of the change, no channel opens a new update window
+   (a window that is already open runs to its release). The block waits until
+   every channel is gathered for ``s`` or is in RESET. If that takes longer
+   than ``T_SKEW`` plus ``T_PHYUPD_RESP`` plus ``BLACKOUT_LIMIT`` clocks from
+   the start of the change, the change is abandoned. Every gathered channel
+   then completes at once at the old set point, without a command, with the
+   clock error code and the failed interrupt.
+2. Device initialization. Each channel with a cold start initializes its
+   devices at the set point 0 clock, when the change is to set point 1. When
+   set point 0 is not yet trained, it then trains set point 0 completely and
+   stores the result set, so a cold start that names set point 1 trains both.
+3. Command bus training at a borrowed clock. This phase runs only in a change
+   to set point 1, for the channels with a cold start whose set point 1 is
+   untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
+   in turn, such a channel enters CBT at the set point 0 clock with FSP-WR = 1
+   and CKE low. Barrier, switch to set point 1, and the channel trains the
+   rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
+   and re-centering). A channel whose training fails or is aborted restores
+   its CA and CS codes and VREF(CA) with CKE still low. Barrier, switch back
+   to set point 0, raise CKE and exit CBT. The other channels of the change
+   wait with CKE low on every rank, so each rank costs two switches that every
+   channel shares.
+4. Operating switch. Each channel whose CA bus is trained for ``s``, or that
+   changes to set point 0, writes FSP-OP = ``s`` and FSP-WR = ``s`` to every
+   rank at the clock it runs at, which decodes its commands, and drives CKE
+   low. A channel that could not train ``s`` drives its devices into reset and
+   keeps them there. Barrier, switch to ``s``, and each channel raises CKE on
+   its ranks that are not in reset.
+5. Work at ``s``. Each channel restores ``s`` (and retrains it when
+   ``RETRAIN`` is set), or runs its remaining training steps, or, in a cold
+   start to set point 0, initializes its devices and trains. It then raises
+   ``mc_dfi_init_complete`` on its own. No channel raises it before the
+   operating switch. A channel whose devices were left in reset completes with
+   the reset held code, and software must run a cold start.
+
+The change ends when every channel of the change has completed. The block
+counts every switch time from the change of ``clk_sp_req`` to the first clock
+in which the registered ``clk_sp_cur`` matches. A switch that takes longer
+than ``T_SW_MAX`` clocks that run sets the clock error in ``CLK_STATE``. The
+change goes on once the clock arrives, and every channel of the change
+completes failed with the clock error code.
+
+Every channel reaches each barrier within its own step watchdog. The watchdog
+of a step stops while its channel waits at a barrier and starts again from its
+bound when the barrier releases, so a failed or aborted channel that waits at
+a barrier is bounded by the other channels' watchdogs.
+
+Initializations without a change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An initialization that names the set point the clock runs at needs no switch
+and runs on its own channel, while no change is running. Examples are a warm
+retrain, a restore after an abort and a cold start at set point 0. Its CBT
+enters and exits at that clock with the codes that carried traffic, and its
+cleanup restores those codes before the exit.
+
+The block refuses these initializations at once. Each completes at the clock's
+set point without a command, with the failed interrupt.
+
+=====================================================  =================
+Initialization                                         ``CH_STATE.ERR``
+=====================================================  =================
+names an untrained set point above 0 and is not a      8, untrained
+cold start
+is a cold start that names set point 1 while the       7, clock
+clock runs at set point 1
+=====================================================  =================
+
+The first training of a set point above 0 therefore happens only in a cold
+start. To train set point 1 again later, run a cold start that names set point
+0 first, and then a cold start that names set point 1 with ``CTRL.RETRAIN``
+set.
+
+The device-reset fallback after a cleanup timeout initializes the devices only
+when the clock runs at set point 0 and no change is running. Otherwise it
+leaves the devices in reset and the channel completes with the reset held
+code.
 
 Update windows
 --------------
@@ -494,6 +656,9 @@ Offset      Name                Access  Reset           Fields
 0x0054      ``EYE_CFG``         RW      0x00040401      [3:0] ``VALUE_MARGIN``,
                                                         [14:8] ``RUN_MARGIN``,
                                                         [19:16] ``MIN``
+0x0058      ``CLK_STATE``       RO      0               set-point clock status, see below
+0x005C      ``CLK_COUNT``       RO      0               [15:0] switches made, [31:16] changes
+                                                        abandoned, each saturating
 0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
                                                         asks for the grant again
 0x0074      ``TRK_CTRL``        RW      0x00082021      [0] ``EN``, [5:4] ``BURSTS`` (N),
@@ -562,6 +727,7 @@ Bits       Name             Meaning
 =========  ===============  ===========================================================
 [1:0]      ``OWN``          ownership state: 0 RESET, 1 INIT, 2 MC, 3 UPD
 [7:4]      ``STEP``         running step, 9 cleanup, 10 restore, 11 re-acquire,
+                            12 waiting for the clock (gather or barrier),
                             15 when idle
 [8]        ``BUSY``         training, restoring or initializing
 [9]        ``DONE``         the last initialization completed
@@ -572,6 +738,22 @@ Bits       Name             Meaning
 [23:20]    ``FAIL_STEP``    step of the last failure
 [25:24]    ``TRAINED``      one bit per set point: a complete result set is stored
 [26]       ``SP``           set point of the last accepted initialization
+=========  ===============  ===========================================================
+
+``CLK_STATE`` fields:
+
+=========  ===============  ===========================================================
+Bits       Name             Meaning
+=========  ===============  ===========================================================
+[0]        ``CUR``          registered ``clk_sp_cur``
+[1]        ``REQ``          ``clk_sp_req``
+[2]        ``CHANGE``       a set-point change is running
+[3]        ``TARGET``       target set point of the running or last change
+[6:4]      ``PHASE``        0 idle, 1 gather, 2 barrier, 3 switch, 4 work at the
+                            target
+[8]        ``ERR``          a change gave up or a switch exceeded ``T_SW_MAX``,
+                            cleared when the next change starts
+[19:16]    ``GATHERED``     one bit per channel of the running or last change
 =========  ===============  ===========================================================
 
 ``CH_TRK`` fields:
@@ -626,8 +808,14 @@ Code  Name                  Cause
 4     aborted               software abort
 5     cleanup timeout       cleanup exceeded ``WDOG[9]``, the devices were reset
 6     bound                 every searched lane hit the probe bound
-7     protocol              reserved for the controller errors of a set-point change,
-                            which the current release does not build
+7     clock                 a set-point change gave up gathering, a switch took
+                            longer than ``T_SW_MAX``, or a cold start named set
+                            point 1 while the clock ran at set point 1
+8     untrained             an initialization outside a cold start named an
+                            untrained set point above 0
+9     reset held            the devices were left in reset, because the channel
+                            could not train the target of a change or because a
+                            cleanup timed out while the fallback was not allowed
 ====  ====================  ===================================================
 
 Update handshake errors (a withdrawn phyupd request or a late acknowledge) do
@@ -711,6 +899,10 @@ Index        Entries                    Format
 0x9D         CBT mode lane              DQ lane held high while in CBT
 0x9E         VREF(CA) strobe            [0] byte whose DQS latches VREF(CA)
 0x9F-0xA0    write-leveling feedback    DQ lane of byte 0 and byte 1
+0xA1         ``T_SW_MAX``               longest switch time, DFI clocks
+0xA2         ``T_SKEW``                 init skew limit, DFI clocks
+0xA3         ``T_SW_CKEL``              CKE low to the switch request, DFI clocks
+0xA5         ``T_SW_CKEH``              switch done to CKE high, DFI clocks
 0xA4         MR4 temperature field      ``F_TEMP``, field descriptor format as 0x40-0x4F,
                                         read by tracking and compared with ``TRK_MR4``
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
@@ -720,6 +912,19 @@ Index        Entries                    Format
 
 All other indices below 176 are reserved, read back what was written and are
 not used.
+
+The entries 0xA1 to 0xA5 are block-wide. The block counts them in clocks at
+whatever set point the clock runs at, so give each one for the faster clock.
+``T_SW_MAX`` bounds the switch from the change of ``clk_sp_req`` to the
+registered ``clk_sp_cur`` matching, counting only clocks that run.
+``T_SKEW`` is the longest time that the controller takes to start every
+channel of a change, from the first fall of ``mc_dfi_init_start`` that names
+the new set point to the last. ``T_SW_CKEH`` covers the devices' frequency
+change and their CKE exit times (tFC and tXP at the faster clock).
+
+The timing entries that the block applies at any moment are those of the set
+point that the clock runs at, which differs from the set point being trained
+while the clock is borrowed.
 
 Timing entries (offset within a set point's block, in DFI clocks of that set
 point). The block waits at least this long. Where an entry is a gap "to the
@@ -897,6 +1102,12 @@ is pending                                     request falls, with no protocol e
 ``mc_dfi_init_start`` during an update         Tracking stops at once. The window's commands
 window                                         in flight finish, the window ends, then INIT
                                                starts
+``mc_dfi_init_start`` naming a set point      The initialization waits until the change
+other than a running change's target           has ended, then starts
+An initialization naming the target, accepted  It waits until the change has ended, then
+after the change has gathered                  runs without a switch
+A channel's update window falls due during a   No window opens until the change has ended
+change
 Software abort during an update window         Ignored. The window runs to its release
 ``mc_dfi_init_start`` during a step            The step is aborted with cleanup, then the
                                                sequence restarts

@@ -311,6 +311,63 @@ It samples the configuration, records the set point and takes these steps.
 Trained flags are cleared by reset, so the first start of each set point after
 reset trains it.
 
+Starts and the set-point clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before it joins the coordinator, the sequencer refuses an initialization that
+names an untrained set point above 0 outside a cold start. It completes the run
+at once with the untrained code, without a command. Every other request raises
+``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
+shows 12 meanwhile. A ``clk_fail`` pulse while it waits completes the run at
+once with the clock code.
+
+On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. A cold
+start that names set point 1 while ``clk_sp`` is 1 is refused with the clock
+code. On ``clk_go`` with ``clk_chg`` high, the run is a change to the named
+set point ``s``.
+
+A change to set point 1 runs these parts.
+
+1. On a cold start, the device initialization at the set point 0 clock. When
+   set point 0 is untrained, the training of set point 0 (steps 1 to 8 and the
+   result set), with every step at set point 0.
+2. On a cold start with CBT enabled and set point 1 untrained or the retrain
+   mark set, the command bus training of set point 1 for rank 0 and then rank
+   1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
+   failed step (or an abort) ends this part, and the devices are then driven
+   into reset with ``RST_LO``. The sequencer stops the step watchdog while
+   ``cbt_sw_wait`` is high and starts it again from its bound when it falls.
+   Each ``cbt_retry`` pulse counts as a retry and also restarts the watchdog.
+3. The operating switch. With its devices out of reset, the channel sends one
+   MRW per rank with ``F_FSP_OP`` = 1 and ``F_FSP_WR`` = 1, then ``CKE_LO``
+   on every rank. It raises ``seq_sw_op`` until ``clk_op_done`` is high and
+   ``clk_sw_busy`` is low, and then sends ``CKE_HI`` on every rank with its
+   devices out of reset.
+4. The work at set point 1. When part 2 trained the command bus, the enabled
+   steps 2 to 8 follow and the result set is written. Otherwise the stored set
+   is restored, and on the retrain mark the training (steps 1 to 8) follows.
+   When the devices are in reset, the run completes failed with the reset held
+   code instead, keeping the failed step of part 2.
+
+A change to set point 0 runs the operating switch of part 3 with set point 0,
+at the set point 1 clock. The run at set point 0 then follows as a run without
+a change, with the device initialization on a cold start.
+
+Each step, restore and field write of a part uses the set point that the part
+works on. Commands are timed by ``pgw_dfi`` at ``clk_sp``. A ``clk_fail``
+pulse during the run makes the run end failed with the clock code.
+
+When a cleanup timeout happens while ``clk_sp`` is 1 or during a change, the
+fallback drives ``RST_LO``, clears the trained flags of both set points, does
+not initialize the devices and ends the run with the reset held code. In a
+change, the channel still meets the operating switch with its devices in
+reset.
+
+The device initialization writes, for each rank, ``F_FSP_WR`` = 1 and the
+list of set point 1, then ``F_FSP_WR`` = 0 and the list of set point 0, then
+the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of set
+point 0 followed by a ``T_MRW`` wait.
+
 The training record of each rank holds slots 54 to 62. Reset clears it, a
 successful command bus training step replaces it, and a restore reloads it.
 A later result set therefore carries the last record of the rank even when
@@ -373,6 +430,84 @@ The coordinator switches the clock to a borrowed set point ``X`` when every
 gathered channel is ready and at least one asks for ``X``, with ``X``
 different from ``clk_sp``. It makes the operating switch when every gathered
 channel is ready with ``chan_sw_op`` and none asks.
+
+The sequencer of each channel meets the coordinator before its run starts and
+at the operating switch through these further signals.
+
+==================  =====  =====  ===============================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ===============================================
+``chan_join``       out    1      the sequencer holds an accepted request and
+                                  waits for ``clk_go``
+``chan_join_sp``    out    1      set point that the request names
+``clk_go``          in     1      one-clock pulse, the run may start
+``clk_fail``        in     1      one-clock pulse, the change gave up or a switch
+                                  exceeded ``T_SW_MAX``
+``clk_chg``         in     1      a change is running, sampled with ``clk_go``
+``clk_op_done``     in     1      the running change has made its operating
+                                  switch
+==================  =====  =====  ===============================================
+
+Set-point coordinator (pgw_seq_clk)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coordinator registers ``clk_sp_cur`` into ``clk_sp`` and drives
+``clk_sp_req`` from a flop that resets to 0. ``clk_sw_busy`` is high while the
+two differ, so after reset the engines of every channel hold their commands
+until the clock runs at set point 0. The coordinator gives ``clk_go`` only
+while ``clk_sw_busy`` is low.
+
+With no change running, a channel that joins naming ``clk_sp`` gets
+``clk_go`` at once with ``clk_chg`` low, unless another channel joins naming
+the other set point in the same clock. A join naming the other set point
+starts a change to it and records the target. Channel joins that name a set
+point other than the target, and every join while a change runs, wait until
+the change has ended.
+
+The change runs through these phases, shown in ``CLK_STATE.PHASE``.
+
+=====  ============  ===================================================================
+Phase  Name          Work
+=====  ============  ===================================================================
+1      gather        wait until every channel joins naming the target or is in RESET
+                     with no join, then pulse ``clk_go`` to every joined channel with
+                     ``clk_chg`` high and record them as gathered
+2      barrier       wait until every gathered channel is ready, then request a
+                     borrowed switch to the set point that a channel asks for, or the
+                     operating switch to the target when every gathered channel
+                     raises ``chan_sw_op`` and none asks
+3      switch        wait for the registered ``clk_sp_cur`` to match ``clk_sp_req``
+4      work          after the operating switch, ``clk_op_done`` is high until every
+                     gathered channel has ended its run
+=====  ============  ===================================================================
+
+``pgw_dfi`` times ``T_SW_CKEL`` and ``T_SW_CKEH`` itself, as its clock
+switches describe. A switch leads back to the barrier phase, or after the operating switch to the work phase. When the work phase
+ends, the change has ended and the phase returns to 0.
+
+The gather timer starts with the change and expires after ``T_SKEW`` plus
+``T_PHYUPD_RESP`` of the set point the clock runs at plus ``BLACKOUT_LIMIT``
+clocks. On expiry the coordinator pulses ``clk_fail`` to every joined channel
+of the target, sets ``CLK_STATE.ERR``, counts the change as abandoned and
+returns to phase 0. Each of those channels completes at once without a
+command.
+
+The switch timer counts the clocks of the switch phase. When it passes
+``T_SW_MAX``, the coordinator sets ``CLK_STATE.ERR`` and pulses ``clk_fail``
+to every gathered channel, and the switch phase goes on until the clock
+arrives. A gathered channel whose run ends before the work phase leaves the
+change, and the coordinator no longer waits for it at a barrier.
+
+While a change runs, ``pgw_top`` holds the stagger arbiter's grant low, so no
+channel opens a new update window.
+
+For the bound checkers, ``pgw_top`` carries ``clk_sp`` and ``ch_ca_trained``
+(``C*R*2`` bits, bit ``(c*R + r)*2 + s``). That bit is high while the CA and
+CS codes in ``pgw_dly`` of rank ``r`` of channel ``c`` are the trained codes of
+set point ``s``. It is set when a command bus training step of the rank at
+``s`` succeeds and when a restore of ``s`` applies the rank's codes, and it is
+cleared when the codes take the defaults, when another set point is restored
+and when a cleanup restores the snapshot of a failed training.
 
 Command bus training (pgw_cbt)
 ------------------------------

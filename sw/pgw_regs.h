@@ -26,6 +26,8 @@
 #define PGW_EYE_COL_LO          0x004Cu
 #define PGW_EYE_COL_HI          0x0050u
 #define PGW_EYE_CFG             0x0054u
+#define PGW_CLK_STATE           0x0058u
+#define PGW_CLK_COUNT           0x005Cu
 #define PGW_UPD_CFG             0x0070u
 #define PGW_TRK_CTRL            0x0074u
 #define PGW_TRK_PERIOD          0x0078u
@@ -188,6 +190,33 @@
 #define PGW_EYE_MIN_SHIFT           16u
 #define PGW_EYE_MIN_MASK            0x000F0000u
 
+/* CLK_STATE fields */
+#define PGW_CLK_CUR_SHIFT           0u
+#define PGW_CLK_CUR_MASK            0x00000001u
+#define PGW_CLK_REQ_SHIFT           1u
+#define PGW_CLK_REQ_MASK            0x00000002u
+#define PGW_CLK_CHANGE_SHIFT        2u
+#define PGW_CLK_CHANGE_MASK         0x00000004u
+#define PGW_CLK_TARGET_SHIFT        3u
+#define PGW_CLK_TARGET_MASK         0x00000008u
+#define PGW_CLK_PHASE_SHIFT         4u
+#define PGW_CLK_PHASE_MASK          0x00000070u
+#define PGW_CLK_ERR_SHIFT           8u
+#define PGW_CLK_ERR_MASK            0x00000100u
+#define PGW_CLK_GATHERED_SHIFT      16u
+#define PGW_CLK_GATHERED_MASK       0x000F0000u
+#define PGW_CLK_PHASE_IDLE          0u
+#define PGW_CLK_PHASE_GATHER        1u
+#define PGW_CLK_PHASE_BARRIER       2u
+#define PGW_CLK_PHASE_SWITCH        3u
+#define PGW_CLK_PHASE_WORK          4u
+
+/* CLK_COUNT fields */
+#define PGW_CLK_SWITCHES_SHIFT      0u
+#define PGW_CLK_SWITCHES_MASK       0x0000FFFFu
+#define PGW_CLK_ABANDONED_SHIFT     16u
+#define PGW_CLK_ABANDONED_MASK      0xFFFF0000u
+
 /* CH_EYE fields */
 #define PGW_CHE_ROW_SHIFT           0u
 #define PGW_CHE_ROW_MASK            0x0000003Fu
@@ -288,7 +317,9 @@
 #define PGW_ERR_ABORTED             4u
 #define PGW_ERR_CLEANUP_TIMEOUT     5u
 #define PGW_ERR_BOUND               6u
-#define PGW_ERR_PROTOCOL            7u
+#define PGW_ERR_CLOCK               7u
+#define PGW_ERR_UNTRAINED           8u
+#define PGW_ERR_RESET_HELD          9u
 
 /* CH_BLACKOUT fields */
 #define PGW_BLK_MAX_SHIFT           0u

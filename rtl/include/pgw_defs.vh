@@ -106,6 +106,7 @@ localparam [3:0] PGW_STEP_OSC = 4'd8;
 localparam [3:0] PGW_STEP_CLEANUP = 4'd9;
 localparam [3:0] PGW_STEP_RESTORE = 4'd10;
 localparam [3:0] PGW_STEP_REACQ = 4'd11;
+localparam [3:0] PGW_STEP_CLK_WAIT = 4'd12;
 localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 
@@ -135,7 +136,9 @@ localparam [3:0] PGW_ERR_NO_EYE = 4'd3;
 localparam [3:0] PGW_ERR_ABORTED = 4'd4;
 localparam [3:0] PGW_ERR_CLEANUP_TIMEOUT = 4'd5;
 localparam [3:0] PGW_ERR_BOUND = 4'd6;
-localparam [3:0] PGW_ERR_PROTOCOL = 4'd7;
+localparam [3:0] PGW_ERR_CLOCK = 4'd7;
+localparam [3:0] PGW_ERR_UNTRAINED = 4'd8;
+localparam [3:0] PGW_ERR_RESET_HELD = 4'd9;
 
 // Edge search status flags
 localparam integer PGW_EST_NO_PASS = 0;

@@ -26,6 +26,8 @@ localparam [15:0] PGW_REG_EYE_ROW_HI = 16'h0048;
 localparam [15:0] PGW_REG_EYE_COL_LO = 16'h004C;
 localparam [15:0] PGW_REG_EYE_COL_HI = 16'h0050;
 localparam [15:0] PGW_REG_EYE_CFG = 16'h0054;
+localparam [15:0] PGW_REG_CLK_STATE = 16'h0058;
+localparam [15:0] PGW_REG_CLK_COUNT = 16'h005C;
 localparam [15:0] PGW_REG_WDOG_BASE = 16'h0080;
 
 // Update window and tracking registers
@@ -93,6 +95,21 @@ localparam integer PGW_CC_CS_PATTERN_W = 6;
 localparam integer PGW_EC_VALUE_MARGIN_LSB = 0;
 localparam integer PGW_EC_RUN_MARGIN_LSB = 8;
 localparam integer PGW_EC_MIN_LSB = 16;
+
+// CLK_STATE fields
+localparam integer PGW_CK_CUR_BIT = 0;
+localparam integer PGW_CK_REQ_BIT = 1;
+localparam integer PGW_CK_CHANGE_BIT = 2;
+localparam integer PGW_CK_TARGET_BIT = 3;
+localparam integer PGW_CK_PHASE_LSB = 4;
+localparam integer PGW_CK_PHASE_W = 3;
+localparam integer PGW_CK_ERR_BIT = 8;
+localparam integer PGW_CK_GATHERED_LSB = 16;
+localparam [2:0] PGW_CK_PHASE_IDLE = 3'd0;
+localparam [2:0] PGW_CK_PHASE_GATHER = 3'd1;
+localparam [2:0] PGW_CK_PHASE_BARRIER = 3'd2;
+localparam [2:0] PGW_CK_PHASE_SWITCH = 3'd3;
+localparam [2:0] PGW_CK_PHASE_WORK = 3'd4;
 
 // CH_EYE fields
 localparam integer PGW_CE_ROW_LSB = 0;

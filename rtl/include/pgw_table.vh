@@ -92,6 +92,12 @@ localparam integer PGW_TBL_LANE_WLFB0 = 'h9F;
 localparam integer PGW_TBL_LANE_WLFB1 = 'hA0;
 localparam integer PGW_LANE_IDX_W = 4;
 
+// Set-point clock entries, block-wide
+localparam integer PGW_TBL_T_SW_MAX = 'hA1;
+localparam integer PGW_TBL_T_SKEW = 'hA2;
+localparam integer PGW_TBL_T_SW_CKEL = 'hA3;
+localparam integer PGW_TBL_T_SW_CKEH = 'hA5;
+
 // Tracking entries
 localparam integer PGW_TBL_F_TEMP = 'hA4;
 

@@ -86,6 +86,10 @@ module tb_lpddr4 #(
   bit reset_cs_reported;
   logic [13:0] vref_lanes_prev;
 
+  // Clock switches seen and the restart of the last one
+  int seen_switches;
+  longint t_restart;
+
   // Feedback of CBT captures
   longint fb_due[$];
   logic [5:0] fb_value[$];
@@ -178,6 +182,39 @@ module tb_lpddr4 #(
                    need
                    ));
     end
+  endfunction
+
+  // Check a minimum gap given by a block-wide entry, in clocks of the clock that runs now
+  function automatic void gap_block(longint t, longint mark, int index, string rule, string what);
+    longint need;
+    if (mark == NEVER) begin
+      return;
+    end
+    need = 4 * longint'(tbl_block(index));
+    if (t - mark < need) begin
+      st.violation(rule, $sformatf(
+                   "%s %0d CK after the previous event, minimum %0d DFI clocks (%0d CK)",
+                   what,
+                   t - mark,
+                   need / 4,
+                   need
+                   ));
+    end
+  endfunction
+
+  // Check a clock switch at the first edge after the restart
+  function automatic void clock_restart(longint t);
+    if (st.in_reset) begin
+      t_restart = t;
+      return;
+    end
+    if (cke_prev) begin
+      st.violation("CLK_SWITCH", $sformatf("clock switched to set point %0d while CKE is high",
+                                           st.sp));
+    end else begin
+      gap_block(t, t_cke_fall, TBL_SW_CKEL, "T_SW_CKEL", "clock switch");
+    end
+    t_restart = t;
   endfunction
 
   function automatic void gap_strobe(longint t, string what);
@@ -289,6 +326,7 @@ module tb_lpddr4 #(
 
   function automatic void cke_rise(longint t);
     gap(t, t_cke_fall, T_CKE, "CKE high");
+    gap_block(t, t_restart, TBL_SW_CKEH, "T_SW_CKEH", "CKE high");
     if (want_init3) begin
       gap(t, t_reset_rise, T_INIT3, "CKE high");
       want_init3 = 1'b0;
@@ -329,6 +367,7 @@ module tb_lpddr4 #(
     logic [5:0] value;
     int vref;
     gap(t, t_cke_fall, T_CAENT, "CS pulse");
+    gap_block(t, t_restart, TBL_SW_CKEH, "T_SW_CKEH", "CS pulse");
     gap_strobe(t, "CS pulse");
     gap(t, t_pulse, T_CACD, "CS pulse");
     check_mode_lane("CS pulse");
@@ -373,6 +412,7 @@ module tb_lpddr4 #(
       driven[i] = train_dq_oe[tbl_lane_vref(i)];
     end
     gap(t, t_cke_fall, T_CAENT, "VREF(CA) strobe");
+    gap_block(t, t_restart, TBL_SW_CKEH, "T_SW_CKEH", "VREF(CA) strobe");
     gap(t, t_vref_change, T_DSTRAIN, "VREF(CA) strobe");
     check_mode_lane("VREF(CA) strobe");
     if (driven != 7'h7F) begin
@@ -510,6 +550,12 @@ module tb_lpddr4 #(
         st.violation("CBT", $sformatf("%s while in CBT", part_name(p)));
       end
       command_timing(p, t, zq_latch);
+
+      // Latencies and VREFs come from the FSP-OP copy, so it must belong to the clock
+      if (st.fsp_op() != st.sp && !(p == P_MRW1 && int'(a2) == tbl_field_ma(F_FSP_OP))) begin
+        st.violation("FSP", $sformatf("%s with FSP-OP %0d at the set point %0d clock", part_name(p
+                     ), st.fsp_op(), st.sp));
+      end
     end
     want_init5 = 1'b0;
     case (p)
@@ -732,6 +778,8 @@ module tb_lpddr4 #(
     cbt_cke_low = 1'b0;
     cke_prev = 1'b0;
     vref_lanes_prev = '0;
+    seen_switches = 0;
+    t_restart = NEVER;
     foreach (row_open[i]) begin
       row_open[i] = 0;
     end
@@ -753,6 +801,10 @@ module tb_lpddr4 #(
     longint t0;
     st.cycle = st.cycle + 1;
     t0 = 4 * st.cycle;
+    if (clk_switches != seen_switches) begin
+      clock_restart(t0);
+      seen_switches = clk_switches;
+    end
     if (reset_n !== 1'b1) begin
       if (!st.in_reset) begin
         enter_reset(t0);

@@ -332,6 +332,10 @@ module tb_phy #(
     return dev(rank).true_centre(bit_index);
   endfunction
 
+  function automatic int true_ca_centre_sp(int rank, int bit_index, int sp);
+    return dev(rank).true_centre_sp(sp, bit_index);
+  endfunction
+
   function automatic int true_ca_left(int rank, int bit_index);
     return dev(rank).true_left(bit_index);
   endfunction
@@ -421,14 +425,6 @@ module tb_phy #(
       tb_dev_state st;
       st = dev(r);
       st.expect_violations = enable;
-    end
-  endfunction
-
-  function automatic void set_sp(int sp);
-    for (int r = 0; r < NUM_RANK; r++) begin
-      tb_dev_state st;
-      st = dev(r);
-      st.sp = sp & 1;
     end
   endfunction
 

@@ -39,6 +39,12 @@ package tb_pkg;
   localparam int TBL_LANE_WLFB0 = 'h9F;
   localparam int TBL_MPC = 'hA8;
 
+  // Block-wide clock switch entries
+  localparam int TBL_SW_MAX = 'hA1;
+  localparam int TBL_SKEW = 'hA2;
+  localparam int TBL_SW_CKEL = 'hA3;
+  localparam int TBL_SW_CKEH = 'hA5;
+
   // Timing offsets
   localparam int T_INIT1 = 0;
   localparam int T_INIT3 = 1;
@@ -173,6 +179,10 @@ package tb_pkg;
 
   // Violations over every model
   int unsigned model_errors;
+
+  // Set point of the clock and the switches made so far, kept by the clock unit model
+  int clk_sp = 0;
+  int clk_switches = 0;
 
   function automatic bit hex_digit(byte c, output int value);
     if (c >= "0" && c <= "9") begin
@@ -525,8 +535,7 @@ package tb_pkg;
       if (!$value$plusargs("drift=%f", drift)) begin
         drift = 0.0;
       end
-      sp = 1;
-      void'($value$plusargs("sp=%d", sp));
+      sp = clk_sp;
       cmd_eye_check = !$test$plusargs("no_cmd_eye_check");
       expect_violations = 1'b0;
       if (!$value$plusargs("eye_shape=%s", shape_arg)) begin
@@ -955,7 +964,11 @@ package tb_pkg;
     endfunction
 
     function int true_centre(int b);
-      return int'($floor(centre_at(sp, b, $realtime) + 0.5));
+      return true_centre_sp(sp, b);
+    endfunction
+
+    function int true_centre_sp(int s, int b);
+      return int'($floor(centre_at(s & 1, b, $realtime) + 0.5));
     endfunction
 
     // Delay centre at a VREF(CA) code, -1 where the eye is closed
@@ -1106,10 +1119,10 @@ package tb_pkg;
       end
     endfunction
 
-    // VREF(CA) code in effect, the FSP_WR copy while in CBT
+    // VREF(CA) code in effect, the FSP_WR copy while CKE is low in CBT
     function int vref_at(longint t);
       vref_commit(t);
-      return field(cbt ? fsp_wr() : fsp_op(), F_VREF_CA);
+      return field((cbt && !cke) ? fsp_wr() : fsp_op(), F_VREF_CA);
     endfunction
 
     function int vref_ca();
@@ -1129,6 +1142,23 @@ package tb_pkg;
   endclass
 
   tb_dev_state dev_states[MAX_CH][MAX_RANK];
+
+  function automatic int tbl_block(int index);
+    return int'(tbl[index] & TBL_VALUE_MAX);
+  endfunction
+
+  // Move every device to the set point of a new clock period
+  function automatic void clock_switched(int sp);
+    clk_sp = sp & 1;
+    clk_switches++;
+    for (int c = 0; c < MAX_CH; c++) begin
+      for (int r = 0; r < MAX_RANK; r++) begin
+        if (dev_states[c][r] != null) begin
+          dev_states[c][r].sp = clk_sp;
+        end
+      end
+    end
+  endfunction
 
   // State of one rank, made on first use
   function automatic tb_dev_state dev_get(int ch, int rank);

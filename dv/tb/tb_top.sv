@@ -11,8 +11,6 @@ module tb_top #(
   `include "pgw_table.vh"
   `include "pgw_regs.vh"
 
-  localparam real CLK_HALF_NS = 0.938;
-  localparam real CLK_START_NS = 4.0;
   localparam integer CMD_W = PGW_PHASES * NUM_RANK;
   localparam integer RANK_CODES_W = 1024;
   localparam integer MAX_CH = 4;
@@ -20,7 +18,7 @@ module tb_top #(
   localparam integer BLACKOUT_TARGET = 64;
 
   // Clock, reset and counters
-  reg clk = 1'b0;
+  wire clk;
   reg rst_n = 1'b1;
   integer cyc;
   integer errors;
@@ -29,11 +27,16 @@ module tb_top #(
   string test_name;
   string table_file;
 
-  // Start the clock after reset is asserted
-  initial begin
-    #(CLK_START_NS);
-    forever #(CLK_HALF_NS) clk = ~clk;
-  end
+  // Set-point clock from the SoC clock unit, which starts at set point 0 after reset is asserted
+  wire clk_sp_req;
+  wire clk_sp_cur;
+
+  tb_clkunit clku (
+      .rst_n (rst_n),
+      .sp_req(clk_sp_req),
+      .clk   (clk),
+      .sp_cur(clk_sp_cur)
+  );
 
   // Clock the device models only once the block has seen edges in reset, because a random
   // start state stays at the outputs until the first edge
@@ -176,7 +179,9 @@ module tb_top #(
       .phy_dq_sample       (phy_dq_sample),
       .phy_gate_dqs        (phy_gate_dqs),
       .phy_trk_dqs         (phy_trk_dqs),
-      .phy_trk_valid       (phy_trk_valid)
+      .phy_trk_valid       (phy_trk_valid),
+      .clk_sp_req          (clk_sp_req),
+      .clk_sp_cur          (clk_sp_cur)
   );
 
   tb_apb #(
@@ -265,6 +270,7 @@ module tb_top #(
   integer q_trk_samples[MAX_CH][MAX_RANK];
   integer q_cmd_eye_check;
   integer q_phy_sp;
+  integer q_true_sp;
   integer q_mr_fsp;
   integer q_mr_ma;
   integer q_in_cbt[MAX_CH][MAX_RANK];
@@ -383,7 +389,6 @@ module tb_top #(
           end
         end
         phy.set_cmd_eye_check(q_cmd_eye_check != 0);
-        phy.set_sp(q_phy_sp);
       end
 
       // Carry out tracking model requests for this channel
@@ -400,7 +405,8 @@ module tb_top #(
               TRK_CMD_WDQ:
               phy.set_wdq_centre(trk_cmds[i].rank, trk_cmds[i].index, trk_cmds[i].value);
               TRK_CMD_OSC_SLOPE: phy.set_osc(trk_cmds[i].rank, -1, trk_cmds[i].value);
-              TRK_CMD_SP: phy.set_sp(integer'(trk_cmds[i].value));
+              // Ignore a set-point request, because the clock unit moves the models
+              TRK_CMD_SP: ;
               default: phy.set_ref_rate(trk_cmds[i].rank, integer'(trk_cmds[i].value));
             endcase
           end
@@ -445,7 +451,11 @@ module tb_top #(
           q_cke[gc][r] = integer'(phy.cke(r));
           q_mr[gc][r] = integer'(phy.mr(r, q_mr_fsp, q_mr_ma));
           for (b = 0; b <= PGW_CA_W; b = b + 1)
-          q_true_centre[gc][r][b] = integer'(phy.true_ca_centre(r, b));
+          q_true_centre[gc][r][b] = (q_true_sp < 0) ? integer'(phy.true_ca_centre(
+              r, b
+          )) : integer'(phy.true_ca_centre_sp(
+              r, b, q_true_sp
+          ));
         end
         q_dev_errors[gc] = integer'(phy.error_count());
       end
@@ -481,6 +491,31 @@ module tb_top #(
     input int beats
   );
   import "DPI-C" function int pgw_ref_pat_next_ca(input int id);
+
+  import "DPI-C" function int pgw_ref_clk_plan(
+    input int cold,
+    input int clock_sp,
+    input int target,
+    input int trained0,
+    input int trained1,
+    input int retrain,
+    input int cbt_en,
+    input int num_rank
+  );
+  import "DPI-C" function int pgw_ref_clk_fallback(
+    input int clock_sp,
+    input int change_running
+  );
+  import "DPI-C" function int pgw_ref_clk_gather_fails(
+    input int gather_clocks,
+    input int t_skew,
+    input int t_phyupd_resp,
+    input int blackout_limit
+  );
+  import "DPI-C" function int pgw_ref_clk_switch_late(
+    input int switch_clocks,
+    input int t_sw_max
+  );
 
   function automatic int ref_edge_init(input int id, input int seed_code, input int coarse,
                                        input int hyst, input int thresh, input int bound,
@@ -576,7 +611,7 @@ module tb_top #(
           pl.codes = phy_ca_code[(c*NUM_RANK+r)*42+:42];
           pl.cs_code = phy_cs_code[(c*NUM_RANK+r)*7+:7];
           pl.cyc = 32'(cyc);
-          pl.due = 32'(cyc + timing(mc_dfi_frequency[c], PGW_T_ADR));
+          pl.due = 32'(cyc + timing(tb_pkg::clk_sp, PGW_T_ADR));
           for (p = 1; p < PGW_PHASES; p = p + 1) begin
             if (phy_dfi_address[c*PGW_ADDR_W+p*6+:6] !== pl.pattern) begin
               $display("ERROR ch%0d rank%0d CBT pulse phase %0d carries CA %b, phase 0 %b at %0t",
@@ -865,6 +900,7 @@ module tb_top #(
     mc_init_timeout = 32'd1000000;
     q_cmd_eye_check = 1;
     q_phy_sp = 1;
+    q_true_sp = -1;
     q_mr_fsp = 0;
     q_mr_ma = 12;
     tb_pkg::load_table(table_file);

@@ -71,7 +71,19 @@ module pgw_seq (
     seq_time,
     seq_evt_done,
     seq_evt_fail,
-    trk_eng
+    trk_eng,
+    clk_sp,
+    clk_sw_busy,
+    clk_go,
+    clk_fail,
+    clk_chg,
+    clk_op_done,
+    seq_join,
+    seq_join_sp,
+    seq_sw_op,
+    cbt_retry,
+    cbt_sw_wait,
+    seq_ca_trained
 );
 
   parameter integer NUM_RANK = 2;
@@ -173,6 +185,24 @@ module pgw_seq (
   // Tracking holds the engines inside an update window
   input wire trk_eng;
 
+  // Set-point coordinator
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  input wire clk_go;
+  input wire clk_fail;
+  input wire clk_chg;
+  input wire clk_op_done;
+  output wire seq_join;
+  output wire seq_join_sp;
+  output wire seq_sw_op;
+
+  // Command bus training at a borrowed clock
+  input wire cbt_retry;
+  input wire cbt_sw_wait;
+
+  // Codes of each rank trained for a set point, bit rank*2+sp
+  output reg [NUM_RANK*2-1:0] seq_ca_trained;
+
   // Sequencer states
   localparam integer ST_W = 5;
   localparam [ST_W-1:0] ST_IDLE = 5'd0;
@@ -191,6 +221,13 @@ module pgw_seq (
   localparam [ST_W-1:0] ST_STORE_DRAIN = 5'd13;
   localparam [ST_W-1:0] ST_FAIL = 5'd14;
   localparam [ST_W-1:0] ST_END = 5'd15;
+  localparam [ST_W-1:0] ST_JOIN = 5'd16;
+  localparam [ST_W-1:0] ST_OP_ENTER = 5'd17;
+  localparam [ST_W-1:0] ST_OP_WAIT = 5'd18;
+  localparam [ST_W-1:0] ST_OP_EXIT = 5'd19;
+  localparam [ST_W-1:0] ST_HOLD = 5'd20;
+  localparam [ST_W-1:0] ST_COLD = 5'd21;
+  localparam [ST_W-1:0] ST_PROG = 5'd22;
 
   // Abort causes
   localparam integer WHY_W = 2;
@@ -222,6 +259,21 @@ module pgw_seq (
   reg restart_q;
   reg reacq_q;
 
+  // Set-point change progress
+  reg target_q;
+  reg cold_q;
+  reg chg_q;
+  reg pre_zero_q;
+  reg pre_zero_done_q;
+  reg borrow_q;
+  reg borrow_done_q;
+  reg cbt_trained_q;
+  reg held_q;
+  reg op_done_q;
+  reg clk_err_q;
+  reg train_after_q;
+  reg hold_next_q;
+
   // Step progress
   reg [PGW_STEP_W-1:0] cur_step_q;
   reg cur_rank_q;
@@ -243,7 +295,7 @@ module pgw_seq (
 
   // Submodule control
   reg init_go_q;
-  reg init_fallback_q;
+  reg [PGW_PROG_W-1:0] init_prog_q;
   reg init_stop_q;
   reg store_go_write_q;
   reg store_go_restore_q;
@@ -335,6 +387,11 @@ module pgw_seq (
   wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
   wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
   wire restart_now = restart_q || dfi_init_restart;
+  wire start_untrained = !cold_run && start_sp && !trained_q[1];
+  wire pre_op = chg_q && !op_done_q;
+  wire want_pre_zero = cold_q && !trained_q[0] && !pre_zero_done_q;
+  wire want_borrow = cold_q && en_q[PGW_STEP_CBT] && (!trained_q[1] || retrain_q) && !borrow_done_q;
+  wire prog_idle = !init_busy && cmds_clear;
   wire [3:0] retries_next = (seq_retries == 4'hF) ? seq_retries : seq_retries + 1'b1;
 
   reg [2*PGW_NUM_STEPS-1:0] status_init;
@@ -350,6 +407,9 @@ module pgw_seq (
   assign seq_busy = busy_q || seq_init_accept;
   assign seq_step_sp = sp_q;
   assign seq_trained = trained_q;
+  assign seq_join = (state_q == ST_JOIN);
+  assign seq_join_sp = target_q;
+  assign seq_sw_op = (state_q == ST_OP_WAIT);
 
   // Main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -368,6 +428,19 @@ module pgw_seq (
       req_pend_sp_q <= 1'b0;
       restart_q <= 1'b0;
       reacq_q <= 1'b0;
+      target_q <= 1'b0;
+      cold_q <= 1'b0;
+      chg_q <= 1'b0;
+      pre_zero_q <= 1'b0;
+      pre_zero_done_q <= 1'b0;
+      borrow_q <= 1'b0;
+      borrow_done_q <= 1'b0;
+      cbt_trained_q <= 1'b0;
+      held_q <= 1'b1;
+      op_done_q <= 1'b0;
+      clk_err_q <= 1'b0;
+      train_after_q <= 1'b0;
+      hold_next_q <= 1'b0;
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
       attempt_q <= 4'd0;
@@ -380,7 +453,7 @@ module pgw_seq (
       own_dly_valid_q <= 1'b0;
       own_dly_op_q <= PGW_DLY_DEFAULTS;
       init_go_q <= 1'b0;
-      init_fallback_q <= 1'b0;
+      init_prog_q <= PGW_PROG_COLD;
       init_stop_q <= 1'b0;
       store_go_write_q <= 1'b0;
       store_go_restore_q <= 1'b0;
@@ -418,6 +491,14 @@ module pgw_seq (
 
       // Run the watchdog and the run timer
       if (wd_on_q && wd_rem_q != 0) wd_rem_q <= wd_rem_q - 1'b1;
+
+      // Hold the step bound while the step waits for a switch or retries
+      if (state_q == ST_STEP_RUN && (cbt_sw_wait || cbt_retry)) wd_rem_q <= wdog_step;
+      if (state_q == ST_STEP_CLEAN && cbt_sw_wait) wd_rem_q <= wdog_cleanup;
+      if (state_q == ST_STEP_RUN && cbt_retry) seq_retries <= retries_next;
+
+      // Remember a switch that overran its bound
+      if (busy_q && clk_fail && state_q != ST_JOIN) clk_err_q <= 1'b1;
       if (busy_q) seq_time <= seq_time + 1'b1;
 
       // Remember requests that arrive while busy or while tracking drains
@@ -452,25 +533,126 @@ module pgw_seq (
             seq_step_status <= status_init;
             // A cold start stays due until a device initialization completes
             need_init_q <= cold_run;
-            if (cold_run) begin
-              init_go_q <= 1'b1;
-              init_fallback_q <= 1'b0;
-              init_stop_q <= 1'b0;
-              why_q <= WHY_NONE;
-              cur_step_q <= PGW_STEP_DEVINIT;
-              seq_step <= PGW_STEP_DEVINIT;
-              wd_rem_q <= wdog_init;
-              wd_on_q <= 1'b1;
-              state_q <= ST_INIT;
+            target_q <= start_sp;
+            cold_q <= cold_run;
+            chg_q <= 1'b0;
+            pre_zero_q <= 1'b0;
+            pre_zero_done_q <= 1'b0;
+            borrow_q <= 1'b0;
+            borrow_done_q <= 1'b0;
+            cbt_trained_q <= 1'b0;
+            op_done_q <= 1'b0;
+            clk_err_q <= 1'b0;
+            train_after_q <= 1'b0;
+            if (start_untrained) begin
+              run_fail_q <= 1'b1;
+              seq_failed <= 1'b1;
+              seq_err <= PGW_ERR_UNTRAINED;
+              seq_fail_step <= PGW_STEP_CLK_WAIT;
+              state_q <= ST_END;
+            end else begin
+              seq_step <= PGW_STEP_CLK_WAIT;
+              state_q  <= ST_JOIN;
+            end
+          end
+        end
+
+        // Wait for the coordinator to start the run
+        ST_JOIN: begin
+          if (restart_now) begin
+            state_q <= ST_END;
+          end else if (clk_fail) begin
+            run_fail_q <= 1'b1;
+            seq_failed <= 1'b1;
+            seq_err <= PGW_ERR_CLOCK;
+            seq_fail_step <= PGW_STEP_CLK_WAIT;
+            state_q <= ST_END;
+          end else if (clk_go) begin
+            chg_q <= clk_chg;
+            seq_step <= PGW_STEP_IDLE;
+            if (!clk_chg && cold_q && target_q && clk_sp) begin
+              run_fail_q <= 1'b1;
+              seq_failed <= 1'b1;
+              seq_err <= PGW_ERR_CLOCK;
+              seq_fail_step <= PGW_STEP_CLK_WAIT;
+              state_q <= ST_END;
+            end else if (clk_chg && !target_q) begin
+              state_q <= ST_OP_ENTER;
+            end else if (cold_q) begin
+              state_q <= ST_COLD;
             end else begin
               state_q <= ST_BRANCH;
             end
           end
         end
 
+        // Start the device initialization
+        ST_COLD: begin
+          init_go_q <= 1'b1;
+          init_prog_q <= PGW_PROG_COLD;
+          init_stop_q <= 1'b0;
+          why_q <= WHY_NONE;
+          cur_step_q <= PGW_STEP_DEVINIT;
+          seq_step <= PGW_STEP_DEVINIT;
+          wd_rem_q <= wdog_init;
+          wd_on_q <= 1'b1;
+          state_q <= ST_INIT;
+        end
+
+        // Run a short command program, then continue
+        ST_PROG: begin
+          if (prog_idle && !init_go_q) state_q <= after_q;
+        end
+
+        // Write FSP-OP and FSP-WR and drop CKE for the operating switch
+        ST_OP_ENTER: begin
+          if (held_q) begin
+            state_q <= ST_OP_WAIT;
+          end else begin
+            init_go_q <= 1'b1;
+            init_prog_q <= PGW_PROG_OP_ENTER;
+            init_stop_q <= 1'b0;
+            after_q <= ST_OP_WAIT;
+            state_q <= ST_PROG;
+          end
+        end
+
+        ST_OP_WAIT: begin
+          seq_step <= PGW_STEP_CLK_WAIT;
+          if (clk_op_done && !clk_sw_busy) begin
+            seq_step <= PGW_STEP_IDLE;
+            state_q  <= ST_OP_EXIT;
+          end
+        end
+
+        // Raise CKE at the new clock
+        ST_OP_EXIT: begin
+          op_done_q <= 1'b1;
+          sp_q <= target_q;
+          after_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
+          if (held_q) begin
+            state_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
+          end else begin
+            init_go_q <= 1'b1;
+            init_prog_q <= PGW_PROG_OP_EXIT;
+            init_stop_q <= 1'b0;
+            state_q <= ST_PROG;
+          end
+        end
+
+        // Drive the devices into reset and keep them there
+        ST_HOLD: begin
+          init_go_q <= 1'b1;
+          init_prog_q <= PGW_PROG_HOLD;
+          init_stop_q <= 1'b0;
+          held_q <= 1'b1;
+          after_q <= hold_next_q ? ST_BRANCH : ST_END;
+          state_q <= ST_PROG;
+        end
+
         // Device initialization, or the reset fallback without a watchdog
         ST_INIT: begin
-          if (!init_fallback_q && !init_stop_q) begin
+          if (init_prog_q == PGW_PROG_COLD && !init_stop_q) begin
             if (restart_now) begin
               init_stop_q <= 1'b1;
               why_q <= WHY_RESTART;
@@ -490,15 +672,17 @@ module pgw_seq (
 
         ST_INIT_DRAIN: begin
           if (cmds_clear) begin
-            if (init_fallback_q) begin
+            if (init_prog_q == PGW_PROG_FALLBACK) begin
               trained_q <= 2'b00;
               need_init_q <= 1'b0;
+              held_q <= 1'b0;
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_END;
               state_q <= ST_DLY;
             end else if (!init_stop_q) begin
               need_init_q <= 1'b0;
+              held_q <= 1'b0;
               seq_step <= PGW_STEP_IDLE;
               seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_OK;
               own_dly_valid_q <= 1'b1;
@@ -527,11 +711,41 @@ module pgw_seq (
           if (!own_dly_valid_q && !dly_pend_q) state_q <= after_q;
         end
 
-        // Restore a trained set point or train it
+        // Choose the next part of the run
         ST_BRANCH: begin
+          cur_rank_q <= 1'b0;
+          attempt_q  <= 4'd0;
           if (restart_now) begin
             state_q <= ST_END;
-          end else if (trained_q[sp_q] && !retrain_q) begin
+          end else if (pre_op && target_q && !held_q && want_pre_zero) begin
+            // Train set point 0 first in a cold start that names set point 1
+            sp_q <= 1'b0;
+            pre_zero_q <= 1'b1;
+            pre_zero_done_q <= 1'b1;
+            cur_step_q <= PGW_STEP_CBT;
+            state_q <= ST_STEP_NEXT;
+          end else if (pre_op && target_q && !held_q && want_borrow) begin
+            sp_q <= 1'b1;
+            borrow_q <= 1'b1;
+            borrow_done_q <= 1'b1;
+            cur_step_q <= PGW_STEP_CBT;
+            state_q <= ST_STEP_OWN;
+          end else if (pre_op) begin
+            state_q <= ST_OP_ENTER;
+          end else if (held_q) begin
+            if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
+            run_fail_q <= 1'b1;
+            seq_failed <= 1'b1;
+            seq_err <= PGW_ERR_RESET_HELD;
+            state_q <= ST_END;
+          end else if (cbt_trained_q) begin
+            sp_q <= target_q;
+            cur_step_q <= PGW_STEP_CBT + 1'b1;
+            state_q <= ST_STEP_NEXT;
+          end else if (trained_q[target_q] && (!retrain_q || chg_q)) begin
+            // A change restores the codes before it retrains
+            sp_q <= target_q;
+            train_after_q <= retrain_q;
             store_go_restore_q <= 1'b1;
             store_write_q <= 1'b0;
             store_stop_q <= 1'b0;
@@ -540,9 +754,8 @@ module pgw_seq (
             wd_on_q <= 1'b1;
             state_q <= ST_STORE;
           end else begin
+            sp_q <= target_q;
             cur_step_q <= PGW_STEP_CBT;
-            cur_rank_q <= 1'b0;
-            attempt_q <= 4'd0;
             state_q <= ST_STEP_NEXT;
           end
         end
@@ -630,6 +843,16 @@ module pgw_seq (
                 cur_rank_q <= cur_rank_q + 1'b1;
                 state_q <= ST_STEP_OWN;
               end
+            end else if (done_ok_q && borrow_q) begin
+              if (step_last_rank) begin
+                seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
+                borrow_q <= 1'b0;
+                cbt_trained_q <= 1'b1;
+                state_q <= ST_BRANCH;
+              end else begin
+                cur_rank_q <= cur_rank_q + 1'b1;
+                state_q <= ST_STEP_OWN;
+              end
             end else if (done_ok_q) begin
               if (step_last_rank) begin
                 seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
@@ -639,7 +862,7 @@ module pgw_seq (
                 cur_rank_q <= cur_rank_q + 1'b1;
               end
               state_q <= ST_STEP_NEXT;
-            end else if (why_q != WHY_SOFT && attempt_q < retry_limit_q) begin
+            end else if (why_q != WHY_SOFT && attempt_q < retry_limit_q && !borrow_q) begin
               attempt_q <= attempt_q + 1'b1;
               seq_retries <= retries_next;
               state_q <= ST_STEP_OWN;
@@ -651,6 +874,7 @@ module pgw_seq (
                   ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
               seq_fail_step <= stat_step;
               seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
+              borrow_q <= 1'b0;
               state_q <= reacq_q ? ST_END : ST_FAIL;
             end
           end
@@ -668,11 +892,20 @@ module pgw_seq (
           end
         end
 
+        // Initialize the devices again only at set point 0 outside a change
         ST_FALLBACK: begin
-          init_go_q <= 1'b1;
-          init_fallback_q <= 1'b1;
-          init_stop_q <= 1'b0;
-          state_q <= ST_INIT;
+          borrow_q <= 1'b0;
+          if (chg_q || clk_sp) begin
+            trained_q <= 2'b00;
+            seq_err <= PGW_ERR_RESET_HELD;
+            hold_next_q <= pre_op;
+            state_q <= ST_HOLD;
+          end else begin
+            init_go_q <= 1'b1;
+            init_prog_q <= PGW_PROG_FALLBACK;
+            init_stop_q <= 1'b0;
+            state_q <= ST_INIT;
+          end
         end
 
         // Write the result set or restore the stored one
@@ -692,7 +925,8 @@ module pgw_seq (
             seq_step <= PGW_STEP_IDLE;
             if (store_write_q) begin
               trained_q[sp_q] <= 1'b1;
-              state_q <= ST_END;
+              pre_zero_q <= 1'b0;
+              state_q <= pre_zero_q ? ST_BRANCH : ST_END;
             end else if (store_stop_q) begin
               if (!run_fail_q) begin
                 run_fail_q <= 1'b1;
@@ -704,6 +938,12 @@ module pgw_seq (
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_END;
               state_q <= ST_DLY;
+            end else if (train_after_q && !run_fail_q) begin
+              train_after_q <= 1'b0;
+              cur_step_q <= PGW_STEP_CBT;
+              cur_rank_q <= 1'b0;
+              attempt_q <= 4'd0;
+              state_q <= ST_STEP_NEXT;
             end else if (en_q[PGW_STEP_OSC] && !run_fail_q) begin
               reacq_q <= 1'b1;
               cur_step_q <= PGW_STEP_REACQ;
@@ -720,6 +960,15 @@ module pgw_seq (
         ST_FAIL: begin
           if (restart_now) begin
             state_q <= ST_END;
+          end else if (pre_op) begin
+            // A channel that cannot reach the target keeps its devices in reset
+            seq_err <= PGW_ERR_RESET_HELD;
+            pre_zero_q <= 1'b0;
+            hold_next_q <= 1'b1;
+            own_dly_valid_q <= 1'b1;
+            own_dly_op_q <= PGW_DLY_DEFAULTS;
+            after_q <= ST_HOLD;
+            state_q <= ST_DLY;
           end else if (trained_q[sp_q]) begin
             store_go_restore_q <= 1'b1;
             store_write_q <= 1'b0;
@@ -747,8 +996,13 @@ module pgw_seq (
           end else begin
             seq_init_done <= 1'b1;
             seq_done <= 1'b1;
-            seq_evt_done <= !run_fail_q;
-            seq_evt_fail <= run_fail_q;
+            seq_evt_done <= !run_fail_q && !clk_err_q;
+            seq_evt_fail <= run_fail_q || clk_err_q;
+            if (clk_err_q) begin
+              seq_failed <= 1'b1;
+              seq_err <= PGW_ERR_CLOCK;
+              if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
+            end
           end
         end
 
@@ -761,6 +1015,27 @@ module pgw_seq (
     end
   end
 
+  // Track which set point each rank's CA and CS codes are trained for
+  wire defaults_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_DEFAULTS);
+  reg [NUM_RANK*2-1:0] ca_trained_next;
+  integer r;
+
+  always @* begin
+    ca_trained_next = seq_ca_trained;
+    if (defaults_fire) ca_trained_next = {NUM_RANK * 2{1'b0}};
+    if (store_go_restore_q) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
+      end
+    end
+    if (record_we_q) ca_trained_next[cur_rank_q*2+:2] = sp_q ? 2'b10 : 2'b01;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_ca_trained <= {NUM_RANK * 2{1'b0}};
+    else seq_ca_trained <= ca_trained_next;
+  end
+
   pgw_seq_init #(
       .NUM_RANK(NUM_RANK)
   ) u_init (
@@ -768,8 +1043,9 @@ module pgw_seq (
       .rst_n(rst_n),
       .csr_table(csr_table),
       .init_go(init_go_q),
-      .init_fallback(init_fallback_q),
-      .init_sp(sp_q),
+      .init_prog(init_prog_q),
+      .init_sp(target_q),
+      .init_clk_sp(clk_sp),
       .init_stop(init_stop_q),
       .init_busy(init_busy),
       .init_cmd_valid(init_cmd_valid),

@@ -14,6 +14,7 @@ rtl/pgw_seq_init.v
 rtl/pgw_seq_res.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
+rtl/pgw_seq_clk.v
 rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v

@@ -107,6 +107,14 @@ localparam [3:0] PGW_STEP_CLEANUP = 4'd9;
 localparam [3:0] PGW_STEP_RESTORE = 4'd10;
 localparam [3:0] PGW_STEP_REACQ = 4'd11;
 localparam [3:0] PGW_STEP_CLK_WAIT = 4'd12;
+
+// Sequencer command programs
+localparam integer PGW_PROG_W = 3;
+localparam [2:0] PGW_PROG_COLD = 3'd0;
+localparam [2:0] PGW_PROG_FALLBACK = 3'd1;
+localparam [2:0] PGW_PROG_HOLD = 3'd2;
+localparam [2:0] PGW_PROG_OP_ENTER = 3'd3;
+localparam [2:0] PGW_PROG_OP_EXIT = 3'd4;
 localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 

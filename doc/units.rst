@@ -421,8 +421,8 @@ Signal              Dir    Width  Meaning
 ==================  =====  =====  ===============================================
 
 Inside the channel, ``chan_sw_ready`` is ``dfi_sw_safe`` and'ed with the or of
-``cbt_sw_ask`` and the sequencer's ``seq_sw_park`` and ``seq_sw_op``. A parked
-channel is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_ready``
+``cbt_sw_ask`` and the sequencer's ``seq_sw_op``. A channel that waits for the
+operating switch is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_ready``
 fall in the clock in which ``clk_sp`` equals ``chan_sw_sp``, so a barrier that
 has just been passed never looks like a new request.
 
@@ -721,8 +721,9 @@ points are these.
 5. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
    rank, and the rest of the exit as above.
 
-So every rank sees one entry and one exit per step, whatever happens between
-them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
+``cbt_sw_wait`` is high while the unit waits at either barrier, including the
+clock in which the barrier passes. So every rank sees one entry and one exit
+per step, whatever happens between them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
 clock up to the saved VREF(CA) load, with CKE low. While fewer than
 ``RETRY_CFG`` retries have been used, the unit pulses ``cbt_retry`` and starts
 the next attempt at phase 2 without leaving CBT. A borrowed step's result is

@@ -99,7 +99,14 @@ module pgw_cbt (
     eye_res_no_eye,
     cbt_dq_oe,
     cbt_dq,
-    cbt_dqs
+    cbt_dqs,
+    clk_sp,
+    csr_retry,
+    cbt_borrowed,
+    cbt_retry,
+    cbt_sw_ask,
+    cbt_sw_sp,
+    cbt_sw_wait
 );
 
   parameter integer NUM_RANK = 2;
@@ -226,6 +233,15 @@ module pgw_cbt (
   output wire [PGW_DQ_W-1:0] cbt_dq;
   output wire [PGW_BYTES-1:0] cbt_dqs;
 
+  // Set-point clock and barriers
+  input wire clk_sp;
+  input wire [3:0] csr_retry;
+  output wire cbt_borrowed;
+  output wire cbt_retry;
+  output wire cbt_sw_ask;
+  output wire cbt_sw_sp;
+  output wire cbt_sw_wait;
+
   localparam integer FIELD_W = 8;
   localparam integer PEND_W = 3;
   localparam [3:0] CA_BEATS = 4'd1;
@@ -235,6 +251,11 @@ module pgw_cbt (
   localparam integer IDX_CBT_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_CBT};
   localparam integer IDX_VREF_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_VREF_CA};
   localparam integer CBT_DESC_LSB = IDX_CBT_DESC * PGW_TBL_W;
+  localparam integer IDX_FSP_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_FSP_WR};
+  localparam integer FSP_DESC_LSB = IDX_FSP_DESC * PGW_TBL_W;
+  localparam integer IDX_FSP_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_FSP_WR};
+  localparam integer IDX_FSP_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_FSP_WR};
+  localparam [0:0] HAS_OTHER_RANK = (NUM_RANK > 1) ? 1'b1 : 1'b0;
   localparam integer VREF_DESC_LSB = IDX_VREF_DESC * PGW_TBL_W;
   localparam integer IDX_CBT_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_CBT};
   localparam integer IDX_CBT_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_CBT};
@@ -264,6 +285,10 @@ module pgw_cbt (
   localparam [4:0] S_CL_RESTORE_ALL = 5'd17;
   localparam [4:0] S_FINISH = 5'd18;
   localparam [4:0] S_KILL_DRAIN = 5'd19;
+  localparam [4:0] S_FSP_MRW = 5'd20;
+  localparam [4:0] S_PARK_LO = 5'd21;
+  localparam [4:0] S_SW_WAIT = 5'd22;
+  localparam [4:0] S_PARK_HI = 5'd23;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -319,6 +344,13 @@ module pgw_cbt (
   reg [PGW_FD_OFS_W-1:0] vref_lowest_q;
   reg [PGW_FD_WID_W-1:0] vref_width_q;
   reg [FIELD_W-1:0] vref_base_q;
+  reg borrowed_q;
+  reg home_sp_q;
+  reg target_sp_q;
+  reg fsp_apart_q;
+  reg [PGW_FD_MA_W-1:0] fsp_ma_q;
+  reg [FIELD_W-1:0] fsp_data_q;
+  reg [3:0] retry_limit_q;
 
   // Step state
   reg [STATE_W-1:0] state_q;
@@ -334,6 +366,10 @@ module pgw_cbt (
   reg [1:0] mode_level_q;
   reg sweep_start_q;
   reg vload_done_q;
+  reg [STATE_W-1:0] sw_after_q;
+  reg sw_want_q;
+  reg [3:0] attempt_q;
+  reg retry_q;
 
   // Command port
   reg cmd_valid_q;
@@ -342,6 +378,7 @@ module pgw_cbt (
   reg [7:0] cmd_data_q;
   reg [PGW_TIDX_W-1:0] cmd_wait_q;
   reg [1:0] cmd_tag_q;
+  reg cmd_other_q;
   reg [PEND_W-1:0] pending_q;
 
   // Delay register port
@@ -373,6 +410,7 @@ module pgw_cbt (
   wire [PGW_LANE_CODES_W-1:0] sweep_dly_codes;
   wire [PGW_CA_W-1:0] sweep_cmp_ca;
 
+  wire retry_left;
   wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
   wire kill_now = seq_step_kill && (state_q != S_IDLE) && (state_q != S_KILL_DRAIN);
   wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH) &&
@@ -386,6 +424,9 @@ module pgw_cbt (
   wire cmd_idle = !port_cmd_valid && (pending_q == {PEND_W{1'b0}});
   wire dly_idle = !port_dly_valid && !dly_wait_q;
   wire [PGW_OP_W-1:0] port_cmd_op = sweep_cmd_valid ? PGW_OP_CBT : cmd_op_q;
+
+  // Retry a failed attempt, never an aborted one
+  assign retry_left = (err_q != PGW_ERR_ABORTED) && (attempt_q < retry_limit_q);
 
   // Pick the rank's current VREF(CA) mirror
   wire [PGW_VCODE_W-1:0] vref_now;
@@ -412,6 +453,19 @@ module pgw_cbt (
   wire [FIELD_W-1:0] vref_base_sp1 = csr_table[IDX_VREF_BASE1*PGW_TBL_W+:FIELD_W];
   wire [PGW_LANE_IDX_W-1:0] mode_lane = csr_table[PGW_TBL_LANE_CBT_MODE*PGW_TBL_W+:PGW_LANE_IDX_W];
   wire strobe_byte = csr_table[PGW_TBL_LANE_VREF_STROBE*PGW_TBL_W];
+
+  // Fold FSP-WR into the CBT writes, based on the clock's set point
+  wire [PGW_FD_MA_W-1:0] fsp_ma = csr_table[FSP_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] fsp_lowest = csr_table[FSP_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] fsp_width = csr_table[FSP_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [FIELD_W-1:0] fsp_base_sp0 = csr_table[IDX_FSP_BASE0*PGW_TBL_W+:FIELD_W];
+  wire [FIELD_W-1:0] fsp_base_sp1 = csr_table[IDX_FSP_BASE1*PGW_TBL_W+:FIELD_W];
+  wire fsp_shared = (fsp_ma == cbt_ma);
+  wire [FIELD_W-1:0] fsp_value = {{(FIELD_W - 1) {1'b0}}, seq_step_sp};
+  wire [FIELD_W-1:0] cbt_base_clock = clk_sp ? cbt_base_sp1 : cbt_base_sp0;
+  wire [FIELD_W-1:0] fsp_base_clock = clk_sp ? fsp_base_sp1 : fsp_base_sp0;
+  wire [FIELD_W-1:0] cbt_base_fsp = field_data(fsp_lowest, fsp_width, cbt_base_clock, fsp_value);
+  wire [FIELD_W-1:0] fsp_alone = field_data(fsp_lowest, fsp_width, fsp_base_clock, fsp_value);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,6 +495,13 @@ module pgw_cbt (
       vref_lowest_q <= {PGW_FD_OFS_W{1'b0}};
       vref_width_q <= {PGW_FD_WID_W{1'b0}};
       vref_base_q <= {FIELD_W{1'b0}};
+      borrowed_q <= 1'b0;
+      home_sp_q <= 1'b0;
+      target_sp_q <= 1'b0;
+      fsp_apart_q <= 1'b0;
+      fsp_ma_q <= {PGW_FD_MA_W{1'b0}};
+      fsp_data_q <= {FIELD_W{1'b0}};
+      retry_limit_q <= 4'd0;
       for (i = 0; i < VREF_BITS; i = i + 1) begin
         vref_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
       end
@@ -465,7 +526,14 @@ module pgw_cbt (
       cbt_ma_q <= cbt_ma;
       cbt_lowest_q <= cbt_lowest;
       cbt_width_q <= cbt_width;
-      cbt_base_q <= seq_step_sp ? cbt_base_sp1 : cbt_base_sp0;
+      cbt_base_q <= fsp_shared ? cbt_base_fsp : cbt_base_clock;
+      borrowed_q <= (seq_step_sp != clk_sp);
+      home_sp_q <= clk_sp;
+      target_sp_q <= seq_step_sp;
+      fsp_apart_q <= !fsp_shared;
+      fsp_ma_q <= fsp_ma;
+      fsp_data_q <= fsp_alone;
+      retry_limit_q <= csr_retry;
       vref_ma_q <= vref_ma;
       vref_lowest_q <= vref_lowest;
       vref_width_q <= vref_width;
@@ -563,6 +631,11 @@ module pgw_cbt (
       mode_level_q <= MODE_OFF;
       sweep_start_q <= 1'b0;
       vload_done_q <= 1'b0;
+      sw_after_q <= S_IDLE;
+      sw_want_q <= 1'b0;
+      attempt_q <= 4'd0;
+      retry_q <= 1'b0;
+      cmd_other_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_op_q <= PGW_OP_WAIT;
       cmd_addr_q <= 6'd0;
@@ -582,8 +655,10 @@ module pgw_cbt (
       done_q <= 1'b0;
       sweep_start_q <= 1'b0;
       vload_done_q <= 1'b0;
+      retry_q <= 1'b0;
       if (ctl_cmd_hs) begin
         cmd_valid_q <= 1'b0;
+        cmd_other_q <= 1'b0;
       end
       if (dly_valid_q && dly_req_ready) begin
         dly_valid_q <= 1'b0;
@@ -616,6 +691,7 @@ module pgw_cbt (
               act_q <= 1'b0;
               cleanup_q <= 1'b0;
               swept_q <= 1'b0;
+              attempt_q <= 4'd0;
               mode_level_q <= MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -629,6 +705,22 @@ module pgw_cbt (
               dly_op_q <= PGW_DLY_SNAPSHOT;
               act_q <= 1'b1;
             end else if (dly_idle) begin
+              state_q <= fsp_apart_q ? S_FSP_MRW : S_ENTRY_MRW;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Write FSP-WR on its own when CBT sits in another register
+          S_FSP_MRW: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_MRW;
+              cmd_addr_q <= fsp_ma_q;
+              cmd_data_q <= fsp_data_q;
+              cmd_wait_q <= PGW_T_NONE;
+              cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
               state_q <= S_ENTRY_MRW;
               act_q   <= 1'b0;
             end
@@ -661,8 +753,40 @@ module pgw_cbt (
             end else if (cmd_idle) begin
               vref_value_q <= saved_vref_q;
               vref_long_q <= 1'b1;
-              state_q <= S_CAENT;
               act_q <= 1'b0;
+              if (!borrowed_q) begin
+                state_q <= S_CAENT;
+              end else if (HAS_OTHER_RANK) begin
+                state_q <= S_PARK_LO;
+              end else begin
+                sw_want_q <= target_sp_q;
+                sw_after_q <= S_CAENT;
+                state_q <= S_SW_WAIT;
+              end
+            end
+          end
+
+          // Park the other rank with CKE low for the switch
+          S_PARK_LO: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_CKE_LO;
+              cmd_wait_q <= PGW_T_NONE;
+              cmd_tag_q <= TAG_NONE;
+              cmd_other_q <= 1'b1;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              sw_want_q <= target_sp_q;
+              sw_after_q <= S_CAENT;
+              state_q <= S_SW_WAIT;
+              act_q <= 1'b0;
+            end
+          end
+
+          // Wait at a barrier until the clock runs at the wanted set point
+          S_SW_WAIT: begin
+            if (clk_sp == sw_want_q) begin
+              state_q <= sw_after_q;
             end
           end
 
@@ -733,7 +857,20 @@ module pgw_cbt (
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q <= 1'b0;
-              if (cleanup_q) begin
+              if (cleanup_q && borrowed_q && retry_left) begin
+                // Start the next attempt inside CBT at the borrowed clock
+                cleanup_q <= 1'b0;
+                err_q <= PGW_ERR_NONE;
+                attempt_q <= attempt_q + 1'b1;
+                retry_q <= 1'b1;
+                sweep_start_q <= 1'b1;
+                swept_q <= 1'b1;
+                state_q <= S_SWEEP;
+              end else if (cleanup_q && borrowed_q) begin
+                sw_want_q <= home_sp_q;
+                sw_after_q <= S_EXIT_CKE;
+                state_q <= S_SW_WAIT;
+              end else if (cleanup_q) begin
                 state_q <= S_EXIT_CKE;
               end else begin
                 sweep_start_q <= !swept_q;
@@ -752,7 +889,9 @@ module pgw_cbt (
               state_q <= S_VL_MARK;
             end else if (sweep_done) begin
               if (sweep_err == PGW_ERR_NONE) begin
-                state_q <= S_EXIT_CKE;
+                sw_want_q <= home_sp_q;
+                sw_after_q <= S_EXIT_CKE;
+                state_q <= borrowed_q ? S_SW_WAIT : S_EXIT_CKE;
               end else begin
                 err_q <= sweep_err;
                 cleanup_q <= 1'b1;
@@ -768,6 +907,26 @@ module pgw_cbt (
               cmd_op_q <= PGW_OP_CKE_HI;
               cmd_wait_q <= PGW_T_CKE;
               cmd_tag_q <= TAG_NONE;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              act_q <= 1'b0;
+              if (borrowed_q && HAS_OTHER_RANK) begin
+                state_q <= S_PARK_HI;
+              end else begin
+                mode_level_q <= MODE_LOW;
+                state_q <= S_EXIT_MRW_CBT;
+              end
+            end
+          end
+
+          // Wake the other rank after the switch back
+          S_PARK_HI: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_op_q <= PGW_OP_CKE_HI;
+              cmd_wait_q <= PGW_T_NONE;
+              cmd_tag_q <= TAG_NONE;
+              cmd_other_q <= 1'b1;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               mode_level_q <= MODE_LOW;
@@ -991,7 +1150,7 @@ module pgw_cbt (
   // Command port outputs, CBT pulses from the searches
   assign cbt_cmd_valid = port_cmd_valid;
   assign cbt_cmd_op = port_cmd_op;
-  assign cbt_cmd_rank = rank_q;
+  assign cbt_cmd_rank = rank_q ^ cmd_other_q;
   assign cbt_cmd_addr = cmd_addr_q;
   assign cbt_cmd_data = cmd_data_q;
   assign cbt_cmd_ca = sweep_cmd_ca;
@@ -1024,5 +1183,12 @@ module pgw_cbt (
   assign cbt_dq_oe = dq_oe_q;
   assign cbt_dq = dq_q;
   assign cbt_dqs = dqs_q;
+
+  // Barrier outputs
+  assign cbt_borrowed = borrowed_q && (state_q != S_IDLE);
+  assign cbt_retry = retry_q;
+  assign cbt_sw_ask = (state_q == S_SW_WAIT) && (clk_sp != sw_want_q);
+  assign cbt_sw_sp = sw_want_q;
+  assign cbt_sw_wait = (state_q == S_SW_WAIT);
 
 endmodule

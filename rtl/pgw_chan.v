@@ -129,7 +129,22 @@ module pgw_chan (
     csr_trk_mr4_low,
     csr_trk_mr4_high,
     chan_upd_stat,
-    chan_trk_stat
+    chan_trk_stat,
+    clk_sp,
+    clk_sw_busy,
+    chan_sw_ready,
+    chan_sw_ask,
+    chan_sw_sp,
+    chan_sw_op,
+    chan_own_state,
+    chan_init_sp,
+    clk_go,
+    clk_fail,
+    clk_chg,
+    clk_op_done,
+    chan_join,
+    chan_join_sp,
+    chan_ca_trained
 );
 
   parameter integer NUM_RANK = 2;
@@ -289,6 +304,23 @@ module pgw_chan (
   output wire [31:0] chan_upd_stat;
   output wire [31:0] chan_trk_stat;
 
+  // Set-point clock and barriers
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  output wire chan_sw_ready;
+  output wire chan_sw_ask;
+  output wire chan_sw_sp;
+  output wire chan_sw_op;
+  output wire [1:0] chan_own_state;
+  output wire chan_init_sp;
+  input wire clk_go;
+  input wire clk_fail;
+  input wire clk_chg;
+  input wire clk_op_done;
+  output wire chan_join;
+  output wire chan_join_sp;
+  output wire [2*NUM_RANK-1:0] chan_ca_trained;
+
   // Engine port wires
   wire dfi_init_req;
   wire dfi_init_sp;
@@ -298,6 +330,13 @@ module pgw_chan (
   wire dfi_cmd_idle;
   wire dfi_upd_open;
   wire dfi_proto_err;
+  wire dfi_sw_safe;
+  wire cbt_borrowed;
+  wire cbt_retry;
+  wire cbt_sw_ask;
+  wire cbt_sw_sp;
+  wire cbt_sw_wait;
+  wire seq_sw_op;
   wire dfi_window_open;
 
   wire cmd_valid;
@@ -508,6 +547,20 @@ module pgw_chan (
 
   // Status
   assign chan_own = dfi_own_state;
+
+  // Hold the sequencer's barrier flags low until it drives them
+  assign seq_sw_op = 1'b0;
+  assign chan_join = 1'b0;
+  assign chan_join_sp = 1'b0;
+  assign chan_ca_trained = {2 * NUM_RANK{1'b0}};
+
+  // Meet the coordinator at barriers
+  assign chan_sw_ready = dfi_sw_safe & (cbt_sw_ask | seq_sw_op);
+  assign chan_sw_ask = cbt_sw_ask;
+  assign chan_sw_sp = cbt_sw_sp;
+  assign chan_sw_op = seq_sw_op;
+  assign chan_own_state = dfi_own_state;
+  assign chan_init_sp = dfi_init_sp;
   assign chan_edge = cbt_edge_info;
 
   pgw_dfi #(
@@ -577,7 +630,10 @@ module pgw_chan (
       .upd_len(trk_upd_len),
       .dfi_upd_req(chan_upd_req),
       .dfi_upd_go(dfi_upd_go),
-      .dfi_upd_stat(chan_upd_stat)
+      .dfi_upd_stat(chan_upd_stat),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .dfi_sw_safe(dfi_sw_safe)
   );
 
   pgw_seq #(
@@ -757,7 +813,14 @@ module pgw_chan (
       .eye_res_no_eye(eye_res_no_eye),
       .cbt_dq_oe(cbt_dq_oe),
       .cbt_dq(cbt_dq),
-      .cbt_dqs(cbt_dqs)
+      .cbt_dqs(cbt_dqs),
+      .clk_sp(clk_sp),
+      .csr_retry(csr_retry),
+      .cbt_borrowed(cbt_borrowed),
+      .cbt_retry(cbt_retry),
+      .cbt_sw_ask(cbt_sw_ask),
+      .cbt_sw_sp(cbt_sw_sp),
+      .cbt_sw_wait(cbt_sw_wait)
   );
 
   pgw_edge u_edge (

@@ -65,7 +65,10 @@ module pgw_dfi (
     upd_len,
     dfi_upd_req,
     dfi_upd_go,
-    dfi_upd_stat
+    dfi_upd_stat,
+    clk_sp,
+    clk_sw_busy,
+    dfi_sw_safe
 );
 
   parameter integer NUM_RANK = 2;
@@ -155,6 +158,11 @@ module pgw_dfi (
   output wire dfi_upd_go;
   output wire [31:0] dfi_upd_stat;
 
+  // Set-point clock
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  output wire dfi_sw_safe;
+
   // Local sizes
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
   localparam integer BLK_LEN_W = 9;
@@ -166,12 +174,15 @@ module pgw_dfi (
   localparam integer STAT_W = 8;
   localparam [FIT_W-1:0] FIT_FLOOR = 3;
 
-  // Timing block of the current set point
+  // Set point named by the accepted initialization
   reg sp_q;
 
+  // Timing block of the set point that the clock runs at
   wire [TIMING_BUS_W-1:0] tbl_sp0 = csr_table[PGW_TBL_TIMING_SP0*PGW_TBL_W+:TIMING_BUS_W];
   wire [TIMING_BUS_W-1:0] tbl_sp1 = csr_table[PGW_TBL_TIMING_SP1*PGW_TBL_W+:TIMING_BUS_W];
-  wire [TIMING_BUS_W-1:0] tbl_cur = sp_q ? tbl_sp1 : tbl_sp0;
+  wire [TIMING_BUS_W-1:0] tbl_cur = clk_sp ? tbl_sp1 : tbl_sp0;
+  wire [PGW_TBL_W-1:0] sw_ckel = csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] sw_ckeh = csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] phyupd_resp = tbl_cur[PGW_T_PHYUPD_RESP*PGW_TBL_W+:PGW_TBL_W];
 
   // Ownership state
@@ -457,9 +468,66 @@ module pgw_dfi (
     end
   end
 
+  // Hold the engine across a switch and for T_SW_CKEH after it. A change of
+  // clk_sp reloads the hold as well, so a switch shorter than the busy
+  // flag's view of it is still covered.
+  reg sw_sp_seen_q;
+  reg [PGW_TBL_W-1:0] sw_hold_q;
+  reg sw_hold_on_q;
+  reg [PGW_TBL_W-1:0] ckel_q;
+  reg ckel_met_q;
+  reg sw_safe_q;
+
+  wire sw_load = clk_sw_busy | (clk_sp != sw_sp_seen_q);
+  wire sw_hold = sw_load | sw_hold_on_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_sp_seen_q <= 1'b0;
+      sw_hold_q <= {PGW_TBL_W{1'b0}};
+      sw_hold_on_q <= 1'b0;
+    end else begin
+      sw_sp_seen_q <= clk_sp;
+      if (sw_load) begin
+        sw_hold_q <= sw_ckeh;
+        sw_hold_on_q <= |sw_ckeh;
+      end else if (sw_hold_on_q) begin
+        sw_hold_q <= sw_hold_q - 1'b1;
+        sw_hold_on_q <= |sw_hold_q[PGW_TBL_W-1:1];
+      end
+    end
+  end
+
+  // Time how long every rank's CKE has been low at the PHY
+  wire phy_cke_any = |phy_dfi_cke;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckel_q <= {PGW_TBL_W{1'b0}};
+      ckel_met_q <= 1'b0;
+    end else if (phy_cke_any) begin
+      ckel_q <= sw_ckel;
+      ckel_met_q <= 1'b0;
+    end else if (!ckel_met_q) begin
+      if (|ckel_q) ckel_q <= ckel_q - 1'b1;
+      ckel_met_q <= ~|ckel_q[PGW_TBL_W-1:1];
+    end
+  end
+
+  // Report a safe switch point
+  wire sw_quiet = own_init & cmd_idle & ~cmd_valid & blk_quiet & (~phy_dfi_reset_n | ckel_met_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_safe_q <= 1'b0;
+    end else begin
+      sw_safe_q <= own_reset | sw_quiet;
+    end
+  end
+
   // Let the engine issue after the fall or inside an open window, until its
-  // owner is done
-  assign eng_run = (own_init & ~init_hold_q & ~init_end_q) | (upd_run_q & ~upd_end_q);
+  // owner is done, and never across a switch
+  assign eng_run = ((own_init & ~init_hold_q & ~init_end_q) | (upd_run_q & ~upd_end_q)) & ~sw_hold;
 
   pgw_dfi_cmd #(
       .NUM_RANK(NUM_RANK)
@@ -556,6 +624,7 @@ module pgw_dfi (
   assign dfi_upd_req = upd_ask | phyupd_req_q | ctl_busy | own_upd;
   assign dfi_upd_go = upd_go_q;
   assign dfi_upd_stat = {stat_ctrlupd_q, stat_no_fit_q, stat_late_q, stat_timeout_q};
+  assign dfi_sw_safe = sw_safe_q;
 
   // Table entries outside the timing blocks are read by other units
   wire unused_dfi = &{

@@ -19,7 +19,11 @@ module pgw_cbt_chk #(
     parameter [2:0] DLY_APPLY = 1,
     parameter [2:0] DLY_APPLY_LIMIT = 2,
     parameter [2:0] DLY_RESTORE = 4,
-    parameter [2:0] DLY_DEFAULTS = 5
+    parameter [2:0] DLY_DEFAULTS = 5,
+    parameter integer NUM_RANK = 2,
+    parameter [OP_W-1:0] OP_MRW = 1,
+    parameter [OP_W-1:0] OP_CKE_LO = 5,
+    parameter [OP_W-1:0] OP_CKE_HI = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,7 +69,15 @@ module pgw_cbt_chk #(
     input wire sweep_done,
     input wire [DQ_W-1:0] cbt_dq_oe,
     input wire [DQ_W-1:0] cbt_dq,
-    input wire [BYTES-1:0] cbt_dqs
+    input wire [BYTES-1:0] cbt_dqs,
+    input wire step_start,
+    input wire seq_step_sp,
+    input wire clk_sp,
+    input wire [3:0] csr_retry,
+    input wire cbt_borrowed,
+    input wire cbt_retry,
+    input wire cbt_sw_ask,
+    input wire cbt_sw_sp
 );
 
   localparam integer SLOTS = 8;
@@ -405,6 +417,104 @@ module pgw_cbt_chk #(
       !cbt_busy |-> (!cbt_cmd_valid && !cbt_dly_req_valid && !cbt_prb_req_ready))
   else $error("pgw_cbt: request while idle");
 
+  // Record the clocks of the step and the CKE levels it commanded
+  localparam int RANK_W = (NUM_RANK > 1) ? NUM_RANK : 1;
+
+  logic chk_borrowed;
+  logic chk_home;
+  logic chk_target;
+  logic [RANK_W-1:0] chk_cke_low;
+  logic chk_ask_prev;
+  int chk_asks;
+  int chk_retries;
+  int chk_retry_limit;
+
+  wire [RANK_W-1:0] rank_all = {RANK_W{1'b1}};
+  wire [RANK_W-1:0] rank_bit = RANK_W'(1) << ((NUM_RANK > 1) ? cbt_cmd_rank : 1'b0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_borrowed <= 1'b0;
+      chk_home <= 1'b0;
+      chk_target <= 1'b0;
+      chk_cke_low <= '0;
+      chk_ask_prev <= 1'b0;
+      chk_asks <= 0;
+      chk_retries <= 0;
+      chk_retry_limit <= 0;
+    end else begin
+      chk_ask_prev <= cbt_sw_ask;
+      if (step_start) begin
+        chk_borrowed <= (seq_step_sp != clk_sp);
+        chk_home <= clk_sp;
+        chk_target <= seq_step_sp;
+        chk_cke_low <= '0;
+        chk_asks <= 0;
+        chk_retries <= 0;
+        chk_retry_limit <= int'(csr_retry);
+      end else begin
+        if (cmd_hs && cbt_cmd_op == OP_CKE_LO) chk_cke_low <= chk_cke_low | rank_bit;
+        if (cmd_hs && cbt_cmd_op == OP_CKE_HI) chk_cke_low <= chk_cke_low & ~rank_bit;
+        if (cbt_sw_ask && !chk_ask_prev) chk_asks <= chk_asks + 1;
+        if (cbt_retry) chk_retries <= chk_retries + 1;
+      end
+    end
+  end
+
+  // Flag a borrowed clock exactly when the step's set point is not the clock's
+  a_borrowed_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(cbt_busy) && cbt_busy |-> (cbt_borrowed == chk_borrowed))
+  else $error("pgw_cbt: borrowed flag differs from the clock at the step start");
+
+  // Send CBT pulses of a borrowed step only at the target's clock
+  a_borrowed_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_hs && (cbt_cmd_op == OP_CBT) && chk_borrowed |-> (clk_sp == chk_target))
+  else $error("pgw_cbt: CBT pulse of a borrowed step away from the target's clock");
+
+  // Send the mode-register writes of a borrowed step only at the home clock
+  a_borrowed_mrw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_hs && (cbt_cmd_op == OP_MRW) && chk_borrowed |-> (clk_sp == chk_home))
+  else $error("pgw_cbt: MRW of a borrowed step away from the home clock");
+
+  // Ask for a switch only in a borrowed step, quiet, with every CKE low
+  a_ask_borrowed :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_sw_ask |-> chk_borrowed)
+  else $error("pgw_cbt: switch asked for in a step at its own clock");
+
+  a_ask_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_sw_ask |-> (!cbt_cmd_valid && !cbt_dly_req_valid && (in_flight == '0)))
+  else $error("pgw_cbt: switch asked for with a request in flight");
+
+  a_ask_cke :
+  assert property (@(posedge clk) disable iff (!rst_n) cbt_sw_ask |-> (chk_cke_low == rank_all))
+  else $error("pgw_cbt: switch asked for with CKE of a rank high");
+
+  a_ask_sp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_sw_ask && !chk_ask_prev |-> (cbt_sw_sp == ((chk_asks == 0) ? chk_target : chk_home)))
+  else $error("pgw_cbt: barrier %0d asks for set point %0d", chk_asks + 1, cbt_sw_sp);
+
+  // Keep one entry and one exit, so at most two barriers per step
+  a_two_barriers :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_asks <= 2)
+  else $error("pgw_cbt: %0d barriers in one step", chk_asks);
+
+  // End a borrowed step at the home clock with CKE back high
+  a_borrowed_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_done && chk_borrowed |-> (clk_sp == chk_home) && (chk_cke_low == '0))
+  else $error("pgw_cbt: borrowed step ended away from the home clock or with CKE low");
+
+  // Retry only inside a borrowed step and within the retry limit
+  a_retry_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_retry |-> chk_borrowed && (chk_retries < chk_retry_limit))
+  else $error("pgw_cbt: retry %0d of limit %0d", chk_retries + 1, chk_retry_limit);
+
 endmodule
 
 bind pgw_cbt pgw_cbt_chk #(
@@ -426,7 +536,11 @@ bind pgw_cbt pgw_cbt_chk #(
     .DLY_APPLY(PGW_DLY_APPLY),
     .DLY_APPLY_LIMIT(PGW_DLY_APPLY_LIMIT),
     .DLY_RESTORE(PGW_DLY_RESTORE),
-    .DLY_DEFAULTS(PGW_DLY_DEFAULTS)
+    .DLY_DEFAULTS(PGW_DLY_DEFAULTS),
+    .NUM_RANK(NUM_RANK),
+    .OP_MRW(PGW_OP_MRW),
+    .OP_CKE_LO(PGW_OP_CKE_LO),
+    .OP_CKE_HI(PGW_OP_CKE_HI)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -472,5 +586,13 @@ bind pgw_cbt pgw_cbt_chk #(
     .sweep_done(sweep_done),
     .cbt_dq_oe(cbt_dq_oe),
     .cbt_dq(cbt_dq),
-    .cbt_dqs(cbt_dqs)
+    .cbt_dqs(cbt_dqs),
+    .step_start(step_start),
+    .seq_step_sp(seq_step_sp),
+    .clk_sp(clk_sp),
+    .csr_retry(csr_retry),
+    .cbt_borrowed(cbt_borrowed),
+    .cbt_retry(cbt_retry),
+    .cbt_sw_ask(cbt_sw_ask),
+    .cbt_sw_sp(cbt_sw_sp)
 );

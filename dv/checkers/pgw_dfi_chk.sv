@@ -61,7 +61,10 @@ module pgw_dfi_chk (
     dfi_upd_req,
     dfi_upd_go,
     dfi_proto_err,
-    csr_backoff
+    csr_backoff,
+    clk_sp,
+    clk_sw_busy,
+    dfi_sw_safe
 );
 
   parameter integer NUM_RANK = 2;
@@ -130,6 +133,9 @@ module pgw_dfi_chk (
   input wire dfi_upd_go;
   input wire dfi_proto_err;
   input wire [15:0] csr_backoff;
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  input wire dfi_sw_safe;
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
@@ -200,7 +206,7 @@ module pgw_dfi_chk (
 
   function automatic int timing(input int idx);
     int base;
-    base = dfi_init_sp ? PGW_TBL_TIMING_SP1 : PGW_TBL_TIMING_SP0;
+    base = clk_sp ? PGW_TBL_TIMING_SP1 : PGW_TBL_TIMING_SP0;
     return int'(csr_table[(base+idx)*PGW_TBL_W+:PGW_TBL_W]);
   endfunction
 
@@ -722,6 +728,64 @@ module pgw_dfi_chk (
   )) |-> dfi_blk_over)
   else $error("pgw_dfi_chk: window over the limit not flagged");
 
+  // Count running clocks since the last switch and since every CKE fell
+  localparam int COUNT_CAP = 1 << 30;
+
+  int since_switch;
+  int cke_low_len;
+  logic sp_seen;
+  int sw_ckel;
+  int sw_ckeh;
+
+  assign sw_ckel = int'(csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W]);
+  assign sw_ckeh = int'(csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_switch <= 0;
+      cke_low_len <= 0;
+      sp_seen <= 1'b0;
+    end else begin
+      sp_seen <= clk_sp;
+      if (clk_sw_busy || clk_sp != sp_seen) since_switch <= 0;
+      else if (since_switch < COUNT_CAP) since_switch <= since_switch + 1;
+      if (|phy_dfi_cke) cke_low_len <= 0;
+      else if (cke_low_len < COUNT_CAP) cke_low_len <= cke_low_len + 1;
+    end
+  end
+
+  // Take no command while a switch is in flight
+  a_sw_busy_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_valid && cmd_ready) |-> !clk_sw_busy)
+  else $error("pgw_dfi_chk: command taken during a clock switch");
+
+  // Take no command, WAIT included, within T_SW_CKEH of a switch
+  a_sw_ckeh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_valid && cmd_ready) |-> (since_switch >= sw_ckeh))
+  else $error("pgw_dfi_chk: command %0d clocks after a switch, T_SW_CKEH is %0d",
+      since_switch, sw_ckeh);
+
+  // Report a safe switch only in RESET or INIT
+  a_sw_safe_own :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && dfi_sw_safe |->
+      ($past(dfi_own_state) == PGW_OWN_RESET) || ($past(dfi_own_state) == PGW_OWN_INIT))
+  else $error("pgw_dfi_chk: switch reported safe while the controller owns the channel");
+
+  // Report a safe switch in INIT only with reset low or CKE low long enough
+  a_sw_safe_cke :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_sw_safe && ($past(dfi_own_state) == PGW_OWN_INIT) |->
+      !$past(phy_dfi_reset_n) || ($past(cke_low_len) >= sw_ckel))
+  else $error("pgw_dfi_chk: switch reported safe with CKE low for %0d clocks, T_SW_CKEL is %0d",
+      cke_low_len, sw_ckel);
+
+  // Report a safe switch only with no response owed
+  a_sw_safe_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_sw_safe && ($past(dfi_own_state) == PGW_OWN_INIT) |-> $past(dfi_cmd_idle))
+  else $error("pgw_dfi_chk: switch reported safe with a response owed");
+
 endmodule
 
 bind pgw_dfi pgw_dfi_chk #(
@@ -787,5 +851,8 @@ bind pgw_dfi pgw_dfi_chk #(
     .dfi_upd_req(dfi_upd_req),
     .dfi_upd_go(dfi_upd_go),
     .dfi_proto_err(dfi_proto_err),
-    .csr_backoff(csr_backoff)
+    .csr_backoff(csr_backoff),
+    .clk_sp(clk_sp),
+    .clk_sw_busy(clk_sw_busy),
+    .dfi_sw_safe(dfi_sw_safe)
 );

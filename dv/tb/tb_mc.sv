@@ -286,7 +286,7 @@ module tb_mc #(
         end else if (allowed && $urandom_range(0, 3) == 0) begin
           if ($urandom_range(0, 7) == 0) begin
             drive_cmd($urandom_range(0, NUM_RANK - 1), 6'b101000, 6'h0, 1'b0);
-            tr_wait <= tval(mc_dfi_frequency, PGW_T_RFCAB) + 2;
+            tr_wait <= tval(tb_pkg::clk_sp, PGW_T_RFCAB) + 2;
           end else begin
             rank = $urandom_range(0, NUM_RANK - 1);
             tr_rank <= rank;
@@ -364,9 +364,9 @@ module tb_mc #(
                 mc_dfi_address[8:6] <= 3'd5;
                 mc_cmds <= mc_cmds + 1;
                 pa_wait <= tval(
-                    mc_dfi_frequency, PGW_T_ACT_GAP
+                    tb_pkg::clk_sp, PGW_T_ACT_GAP
                 ) - tval(
-                    mc_dfi_frequency, PGW_T_WR_GAP
+                    tb_pkg::clk_sp, PGW_T_WR_GAP
                 ) + 4;
                 pa_state <= PA_ACT;
               end else begin
@@ -476,7 +476,7 @@ module tb_mc #(
       end
     end
 
-    // Hold as if changing the clock
+    // Hold init_start for a random time, the clock being the clock unit's
     hold = $urandom_range(0, 50);
     repeat (hold) @(posedge clk);
     @(posedge clk);

@@ -223,13 +223,13 @@ module tb_clkunit (
       if (int'(sp_req) == sp_clock && sp_clock != target && !stop_due) begin
         $display("tb_clkunit: request for set point %0d withdrawn after %0d clocks at %0t", target,
                  elapsed, $time);
-        busy = 1'b0;
+        busy   = 1'b0;
         target = sp_clock;
       end else begin
         if (int'(sp_req) != target && !reset_seen) begin
-          violation("CLK_REQ", $sformatf(
-                    "request moved to set point %0d while the switch to %0d is running", sp_req,
-                    target));
+          violation(
+              "CLK_REQ", $sformatf(
+              "request moved to set point %0d while the switch to %0d is running", sp_req, target));
           reset_seen = 1'b1;
         end
         if (elapsed == stop_at) begin
@@ -255,8 +255,8 @@ module tb_clkunit (
   initial begin
     #(START_NS);
     if (sw_max() < MARGIN + 2) begin
-      violation("TABLE", $sformatf("T_SW_MAX %0d is below the model's minimum of %0d", sw_max(),
-                                   MARGIN + 2));
+      violation("TABLE", $sformatf(
+                "T_SW_MAX %0d is below the model's minimum of %0d", sw_max(), MARGIN + 2));
     end
   end
 

@@ -71,7 +71,7 @@ module tb_clkunit_test #(
   // Measure every phase of the clock and the period of each set point
   realtime last_edge;
   realtime short_phase;
-  realtime period_seen[2];
+  realtime period_seen [2];
 
   initial begin
     last_edge = 0;
@@ -170,8 +170,8 @@ module tb_clkunit_test #(
     switch_to(0);
     check_eq("switches so far", dut.switch_count(), 2);
     if (dut.last_switch_clocks() > tbl_block(TBL_SW_MAX) - 4) begin
-      fail($sformatf("switch took %0d clocks, bound %0d", dut.last_switch_clocks(), tbl_block(
-           TBL_SW_MAX)));
+      fail($sformatf(
+           "switch took %0d clocks, bound %0d", dut.last_switch_clocks(), tbl_block(TBL_SW_MAX)));
     end
     check_eq("CLK_SWITCH in reset", hits("CLK_SWITCH"), 0);
 

@@ -209,8 +209,8 @@ module tb_lpddr4 #(
       return;
     end
     if (cke_prev) begin
-      st.violation("CLK_SWITCH", $sformatf("clock switched to set point %0d while CKE is high",
-                                           st.sp));
+      st.violation("CLK_SWITCH", $sformatf(
+                   "clock switched to set point %0d while CKE is high", st.sp));
     end else begin
       gap_block(t, t_cke_fall, TBL_SW_CKEL, "T_SW_CKEL", "clock switch");
     end
@@ -553,8 +553,9 @@ module tb_lpddr4 #(
 
       // Latencies and VREFs come from the FSP-OP copy, so it must belong to the clock
       if (st.fsp_op() != st.sp && !(p == P_MRW1 && int'(a2) == tbl_field_ma(F_FSP_OP))) begin
-        st.violation("FSP", $sformatf("%s with FSP-OP %0d at the set point %0d clock", part_name(p
-                     ), st.fsp_op(), st.sp));
+        st.violation(
+            "FSP", $sformatf(
+            "%s with FSP-OP %0d at the set point %0d clock", part_name(p), st.fsp_op(), st.sp));
       end
     end
     want_init5 = 1'b0;

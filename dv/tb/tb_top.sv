@@ -451,11 +451,8 @@ module tb_top #(
           q_cke[gc][r] = integer'(phy.cke(r));
           q_mr[gc][r] = integer'(phy.mr(r, q_mr_fsp, q_mr_ma));
           for (b = 0; b <= PGW_CA_W; b = b + 1)
-          q_true_centre[gc][r][b] = (q_true_sp < 0) ? integer'(phy.true_ca_centre(
-              r, b
-          )) : integer'(phy.true_ca_centre_sp(
-              r, b, q_true_sp
-          ));
+          q_true_centre[gc][r][b] = (q_true_sp < 0) ? integer'(phy.true_ca_centre(r, b)) :
+              integer'(phy.true_ca_centre_sp(r, b, q_true_sp));
         end
         q_dev_errors[gc] = integer'(phy.error_count());
       end

@@ -10,3 +10,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_vref_dq'*"  //
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  // composite count for the 2-D sweeps, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'rec_len_m1'*"  // the run middle halves the length, so bit 0 drops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'tie_sum'*"  // the chosen row halves the sum, so bit 0 drops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'ch_ca_trained'*"  // trained-code flags, read only by the bound checker

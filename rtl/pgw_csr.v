@@ -97,7 +97,9 @@ module pgw_csr (
     csr_trk_mr4_low,
     csr_trk_mr4_high,
     ch_upd_stat,
-    ch_trk_stat
+    ch_trk_stat,
+    clk_status,
+    clk_count
 );
 
   parameter integer NUM_CH = 4;
@@ -222,6 +224,10 @@ module pgw_csr (
   input wire [NUM_CH*32-1:0] ch_upd_stat;
   input wire [NUM_CH*32-1:0] ch_trk_stat;
 
+  // Set-point clock status
+  input wire [31:0] clk_status;
+  input wire [31:0] clk_count;
+
   // Local sizes
   localparam integer SEL_W = 6;
   localparam integer IDX_W = PGW_RES_ADDR_W;
@@ -273,6 +279,8 @@ module pgw_csr (
   localparam [SEL_W-1:0] SEL_EYE_MAP = 6'd32;
   localparam [SEL_W-1:0] SEL_EYE_ROWS = 6'd33;
   localparam [SEL_W-1:0] SEL_TRK = 6'd34;
+  localparam [SEL_W-1:0] SEL_CLK_STATE = 6'd35;
+  localparam [SEL_W-1:0] SEL_CLK_COUNT = 6'd36;
   localparam integer SEL_COUNT = 35;
   localparam [SEL_COUNT-1:0] SEL_ONE = 1;
 
@@ -397,6 +405,8 @@ module pgw_csr (
         PGW_REG_EYE_COL_LO: dec_sel = SEL_EYE_COL_LO;
         PGW_REG_EYE_COL_HI: dec_sel = SEL_EYE_COL_HI;
         PGW_REG_EYE_CFG: dec_sel = SEL_EYE_CFG;
+        PGW_REG_CLK_STATE: dec_sel = SEL_CLK_STATE;
+        PGW_REG_CLK_COUNT: dec_sel = SEL_CLK_COUNT;
         default: dec_sel = SEL_NONE;
       endcase
     end
@@ -417,6 +427,7 @@ module pgw_csr (
       SEL_ID, SEL_BUILD, SEL_RESULTS, SEL_EYE_MAP, SEL_EYE_ROWS: dec_read_only = 1'b1;
       SEL_CH_STATE, SEL_CH_STEP_STATUS, SEL_CH_BLACKOUT, SEL_CH_TIME, SEL_CH_EDGE, SEL_CH_EYE:
       dec_read_only = 1'b1;
+      SEL_CLK_STATE, SEL_CLK_COUNT: dec_read_only = 1'b1;
       SEL_CTRL, SEL_STEP_EN, SEL_TRIAL_CFG, SEL_PAT_CFG, SEL_RETRY_CFG, SEL_CBT_CFG:
       dec_guarded = 1'b1;
       SEL_VREF_CA_MAP, SEL_VREF_DQ_MAP, SEL_HVREF_MAP, SEL_DEFAULT_CODE: dec_guarded = 1'b1;
@@ -889,6 +900,8 @@ module pgw_csr (
       SEL_CH_EYE: rd_mux = chan_eye_rd;
       SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_entry[apb_idx_q[PGW_TBL_IDX_W-1:0]];
       SEL_TRK: rd_mux = trk_rd_data;
+      SEL_CLK_STATE: rd_mux = clk_status;
+      SEL_CLK_COUNT: rd_mux = clk_count;
       default: rd_mux = {PGW_APB_DATA_W{1'b0}};
     endcase
   end

@@ -4,6 +4,7 @@ module pgw_seq_arb (
     clk,
     rst_n,
     arb_req,
+    arb_block,
     arb_grant
 );
 
@@ -14,6 +15,7 @@ module pgw_seq_arb (
   input wire clk;
   input wire rst_n;
   input wire [NUM_CH-1:0] arb_req;
+  input wire arb_block;
   output reg [NUM_CH-1:0] arb_grant;
 
   localparam integer PTR_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -47,11 +49,13 @@ module pgw_seq_arb (
     end
   end
 
-  // Keep the holder while it requests
+  // Keep the holder while it requests, and grant no new window while blocked
   wire hold = |(holder_q & arb_req);
+  wire pick_ok = pick_any && !arb_block;
 
   always @* begin
     if (hold) arb_grant = holder_q;
+    else if (arb_block) arb_grant = {NUM_CH{1'b0}};
     else arb_grant = pick;
   end
 
@@ -62,7 +66,7 @@ module pgw_seq_arb (
       ptr_q <= {PTR_W{1'b0}};
     end else begin
       holder_q <= arb_grant;
-      if (!hold && pick_any) begin
+      if (!hold && pick_ok) begin
         if (pick_idx == LAST_CH) ptr_q <= {PTR_W{1'b0}};
         else ptr_q <= pick_idx + 1'b1;
       end

@@ -59,7 +59,9 @@ module pgw_top (
     phy_dq_sample,
     phy_gate_dqs,
     phy_trk_dqs,
-    phy_trk_valid
+    phy_trk_valid,
+    clk_sp_req,
+    clk_sp_cur
 );
 
   parameter integer NUM_CH = 4;
@@ -139,6 +141,10 @@ module pgw_top (
   input wire [NUM_CH*PGW_BYTES-1:0] phy_gate_dqs;
   input wire [NUM_CH*NUM_RANK*PGW_BYTES-1:0] phy_trk_dqs;
   input wire [NUM_CH-1:0] phy_trk_valid;
+
+  // Set-point clock
+  output wire clk_sp_req;
+  input wire clk_sp_cur;
 
   localparam integer CMD_W = PGW_PHASES * NUM_RANK;
   localparam integer RCA_W = NUM_RANK * PGW_CA_W * PGW_TAP_W;
@@ -252,6 +258,26 @@ module pgw_top (
   wire [NUM_CH*32-1:0] ch_upd_stat;
   wire [NUM_CH*32-1:0] ch_trk_stat;
 
+  // Set-point clock and barriers
+  wire clk_sp;
+  wire clk_sw_busy;
+  wire clk_chg;
+  wire clk_op_done;
+  wire clk_upd_block;
+  wire [NUM_CH-1:0] clk_go;
+  wire [NUM_CH-1:0] clk_fail;
+  wire [NUM_CH-1:0] ch_sw_ready;
+  wire [NUM_CH-1:0] ch_sw_ask;
+  wire [NUM_CH-1:0] ch_sw_sp;
+  wire [NUM_CH-1:0] ch_sw_op;
+  wire [NUM_CH*2-1:0] ch_own_state;
+  wire [NUM_CH-1:0] ch_init_sp;
+  wire [NUM_CH-1:0] ch_join;
+  wire [NUM_CH-1:0] ch_join_sp;
+  wire [NUM_CH*NUM_RANK*2-1:0] ch_ca_trained;
+  wire [31:0] clk_status;
+  wire [31:0] clk_count;
+
   pgw_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
@@ -358,7 +384,9 @@ module pgw_top (
       .csr_trk_mr4_low(csr_trk_mr4_low),
       .csr_trk_mr4_high(csr_trk_mr4_high),
       .ch_upd_stat(ch_upd_stat),
-      .ch_trk_stat(ch_trk_stat)
+      .ch_trk_stat(ch_trk_stat),
+      .clk_status(clk_status),
+      .clk_count(clk_count)
   );
 
   pgw_eye #(
@@ -398,7 +426,36 @@ module pgw_top (
       .clk(clk),
       .rst_n(rst_sync_n),
       .arb_req(ch_upd_req),
+      .arb_block(clk_upd_block),
       .arb_grant(arb_upd_grant)
+  );
+
+  pgw_seq_clk #(
+      .NUM_CH(NUM_CH)
+  ) u_clk (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .csr_table(csr_table),
+      .csr_blackout_limit(csr_blackout_limit),
+      .clk_sp_req(clk_sp_req),
+      .clk_sp_cur(clk_sp_cur),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .clk_chg(clk_chg),
+      .clk_op_done(clk_op_done),
+      .clk_upd_block(clk_upd_block),
+      .clk_go(clk_go),
+      .clk_fail(clk_fail),
+      .chan_join(ch_join),
+      .chan_join_sp(ch_join_sp),
+      .chan_own(ch_own),
+      .chan_busy(ch_busy),
+      .chan_sw_ready(ch_sw_ready),
+      .chan_sw_ask(ch_sw_ask),
+      .chan_sw_sp(ch_sw_sp),
+      .chan_sw_op(ch_sw_op),
+      .clk_status(clk_status),
+      .clk_count(clk_count)
   );
 
   genvar ch;
@@ -535,7 +592,22 @@ module pgw_top (
           .csr_trk_mr4_low(csr_trk_mr4_low),
           .csr_trk_mr4_high(csr_trk_mr4_high),
           .chan_upd_stat(ch_upd_stat[ch*32+:32]),
-          .chan_trk_stat(ch_trk_stat[ch*32+:32])
+          .chan_trk_stat(ch_trk_stat[ch*32+:32]),
+          .clk_sp(clk_sp),
+          .clk_sw_busy(clk_sw_busy),
+          .chan_sw_ready(ch_sw_ready[ch]),
+          .chan_sw_ask(ch_sw_ask[ch]),
+          .chan_sw_sp(ch_sw_sp[ch]),
+          .chan_sw_op(ch_sw_op[ch]),
+          .chan_own_state(ch_own_state[ch*2+:2]),
+          .chan_init_sp(ch_init_sp[ch]),
+          .clk_go(clk_go[ch]),
+          .clk_fail(clk_fail[ch]),
+          .clk_chg(clk_chg),
+          .clk_op_done(clk_op_done),
+          .chan_join(ch_join[ch]),
+          .chan_join_sp(ch_join_sp[ch]),
+          .chan_ca_trained(ch_ca_trained[ch*NUM_RANK*2+:NUM_RANK*2])
       );
     end
   endgenerate

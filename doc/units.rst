@@ -722,8 +722,10 @@ points are these.
    rank, and the rest of the exit as above.
 
 ``cbt_sw_wait`` is high while the unit waits at either barrier, including the
-clock in which the barrier passes. So every rank sees one entry and one exit
-per step, whatever happens between them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
+clock in which the barrier passes.
+
+Each rank sees one entry and one exit per step, whatever happens between
+them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
 clock up to the saved VREF(CA) load, with CKE low. While fewer than
 ``RETRY_CFG`` retries have been used, the unit pulses ``cbt_retry`` and starts
 the next attempt at phase 2 without leaving CBT. A borrowed step's result is

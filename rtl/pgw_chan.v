@@ -331,7 +331,10 @@ module pgw_chan (
   wire dfi_upd_open;
   wire dfi_proto_err;
   wire dfi_sw_safe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequencer knows a borrowed step from its own run, the checker reads it
   wire cbt_borrowed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire cbt_retry;
   wire cbt_sw_ask;
   wire cbt_sw_sp;
@@ -548,12 +551,6 @@ module pgw_chan (
   // Status
   assign chan_own = dfi_own_state;
 
-  // Hold the sequencer's barrier flags low until it drives them
-  assign seq_sw_op = 1'b0;
-  assign chan_join = 1'b0;
-  assign chan_join_sp = 1'b0;
-  assign chan_ca_trained = {2 * NUM_RANK{1'b0}};
-
   // Meet the coordinator at barriers
   assign chan_sw_ready = dfi_sw_safe & (cbt_sw_ask | seq_sw_op);
   assign chan_sw_ask = cbt_sw_ask;
@@ -709,7 +706,19 @@ module pgw_chan (
       .seq_time(chan_time),
       .seq_evt_done(chan_evt_done),
       .seq_evt_fail(chan_evt_fail),
-      .trk_eng(trk_eng)
+      .trk_eng(trk_eng),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .clk_go(clk_go),
+      .clk_fail(clk_fail),
+      .clk_chg(clk_chg),
+      .clk_op_done(clk_op_done),
+      .seq_join(chan_join),
+      .seq_join_sp(chan_join_sp),
+      .seq_sw_op(seq_sw_op),
+      .cbt_retry(cbt_retry),
+      .cbt_sw_wait(cbt_sw_wait),
+      .seq_ca_trained(chan_ca_trained)
   );
 
   pgw_cbt #(

@@ -425,6 +425,16 @@ is a cold start that names set point 1 while the       7, clock
 clock runs at set point 1
 =====================================================  =================
 
+A refused initialization and a gathered channel of an abandoned change report
+``FAIL_STEP`` = 12 and leave every step status at not run (or disabled).
+``CH_STATE.SP`` always shows the set point that the initialization named. A
+channel whose devices are left in reset because a step failed reports the
+reset held code with that step as ``FAIL_STEP``, and ``ABORTED`` when the
+failure was a software abort. In a cold start that names set point 1 with CBT
+disabled, set point 1 cannot be trained, so the channel reports the reset
+held code with ``FAIL_STEP`` = 1. A channel that only waited at a switch
+that exceeded ``T_SW_MAX`` reports ``FAIL_STEP`` = 12.
+
 The first training of a set point above 0 therefore happens only in a cold
 start. To train set point 1 again later, run a cold start that names set point
 0 first, and then a cold start that names set point 1 with ``CTRL.RETRAIN``

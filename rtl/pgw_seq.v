@@ -730,6 +730,14 @@ module pgw_seq (
             borrow_done_q <= 1'b1;
             cur_step_q <= PGW_STEP_CBT;
             state_q <= ST_STEP_OWN;
+          end else if (pre_op && target_q && !held_q && !cbt_trained_q && !trained_q[1]) begin
+            // Set point 1 stayed untrained, so its clock must not reach the devices
+            run_fail_q <= 1'b1;
+            seq_failed <= 1'b1;
+            seq_err <= PGW_ERR_RESET_HELD;
+            seq_fail_step <= PGW_STEP_CBT;
+            hold_next_q <= 1'b1;
+            state_q <= ST_HOLD;
           end else if (pre_op) begin
             state_q <= ST_OP_ENTER;
           end else if (held_q) begin

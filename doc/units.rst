@@ -795,6 +795,11 @@ total with three jobs ahead            about 248,000
 The limit is 400,000 DFI clocks per rank and set point with every channel's
 eye jobs queued together.
 
+At a borrowed clock the step also waits at its two barriers. Each switch adds
+up to ``T_SW_MAX`` plus ``T_SW_CKEH`` (about 2,140 clocks with the default
+test table), and each barrier adds the time until the slowest channel of the
+change reaches it. The sequencer stops the step's watchdog during those waits.
+
 Eye engine (pgw_eye)
 --------------------
 

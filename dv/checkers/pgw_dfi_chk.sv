@@ -742,7 +742,7 @@ module pgw_dfi_chk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_switch <= 0;
+      since_switch <= COUNT_CAP;
       cke_low_len <= 0;
       sp_seen <= 1'b0;
     end else begin

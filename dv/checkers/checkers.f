@@ -4,6 +4,7 @@ dv/checkers/pgw_pat_chk.sv
 dv/checkers/pgw_dfi_chk.sv
 dv/checkers/pgw_seq_chk.sv
 dv/checkers/pgw_seq_arb_chk.sv
+dv/checkers/pgw_seq_clk_chk.sv
 dv/checkers/pgw_cbt_chk.sv
 dv/checkers/pgw_csr_chk.sv
 dv/checkers/pgw_eye_chk.sv

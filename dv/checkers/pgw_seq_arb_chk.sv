@@ -6,6 +6,7 @@ module pgw_seq_arb_chk #(
     input wire clk,
     input wire rst_n,
     input wire [NUM_CH-1:0] arb_req,
+    input wire arb_block,
     input wire [NUM_CH-1:0] arb_grant
 );
 
@@ -16,12 +17,18 @@ module pgw_seq_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (arb_grant & ~arb_req) == '0);
 
   a_grant_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_req != '0 |-> arb_grant != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_req != '0 && !arb_block |-> arb_grant != '0);
 
   // Let a waiting channel see at most NUM_CH - 1 new grants to others
   logic [NUM_CH-1:0] holder_prev;
   wire new_grant = (arb_grant != '0) && (arb_grant != holder_prev);
   int passed[NUM_CH];
+
+  a_block_no_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_block |-> arb_grant == '0 || arb_grant == holder_prev)
+  else $error("pgw_seq_arb_chk: new grant while a set-point change runs");
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,5 +70,6 @@ bind pgw_seq_arb pgw_seq_arb_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .arb_req(arb_req),
+    .arb_block(arb_block),
     .arb_grant(arb_grant)
 );

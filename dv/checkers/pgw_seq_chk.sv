@@ -45,7 +45,14 @@ module pgw_seq_chk #(
     input wire [15:0] seq_res_wdata,
     input wire seq_evt_done,
     input wire seq_evt_fail,
-    input wire trk_eng
+    input wire trk_eng,
+    input wire cbt_sw_wait,
+    input wire cbt_retry,
+    input wire seq_join,
+    input wire seq_sw_op,
+    input wire chg_q,
+    input wire op_done_q,
+    input wire held_q
 );
 
   localparam [2:0] OWNER_SEQ = 3'd0;
@@ -79,7 +86,9 @@ module pgw_seq_chk #(
       limit <= csr_wdog[wdog_id*TIME_W+:TIME_W] + csr_wdog[CLEANUP*TIME_W+:TIME_W];
     end else if (running) begin
       if (step_done || seq_step_kill) running <= 1'b0;
-      age <= age + 1'b1;
+      // Restart the bound at a barrier and at a retry inside a borrowed step
+      if (cbt_sw_wait || cbt_retry) age <= '0;
+      else age <= age + 1'b1;
     end
   end
 
@@ -250,6 +259,22 @@ module pgw_seq_chk #(
       record_we_q |-> $past(step_done && step_ok && (seq_step_id == STEP_CBT)))
   else $error("pgw_seq: training record replaced without a successful CBT step");
 
+  // Set-point clock
+  a_join_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_join |-> !seq_cmd_valid && !running && seq_owner == OWNER_SEQ);
+
+  a_op_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_sw_op |-> !seq_cmd_valid && !running && seq_owner == OWNER_SEQ);
+
+  a_done_after_op :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_init_done && chg_q |-> op_done_q)
+  else $error("pgw_seq: a run of a change completed before the operating switch");
+
+  a_held_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_step_start |-> !held_q);
+
   a_res_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_res_valid |-> seq_res_addr[7] < NUM_RANK);
@@ -301,5 +326,12 @@ bind pgw_seq pgw_seq_chk #(
     .seq_res_wdata(seq_res_wdata),
     .seq_evt_done(seq_evt_done),
     .seq_evt_fail(seq_evt_fail),
-    .trk_eng(trk_eng)
+    .trk_eng(trk_eng),
+    .cbt_sw_wait(cbt_sw_wait),
+    .cbt_retry(cbt_retry),
+    .seq_join(seq_join),
+    .seq_sw_op(seq_sw_op),
+    .chg_q(chg_q),
+    .op_done_q(op_done_q),
+    .held_q(held_q)
 );

@@ -5,8 +5,8 @@
 module tb_clkunit (
     input  wire rst_n,
     input  wire sp_req,
-    output reg  clk,
-    output reg  sp_cur
+    output reg  clk = 1'b0,
+    output reg  sp_cur = 1'b0
 );
 
   import tb_pkg::*;
@@ -161,8 +161,6 @@ module tb_clkunit (
     last_stop_ns = 0.0;
     last_start_cycle = 0;
     last_done_cycle = 0;
-    clk = 1'b0;
-    sp_cur = 1'b0;
     clk_sp = 0;
   end
 

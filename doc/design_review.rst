@@ -189,3 +189,99 @@ Second review
        later past 127 and back, matched to the reference model's carry after
        every window. A borrow below fine tap 0 is checked only by the
        reference model's self-test.
+
+Review of set-point clock switching
+-----------------------------------
+
+A third review covered the plan's rule that the block chooses the clock. Its
+rows give the failing case, the severity, the fix and the test that covers
+it. The tests are listed in the test plan under set-point clock switching.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Four channels move to untrained set point 1 and channel 2 fails CBT.
+       It exits at set point 0 and enters MC while the others still need the
+       switch to set point 1, which is never made while a channel is in MC,
+       or it waits and enters MC at the set point 1 clock with FSP-OP 0 and
+       untrained codes.
+     - High
+     - A change runs in phases with a barrier before every switch, and no
+       channel raises ``dfi_init_complete`` before the operating switch. A
+       channel that could not train the target keeps its devices in reset
+       and completes with the reset held code.
+     - ``sp_stop`` with one channel failing CBT (``fail``), aborted
+       (``abort``) or timing out its cleanup (``cleanup``) at the borrowed
+       clock during a cold start that names set point 1, both builds. The
+       other channels must complete at set point 1 with both set points
+       trained, and every completion must follow the last switch.
+   * - The controller starts channel 0 three clocks before channels 1 to 3.
+       Each side sees the other in MC and gives up, and every channel
+       completes at set point 0 while the controller moves to set point 1.
+     - High
+     - A change gathers every channel, opens no new update window and gives
+       up with the clock error only after ``T_SKEW`` plus ``T_PHYUPD_RESP``
+       plus ``BLACKOUT_LIMIT`` clocks.
+     - ``sp_change`` with init starts skewed up to the limit (``skew`` rows),
+       ``sp_phyupd`` with one channel inside a phyupd window when the change
+       starts, and ``sp_skew_past`` with one channel late past the limit,
+       both builds. The reference model's rule decides when the change must
+       give up.
+   * - Channel 0 retrains at set point 1 while the controller starts a change
+       to set point 0 on the other channels. The clock drops under channel 0
+       in the middle of its CA sweep, or the coordinator alternates between
+       the two set points.
+     - High
+     - One target at a time. An initialization that names another set
+       point waits for the running change, and a retraining channel whose
+       ``dfi_init_start`` rises again is cleaned up at its own clock first.
+     - ``sp_sweep``, both builds: the change to set point 0 starts in channel
+       0's sweep. No device may be in CBT at the switch, channel 0 must
+       leave CBT at the set point 1 clock, and its stored set point 1 result
+       must stay as it was.
+   * - A first training of set point 1 in a warm start cannot refresh the
+       ranks that wait while another rank trains at the borrowed clock,
+       because their CA bus is untrained there.
+     - High
+     - A set point above 0 is first trained only in a cold start, which
+       trains set point 0 first when it is untrained. Outside a cold start
+       such an initialization fails at once with the untrained code.
+     - ``sp_untrained``, both builds: set point 1 named after a cold start at
+       set point 0 must fail at once without a command or a switch, a cold
+       start that names set point 1 must then train set point 1 alone, and
+       a second one at the set point 1 clock must be refused with the clock
+       code. ``sp_cold`` and ``cbt_far_eye`` check a cold start that trains
+       both set points and ends with every device at FSP-OP 1.
+   * - Set point 1 is left for 100 us and restored. The read DQS edge comes
+       back about 6 taps off and closes at one tap per 16 us.
+     - High
+     - A restore of a tracked set point re-acquires before
+       ``dfi_init_complete``.
+     - ``trk_other_sp``, listed with the tracking tests. The changes between
+       trained set points in ``sp_change`` check every restored code against
+       the stored set.
+   * - Another channel's device initialization at set point 0 takes 2.2 ms
+       with production power-up waits, longer than the stated bound on a
+       channel's wait for a switch.
+     - Medium
+     - Channels reach each barrier within their own step watchdogs, and the
+       watchdog of a borrowed CBT step stops while its channel waits at a
+       barrier.
+     - ``cleanup_timeout`` at set point 1 lets the watchdog of the borrowed
+       step expire and checks that the fallback reset comes within the
+       watchdog bounds plus one switch. A watchdog expiry of one channel
+       while another is slow has no test, because the watchdogs are
+       block-wide.
+   * - Each channel's CBT exits were spaced by the eye queue, so the switch
+       budget counted one switch per channel.
+     - Low
+     - With barriers every switch is shared by all channels, two per rank
+       and one operating switch per cold start that names set point 1.
+     - Every test of a cold start that names set point 1 checks the number
+       of switches against the reference model. The full-training target is
+       not measured, because the remaining training steps are not built.

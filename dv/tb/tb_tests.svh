@@ -318,7 +318,6 @@ task automatic eye_island(input integer c, input integer r, input integer b, inp
 endtask
 
 task automatic apply_eyes();
-  q_phy_sp = cfg_sp;
   ->phy_setup_ev;
   #(0.01);
   ->dev_extra_ev;
@@ -827,6 +826,9 @@ task automatic check_row_store(input integer c, input integer slot[64]);
            (slot[55] >> 8) & 'h7F);
 endtask
 
+// Set when the set-point checks have given the step-start codes of the next analysis
+bit clk_start_set = 1'b0;
+
 // Check one channel and its devices after a successful training, accuracy misses counted
 task automatic check_trained_ch(input integer c, input integer sp, input bit cold,
                                 input bit judge, inout integer misses);
@@ -851,7 +853,8 @@ task automatic check_trained_ch(input integer c, input integer sp, input bit col
   if (irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit set", c));
 
   // A cold start trains from the default codes and the start code
-  if (cold) cbt2d_expect_cold_start();
+  if (clk_start_set);
+  else if (cold) cbt2d_expect_cold_start();
   else cbt2d_expect_from_pulses();
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     cbt2d_analyse(c, r, m);
@@ -897,11 +900,25 @@ endtask
 task automatic check_trained(input integer sp, input bit cold);
   integer c;
   integer misses;
+  integer other;
+
+  // A cold start that names set point 1 trains an untrained set point 0 first at its own clock
+  other = clk_pulses_at(1 - sp);
+  if (other > 0 && sp == 0) fail($sformatf("%0d CBT pulses at the set point 1 clock", other));
+  if (other > 0 && sp == 1) begin
+    $display("check_trained: set point 0 trained first, %0d pulses at its clock", other);
+    clk_check_sp0_sets(1'b0);
+    for (c = 0; c < NUM_CH; c = c + 1) trained_sp[c] = trained_sp[c] | 1;
+    if (cold) clk_expect_start_sp1(PLAN_TRAIN_SP0);
+  end
+  if (other > 0) clk_pulses_keep(sp);
   phy_query();
   query_true_rows();
   misses = 0;
   for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, 1'b1, misses);
   cbt2d_check_last_map();
+  if (other > 0) clk_pulses_restore();
+  clk_start_set = 1'b0;
   if (misses != 0)
     $display("check_trained: %0d codes or rows outside %0d taps of the true centres or the widest row",
              misses, CENTRE_TOLERANCE);
@@ -1613,7 +1630,7 @@ task automatic test_regs();
   if (irq !== 1'b0) fail("irq high with no status bit set");
 endtask
 
-// Every CA bit centred far from the default code at set point 1
+// Every CA bit centred far from the default code at set point 1, trained at the borrowed clock
 task automatic test_cbt_far_eye();
   integer c;
   integer r;
@@ -1633,20 +1650,18 @@ task automatic test_cbt_far_eye();
     end
   end
   apply_eyes();
-  cold_start_all(1'b0);
-  wait_inits();
-  check_trained(cfg_sp, 1'b1);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
 endtask
 
 // Set point changes, restores and fallbacks
 
 integer expected_mr[2][64];
 
-// Point the device models at a set point before the controller asks for it
+// Name the set point of the next requests, which the clock unit, not the test, gives the models
 task automatic select_sp(input integer sp);
   cfg_sp = sp;
   eye_cmds.delete();
-  q_phy_sp = sp;
   ->phy_setup_ev;
   #(0.01);
 endtask
@@ -1704,14 +1719,16 @@ task automatic config_list_vref(input integer sp);
   cfg_vdq_start = init_list_field(sp, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
 endtask
 
-// Predict both FSP copies after a device reset and the initial MRW list of a set point
-task automatic predict_init_mrs(input integer sp, input integer vref_ca_default);
+// Predict both FSP copies after a device reset and, with lists set, the device initialization,
+// which writes FSP-WR 1 and the list of set point 1, then FSP-WR 0 and the list of set point 0
+task automatic predict_init_mrs(input bit lists, input integer vref_ca_default);
   integer f;
   integer a;
   integer i;
   integer entry;
   integer ma;
   integer fsp;
+  integer sp;
   for (f = 0; f < 2; f = f + 1) begin
     for (a = 0; a < 64; a = a + 1) expected_mr[f][a] = 0;
     ma = tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA);
@@ -1723,32 +1740,38 @@ task automatic predict_init_mrs(input integer sp, input integer vref_ca_default)
     ma = tb_pkg::tbl_field_ma(tb_pkg::F_REF_RATE);
     expected_mr[f][ma] = tb_pkg::tbl_field_put(tb_pkg::F_REF_RATE, expected_mr[f][ma], REF_RATE_NOMINAL);
   end
-  fsp = 0;
-  for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
-    entry = tb_pkg::tbl_init_entry(sp, i);
-    if (!entry[PGW_IE_VALID_BIT]) continue;
-    ma = (entry >> PGW_IE_MA_LSB) & 'h3F;
-    if (ma == tb_pkg::tbl_field_ma(
-            tb_pkg::F_CBT
-        ) || ma == tb_pkg::tbl_field_ma(
-            tb_pkg::F_FSP_WR
-        ) || ma == tb_pkg::tbl_field_ma(
-            tb_pkg::F_FSP_OP
-        ) || ma == tb_pkg::tbl_field_ma(
-            tb_pkg::F_OSC_RUNTIME
-        )) begin
-      expected_mr[0][ma] = entry & 'hFF;
-      expected_mr[1][ma] = entry & 'hFF;
-      fsp = tb_pkg::tbl_field_get(tb_pkg::F_FSP_WR,
-                                  expected_mr[0][tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR)]) & 1;
-    end else begin
-      expected_mr[fsp][ma] = entry & 'hFF;
+  for (sp = 1; sp >= 0 && lists; sp = sp - 1) begin
+    ma = tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR);
+    expected_mr[0][ma] = tb_pkg::tbl_field_put(tb_pkg::F_FSP_WR,
+                                               tb_pkg::tbl_field_base(0, tb_pkg::F_FSP_WR), sp);
+    expected_mr[1][ma] = expected_mr[0][ma];
+    fsp = sp;
+    for (i = 0; i < PGW_INIT_ENTRIES; i = i + 1) begin
+      entry = tb_pkg::tbl_init_entry(sp, i);
+      if (!entry[PGW_IE_VALID_BIT]) continue;
+      ma = (entry >> PGW_IE_MA_LSB) & 'h3F;
+      if (ma == tb_pkg::tbl_field_ma(
+              tb_pkg::F_CBT
+          ) || ma == tb_pkg::tbl_field_ma(
+              tb_pkg::F_FSP_WR
+          ) || ma == tb_pkg::tbl_field_ma(
+              tb_pkg::F_FSP_OP
+          ) || ma == tb_pkg::tbl_field_ma(
+              tb_pkg::F_OSC_RUNTIME
+          )) begin
+        expected_mr[0][ma] = entry & 'hFF;
+        expected_mr[1][ma] = entry & 'hFF;
+        fsp = tb_pkg::tbl_field_get(tb_pkg::F_FSP_WR,
+                                    expected_mr[0][tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR)]) & 1;
+      end else begin
+        expected_mr[fsp][ma] = entry & 'hFF;
+      end
     end
   end
 endtask
 
 // Compare every mode register of both FSP copies with the prediction
-task automatic check_init_mrs(input integer sp);
+task automatic check_init_mrs(input bit lists);
   integer c;
   integer r;
   integer f;
@@ -1763,21 +1786,21 @@ task automatic check_init_mrs(input integer sp);
       phy_query();
       for (c = 0; c < NUM_CH; c = c + 1) begin
         for (r = 0; r < NUM_RANK; r = r + 1) begin
-          predict_init_mrs(sp, vref_power_on[c][r]);
+          predict_init_mrs(lists, vref_power_on[c][r]);
 
           // Skip the oscillator count, which holds a measurement
           if (a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_LSB) || a == tb_pkg::tbl_field_ma(tb_pkg::F_OSC_MSB))
             continue;
           if (q_mr[c][r] != expected_mr[f][a] && bad < 20) begin
             fail($sformatf(
-                 "ch%0d rank%0d FSP%0d MR%0d: seen 0x%02h, expected 0x%02h after the initial list of set point %0d",
+                 "ch%0d rank%0d FSP%0d MR%0d: seen 0x%02h, expected 0x%02h %0s",
                  c,
                  r,
                  f,
                  a,
                  q_mr[c][r],
                  expected_mr[f][a],
-                 sp
+                 lists ? "after the device initialization" : "in reset"
                  ));
             bad = bad + 1;
           end
@@ -1788,16 +1811,17 @@ task automatic check_init_mrs(input integer sp);
   phy_query();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      predict_init_mrs(sp, vref_power_on[c][r]);
+      predict_init_mrs(lists, vref_power_on[c][r]);
       fsp_op = tb_pkg::tbl_field_get(tb_pkg::F_FSP_OP,
                                      expected_mr[0][tb_pkg::tbl_field_ma(tb_pkg::F_FSP_OP)]) & 1;
-      check_eq($sformatf("ch%0d rank%0d device VREF(CA) after the device initialization", c, r),
+      check_eq($sformatf("ch%0d rank%0d device VREF(CA) %0s", c, r,
+                         lists ? "after the device initialization" : "in reset"),
                q_vref_ca[c][r], tb_pkg::tbl_field_get(
                tb_pkg::F_VREF_CA, expected_mr[fsp_op][tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA)]));
     end
   end
-  $display("checked 128 mode registers of every device against the initial list of set point %0d",
-           sp);
+  $display("checked 128 mode registers of every device %0s",
+           lists ? "against the initial lists of both set points" : "against their reset values");
 endtask
 
 // Keep the stored result sets of a set point
@@ -1839,7 +1863,9 @@ function automatic bit later_steps_disabled(input [31:0] v);
   return (v >> 4) == (step_status_value(0, 0, PGW_SST_DISABLED) >> 4);
 endfunction
 
-// Let a step watchdog expire and the cleanup run out of its bound
+// Let a step watchdog expire and the cleanup run out of its bound. At set point 1 this happens at
+// the borrowed clock of a cold start, where the fallback leaves the devices in reset. At set point 0
+// it happens in a retrain at the set point 0 clock, where the fallback initializes the devices.
 task automatic test_cleanup_timeout();
   integer c;
   integer r;
@@ -1849,13 +1875,15 @@ task automatic test_cleanup_timeout();
   integer y_sp;
   integer entry;
   integer probe;
-  integer start_fall[MAX_CH];
+  integer first_pulse[MAX_CH];
   integer reset_fall[MAX_CH];
   integer reset_falls[MAX_CH];
   integer query_at[MAX_CH];
   integer pulses_seen;
   integer bound;
-  reg [NUM_CH-1:0] prev_start;
+  integer err;
+  integer plan;
+  bit held;
   reg [NUM_CH-1:0] prev_reset_n;
   reg [31:0] v;
   reg [31:0] irq_status;
@@ -1864,17 +1892,30 @@ task automatic test_cleanup_timeout();
   pick_sp();
   x_sp = cfg_sp;
   y_sp = 1 - x_sp;
+  held = !pgw_ref_clk_fallback(x_sp, x_sp);
   cfg_retry = $urandom_range(1, 2);
   config_list_vref(x_sp);
+  mc_init_timeout = 32'd3000000;
 
   // Train the other set point first, so that a stale trained flag would show as a restore
   $display("cleanup_timeout: train set point %0d from a cold start", y_sp);
   select_sp(y_sp);
   eyes_two_sp();
+  clk_log_clear();
   cold_start_all(1'b0);
   wait_inits();
   check_trained(y_sp, 1'b1);
   save_results(y_sp);
+
+  // Return to the set point 0 clock with a restore, so that the retrain there runs with no change
+  if (!held) begin
+    $display("cleanup_timeout: restore set point 0");
+    clear_irq();
+    clear_monitor(1'b0);
+    request_init_all(0);
+    wait_inits();
+    if (pulses.size() != 0) fail($sformatf("%0d CBT pulses in the restore of set point 0", pulses.size()));
+  end
 
   // Watchdog expiry inside the search, cleanup bound shorter than any cleanup
   entry = timing(x_sp, PGW_T_MRD) + timing(x_sp, PGW_T_CACKEL) + timing(x_sp, PGW_T_CAENT) + timing(
@@ -1889,47 +1930,58 @@ task automatic test_cleanup_timeout();
          ));
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(cfg_wdog[PGW_STEP_CBT]));
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
-  $display("cleanup_timeout: set point %0d with WDOG[1] %0d and WDOG[9] %0d clocks, %0d retries",
-           x_sp, cfg_wdog[PGW_STEP_CBT], cfg_wdog[PGW_STEP_CLEANUP], cfg_retry);
+  $display("cleanup_timeout: set point %0d with WDOG[1] %0d and WDOG[9] %0d clocks, %0d retries, %0s",
+           x_sp, cfg_wdog[PGW_STEP_CBT], cfg_wdog[PGW_STEP_CLEANUP], cfg_retry,
+           held ? "cold start, CBT at the borrowed clock" : "retrain at the set point 0 clock");
   clear_irq();
   select_sp(x_sp);
   clear_monitor(1'b0);
+  clk_log_clear();
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) |
+            (32'h1 << (held ? PGW_CTRL_COLD_START : PGW_CTRL_RETRAIN)));
   request_init_all(x_sp);
 
-  // Watch the device reset of every channel
+  // Watch the device reset of every channel, the fallback's being the first after a CBT pulse
   for (c = 0; c < MAX_CH; c = c + 1) begin
-    start_fall[c] = -1;
+    first_pulse[c] = -1;
     reset_fall[c] = -1;
     reset_falls[c] = 0;
     query_at[c] = -1;
   end
-  prev_start = mc_dfi_init_start;
   prev_reset_n = phy_dfi_reset_n;
   n = 0;
-  while ((n < 16 || mc_init_busy != '0) && n < 2000000) begin
+  while ((n < 16 || mc_init_busy != '0) && n < 3000000) begin
     @(negedge clk);
     n = n + 1;
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      if (prev_start[c] && !mc_dfi_init_start[c]) start_fall[c] = cyc;
+      pulses_seen = 0;
+      for (k = 0; k < pulses.size(); k = k + 1)
+      if (integer'(pulses[k].ch) == c) begin
+        pulses_seen = pulses_seen + 1;
+        if (first_pulse[c] < 0) first_pulse[c] = integer'(pulses[k].cyc);
+      end
       if (prev_reset_n[c] && !phy_dfi_reset_n[c]) begin
         reset_falls[c] = reset_falls[c] + 1;
-        pulses_seen = 0;
-        for (k = 0; k < pulses.size(); k = k + 1)
-        if (integer'(pulses[k].ch) == c) pulses_seen = pulses_seen + 1;
         $display(
-            "cleanup_timeout: ch%0d device reset %0d at cycle %0d, %0d clocks after init_start fell, %0d CBT pulses before it",
-            c, reset_falls[c], cyc, cyc - start_fall[c], pulses_seen);
-        if (reset_falls[c] == 1) begin
+            "cleanup_timeout: ch%0d device reset %0d at cycle %0d, %0d CBT pulses before it, clock at set point %0d",
+            c, reset_falls[c], cyc, pulses_seen, clk_sp_cur);
+        if (pulses_seen == 0 && !(held && reset_falls[c] == 1))
+          fail($sformatf("ch%0d device reset before any CBT pulse", c));
+        if (pulses_seen > 0 && reset_fall[c] < 0) begin
           reset_fall[c] = cyc;
-          if (pulses_seen == 0) fail($sformatf("ch%0d device reset before any CBT pulse", c));
           bound = cfg_wdog[PGW_STEP_CBT] + cfg_wdog[PGW_STEP_CLEANUP] + 64;
-          if (start_fall[c] < 0 || cyc - start_fall[c] > bound)
+          if (held)
+            bound = bound + table_entry(PGW_TBL_T_SW_MAX) + table_entry(PGW_TBL_T_SW_CKEL) +
+                table_entry(PGW_TBL_T_SW_CKEH);
+          if (cyc - first_pulse[c] > bound)
             fail($sformatf(
-                 "ch%0d device reset %0d clocks after init_start fell, more than WDOG[1] + WDOG[9] + 64 = %0d",
+                 "ch%0d fallback device reset %0d clocks after its first CBT pulse, bound %0d",
                  c,
-                 cyc - start_fall[c],
+                 cyc - first_pulse[c],
                  bound
                  ));
+          if (held && clk_sp_cur !== 1'b1)
+            fail($sformatf("ch%0d fallback device reset at the set point 0 clock", c));
         end
         query_at[c] = cyc + 2;
       end
@@ -1945,24 +1997,28 @@ task automatic test_cleanup_timeout();
         end
       end
     end
-    prev_start   = mc_dfi_init_start;
     prev_reset_n = phy_dfi_reset_n;
   end
   wait_inits();
 
-  // Failed with the cleanup timeout, defaults, devices initialized again
+  // Failed with the cleanup timeout, defaults, devices held in reset or initialized again
   $display("cleanup_timeout: check the failed run");
   phy_query();
   expect_defaults();
   cbt2d_expect_from_pulses();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  err = held ? PGW_ERR_RESET_HELD : PGW_ERR_CLEANUP_TIMEOUT;
+  if (held) clk_expect(1'b1, 0, 1, 1, 1'b0, plan);
+  else clk_expect(1'b0, 0, 0, 3, 1'b1, plan);
+
+  // Every channel fails at rank 0, which ends its borrowed training, so no rank 1 switches follow
+  clk_check_switches(clk_plan_switches(plan) - (held ? 2 * (NUM_RANK - 1) : 0), clk_plan_sp(plan));
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
-    if (reset_falls[c] == 0) fail($sformatf("ch%0d devices were not reset", c));
+    if (reset_fall[c] < 0) fail($sformatf("ch%0d devices were not reset after the CBT pulses", c));
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    check_eq(
-        $sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-        PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, 0, 0, PGW_ERR_CLEANUP_TIMEOUT, PGW_STEP_CBT, 0, x_sp));
+    check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, 0, 0, err, PGW_STEP_CBT, 0, x_sp));
     reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
     $display("ch%0d: CH_STEP_STATUS 0x%08h", c, v);
     check_eq($sformatf("ch%0d CH_STEP_STATUS step 1", c), (v >> 2) & 3, PGW_SST_FAILED);
@@ -1970,6 +2026,7 @@ task automatic test_cleanup_timeout();
       fail($sformatf("ch%0d CH_STEP_STATUS 0x%08h: steps 2 to 8 not disabled", c, v));
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    check_eq($sformatf("ch%0d phy_dfi_reset_n after the run", c), phy_dfi_reset_n[c], !held);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       cbt2d_analyse(c, r, m);
       $display("ch%0d rank%0d: %0d pulses in %0d sessions, last phase %0d", c, r, m.trials,
@@ -1985,14 +2042,14 @@ task automatic test_cleanup_timeout();
       if (r != 0 && m.trials != 0)
         fail($sformatf("ch%0d rank%0d: %0d CBT pulses after the failed step", c, r, m.trials));
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], !held);
       reg_read(results_addr(c, r, x_sp, PGW_SLOT_VALID), v);
       check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, x_sp), v, 0);
     end
     check_phy_codes(c);
   end
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
-  check_init_mrs(x_sp);
+  check_init_mrs(!held);
   check_results_saved(y_sp, "after the cleanup timeout");
 
   // Both set points train again, the stored one included
@@ -2001,14 +2058,18 @@ task automatic test_cleanup_timeout();
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), PGW_RST_WDOG);
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
   for (k = 0; k < 2; k = k + 1) begin
-    $display("cleanup_timeout: set point %0d must train, not restore", k == 0 ? y_sp : x_sp);
+    $display("cleanup_timeout: cold start that names set point %0d must train, not restore", k);
     clear_irq();
-    select_sp(k == 0 ? y_sp : x_sp);
+    select_sp(k);
     clear_monitor(1'b0);
-    request_init_all(cfg_sp);
+    clk_log_clear();
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+    request_init_all(k);
     wait_inits();
-    if (tb_pkg::cbt_trials.size() == 0) fail($sformatf("no CBT trials at set point %0d", cfg_sp));
-    check_trained(cfg_sp, 1'b0);
+    if (tb_pkg::cbt_trials.size() == 0) fail($sformatf("no CBT trials at set point %0d", k));
+    if (clk_pulses_at(1 - k) != 0)
+      fail($sformatf("%0d CBT pulses at the set point %0d clock", clk_pulses_at(1 - k), 1 - k));
+    check_trained(k, 1'b1);
   end
 endtask
 
@@ -2964,6 +3025,7 @@ endtask
 
 `include "tb_tests_cbt2d.svh"
 `include "tb_tests_trk.svh"
+`include "tb_tests_clk.svh"
 
 task automatic run_test(input string name);
   bit found;
@@ -2987,6 +3049,7 @@ task automatic run_test(input string name);
       run_test_cbt2d(name, found);
       known = found;
       if (!known) run_trk_test(name, known);
+      if (!known) run_clk_test(name, known);
       if (!known) fail($sformatf("unknown test '%0s'", name));
     end
   endcase
@@ -3004,7 +3067,7 @@ task automatic finish_test();
   end
   report_blackout();
   total = errors + apb.errors + monitor_errors + code_errors + win_errors + trk_model_errors +
-      trk_residual_errors;
+      trk_residual_errors + clku.error_count();
   for (c = 0; c < NUM_CH; c = c + 1) total = total + integer'(mc_errors[c*32+:32]);
   $display("tb_top: test %0s ended at cycle %0d with %0d errors (test %0d, APB %0d, monitors %0d)",
            test_name, cyc, total, errors, apb.errors, monitor_errors + code_errors);

@@ -375,8 +375,11 @@ before any channel sends its next command.
    and CKE low. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
    and re-centering). A channel whose training fails or is aborted restores
-   its CA and CS codes and VREF(CA) with CKE still low. Barrier, switch back
-   to set point 0, raise CKE and exit CBT. The other channels of the change
+   its CA and CS codes and VREF(CA) with CKE still low. A channel whose
+   training succeeds keeps the trained CA and CS codes aside and also puts
+   the codes of the step start back with CKE low, because only those decode at
+   the set point 0 clock. Barrier, switch back to set point 0, raise CKE and
+   exit CBT. The other channels of the change
    wait with CKE low on every rank, so each rank costs two switches that every
    channel shares.
 4. Operating switch. Each channel whose CA bus is trained for ``s``, or that
@@ -384,7 +387,11 @@ before any channel sends its next command.
    rank at the clock it runs at, which decodes its commands, and drives CKE
    low. A channel that could not train ``s`` drives its devices into reset and
    keeps them there. Barrier, switch to ``s``, and each channel raises CKE on
-   its ranks that are not in reset.
+   its ranks that are not in reset. With CKE low and before the barrier, a
+   channel that trained set point 1 in phase 3 writes the kept CA and CS
+   codes back, and a channel that changes to set point 0 takes the defaults
+   (``DEFAULT_CODE`` for every delay), so its first commands at the new clock
+   carry codes that decode there.
 5. Work at ``s``. Each channel restores ``s`` (and retrains it when
    ``RETRAIN`` is set), or runs its remaining training steps, or, in a cold
    start to set point 0, initializes its devices and trains. It then raises

@@ -83,7 +83,8 @@ module pgw_seq (
     seq_sw_op,
     cbt_retry,
     cbt_sw_wait,
-    seq_ca_trained
+    seq_ca_trained,
+    cbt_final_codes
 );
 
   parameter integer NUM_RANK = 2;
@@ -203,6 +204,9 @@ module pgw_seq (
   // Codes of each rank trained for a set point, bit rank*2+sp
   output reg [NUM_RANK*2-1:0] seq_ca_trained;
 
+  // CA and CS codes of a successful CBT step at a borrowed clock
+  input wire [FINAL_W-1:0] cbt_final_codes;
+
   // Sequencer states
   localparam integer ST_W = 5;
   localparam [ST_W-1:0] ST_IDLE = 5'd0;
@@ -228,6 +232,7 @@ module pgw_seq (
   localparam [ST_W-1:0] ST_HOLD = 5'd20;
   localparam [ST_W-1:0] ST_COLD = 5'd21;
   localparam [ST_W-1:0] ST_PROG = 5'd22;
+  localparam [ST_W-1:0] ST_OP_CODES = 5'd23;
 
   // Abort causes
   localparam integer WHY_W = 2;
@@ -236,6 +241,10 @@ module pgw_seq (
   localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
   localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
 
+  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W;
+  localparam integer CA_CODES_W = PGW_CA_W * PGW_TAP_W;
+  localparam integer CODE_STEP_W = 3;
+  localparam [CODE_STEP_W-1:0] CODE_STEP_APPLY = 3'd4;
   localparam integer OUT_W = 3;
   localparam integer WDOG_SEL_W = 16 * PGW_TIME_W;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
@@ -273,6 +282,8 @@ module pgw_seq (
   reg clk_err_q;
   reg train_after_q;
   reg hold_next_q;
+  reg [CODE_STEP_W-1:0] code_step_q;
+  reg [NUM_RANK*FINAL_W-1:0] final_q;
 
   // Step progress
   reg [PGW_STEP_W-1:0] cur_step_q;
@@ -332,13 +343,32 @@ module pgw_seq (
   assign seq_cmd_ca = {PGW_CA_W{1'b0}};
   assign seq_cmd_wait_idx = store_cmd_valid ? PGW_T_NONE : init_cmd_wait_idx;
 
+  // Select the kept codes that a write-back request carries
+  wire back_rank = (NUM_RANK > 1) && code_step_q[1];
+  wire back_cs = code_step_q[0];
+  wire [FINAL_W-1:0] back_final = final_q[back_rank*FINAL_W+:FINAL_W];
+  reg [PGW_LANE_CODES_W-1:0] back_codes;
+
+  always @* begin
+    back_codes = {PGW_LANE_CODES_W{1'b0}};
+    if (back_cs) back_codes[PGW_TAP_W-1:0] = back_final[CA_CODES_W+:PGW_TAP_W];
+    else back_codes[CA_CODES_W-1:0] = back_final[CA_CODES_W-1:0];
+  end
+
+  wire own_write = (own_dly_op_q == PGW_DLY_WRITE);
+  wire [PGW_LANES-1:0] back_mask = back_cs ? {{(PGW_LANES - 1) {1'b0}}, 1'b1} :
+      {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
+
   // Merge the delay register sources
   assign seq_dly_req_valid = own_dly_valid_q || store_dly_valid;
   assign seq_dly_req_op = store_dly_valid ? store_dly_op : own_dly_op_q;
-  assign seq_dly_req_rank = store_dly_valid ? store_dly_rank : 1'b0;
-  assign seq_dly_req_group = store_dly_valid ? store_dly_group : PGW_GRP_CA;
-  assign seq_dly_req_mask = store_dly_valid ? store_dly_mask : {PGW_LANES{1'b0}};
-  assign seq_dly_req_codes = store_dly_valid ? store_dly_codes : {PGW_LANE_CODES_W{1'b0}};
+  assign seq_dly_req_rank = store_dly_valid ? store_dly_rank : (own_write && back_rank);
+  assign seq_dly_req_group = store_dly_valid ? store_dly_group :
+      ((own_write && back_cs) ? PGW_GRP_CS : PGW_GRP_CA);
+  assign seq_dly_req_mask = store_dly_valid ? store_dly_mask :
+      (own_write ? back_mask : {PGW_LANES{1'b0}});
+  assign seq_dly_req_codes = store_dly_valid ? store_dly_codes :
+      (own_write ? back_codes : {PGW_LANE_CODES_W{1'b0}});
 
   wire cmd_fire = seq_cmd_valid && cmd_ready;
   wire dly_fire = seq_dly_req_valid && dly_req_ready;
@@ -441,6 +471,8 @@ module pgw_seq (
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
+      code_step_q <= {CODE_STEP_W{1'b0}};
+      final_q <= {NUM_RANK * FINAL_W{1'b0}};
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
       attempt_q <= 4'd0;
@@ -612,8 +644,30 @@ module pgw_seq (
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_OP_ENTER;
             init_stop_q <= 1'b0;
-            after_q <= ST_OP_WAIT;
+            code_step_q <= {CODE_STEP_W{1'b0}};
+            after_q <= ST_OP_CODES;
             state_q <= ST_PROG;
+          end
+        end
+
+        // Put the codes of the target back while CKE is low
+        ST_OP_CODES: begin
+          state_q <= ST_DLY;
+          own_dly_valid_q <= 1'b1;
+          if (target_q && cbt_trained_q && code_step_q != CODE_STEP_APPLY) begin
+            own_dly_op_q <= PGW_DLY_WRITE;
+            after_q <= ST_OP_CODES;
+            if (NUM_RANK == 1 && code_step_q == 3'd1) code_step_q <= CODE_STEP_APPLY;
+            else code_step_q <= code_step_q + 1'b1;
+          end else if (target_q && cbt_trained_q) begin
+            own_dly_op_q <= PGW_DLY_APPLY;
+            after_q <= ST_OP_WAIT;
+          end else if (!target_q) begin
+            own_dly_op_q <= PGW_DLY_DEFAULTS;
+            after_q <= ST_OP_WAIT;
+          end else begin
+            own_dly_valid_q <= 1'b0;
+            state_q <= ST_OP_WAIT;
           end
         end
 
@@ -1020,11 +1074,17 @@ module pgw_seq (
       // Keep the record of each rank's last successful training
       record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) &&
           (cur_step_q == PGW_STEP_CBT);
+
+      // Keep the trained codes of a borrowed step for the operating switch
+      if (step_done && step_ok && state_q == ST_STEP_RUN && borrow_q) begin
+        final_q[cur_rank_q*FINAL_W+:FINAL_W] <= cbt_final_codes;
+      end
     end
   end
 
   // Track which set point each rank's CA and CS codes are trained for
   wire defaults_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_DEFAULTS);
+  wire back_apply_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_APPLY);
   reg [NUM_RANK*2-1:0] ca_trained_next;
   integer r;
 
@@ -1036,7 +1096,12 @@ module pgw_seq (
         ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
       end
     end
-    if (record_we_q) ca_trained_next[cur_rank_q*2+:2] = sp_q ? 2'b10 : 2'b01;
+    if (record_we_q && !borrow_q) ca_trained_next[cur_rank_q*2+:2] = sp_q ? 2'b10 : 2'b01;
+    if (back_apply_fire) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        ca_trained_next[r*2+:2] = 2'b10;
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin

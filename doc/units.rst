@@ -716,10 +716,20 @@ points are these.
 3. At the target's clock, the ``T_CAENT`` wait, the entry VREF(CA) load and
    phases 2 to 8. Every command waits ``T_SW_CKEH`` after the switch, as the
    command engine describes.
-4. Second barrier, with CKE still low. ``cbt_sw_ask`` is high with
-   ``cbt_sw_sp`` naming the home set point until ``clk_sp`` equals it.
-5. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
-   rank, and the rest of the exit as above.
+4. With CKE still low, the codes of the step start are restored from the
+   snapshot and the saved VREF(CA) code is loaded, as in the cleanup below.
+   The trained codes would miss the home clock's CA eye.
+5. Second barrier. ``cbt_sw_ask`` is high with ``cbt_sw_sp`` naming the home
+   set point until ``clk_sp`` equals it.
+6. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
+   rank, and the rest of the exit as above. The ``F_VREF_CA`` write carries
+   the code of row ``R`` into the target's copy.
+
+After a successful borrowed step the rank's codes in ``pgw_dly`` are those of
+the step start. The unit presents the trained codes on ``cbt_final_codes``
+from ``cbt_done`` until its next sweep starts, with CA bit ``i`` in
+``[7i+6:7i]``, CS in ``[48:42]`` and the VREF(CA) code of row ``R`` in
+``[55:49]``. The sequencer writes them back during the operating switch.
 
 ``cbt_sw_wait`` is high while the unit waits at either barrier, including the
 clock in which the barrier passes.

@@ -106,7 +106,8 @@ module pgw_cbt (
     cbt_retry,
     cbt_sw_ask,
     cbt_sw_sp,
-    cbt_sw_wait
+    cbt_sw_wait,
+    cbt_final_codes
 );
 
   parameter integer NUM_RANK = 2;
@@ -116,6 +117,8 @@ module pgw_cbt (
 
   localparam integer RECORD_W = 9 * 16;
   localparam integer FB_LANES_W = PGW_CA_W * PGW_LANE_IDX_W;
+  localparam integer FINAL_CA_W = PGW_CA_W * PGW_TAP_W;
+  localparam integer FINAL_W = FINAL_CA_W + PGW_TAP_W + PGW_VCODE_W;
 
   input wire clk;
   input wire rst_n;
@@ -241,6 +244,7 @@ module pgw_cbt (
   output wire cbt_sw_ask;
   output wire cbt_sw_sp;
   output wire cbt_sw_wait;
+  output wire [FINAL_W-1:0] cbt_final_codes;
 
   localparam integer FIELD_W = 8;
   localparam integer PEND_W = 3;
@@ -370,6 +374,7 @@ module pgw_cbt (
   reg sw_want_q;
   reg [3:0] attempt_q;
   reg retry_q;
+  reg homing_q;
 
   // Command port
   reg cmd_valid_q;
@@ -409,6 +414,8 @@ module pgw_cbt (
   wire [PGW_LANES-1:0] sweep_dly_mask;
   wire [PGW_LANE_CODES_W-1:0] sweep_dly_codes;
   wire [PGW_CA_W-1:0] sweep_cmp_ca;
+  wire [FINAL_CA_W-1:0] sweep_final_ca;
+  wire [PGW_TAP_W-1:0] sweep_cs_code;
 
   wire retry_left;
   wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
@@ -635,6 +642,7 @@ module pgw_cbt (
       sw_want_q <= 1'b0;
       attempt_q <= 4'd0;
       retry_q <= 1'b0;
+      homing_q <= 1'b0;
       cmd_other_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_op_q <= PGW_OP_WAIT;
@@ -682,6 +690,7 @@ module pgw_cbt (
         // Stop the searches and drain what is in flight
         state_q <= S_DRAIN;
         cleanup_q <= 1'b1;
+        homing_q <= 1'b0;
         err_q <= PGW_ERR_ABORTED;
       end else begin
         case (state_q)
@@ -692,6 +701,7 @@ module pgw_cbt (
               cleanup_q <= 1'b0;
               swept_q <= 1'b0;
               attempt_q <= 4'd0;
+              homing_q <= 1'b0;
               mode_level_q <= MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -866,7 +876,7 @@ module pgw_cbt (
                 sweep_start_q <= 1'b1;
                 swept_q <= 1'b1;
                 state_q <= S_SWEEP;
-              end else if (cleanup_q && borrowed_q) begin
+              end else if ((cleanup_q || homing_q) && borrowed_q) begin
                 sw_want_q <= home_sp_q;
                 sw_after_q <= S_EXIT_CKE;
                 state_q <= S_SW_WAIT;
@@ -889,9 +899,10 @@ module pgw_cbt (
               state_q <= S_VL_MARK;
             end else if (sweep_done) begin
               if (sweep_err == PGW_ERR_NONE) begin
-                sw_want_q <= home_sp_q;
-                sw_after_q <= S_EXIT_CKE;
-                state_q <= borrowed_q ? S_SW_WAIT : S_EXIT_CKE;
+                // Put the home codes and VREF(CA) back for the exit at the
+                // home clock, whose CA eye the trained codes may miss
+                homing_q <= borrowed_q;
+                state_q  <= borrowed_q ? S_CL_RESTORE : S_EXIT_CKE;
               end else begin
                 err_q <= sweep_err;
                 cleanup_q <= 1'b1;
@@ -1138,7 +1149,9 @@ module pgw_cbt (
       .eye_res_row(eye_res_row),
       .eye_res_col(eye_res_col),
       .eye_res_max(eye_res_max),
-      .eye_res_no_eye(eye_res_no_eye)
+      .eye_res_no_eye(eye_res_no_eye),
+      .sweep_final_ca(sweep_final_ca),
+      .sweep_cs_code(sweep_cs_code)
   );
 
   // Step outputs
@@ -1190,5 +1203,8 @@ module pgw_cbt (
   assign cbt_sw_ask = (state_q == S_SW_WAIT) && (clk_sp != sw_want_q);
   assign cbt_sw_sp = sw_want_q;
   assign cbt_sw_wait = (state_q == S_SW_WAIT);
+
+  // Final codes of the last sweep, for the write-back after a borrowed step
+  assign cbt_final_codes = {sweep_vref_code, sweep_cs_code, sweep_final_ca};
 
 endmodule

@@ -72,7 +72,9 @@ module pgw_cbt_sweep (
     eye_res_row,
     eye_res_col,
     eye_res_max,
-    eye_res_no_eye
+    eye_res_no_eye,
+    sweep_final_ca,
+    sweep_cs_code
 );
 
   `include "pgw_defs.vh"
@@ -115,6 +117,8 @@ module pgw_cbt_sweep (
   output wire [PGW_VCODE_W-1:0] sweep_vload_code;
   input wire vload_done;
   output wire [PGW_VCODE_W-1:0] sweep_vref_code;
+  output wire [PGW_CA_W*PGW_TAP_W-1:0] sweep_final_ca;
+  output wire [PGW_TAP_W-1:0] sweep_cs_code;
   output wire [RECORD_W-1:0] sweep_record;
   output wire [31:0] sweep_edge_info;
 
@@ -775,5 +779,9 @@ module pgw_cbt_sweep (
   assign sweep_eye_req = eye_req_q;
   assign sweep_eye_trials = cfg_trials;
   assign sweep_eye_cancel = eye_cancel_q;
+
+  // Final codes
+  assign sweep_final_ca = final_q;
+  assign sweep_cs_code = cs_centre_q;
 
 endmodule

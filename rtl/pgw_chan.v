@@ -136,8 +136,6 @@ module pgw_chan (
     chan_sw_ask,
     chan_sw_sp,
     chan_sw_op,
-    chan_own_state,
-    chan_init_sp,
     clk_go,
     clk_fail,
     clk_chg,
@@ -311,8 +309,6 @@ module pgw_chan (
   output wire chan_sw_ask;
   output wire chan_sw_sp;
   output wire chan_sw_op;
-  output wire [1:0] chan_own_state;
-  output wire chan_init_sp;
   input wire clk_go;
   input wire clk_fail;
   input wire clk_chg;
@@ -339,6 +335,7 @@ module pgw_chan (
   wire cbt_sw_ask;
   wire cbt_sw_sp;
   wire cbt_sw_wait;
+  wire [7*PGW_TAP_W+PGW_VCODE_W-1:0] cbt_final_codes;
   wire seq_sw_op;
   wire dfi_window_open;
 
@@ -556,8 +553,6 @@ module pgw_chan (
   assign chan_sw_ask = cbt_sw_ask;
   assign chan_sw_sp = cbt_sw_sp;
   assign chan_sw_op = seq_sw_op;
-  assign chan_own_state = dfi_own_state;
-  assign chan_init_sp = dfi_init_sp;
   assign chan_edge = cbt_edge_info;
 
   pgw_dfi #(
@@ -718,7 +713,8 @@ module pgw_chan (
       .seq_sw_op(seq_sw_op),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
-      .seq_ca_trained(chan_ca_trained)
+      .seq_ca_trained(chan_ca_trained),
+      .cbt_final_codes(cbt_final_codes)
   );
 
   pgw_cbt #(
@@ -829,7 +825,8 @@ module pgw_chan (
       .cbt_retry(cbt_retry),
       .cbt_sw_ask(cbt_sw_ask),
       .cbt_sw_sp(cbt_sw_sp),
-      .cbt_sw_wait(cbt_sw_wait)
+      .cbt_sw_wait(cbt_sw_wait),
+      .cbt_final_codes(cbt_final_codes)
   );
 
   pgw_edge u_edge (

@@ -425,6 +425,7 @@ module pgw_cbt_chk #(
   logic chk_target;
   logic [RANK_W-1:0] chk_cke_low;
   logic chk_ask_prev;
+  logic chk_restored;
   int chk_asks;
   int chk_retries;
   int chk_retry_limit;
@@ -439,6 +440,7 @@ module pgw_cbt_chk #(
       chk_target <= 1'b0;
       chk_cke_low <= '0;
       chk_ask_prev <= 1'b0;
+      chk_restored <= 1'b0;
       chk_asks <= 0;
       chk_retries <= 0;
       chk_retry_limit <= 0;
@@ -449,6 +451,7 @@ module pgw_cbt_chk #(
         chk_home <= clk_sp;
         chk_target <= seq_step_sp;
         chk_cke_low <= '0;
+        chk_restored <= 1'b0;
         chk_asks <= 0;
         chk_retries <= 0;
         chk_retry_limit <= int'(csr_retry);
@@ -456,6 +459,8 @@ module pgw_cbt_chk #(
         if (cmd_hs && cbt_cmd_op == OP_CKE_LO) chk_cke_low <= chk_cke_low | rank_bit;
         if (cmd_hs && cbt_cmd_op == OP_CKE_HI) chk_cke_low <= chk_cke_low & ~rank_bit;
         if (cbt_sw_ask && !chk_ask_prev) chk_asks <= chk_asks + 1;
+        if (dly_hs && cbt_dly_req_op == DLY_RESTORE) chk_restored <= 1'b1;
+        else if (cmd_hs && cbt_cmd_op == OP_CBT) chk_restored <= 1'b0;
         if (cbt_retry) chk_retries <= chk_retries + 1;
       end
     end
@@ -497,6 +502,12 @@ module pgw_cbt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cbt_sw_ask && !chk_ask_prev |-> (cbt_sw_sp == ((chk_asks == 0) ? chk_target : chk_home)))
   else $error("pgw_cbt: barrier %0d asks for set point %0d", chk_asks + 1, cbt_sw_sp);
+
+  // Go back to the home clock only with the codes of the step start
+  a_home_restored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbt_sw_ask && (cbt_sw_sp == chk_home) |-> chk_restored)
+  else $error("pgw_cbt: switch back asked for before the codes were restored");
 
   // Keep one entry and one exit, so at most two barriers per step
   a_two_barriers :

@@ -468,8 +468,9 @@ module pgw_cbt_chk #(
 
   // Flag a borrowed clock exactly when the step's set point is not the clock's
   a_borrowed_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(cbt_busy) && cbt_busy |-> (cbt_borrowed == chk_borrowed))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cbt_busy
+  ) && cbt_busy |-> (cbt_borrowed == chk_borrowed))
   else $error("pgw_cbt: borrowed flag differs from the clock at the step start");
 
   // Send CBT pulses of a borrowed step only at the target's clock

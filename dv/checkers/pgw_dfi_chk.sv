@@ -731,11 +731,11 @@ module pgw_dfi_chk (
   // Count running clocks since the last switch and since every CKE fell
   localparam int COUNT_CAP = 1 << 30;
 
-  int since_switch;
-  int cke_low_len;
+  int   since_switch;
+  int   cke_low_len;
   logic sp_seen;
-  int sw_ckel;
-  int sw_ckeh;
+  int   sw_ckel;
+  int   sw_ckeh;
 
   assign sw_ckel = int'(csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W]);
   assign sw_ckeh = int'(csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W]);
@@ -763,27 +763,45 @@ module pgw_dfi_chk (
   a_sw_ckeh :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cmd_valid && cmd_ready) |-> (since_switch >= sw_ckeh))
-  else $error("pgw_dfi_chk: command %0d clocks after a switch, T_SW_CKEH is %0d",
-      since_switch, sw_ckeh);
+  else
+    $error(
+        "pgw_dfi_chk: command %0d clocks after a switch, T_SW_CKEH is %0d", since_switch, sw_ckeh
+    );
 
   // Report a safe switch only in RESET or INIT
   a_sw_safe_own :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && dfi_sw_safe |->
-      ($past(dfi_own_state) == PGW_OWN_RESET) || ($past(dfi_own_state) == PGW_OWN_INIT))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && dfi_sw_safe |-> ($past(
+      dfi_own_state
+  ) == PGW_OWN_RESET) || ($past(
+      dfi_own_state
+  ) == PGW_OWN_INIT))
   else $error("pgw_dfi_chk: switch reported safe while the controller owns the channel");
 
   // Report a safe switch in INIT only with reset low or CKE low long enough
   a_sw_safe_cke :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_sw_safe && ($past(dfi_own_state) == PGW_OWN_INIT) |->
-      !$past(phy_dfi_reset_n) || ($past(cke_low_len) >= sw_ckel))
-  else $error("pgw_dfi_chk: switch reported safe with CKE low for %0d clocks, T_SW_CKEL is %0d",
-      cke_low_len, sw_ckel);
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_sw_safe && ($past(
+      dfi_own_state
+  ) == PGW_OWN_INIT) |-> !$past(
+      phy_dfi_reset_n
+  ) || ($past(
+      cke_low_len
+  ) >= sw_ckel))
+  else
+    $error(
+        "pgw_dfi_chk: switch reported safe with CKE low for %0d clocks, T_SW_CKEL is %0d",
+        cke_low_len,
+        sw_ckel
+    );
 
   // Report a safe switch only with no response owed
   a_sw_safe_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_sw_safe && ($past(dfi_own_state) == PGW_OWN_INIT) |-> $past(dfi_cmd_idle))
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_sw_safe && ($past(
+      dfi_own_state
+  ) == PGW_OWN_INIT) |-> $past(
+      dfi_cmd_idle
+  ))
   else $error("pgw_dfi_chk: switch reported safe with a response owed");
 
 endmodule

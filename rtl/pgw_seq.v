@@ -84,7 +84,8 @@ module pgw_seq (
     cbt_retry,
     cbt_sw_wait,
     seq_ca_trained,
-    cbt_final_codes
+    cbt_final_codes,
+    seq_held
 );
 
   parameter integer NUM_RANK = 2;
@@ -206,6 +207,9 @@ module pgw_seq (
 
   // CA and CS codes of a successful CBT step at a borrowed clock
   input wire [FINAL_W-1:0] cbt_final_codes;
+
+  // The devices are held in reset until the next cold start
+  output wire seq_held;
 
   // Sequencer states
   localparam integer ST_W = 5;
@@ -440,6 +444,7 @@ module pgw_seq (
   assign seq_join = (state_q == ST_JOIN);
   assign seq_join_sp = target_q;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
+  assign seq_held = held_q;
 
   // Main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -466,7 +471,7 @@ module pgw_seq (
       borrow_q <= 1'b0;
       borrow_done_q <= 1'b0;
       cbt_trained_q <= 1'b0;
-      held_q <= 1'b1;
+      held_q <= 1'b0;
       op_done_q <= 1'b0;
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;

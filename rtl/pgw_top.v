@@ -270,8 +270,6 @@ module pgw_top (
   wire [NUM_CH-1:0] ch_sw_ask;
   wire [NUM_CH-1:0] ch_sw_sp;
   wire [NUM_CH-1:0] ch_sw_op;
-  wire [NUM_CH*2-1:0] ch_own_state;
-  wire [NUM_CH-1:0] ch_init_sp;
   wire [NUM_CH-1:0] ch_join;
   wire [NUM_CH-1:0] ch_join_sp;
   wire [NUM_CH*NUM_RANK*2-1:0] ch_ca_trained;
@@ -599,8 +597,6 @@ module pgw_top (
           .chan_sw_ask(ch_sw_ask[ch]),
           .chan_sw_sp(ch_sw_sp[ch]),
           .chan_sw_op(ch_sw_op[ch]),
-          .chan_own_state(ch_own_state[ch*2+:2]),
-          .chan_init_sp(ch_init_sp[ch]),
           .clk_go(clk_go[ch]),
           .clk_fail(clk_fail[ch]),
           .clk_chg(clk_chg),

@@ -335,7 +335,8 @@ A change to set point 1 runs these parts.
    mark set, the command bus training of set point 1 for rank 0 and then rank
    1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
    failed step (or an abort) ends this part, and the devices are then driven
-   into reset with ``RST_LO``. The sequencer stops the step watchdog while
+   into reset with ``RST_LO``. When set point 1 is untrained and CBT is
+   disabled, the devices are driven into reset in the same way. The sequencer stops the step watchdog while
    ``cbt_sw_wait`` is high and starts it again from its bound when it falls.
    Each ``cbt_retry`` pulse counts as a retry and also restarts the watchdog.
 3. The operating switch. With its devices out of reset, the channel sends one
@@ -365,8 +366,17 @@ reset.
 
 The device initialization writes, for each rank, ``F_FSP_WR`` = 1 and the
 list of set point 1, then ``F_FSP_WR`` = 0 and the list of set point 0, then
-the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of set
-point 0 followed by a ``T_MRW`` wait.
+the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
+set point that the clock runs at, which is set point 0.
+
+The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
+step. In the operating switch to set point 1, after the ``CKE_LO`` commands, it
+writes them back to ``pgw_dly`` (a write of the CA group and one of the CS
+group per rank, then one apply). In the operating switch to set point 0 it
+takes the defaults request at the same point. ``seq_held`` is high from the
+``RST_LO`` of a reset hold until the next device initialization ends, and
+``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
+ownership state.
 
 The training record of each rank holds slots 54 to 62. Reset clears it, a
 successful command bus training step replaces it, and a restore reloads it.

@@ -245,10 +245,16 @@ module pgw_seq (
   localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
   localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
 
-  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W;
+  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
   localparam integer CA_CODES_W = PGW_CA_W * PGW_TAP_W;
-  localparam integer CODE_STEP_W = 3;
-  localparam [CODE_STEP_W-1:0] CODE_STEP_APPLY = 3'd4;
+  localparam integer VREF_LSB = CA_CODES_W + PGW_TAP_W;
+
+  // Write-back requests, one group of one rank each
+  localparam integer BACK_W = 2;
+  localparam [BACK_W-1:0] BACK_CA = 2'd0;
+  localparam [BACK_W-1:0] BACK_CS = 2'd1;
+  localparam [BACK_W-1:0] BACK_VREF = 2'd2;
+  localparam [BACK_W-1:0] BACK_APPLY = 2'd3;
   localparam integer OUT_W = 3;
   localparam integer WDOG_SEL_W = 16 * PGW_TIME_W;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
@@ -286,7 +292,8 @@ module pgw_seq (
   reg clk_err_q;
   reg train_after_q;
   reg hold_next_q;
-  reg [CODE_STEP_W-1:0] code_step_q;
+  reg [BACK_W-1:0] back_kind_q;
+  reg back_rank_q;
   reg [NUM_RANK*FINAL_W-1:0] final_q;
 
   // Step progress
@@ -348,27 +355,42 @@ module pgw_seq (
   assign seq_cmd_wait_idx = store_cmd_valid ? PGW_T_NONE : init_cmd_wait_idx;
 
   // Select the kept codes that a write-back request carries
-  wire back_rank = (NUM_RANK > 1) && code_step_q[1];
-  wire back_cs = code_step_q[0];
+  wire back_rank = (NUM_RANK > 1) && back_rank_q;
   wire [FINAL_W-1:0] back_final = final_q[back_rank*FINAL_W+:FINAL_W];
   reg [PGW_LANE_CODES_W-1:0] back_codes;
+  reg [PGW_LANES-1:0] back_mask;
+  reg [PGW_GRP_W-1:0] back_group;
 
   always @* begin
     back_codes = {PGW_LANE_CODES_W{1'b0}};
-    if (back_cs) back_codes[PGW_TAP_W-1:0] = back_final[CA_CODES_W+:PGW_TAP_W];
-    else back_codes[CA_CODES_W-1:0] = back_final[CA_CODES_W-1:0];
+    back_mask = {PGW_LANES{1'b0}};
+    back_group = PGW_GRP_CA;
+    case (back_kind_q)
+      BACK_CS: begin
+        back_codes[PGW_TAP_W-1:0] = back_final[CA_CODES_W+:PGW_TAP_W];
+        back_mask[0] = 1'b1;
+        back_group = PGW_GRP_CS;
+      end
+      BACK_VREF: begin
+        back_codes[PGW_VCODE_W-1:0] = back_final[VREF_LSB+:PGW_VCODE_W];
+        back_mask[0] = 1'b1;
+        back_group = PGW_GRP_VREF_CA;
+      end
+      default: begin
+        back_codes[CA_CODES_W-1:0] = back_final[CA_CODES_W-1:0];
+        back_mask[PGW_CA_W-1:0] = {PGW_CA_W{1'b1}};
+      end
+    endcase
   end
 
   wire own_write = (own_dly_op_q == PGW_DLY_WRITE);
-  wire [PGW_LANES-1:0] back_mask = back_cs ? {{(PGW_LANES - 1) {1'b0}}, 1'b1} :
-      {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
 
   // Merge the delay register sources
   assign seq_dly_req_valid = own_dly_valid_q || store_dly_valid;
   assign seq_dly_req_op = store_dly_valid ? store_dly_op : own_dly_op_q;
   assign seq_dly_req_rank = store_dly_valid ? store_dly_rank : (own_write && back_rank);
   assign seq_dly_req_group = store_dly_valid ? store_dly_group :
-      ((own_write && back_cs) ? PGW_GRP_CS : PGW_GRP_CA);
+      (own_write ? back_group : PGW_GRP_CA);
   assign seq_dly_req_mask = store_dly_valid ? store_dly_mask :
       (own_write ? back_mask : {PGW_LANES{1'b0}});
   assign seq_dly_req_codes = store_dly_valid ? store_dly_codes :
@@ -476,7 +498,8 @@ module pgw_seq (
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
-      code_step_q <= {CODE_STEP_W{1'b0}};
+      back_kind_q <= BACK_CA;
+      back_rank_q <= 1'b0;
       final_q <= {NUM_RANK * FINAL_W{1'b0}};
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
@@ -649,7 +672,8 @@ module pgw_seq (
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_OP_ENTER;
             init_stop_q <= 1'b0;
-            code_step_q <= {CODE_STEP_W{1'b0}};
+            back_kind_q <= BACK_CA;
+            back_rank_q <= 1'b0;
             after_q <= ST_OP_CODES;
             state_q <= ST_PROG;
           end
@@ -659,11 +683,17 @@ module pgw_seq (
         ST_OP_CODES: begin
           state_q <= ST_DLY;
           own_dly_valid_q <= 1'b1;
-          if (target_q && cbt_trained_q && code_step_q != CODE_STEP_APPLY) begin
+          if (target_q && cbt_trained_q && back_kind_q != BACK_APPLY) begin
             own_dly_op_q <= PGW_DLY_WRITE;
             after_q <= ST_OP_CODES;
-            if (NUM_RANK == 1 && code_step_q == 3'd1) code_step_q <= CODE_STEP_APPLY;
-            else code_step_q <= code_step_q + 1'b1;
+            if (back_kind_q != BACK_VREF) begin
+              back_kind_q <= back_kind_q + 1'b1;
+            end else if (back_rank_q == LAST_RANK) begin
+              back_kind_q <= BACK_APPLY;
+            end else begin
+              back_kind_q <= BACK_CA;
+              back_rank_q <= 1'b1;
+            end
           end else if (target_q && cbt_trained_q) begin
             own_dly_op_q <= PGW_DLY_APPLY;
             after_q <= ST_OP_WAIT;

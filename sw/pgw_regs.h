@@ -299,6 +299,7 @@
 #define PGW_STEP_CLEANUP            9u
 #define PGW_STEP_RESTORE            10u
 #define PGW_STEP_REACQ              11u
+#define PGW_STEP_CLK_WAIT           12u
 #define PGW_STEP_IDLE               15u
 
 /* CH_STEP_STATUS, two bits per step */

@@ -119,6 +119,12 @@ owed, every class gap has expired, and either ``phy_dfi_reset_n`` is low or
 the CKE of every rank has been low for at least ``T_SW_CKEL`` clocks. It is
 low in ``MC`` and ``UPD``.
 
+While the sequencer raises ``seq_held``, the devices stay in reset until the
+next cold start. The engine then drives ``phy_dfi_reset_n`` and every CKE low
+in every ownership state, from the clock after ``seq_held`` rises, whatever
+the controller or the block's own commands ask for. This keeps the controller
+from releasing devices at a clock that they were not trained for.
+
 Pattern generator and compare (pgw_pat)
 ---------------------------------------
 

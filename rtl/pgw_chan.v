@@ -337,6 +337,7 @@ module pgw_chan (
   wire cbt_sw_wait;
   wire [7*PGW_TAP_W+PGW_VCODE_W-1:0] cbt_final_codes;
   wire seq_sw_op;
+  wire seq_held;
   wire dfi_window_open;
 
   wire cmd_valid;
@@ -625,7 +626,8 @@ module pgw_chan (
       .dfi_upd_stat(chan_upd_stat),
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
-      .dfi_sw_safe(dfi_sw_safe)
+      .dfi_sw_safe(dfi_sw_safe),
+      .seq_held(seq_held)
   );
 
   pgw_seq #(
@@ -714,7 +716,8 @@ module pgw_chan (
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .seq_ca_trained(chan_ca_trained),
-      .cbt_final_codes(cbt_final_codes)
+      .cbt_final_codes(cbt_final_codes),
+      .seq_held(seq_held)
   );
 
   pgw_cbt #(

@@ -68,7 +68,8 @@ module pgw_dfi (
     dfi_upd_stat,
     clk_sp,
     clk_sw_busy,
-    dfi_sw_safe
+    dfi_sw_safe,
+    seq_held
 );
 
   parameter integer NUM_RANK = 2;
@@ -162,6 +163,9 @@ module pgw_dfi (
   input wire clk_sp;
   input wire clk_sw_busy;
   output wire dfi_sw_safe;
+
+  // Devices held in reset until the next cold start
+  input wire seq_held;
 
   // Local sizes
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
@@ -514,6 +518,14 @@ module pgw_dfi (
     end
   end
 
+  // Keep held devices in reset with CKE low in every ownership state, so that
+  // the controller cannot release them at a clock they were not trained for
+  wire [PGW_PHASES*NUM_RANK-1:0] held_mask = {PGW_PHASES * NUM_RANK{~seq_held}};
+  wire [PGW_PHASES*NUM_RANK-1:0] mc_cke_held = mc_dfi_cke & held_mask;
+  wire mc_reset_n_held = mc_dfi_reset_n & ~seq_held;
+  wire [PGW_PHASES*NUM_RANK-1:0] eng_cke_held = eng_cke & held_mask;
+  wire eng_reset_n_held = eng_reset_n & ~seq_held;
+
   // Report a safe switch point
   wire sw_quiet = own_init & cmd_idle & ~cmd_valid & blk_quiet & (~phy_dfi_reset_n | ckel_met_q);
 
@@ -538,8 +550,8 @@ module pgw_dfi (
       .own_state(own_q),
       .eng_run(eng_run),
       .mc_dfi_init_start(mc_dfi_init_start),
-      .mc_cke_last(mc_dfi_cke[(PGW_PHASES-1)*NUM_RANK+:NUM_RANK]),
-      .mc_dfi_reset_n(mc_dfi_reset_n),
+      .mc_cke_last(mc_cke_held[(PGW_PHASES-1)*NUM_RANK+:NUM_RANK]),
+      .mc_dfi_reset_n(mc_reset_n_held),
       .phy_dfi_address(phy_dfi_address),
       .phy_dfi_cs(phy_dfi_cs),
       .phy_dfi_rddata(phy_dfi_rddata),
@@ -577,8 +589,8 @@ module pgw_dfi (
       .own_state(own_q),
       .mc_dfi_address(mc_dfi_address),
       .mc_dfi_cs(mc_dfi_cs),
-      .mc_dfi_cke(mc_dfi_cke),
-      .mc_dfi_reset_n(mc_dfi_reset_n),
+      .mc_dfi_cke(mc_cke_held),
+      .mc_dfi_reset_n(mc_reset_n_held),
       .mc_dfi_wrdata(mc_dfi_wrdata),
       .mc_dfi_wrdata_mask(mc_dfi_wrdata_mask),
       .mc_dfi_wrdata_en(mc_dfi_wrdata_en),
@@ -588,8 +600,8 @@ module pgw_dfi (
       .mc_dfi_rddata_valid(mc_dfi_rddata_valid),
       .eng_address(eng_address),
       .eng_cs(eng_cs),
-      .eng_cke(eng_cke),
-      .eng_reset_n(eng_reset_n),
+      .eng_cke(eng_cke_held),
+      .eng_reset_n(eng_reset_n_held),
       .eng_rddata_en(eng_rddata_en),
       .phy_dfi_address(phy_dfi_address),
       .phy_dfi_cs(phy_dfi_cs),

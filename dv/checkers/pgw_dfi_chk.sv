@@ -64,7 +64,8 @@ module pgw_dfi_chk (
     csr_backoff,
     clk_sp,
     clk_sw_busy,
-    dfi_sw_safe
+    dfi_sw_safe,
+    seq_held
 );
 
   parameter integer NUM_RANK = 2;
@@ -136,6 +137,7 @@ module pgw_dfi_chk (
   input wire clk_sp;
   input wire clk_sw_busy;
   input wire dfi_sw_safe;
+  input wire seq_held;
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
@@ -804,6 +806,15 @@ module pgw_dfi_chk (
   ))
   else $error("pgw_dfi_chk: switch reported safe with a response owed");
 
+  // Keep held devices in reset with CKE low whoever owns the channel
+  a_held_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      seq_held
+  ) |-> !phy_dfi_reset_n && (phy_dfi_cke == '0))
+  else $error("pgw_dfi_chk: held devices see reset high or CKE high");
+
 endmodule
 
 bind pgw_dfi pgw_dfi_chk #(
@@ -872,5 +883,6 @@ bind pgw_dfi pgw_dfi_chk #(
     .csr_backoff(csr_backoff),
     .clk_sp(clk_sp),
     .clk_sw_busy(clk_sw_busy),
-    .dfi_sw_safe(dfi_sw_safe)
+    .dfi_sw_safe(dfi_sw_safe),
+    .seq_held(seq_held)
 );

@@ -382,7 +382,7 @@ module pgw_dfi_chk (
 
   a_mc_levels :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      own_mc
+      own_mc && !seq_held
   ) |-> (phy_dfi_cke == $past(
       mc_dfi_cke
   )) && (phy_dfi_reset_n == $past(

@@ -93,6 +93,8 @@ module pgw_seq (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
 
+  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
+
   input wire clk;
   input wire rst_n;
 
@@ -245,7 +247,6 @@ module pgw_seq (
   localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
   localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
 
-  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
   localparam integer CA_CODES_W = PGW_CA_W * PGW_TAP_W;
   localparam integer VREF_LSB = CA_CODES_W + PGW_TAP_W;
 
@@ -294,7 +295,7 @@ module pgw_seq (
   reg hold_next_q;
   reg [BACK_W-1:0] back_kind_q;
   reg back_rank_q;
-  reg [NUM_RANK*FINAL_W-1:0] final_q;
+  reg [FINAL_W-1:0] final_q[0:1];
 
   // Step progress
   reg [PGW_STEP_W-1:0] cur_step_q;
@@ -356,7 +357,7 @@ module pgw_seq (
 
   // Select the kept codes that a write-back request carries
   wire back_rank = (NUM_RANK > 1) && back_rank_q;
-  wire [FINAL_W-1:0] back_final = final_q[back_rank*FINAL_W+:FINAL_W];
+  wire [FINAL_W-1:0] back_final = final_q[back_rank];
   reg [PGW_LANE_CODES_W-1:0] back_codes;
   reg [PGW_LANES-1:0] back_mask;
   reg [PGW_GRP_W-1:0] back_group;
@@ -500,7 +501,8 @@ module pgw_seq (
       hold_next_q <= 1'b0;
       back_kind_q <= BACK_CA;
       back_rank_q <= 1'b0;
-      final_q <= {NUM_RANK * FINAL_W{1'b0}};
+      final_q[0] <= {FINAL_W{1'b0}};
+      final_q[1] <= {FINAL_W{1'b0}};
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
       attempt_q <= 4'd0;
@@ -1112,7 +1114,7 @@ module pgw_seq (
 
       // Keep the trained codes of a borrowed step for the operating switch
       if (step_done && step_ok && state_q == ST_STEP_RUN && borrow_q) begin
-        final_q[cur_rank_q*FINAL_W+:FINAL_W] <= cbt_final_codes;
+        final_q[cur_rank_q] <= cbt_final_codes;
       end
     end
   end
@@ -1131,7 +1133,11 @@ module pgw_seq (
         ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
       end
     end
-    if (record_we_q && !borrow_q) ca_trained_next[cur_rank_q*2+:2] = sp_q ? 2'b10 : 2'b01;
+    if (record_we_q && !borrow_q) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        if (cur_rank_q == r[0]) ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
+      end
+    end
     if (back_apply_fire) begin
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         ca_trained_next[r*2+:2] = 2'b10;

@@ -82,9 +82,16 @@ Test                      What it shows
                           retries
 ``cfg_refused``           table and configuration writes refused during training
 ``regs``                  reset values, access types, refusals and wait states
-``cbt_far_eye``           CA eye far from the default codes at the high set point
-``cleanup_timeout``       cleanup exceeds its bound: device reset, device
-                          initialization, trained flags cleared
+``cbt_far_eye``           CA eye far from the default codes at set point 1, trained
+                          at the borrowed clock in a cold start that names set
+                          point 1, with every check of ``sp_cold``
+``cleanup_timeout``       cleanup exceeds its bound: device reset and trained
+                          flags cleared. At set point 0 the run is a retrain at
+                          the set point 0 clock and the devices are initialized
+                          again. At set point 1 the run is a cold start whose
+                          borrowed CBT times out, and the devices stay in reset
+                          with the reset held code. Both set points then train
+                          again in cold starts
 ``retrain_fail``          a retrain whose CS centering finds no pass restores the
                           last complete set
 ``restore``               a return to a trained set point restores it without CBT
@@ -232,6 +239,65 @@ those of command bus training alone.
 The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 
+Set-point clock tests
+---------------------
+
+The clock unit model switches the clock period when ``clk_sp_req`` changes,
+after a random number of running clocks within ``T_SW_MAX``, with the clock
+stopped for part of the switch. The device models take the set point of the
+clock for their eyes and timing checks. Every set-point test keeps a log of the
+clock port and checks the following in every run.
+
+* ``clk_sp_req`` is 0 in reset, and after reset no CS or CKE bit rises until
+  ``clk_sp_cur`` reads 0.
+* At every change of ``clk_sp_req`` every rank out of reset has had CKE low for
+  ``T_SW_CKEL`` clocks, and no CKE rises within ``T_SW_CKEH`` clocks of a
+  switch.
+* No rank has CKE high while set point 1 is lent for a borrowed CBT.
+* No channel raises ``mc_dfi_init_complete`` before the last switch of its
+  change.
+* The number of switches, the final set point, the set points that train and
+  the error code come from the reference model's plan of the initialization.
+
+The CBT pulses are tagged with the clock's set point and replayed through the
+reference model one set point at a time. A cold start that names set point 1
+must train set point 0 first and then set point 1 from the set point 0 codes
+and VREF(CA), with every CBT entry and exit at the set point 0 clock and every
+device at FSP-OP 1 and FSP-WR 1 at the end.
+
+======================  ============================================================
+Test                    What it shows
+======================  ============================================================
+``sp_cold``             a cold start that names set point 1 trains both set points,
+                        each matched to the reference model, and ends at FSP-OP 1
+``sp_change``           changes from set point 1 to 0 and back between trained set
+                        points restore every PHY code from the store. The ``skew``
+                        rows start the channels up to ``T_SKEW`` apart
+``sp_skew_past``        one channel starts later than ``T_SKEW`` plus
+                        ``T_PHYUPD_RESP`` plus ``BLACKOUT_LIMIT``. The change gives
+                        up with the clock code, no switch is made and
+                        ``CLK_COUNT`` counts the abandoned change
+``sp_untrained``        set point 1 named outside a cold start fails at once with
+                        the untrained code and no command. A cold start then
+                        trains set point 1 alone, and a second cold start at the
+                        set point 1 clock is refused with the clock code
+``sp_sweep``            a change to set point 0 starts while channel 0 retrains set
+                        point 1 in its sweep. No device is in CBT at the switch,
+                        channel 0 leaves CBT at its own clock and keeps its stored
+                        set, the other channels retrain set point 0
+``sp_phyupd``           a change starts while one channel is inside a phyupd window
+                        (tracking on). No window opens during the change
+``sp_stop``             one channel fails CBT (``fail``), is aborted (``abort``) or
+                        times out its cleanup (``cleanup``) at the borrowed clock,
+                        and the others complete at set point 1 while it keeps its
+                        devices in reset with the reset held code. With ``reset``
+                        the block is reset at the borrowed clock, an APB read and
+                        ``mc_dfi_init_start`` come in the first clock, and the cold
+                        start then completes
+``clkunit_model``       the clock unit model and the device models' switch rules on
+                        their own
+======================  ============================================================
+
 Cover points
 ------------
 
@@ -259,5 +325,6 @@ of the design review.
 * Warm retrain at 4x refresh with refresh intervals checked.
 * Full training of all channels at both set points against the 2,000,000
   clock target.
-* CBT of the high set point entered at the boot set point, which the
-  current release does not build (``cbt_far_eye`` stays a known issue).
+* A watchdog expiry of one channel's borrowed CBT step while another
+  channel is slow. The step watchdogs are block-wide, so the tests cannot
+  make one channel expire alone.

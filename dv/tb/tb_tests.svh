@@ -1428,6 +1428,8 @@ task automatic test_regs();
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   for (addr = PGW_REG_UPD_CFG; addr <= PGW_REG_TRK_GAIN; addr = addr + 4) list.push_back(addr);
   list.push_back(PGW_REG_TRK_MR4);
+  list.push_back(PGW_REG_CLK_STATE);
+  list.push_back(PGW_REG_CLK_COUNT);
   for (i = 0; i < NUM_CH; i = i + 1) begin
     for (addr = 0; addr <= PGW_REG_CH_EYE; addr = addr + 4) list.push_back(ch_reg(i, addr));
     list.push_back(ch_reg(i, PGW_REG_CH_TRK));
@@ -1534,7 +1536,6 @@ task automatic test_regs();
   if (err) fail("CBT_CFG with ROW_FIRST equal to ROW_LAST refused");
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
-  bad.push_back(PGW_REG_EYE_ROW_LO + 16'(4 * EYE_REGS));
   bad.push_back(16'h006C);
   bad.push_back(PGW_REG_WDOG_BASE + 16'(4 * PGW_NUM_WDOG));
   bad.push_back(16'h00C4);
@@ -1917,6 +1918,9 @@ task automatic test_cleanup_timeout();
     if (pulses.size() != 0) fail($sformatf("%0d CBT pulses in the restore of set point 0", pulses.size()));
   end
 
+  // Keep the stored set of the set point, which a failed run leaves as it was
+  save_results(x_sp);
+
   // Watchdog expiry inside the search, cleanup bound shorter than any cleanup
   entry = timing(x_sp, PGW_T_MRD) + timing(x_sp, PGW_T_CACKEL) + timing(x_sp, PGW_T_CAENT) + timing(
       x_sp, PGW_T_DSTRAIN) + timing(x_sp, PGW_T_DHTRAIN) + timing(x_sp, PGW_T_VREFCA_LONG) +
@@ -2044,7 +2048,8 @@ task automatic test_cleanup_timeout();
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], !held);
       reg_read(results_addr(c, r, x_sp, PGW_SLOT_VALID), v);
-      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, x_sp), v, 0);
+      check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63 as before the run", c, r, x_sp), v,
+               saved_set[c][r][x_sp][PGW_SLOT_VALID]);
     end
     check_phy_codes(c);
   end

@@ -11,6 +11,7 @@ reg clk_prev_cur;
 reg clk_after_reset;
 reg clk_seen_reset;
 reg clk_prev_rst_n;
+reg clk_asked;
 integer clk_cke_fell_at[MAX_CH][MAX_RANK];
 integer clk_cke_high_at_sp1[$];
 integer clk_complete_at[MAX_CH];
@@ -41,6 +42,7 @@ initial begin : clk_log_init
   clk_after_reset = 1'b0;
   clk_seen_reset = 1'b0;
   clk_prev_rst_n = 1'b1;
+  clk_asked = 1'b0;
   clk_sp_changes = 0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     clk_complete_at[c] = -1;
@@ -114,6 +116,8 @@ always @(negedge clk) begin : clk_monitor
   // Hold the request at 0 in reset and send nothing until the clock runs at set point 0
   if (!rst_n) begin
     clk_after_reset = 1'b1;
+    clk_sp_changes = 0;
+    clk_asked = 1'b0;
     if (!clk_prev_rst_n && clk_sp_req !== 1'b0) fail("clk_sp_req not 0 in reset");
   end else if (clk_after_reset) begin
     if (clk_sp_req !== 1'b0) fail("clk_sp_req left 0 before the clock ran at set point 0");
@@ -127,6 +131,7 @@ always @(negedge clk) begin : clk_monitor
 
   // Log the request and check CKE before it
   if (rst_n && clk_sp_req !== clk_prev_req) begin
+    clk_asked = 1'b1;
     clk_sw_req_at.push_back(cyc);
     clk_sw_to.push_back(integer'(clk_sp_req));
     clk_sw_cbt.push_back(clk_devices_in_cbt());
@@ -145,7 +150,7 @@ always @(negedge clk) begin : clk_monitor
   end
   if (rst_n && clk_sp_cur !== clk_prev_cur) begin
     clk_sw_done_at.push_back(cyc);
-    clk_sp_changes = clk_sp_changes + 1;
+    if (clk_asked) clk_sp_changes = clk_sp_changes + 1;
     $display("clock: running at set point %0d from cycle %0d", clk_sp_cur, cyc);
     if (clk_sp_cur !== clk_sp_req) fail("clk_sp_cur moved to a set point that is not requested");
   end
@@ -352,6 +357,7 @@ localparam integer PLAN_TRAIN_SP0 = 'h20;
 localparam integer PLAN_TRAIN_SP1 = 'h40;
 localparam integer PLAN_SWITCH_SHIFT = 8;
 localparam integer PLAN_SWITCH_MASK = 'hFF;
+localparam integer PLAN_CHANGE = 'h10000;
 
 // Ask the reference model for the plan of an initialization, trained holding one bit per set point
 task automatic clk_expect(input bit cold, input integer clock_sp, input integer target,
@@ -373,8 +379,29 @@ function automatic integer clk_plan_sp(input integer plan);
   return (plan & PLAN_FINAL_SP) ? 1 : 0;
 endfunction
 
-// Check the switch log against a plan
+// Check CLK_STATE and the switch count of CLK_COUNT after a run, the change fields only when a change
+// ran, with every channel gathered
+task automatic clk_check_status(input integer plan);
+  reg [31:0] v;
+  reg [31:0] expected;
+  reg [31:0] mask;
+  integer sp;
+  sp = clk_plan_sp(plan);
+  expected = 32'(sp | (sp << PGW_CK_REQ_BIT));
+  mask = 32'h0000_01F7;
+  if (plan & PLAN_CHANGE) begin
+    expected = expected | 32'(sp << PGW_CK_TARGET_BIT) | ({NUM_CH{1'b1}} << PGW_CK_GATHERED_LSB);
+    mask = 32'h000F_01FF;
+  end
+  reg_read(PGW_REG_CLK_STATE, v);
+  check_eq("CLK_STATE", v & mask, expected);
+  reg_read(PGW_REG_CLK_COUNT, v);
+  check_eq("CLK_COUNT switches since reset", v[15:0], clk_sp_changes);
+endtask
+
+// Check the switch log and the clock status against a plan
 task automatic clk_check_plan(input integer plan);
+  clk_check_status(plan);
   clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
   if (!(plan & PLAN_TRAIN_SP0) && clk_pulses_at(0) != 0)
     fail($sformatf("%0d CBT pulses at the set point 0 clock, the plan trains no set point 0",
@@ -1041,6 +1068,11 @@ task automatic clk_reset_at_sp1();
     n = n + 1;
   end
   check_eq("clock set point after the reset", clk_sp_cur, 0);
+  repeat (4) @(posedge clk);
+  reg_read(PGW_REG_CLK_STATE, v);
+  check_eq("CLK_STATE after the reset", v, 0);
+  reg_read(PGW_REG_CLK_COUNT, v);
+  check_eq("CLK_COUNT after the reset", v, 0);
   phy_query();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     check_eq($sformatf("ch%0d phy_dfi_reset_n after the reset", c), phy_dfi_reset_n[c], 0);

@@ -133,6 +133,7 @@ module tb_apb #(
         default: return KIND_RW;
       endcase
     end
+    if (addr == PGW_REG_CLK_STATE || addr == PGW_REG_CLK_COUNT) return KIND_RO;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return KIND_RW;
     if (addr >= PGW_REG_UPD_CFG && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4)
       return KIND_RW;

@@ -536,9 +536,13 @@ module tb_mc #(
   reg                      prev_ctrlupd_ack;
   reg                      prev_ctrlupd_req;
   integer                  outstanding_seen;
+  reg                      reset_held;
+  reg                      prev_complete;
 
   initial begin
     prev_valid = 1'b0;
+    reset_held = 1'b0;
+    prev_complete = 1'b0;
     outstanding_seen = 0;
     prev_phyupd_req = 1'b0;
     prev_ctrlupd_ack = 1'b0;
@@ -550,17 +554,39 @@ module tb_mc #(
     if (!rst_n) begin
       prev_valid = 1'b0;
       outstanding_seen = 0;
+      reset_held = 1'b0;
+      prev_complete = 1'b0;
     end else begin
+      // Expect the devices kept in reset after a run that completed with them in reset
+      if (mc_dfi_init_complete === 1'b1 && !prev_complete) begin
+        reset_held = (phy_dfi_reset_n === 1'b0);
+        if (reset_held)
+          $display(
+              "tb_mc ch%0d: completed with the devices in reset, expecting them held at %0t",
+              CH,
+              $time
+          );
+      end else if (mc_dfi_init_complete !== 1'b1) begin
+        reset_held = 1'b0;
+      end
+      prev_complete = (mc_dfi_init_complete === 1'b1);
+
       // Controller to PHY and back, one register stage in MC
       if (prev_valid && prev_mc) begin
         if (phy_dfi_address !== prev_address)
           fail("phy_dfi_address differs from the last clock's controller value");
         if (phy_dfi_cs !== prev_cs)
           fail("phy_dfi_cs differs from the last clock's controller value");
-        if (phy_dfi_cke !== prev_cke)
-          fail("phy_dfi_cke differs from the last clock's controller value");
-        if (phy_dfi_reset_n !== prev_reset_n)
-          fail("phy_dfi_reset_n differs from the last clock's controller value");
+        if (reset_held) begin
+          if (phy_dfi_cke !== '0) fail("phy_dfi_cke high while the devices are held in reset");
+          if (phy_dfi_reset_n !== 1'b0)
+            fail("phy_dfi_reset_n high while the devices are held in reset");
+        end else begin
+          if (phy_dfi_cke !== prev_cke)
+            fail("phy_dfi_cke differs from the last clock's controller value");
+          if (phy_dfi_reset_n !== prev_reset_n)
+            fail("phy_dfi_reset_n differs from the last clock's controller value");
+        end
         if (phy_dfi_wrdata !== prev_wrdata)
           fail("phy_dfi_wrdata differs from the last clock's controller value");
         if (phy_dfi_wrdata_mask !== prev_wrdata_mask)

@@ -294,6 +294,7 @@ module pgw_seq (
   reg train_after_q;
   reg hold_next_q;
   reg [BACK_W-1:0] back_kind_q;
+  reg back_sent_q;
   reg back_rank_q;
   reg [FINAL_W-1:0] final_q[0:1];
 
@@ -501,6 +502,7 @@ module pgw_seq (
       hold_next_q <= 1'b0;
       back_kind_q <= BACK_CA;
       back_rank_q <= 1'b0;
+      back_sent_q <= 1'b0;
       final_q[0] <= {FINAL_W{1'b0}};
       final_q[1] <= {FINAL_W{1'b0}};
       cur_step_q <= PGW_STEP_IDLE;
@@ -676,6 +678,7 @@ module pgw_seq (
             init_stop_q <= 1'b0;
             back_kind_q <= BACK_CA;
             back_rank_q <= 1'b0;
+            back_sent_q <= 1'b0;
             after_q <= ST_OP_CODES;
             state_q <= ST_PROG;
           end
@@ -683,12 +686,22 @@ module pgw_seq (
 
         // Put the codes of the target back while CKE is low
         ST_OP_CODES: begin
-          state_q <= ST_DLY;
-          own_dly_valid_q <= 1'b1;
-          if (target_q && cbt_trained_q && back_kind_q != BACK_APPLY) begin
-            own_dly_op_q <= PGW_DLY_WRITE;
+          if (target_q && !cbt_trained_q) begin
+            state_q <= ST_OP_WAIT;
+          end else if (!back_sent_q) begin
+            // Send the request of the current kind, then advance once it is done
+            back_sent_q <= 1'b1;
+            own_dly_valid_q <= 1'b1;
             after_q <= ST_OP_CODES;
-            if (back_kind_q != BACK_VREF) begin
+            state_q <= ST_DLY;
+            if (!target_q) own_dly_op_q <= PGW_DLY_DEFAULTS;
+            else if (back_kind_q == BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
+            else own_dly_op_q <= PGW_DLY_WRITE;
+          end else begin
+            back_sent_q <= 1'b0;
+            if (!target_q || back_kind_q == BACK_APPLY) begin
+              state_q <= ST_OP_WAIT;
+            end else if (back_kind_q != BACK_VREF) begin
               back_kind_q <= back_kind_q + 1'b1;
             end else if (back_rank_q == LAST_RANK) begin
               back_kind_q <= BACK_APPLY;
@@ -696,15 +709,6 @@ module pgw_seq (
               back_kind_q <= BACK_CA;
               back_rank_q <= 1'b1;
             end
-          end else if (target_q && cbt_trained_q) begin
-            own_dly_op_q <= PGW_DLY_APPLY;
-            after_q <= ST_OP_WAIT;
-          end else if (!target_q) begin
-            own_dly_op_q <= PGW_DLY_DEFAULTS;
-            after_q <= ST_OP_WAIT;
-          end else begin
-            own_dly_valid_q <= 1'b0;
-            state_q <= ST_OP_WAIT;
           end
         end
 

@@ -107,8 +107,10 @@ module pgw_seq_clk (
     end
   end
 
-  wire [NUM_CH-1:0] join_cur = chan_join & ~(chan_join_sp ^ {NUM_CH{clk_sp}});
-  wire [NUM_CH-1:0] join_other = chan_join & (chan_join_sp ^ {NUM_CH{clk_sp}});
+  // Ignore a join in the clock of its own start or give-up pulse, which the channel has not seen yet
+  wire [NUM_CH-1:0] join_live = chan_join & ~clk_go & ~clk_fail;
+  wire [NUM_CH-1:0] join_cur = join_live & ~(chan_join_sp ^ {NUM_CH{clk_sp}});
+  wire [NUM_CH-1:0] join_other = join_live & (chan_join_sp ^ {NUM_CH{clk_sp}});
   wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^ {NUM_CH{target_q}});
   wire [NUM_CH-1:0] gather_ok = join_target | (in_reset & ~chan_join & ~chan_busy);
   wire [NUM_CH-1:0] part = gathered_q & chan_busy;
@@ -182,7 +184,7 @@ module pgw_seq_clk (
               gather_rem_q <= lim_q;
               phase_q <= PGW_CK_PHASE_GATHER;
             end else begin
-              clk_go <= join_cur & ~clk_go;
+              clk_go <= join_cur;
             end
           end
         end

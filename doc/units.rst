@@ -111,7 +111,9 @@ whether a ``CKE_HI``, a CBT pulse or the ``WAIT`` in front of a VREF(CA)
 strobe, therefore issues at least ``T_SW_CKEH`` clocks after the clock runs at
 its new set point. Because ``clk_sw_busy`` is high after reset until the clock
 runs at set point 0, no command leaves the block before that. The engine counts
-running clocks, so a clock that stops during a switch stretches no wait.
+only clocks that run, so a wait that spans a stopped clock lasts longer, never
+shorter. A switch happens only while ``dfi_sw_safe`` is high, so no class gap
+runs across it.
 
 The engine reports ``dfi_sw_safe`` while a switch cannot cut a command short.
 It is high in ownership ``RESET``. In ``INIT`` it is high when no response is

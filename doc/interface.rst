@@ -399,6 +399,23 @@ before any channel sends its next command.
    operating switch. A channel whose devices were left in reset completes with
    the reset held code, and software must run a cold start.
 
+Any failure or abort before the operating switch of a change to set point 1
+leaves the channel unable to reach set point 1. This covers the device
+initialization, the training of set point 0 and the borrowed CBT step. The
+channel restores its defaults or its stored set point 0 codes, drives its
+devices into reset, stays in the change and meets the operating switch with
+its devices in reset. It then completes with the reset held code, the failed
+step as ``FAIL_STEP`` and ``ABORTED`` set for a software abort. The other
+channels of the change go on.
+
+While a channel's devices are held in reset, ``phy_dfi_reset_n`` and every
+``phy_dfi_cke`` bit of the channel stay low in every ownership state, MC
+included, whatever the controller drives. Every other signal passes as
+described under DFI ownership. The hold starts with the ``RST_LO`` of the hold
+and ends when the next device initialization (a cold start) ends. A run that
+completes without a command (a refused initialization or an abandoned change)
+starts no hold.
+
 The change ends when every channel of the change has completed. The block
 counts every switch time from the change of ``clk_sp_req`` to the first clock
 in which the registered ``clk_sp_cur`` matches. A switch that takes longer

@@ -412,7 +412,7 @@ While a channel's devices are held in reset, ``phy_dfi_reset_n`` and every
 ``phy_dfi_cke`` bit of the channel stay low in every ownership state, MC
 included, whatever the controller drives. Every other signal passes as
 described under DFI ownership. The hold starts with the ``RST_LO`` of the hold
-and ends when the next device initialization (a cold start) ends. A run that
+and ends when the next device initialization (a cold start) starts. A run that
 completes without a command (a refused initialization or an abandoned change)
 starts no hold.
 

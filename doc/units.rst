@@ -382,7 +382,7 @@ step. In the operating switch to set point 1, after the ``CKE_LO`` commands, it
 writes them back to ``pgw_dly`` (a write of the CA group, the CS group and the
 VREF(CA) mirror per rank, then one apply). In the operating switch to set point 0 it
 takes the defaults request at the same point. ``seq_held`` is high from the
-``RST_LO`` of a reset hold until the next device initialization ends, and
+``RST_LO`` of a reset hold until the next device initialization starts, and
 ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
 ownership state.
 

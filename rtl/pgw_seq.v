@@ -652,6 +652,7 @@ module pgw_seq (
 
         // Start the device initialization
         ST_COLD: begin
+          held_q <= 1'b0;
           init_go_q <= 1'b1;
           init_prog_q <= PGW_PROG_COLD;
           init_stop_q <= 1'b0;
@@ -1004,6 +1005,7 @@ module pgw_seq (
             hold_next_q <= pre_op;
             state_q <= ST_HOLD;
           end else begin
+            held_q <= 1'b0;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_FALLBACK;
             init_stop_q <= 1'b0;

@@ -70,6 +70,11 @@ module pgw_clk_sp_chk #(
     end
   endgenerate
 
+  // Ask for set point 0 while reset is asserted
+  a_req_reset :
+  assert property (@(posedge clk) !rst_n |-> !clk_sp_req)
+  else $error("pgw_clk_sp_chk: set-point request %b while rst_n is low", $sampled(clk_sp_req));
+
   // Keep one target until the clock arrives
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) switching |=> $stable(clk_sp_req))

@@ -537,7 +537,9 @@ module tb_mc #(
   reg                      prev_ctrlupd_req;
   integer                  outstanding_seen;
   reg                      reset_held;
+  reg                      reset_dropped;
   reg                      prev_complete;
+  reg                      prev_phy_reset_n;
 
   initial begin
     prev_valid = 1'b0;
@@ -555,21 +557,28 @@ module tb_mc #(
       prev_valid = 1'b0;
       outstanding_seen = 0;
       reset_held = 1'b0;
+      reset_dropped = 1'b0;
       prev_complete = 1'b0;
+      prev_phy_reset_n = 1'b0;
     end else begin
-      // Expect the devices kept in reset after a run that completed with them in reset
-      if (mc_dfi_init_complete === 1'b1 && !prev_complete) begin
-        reset_held = (phy_dfi_reset_n === 1'b0);
-        if (reset_held)
-          $display(
-              "tb_mc ch%0d: completed with the devices in reset, expecting them held at %0t",
-              CH,
-              $time
-          );
-      end else if (mc_dfi_init_complete !== 1'b1) begin
+      // Take a run that put the devices into reset and ended with them there as a reset hold,
+      // which lasts until reset is released again. A run that sends no command keeps the hold.
+      if (phy_dfi_reset_n === 1'b1) begin
         reset_held = 1'b0;
+        reset_dropped = 1'b0;
+      end else if (prev_phy_reset_n === 1'b1 && mc_dfi_init_complete !== 1'b1) begin
+        reset_dropped = 1'b1;
       end
+      if (mc_dfi_init_complete === 1'b1 && !prev_complete && reset_dropped) begin
+        reset_held = 1'b1;
+        reset_dropped = 1'b0;
+        $display(
+            "tb_mc ch%0d: completed after putting the devices into reset, expecting a hold at %0t",
+            CH, $time);
+      end
+      if (mc_dfi_init_complete !== 1'b1 && prev_complete) reset_dropped = 1'b0;
       prev_complete = (mc_dfi_init_complete === 1'b1);
+      prev_phy_reset_n = (phy_dfi_reset_n === 1'b1);
 
       // Controller to PHY and back, one register stage in MC
       if (prev_valid && prev_mc) begin

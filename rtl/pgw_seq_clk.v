@@ -3,6 +3,7 @@
 module pgw_seq_clk (
     clk,
     rst_n,
+    rst_async_n,
     csr_table,
     csr_blackout_limit,
     clk_sp_req,
@@ -34,6 +35,7 @@ module pgw_seq_clk (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_async_n;
 
   // Configuration
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,6 +123,7 @@ module pgw_seq_clk (
 
   wire in_idle = (phase_q == PGW_CK_PHASE_IDLE);
   wire in_gather = (phase_q == PGW_CK_PHASE_GATHER);
+  wire in_barrier = (phase_q == PGW_CK_PHASE_BARRIER);
   wire in_switch = (phase_q == PGW_CK_PHASE_SWITCH);
   wire in_work = (phase_q == PGW_CK_PHASE_WORK);
 
@@ -151,6 +154,23 @@ module pgw_seq_clk (
     end
   end
 
+  // Choose the next request at a passed barrier
+  wire barrier_pass = in_barrier && (part != 0) && all_ready && !clk_sw_busy;
+  reg req_next;
+
+  always @* begin
+    req_next = clk_sp_req;
+    if (barrier_pass && ask_any) req_next = ~clk_sp;
+    else if (barrier_pass && ask_none && op_all) req_next = target_q;
+  end
+
+  // Clear the request from the raw reset so that it is low from the start of reset.
+  // Its release needs no synchronizer, since the phases stay idle and hold the value at 0 until the synchronized reset ends.
+  always @(posedge clk or negedge rst_async_n) begin
+    if (!rst_async_n) clk_sp_req <= 1'b0;
+    else clk_sp_req <= req_next;
+  end
+
   // Run the change phases
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +184,6 @@ module pgw_seq_clk (
       sw_time_q <= {PGW_TBL_W{1'b0}};
       switches_q <= {CNT_W{1'b0}};
       abandoned_q <= {CNT_W{1'b0}};
-      clk_sp_req <= 1'b0;
       clk_go <= {NUM_CH{1'b0}};
       clk_fail <= {NUM_CH{1'b0}};
     end else begin
@@ -210,7 +229,6 @@ module pgw_seq_clk (
             phase_q <= PGW_CK_PHASE_IDLE;
           end else if (all_ready && !clk_sw_busy) begin
             if (ask_any) begin
-              clk_sp_req <= ~clk_sp;
               op_switch_q <= 1'b0;
               sw_time_q <= {PGW_TBL_W{1'b0}};
               phase_q <= PGW_CK_PHASE_SWITCH;
@@ -218,7 +236,6 @@ module pgw_seq_clk (
               op_switch_q <= 1'b1;
               sw_time_q <= {PGW_TBL_W{1'b0}};
               if (clk_sp != target_q) begin
-                clk_sp_req <= target_q;
                 phase_q <= PGW_CK_PHASE_SWITCH;
               end else begin
                 phase_q <= PGW_CK_PHASE_WORK;

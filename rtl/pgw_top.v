@@ -433,6 +433,7 @@ module pgw_top (
   ) u_clk (
       .clk(clk),
       .rst_n(rst_sync_n),
+      .rst_async_n(rst_n),
       .csr_table(csr_table),
       .csr_blackout_limit(csr_blackout_limit),
       .clk_sp_req(clk_sp_req),

@@ -397,7 +397,9 @@ before any channel sends its next command.
    start to set point 0, initializes its devices and trains. It then raises
    ``mc_dfi_init_complete`` on its own. No channel raises it before the
    operating switch. A channel whose devices were left in reset completes with
-   the reset held code, and software must run a cold start.
+   the reset held code. To recover it, software runs a cold start that names
+   set point 0, and then, if it wants set point 1, a cold start that names
+   set point 1.
 
 Any failure or abort before the operating switch of a change to set point 1
 leaves the channel unable to reach set point 1. This covers the device

@@ -829,6 +829,21 @@ endtask
 // Set when the set-point checks have given the step-start codes of the next analysis
 bit clk_start_set = 1'b0;
 
+// Set when a failed cold start that named set point 1 failed at the borrowed clock
+bit clk_borrowed_failure = 1'b0;
+
+// Result set of set point 0 of every rank, read by the set-point checks
+integer clk_sp0_slot[MAX_CH][MAX_RANK][64];
+
+// Fields of the reference model's plan of an initialization
+localparam integer PLAN_ERR_MASK = 'hF;
+localparam integer PLAN_FINAL_SP = 'h10;
+localparam integer PLAN_TRAIN_SP0 = 'h20;
+localparam integer PLAN_TRAIN_SP1 = 'h40;
+localparam integer PLAN_SWITCH_SHIFT = 8;
+localparam integer PLAN_SWITCH_MASK = 'hFF;
+localparam integer PLAN_CHANGE = 'h10000;
+
 // Check one channel and its devices after a successful training, accuracy misses counted
 task automatic check_trained_ch(input integer c, input integer sp, input bit cold,
                                 input bit judge, inout integer misses);
@@ -928,9 +943,19 @@ endtask
 task automatic check_failed_ch(input integer c, input integer sp, input integer err,
                                input integer retries, input bit aborted, input integer stop_phase);
   integer r;
+  integer sessions;
+  bit held;
+  bit borrowed;
   reg [31:0] v;
   reg [31:0] irq_status;
   cbt2d_t m;
+
+  // A cold start that names set point 1 holds the devices of a failed channel in reset, and a
+  // failure at the borrowed clock follows a complete set point 0 training with one CBT entry
+  held = (sp == 1);
+  borrowed = held && clk_borrowed_failure;
+  if (held) err = PGW_ERR_RESET_HELD;
+  sessions = borrowed ? 1 : retries + 1;
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
   for (r = 0; r < MAX_RANK; r = r + 1) exp_set[c][r] = 0;
   reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
@@ -943,14 +968,14 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
            PGW_SST_OK | (PGW_SST_FAILED << 2));
   if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
   if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
-  cbt2d_expect_cold_start();
+  if (!borrowed) cbt2d_expect_cold_start();
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     cbt2d_analyse(c, r, m);
     $display("ch%0d rank%0d: %0d sessions at the ports, model %0d sessions, %0d pulses, last phase %0d, last row %0d",
              c, r, watch_sessions[c][r], m.sessions, m.trials, m.phase, m.last_row);
     if (r == 0) begin
-      if (m.sessions != retries + 1)
-        fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, retries + 1));
+      if (m.sessions != sessions)
+        fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, sessions));
       if (m.complete != 0)
         fail($sformatf("ch%0d rank0: the model's flow completed before the step was stopped", c));
       if (stop_phase >= 0 && m.phase != stop_phase)
@@ -962,11 +987,19 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
     reg_read(results_addr(c, r, sp, PGW_SLOT_VALID), v);
     check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, sp), v, 0);
     check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-    check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
+    check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], !held);
   end
+  if (held) check_eq($sformatf("ch%0d phy_dfi_reset_n of a held channel", c), phy_dfi_reset_n[c], 0);
 
-  // The saved VREF(CA) of a cold start is the map's start code
-  check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0], cfg_vca_start);
+  // The saved VREF(CA) of a cold start is the map's start code, and a held device has its reset value
+  check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0],
+           held ? vref_power_on[c][0] : cfg_vca_start);
+
+  // A held channel takes the defaults or the stored set point 0 codes
+  if (borrowed && phy_ca_code[c*NUM_RANK*42+:7] !== 7'(cfg_default_code)) begin
+    $display("ch%0d: the held channel took the stored set point 0 codes", c);
+    for (r = 0; r < NUM_RANK; r = r + 1) expect_slots(c, r, clk_sp0_slot[c][r]);
+  end
   check_phy_codes(c);
 endtask
 
@@ -974,8 +1007,20 @@ endtask
 task automatic check_failed(input integer sp, input integer err, input integer retries,
                             input bit aborted, input integer stop_phase);
   integer c;
+
+  // A failure at the borrowed clock follows a complete set point 0 training of the same start
+  clk_borrowed_failure = (sp == 1 && clk_pulses_at(1) > 0);
+  if (clk_borrowed_failure) begin
+    $display("check_failed: set point 0 trained first, the failure came at the borrowed clock");
+    clk_check_sp0_sets(1'b0);
+    for (c = 0; c < NUM_CH; c = c + 1) trained_sp[c] = trained_sp[c] | 1;
+    clk_expect_start_sp1(PLAN_TRAIN_SP0);
+    clk_pulses_keep(1);
+  end
   phy_query();
   for (c = 0; c < NUM_CH; c = c + 1) check_failed_ch(c, sp, err, retries, aborted, stop_phase);
+  if (clk_borrowed_failure) clk_pulses_restore();
+  clk_start_set = 1'b0;
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask
 
@@ -1240,7 +1285,7 @@ task automatic check_stop(input string phase, input integer far_limit, input [NU
         fail($sformatf("ch%0d rank0: the step stopped with a CA code above %0d", c, far_limit));
     end
     check_eq($sformatf("ch%0d rank0 last VREF(CA) load of the cleanup", c), watch_vref[c][0],
-             cfg_vca_start);
+             clk_borrowed_failure ? clk_sp0_slot[c][0][PGW_SLOT_VREF_CA] : cfg_vca_start);
   end
 endtask
 
@@ -1310,15 +1355,20 @@ endtask
 task automatic test_watchdog_worst();
   integer entry;
   integer probe;
+  integer sp;
   config_random();
   pick_sp();
   cfg_seed_code = 0;
   cfg_coarse = 8;
   if (!$value$plusargs("retry=%d", cfg_retry)) cfg_retry = $urandom_range(0, 2);
-  entry = timing(cfg_sp, PGW_T_MRD) + timing(cfg_sp, PGW_T_CACKEL) + timing(cfg_sp, PGW_T_CAENT) +
-      timing(cfg_sp, PGW_T_DSTRAIN) + timing(cfg_sp, PGW_T_DHTRAIN) +
-      timing(cfg_sp, PGW_T_VREFCA_LONG) + timing(cfg_sp, PGW_T_CACD) + 20;
-  probe = cfg_trials * (timing(cfg_sp, PGW_T_CACD) + 1) + timing(cfg_sp, PGW_T_ADR) + 10;
+
+  // Time the watchdog at the set point 0 clock, where a cold start that names set point 1 trains
+  // set point 0 first and meets the expiry
+  sp = 0;
+  entry = timing(sp, PGW_T_MRD) + timing(sp, PGW_T_CACKEL) + timing(sp, PGW_T_CAENT) +
+      timing(sp, PGW_T_DSTRAIN) + timing(sp, PGW_T_DHTRAIN) + timing(sp, PGW_T_VREFCA_LONG) +
+      timing(sp, PGW_T_CACD) + 20;
+  probe = cfg_trials * (timing(sp, PGW_T_CACD) + 1) + timing(sp, PGW_T_ADR) + 10;
   cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
   $display("watchdog_worst: WDOG[1] %0d clocks (entry about %0d, probe about %0d), %0d retries",
            cfg_wdog[PGW_STEP_CBT], entry, probe, cfg_retry);
@@ -2015,8 +2065,9 @@ task automatic test_cleanup_timeout();
   if (held) clk_expect(1'b1, 0, 1, 1, 1'b0, plan);
   else clk_expect(1'b0, 0, 0, 3, 1'b1, plan);
 
-  // Every channel fails at rank 0, which ends its borrowed training, so no rank 1 switches follow
-  clk_check_switches(clk_plan_switches(plan) - (held ? 2 * (NUM_RANK - 1) : 0), clk_plan_sp(plan));
+  // Every channel puts its devices into reset at the borrowed clock, so no channel asks to switch
+  // back and the clock already runs at the target of the operating switch
+  clk_check_switches(held ? 1 : clk_plan_switches(plan), clk_plan_sp(plan));
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
     if (reset_fall[c] < 0) fail($sformatf("ch%0d devices were not reset after the CBT pulses", c));
@@ -2235,6 +2286,9 @@ task automatic test_restore();
   clear_irq();
   select_sp(0);
   clear_monitor(1'b0);
+
+  // Retrain set point 0, which the cold start that named set point 1 trained first
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   request_init_all(0);
   wait_inits();
   check_trained(0, 1'b0);

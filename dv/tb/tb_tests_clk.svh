@@ -26,7 +26,6 @@ integer clk_window_open_at[$];
 reg clk_prev_start[MAX_CH];
 reg clk_prev_window[MAX_CH];
 integer pulse_sp[$];
-integer clk_sp0_slot[MAX_CH][MAX_RANK][64];
 
 // Pulses kept aside while the analysis sees one set point
 pulse_t clk_all_pulses[$];
@@ -123,8 +122,9 @@ always @(negedge clk) begin : clk_monitor
     if (clk_sp_req !== 1'b0) fail("clk_sp_req left 0 before the clock ran at set point 0");
     for (c = 0; c < NUM_CH; c = c + 1) begin
       if (phy_dfi_cs[c*CMD_W+:CMD_W] !== '0 || phy_dfi_cke[c*CMD_W+:CMD_W] !== '0)
-        fail($sformatf("ch%0d CS or CKE high after reset while the clock runs at set point %0d",
-                       c, clk_sp_cur));
+        fail($sformatf(
+             "ch%0d CS or CKE high after reset while the clock runs at set point %0d", c, clk_sp_cur
+             ));
     end
     if (clk_sp_cur === 1'b0) clk_after_reset = 1'b0;
   end
@@ -143,8 +143,15 @@ always @(negedge clk) begin : clk_monitor
         if (phy_dfi_cke[c*CMD_W+r] !== 1'b0)
           fail($sformatf("ch%0d rank%0d CKE high at the switch request", c, r));
         else if (low_for >= 0 && low_for < clk_entry(PGW_TBL_T_SW_CKEL))
-          fail($sformatf("ch%0d rank%0d CKE low %0d clocks before the switch request, T_SW_CKEL %0d",
-                         c, r, low_for, clk_entry(PGW_TBL_T_SW_CKEL)));
+          fail($sformatf(
+               "ch%0d rank%0d CKE low %0d clocks before the switch request, T_SW_CKEL %0d",
+               c,
+               r,
+               low_for,
+               clk_entry(
+                   PGW_TBL_T_SW_CKEL
+               )
+               ));
       end
     end
   end
@@ -154,8 +161,8 @@ always @(negedge clk) begin : clk_monitor
     $display("clock: running at set point %0d from cycle %0d", clk_sp_cur, cyc);
     if (clk_sp_cur !== clk_sp_req) fail("clk_sp_cur moved to a set point that is not requested");
   end
-  clk_prev_req = clk_sp_req;
-  clk_prev_cur = clk_sp_cur;
+  clk_prev_req   = clk_sp_req;
+  clk_prev_cur   = clk_sp_cur;
   clk_prev_rst_n = rst_n;
 
   // Follow CKE, commands and CBT mode
@@ -167,15 +174,28 @@ always @(negedge clk) begin : clk_monitor
       else if (clk_cke_fell_at[c][r] < 0) clk_cke_fell_at[c][r] = cyc;
 
       // Note CKE high at set point 1, which only the operating switch allows
-      if (rst_n && clk_rank_live(c) && cke_now === 1'b1 && clk_sp_cur === 1'b1 &&
-          clk_sw_done_at.size() > 0 && clk_sw_to[$] == 1 && clk_cke_high_at_sp1.size() < 4096)
+      if (rst_n && clk_rank_live(
+              c
+          ) && cke_now === 1'b1 && clk_sp_cur === 1'b1 && clk_sw_done_at.size() > 0 &&
+              clk_sw_to[$] == 1 && clk_cke_high_at_sp1.size() < 4096)
         clk_cke_high_at_sp1.push_back(cyc);
 
       // Check the wait after a switch before CKE rises
-      if (rst_n && clk_rank_live(c) && cke_now === 1'b1 && clk_prev_cke[c][r] !== 1'b1 &&
-          clk_sw_done_at.size() > 0 && cyc - clk_sw_done_at[$] < clk_entry(PGW_TBL_T_SW_CKEH))
-        fail($sformatf("ch%0d rank%0d CKE high %0d clocks after the switch, T_SW_CKEH %0d", c, r,
-                       cyc - clk_sw_done_at[$], clk_entry(PGW_TBL_T_SW_CKEH)));
+      if (rst_n && clk_rank_live(
+              c
+          ) && cke_now === 1'b1 && clk_prev_cke[c][r] !== 1'b1 && clk_sw_done_at.size() > 0 &&
+              cyc - clk_sw_done_at[$] < clk_entry(
+              PGW_TBL_T_SW_CKEH
+          ))
+        fail($sformatf(
+             "ch%0d rank%0d CKE high %0d clocks after the switch, T_SW_CKEH %0d",
+             c,
+             r,
+             cyc - clk_sw_done_at[$],
+             clk_entry(
+                 PGW_TBL_T_SW_CKEH
+             )
+             ));
       clk_prev_cke[c][r] = cke_now;
 
       cbt_now = tb_pkg::dev_get(c, r).cbt;
@@ -185,11 +205,13 @@ always @(negedge clk) begin : clk_monitor
         clk_cbt_leave[c][r].push_back(integer'(clk_sp_cur));
       clk_prev_cbt[c][r] = cbt_now;
     end
-    if (rst_n && mc_dfi_init_complete[c] === 1'b1 && !clk_prev_complete[c]) clk_complete_at[c] = cyc;
-    if (rst_n && clk_prev_start[c] && mc_dfi_init_start[c] !== 1'b1) clk_start_fall_at[c].push_back(cyc);
+    if (rst_n && mc_dfi_init_complete[c] === 1'b1 && !clk_prev_complete[c])
+      clk_complete_at[c] = cyc;
+    if (rst_n && clk_prev_start[c] && mc_dfi_init_start[c] !== 1'b1)
+      clk_start_fall_at[c].push_back(cyc);
     clk_prev_start[c] = rst_n && mc_dfi_init_start[c] === 1'b1;
     if (rst_n && window_open(c) && !clk_prev_window[c]) clk_window_open_at.push_back(cyc);
-    clk_prev_window[c] = rst_n && window_open(c);
+    clk_prev_window[c]   = rst_n && window_open(c);
     clk_prev_complete[c] = rst_n && mc_dfi_init_complete[c] === 1'b1;
   end
 end
@@ -217,8 +239,7 @@ task automatic clk_pulses_keep(input integer sp);
   pulses.delete();
   pulse_fb.delete();
   tb_pkg::cbt_trials.delete();
-  for (c = 0; c < MAX_CH; c = c + 1)
-  for (r = 0; r < MAX_RANK; r = r + 1) count[c][r] = 0;
+  for (c = 0; c < MAX_CH; c = c + 1) for (r = 0; r < MAX_RANK; r = r + 1) count[c][r] = 0;
   for (i = 0; i < clk_all_pulses.size(); i = i + 1) begin
     c = integer'(clk_all_pulses[i].ch);
     r = integer'(clk_all_pulses[i].rank);
@@ -261,7 +282,9 @@ endfunction
 
 function automatic integer clk_dev_field(input integer c, input integer r, input integer fsp,
                                          input integer field);
-  return tb_pkg::tbl_field_get(field, tb_pkg::dev_get(c, r).mr[fsp][tb_pkg::tbl_field_ma(field)]);
+  tb_pkg::tb_dev_state st;
+  st = tb_pkg::dev_get(c, r);
+  return tb_pkg::tbl_field_get(field, st.mr[fsp][tb_pkg::tbl_field_ma(field)]);
 endfunction
 
 // Check FSP-OP, FSP-WR, CKE and CBT mode of every device that is out of reset
@@ -279,10 +302,10 @@ task automatic clk_check_devices(input integer sp, input [NUM_CH-1:0] in_reset);
         continue;
       end
       check_eq($sformatf("ch%0d phy_dfi_reset_n", c), phy_dfi_reset_n[c], 1);
-      check_eq($sformatf("ch%0d rank%0d FSP-OP", c, r), clk_dev_field(c, r, 0, tb_pkg::F_FSP_OP) & 1,
-               sp);
-      check_eq($sformatf("ch%0d rank%0d FSP-WR", c, r), clk_dev_field(c, r, 0, tb_pkg::F_FSP_WR) & 1,
-               sp);
+      check_eq($sformatf("ch%0d rank%0d FSP-OP", c, r), clk_dev_field(c, r, 0, tb_pkg::F_FSP_OP
+               ) & 1, sp);
+      check_eq($sformatf("ch%0d rank%0d FSP-WR", c, r), clk_dev_field(c, r, 0, tb_pkg::F_FSP_WR
+               ) & 1, sp);
       check_eq($sformatf("ch%0d rank%0d device CKE", c, r), st.cke, 1);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), st.cbt, 0);
     end
@@ -308,18 +331,25 @@ endtask
 task automatic clk_check_switches(input integer expected, input integer final_sp);
   integer i;
   for (i = 0; i < clk_sw_req_at.size(); i = i + 1)
-    $display("clock: switch %0d to set point %0d requested at cycle %0d, done at cycle %0d, %0d devices in CBT",
-             i, clk_sw_to[i], clk_sw_req_at[i], (i < clk_sw_done_at.size()) ? clk_sw_done_at[i] : -1,
-             clk_sw_cbt[i]);
+    $display(
+        "clock: switch %0d to set point %0d requested at cycle %0d, done at cycle %0d, %0d devices in CBT",
+        i,
+        clk_sw_to[i],
+        clk_sw_req_at[i],
+        (i < clk_sw_done_at.size()) ? clk_sw_done_at[i] : -1,
+        clk_sw_cbt[i]
+    );
   if (expected >= 0) check_eq("clock switches", clk_sw_req_at.size(), expected);
   check_eq("completed clock switches", clk_sw_done_at.size(), clk_sw_req_at.size());
   for (i = 1; i < clk_sw_to.size(); i = i + 1)
-    if (clk_sw_to[i] == clk_sw_to[i-1]) fail($sformatf("switch %0d requests the set point again", i));
+    if (clk_sw_to[i] == clk_sw_to[i-1])
+      fail($sformatf("switch %0d requests the set point again", i));
   check_eq("clk_sp_req at the end", clk_sp_req, final_sp);
   check_eq("clk_sp_cur at the end", clk_sp_cur, final_sp);
 endtask
 
-// Check that no channel completed before the last switch and that CKE stayed low at a borrowed clock
+// Check that no channel completed before the last switch and that CKE stayed low at a borrowed
+// clock
 task automatic clk_check_after_switch(input [NUM_CH-1:0] mask);
   integer c;
   integer i;
@@ -330,8 +360,12 @@ task automatic clk_check_after_switch(input [NUM_CH-1:0] mask);
     if (!mask[c]) continue;
     if (clk_complete_at[c] < 0) fail($sformatf("ch%0d init_complete did not rise", c));
     else if (clk_complete_at[c] < last)
-      fail($sformatf("ch%0d init_complete rose at cycle %0d, before the last switch at cycle %0d", c,
-                     clk_complete_at[c], last));
+      fail($sformatf(
+           "ch%0d init_complete rose at cycle %0d, before the last switch at cycle %0d",
+           c,
+           clk_complete_at[c],
+           last
+           ));
   end
 
   // A switch to set point 1 that is not the last one lends the clock until the next switch
@@ -339,8 +373,11 @@ task automatic clk_check_after_switch(input [NUM_CH-1:0] mask);
     for (k = 0; k + 1 < clk_sw_done_at.size(); k = k + 1) begin
       if (clk_sw_to[k] == 1 && clk_cke_high_at_sp1[i] >= clk_sw_done_at[k] &&
           clk_cke_high_at_sp1[i] < clk_sw_done_at[k+1]) begin
-        fail($sformatf("CKE high at cycle %0d at the borrowed set point 1 clock of switch %0d",
-                       clk_cke_high_at_sp1[i], k));
+        fail($sformatf(
+             "CKE high at cycle %0d at the borrowed set point 1 clock of switch %0d",
+             clk_cke_high_at_sp1[i],
+             k
+             ));
         i = clk_cke_high_at_sp1.size();
         break;
       end
@@ -350,25 +387,17 @@ endtask
 
 // Expected outcomes from the reference model
 
-// Fields of the reference model's plan of an initialization
-localparam integer PLAN_ERR_MASK = 'hF;
-localparam integer PLAN_FINAL_SP = 'h10;
-localparam integer PLAN_TRAIN_SP0 = 'h20;
-localparam integer PLAN_TRAIN_SP1 = 'h40;
-localparam integer PLAN_SWITCH_SHIFT = 8;
-localparam integer PLAN_SWITCH_MASK = 'hFF;
-localparam integer PLAN_CHANGE = 'h10000;
-
 // Ask the reference model for the plan of an initialization, trained holding one bit per set point
 task automatic clk_expect(input bit cold, input integer clock_sp, input integer target,
                           input integer trained, input bit retrain, output integer plan);
   plan = pgw_ref_clk_plan(cold, clock_sp, target, trained & 1, (trained >> 1) & 1, retrain, 1,
                           NUM_RANK);
   if (plan < 0) fail("the reference model refused the arguments of a plan");
-  $display("clock: plan of a %0s start naming %0d at the set point %0d clock with trained %b%0s: error %0d, %0d switches, final set point %0d, trains%0s%0s",
-           cold ? "cold" : "warm", target, clock_sp, 2'(trained), retrain ? " and RETRAIN" : "",
-           plan & PLAN_ERR_MASK, clk_plan_switches(plan), clk_plan_sp(plan),
-           (plan & PLAN_TRAIN_SP0) ? " set point 0" : "", (plan & PLAN_TRAIN_SP1) ? " set point 1" : "");
+  $display(
+      "clock: plan of a %0s start naming %0d at the set point %0d clock with trained %b%0s: error %0d, %0d switches, final set point %0d, trains%0s%0s",
+      cold ? "cold" : "warm", target, clock_sp, 2'(trained), retrain ? " and RETRAIN" : "",
+      plan & PLAN_ERR_MASK, clk_plan_switches(plan), clk_plan_sp(plan),
+      (plan & PLAN_TRAIN_SP0) ? " set point 0" : "", (plan & PLAN_TRAIN_SP1) ? " set point 1" : "");
 endtask
 
 function automatic integer clk_plan_switches(input integer plan);
@@ -379,8 +408,8 @@ function automatic integer clk_plan_sp(input integer plan);
   return (plan & PLAN_FINAL_SP) ? 1 : 0;
 endfunction
 
-// Check CLK_STATE and the switch count of CLK_COUNT after a run, the change fields only when a change
-// ran, with every channel gathered
+// Check CLK_STATE and the switch count of CLK_COUNT after a run, the change fields only when a
+// change ran, with every channel gathered
 task automatic clk_check_status(input integer plan);
   reg [31:0] v;
   reg [31:0] expected;
@@ -404,11 +433,13 @@ task automatic clk_check_plan(input integer plan);
   clk_check_status(plan);
   clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
   if (!(plan & PLAN_TRAIN_SP0) && clk_pulses_at(0) != 0)
-    fail($sformatf("%0d CBT pulses at the set point 0 clock, the plan trains no set point 0",
-                   clk_pulses_at(0)));
+    fail($sformatf(
+         "%0d CBT pulses at the set point 0 clock, the plan trains no set point 0", clk_pulses_at(0)
+         ));
   if (!(plan & PLAN_TRAIN_SP1) && clk_pulses_at(1) != 0)
-    fail($sformatf("%0d CBT pulses at the set point 1 clock, the plan trains no set point 1",
-                   clk_pulses_at(1)));
+    fail($sformatf(
+         "%0d CBT pulses at the set point 1 clock, the plan trains no set point 1", clk_pulses_at(1)
+         ));
 endtask
 
 // Status
@@ -422,8 +453,8 @@ task automatic clk_check_state(input integer c, input bit failed, input bit abor
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, failed, aborted, 0, err, fail_step, trained, sp) |
-           (v & 32'h0000_F000));
+           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, failed, aborted, 0, err, fail_step, trained, sp
+           ) | (v & 32'h0000_F000));
   check_eq($sformatf("ch%0d IRQ_STATUS done bit", c), irq_status[PGW_IRQ_DONE_LSB+c], !failed);
   check_eq($sformatf("ch%0d IRQ_STATUS failed bit", c), irq_status[PGW_IRQ_FAIL_LSB+c], failed);
 endtask
@@ -444,6 +475,8 @@ task automatic clk_check_sp0_sets(input bit judge);
   integer misses;
   integer slot[64];
   integer centre;
+  integer code;
+  tb_pkg::tb_dev_state st;
   cbt2d_t m[MAX_CH][MAX_RANK];
   cbt2d_expect_cold_start();
   clk_pulses_keep(0);
@@ -451,10 +484,15 @@ task automatic clk_check_sp0_sets(input bit judge);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       cbt2d_analyse(c, r, m[c][r]);
       if (m[c][r].sessions != 1)
-        fail($sformatf("ch%0d rank%0d: %0d CBT sessions at the set point 0 clock, expected 1", c, r,
-                       m[c][r].sessions));
+        fail($sformatf(
+             "ch%0d rank%0d: %0d CBT sessions at the set point 0 clock, expected 1",
+             c,
+             r,
+             m[c][r].sessions
+             ));
       if (m[c][r].complete == 0)
-        fail($sformatf("ch%0d rank%0d: the set point 0 training did not reach the final codes", c, r));
+        fail($sformatf("ch%0d rank%0d: the set point 0 training did not reach the final codes", c, r
+             ));
     end
   end
   clk_pulses_restore();
@@ -464,12 +502,13 @@ task automatic clk_check_sp0_sets(input bit judge);
       read_results_set(c, r, 0, slot);
       clk_sp0_slot[c][r] = slot;
       check_rank_set(c, r, 0, slot, m[c][r], 1'b0, misses);
+      st = tb_pkg::dev_get(c, r);
       for (b = 0; b < EYE_BITS && judge; b = b + 1) begin
-        centre = integer'(tb_pkg::dev_get(c, r).eye_c0[0][b]);
-        if ((b < PGW_CA_W ? slot[PGW_SLOT_CA+b] : slot[PGW_SLOT_CS]) - centre > CENTRE_TOLERANCE ||
-            centre - (b < PGW_CA_W ? slot[PGW_SLOT_CA+b] : slot[PGW_SLOT_CS]) > CENTRE_TOLERANCE)
-          fail($sformatf("ch%0d rank%0d sp0 bit %0d trained at %0d, eye centre %0d", c, r, b,
-                         b < PGW_CA_W ? slot[PGW_SLOT_CA+b] : slot[PGW_SLOT_CS], centre));
+        centre = integer'(st.eye_c0[0][b]);
+        code   = (b < PGW_CA_W) ? slot[PGW_SLOT_CA+b] : slot[PGW_SLOT_CS];
+        if (code - centre > CENTRE_TOLERANCE || centre - code > CENTRE_TOLERANCE)
+          fail($sformatf(
+               "ch%0d rank%0d sp0 bit %0d trained at %0d, eye centre %0d", c, r, b, code, centre));
       end
       if (phy_dfi_reset_n[c] === 1'b1)
         check_eq($sformatf("ch%0d rank%0d FSP0 VREF(CA) against the set point 0 result", c, r),
@@ -478,8 +517,8 @@ task automatic clk_check_sp0_sets(input bit judge);
   end
 endtask
 
-// Expect the set point 1 training to start from the set point 0 result set, whose codes and VREF(CA)
-// the snapshot of the step takes, when set point 0 trained in the same start
+// Expect the set point 1 training to start from the set point 0 result set, whose codes and
+// VREF(CA) the snapshot of the step takes, when set point 0 trained in the same start
 task automatic clk_expect_start_sp1(input integer plan);
   integer c;
   integer r;
@@ -492,7 +531,8 @@ task automatic clk_expect_start_sp1(input integer plan);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       cbt2d_entry_vref[c][r] = clk_sp0_slot[c][r][PGW_SLOT_VREF_CA];
-      for (b = 0; b < PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = clk_sp0_slot[c][r][PGW_SLOT_CA+b];
+      for (b = 0; b < PGW_CA_W; b = b + 1)
+      cbt2d_start_code[c][r][b] = clk_sp0_slot[c][r][PGW_SLOT_CA+b];
       cbt2d_start_code[c][r][PGW_CA_W] = clk_sp0_slot[c][r][PGW_SLOT_CS];
     end
   end
@@ -511,7 +551,8 @@ task automatic clk_check_cold_sp1(input [NUM_CH-1:0] mask, input integer trained
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (!mask[c]) continue;
     for (r = 0; r < NUM_RANK; r = r + 1)
-      clk_check_cbt_at_sp0(c, r, ((plan & PLAN_TRAIN_SP0) ? 1 : 0) + ((plan & PLAN_TRAIN_SP1) ? 1 : 0));
+    clk_check_cbt_at_sp0(c, r,
+                         ((plan & PLAN_TRAIN_SP0) ? 1 : 0) + ((plan & PLAN_TRAIN_SP1) ? 1 : 0));
   end
   if (plan & PLAN_TRAIN_SP0) clk_check_sp0_sets(1'b1);
 
@@ -530,7 +571,8 @@ task automatic clk_check_cold_sp1(input [NUM_CH-1:0] mask, input integer trained
   clk_pulses_restore();
   clk_start_set = 1'b0;
   clk_check_devices(1, ~mask);
-  if (misses != 0) $display("clock: %0d codes or rows outside the tolerance at set point 1", misses);
+  if (misses != 0)
+    $display("clock: %0d codes or rows outside the tolerance at set point 1", misses);
 endtask
 
 // Start every channel cold at set point 1 with a long controller time-out
@@ -592,9 +634,9 @@ task automatic clk_change(input integer sp, input integer skew);
   clear_monitor(1'b0);
   clk_log_clear();
   for (c = 0; c < NUM_CH; c = c + 1) at[c] = (skew > 0) ? $urandom_range(0, skew) : 0;
-  if (skew > 0) at[$urandom_range(0, NUM_CH - 1)] = skew;
-  $display("clock: change to set point %0d, init starts %0d %0d %0d %0d clocks after the first", sp,
-           at[0], at[1 % MAX_CH], at[2 % MAX_CH], at[3 % MAX_CH]);
+  if (skew > 0) at[$urandom_range(0, NUM_CH-1)] = skew;
+  $display("clock: change to set point %0d, init starts %0d %0d %0d %0d clocks after the first",
+           sp, at[0], at[1%MAX_CH], at[2%MAX_CH], at[3%MAX_CH]);
   asked = '0;
   n = 0;
   while (asked != {NUM_CH{1'b1}}) begin
@@ -616,7 +658,7 @@ endtask
 task automatic clk_fall_range(output integer first, output integer last);
   integer c;
   first = -1;
-  last = -1;
+  last  = -1;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (clk_start_fall_at[c].size() == 0) continue;
     if (first < 0 || clk_start_fall_at[c][0] < first) first = clk_start_fall_at[c][0];
@@ -651,17 +693,19 @@ task automatic clk_check_restored(input integer sp, input string when);
     check_eq($sformatf("ch%0d CH_STEP_STATUS %0s", c, when), v, step_status_value(
              PGW_SST_NOT_RUN, PGW_SST_NOT_RUN, PGW_SST_DISABLED));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      check_eq($sformatf("ch%0d rank%0d CBT entries %0s", c, r, when), clk_cbt_enter[c][r].size(), 0);
+      check_eq($sformatf("ch%0d rank%0d CBT entries %0s", c, r, when), clk_cbt_enter[c][r].size(),
+               0);
       for (i = 0; i < 64; i = i + 1) slot_buf[i] = saved_set[c][r][sp][i];
       expect_slots(c, r, slot_buf);
-      check_eq($sformatf("ch%0d rank%0d FSP%0d VREF(CA) %0s", c, r, sp, when),
-               clk_dev_field(c, r, sp, tb_pkg::F_VREF_CA), saved_set[c][r][sp][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d FSP%0d VREF(CA) %0s", c, r, sp, when), clk_dev_field(
+               c, r, sp, tb_pkg::F_VREF_CA), saved_set[c][r][sp][PGW_SLOT_VREF_CA]);
     end
   end
   clk_check_devices(sp, '0);
   check_codes_stored(sp, cfg_default_code, cfg_hv_start, when, checked, distinct);
-  $display("clock: %0d PHY codes equal the stored set of set point %0d %0s, %0d away from the defaults",
-           checked, sp, when, distinct);
+  $display(
+      "clock: %0d PHY codes equal the stored set of set point %0d %0s, %0d away from the defaults",
+      checked, sp, when, distinct);
   check_results_saved(0, when);
   check_results_saved(1, when);
 endtask
@@ -669,9 +713,9 @@ endtask
 // Changes 1 to 0 and 0 to 1 between trained set points, init starts skewed within the limit
 task automatic test_sp_change();
   integer skew;
-  config_random();
   integer first;
   integer last;
+  config_random();
   if (!$value$plusargs("skew_clocks=%d", skew)) skew = 0;
 
   // Leave room for the controller model's hold of init_start, up to 50 clocks
@@ -706,7 +750,7 @@ task automatic test_sp_skew_past();
   save_results(0);
   save_results(1);
   bound = clk_entry(PGW_TBL_T_SKEW) + timing(1, PGW_T_PHYUPD_RESP) + PGW_RST_BLACKOUT_LIMIT;
-  late = $urandom_range(0, NUM_CH - 1);
+  late  = $urandom_range(0, NUM_CH - 1);
   $display("clock: change to set point 0 with ch%0d starting %0d clocks late, limit %0d", late,
            bound + 200, bound);
   clear_irq();
@@ -718,8 +762,9 @@ task automatic test_sp_skew_past();
   wait_inits();
   clk_check_switches(0, 1);
   clk_fall_range(start, n);
-  if (pgw_ref_clk_gather_fails(n - start, clk_entry(PGW_TBL_T_SKEW), timing(1, PGW_T_PHYUPD_RESP),
-                               PGW_RST_BLACKOUT_LIMIT) != 1)
+  if (pgw_ref_clk_gather_fails(
+          n - start, clk_entry(PGW_TBL_T_SKEW), timing(1, PGW_T_PHYUPD_RESP), PGW_RST_BLACKOUT_LIMIT
+      ) != 1)
     fail($sformatf("the reference model does not give up on a skew of %0d clocks", n - start));
   for (c = 0; c < NUM_CH; c = c + 1) begin
     $display("ch%0d: init_complete at cycle %0d, %0d clocks after the first fall of init_start", c,
@@ -727,8 +772,12 @@ task automatic test_sp_skew_past();
     clk_check_state(c, 1, 0, PGW_ERR_CLOCK, PGW_STEP_CLK_WAIT, 3, 0);
     clk_check_not_run(c);
     if (c != late && clk_complete_at[c] - start > bound + 100)
-      fail($sformatf("ch%0d gave up %0d clocks after the change started, limit %0d", c,
-                     clk_complete_at[c] - start, bound));
+      fail($sformatf(
+           "ch%0d gave up %0d clocks after the change started, limit %0d",
+           c,
+           clk_complete_at[c] - start,
+           bound
+           ));
   end
   clk_check_devices(1, '0);
   reg_read(PGW_REG_CLK_STATE, v);
@@ -784,8 +833,8 @@ task automatic test_sp_untrained();
     end
   end
   clk_check_devices(0, '0);
-  check_codes_stored(0, cfg_default_code, cfg_hv_start, "after the refused initialization",
-                     checked, distinct);
+  check_codes_stored(0, cfg_default_code, cfg_hv_start, "after the refused initialization", checked,
+                     distinct);
   check_results_saved(0, "after the refused initialization");
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 
@@ -846,11 +895,11 @@ task automatic test_sp_sweep();
   clk_log_clear();
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   request_init(0, 1);
-  n = 0;
+  n   = 0;
   hit = 1'b0;
   while (!hit && n < 2000000) begin
     @(negedge clk);
-    n = n + 1;
+    n   = n + 1;
     hit = watch_sessions[0][0] > 0 && watch_phase(0, 0) == PH_SWEEP;
   end
   if (!hit) fail("ch0 never reached its sweep");
@@ -923,7 +972,7 @@ task automatic test_sp_phyupd();
   save_results(1);
 
   // Wait for a window and start the change inside it
-  n = 0;
+  n   = 0;
   hit = 1'b0;
   while (!hit && n < 400000) begin
     @(negedge clk);
@@ -942,10 +991,12 @@ task automatic test_sp_phyupd();
   clk_fall_range(first, last);
   last = -1;
   for (c = 0; c < NUM_CH; c = c + 1)
-    if (last < 0 || (clk_complete_at[c] >= 0 && clk_complete_at[c] < last)) last = clk_complete_at[c];
+    if (last < 0 || (clk_complete_at[c] >= 0 && clk_complete_at[c] < last))
+      last = clk_complete_at[c];
   for (n = 0; n < clk_window_open_at.size(); n = n + 1)
     if (clk_window_open_at[n] >= first && clk_window_open_at[n] < last)
-      fail($sformatf("an update window opened at cycle %0d during the change", clk_window_open_at[n]));
+      fail($sformatf("an update window opened at cycle %0d during the change", clk_window_open_at[n]
+           ));
   clk_expect(1'b0, 1, 0, 3, 1'b0, plan);
   clk_check_plan(plan);
   clk_check_after_switch({NUM_CH{1'b1}});
@@ -974,9 +1025,11 @@ task automatic test_sp_stop();
   x = $urandom_range(0, NUM_CH - 1);
   clk_eyes(0, 10);
 
-  // Close the set point 1 CS eye of the stopped channel, so that its CS centering finds no pass
+  // Close the set point 1 CS eye of the stopped channel at every VREF(CA) code with a height of
+  // zero, so that its CS centering finds no pass
   if (mode == "fail" || mode == "cleanup") begin
-    for (r = 0; r < NUM_RANK; r = r + 1) add_eye(x, r, EYE_CS, 1, 120, 2, eye_vref_centre(), 127);
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      add_eye(x, r, EYE_CS, 1, cfg_default_code, 50, eye_vref_centre(), 0);
     apply_eyes();
   end
   if (mode == "cleanup") cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
@@ -987,11 +1040,11 @@ task automatic test_sp_stop();
 
   // Wait for the stopped channel's set point 1 sweep at the borrowed clock
   if (mode == "abort" || mode == "reset") begin
-    n = 0;
+    n   = 0;
     hit = 1'b0;
     while (!hit && n < 2000000) begin
       @(negedge clk);
-      n = n + 1;
+      n   = n + 1;
       hit = clk_sp_cur === 1'b1 && watch_phase(x, 0) == PH_SWEEP && clk_pulses_at(1) > 0;
     end
     if (!hit) fail($sformatf("ch%0d never reached its sweep at the borrowed clock", x));
@@ -1016,11 +1069,11 @@ task automatic test_sp_stop();
         reg_read(results_addr(c, r, 1, PGW_SLOT_VALID), v);
         check_eq($sformatf("ch%0d rank%0d sp1 results slot 63", c, r), v, 0);
         if (mode != "cleanup" && r == 0) begin
-          check_eq($sformatf("ch%0d rank0 CBT exits at set point 0", c), clk_cbt_leave[c][r].size() >= 2,
-                   1);
+          check_eq($sformatf("ch%0d rank0 CBT exits at set point 0", c),
+                   clk_cbt_leave[c][r].size() >= 2, 1);
           for (b = 0; b < clk_cbt_leave[c][r].size(); b = b + 1)
-            check_eq($sformatf("ch%0d rank0 clock set point at CBT exit %0d", c, b),
-                     clk_cbt_leave[c][r][b], 0);
+          check_eq($sformatf("ch%0d rank0 clock set point at CBT exit %0d", c, b),
+                   clk_cbt_leave[c][r][b], 0);
         end
       end
     end
@@ -1077,7 +1130,7 @@ task automatic clk_reset_at_sp1();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     check_eq($sformatf("ch%0d phy_dfi_reset_n after the reset", c), phy_dfi_reset_n[c], 0);
     for (n = 0; n < NUM_RANK; n = n + 1)
-      check_eq($sformatf("ch%0d rank%0d device in CBT after the reset", c, n), q_in_cbt[c][n], 0);
+    check_eq($sformatf("ch%0d rank%0d device in CBT after the reset", c, n), q_in_cbt[c][n], 0);
   end
 
   // Load and release the held request, which trains both set points again

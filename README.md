@@ -115,11 +115,19 @@ run per row.
 
 ## Known issues
 
-- The MRW writes of device initialization and of CBT entry and exit go out at
-  the untrained default CA codes, because set-point clock switching is not
-  built. If the CA eye at the high set point lies far from those codes, the
-  devices misread them and CBT fails. The test `cbt_far_eye` shows it and is
-  listed as a known failure.
+- Set-point clock switching: a channel that fails, is aborted or times out
+  its cleanup at the borrowed clock (`sp_stop` rows) trips the one-clock
+  pass-through checkers in MC, because its devices are held in reset there,
+  and the interface does not yet say what a held channel passes to the PHY.
+  After an abandoned change `CLK_STATE` shows a running change without the
+  clock error (`sp_skew_past` rows). In the large build the set point 1 codes
+  of rank 0 are lost when rank 1 trains at the borrowed clock
+  (`cbt_far_eye_s91_large`). These rows are listed known failures.
+- The outcome of a failed or aborted set point 0 training inside a cold start
+  that names set point 1 is not specified, so the older abort and watchdog
+  rows at set point 1 are not yet brought to the set-point rules. A watchdog
+  expiry of one channel's borrowed CBT while another channel is slow has no
+  test, because the step watchdogs are block-wide.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
   chosen 2 to 3 rows high (17 of 64 eyes within target in
   `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below
@@ -131,8 +139,8 @@ run per row.
   30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
   centering can fail with no pass.
 - Not built: write leveling, read gate training, read and write DQ deskew,
-  the host and DRAM VREF sweeps, refresh during a warm retrain and set-point
-  clock switching. The full-training target is therefore not measured.
+  the host and DRAM VREF sweeps and refresh during a warm retrain. The
+  full-training target is therefore not measured.
   Tracking works from the codes that training leaves (the defaults for write
   DQ and the gate), and the tracking tests place the device model's write DQ
   eye centres on them in place of write DQ training. A re-acquire that finds

@@ -500,7 +500,10 @@ Phase  Name          Work
 =====  ============  ===================================================================
 
 ``pgw_dfi`` times ``T_SW_CKEL`` and ``T_SW_CKEH`` itself, as its clock
-switches describe. A switch leads back to the barrier phase, or after the operating switch to the work phase. When the work phase
+switches describe. When the clock already runs at the target at the operating
+switch, which happens when every channel of the change stopped at the borrowed
+clock with its devices in reset, the coordinator makes no switch and goes to
+the work phase at once. A switch leads back to the barrier phase, or after the operating switch to the work phase. When the work phase
 ends, the change has ended and the phase returns to 0.
 
 The gather timer starts with the change and expires after ``T_SKEW`` plus

@@ -33,7 +33,6 @@ module tb_clkunit (
   int delay_hi;
   real stop_lo_ns;
   real stop_hi_ns;
-  longint running;
   longint unsigned rng;
 
   // Record for the tests
@@ -41,8 +40,6 @@ module tb_clkunit (
   int errors;
   int last_clocks;
   real last_stop_ns;
-  longint last_start_cycle;
-  longint last_done_cycle;
   event switch_start_ev;
   event switch_done_ev;
 
@@ -150,17 +147,14 @@ module tb_clkunit (
     reset_seen = 1'b0;
     stall_armed = 1'b0;
     stall_extra = 0;
-    delay_lo = 1;
+    delay_lo = MIN_CLOCKS;
     delay_hi = -1;
     stop_lo_ns = 5.0;
     stop_hi_ns = 60.0;
-    running = 0;
     switches = 0;
     errors = 0;
     last_clocks = 0;
     last_stop_ns = 0.0;
-    last_start_cycle = 0;
-    last_done_cycle = 0;
     clk_sp = 0;
   end
 
@@ -190,7 +184,6 @@ module tb_clkunit (
 
   // Follow the request, counting running clocks from the first edge that sees it
   always @(posedge clk) begin : control
-    running++;
     if (!busy) begin
       if (sp_req === 1'b0 || sp_req === 1'b1) begin
         if (int'(sp_req) != sp_clock) begin
@@ -198,7 +191,6 @@ module tb_clkunit (
           target = int'(sp_req);
           elapsed = 0;
           reset_seen = rst_n !== 1'b1;
-          last_start_cycle = running;
           plan_switch();
           if (done_at == NEVER_DONE) begin
             $display("tb_clkunit: switch to set point %0d requested at %0t, never completes",
@@ -240,7 +232,6 @@ module tb_clkunit (
           busy = 1'b0;
           switches++;
           last_clocks = elapsed;
-          last_done_cycle = running;
           $display("tb_clkunit: clock at set point %0d after %0d running clocks at %0t", target,
                    elapsed, $time);
           ->switch_done_ev;

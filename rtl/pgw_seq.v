@@ -365,7 +365,7 @@ module pgw_seq (
 
   always @* begin
     back_codes = {PGW_LANE_CODES_W{1'b0}};
-    back_mask = {PGW_LANES{1'b0}};
+    back_mask  = {PGW_LANES{1'b0}};
     back_group = PGW_GRP_CA;
     case (back_kind_q)
       BACK_CS: begin

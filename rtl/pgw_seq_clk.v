@@ -111,13 +111,13 @@ module pgw_seq_clk (
 
   // Ignore a join in the clock of its own start or give-up pulse, which the channel has not seen yet
   wire [NUM_CH-1:0] join_live = chan_join & ~clk_go & ~clk_fail;
-  wire [NUM_CH-1:0] join_cur = join_live & ~(chan_join_sp ^ {NUM_CH{clk_sp}});
+  wire [NUM_CH-1:0] join_cur = join_live & ~(chan_join_sp ^{NUM_CH{clk_sp}});
   wire [NUM_CH-1:0] join_other = join_live & (chan_join_sp ^ {NUM_CH{clk_sp}});
-  wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^ {NUM_CH{target_q}});
+  wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^{NUM_CH{target_q}});
   wire [NUM_CH-1:0] gather_ok = join_target | (in_reset & ~chan_join & ~chan_busy);
   wire [NUM_CH-1:0] part = gathered_q & chan_busy;
   wire all_ready = &(chan_sw_ready | ~part);
-  wire ask_any = |(part & chan_sw_ask & (chan_sw_sp ^ {NUM_CH{clk_sp}}));
+  wire ask_any = |(part & chan_sw_ask & (chan_sw_sp ^{NUM_CH{clk_sp}}));
   wire ask_none = ~|(part & chan_sw_ask);
   wire op_all = &(chan_sw_op | ~part);
 
@@ -156,7 +156,7 @@ module pgw_seq_clk (
 
   // Choose the next request at a passed barrier
   wire barrier_pass = in_barrier && (part != 0) && all_ready && !clk_sw_busy;
-  reg req_next;
+  reg  req_next;
 
   always @* begin
     req_next = clk_sp_req;
@@ -234,7 +234,7 @@ module pgw_seq_clk (
               phase_q <= PGW_CK_PHASE_SWITCH;
             end else if (ask_none && op_all) begin
               op_switch_q <= 1'b1;
-              sw_time_q <= {PGW_TBL_W{1'b0}};
+              sw_time_q   <= {PGW_TBL_W{1'b0}};
               if (clk_sp != target_q) begin
                 phase_q <= PGW_CK_PHASE_SWITCH;
               end else begin
@@ -278,16 +278,7 @@ module pgw_seq_clk (
   end
 
   assign clk_status = {
-    12'd0,
-    gathered_wide,
-    7'd0,
-    err_q,
-    1'b0,
-    phase_q,
-    target_q,
-    !in_idle,
-    clk_sp_req,
-    clk_sp
+    12'd0, gathered_wide, 7'd0, err_q, 1'b0, phase_q, target_q, !in_idle, clk_sp_req, clk_sp
   };
   assign clk_count = {abandoned_q, switches_q};
 

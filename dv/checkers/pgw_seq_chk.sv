@@ -255,8 +255,9 @@ module pgw_seq_chk #(
 
   // Replace a rank's training record only after a successful CBT step
   a_record_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_we_q |-> $past(step_done && step_ok && (seq_step_id == STEP_CBT)))
+  assert property (@(posedge clk) disable iff (!rst_n) record_we_q |-> $past(
+      step_done && step_ok && (seq_step_id == STEP_CBT)
+  ))
   else $error("pgw_seq: training record replaced without a successful CBT step");
 
   // Set-point clock

@@ -28,15 +28,21 @@ module pgw_seq_clk_chk #(
 
   // Switch only from a barrier that every gathered channel has reached
   a_req_from_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(clk_sp_req) |-> $past(phase_q == PHASE_BARRIER && all_ready && !clk_sw_busy))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      clk_sp_req
+  ) |-> $past(
+      phase_q == PHASE_BARRIER && all_ready && !clk_sw_busy
+  ))
   else $error("pgw_seq_clk_chk: switch requested outside a passed barrier");
 
   a_ready_through_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
       clk_sw_busy && phase_q != PHASE_IDLE |-> all_ready)
-  else $error("pgw_seq_clk_chk: gathered channels %b left the barrier during a switch",
-               part & ~chan_sw_ready);
+  else
+    $error(
+        "pgw_seq_clk_chk: gathered channels %b left the barrier during a switch",
+        part & ~chan_sw_ready
+    );
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) clk_sw_busy |=> $stable(clk_sp_req));
@@ -60,8 +66,9 @@ module pgw_seq_clk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) clk_go != '0 |-> $past(!clk_sw_busy));
 
   a_go_in_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      clk_go != '0 && clk_chg |-> $past(phase_q == PHASE_GATHER));
+  assert property (@(posedge clk) disable iff (!rst_n) clk_go != '0 && clk_chg |-> $past(
+      phase_q == PHASE_GATHER
+  ));
 
   // Keep update windows closed and finish at the target
   a_block_change :

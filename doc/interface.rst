@@ -404,7 +404,7 @@ before any channel sends its next command.
 Any failure or abort before the operating switch of a change to set point 1
 leaves the channel unable to reach set point 1. This covers the device
 initialization, the training of set point 0 and the borrowed CBT step. The
-channel restores its defaults or its stored set point 0 codes, drives its
+channel takes the defaults (``DEFAULT_CODE`` for every delay), drives its
 devices into reset, stays in the change and meets the operating switch with
 its devices in reset. It then completes with the reset held code, the failed
 step as ``FAIL_STEP`` and ``ABORTED`` set for a software abort. The other

@@ -93,8 +93,6 @@ module pgw_seq (
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
 
-  localparam integer FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
-
   input wire clk;
   input wire rst_n;
 
@@ -205,10 +203,10 @@ module pgw_seq (
   input wire cbt_sw_wait;
 
   // Codes of each rank trained for a set point, bit rank*2+sp
-  output reg [NUM_RANK*2-1:0] seq_ca_trained;
+  output wire [NUM_RANK*2-1:0] seq_ca_trained;
 
   // CA and CS codes of a successful CBT step at a borrowed clock
-  input wire [FINAL_W-1:0] cbt_final_codes;
+  input wire [PGW_FINAL_W-1:0] cbt_final_codes;
 
   // The devices are held in reset until the next cold start
   output wire seq_held;
@@ -247,15 +245,6 @@ module pgw_seq (
   localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
   localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
 
-  localparam integer CA_CODES_W = PGW_CA_W * PGW_TAP_W;
-  localparam integer VREF_LSB = CA_CODES_W + PGW_TAP_W;
-
-  // Write-back requests, one group of one rank each
-  localparam integer BACK_W = 2;
-  localparam [BACK_W-1:0] BACK_CA = 2'd0;
-  localparam [BACK_W-1:0] BACK_CS = 2'd1;
-  localparam [BACK_W-1:0] BACK_VREF = 2'd2;
-  localparam [BACK_W-1:0] BACK_APPLY = 2'd3;
   localparam integer OUT_W = 3;
   localparam integer WDOG_SEL_W = 16 * PGW_TIME_W;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
@@ -293,10 +282,9 @@ module pgw_seq (
   reg clk_err_q;
   reg train_after_q;
   reg hold_next_q;
-  reg [BACK_W-1:0] back_kind_q;
+  reg [PGW_BACK_W-1:0] back_kind_q;
   reg back_sent_q;
   reg back_rank_q;
-  reg [FINAL_W-1:0] final_q[0:1];
 
   // Step progress
   reg [PGW_STEP_W-1:0] cur_step_q;
@@ -356,34 +344,10 @@ module pgw_seq (
   assign seq_cmd_ca = {PGW_CA_W{1'b0}};
   assign seq_cmd_wait_idx = store_cmd_valid ? PGW_T_NONE : init_cmd_wait_idx;
 
-  // Select the kept codes that a write-back request carries
+  wire [PGW_LANE_CODES_W-1:0] back_codes;
+  wire [PGW_LANES-1:0] back_mask;
+  wire [PGW_GRP_W-1:0] back_group;
   wire back_rank = (NUM_RANK > 1) && back_rank_q;
-  wire [FINAL_W-1:0] back_final = final_q[back_rank];
-  reg [PGW_LANE_CODES_W-1:0] back_codes;
-  reg [PGW_LANES-1:0] back_mask;
-  reg [PGW_GRP_W-1:0] back_group;
-
-  always @* begin
-    back_codes = {PGW_LANE_CODES_W{1'b0}};
-    back_mask  = {PGW_LANES{1'b0}};
-    back_group = PGW_GRP_CA;
-    case (back_kind_q)
-      BACK_CS: begin
-        back_codes[PGW_TAP_W-1:0] = back_final[CA_CODES_W+:PGW_TAP_W];
-        back_mask[0] = 1'b1;
-        back_group = PGW_GRP_CS;
-      end
-      BACK_VREF: begin
-        back_codes[PGW_VCODE_W-1:0] = back_final[VREF_LSB+:PGW_VCODE_W];
-        back_mask[0] = 1'b1;
-        back_group = PGW_GRP_VREF_CA;
-      end
-      default: begin
-        back_codes[CA_CODES_W-1:0] = back_final[CA_CODES_W-1:0];
-        back_mask[PGW_CA_W-1:0] = {PGW_CA_W{1'b1}};
-      end
-    endcase
-  end
 
   wire own_write = (own_dly_op_q == PGW_DLY_WRITE);
 
@@ -500,11 +464,9 @@ module pgw_seq (
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
-      back_kind_q <= BACK_CA;
+      back_kind_q <= PGW_BACK_CA;
       back_rank_q <= 1'b0;
       back_sent_q <= 1'b0;
-      final_q[0] <= {FINAL_W{1'b0}};
-      final_q[1] <= {FINAL_W{1'b0}};
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
       attempt_q <= 4'd0;
@@ -677,7 +639,7 @@ module pgw_seq (
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_OP_ENTER;
             init_stop_q <= 1'b0;
-            back_kind_q <= BACK_CA;
+            back_kind_q <= PGW_BACK_CA;
             back_rank_q <= 1'b0;
             back_sent_q <= 1'b0;
             after_q <= ST_OP_CODES;
@@ -696,18 +658,18 @@ module pgw_seq (
             after_q <= ST_OP_CODES;
             state_q <= ST_DLY;
             if (!target_q) own_dly_op_q <= PGW_DLY_DEFAULTS;
-            else if (back_kind_q == BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
+            else if (back_kind_q == PGW_BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
             else own_dly_op_q <= PGW_DLY_WRITE;
           end else begin
             back_sent_q <= 1'b0;
-            if (!target_q || back_kind_q == BACK_APPLY) begin
+            if (!target_q || back_kind_q == PGW_BACK_APPLY) begin
               state_q <= ST_OP_WAIT;
-            end else if (back_kind_q != BACK_VREF) begin
+            end else if (back_kind_q != PGW_BACK_VREF) begin
               back_kind_q <= back_kind_q + 1'b1;
             end else if (back_rank_q == LAST_RANK) begin
-              back_kind_q <= BACK_APPLY;
+              back_kind_q <= PGW_BACK_APPLY;
             end else begin
-              back_kind_q <= BACK_CA;
+              back_kind_q <= PGW_BACK_CA;
               back_rank_q <= 1'b1;
             end
           end
@@ -1117,44 +1079,35 @@ module pgw_seq (
       // Keep the record of each rank's last successful training
       record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) &&
           (cur_step_q == PGW_STEP_CBT);
-
-      // Keep the trained codes of a borrowed step for the operating switch
-      if (step_done && step_ok && state_q == ST_STEP_RUN && borrow_q) begin
-        final_q[cur_rank_q] <= cbt_final_codes;
-      end
     end
   end
 
-  // Track which set point each rank's CA and CS codes are trained for
+  // Keep the codes of a borrowed step and track the trained-code flags
+  wire keep_we = step_done && step_ok && (state_q == ST_STEP_RUN) && borrow_q;
   wire defaults_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_DEFAULTS);
   wire back_apply_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_APPLY);
-  reg [NUM_RANK*2-1:0] ca_trained_next;
-  integer r;
 
-  always @* begin
-    ca_trained_next = seq_ca_trained;
-    if (defaults_fire) ca_trained_next = {NUM_RANK * 2{1'b0}};
-    if (store_go_restore_q) begin
-      for (r = 0; r < NUM_RANK; r = r + 1) begin
-        ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
-      end
-    end
-    if (record_we_q && !borrow_q) begin
-      for (r = 0; r < NUM_RANK; r = r + 1) begin
-        if (cur_rank_q == r[0]) ca_trained_next[r*2+:2] = sp_q ? 2'b10 : 2'b01;
-      end
-    end
-    if (back_apply_fire) begin
-      for (r = 0; r < NUM_RANK; r = r + 1) begin
-        ca_trained_next[r*2+:2] = 2'b10;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seq_ca_trained <= {NUM_RANK * 2{1'b0}};
-    else seq_ca_trained <= ca_trained_next;
-  end
+  pgw_seq_keep #(
+      .NUM_RANK(NUM_RANK)
+  ) u_keep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .keep_we(keep_we),
+      .keep_rank(cur_rank_q),
+      .cbt_final_codes(cbt_final_codes),
+      .back_kind(back_kind_q),
+      .back_rank(back_rank_q),
+      .back_codes(back_codes),
+      .back_mask(back_mask),
+      .back_group(back_group),
+      .flag_defaults(defaults_fire),
+      .flag_restore(store_go_restore_q),
+      .flag_record(record_we_q && !borrow_q),
+      .flag_apply(back_apply_fire),
+      .flag_rank(cur_rank_q),
+      .flag_sp(sp_q),
+      .seq_ca_trained(seq_ca_trained)
+  );
 
   pgw_seq_init #(
       .NUM_RANK(NUM_RANK)

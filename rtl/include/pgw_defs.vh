@@ -108,6 +108,14 @@ localparam [3:0] PGW_STEP_RESTORE = 4'd10;
 localparam [3:0] PGW_STEP_REACQ = 4'd11;
 localparam [3:0] PGW_STEP_CLK_WAIT = 4'd12;
 
+// Kept CBT codes and their write-back
+localparam integer PGW_FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
+localparam integer PGW_BACK_W = 2;
+localparam [1:0] PGW_BACK_CA = 2'd0;
+localparam [1:0] PGW_BACK_CS = 2'd1;
+localparam [1:0] PGW_BACK_VREF = 2'd2;
+localparam [1:0] PGW_BACK_APPLY = 2'd3;
+
 // Sequencer command programs
 localparam integer PGW_PROG_W = 3;
 localparam [2:0] PGW_PROG_COLD = 3'd0;

@@ -378,7 +378,7 @@ the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
 set point that the clock runs at, which is set point 0.
 
 The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
-step. In the operating switch to set point 1, after the ``CKE_LO`` commands, it
+step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In the operating switch to set point 1, after the ``CKE_LO`` commands, it
 writes them back to ``pgw_dly`` (a write of the CA group, the CS group and the
 VREF(CA) mirror per rank, then one apply). In the operating switch to set point 0 it
 takes the defaults request at the same point. ``seq_held`` is high from the

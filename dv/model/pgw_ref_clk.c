@@ -84,6 +84,20 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
     return plan | ((2 * cbt_ranks + 1) << PGW_REF_CLK_SWITCH_SHIFT);
 }
 
+int pgw_ref_clk_switches(int clock_sp, int target, int rounds, int rounds_back)
+{
+    int end_sp;
+    if (!is_bit(clock_sp) || !is_bit(target) || rounds < 0 || rounds_back > rounds ||
+        rounds_back < rounds - 1) {
+        return -1;
+    }
+    if (rounds > 0 && (clock_sp != 0 || target != 1)) {
+        return -1;
+    }
+    end_sp = (rounds > rounds_back) ? 1 : clock_sp;
+    return rounds + rounds_back + (end_sp != target);
+}
+
 int pgw_ref_clk_fallback(int clock_sp, int change_running)
 {
     if (!is_bit(clock_sp) || !is_bit(change_running)) {

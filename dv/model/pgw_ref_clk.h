@@ -34,7 +34,8 @@ extern "C" {
  * retrain the channel's RETRAIN mark, cbt_en the CBT bit of STEP_EN and
  * num_rank the ranks per channel. Returns the plan word, or -1 for an
  * argument out of range. The switch count is that of a change that this
- * channel needs alone, because a change shares its switches among channels.
+ * channel needs alone, because a change shares its switches among channels,
+ * and it assumes that every borrowed round switches back to set point 0.
  */
 int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int trained1, int retrain,
                      int cbt_en, int num_rank);
@@ -50,6 +51,16 @@ int pgw_ref_clk_fallback(int clock_sp, int change_running);
  * gather_clocks from the start of the change.
  */
 int pgw_ref_clk_gather_fails(int gather_clocks, int t_skew, int t_phyupd_resp, int blackout_limit);
+
+/*
+ * Switches of one change that starts at clock_sp and ends at target: rounds
+ * borrowed rounds switched to set point 1, and rounds_back of them switched
+ * back because at least one channel asked for set point 0. Only the last
+ * round may stay at set point 1, and the operating switch is made only when
+ * the clock is not already at the target. Returns -1 for counts that cannot
+ * happen.
+ */
+int pgw_ref_clk_switches(int clock_sp, int target, int rounds, int rounds_back);
 
 /* Whether a switch of switch_clocks running clocks sets the clock error */
 int pgw_ref_clk_switch_late(int switch_clocks, int t_sw_max);

@@ -100,6 +100,13 @@ static void test_limits(void)
     expect("fallback in a change", pgw_ref_clk_fallback(0, 1), 0);
     expect("gather at the limit", pgw_ref_clk_gather_fails(1024 + 256 + 64, 1024, 256, 64), 0);
     expect("gather past the limit", pgw_ref_clk_gather_fails(1024 + 256 + 65, 1024, 256, 64), 1);
+    expect("two rounds and the operating switch", pgw_ref_clk_switches(0, 1, 2, 2), 5);
+    expect("last round stays at 1", pgw_ref_clk_switches(0, 1, 2, 1), 3);
+    expect("only round stays at 1", pgw_ref_clk_switches(0, 1, 1, 0), 1);
+    expect("change to 0", pgw_ref_clk_switches(1, 0, 0, 0), 1);
+    expect("restore at the clock", pgw_ref_clk_switches(1, 1, 0, 0), 0);
+    expect("an earlier round stays at 1", pgw_ref_clk_switches(0, 1, 2, 0), -1);
+    expect("rounds in a change to 0", pgw_ref_clk_switches(1, 0, 1, 1), -1);
     expect("switch at the bound", pgw_ref_clk_switch_late(2000, 2000), 0);
     expect("switch past the bound", pgw_ref_clk_switch_late(2001, 2000), 1);
 }
@@ -112,7 +119,7 @@ int main(void)
     test_own_clock();
     printf("pgw_ref_clk_selftest: set-point changes\n");
     test_changes();
-    printf("pgw_ref_clk_selftest: fallback, gather and switch limits\n");
+    printf("pgw_ref_clk_selftest: switch counts, fallback, gather and switch limits\n");
     test_limits();
     printf("pgw_ref_clk_selftest: %d checks, %d failures\n", checks, failures);
     if (failures != 0) {

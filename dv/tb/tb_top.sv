@@ -499,6 +499,12 @@ module tb_top #(
     input int cbt_en,
     input int num_rank
   );
+  import "DPI-C" function int pgw_ref_clk_switches(
+    input int clock_sp,
+    input int target,
+    input int rounds,
+    input int rounds_back
+  );
   import "DPI-C" function int pgw_ref_clk_fallback(
     input int clock_sp,
     input int change_running

@@ -473,8 +473,8 @@ module pgw_dfi (
   end
 
   // Hold the engine across a switch and for T_SW_CKEH after it. A change of
-  // clk_sp reloads the hold as well, so a switch shorter than the busy
-  // flag's view of it is still covered.
+  // clk_sp reloads the hold too, so a clock that arrives without a busy
+  // clock is still held.
   reg sw_sp_seen_q;
   reg [PGW_TBL_W-1:0] sw_hold_q;
   reg sw_hold_on_q;

@@ -370,7 +370,11 @@ before any channel sends its next command.
    stores the result set, so a cold start that names set point 1 trains both.
 3. Command bus training at a borrowed clock. This phase runs only in a change
    to set point 1, for the channels with a cold start whose set point 1 is
-   untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
+   untrained or whose ``RETRAIN`` mark is set, with CBT enabled. When you
+   disable CBT in ``STEP_EN``, you state that the CA and CS codes at hand
+   (``DEFAULT_CODE``, or set point 0's trained codes) decode at set point 1,
+   and the block takes them as the trained codes of set point 1 at the
+   operating switch. For each rank
    in turn, such a channel enters CBT at the set point 0 clock with FSP-WR = 1
    and CKE low. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
@@ -456,9 +460,7 @@ A refused initialization and a gathered channel of an abandoned change report
 ``CH_STATE.SP`` always shows the set point that the initialization named. A
 channel whose devices are left in reset because a step failed reports the
 reset held code with that step as ``FAIL_STEP``, and ``ABORTED`` when the
-failure was a software abort. In a cold start that names set point 1 with CBT
-disabled, set point 1 cannot be trained, so the channel reports the reset
-held code with ``FAIL_STEP`` = 1. A channel that only waited at a switch
+failure was a software abort. A channel that only waited at a switch
 that exceeded ``T_SW_MAX`` reports ``FAIL_STEP`` = 12.
 
 The first training of a set point above 0 therefore happens only in a cold

@@ -343,8 +343,9 @@ A change to set point 1 runs these parts.
    mark set, the command bus training of set point 1 for rank 0 and then rank
    1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
    failed step (or an abort) ends this part, and the devices are then driven
-   into reset with ``RST_LO``. When set point 1 is untrained and CBT is
-   disabled, the devices are driven into reset in the same way. The sequencer stops the step watchdog while
+   into reset with ``RST_LO``. When CBT is disabled, this part is left out
+   and the codes at hand count as trained for set point 1 from the apply
+   request of the operating switch. The sequencer stops the step watchdog while
    ``cbt_sw_wait`` is high and starts it again from its bound when it falls.
    Each ``cbt_retry`` pulse counts as a retry and also restarts the watchdog.
 3. The operating switch. With its devices out of reset, the channel sends one
@@ -378,10 +379,12 @@ the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
 set point that the clock runs at, which is set point 0.
 
 The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
-step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In the operating switch to set point 1, after the ``CKE_LO`` commands, it
-writes them back to ``pgw_dly`` (a write of the CA group, the CS group and the
-VREF(CA) mirror per rank, then one apply). In the operating switch to set point 0 it
-takes the defaults request at the same point. ``seq_held`` is high from the
+step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In
+the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
+them back to ``pgw_dly`` (a write of the CA group, the CS group and the
+VREF(CA) mirror per rank, then one apply). With CBT disabled and set point 1
+untrained, it sends the apply alone. In the operating switch to set point 0
+it takes the defaults request at the same point. ``seq_held`` is high from the
 ``RST_LO`` of a reset hold until the next device initialization starts, and
 ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
 ownership state.

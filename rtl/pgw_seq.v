@@ -639,7 +639,8 @@ module pgw_seq (
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_OP_ENTER;
             init_stop_q <= 1'b0;
-            back_kind_q <= PGW_BACK_CA;
+            // With CBT disabled the codes at hand are taken as the target's, so only an apply marks them
+            back_kind_q <= cbt_trained_q ? PGW_BACK_CA : PGW_BACK_APPLY;
             back_rank_q <= 1'b0;
             back_sent_q <= 1'b0;
             after_q <= ST_OP_CODES;
@@ -649,7 +650,7 @@ module pgw_seq (
 
         // Put the codes of the target back while CKE is low
         ST_OP_CODES: begin
-          if (target_q && !cbt_trained_q) begin
+          if (target_q && !cbt_trained_q && trained_q[1]) begin
             state_q <= ST_OP_WAIT;
           end else if (!back_sent_q) begin
             // Send the request of the current kind, then advance once it is done
@@ -788,14 +789,6 @@ module pgw_seq (
             borrow_done_q <= 1'b1;
             cur_step_q <= PGW_STEP_CBT;
             state_q <= ST_STEP_OWN;
-          end else if (pre_op && target_q && !held_q && !cbt_trained_q && !trained_q[1]) begin
-            // Set point 1 stayed untrained, so its clock must not reach the devices
-            run_fail_q <= 1'b1;
-            seq_failed <= 1'b1;
-            seq_err <= PGW_ERR_RESET_HELD;
-            seq_fail_step <= PGW_STEP_CBT;
-            hold_next_q <= 1'b1;
-            state_q <= ST_HOLD;
           end else if (pre_op) begin
             state_q <= ST_OP_ENTER;
           end else if (held_q) begin

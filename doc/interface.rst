@@ -1178,3 +1178,9 @@ The testbench checks these at all times.
 * Every step ends within its watchdog bound plus the cleanup bound.
 * Every abort or reset path leaves the devices out of CBT with VREF(CA) at
   the value saved before the step, or at the device default after a reset.
+* A command goes out at a set point's clock only while the rank's CA and CS
+  codes are trained for that set point, or while the clock runs at set point
+  0.
+* Every rank that is not held in reset has CKE low while ``clk_sp_req``
+  differs from the registered ``clk_sp_cur``, and ``clk_sp_req`` changes only
+  at a barrier that every channel of the change has reached.

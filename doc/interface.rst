@@ -370,22 +370,21 @@ before any channel sends its next command.
    stores the result set, so a cold start that names set point 1 trains both.
 3. Command bus training at a borrowed clock. This phase runs only in a change
    to set point 1, for the channels with a cold start whose set point 1 is
-   untrained or whose ``RETRAIN`` mark is set, with CBT enabled. When you
-   disable CBT in ``STEP_EN``, you state that the CA and CS codes at hand
-   (``DEFAULT_CODE``, or set point 0's trained codes) decode at set point 1,
-   and the block takes them as the trained codes of set point 1 at the
-   operating switch. For each rank
+   untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
    in turn, such a channel enters CBT at the set point 0 clock with FSP-WR = 1
    and CKE low. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
    and re-centering). A channel whose training fails or is aborted restores
    its CA and CS codes and VREF(CA) with CKE still low. A channel whose
    training succeeds keeps the trained CA and CS codes aside and also puts
-   the codes of the step start back with CKE low, because only those decode at
-   the set point 0 clock. Barrier, switch back to set point 0, raise CKE and
-   exit CBT. The other channels of the change
-   wait with CKE low on every rank, so each rank costs two switches that every
-   channel shares.
+   the codes of the step start back with CKE low, because only those decode
+   at the set point 0 clock. Barrier, switch back to set point 0, raise CKE
+   and exit CBT. The other channels of the change wait with CKE low on every
+   rank, so each rank costs two switches that every channel shares. When you
+   disable CBT in ``STEP_EN``, you state that the CA and CS codes at hand
+   (``DEFAULT_CODE``, or set point 0's trained codes) decode at set point 1,
+   and the block takes them as the trained codes of set point 1 at the
+   operating switch.
 4. Operating switch. Each channel whose CA bus is trained for ``s``, or that
    changes to set point 0, writes FSP-OP = ``s`` and FSP-WR = ``s`` to every
    rank at the clock it runs at, which decodes its commands, and drives CKE
@@ -443,8 +442,8 @@ retrain, a restore after an abort and a cold start at set point 0. Its CBT
 enters and exits at that clock with the codes that carried traffic, and its
 cleanup restores those codes before the exit.
 
-The block refuses these initializations at once. Each completes at the clock's
-set point without a command, with the failed interrupt.
+The block refuses two kinds of initialization at once. Each completes at the
+clock's set point without a command, with the failed interrupt.
 
 =====================================================  =================
 Initialization                                         ``CH_STATE.ERR``

@@ -473,7 +473,8 @@ Set-point coordinator (pgw_seq_clk)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The coordinator registers ``clk_sp_cur`` into ``clk_sp`` and drives
-``clk_sp_req`` from a flop that resets to 0. ``clk_sw_busy`` is high while the
+``clk_sp_req`` from a flop that ``rst_n`` itself clears, so the request is low
+from the start of a reset. ``clk_sw_busy`` is high while the
 two differ, so after reset the engines of every channel hold their commands
 until the clock runs at set point 0. The coordinator gives ``clk_go`` only
 while ``clk_sw_busy`` is low.
@@ -506,8 +507,9 @@ Phase  Name          Work
 switches describe. When the clock already runs at the target at the operating
 switch, which happens when every channel of the change stopped at the borrowed
 clock with its devices in reset, the coordinator makes no switch and goes to
-the work phase at once. A switch leads back to the barrier phase, or after the operating switch to the work phase. When the work phase
-ends, the change has ended and the phase returns to 0.
+the work phase at once. A switch leads back to the barrier phase, or after
+the operating switch to the work phase. When the work phase ends, the change
+has ended and the phase returns to 0.
 
 The gather timer starts with the change and expires after ``T_SKEW`` plus
 ``T_PHYUPD_RESP`` of the set point the clock runs at plus ``BLACKOUT_LIMIT``
@@ -522,16 +524,18 @@ to every gathered channel, and the switch phase goes on until the clock
 arrives. A gathered channel whose run ends before the work phase leaves the
 change, and the coordinator no longer waits for it at a barrier.
 
-While a change runs, ``pgw_top`` holds the stagger arbiter's grant low, so no
-channel opens a new update window.
+While a change runs, the stagger arbiter keeps the grant that it holds and
+gives no new one, so no channel opens a new update window.
 
 For the bound checkers, ``pgw_top`` carries ``clk_sp`` and ``ch_ca_trained``
 (``C*R*2`` bits, bit ``(c*R + r)*2 + s``). That bit is high while the CA and
 CS codes in ``pgw_dly`` of rank ``r`` of channel ``c`` are the trained codes of
 set point ``s``. It is set when a command bus training step of the rank at
-``s`` succeeds and when a restore of ``s`` applies the rank's codes, and it is
-cleared when the codes take the defaults, when another set point is restored
-and when a cleanup restores the snapshot of a failed training.
+``s`` succeeds at the clock of ``s``, when a restore of ``s`` starts, and by
+the apply of the operating switch to set point 1 (for ``s`` = 1). It is cleared
+when the codes take the defaults and when another set point is set. A failed
+training restores the codes of the step start and leaves the bits as they
+were.
 
 Command bus training (pgw_cbt)
 ------------------------------

@@ -309,8 +309,11 @@ waiting.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
-starts over at step 2. A channel that takes part in a change and restarts in
-this way leaves the change and starts again after the change has ended.
+starts over at step 2. A channel that takes part in a change stays in it
+until the operating switch, so that it keeps meeting every barrier. Its
+commands wait while ``mc_dfi_init_start`` is high, its run starts over after
+the operating switch, and the new initialization waits until the change has
+ended.
 
 Set points and the clock
 ------------------------

@@ -408,7 +408,8 @@ module pgw_seq (
   wire start_sp = dfi_init_req ? dfi_init_sp : req_pend_sp_q;
   wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
   wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
-  wire restart_now = restart_q || dfi_init_restart;
+  // Hold a restart of a change's run until the operating switch, so that the channel stays at every barrier
+  wire restart_now = (restart_q || dfi_init_restart) && !(chg_q && !op_done_q);
   wire start_untrained = !cold_run && start_sp && !trained_q[1];
   wire pre_op = chg_q && !op_done_q;
   wire want_pre_zero = cold_q && !trained_q[0] && !pre_zero_done_q;

@@ -74,12 +74,13 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
     }
     cbt_ranks = 0;
     if (!trained1 || retrain) {
-        if (!cbt_en) {
-            return plan | PGW_REF_CLK_ERR_RESET_HELD | PGW_REF_CLK_RESET_HELD |
-                   (1 << PGW_REF_CLK_SWITCH_SHIFT);
+        plan |= PGW_REF_CLK_TRAIN_SP1;
+
+        /* Without CBT the codes at hand count as set point 1's, so nothing is borrowed */
+        if (cbt_en) {
+            plan |= PGW_REF_CLK_BORROWED;
+            cbt_ranks = num_rank;
         }
-        plan |= PGW_REF_CLK_BORROWED | PGW_REF_CLK_TRAIN_SP1;
-        cbt_ranks = num_rank;
     }
     return plan | ((2 * cbt_ranks + 1) << PGW_REF_CLK_SWITCH_SHIFT);
 }

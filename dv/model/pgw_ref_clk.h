@@ -24,7 +24,6 @@ extern "C" {
 #define PGW_REF_CLK_CHANGE 0x10000
 #define PGW_REF_CLK_BORROWED 0x20000
 #define PGW_REF_CLK_NO_COMMAND 0x40000
-#define PGW_REF_CLK_RESET_HELD 0x80000
 
 /*
  * Expected course of one channel's initialization, written from the

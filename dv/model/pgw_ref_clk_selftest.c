@@ -78,8 +78,9 @@ static void test_changes(void)
     expect("cold start naming 1 with retrain borrows", plan & PGW_REF_CLK_BORROWED,
            PGW_REF_CLK_BORROWED);
     plan = pgw_ref_clk_plan(1, 0, 1, 0, 0, 0, 0, 2);
-    expect("cold start naming untrained 1 without CBT", plan & PGW_REF_CLK_ERR_MASK,
-           PGW_REF_CLK_ERR_RESET_HELD);
+    expect("cold start naming untrained 1 without CBT", plan,
+           PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | PGW_REF_CLK_DEVICE_INIT |
+               PGW_REF_CLK_TRAIN_SP0 | PGW_REF_CLK_TRAIN_SP1 | (1 << PGW_REF_CLK_SWITCH_SHIFT));
     plan = pgw_ref_clk_plan(0, 0, 1, 1, 1, 0, 1, 2);
     expect("change 0 to 1", plan,
            PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | (1 << PGW_REF_CLK_SWITCH_SHIFT));

@@ -298,6 +298,16 @@ Test                    What it shows
                         their own
 ======================  ============================================================
 
+The older training rows at set point 1 are cold starts that name set point 1,
+so set point 0 trains first at its own clock and is checked against the
+reference model as well. Where such a row stops the training (``abort_worst``,
+``watchdog_worst``, ``cbt_no_eye``), the channel completes with the reset held
+code and its devices in reset, and the checks of the stopped session follow
+the set point at which it stopped. ``restore`` retrains set point 0 with
+``RETRAIN``, and ``restore_full`` restores set point 0 before its cold start
+that names set point 1, because a cold start at the set point 1 clock is
+refused.
+
 Cover points
 ------------
 

@@ -2065,9 +2065,10 @@ task automatic test_cleanup_timeout();
   if (held) clk_expect(1'b1, 0, 1, 1, 1'b0, plan);
   else clk_expect(1'b0, 0, 0, 3, 1'b1, plan);
 
-  // Every channel puts its devices into reset at the borrowed clock, so no channel asks to switch
-  // back and the clock already runs at the target of the operating switch
-  clk_check_switches(held ? 1 : clk_plan_switches(plan), clk_plan_sp(plan));
+  // Every channel puts its devices into reset in its first borrowed round, so no channel asks to
+  // switch back and the clock already runs at the target of the operating switch
+  clk_check_switches(held ? pgw_ref_clk_switches(0, 1, 1, 0) : clk_plan_switches(plan),
+                     clk_plan_sp(plan));
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
     if (reset_fall[c] < 0) fail($sformatf("ch%0d devices were not reset after the CBT pulses", c));
@@ -2489,6 +2490,13 @@ task automatic test_restore_full();
            cfg_default_code, old_hv_start, cfg_hv_start);
   reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
   reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
+
+  // Restore set point 0 first, because a cold start that names set point 1 starts at its clock
+  $display("restore_full: restore set point 0");
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(0);
+  wait_inits();
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   reg_read(PGW_REG_CTRL, v);
   check_eq("CTRL with the cold start marked", v, 32'h3);
@@ -2529,7 +2537,7 @@ task automatic test_restore_full();
       fail($sformatf("ch%0d: the codes never held the new defaults during the cold start", c));
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, 2, 1));
+             PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, 3, 1));
     reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
     check_eq($sformatf("ch%0d CH_STEP_STATUS", c), v, step_status_value(
              PGW_SST_OK, PGW_SST_NOT_RUN, PGW_SST_DISABLED));

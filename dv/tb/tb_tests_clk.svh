@@ -1027,19 +1027,26 @@ task automatic test_sp_stop();
 
   // Close the set point 1 CS eye of the stopped channel at every VREF(CA) code with a height of
   // zero, so that its CS centering finds no pass
-  if (mode == "fail" || mode == "cleanup") begin
+  if (mode == "fail") begin
     for (r = 0; r < NUM_RANK; r = r + 1)
       add_eye(x, r, EYE_CS, 1, cfg_default_code, 50, eye_vref_centre(), 0);
     apply_eyes();
   end
-  if (mode == "cleanup") cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
-  $display("clock: stop ch%0d at the borrowed clock by %0s, %0d retries", x, mode, cfg_retry);
+  // Abort the stopped channel with a cleanup bound shorter than its VREF(CA) load with CKE low, so
+  // that only its cleanup times out
+  if (mode == "cleanup") begin
+    cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
+    if (cfg_wdog[PGW_STEP_CLEANUP] >= timing(1, PGW_T_VREFCA_LONG))
+      fail($sformatf("WDOG[9] %0d leaves time for the cleanup", cfg_wdog[PGW_STEP_CLEANUP]));
+  end
+  $display("clock: stop ch%0d at the borrowed clock by %0s, %0d retries, WDOG[9] %0d", x, mode,
+           cfg_retry, cfg_wdog[PGW_STEP_CLEANUP]);
   mc_init_timeout = 32'd3000000;
   clk_log_clear();
   cold_start_all(1'b0);
 
   // Wait for the stopped channel's set point 1 sweep at the borrowed clock
-  if (mode == "abort" || mode == "reset") begin
+  if (mode == "abort" || mode == "cleanup" || mode == "reset") begin
     n   = 0;
     hit = 1'b0;
     while (!hit && n < 2000000) begin
@@ -1049,7 +1056,7 @@ task automatic test_sp_stop();
     end
     if (!hit) fail($sformatf("ch%0d never reached its sweep at the borrowed clock", x));
     $display("clock: ch%0d in its sweep at the set point 1 clock at cycle %0d", x, cyc);
-    if (mode == "abort") reg_write(PGW_REG_ABORT, 32'(1 << x));
+    if (mode != "reset") reg_write(PGW_REG_ABORT, 32'(1 << x));
   end
   if (mode == "reset") begin
     clk_reset_at_sp1();
@@ -1063,7 +1070,7 @@ task automatic test_sp_stop();
   clk_check_after_switch({NUM_CH{1'b1}});
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (c == x) begin
-      clk_check_state(c, 1, mode == "abort", PGW_ERR_RESET_HELD, PGW_STEP_CBT,
+      clk_check_state(c, 1, mode != "fail", PGW_ERR_RESET_HELD, PGW_STEP_CBT,
                       (mode == "cleanup") ? 0 : 1, 1);
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         reg_read(results_addr(c, r, 1, PGW_SLOT_VALID), v);

@@ -231,7 +231,7 @@ it. The tests are listed in the test plan under set-point clock switching.
        ``sp_phyupd`` with one channel inside a phyupd window when the change
        starts, and ``sp_skew_past`` with one channel late past the limit,
        both builds. The reference model's rule decides when the change must
-       give up.
+       give up. ``sp_switch_late`` stalls a switch past ``T_SW_MAX``.
    * - Channel 0 retrains at set point 1 while the controller starts a change
        to set point 0 on the other channels. The clock drops under channel 0
        in the middle of its CA sweep, or the coordinator alternates between

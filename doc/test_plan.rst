@@ -281,6 +281,9 @@ Test                    What it shows
                         the untrained code and no command. A cold start then
                         trains set point 1 alone, and a second cold start at the
                         set point 1 clock is refused with the clock code
+``sp_switch_late``      the clock unit stalls the switch of a change past
+                        ``T_SW_MAX``. Every channel completes with the clock code
+                        once the clock arrives, and ``CLK_STATE.ERR`` is set
 ``sp_sweep``            a change to set point 0 starts while channel 0 retrains set
                         point 1 in its sweep. No device is in CBT at the switch,
                         channel 0 leaves CBT at its own clock and keeps its stored

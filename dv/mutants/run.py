@@ -156,7 +156,8 @@ def main():
     for row in rows:
         waived = accepted(row["status"])
         listed = row["result"] == "survived" and listed_known(row["status"])
-        bad = row["result"] not in ("killed", "nobuild") and not waived and not listed
+        # A fault that breaks the build is not a kill, because no test saw it
+        bad = row["result"] != "killed" and not waived and not listed
         failures += bad
         known += listed
         mark = f" <- {row['result']} without a waiver" if bad else ""
@@ -167,7 +168,7 @@ def main():
     for row in rows:
         counts[row["result"]] = counts.get(row["result"], 0) + 1
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"\nmutants: {summary}; {failures} neither killed, nobuild, equivalent nor waived", flush=True)
+    print(f"\nmutants: {summary}; {failures} neither killed, equivalent nor waived", flush=True)
     if known:
         print(f"mutants: known issues: {known} survivors listed as known issues", flush=True)
     waivers = [row["id"] for row in draw.read_table() if row["status"].startswith("waived:")]

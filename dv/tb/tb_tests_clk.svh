@@ -872,6 +872,45 @@ task automatic test_sp_untrained();
   check_results_saved(1, "after the refused cold start");
 endtask
 
+// A switch that takes longer than T_SW_MAX fails the change with the clock code once the clock
+// arrives
+task automatic test_sp_switch_late();
+  integer c;
+  integer extra;
+  integer plan;
+  reg [31:0] v;
+  config_random();
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+
+  // Stall the next switch past its bound
+  extra = $urandom_range(20, 200);
+  clku.set_stall(extra);
+  $display("clock: change to set point 0 with a switch %0d clocks past T_SW_MAX %0d", extra,
+           clk_entry(PGW_TBL_T_SW_MAX));
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  request_init_all(0);
+  wait_inits();
+  $display("clock: the switch took %0d running clocks", clku.last_switch_clocks());
+  if (pgw_ref_clk_switch_late(clku.last_switch_clocks(), clk_entry(PGW_TBL_T_SW_MAX)) != 1)
+    fail("the reference model does not count the stalled switch as late");
+  clk_expect(1'b0, 1, 0, 3, 1'b0, plan);
+  clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
+  clk_check_after_switch({NUM_CH{1'b1}});
+  for (c = 0; c < NUM_CH; c = c + 1) clk_check_state(c, 1, 0, PGW_ERR_CLOCK, PGW_STEP_CLK_WAIT, 3, 0);
+  reg_read(PGW_REG_CLK_STATE, v);
+  check_eq("CLK_STATE.ERR after the late switch", v[PGW_CK_ERR_BIT], 1);
+  check_eq("CLK_STATE.CUR after the late switch", v[PGW_CK_CUR_BIT], 0);
+  check_results_saved(0, "after the late switch");
+  check_results_saved(1, "after the late switch");
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+endtask
+
 // A change to set point 0 requested while channel 0 retrains set point 1 in its CA sweep
 task automatic test_sp_sweep();
   integer c;
@@ -1168,6 +1207,7 @@ task automatic run_clk_test(input string name, output bit found);
     "sp_stop": test_sp_stop();
     "sp_sweep": test_sp_sweep();
     "sp_phyupd": test_sp_phyupd();
+    "sp_switch_late": test_sp_switch_late();
     default: found = 1'b0;
   endcase
 endtask

@@ -115,19 +115,14 @@ run per row.
 
 ## Known issues
 
-- Set-point clock switching: a channel that fails, is aborted or times out
-  its cleanup at the borrowed clock (`sp_stop` rows) trips the one-clock
-  pass-through checkers in MC, because its devices are held in reset there,
-  and the interface does not yet say what a held channel passes to the PHY.
-  After an abandoned change `CLK_STATE` shows a running change without the
-  clock error (`sp_skew_past` rows). In the large build the set point 1 codes
-  of rank 0 are lost when rank 1 trains at the borrowed clock
-  (`cbt_far_eye_s91_large`). These rows are listed known failures.
-- The outcome of a failed or aborted set point 0 training inside a cold start
-  that names set point 1 is not specified, so the older abort and watchdog
-  rows at set point 1 are not yet brought to the set-point rules. A watchdog
-  expiry of one channel's borrowed CBT while another channel is slow has no
-  test, because the step watchdogs are block-wide.
+- A cold start that names set point 1 is refused with the clock code while the
+  clock runs at set point 1, because the device initialization needs the set
+  point 0 clock. To start set point 1 cold again, you first run an
+  initialization that names set point 0.
+- A watchdog expiry of one channel's borrowed CBT while another channel is
+  slow has no test, because the step watchdogs are block-wide. The time of
+  the clock switches is not part of a measured full-training figure, since
+  the full-training target is not measured.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
   chosen 2 to 3 rows high (17 of 64 eyes within target in
   `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below

@@ -143,9 +143,12 @@ Second review
        the default codes. The MRW that enters CBT is sent at full rate over
        the untrained bus and is misread, and so is the cleanup's exit.
      - High
-     - Not fixed in the current release. The device model applies the CA eye
-       to every command, so the case is visible.
-     - ``cbt_far_eye``, a listed known issue.
+     - A cold start that names set point 1 trains it at a borrowed clock. The
+       CBT entry and exit go out at the set point 0 clock with the codes of
+       the step start, and the trained codes are put back with CKE low before
+       the operating switch.
+     - ``cbt_far_eye``, both builds, two seeds, with the checks of
+       ``sp_cold``.
    * - The block sent commands while the controller was still changing the
        clock after dropping ``dfi_init_complete``.
      - High

@@ -913,6 +913,11 @@ endtask
 
 // Check every channel and its devices after a successful training
 task automatic check_trained(input integer sp, input bit cold);
+  check_trained_judged(sp, cold, 1'b1);
+endtask
+
+// Check every channel after a successful training, the accuracy against the true centres if judge
+task automatic check_trained_judged(input integer sp, input bit cold, input bit judge);
   integer c;
   integer misses;
   integer other;
@@ -930,7 +935,7 @@ task automatic check_trained(input integer sp, input bit cold);
   phy_query();
   query_true_rows();
   misses = 0;
-  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, 1'b1, misses);
+  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, judge, misses);
   cbt2d_check_last_map();
   if (other > 0) clk_pulses_restore();
   clk_start_set = 1'b0;

@@ -262,7 +262,6 @@ endtask
 task automatic test_cbt_budget();
   integer c;
   integer r;
-  integer misses;
   integer worst;
   config_defaults();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
@@ -289,11 +288,7 @@ task automatic test_cbt_budget();
   clear_monitor(1'b1);
   request_init_all(cfg_sp);
   wait_inits();
-  phy_query();
-  query_true_rows();
-  misses = 0;
-  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, cfg_sp, 1'b1, 1'b0, misses);
-  cbt2d_check_last_map();
+  check_trained_judged(cfg_sp, 1'b1, 1'b0);
   worst = 0;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin

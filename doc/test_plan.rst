@@ -310,6 +310,10 @@ the set point at which it stopped. ``restore`` retrains set point 0 with
 ``RETRAIN``, and ``restore_full`` restores set point 0 before its cold start
 that names set point 1, because a cold start at the set point 1 clock is
 refused.
+The ``cbt_budget`` rows at set point 1 and the ``cbt_eye_stop`` rows are
+listed known failures. In the first, the borrowed training of set point 1
+enters at set point 0's chosen VREF(CA), where the drawn eyes can be closed
+for CS. The second still expects a cold start that trains set point 1 alone.
 
 Cover points
 ------------

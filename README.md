@@ -119,6 +119,15 @@ run per row.
   clock runs at set point 1, because the device initialization needs the set
   point 0 clock. To start set point 1 cold again, you first run an
   initialization that names set point 0.
+- The first training of set point 1 enters CBT at the VREF(CA) that set point
+  0 chose in the same cold start, so CS centering at set point 1 fails where
+  that code closes the set point 1 eye. The `cbt_budget` rows at set point 1
+  fail this way and are listed known failures until the entry VREF(CA) is
+  settled. The `cbt_eye_stop` rows still expect a cold start that trains set
+  point 1 alone and are listed known failures.
+- The reference model replays one CBT run per CBT entry, so the retries that
+  a borrowed step makes inside one entry are not compared with it. The set
+  point tests keep the stopped channel out of that replay.
 - A watchdog expiry of one channel's borrowed CBT while another channel is
   slow has no test, because the step watchdogs are block-wide. The time of
   the clock switches is not part of a measured full-training figure, since

@@ -84,9 +84,10 @@ Two kinds of timer hold a command back.
   command. ``WAIT`` is issued in the clock that it ends, so a chain of waits
   adds up. Index 31 means no wait.
 
-Both timers use the timing block of the channel's current set point. A
-command's issue clock is the clock in which it appears at the ``phy_dfi_*``
-outputs.
+Both timers use the timing block of the set point that the clock runs at,
+``clk_sp``, and so does the feedback time ``T_ADR`` of a CBT pulse. That set
+point can differ from the one being trained. A command's issue clock is the
+clock in which it appears at the ``phy_dfi_*`` outputs.
 
 Every command returns exactly one response, in order. ``WAIT``, MRW, MPC,
 REFAB, ``CKE_*`` and ``RST_*`` respond in their issue clock with zero data.
@@ -103,6 +104,31 @@ way.
 
 The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly
 ``T_RDLAT`` clocks later, in the same phase.
+
+Clock switches
+~~~~~~~~~~~~~~
+
+The engine accepts nothing, ``WAIT`` included, while ``clk_sw_busy`` is high,
+and for ``T_SW_CKEH`` clocks after it falls. Every command after a switch,
+whether a ``CKE_HI``, a CBT pulse or the ``WAIT`` in front of a VREF(CA)
+strobe, therefore issues at least ``T_SW_CKEH`` clocks after the clock runs at
+its new set point. Because ``clk_sw_busy`` is high after reset until the clock
+runs at set point 0, no command leaves the block before that. The engine counts
+only clocks that run, so a wait that spans a stopped clock lasts longer, never
+shorter. A switch happens only while ``dfi_sw_safe`` is high, so no class gap
+runs across it.
+
+The engine reports ``dfi_sw_safe`` while a switch cannot cut a command short.
+It is high in ownership ``RESET``. In ``INIT`` it is high when no response is
+owed, every class gap has expired, and either ``phy_dfi_reset_n`` is low or
+the CKE of every rank has been low for at least ``T_SW_CKEL`` clocks. It is
+low in ``MC`` and ``UPD``.
+
+While the sequencer raises ``seq_held``, the devices stay in reset until the
+next cold start. The engine then drives ``phy_dfi_reset_n`` and every CKE low
+in every ownership state, from the clock after ``seq_held`` rises, whatever
+the controller or the block's own commands ask for. This keeps the controller
+from releasing devices at a clock that they were not trained for.
 
 Pattern generator and compare (pgw_pat)
 ---------------------------------------
@@ -296,6 +322,76 @@ It samples the configuration, records the set point and takes these steps.
 Trained flags are cleared by reset, so the first start of each set point after
 reset trains it.
 
+Starts and the set-point clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before it joins the coordinator, the sequencer refuses an initialization that
+names an untrained set point above 0 outside a cold start. It completes the run
+at once with the untrained code, without a command. Every other request raises
+``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
+shows 12 meanwhile. A ``clk_fail`` pulse while it waits completes the run at
+once with the clock code.
+
+On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. A cold
+start that names set point 1 while ``clk_sp`` is 1 is refused with the clock
+code. On ``clk_go`` with ``clk_chg`` high, the run is a change to the named
+set point ``s``.
+
+A change to set point 1 runs these parts.
+
+1. On a cold start, the device initialization at the set point 0 clock. When
+   set point 0 is untrained, the training of set point 0 (steps 1 to 8 and the
+   result set), with every step at set point 0.
+2. On a cold start with CBT enabled and set point 1 untrained or the retrain
+   mark set, the command bus training of set point 1 for rank 0 and then rank
+   1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
+   failed step (or an abort) ends this part, and the devices are then driven
+   into reset with ``RST_LO``. When CBT is disabled, this part is left out
+   and the codes at hand count as trained for set point 1 from the apply
+   request of the operating switch. The sequencer stops the step watchdog while
+   ``cbt_sw_wait`` is high and starts it again from its bound when it falls.
+   Each ``cbt_retry`` pulse counts as a retry and also restarts the watchdog.
+3. The operating switch. With its devices out of reset, the channel sends one
+   MRW per rank with ``F_FSP_OP`` = 1 and ``F_FSP_WR`` = 1, then ``CKE_LO``
+   on every rank. It raises ``seq_sw_op`` until ``clk_op_done`` is high and
+   ``clk_sw_busy`` is low, and then sends ``CKE_HI`` on every rank with its
+   devices out of reset.
+4. The work at set point 1. When part 2 trained the command bus, the enabled
+   steps 2 to 8 follow and the result set is written. Otherwise the stored set
+   is restored, and on the retrain mark the training (steps 1 to 8) follows.
+   When the devices are in reset, the run completes failed with the reset held
+   code instead, keeping the failed step of part 2.
+
+A change to set point 0 runs the operating switch of part 3 with set point 0,
+at the set point 1 clock. The run at set point 0 then follows as a run without
+a change, with the device initialization on a cold start.
+
+Each step, restore and field write of a part uses the set point that the part
+works on. Commands are timed by ``pgw_dfi`` at ``clk_sp``. A ``clk_fail``
+pulse during the run makes the run end failed with the clock code.
+
+When a cleanup timeout happens while ``clk_sp`` is 1 or during a change, the
+fallback drives ``RST_LO``, clears the trained flags of both set points, does
+not initialize the devices and ends the run with the reset held code. In a
+change, the channel still meets the operating switch with its devices in
+reset.
+
+The device initialization writes, for each rank, ``F_FSP_WR`` = 1 and the
+list of set point 1, then ``F_FSP_WR`` = 0 and the list of set point 0, then
+the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
+set point that the clock runs at, which is set point 0.
+
+The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
+step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In
+the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
+them back to ``pgw_dly`` (a write of the CA group, the CS group and the
+VREF(CA) mirror per rank, then one apply). With CBT disabled and set point 1
+untrained, it sends the apply alone. In the operating switch to set point 0
+it takes the defaults request at the same point. ``seq_held`` is high from the
+``RST_LO`` of a reset hold until the next device initialization starts, and
+``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
+ownership state.
+
 The training record of each rank holds slots 54 to 62. Reset clears it, a
 successful command bus training step replaces it, and a restore reloads it.
 A later result set therefore carries the last record of the rank even when
@@ -321,6 +417,128 @@ The sequencer does not retry a restore, and the stored set and the trained
 flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
 it ended, while the mirrors in ``pgw_dly`` take the defaults.
+
+Set-point switches
+------------------
+
+The coordinator ``pgw_seq_clk`` in ``pgw_top`` makes every clock switch, and
+each channel meets it at barriers. A channel reaches a barrier when the unit
+that owns its engines waits there and its command engine reports
+``dfi_sw_safe``. The signals between the coordinator and each ``pgw_chan``
+are these.
+
+==================  =====  =====  ===============================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ===============================================
+``clk_sp``          in     1      set point that the clock runs at, ``clk_sp_cur``
+                                  after one register in ``pgw_top``
+``clk_sw_busy``     in     1      a switch is in flight, ``clk_sp_req`` differs
+                                  from ``clk_sp``
+``chan_sw_ready``   out    1      the channel waits at a barrier and a switch is
+                                  safe
+``chan_sw_ask``     out    1      ``pgw_cbt`` waits at a borrowed-clock barrier
+                                  for ``clk_sp`` to become ``chan_sw_sp``
+``chan_sw_sp``      out    1      set point asked for by ``chan_sw_ask``
+``chan_sw_op``      out    1      the sequencer waits for the operating switch
+``chan_own_state``  out    2      ownership state of ``pgw_dfi``
+``chan_init_sp``    out    1      set point named by the accepted initialization
+==================  =====  =====  ===============================================
+
+Inside the channel, ``chan_sw_ready`` is ``dfi_sw_safe`` and'ed with the or of
+``cbt_sw_ask`` and the sequencer's ``seq_sw_op``. A channel that waits for the
+operating switch is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_ready``
+fall in the clock in which ``clk_sp`` equals ``chan_sw_sp``, so a barrier that
+has just been passed never looks like a new request.
+
+The coordinator switches the clock to a borrowed set point ``X`` when every
+gathered channel is ready and at least one asks for ``X``, with ``X``
+different from ``clk_sp``. It makes the operating switch when every gathered
+channel is ready with ``chan_sw_op`` and none asks.
+
+The sequencer of each channel meets the coordinator before its run starts and
+at the operating switch through these further signals.
+
+==================  =====  =====  ===============================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ===============================================
+``chan_join``       out    1      the sequencer holds an accepted request and
+                                  waits for ``clk_go``
+``chan_join_sp``    out    1      set point that the request names
+``clk_go``          in     1      one-clock pulse, the run may start
+``clk_fail``        in     1      one-clock pulse, the change gave up or a switch
+                                  exceeded ``T_SW_MAX``
+``clk_chg``         in     1      a change is running, sampled with ``clk_go``
+``clk_op_done``     in     1      the running change has made its operating
+                                  switch
+==================  =====  =====  ===============================================
+
+Set-point coordinator (pgw_seq_clk)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coordinator registers ``clk_sp_cur`` into ``clk_sp`` and drives
+``clk_sp_req`` from a flop that ``rst_n`` itself clears, so the request is low
+from the start of a reset. ``clk_sw_busy`` is high while the
+two differ, so after reset the engines of every channel hold their commands
+until the clock runs at set point 0. The coordinator gives ``clk_go`` only
+while ``clk_sw_busy`` is low.
+
+With no change running, a channel that joins naming ``clk_sp`` gets
+``clk_go`` at once with ``clk_chg`` low, unless another channel joins naming
+the other set point in the same clock. A join naming the other set point
+starts a change to it and records the target. Channel joins that name a set
+point other than the target, and every join while a change runs, wait until
+the change has ended.
+
+The change runs through these phases, shown in ``CLK_STATE.PHASE``.
+
+=====  ============  ===================================================================
+Phase  Name          Work
+=====  ============  ===================================================================
+1      gather        wait until every channel joins naming the target or is in RESET
+                     with no join, then pulse ``clk_go`` to every joined channel with
+                     ``clk_chg`` high and record them as gathered
+2      barrier       wait until every gathered channel is ready, then request a
+                     borrowed switch to the set point that a channel asks for, or the
+                     operating switch to the target when every gathered channel
+                     raises ``chan_sw_op`` and none asks
+3      switch        wait for the registered ``clk_sp_cur`` to match ``clk_sp_req``
+4      work          after the operating switch, ``clk_op_done`` is high until every
+                     gathered channel has ended its run
+=====  ============  ===================================================================
+
+``pgw_dfi`` times ``T_SW_CKEL`` and ``T_SW_CKEH`` itself, as its clock
+switches describe. When the clock already runs at the target at the operating
+switch, which happens when every channel of the change stopped at the borrowed
+clock with its devices in reset, the coordinator makes no switch and goes to
+the work phase at once. A switch leads back to the barrier phase, or after
+the operating switch to the work phase. When the work phase ends, the change
+has ended and the phase returns to 0.
+
+The gather timer starts with the change and expires after ``T_SKEW`` plus
+``T_PHYUPD_RESP`` of the set point the clock runs at plus ``BLACKOUT_LIMIT``
+clocks. On expiry the coordinator pulses ``clk_fail`` to every joined channel
+of the target, sets ``CLK_STATE.ERR``, counts the change as abandoned and
+returns to phase 0. Each of those channels completes at once without a
+command.
+
+The switch timer counts the clocks of the switch phase. When it passes
+``T_SW_MAX``, the coordinator sets ``CLK_STATE.ERR`` and pulses ``clk_fail``
+to every gathered channel, and the switch phase goes on until the clock
+arrives. A gathered channel whose run ends before the work phase leaves the
+change, and the coordinator no longer waits for it at a barrier.
+
+While a change runs, the stagger arbiter keeps the grant that it holds and
+gives no new one, so no channel opens a new update window.
+
+For the bound checkers, ``pgw_top`` carries ``clk_sp`` and ``ch_ca_trained``
+(``C*R*2`` bits, bit ``(c*R + r)*2 + s``). That bit is high while the CA and
+CS codes in ``pgw_dly`` of rank ``r`` of channel ``c`` are the trained codes of
+set point ``s``. It is set when a command bus training step of the rank at
+``s`` succeeds at the clock of ``s``, when a restore of ``s`` starts, and by
+the apply of the operating switch to set point 1 (for ``s`` = 1). It is cleared
+when the codes take the defaults and when another set point is set. A failed
+training restores the codes of the step start and leaves the bits as they
+were.
 
 Command bus training (pgw_cbt)
 ------------------------------
@@ -366,7 +584,9 @@ Entry
 1. Snapshot the codes. Keep the rank's current VREF(CA) mirror as the saved
    code. The saved code is also the entry VREF(CA).
 2. Write ``F_CBT`` = 1. Drive the CBT mode lane high. After ``T_CACKEL``,
-   ``CKE_LO`` for the rank, then wait ``T_CAENT``.
+   ``CKE_LO`` for the rank, then wait ``T_CAENT``. At a borrowed clock the
+   other rank's ``CKE_LO`` and the first barrier come before the ``T_CAENT``
+   wait, as described below.
 3. Load the entry VREF(CA) as described below, with the ``T_VREFCA_LONG``
    wait.
 
@@ -498,20 +718,81 @@ Exit
 = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the code of row ``R``.
 Release every driven DQ lane, and report the step done.
 
+Every write of ``F_CBT`` uses the base entry of the set point that the clock
+runs at when the step starts, with the ``F_FSP_WR`` field set to the step's set
+point. When ``F_FSP_WR`` and ``F_CBT`` name the same mode register, both fields
+go out in the one MRW. Otherwise the unit writes ``F_FSP_WR`` as a field write
+of its own in front of the entry write. ``F_VREF_CA`` then lands in the copy
+of the step's set point. With the default table the writes of a step at set
+point 0 carry ``MR13`` = ``0x09`` and ``0x08``, and those of set point 1
+carry ``0xC9`` and ``0xC8`` at its own clock and ``0x49`` and ``0x48`` at the
+borrowed clock.
+
+Borrowed clock
+~~~~~~~~~~~~~~
+
+The step runs at a borrowed clock when its set point differs from ``clk_sp``
+at the step start. This is the first training of a set point above 0 in a cold
+start. The devices cannot decode commands at that set point's clock before its
+CA codes are trained, so the unit enters and exits CBT at the clock of the step
+start (set point 0, the home set point) and trains at the clock of the step's
+set point (the target). Both ranks have CKE low across each switch. The unit
+holds ``cbt_borrowed`` high from the step start to ``cbt_done``, and its
+points are these.
+
+1. Entry at the home clock: the snapshot, ``F_CBT`` = 1, the mode lane and
+   ``CKE_LO`` for the rank as above, then ``CKE_LO`` for the other rank.
+2. First barrier. ``cbt_sw_ask`` is high with ``cbt_sw_sp`` naming the target
+   until ``clk_sp`` equals the target.
+3. At the target's clock, the ``T_CAENT`` wait, the entry VREF(CA) load and
+   phases 2 to 8. Every command waits ``T_SW_CKEH`` after the switch, as the
+   command engine describes.
+4. With CKE still low, the codes of the step start are restored from the
+   snapshot and the saved VREF(CA) code is loaded, as in the cleanup below.
+   The trained codes would miss the home clock's CA eye.
+5. Second barrier. ``cbt_sw_ask`` is high with ``cbt_sw_sp`` naming the home
+   set point until ``clk_sp`` equals it.
+6. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
+   rank, and the rest of the exit as above. The ``F_VREF_CA`` write carries
+   the code of row ``R`` into the target's copy.
+
+After a successful borrowed step the rank's codes in ``pgw_dly`` are those of
+the step start. The unit presents the trained codes on ``cbt_final_codes``
+from ``cbt_done`` until its next sweep starts, with CA bit ``i`` in
+``[7i+6:7i]``, CS in ``[48:42]`` and the VREF(CA) code of row ``R`` in
+``[55:49]``. The sequencer writes them back during the operating switch.
+
+``cbt_sw_wait`` is high while the unit waits at either barrier, including the
+clock in which the barrier passes.
+
+Each rank sees one entry and one exit per step, whatever happens between
+them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
+clock up to the saved VREF(CA) load, with CKE low. While fewer than
+``RETRY_CFG`` retries have been used, the unit pulses ``cbt_retry`` and starts
+the next attempt at phase 2 without leaving CBT. A borrowed step's result is
+therefore final, and the sequencer does not retry it. An abort or a watchdog
+expiry ends the attempts. The unit asks for the home set point only once the
+codes and VREF(CA) are back, so the cleanup order at a borrowed clock is
+restore codes and VREF(CA), switch back, exit.
+
+In a single-rank build the other rank's ``CKE`` commands are left out.
+
 Failures and cleanup
 ~~~~~~~~~~~~~~~~~~~~
 
 A failure (no pass, bound, no eye), an abort or a watchdog expiry ends the
 running phase and runs the cleanup, and the step reports the failure's code,
 the watchdog code or the aborted code. The sequencer then retries the step up
-to ``RETRY_CFG`` times, and every attempt starts again from the entry.
+to ``RETRY_CFG`` times, and every attempt starts again from the entry. At a
+borrowed clock the unit retries inside the step instead, as described above.
 
 The cleanup first waits for every response in flight and cancels the eye job
 if one is queued or running. If CKE of the rank is low, the CA and CS codes
 are restored from the snapshot, the saved VREF(CA) code is loaded (after a
-``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. Then, if CBT was
-entered, the exit above follows with the saved VREF(CA) code in place of the
-chosen one. Last, every code is restored from the snapshot and the DQ lanes
+``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. At a borrowed clock the
+second barrier follows. It passes at once when the clock never left the home
+set point. Then, if CBT was entered, the exit above follows with the saved
+VREF(CA) code in place of the chosen one. Last, every code is restored from the snapshot and the DQ lanes
 are released. The exit commands are decodable because the CA bus is back at
 its codes and VREF(CA) from before the step.
 
@@ -554,6 +835,11 @@ total with three jobs ahead            about 248,000
 
 The limit is 400,000 DFI clocks per rank and set point with every channel's
 eye jobs queued together.
+
+At a borrowed clock the step also waits at its two barriers. Each switch adds
+up to ``T_SW_MAX`` plus ``T_SW_CKEH`` (about 2,140 clocks with the default
+test table), and each barrier adds the time until the slowest channel of the
+change reaches it. The sequencer stops the step's watchdog during those waits.
 
 Eye engine (pgw_eye)
 --------------------

@@ -129,7 +129,20 @@ module pgw_chan (
     csr_trk_mr4_low,
     csr_trk_mr4_high,
     chan_upd_stat,
-    chan_trk_stat
+    chan_trk_stat,
+    clk_sp,
+    clk_sw_busy,
+    chan_sw_ready,
+    chan_sw_ask,
+    chan_sw_sp,
+    chan_sw_op,
+    clk_go,
+    clk_fail,
+    clk_chg,
+    clk_op_done,
+    chan_join,
+    chan_join_sp,
+    chan_ca_trained
 );
 
   parameter integer NUM_RANK = 2;
@@ -289,6 +302,21 @@ module pgw_chan (
   output wire [31:0] chan_upd_stat;
   output wire [31:0] chan_trk_stat;
 
+  // Set-point clock and barriers
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  output wire chan_sw_ready;
+  output wire chan_sw_ask;
+  output wire chan_sw_sp;
+  output wire chan_sw_op;
+  input wire clk_go;
+  input wire clk_fail;
+  input wire clk_chg;
+  input wire clk_op_done;
+  output wire chan_join;
+  output wire chan_join_sp;
+  output wire [2*NUM_RANK-1:0] chan_ca_trained;
+
   // Engine port wires
   wire dfi_init_req;
   wire dfi_init_sp;
@@ -298,6 +326,18 @@ module pgw_chan (
   wire dfi_cmd_idle;
   wire dfi_upd_open;
   wire dfi_proto_err;
+  wire dfi_sw_safe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequencer knows a borrowed step from its own run, the checker reads it
+  wire cbt_borrowed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cbt_retry;
+  wire cbt_sw_ask;
+  wire cbt_sw_sp;
+  wire cbt_sw_wait;
+  wire [7*PGW_TAP_W+PGW_VCODE_W-1:0] cbt_final_codes;
+  wire seq_sw_op;
+  wire seq_held;
   wire dfi_window_open;
 
   wire cmd_valid;
@@ -508,6 +548,12 @@ module pgw_chan (
 
   // Status
   assign chan_own = dfi_own_state;
+
+  // Meet the coordinator at barriers
+  assign chan_sw_ready = dfi_sw_safe & (cbt_sw_ask | seq_sw_op);
+  assign chan_sw_ask = cbt_sw_ask;
+  assign chan_sw_sp = cbt_sw_sp;
+  assign chan_sw_op = seq_sw_op;
   assign chan_edge = cbt_edge_info;
 
   pgw_dfi #(
@@ -577,7 +623,11 @@ module pgw_chan (
       .upd_len(trk_upd_len),
       .dfi_upd_req(chan_upd_req),
       .dfi_upd_go(dfi_upd_go),
-      .dfi_upd_stat(chan_upd_stat)
+      .dfi_upd_stat(chan_upd_stat),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .dfi_sw_safe(dfi_sw_safe),
+      .seq_held(seq_held)
   );
 
   pgw_seq #(
@@ -653,7 +703,21 @@ module pgw_chan (
       .seq_time(chan_time),
       .seq_evt_done(chan_evt_done),
       .seq_evt_fail(chan_evt_fail),
-      .trk_eng(trk_eng)
+      .trk_eng(trk_eng),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .clk_go(clk_go),
+      .clk_fail(clk_fail),
+      .clk_chg(clk_chg),
+      .clk_op_done(clk_op_done),
+      .seq_join(chan_join),
+      .seq_join_sp(chan_join_sp),
+      .seq_sw_op(seq_sw_op),
+      .cbt_retry(cbt_retry),
+      .cbt_sw_wait(cbt_sw_wait),
+      .seq_ca_trained(chan_ca_trained),
+      .cbt_final_codes(cbt_final_codes),
+      .seq_held(seq_held)
   );
 
   pgw_cbt #(
@@ -757,7 +821,15 @@ module pgw_chan (
       .eye_res_no_eye(eye_res_no_eye),
       .cbt_dq_oe(cbt_dq_oe),
       .cbt_dq(cbt_dq),
-      .cbt_dqs(cbt_dqs)
+      .cbt_dqs(cbt_dqs),
+      .clk_sp(clk_sp),
+      .csr_retry(csr_retry),
+      .cbt_borrowed(cbt_borrowed),
+      .cbt_retry(cbt_retry),
+      .cbt_sw_ask(cbt_sw_ask),
+      .cbt_sw_sp(cbt_sw_sp),
+      .cbt_sw_wait(cbt_sw_wait),
+      .cbt_final_codes(cbt_final_codes)
   );
 
   pgw_edge u_edge (

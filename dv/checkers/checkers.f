@@ -4,8 +4,10 @@ dv/checkers/pgw_pat_chk.sv
 dv/checkers/pgw_dfi_chk.sv
 dv/checkers/pgw_seq_chk.sv
 dv/checkers/pgw_seq_arb_chk.sv
+dv/checkers/pgw_seq_clk_chk.sv
 dv/checkers/pgw_cbt_chk.sv
 dv/checkers/pgw_csr_chk.sv
 dv/checkers/pgw_eye_chk.sv
 dv/checkers/pgw_top_chk.sv
 dv/checkers/pgw_trk_chk.sv
+dv/checkers/pgw_clk_sp_chk.sv

@@ -298,7 +298,7 @@ module tb_mc #(
         end else if (allowed && $urandom_range(0, 3) == 0) begin
           if ($urandom_range(0, 7) == 0) begin
             drive_cmd($urandom_range(0, NUM_RANK - 1), 6'b101000, 6'h0, 1'b0);
-            tr_wait <= tval(mc_dfi_frequency, PGW_T_RFCAB) + 2;
+            tr_wait <= tval(tb_pkg::clk_sp, PGW_T_RFCAB) + 2;
           end else begin
             rank = $urandom_range(0, NUM_RANK - 1);
             tr_rank <= rank;
@@ -371,9 +371,9 @@ module tb_mc #(
                 mc_dfi_address[8:6] <= 3'd5;
                 mc_cmds <= mc_cmds + 1;
                 pa_wait <= tval(
-                    mc_dfi_frequency, PGW_T_ACT_GAP
+                    tb_pkg::clk_sp, PGW_T_ACT_GAP
                 ) - tval(
-                    mc_dfi_frequency, PGW_T_WR_GAP
+                    tb_pkg::clk_sp, PGW_T_WR_GAP
                 ) + 4;
                 pa_state <= PA_ACT;
               end else begin
@@ -483,7 +483,7 @@ module tb_mc #(
       end
     end
 
-    // Hold as if changing the clock
+    // Hold init_start for a random time, the clock being the clock unit's
     hold = $urandom_range(0, 50);
     repeat (hold) @(posedge clk);
     @(posedge clk);
@@ -543,9 +543,15 @@ module tb_mc #(
   reg                      prev_ctrlupd_ack;
   reg                      prev_ctrlupd_req;
   integer                  outstanding_seen;
+  reg                      reset_held;
+  reg                      reset_dropped;
+  reg                      prev_complete;
+  reg                      prev_phy_reset_n;
 
   initial begin
     prev_valid = 1'b0;
+    reset_held = 1'b0;
+    prev_complete = 1'b0;
     outstanding_seen = 0;
     prev_phyupd_req = 1'b0;
     prev_ctrlupd_ack = 1'b0;
@@ -557,17 +563,46 @@ module tb_mc #(
     if (!rst_n) begin
       prev_valid = 1'b0;
       outstanding_seen = 0;
+      reset_held = 1'b0;
+      reset_dropped = 1'b0;
+      prev_complete = 1'b0;
+      prev_phy_reset_n = 1'b0;
     end else begin
+      // Take a run that put the devices into reset and ended with them there as a reset hold,
+      // which lasts until reset is released again. A run that sends no command keeps the hold.
+      if (phy_dfi_reset_n === 1'b1) begin
+        reset_held = 1'b0;
+        reset_dropped = 1'b0;
+      end else if (prev_phy_reset_n === 1'b1 && mc_dfi_init_complete !== 1'b1) begin
+        reset_dropped = 1'b1;
+      end
+      if (mc_dfi_init_complete === 1'b1 && !prev_complete && reset_dropped) begin
+        reset_held = 1'b1;
+        reset_dropped = 1'b0;
+        $display(
+            "tb_mc ch%0d: completed after putting the devices into reset, expecting a hold at %0t",
+            CH, $time);
+      end
+      if (mc_dfi_init_complete !== 1'b1 && prev_complete) reset_dropped = 1'b0;
+      prev_complete = (mc_dfi_init_complete === 1'b1);
+      prev_phy_reset_n = (phy_dfi_reset_n === 1'b1);
+
       // Controller to PHY and back, one register stage in MC
       if (prev_valid && prev_mc) begin
         if (phy_dfi_address !== prev_address)
           fail("phy_dfi_address differs from the last clock's controller value");
         if (phy_dfi_cs !== prev_cs)
           fail("phy_dfi_cs differs from the last clock's controller value");
-        if (phy_dfi_cke !== prev_cke)
-          fail("phy_dfi_cke differs from the last clock's controller value");
-        if (phy_dfi_reset_n !== prev_reset_n)
-          fail("phy_dfi_reset_n differs from the last clock's controller value");
+        if (reset_held) begin
+          if (phy_dfi_cke !== '0) fail("phy_dfi_cke high while the devices are held in reset");
+          if (phy_dfi_reset_n !== 1'b0)
+            fail("phy_dfi_reset_n high while the devices are held in reset");
+        end else begin
+          if (phy_dfi_cke !== prev_cke)
+            fail("phy_dfi_cke differs from the last clock's controller value");
+          if (phy_dfi_reset_n !== prev_reset_n)
+            fail("phy_dfi_reset_n differs from the last clock's controller value");
+        end
         if (phy_dfi_wrdata !== prev_wrdata)
           fail("phy_dfi_wrdata differs from the last clock's controller value");
         if (phy_dfi_wrdata_mask !== prev_wrdata_mask)

@@ -106,6 +106,23 @@ localparam [3:0] PGW_STEP_OSC = 4'd8;
 localparam [3:0] PGW_STEP_CLEANUP = 4'd9;
 localparam [3:0] PGW_STEP_RESTORE = 4'd10;
 localparam [3:0] PGW_STEP_REACQ = 4'd11;
+localparam [3:0] PGW_STEP_CLK_WAIT = 4'd12;
+
+// Kept CBT codes and their write-back
+localparam integer PGW_FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
+localparam integer PGW_BACK_W = 2;
+localparam [1:0] PGW_BACK_CA = 2'd0;
+localparam [1:0] PGW_BACK_CS = 2'd1;
+localparam [1:0] PGW_BACK_VREF = 2'd2;
+localparam [1:0] PGW_BACK_APPLY = 2'd3;
+
+// Sequencer command programs
+localparam integer PGW_PROG_W = 3;
+localparam [2:0] PGW_PROG_COLD = 3'd0;
+localparam [2:0] PGW_PROG_FALLBACK = 3'd1;
+localparam [2:0] PGW_PROG_HOLD = 3'd2;
+localparam [2:0] PGW_PROG_OP_ENTER = 3'd3;
+localparam [2:0] PGW_PROG_OP_EXIT = 3'd4;
 localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 
@@ -135,7 +152,9 @@ localparam [3:0] PGW_ERR_NO_EYE = 4'd3;
 localparam [3:0] PGW_ERR_ABORTED = 4'd4;
 localparam [3:0] PGW_ERR_CLEANUP_TIMEOUT = 4'd5;
 localparam [3:0] PGW_ERR_BOUND = 4'd6;
-localparam [3:0] PGW_ERR_PROTOCOL = 4'd7;
+localparam [3:0] PGW_ERR_CLOCK = 4'd7;
+localparam [3:0] PGW_ERR_UNTRAINED = 4'd8;
+localparam [3:0] PGW_ERR_RESET_HELD = 4'd9;
 
 // Edge search status flags
 localparam integer PGW_EST_NO_PASS = 0;

@@ -115,11 +115,23 @@ run per row.
 
 ## Known issues
 
-- The MRW writes of device initialization and of CBT entry and exit go out at
-  the untrained default CA codes, because set-point clock switching is not
-  built. If the CA eye at the high set point lies far from those codes, the
-  devices misread them and CBT fails. The test `cbt_far_eye` shows it and is
-  listed as a known failure.
+- A cold start that names set point 1 is refused with the clock code while the
+  clock runs at set point 1, because the device initialization needs the set
+  point 0 clock. To start set point 1 cold again, you first run an
+  initialization that names set point 0.
+- The first training of set point 1 enters CBT at the VREF(CA) that set point
+  0 chose in the same cold start, so CS centering at set point 1 fails where
+  that code closes the set point 1 eye. The `cbt_budget` rows at set point 1
+  fail this way and are listed known failures until the entry VREF(CA) is
+  settled. The `cbt_eye_stop` rows still expect a cold start that trains set
+  point 1 alone and are listed known failures.
+- The reference model replays one CBT run per CBT entry, so the retries that
+  a borrowed step makes inside one entry are not compared with it. The set
+  point tests keep the stopped channel out of that replay.
+- A watchdog expiry of one channel's borrowed CBT while another channel is
+  slow has no test, because the step watchdogs are block-wide. The time of
+  the clock switches is not part of a measured full-training figure, since
+  the full-training target is not measured.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
   chosen 2 to 3 rows high (17 of 64 eyes within target in
   `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below
@@ -131,8 +143,8 @@ run per row.
   30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
   centering can fail with no pass.
 - Not built: write leveling, read gate training, read and write DQ deskew,
-  the host and DRAM VREF sweeps, refresh during a warm retrain and set-point
-  clock switching. The full-training target is therefore not measured.
+  the host and DRAM VREF sweeps and refresh during a warm retrain. The
+  full-training target is therefore not measured.
   Tracking works from the codes that training leaves (the defaults for write
   DQ and the gate), and the tracking tests place the device model's write DQ
   eye centres on them in place of write DQ training. A re-acquire that finds

@@ -175,8 +175,34 @@ Port                   Dir    Width     Description
 ``phy_trk_valid``      in     C         the tracking sampler levels are valid
 =====================  =====  ========  ==================================================
 
-``phy_gate_dqs`` is an input for read gate training, which the current release
-does not use.
+Write leveling uses ``phy_train_dqs`` and ``phy_dq_sample``. While a rank's
+``F_WRLEV`` field is set, its devices are in write leveling. Each clock in
+which bit ``y`` of ``phy_train_dqs`` is high sends DQS pulses of byte ``y``,
+delayed by the ``phy_wdqs_code`` of each rank and byte, to the devices of
+every rank. A device in write leveling samples CK with each rising DQS edge
+and drives the sampled level on the byte's write-leveling feedback lane
+(entry 0x9F for byte 0, 0xA0 for byte 1). The level is high when the delayed
+rising edge meets CK high, so as the code rises the feedback turns from low
+to high where the edge passes a CK rising edge. The level of the pulses of
+clock ``t`` appears on ``phy_dq_sample`` in clock ``t + T_WLO`` (entry 0xA7,
+0 acts as 1) and stays until the level of a later pulse replaces it. The
+block sends its first pulse at least ``T_WLMRD`` (entry 0xA6) clocks after the
+MRW that sets ``F_WRLEV``, takes each level in exactly clock ``t + T_WLO`` and
+sends the next pulse of the byte no earlier than the clock after that.
+Devices outside write leveling leave the feedback lanes alone.
+
+Each rank and byte also has a read gate sampler at the combined position
+``phy_gate_coarse * T_TAPS_PER_CK + phy_gate_code`` of its rank and byte, on
+the same tap scale as the tracking sampler. ``phy_gate_dqs`` is valid in the
+same clocks as ``phy_trk_valid``, and bit ``y`` holds the level that the
+sampler of byte ``y`` took during the first read burst that returns in that
+clock, with the codes of the rank that the burst addressed. Let ``E`` be the
+position of the burst's first rising DQS edge after its read preamble, which
+is the edge that the tracking sampler refers to, ``P`` be
+``T_TAPS_PER_CK`` and ``H = floor(P/2)``. The level at position ``p`` is
+high when ``E <= p < E + 8*P`` and ``(p - E) mod P < H``, and low otherwise,
+because the gate sees the low preamble before ``E``, the toggling DQS of the
+16-beat burst from ``E`` and the idle bus after it.
 
 Each rank and byte has a tracking sampler. It sits at the combined position
 ``phy_gate_coarse * T_TAPS_PER_CK + phy_trk_code`` of its rank and byte, on the
@@ -536,9 +562,12 @@ every channel, and each channel consumes its mark when it accepts its next
 initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
 software clears it. Bits of ``STEP_EN`` for steps that the current release does
-not build always read as zero and are reported as disabled, and writes to them
-are ignored, so the register resets to 0x103 (0x1FF once every step is
-built).
+not build (4 to 7) always read as zero and are reported as disabled, and writes
+to them are ignored. Bits 2 and 3 (write leveling and read gate training) are
+built and writable but reset to zero, so a system that was set up for command
+bus training alone trains as before after an update. Set them to run the two
+steps. The register therefore resets to 0x103 and reads 0x10F after a write of
+0x1FF.
 
 ``UPD_CFG.BACKOFF`` is read when a back-off starts and can be written at any
 time. ``CH_UPD`` counts, per channel, the phyupd requests withdrawn after
@@ -713,13 +742,20 @@ Index        Entries                    Format
 0x9F-0xA0    write-leveling feedback    DQ lane of byte 0 and byte 1
 0xA4         MR4 temperature field      ``F_TEMP``, field descriptor format as 0x40-0x4F,
                                         read by tracking and compared with ``TRK_MR4``
+0xA6         ``T_WLMRD``                [7:0] clocks from the MRW that sets ``F_WRLEV``
+                                        to the first DQS pulse
+0xA7         ``T_WLO``                  [7:0] clocks from a DQS pulse to its level on
+                                        ``phy_dq_sample``
+0xAF         ``GATE_OFFSET``            [6:0] taps by which the read gate is placed
+                                        before the DQS edge (not a time)
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
 ===========  =========================  ==================================================
 
 All other indices below 176 are reserved, read back what was written and are
-not used.
+not used. Entries 0xA6 and 0xA7 are used at both set points, so give them in
+DFI clocks of the faster set point.
 
 Timing entries (offset within a set point's block, in DFI clocks of that set
 point). The block waits at least this long. Where an entry is a gap "to the
@@ -844,6 +880,8 @@ start train instead of restore.
 The edge search status flags are bit 0 no pass, bit 1 clipped low, bit 2
 clipped high and bit 3 probe bound reached.
 
+Slots 7 to 14 hold the codes that write leveling and read gate training
+placed, or the codes that the rank had before when these steps are disabled.
 Slots 54 to 62 record the rank's last command bus training. The row and
 column are the eye job's choice, the eye maximum is its filtered value there,
 and the row count covers the rows of the sweep whose row store entry was not

@@ -12,8 +12,8 @@ Engine ownership
 
 Inside a channel, the sequencer ``pgw_seq`` grants the channel's engines to one
 step unit at a time: itself (device initialization, restore and the reset
-fallback), ``pgw_cbt`` or ``pgw_trk`` (the oscillator baseline and the
-re-acquire after a restore). Inside an update window ``pgw_trk`` holds the
+fallback), ``pgw_cbt``, ``pgw_wlvl`` or ``pgw_trk`` (the oscillator baseline
+and the re-acquire after a restore). Inside an update window ``pgw_trk`` holds the
 engines from the clock in which ``pgw_dfi`` hands them over until it reports
 that it holds them no longer, while the sequencer is idle. The engines are the command port of ``pgw_dfi``, the
 probe port between ``pgw_edge`` and the owner, and the write and apply port of
@@ -278,7 +278,8 @@ It samples the configuration, records the set point and takes these steps.
    go to step 5. A re-acquire that still fails ends the run as failed with the
    failed step 8 and keeps the codes that its cleanup left.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
-   then rank 1. ``pgw_cbt`` runs step 1 and ``pgw_trk`` step 8. A step that
+   then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3 and
+   ``pgw_trk`` step 8. A step that
    fails (watchdog, no pass, bound, no eye) is cleaned up and tried again up
    to ``RETRY_CFG`` times. A step that still fails, or a software abort, ends
    the training as failed.
@@ -801,6 +802,219 @@ next clock. For the row-store window it presents the index in the first access
 cycle, takes ``eye_rs_rdata`` in the second and completes in the third.
 ``CH_EYE[c]`` takes the result fields in every clock in which ``eye_done[c]``
 is high.
+
+Write leveling and read gate training (pgw_wlvl)
+------------------------------------------------
+
+``pgw_wlvl`` runs training step 2 (write leveling) and step 3 (read gate
+training) for one rank at one set point per step. The sequencer runs each step
+for rank 0 and then for rank 1, after command bus training, so every command
+that the unit sends goes out over a trained CA bus. Both steps search the two
+bytes of the rank together, byte ``y`` on ``pgw_edge`` lane ``y``, and both use
+the rising-edge search below.
+
+The unit samples ``TRIAL_CFG`` and the table at the step start. Below, ``N``,
+``T``, ``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``P`` is
+``T_TAPS_PER_CK`` of the step's set point, ``H = floor(P/2)`` and
+``Q = floor(P/4)``. ``D_WLMRD``, ``D_WLO`` and ``OFFSET`` are bits [7:0],
+[7:0] and [6:0] of table entries 0xA6, 0xA7 and 0xAF. Field writes use the
+base entries of the step's set point.
+
+Ports
+~~~~~
+
+=========================  =====  ===========  ==================================================
+Port                       Dir    Width        Description
+=========================  =====  ===========  ==================================================
+``csr_table``              in     table        timing and mode-register table
+``csr_trials``             in     4            ``TRIAL_CFG.TRIALS`` (``N``)
+``csr_thresh``             in     4            ``TRIAL_CFG.THRESH`` (``T``)
+``csr_coarse``             in     4            ``TRIAL_CFG.COARSE`` (``S``)
+``csr_hyst``               in     3            ``TRIAL_CFG.HYST`` (``k``)
+``csr_bound``              in     8            ``TRIAL_CFG.BOUND`` (``B``)
+``seq_step_start``         in     1            step start pulse, as for ``pgw_cbt``
+``seq_step_id``            in     4            2 write leveling, 3 read gate training
+``seq_step_rank``          in     1            rank of the step
+``seq_step_sp``            in     1            set point of the step
+``seq_step_abort``         in     1            run the cleanup and end
+``seq_step_kill``          in     1            end without cleanup and without ``wlvl_done``
+``wlvl_done``              out    1            step end pulse
+``wlvl_ok``                out    1            step passed, valid with ``wlvl_done``
+``wlvl_err``               out    4            error code, valid with ``wlvl_done``
+``wlvl_busy``              out    1            a step is running or draining
+``wlvl_cmd_valid``         out    1            command port, as for ``pgw_cbt``
+``cmd_ready``              in     1            command taken
+``wlvl_cmd_op``            out    4            ``MRW`` or ``MPC_RD``
+``wlvl_cmd_rank``          out    1            rank of the step
+``wlvl_cmd_addr``          out    6            mode-register address
+``wlvl_cmd_data``          out    8            data or MPC operand
+``wlvl_cmd_ca``            out    6            CA pattern, always zero
+``wlvl_cmd_wait_idx``      out    5            wait index, always 31
+``rsp_valid``              in     1            command response
+``wlvl_dly_req_valid``     out    1            ``pgw_dly`` request
+``dly_req_ready``          in     1            request taken
+``wlvl_dly_req_op``        out    3            operation
+``wlvl_dly_req_rank``      out    1            rank of the step
+``wlvl_dly_req_group``     out    4            code group
+``wlvl_dly_req_mask``      out    18           lane mask, bytes in lanes 0 and 1
+``wlvl_dly_req_codes``     out    18*7         codes
+``dly_rsp_valid``          in     1            request answered
+``wlvl_edge_start``        out    1            ``pgw_edge`` start
+``wlvl_edge_abort``        out    1            ``pgw_edge`` abort
+``wlvl_edge_lane_en``      out    18           lanes 0 and 1
+``wlvl_edge_seed``         out    18*7         every seed zero
+``wlvl_edge_coarse``       out    4            ``S``
+``wlvl_edge_hyst``         out    3            ``k``
+``wlvl_edge_thresh``       out    4            ``T``
+``wlvl_edge_bound``        out    8            ``B``
+``edge_busy``              in     1            search running
+``prb_req_valid``          in     1            probe request of ``pgw_edge``
+``wlvl_prb_req_ready``     out    1            probe taken
+``prb_req_mask``           in     18           lanes of the probe
+``prb_req_codes``          in     18*7         codes of the probe
+``wlvl_prb_rsp_valid``     out    1            probe answered
+``wlvl_prb_rsp_count``     out    18*4         count per lane
+``edge_done``              in     1            search ended
+``edge_right``             in     18*7         right edge per lane
+``edge_status``            in     18*4         status flags per lane
+``wlvl_dqs``               out    2            ``phy_train_dqs`` while the unit owns the engines
+``phy_dq_sample``          in     16           write-leveling feedback
+``phy_gate_dqs``           in     2            gate sampler levels
+``phy_trk_valid``          in     1            the sampler levels are valid
+=========================  =====  ===========  ==================================================
+
+``pgw_chan`` routes the command, ``pgw_dly`` and ``pgw_edge`` ports to
+``pgw_wlvl`` while the sequencer names ``PGW_OWNER_WLVL`` (2) as the owner,
+and drives ``phy_train_dqs`` from ``wlvl_dqs`` then. The unit follows the
+``pgw_cbt`` handshake. It starts on ``seq_step_start`` with step 2 or 3, is
+busy from the next clock and ends with one ``wlvl_done`` pulse.
+
+Rising-edge search
+~~~~~~~~~~~~~~~~~~
+
+Both steps look for the lowest code at which a sampled level turns from low
+to high. A probe's count for lane ``y`` is the number of its ``N`` samples of
+byte ``y`` that read low, so the region that ``pgw_edge`` finds is a run of
+low samples. The search uses lanes 0 and 1, every seed is 0 and ``N``, ``T``,
+``S``, ``k`` and ``B`` come from ``TRIAL_CFG``. When lane ``y`` ends, its
+rising edge is ``e_y = right_y + 1``.
+
+The search fails when a lane ends with the no pass flag or the clipped high
+flag (no rising edge below 128), with the no pass code, and otherwise, when a
+lane ends with the bound flag, with the bound code. The clipped low flag is
+expected, because the run that starts at code 0 has no left edge, and it is
+ignored.
+
+The search finds the right edge only when the low run that it lands in is at
+least ``S`` wide and the high run after the edge is wider than ``S``. Keep
+``S`` at or below ``H`` at both set points.
+
+Write leveling (step 2)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes.
+2. Write ``F_WRLEV`` = 1, then wait ``D_WLMRD`` clocks after its issue.
+3. Search. A probe writes the code of lane ``y`` as the rank's write DQS code
+   of byte ``y`` and applies it. It then sends ``N`` trials. A trial raises
+   ``phy_train_dqs`` of the probed bytes for one clock ``t`` and takes bit
+   ``L_y`` of ``phy_dq_sample`` in clock ``t + max(D_WLO, 1)`` as the sample
+   of byte ``y``, where ``L_y`` is the feedback lane of entry 0x9F (byte 0)
+   or 0xA0 (byte 1). The next trial starts in the clock after the sample.
+4. Write ``e_y`` as the write DQS code of byte ``y`` and apply both codes.
+5. Write ``F_WRLEV`` = 0 and report the step done.
+
+The feedback is low while the delayed DQS rising edge meets CK low and high
+while it meets CK high, so ``e_y`` is the lowest code above 0 at which DQS
+passes the CK rising edge, and it lies in 1 to ``P`` when ``P`` is at most
+126.
+
+Read gate training (step 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gate position is the combined value ``c*P + f`` of a coarse field ``c`` and
+a fine code ``f``. Each probe of the step sends ``N`` ``MPC_RD`` bursts to the
+rank with the read DQ calibration operand (entry 0xAE) and wait index 31.
+Every burst takes a place in the unit's read order, and each clock with
+``phy_trk_valid`` high while a burst of the unit is in flight returns the
+oldest one. Bit ``y`` of ``phy_gate_dqs`` in that clock is the sample of byte
+``y``.
+
+1. Snapshot the codes.
+2. Coarse scan. For ``j`` = 0, 1, 2 and so on up to 63, probe the position
+   with the coarse field ``j >> 2`` and the fine code ``(j mod 4) * Q`` on
+   every byte that is still scanning. A probe writes the coarse fields and
+   fine codes of those bytes and applies them. A byte stops scanning at the
+   first ``j`` at which at least ``T`` of its samples read high, and
+   ``j_y`` is that ``j``. The step fails with the no pass code when a byte
+   stops at ``j`` = 0 (the gate is inside the burst at position 0) or is still
+   scanning after ``j`` = 63.
+3. Write the coarse field ``c_y = (j_y - 2) >> 2`` of each byte (0 when ``j_y``
+   is 1) and apply it. The edge then lies more than about ``Q`` and at most
+   about ``5Q`` taps above the coarse boundary ``c_y*P``, which keeps it
+   inside the fine range with margin on both sides.
+4. Search with the coarse fields held. A probe writes the code of lane ``y``
+   as the gate fine code of byte ``y``, applies it and counts the low
+   samples. The edge of byte ``y`` is ``E_y = c_y*P + e_y``.
+5. Place the gate ``OFFSET`` taps before the edge and the tracking sampler at
+   the edge, writing all three codes of both bytes and applying them.
+
+The placement of byte ``y`` with ``G = E_y - OFFSET`` is
+
+============================  ========================  ==========================
+Case                          Gate coarse field         Gate fine code
+============================  ========================  ==========================
+``G < 0``                     0                         0
+``0 <= G < 16*P``             ``floor(G / P)``          ``G mod P``
+``G >= 16*P``                 15                        ``G - 15*P``
+============================  ========================  ==========================
+
+and the tracking sampler code is ``E_y - coarse*P``, held at 127. The gate
+and the sampler therefore share the coarse field, and the gate sits exactly
+``OFFSET`` taps before the sampler when ``G >= 0``. Keep ``OFFSET`` at or
+below ``128 - P`` at both set points, so that the sampler code stays within
+its range and tracking can carry the pair between coarse fields. Keep ``P``
+at or below 96, so that the edge of step 4 stays below fine code 127.
+
+The unit forms the fields from ``c_y`` and ``e_y - OFFSET`` with one addition
+or subtraction of ``P`` per clock, so the placement takes at most 17 clocks.
+
+Failures and cleanup
+~~~~~~~~~~~~~~~~~~~~
+
+A failed search, an abort or a watchdog expiry stops the search and runs the
+cleanup, and the step reports the failure's code or the aborted code. The
+sequencer then retries the step up to ``RETRY_CFG`` times, and every attempt
+starts again from the snapshot.
+
+The cleanup waits until every command response has returned, every burst of
+the unit has returned its sample and ``pgw_edge`` and ``pgw_dly`` are idle.
+If the write of ``F_WRLEV`` = 1 was taken by the command engine, it writes
+``F_WRLEV`` = 0. Last, it restores every code from the snapshot and reports
+the step done with ``wlvl_ok`` low.
+
+A kill ends the step without a cleanup and without ``wlvl_done``. The unit
+stops the search and starts nothing new. It holds any command or ``pgw_dly``
+request that it has already presented until it is taken, and stays busy until
+every response and burst in flight has returned.
+
+Results
+~~~~~~~
+
+The unit writes only ``pgw_dly``. The sequencer writes the rank's write DQS,
+gate fine, gate coarse and sampler codes into slots 7 to 14 with the rest of
+the result set, and a restore loads them back. ``CH_EDGE`` is not changed by
+these steps. The oscillator baseline (step 8) acquires the read DQS edge from
+the sampler code that step 3 placed, so the gate keeps ``OFFSET`` as its
+distance from the tracked edge.
+
+Clock budget
+~~~~~~~~~~~~
+
+With the default configuration (``N`` = 8, ``S`` = 8, ``k`` = 3) a search
+takes about 12 to 20 probes. A write leveling probe takes about
+``8*(D_WLO + 1) + 6`` clocks, and a read gate probe about ``8*T_MRR +
+T_RDLAT + 8`` clocks. A coarse scan probe is as long as a read gate probe,
+and the scan takes ``j_y + 1`` probes of the slower byte.
 
 Drift tracking (pgw_trk)
 ------------------------

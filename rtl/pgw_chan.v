@@ -435,6 +435,50 @@ module pgw_chan (
   wire [PGW_LANE_CODES_W-1:0] edge_centre;
   wire [PGW_LANE_STAT_W-1:0] edge_status;
 
+  // Shared edge search inputs
+  wire edge_start;
+  wire edge_abort;
+  wire [PGW_LANES-1:0] edge_lane_en;
+  wire [PGW_LANE_CODES_W-1:0] edge_seed;
+  wire [3:0] edge_coarse;
+  wire [2:0] edge_hyst;
+  wire [PGW_CNT_W-1:0] edge_thresh;
+  wire [7:0] edge_bound;
+  wire prb_req_ready;
+  wire prb_rsp_valid;
+  wire [PGW_LANE_CNT_W-1:0] prb_rsp_count;
+
+  // Write leveling and read gate wires
+  wire wlvl_done;
+  wire wlvl_ok;
+  wire [PGW_ERR_W-1:0] wlvl_err;
+  wire wlvl_busy;
+  wire wlvl_cmd_valid;
+  wire [PGW_OP_W-1:0] wlvl_cmd_op;
+  wire wlvl_cmd_rank;
+  wire [5:0] wlvl_cmd_addr;
+  wire [7:0] wlvl_cmd_data;
+  wire [PGW_CA_W-1:0] wlvl_cmd_ca;
+  wire [PGW_TIDX_W-1:0] wlvl_cmd_wait_idx;
+  wire wlvl_dly_req_valid;
+  wire [2:0] wlvl_dly_req_op;
+  wire wlvl_dly_req_rank;
+  wire [PGW_GRP_W-1:0] wlvl_dly_req_group;
+  wire [PGW_LANES-1:0] wlvl_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] wlvl_dly_req_codes;
+  wire wlvl_edge_start;
+  wire wlvl_edge_abort;
+  wire [PGW_LANES-1:0] wlvl_edge_lane_en;
+  wire [PGW_LANE_CODES_W-1:0] wlvl_edge_seed;
+  wire [3:0] wlvl_edge_coarse;
+  wire [2:0] wlvl_edge_hyst;
+  wire [PGW_CNT_W-1:0] wlvl_edge_thresh;
+  wire [7:0] wlvl_edge_bound;
+  wire wlvl_prb_req_ready;
+  wire wlvl_prb_rsp_valid;
+  wire [PGW_LANE_CNT_W-1:0] wlvl_prb_rsp_count;
+  wire [PGW_BYTES-1:0] wlvl_dqs;
+
   // Pattern wires
   wire cbt_pat_start;
   wire cbt_pat_clear;
@@ -455,39 +499,71 @@ module pgw_chan (
 
   // Select the engine owner
   wire owner_is_cbt = (seq_owner == PGW_OWNER_CBT);
-  wire owner_is_trk = ~owner_is_cbt & ((seq_owner == PGW_OWNER_TRK) | trk_eng);
+  wire owner_is_wlvl = (seq_owner == PGW_OWNER_WLVL);
+  wire owner_is_trk = ~owner_is_cbt & ~owner_is_wlvl & ((seq_owner == PGW_OWNER_TRK) | trk_eng);
 
-  assign cmd_valid = owner_is_cbt ? cbt_cmd_valid : (owner_is_trk ? trk_cmd_valid : seq_cmd_valid);
-  assign cmd_op = owner_is_cbt ? cbt_cmd_op : (owner_is_trk ? trk_cmd_op : seq_cmd_op);
-  assign cmd_rank = owner_is_cbt ? cbt_cmd_rank : (owner_is_trk ? trk_cmd_rank : seq_cmd_rank);
-  assign cmd_addr = owner_is_cbt ? cbt_cmd_addr : (owner_is_trk ? trk_cmd_addr : seq_cmd_addr);
-  assign cmd_data = owner_is_cbt ? cbt_cmd_data : (owner_is_trk ? trk_cmd_data : seq_cmd_data);
-  assign cmd_ca = owner_is_cbt ? cbt_cmd_ca : (owner_is_trk ? trk_cmd_ca : seq_cmd_ca);
-  assign cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx :
+  // Serve the command port
+  wire base_cmd_valid = owner_is_cbt ? cbt_cmd_valid : (owner_is_trk ? trk_cmd_valid : seq_cmd_valid);
+  wire [PGW_OP_W-1:0] base_cmd_op = owner_is_cbt ? cbt_cmd_op : (owner_is_trk ? trk_cmd_op : seq_cmd_op);
+  wire base_cmd_rank = owner_is_cbt ? cbt_cmd_rank : (owner_is_trk ? trk_cmd_rank : seq_cmd_rank);
+  wire [5:0] base_cmd_addr = owner_is_cbt ? cbt_cmd_addr : (owner_is_trk ? trk_cmd_addr : seq_cmd_addr);
+  wire [7:0] base_cmd_data = owner_is_cbt ? cbt_cmd_data : (owner_is_trk ? trk_cmd_data : seq_cmd_data);
+  wire [PGW_CA_W-1:0] base_cmd_ca = owner_is_cbt ? cbt_cmd_ca : (owner_is_trk ? trk_cmd_ca : seq_cmd_ca);
+  wire [PGW_TIDX_W-1:0] base_cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx :
       (owner_is_trk ? trk_cmd_wait_idx : seq_cmd_wait_idx);
 
-  assign dly_req_valid = owner_is_cbt ? cbt_dly_req_valid :
+  assign cmd_valid = owner_is_wlvl ? wlvl_cmd_valid : base_cmd_valid;
+  assign cmd_op = owner_is_wlvl ? wlvl_cmd_op : base_cmd_op;
+  assign cmd_rank = owner_is_wlvl ? wlvl_cmd_rank : base_cmd_rank;
+  assign cmd_addr = owner_is_wlvl ? wlvl_cmd_addr : base_cmd_addr;
+  assign cmd_data = owner_is_wlvl ? wlvl_cmd_data : base_cmd_data;
+  assign cmd_ca = owner_is_wlvl ? wlvl_cmd_ca : base_cmd_ca;
+  assign cmd_wait_idx = owner_is_wlvl ? wlvl_cmd_wait_idx : base_cmd_wait_idx;
+
+  // Serve the delay register port
+  wire base_dly_req_valid = owner_is_cbt ? cbt_dly_req_valid :
       (owner_is_trk ? trk_dly_req_valid : seq_dly_req_valid);
-  assign dly_req_op = owner_is_cbt ? cbt_dly_req_op : (owner_is_trk ? trk_dly_req_op : seq_dly_req_op);
-  assign dly_req_rank = owner_is_cbt ? cbt_dly_req_rank :
+  wire [2:0] base_dly_req_op = owner_is_cbt ? cbt_dly_req_op :
+      (owner_is_trk ? trk_dly_req_op : seq_dly_req_op);
+  wire base_dly_req_rank = owner_is_cbt ? cbt_dly_req_rank :
       (owner_is_trk ? trk_dly_req_rank : seq_dly_req_rank);
-  assign dly_req_group = owner_is_cbt ? cbt_dly_req_group :
+  wire [PGW_GRP_W-1:0] base_dly_req_group = owner_is_cbt ? cbt_dly_req_group :
       (owner_is_trk ? trk_dly_req_group : seq_dly_req_group);
-  assign dly_req_mask = owner_is_cbt ? cbt_dly_req_mask :
+  wire [PGW_LANES-1:0] base_dly_req_mask = owner_is_cbt ? cbt_dly_req_mask :
       (owner_is_trk ? trk_dly_req_mask : seq_dly_req_mask);
-  assign dly_req_codes = owner_is_cbt ? cbt_dly_req_codes :
+  wire [PGW_LANE_CODES_W-1:0] base_dly_req_codes = owner_is_cbt ? cbt_dly_req_codes :
       (owner_is_trk ? trk_dly_req_codes : seq_dly_req_codes);
 
-  // Merge the step results of the two step units
-  assign step_busy = cbt_busy | trk_busy;
-  assign step_done = cbt_done | trk_done;
-  assign step_ok = trk_done ? trk_ok : cbt_ok;
-  assign step_err = trk_done ? trk_err : cbt_err;
+  assign dly_req_valid = owner_is_wlvl ? wlvl_dly_req_valid : base_dly_req_valid;
+  assign dly_req_op = owner_is_wlvl ? wlvl_dly_req_op : base_dly_req_op;
+  assign dly_req_rank = owner_is_wlvl ? wlvl_dly_req_rank : base_dly_req_rank;
+  assign dly_req_group = owner_is_wlvl ? wlvl_dly_req_group : base_dly_req_group;
+  assign dly_req_mask = owner_is_wlvl ? wlvl_dly_req_mask : base_dly_req_mask;
+  assign dly_req_codes = owner_is_wlvl ? wlvl_dly_req_codes : base_dly_req_codes;
+
+  // Share the edge search between the step units
+  assign edge_start = cbt_edge_start | wlvl_edge_start;
+  assign edge_abort = cbt_edge_abort | wlvl_edge_abort;
+  assign edge_lane_en = owner_is_wlvl ? wlvl_edge_lane_en : cbt_edge_lane_en;
+  assign edge_seed = owner_is_wlvl ? wlvl_edge_seed : cbt_edge_seed;
+  assign edge_coarse = owner_is_wlvl ? wlvl_edge_coarse : cbt_edge_coarse;
+  assign edge_hyst = owner_is_wlvl ? wlvl_edge_hyst : cbt_edge_hyst;
+  assign edge_thresh = owner_is_wlvl ? wlvl_edge_thresh : cbt_edge_thresh;
+  assign edge_bound = owner_is_wlvl ? wlvl_edge_bound : cbt_edge_bound;
+  assign prb_req_ready = owner_is_wlvl ? wlvl_prb_req_ready : cbt_prb_req_ready;
+  assign prb_rsp_valid = owner_is_wlvl ? wlvl_prb_rsp_valid : cbt_prb_rsp_valid;
+  assign prb_rsp_count = owner_is_wlvl ? wlvl_prb_rsp_count : cbt_prb_rsp_count;
+
+  // Merge the step results of the step units
+  assign step_busy = cbt_busy | trk_busy | wlvl_busy;
+  assign step_done = cbt_done | trk_done | wlvl_done;
+  assign step_ok = trk_done ? trk_ok : (wlvl_done ? wlvl_ok : cbt_ok);
+  assign step_err = trk_done ? trk_err : (wlvl_done ? wlvl_err : cbt_err);
 
   // Drive the training sideband only while training owns it
   assign phy_train_dq_oe = owner_is_cbt ? cbt_dq_oe : {PGW_DQ_W{1'b0}};
   assign phy_train_dq = owner_is_cbt ? cbt_dq : {PGW_DQ_W{1'b0}};
-  assign phy_train_dqs = owner_is_cbt ? cbt_dqs : {PGW_BYTES{1'b0}};
+  assign phy_train_dqs = owner_is_cbt ? cbt_dqs : (owner_is_wlvl ? wlvl_dqs : {PGW_BYTES{1'b0}});
 
   assign dfi_window_open = (dfi_own_state == PGW_OWN_INIT) || (dfi_own_state == PGW_OWN_UPD);
 
@@ -760,24 +836,86 @@ module pgw_chan (
       .cbt_dqs(cbt_dqs)
   );
 
+  pgw_wlvl #(
+      .NUM_RANK(NUM_RANK)
+  ) u_wlvl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_trials(csr_trials),
+      .csr_thresh(csr_thresh),
+      .csr_coarse(csr_coarse),
+      .csr_hyst(csr_hyst),
+      .csr_bound(csr_bound),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_sp(seq_step_sp),
+      .seq_step_abort(seq_step_abort & owner_is_wlvl),
+      .seq_step_kill(seq_step_kill & owner_is_wlvl),
+      .wlvl_done(wlvl_done),
+      .wlvl_ok(wlvl_ok),
+      .wlvl_err(wlvl_err),
+      .wlvl_busy(wlvl_busy),
+      .wlvl_cmd_valid(wlvl_cmd_valid),
+      .cmd_ready(cmd_ready & owner_is_wlvl),
+      .wlvl_cmd_op(wlvl_cmd_op),
+      .wlvl_cmd_rank(wlvl_cmd_rank),
+      .wlvl_cmd_addr(wlvl_cmd_addr),
+      .wlvl_cmd_data(wlvl_cmd_data),
+      .wlvl_cmd_ca(wlvl_cmd_ca),
+      .wlvl_cmd_wait_idx(wlvl_cmd_wait_idx),
+      .rsp_valid(rsp_valid & owner_is_wlvl),
+      .wlvl_dly_req_valid(wlvl_dly_req_valid),
+      .dly_req_ready(dly_req_ready & owner_is_wlvl),
+      .wlvl_dly_req_op(wlvl_dly_req_op),
+      .wlvl_dly_req_rank(wlvl_dly_req_rank),
+      .wlvl_dly_req_group(wlvl_dly_req_group),
+      .wlvl_dly_req_mask(wlvl_dly_req_mask),
+      .wlvl_dly_req_codes(wlvl_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid & owner_is_wlvl),
+      .wlvl_edge_start(wlvl_edge_start),
+      .wlvl_edge_abort(wlvl_edge_abort),
+      .wlvl_edge_lane_en(wlvl_edge_lane_en),
+      .wlvl_edge_seed(wlvl_edge_seed),
+      .wlvl_edge_coarse(wlvl_edge_coarse),
+      .wlvl_edge_hyst(wlvl_edge_hyst),
+      .wlvl_edge_thresh(wlvl_edge_thresh),
+      .wlvl_edge_bound(wlvl_edge_bound),
+      .edge_busy(edge_busy),
+      .prb_req_valid(prb_req_valid & owner_is_wlvl),
+      .wlvl_prb_req_ready(wlvl_prb_req_ready),
+      .prb_req_mask(prb_req_mask),
+      .prb_req_codes(prb_req_codes),
+      .wlvl_prb_rsp_valid(wlvl_prb_rsp_valid),
+      .wlvl_prb_rsp_count(wlvl_prb_rsp_count),
+      .edge_done(edge_done & owner_is_wlvl),
+      .edge_right(edge_right),
+      .edge_status(edge_status),
+      .wlvl_dqs(wlvl_dqs),
+      .phy_dq_sample(phy_dq_sample),
+      .phy_gate_dqs(phy_gate_dqs),
+      .phy_trk_valid(phy_trk_valid)
+  );
+
   pgw_edge u_edge (
       .clk(clk),
       .rst_n(rst_n),
-      .edge_start(cbt_edge_start),
-      .edge_abort(cbt_edge_abort),
-      .edge_lane_en(cbt_edge_lane_en),
-      .edge_seed(cbt_edge_seed),
-      .edge_coarse(cbt_edge_coarse),
-      .edge_hyst(cbt_edge_hyst),
-      .edge_thresh(cbt_edge_thresh),
-      .edge_bound(cbt_edge_bound),
+      .edge_start(edge_start),
+      .edge_abort(edge_abort),
+      .edge_lane_en(edge_lane_en),
+      .edge_seed(edge_seed),
+      .edge_coarse(edge_coarse),
+      .edge_hyst(edge_hyst),
+      .edge_thresh(edge_thresh),
+      .edge_bound(edge_bound),
       .edge_busy(edge_busy),
       .prb_req_valid(prb_req_valid),
-      .prb_req_ready(cbt_prb_req_ready),
+      .prb_req_ready(prb_req_ready),
       .prb_req_mask(prb_req_mask),
       .prb_req_codes(prb_req_codes),
-      .prb_rsp_valid(cbt_prb_rsp_valid),
-      .prb_rsp_count(cbt_prb_rsp_count),
+      .prb_rsp_valid(prb_rsp_valid),
+      .prb_rsp_count(prb_rsp_count),
       .edge_done(edge_done),
       .edge_left(edge_left),
       .edge_right(edge_right),

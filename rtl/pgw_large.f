@@ -17,6 +17,8 @@ rtl/pgw_seq_arb.v
 rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
+rtl/pgw_wlvl_probe.v
+rtl/pgw_wlvl.v
 rtl/pgw_eye_rows.v
 rtl/pgw_eye_filt.v
 rtl/pgw_eye_argmax.v

@@ -326,8 +326,10 @@ module pgw_seq (
   wire [15:0] en_wide = {{(16 - PGW_NUM_STEPS) {1'b0}}, en_q};
   wire step_enabled = en_wide[cur_step_q];
   wire step_last_rank = (cur_rank_q == LAST_RANK);
+  wire step_is_wlvl = (cur_step_q == PGW_STEP_WLVL) || (cur_step_q == PGW_STEP_GATE);
   wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT :
-      ((cur_step_q == PGW_STEP_OSC || reacq_q) ? PGW_OWNER_TRK : PGW_OWNER_SEQ);
+      ((cur_step_q == PGW_STEP_OSC || reacq_q) ? PGW_OWNER_TRK :
+      (step_is_wlvl ? PGW_OWNER_WLVL : PGW_OWNER_SEQ));
 
   // Accept a request once tracking has given the engines back
   wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;

@@ -82,7 +82,7 @@
 #define PGW_CTRL_RESET          0x00000000u
 #define PGW_IRQ_STATUS_RESET    0x00000000u
 #define PGW_IRQ_MASK_RESET      0x00000000u
-#define PGW_STEP_EN_RESET       0x000001FFu
+#define PGW_STEP_EN_RESET       0x000001F3u
 #define PGW_TRIAL_CFG_RESET     0x00403888u
 #define PGW_PAT_CFG_RESET       0x00005A02u
 #define PGW_RETRY_CFG_RESET     0x00000002u
@@ -137,7 +137,7 @@
 /* STEP_EN, one bit per step, and the steps this release builds */
 #define PGW_STEP_EN_BIT(s)          (1u << (unsigned)(s))
 #define PGW_STEP_EN_MASK            0x000001FFu
-#define PGW_STEPS_BUILT             0x00000103u
+#define PGW_STEPS_BUILT             0x0000010Fu
 
 /* TRIAL_CFG fields */
 #define PGW_TRIAL_TRIALS_SHIFT      0u
@@ -412,6 +412,11 @@
 
 /* Tracking entries */
 #define PGW_TBL_F_TEMP              0xA4u
+
+/* Write leveling and read gate entries */
+#define PGW_TBL_WLMRD               0xA6u
+#define PGW_TBL_WLO                 0xA7u
+#define PGW_TBL_GATE_OFFSET         0xAFu
 
 /* MPC operands */
 #define PGW_TBL_MPC_ZQ_START        0xA8u

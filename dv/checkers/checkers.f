@@ -9,3 +9,4 @@ dv/checkers/pgw_csr_chk.sv
 dv/checkers/pgw_eye_chk.sv
 dv/checkers/pgw_top_chk.sv
 dv/checkers/pgw_trk_chk.sv
+dv/checkers/pgw_wlvl_chk.sv

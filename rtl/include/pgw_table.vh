@@ -95,6 +95,11 @@ localparam integer PGW_LANE_IDX_W = 4;
 // Tracking entries
 localparam integer PGW_TBL_F_TEMP = 'hA4;
 
+// Write leveling and read gate entries
+localparam integer PGW_TBL_WLMRD = 'hA6;
+localparam integer PGW_TBL_WLO = 'hA7;
+localparam integer PGW_TBL_GATE_OFFSET = 'hAF;
+
 // MPC operands
 localparam integer PGW_TBL_MPC_ZQ_START = 'hA8;
 localparam integer PGW_TBL_MPC_ZQ_LATCH = 'hA9;

@@ -50,6 +50,7 @@ module pgw_seq_chk #(
 
   localparam [2:0] OWNER_SEQ = 3'd0;
   localparam [2:0] OWNER_CBT = 3'd1;
+  localparam [2:0] OWNER_WLVL = 3'd2;
   localparam [2:0] OWNER_TRK = 3'd4;
   localparam [3:0] STEP_OSC = 4'd8;
   localparam [3:0] STEP_REACQ = 4'd11;
@@ -86,7 +87,8 @@ module pgw_seq_chk #(
   // Engine ownership
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_owner == OWNER_SEQ || seq_owner == OWNER_CBT || seq_owner == OWNER_TRK);
+      seq_owner == OWNER_SEQ || seq_owner == OWNER_CBT || seq_owner == OWNER_WLVL ||
+      seq_owner == OWNER_TRK);
 
   a_owner_change_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seq_owner != $past(
@@ -114,6 +116,10 @@ module pgw_seq_chk #(
   a_owner_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_step_start && seq_step_id == 4'd1 |-> seq_owner == OWNER_CBT);
+
+  a_wlvl_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_step_start && (seq_step_id == 4'd2 || seq_step_id == 4'd3) |-> seq_owner == OWNER_WLVL);
 
   a_owner_step_trk :
   assert property (@(posedge clk) disable iff (!rst_n)

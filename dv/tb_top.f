@@ -8,3 +8,4 @@ dv/model/pgw_ref.c
 dv/model/pgw_ref_cbt.c
 dv/model/pgw_ref_eye.c
 dv/model/pgw_ref_trk.c
+dv/model/pgw_ref_wl.c

@@ -17,7 +17,8 @@ module tb_lpddr4 #(
     input  wire [ 15:0] train_dq,
     input  wire [  1:0] train_dqs,
     output reg  [ 15:0] dq_oe,
-    output reg  [ 15:0] dq_out
+    output reg  [ 15:0] dq_out,
+    input  wire [ 13:0] wdqs_code
 );
 
   import tb_pkg::*;
@@ -92,6 +93,17 @@ module tb_lpddr4 #(
   logic [15:0] fb_oe;
   logic [15:0] fb_level;
   logic [5:0] last_capture;
+
+  // Write leveling
+  tb_wl_pkg::tb_wl_state wl;
+  bit wl_on;
+  longint wl_entry_cycle;
+  longint wl_last_pulse[2];
+  longint wl_fb_due[$];
+  int wl_fb_byte[$];
+  bit wl_fb_value[$];
+  logic [15:0] wl_oe;
+  logic [15:0] wl_out;
 
   function automatic string rule_name(int index);
     case (index)
@@ -268,6 +280,7 @@ module tb_lpddr4 #(
     st.cbt = 1'b0;
     st.reads.delete();
     feedback_stop();
+    wl_stop();
     clear_marks();
     cbt_cke_low = 1'b0;
     t_reset_fall = t;
@@ -509,6 +522,9 @@ module tb_lpddr4 #(
       if (st.cbt && p != P_MRW1) begin
         st.violation("CBT", $sformatf("%s while in CBT", part_name(p)));
       end
+      if (wl_on && p != P_MRW1) begin
+        st.violation("WRLEV", $sformatf("%s while in write leveling", part_name(p)));
+      end
       command_timing(p, t, zq_latch);
     end
     want_init5 = 1'b0;
@@ -517,6 +533,7 @@ module tb_lpddr4 #(
         ma = int'(a2);
         op = int'({a1[5], b1[5], b2});
         st.mr_write(ma, op);
+        wl_mode_update(t);
         cbt_field = st.field(0, F_CBT) != 0;
         if (!st.cbt && cbt_field) begin
           st.cbt = 1'b1;
@@ -587,6 +604,87 @@ module tb_lpddr4 #(
       default: begin
       end
     endcase
+  endfunction
+
+  // Stop the leveling feedback and forget the samples in flight
+  function automatic void wl_stop();
+    wl_on = 1'b0;
+    wl.leveling = 1'b0;
+    wl_fb_due.delete();
+    wl_fb_byte.delete();
+    wl_fb_value.delete();
+    wl_oe  = '0;
+    wl_out = '0;
+  endfunction
+
+  // Enter or leave write leveling after an MRW issued at a time, by the FSP_WR copy of the field
+  function automatic void wl_mode_update(longint t);
+    bit field_set;
+    field_set = st.field(st.fsp_wr(), F_WRLEV) != 0;
+    if (field_set && !wl_on) begin
+      tb_wl_pkg::wl_sample_t mark;
+      wl_on = 1'b1;
+      wl.leveling = 1'b1;
+      wl_entry_cycle = t / 4;
+      wl.wl_entries++;
+      mark.ch = CH;
+      mark.rank = RANK;
+      mark.y = -1;
+      mark.code = -1;
+      mark.level = 0;
+      mark.cycle = t / 4;
+      if (tb_wl_pkg::record) begin
+        tb_wl_pkg::wl_samples.push_back(mark);
+      end
+      wl_last_pulse[0] = NEVER;
+      wl_last_pulse[1] = NEVER;
+      if (st.cbt) begin
+        st.violation("WRLEV", "write leveling entered while in CBT");
+      end
+    end else if (!field_set && wl_on) begin
+      wl_stop();
+    end
+  endfunction
+
+  // Sample CK with the DQS rising edges of one byte and queue the level for its feedback lane
+  function automatic void wl_pulse(int y);
+    tb_wl_pkg::wl_sample_t sample;
+    int code;
+    int delay;
+    code = int'(wdqs_code[y*7+:7]);
+    if (st.cycle - wl_entry_cycle < longint'(tbl[tb_wl_pkg::TBL_WL_ENTRY])) begin
+      st.violation("WRLEV_ENTRY", $sformatf(
+                   "DQS%0d pulse %0d clocks after the leveling MRW, minimum %0d",
+                   y,
+                   st.cycle - wl_entry_cycle,
+                   tbl[tb_wl_pkg::TBL_WL_ENTRY]
+                   ));
+    end
+    sample.ch = CH;
+    sample.rank = RANK;
+    sample.y = y;
+    sample.code = code;
+    sample.level = int'(wl.wl_level(st.sp, y, code));
+    sample.cycle = st.cycle;
+    if (tb_wl_pkg::record) begin
+      tb_wl_pkg::wl_samples.push_back(sample);
+    end
+    wl.wl_pulses++;
+    delay = int'(tbl[tb_wl_pkg::TBL_WL_FB_DELAY]);
+    if (delay == 0) begin
+      delay = 1;
+    end
+    if (wl_last_pulse[y] != NEVER && st.cycle <= wl_last_pulse[y] + longint'(delay)) begin
+      st.violation("T_WLO", $sformatf(
+                   "DQS%0d pulse %0d clocks after the previous one, before its level was taken",
+                   y,
+                   st.cycle - wl_last_pulse[y]
+                   ));
+    end
+    wl_last_pulse[y] = st.cycle;
+    wl_fb_due.push_back(st.cycle + longint'(delay) - 1);
+    wl_fb_byte.push_back(y);
+    wl_fb_value.push_back(sample.level != 0);
   endfunction
 
   // Join command parts into commands
@@ -736,8 +834,16 @@ module tb_lpddr4 #(
       row_open[i] = 0;
     end
     feedback_stop();
+    wl = tb_wl_pkg::wl_get(CH, RANK);
+    wl_stop();
+    wl_entry_cycle = 0;
+    wl_last_pulse[0] = NEVER;
+    wl_last_pulse[1] = NEVER;
     dq_oe  = '0;
     dq_out = '0;
+    if ((tbl[tb_wl_pkg::TBL_WL_FB_LANE] | tbl[tb_wl_pkg::TBL_WL_FB_LANE+1]) > 15) begin
+      st.violation("TABLE", "a leveling feedback lane entry is not a DQ lane of 0 to 15");
+    end
     if (tbl_timing(0, T_ADR) == 0 || tbl_timing(1, T_ADR) == 0) begin
       st.violation("TABLE", "T_ADR is zero, feedback needs at least one clock");
     end
@@ -779,6 +885,13 @@ module tb_lpddr4 #(
       for (int p = 0; p < 4; p++) begin
         step_phase(p, t0 + longint'(p));
       end
+      if (wl_on) begin
+        for (int y = 0; y < BYTES; y++) begin
+          if (train_dqs[y]) begin
+            wl_pulse(y);
+          end
+        end
+      end
     end
 
     // Drive feedback that is due
@@ -791,8 +904,17 @@ module tb_lpddr4 #(
         fb_level[tbl_lane_cafb(i)] = value[i];
       end
     end
-    dq_oe  <= fb_oe;
-    dq_out <= fb_level;
+
+    // Drive leveling feedback that is due, holding each byte's last level
+    while (wl_fb_due.size() > 0 && wl_fb_due[0] <= st.cycle) begin
+      int lane;
+      lane = tb_wl_pkg::tbl_lane_wlfb(wl_fb_byte.pop_front());
+      void'(wl_fb_due.pop_front());
+      wl_oe[lane]  = !wl.mute;
+      wl_out[lane] = wl_fb_value.pop_front();
+    end
+    dq_oe  <= fb_oe | wl_oe;
+    dq_out <= (fb_level & fb_oe) | (wl_out & wl_oe);
   end
 
 endmodule

@@ -33,7 +33,7 @@ module tb_phy #(
     input  wire [          15:0] train_dq,
     input  wire [           1:0] train_dqs,
     output wire [          15:0] dq_sample,
-    output wire [           1:0] gate_dqs,
+    output reg  [           1:0] gate_dqs,
     output reg  [NUM_RANK*2-1:0] trk_dqs,
     output reg                   trk_valid
 );
@@ -112,7 +112,8 @@ module tb_phy #(
           .train_dq   (train_dq),
           .train_dqs  (train_dqs),
           .dq_oe      (dev_oe[g*16+:16]),
-          .dq_out     (dev_dq[g*16+:16])
+          .dq_out     (dev_dq[g*16+:16]),
+          .wdqs_code  (wdqs_code[g*14+:14])
       );
     end
   endgenerate
@@ -126,7 +127,6 @@ module tb_phy #(
   end
 
   assign dq_sample = (train_dq_oe & train_dq) | (~train_dq_oe & dev_level);
-  assign gate_dqs  = 2'b00;
 
   // Tracking sampler position of a rank and byte in taps
   function automatic int sampler_position(int rank, int y);
@@ -141,6 +141,43 @@ module tb_phy #(
   function automatic bit sampler_level(int rank, int y);
     return real'(sampler_position(rank, y)) >= dev_get(CH, rank).rdqs_edge(y);
   endfunction
+
+  // Gate position of a rank and byte in taps, on the tracking sampler's scale
+  function automatic int gate_position(int rank, int y);
+    int sp;
+    sp = dev_get(CH, 0).sp;
+    return int'(gate_coarse[(rank*2+y)*4+:4]) * tbl_timing(
+        sp, T_TAPS_PER_CK
+    ) + int'(gate_code[(rank*2+y)*7+:7]);
+  endfunction
+
+  // Sample DQS of both bytes at the gate when a burst starts to return
+  function automatic logic [1:0] gate_sample(int rank, bit is_cal);
+    tb_wl_pkg::gate_sample_t sample;
+    tb_wl_pkg::tb_wl_state wl;
+    logic [1:0] levels;
+    wl = tb_wl_pkg::wl_get(CH, rank);
+    wl.gate_bursts++;
+    for (int y = 0; y < 2; y++) begin
+      sample.ch = CH;
+      sample.rank = rank;
+      sample.y = y;
+      sample.position = gate_position(rank, y);
+      sample.level = int'(wl.gate_level(
+          dev_get(CH, 0).sp, dev_get(CH, rank).rdqs_edge(y), sample.position
+      ));
+      sample.is_cal = is_cal;
+      sample.cycle = cycle;
+      if (tb_wl_pkg::record) begin
+        tb_wl_pkg::gate_samples.push_back(sample);
+      end
+      levels[y] = sample.level != 0;
+    end
+    return levels;
+  endfunction
+
+  logic [1:0] gate_burst_levels;
+  logic [1:0] gate_levels;
 
   int trk_sample_count[NUM_RANK];
   logic [NUM_RANK*2-1:0] burst_levels;
@@ -193,6 +230,8 @@ module tb_phy #(
     dfi_rddata_valid = '0;
     trk_dqs = '0;
     trk_valid = 1'b0;
+    gate_dqs = '0;
+    gate_burst_levels = '0;
     for (int r = 0; r < NUM_RANK; r++) begin
       trk_sample_count[r] = 0;
     end
@@ -239,6 +278,7 @@ module tb_phy #(
     valid = '0;
     trk_levels = '0;
     trk_taken = 1'b0;
+    gate_levels = '0;
     while (rd_slots.size() > 0 && rd_slots[0].due <= cycle) begin
       rd_slot_t slot;
       slot = rd_slots.pop_front();
@@ -253,6 +293,7 @@ module tb_phy #(
           for (int y = 0; y < 2; y++) begin
             burst_levels[burst.rank*2+y] = sampler_level(burst.rank, y);
           end
+          gate_burst_levels = gate_sample(burst.rank, burst.is_cal);
           if (burst.is_cal) begin
             trk_sample_count[burst.rank]++;
             trk_event(CH, burst.rank, EV_SAMPLE, int'(burst_levels[burst.rank*2+:2]), cycle);
@@ -262,8 +303,9 @@ module tb_phy #(
 
       // Show the levels of the first burst that returns in this clock
       if (burst_valid && !trk_taken) begin
-        trk_levels = burst_levels;
-        trk_taken  = 1'b1;
+        trk_levels  = burst_levels;
+        gate_levels = gate_burst_levels;
+        trk_taken   = 1'b1;
       end
       if (!burst_valid) begin
         phy_violation("READ", $sformatf(
@@ -287,6 +329,7 @@ module tb_phy #(
     dfi_rddata_valid <= valid;
     trk_valid <= valid != 4'h0;
     trk_dqs <= trk_levels;
+    gate_dqs <= gate_levels;
     dfi_rddata_dbi <= '0;
 
     // Report a lane driven from both ends

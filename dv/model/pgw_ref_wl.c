@@ -1,0 +1,422 @@
+/* Pungwe-CBT write leveling and read gate reference model */
+
+#include "pgw_ref_wl.h"
+
+#include "pgw_ref.h"
+
+#include <string.h>
+
+#define EDGE_ID_BASE 896
+#define TAP_MAX 127
+#define COARSE_MAX 15
+#define SCAN_LAST 63
+
+struct wl_rank {
+    int used;
+    int step;
+    int trials;
+    int thresh;
+    int coarse;
+    int hyst;
+    int bound;
+    int period;
+    int quarter;
+    int offset;
+    int state;
+    int phase;
+    int error;
+    int mismatches;
+
+    /* Coarse scan of the gate step */
+    int scan_j;
+    int scan_burst;
+    int scanning[PGW_REF_WL_BYTES];
+    int scan_highs[PGW_REF_WL_BYTES];
+    int scan_stop[PGW_REF_WL_BYTES];
+    int scan_position[PGW_REF_WL_BYTES];
+
+    /* Results */
+    int coarse_field[PGW_REF_WL_BYTES];
+    int edge[PGW_REF_WL_BYTES];
+    int right[PGW_REF_WL_BYTES];
+    int status[PGW_REF_WL_BYTES];
+    int wdqs[PGW_REF_WL_BYTES];
+    int gate[PGW_REF_WL_BYTES];
+    int gate_coarse[PGW_REF_WL_BYTES];
+    int sampler[PGW_REF_WL_BYTES];
+};
+
+static struct wl_rank ranks[PGW_REF_WL_INSTANCES];
+
+static int edge_id(int id, int byte) { return EDGE_ID_BASE + id * PGW_REF_WL_BYTES + byte; }
+
+static struct wl_rank *get_rank(int id)
+{
+    if (id < 0 || id >= PGW_REF_WL_INSTANCES || !ranks[id].used)
+        return 0;
+    return &ranks[id];
+}
+
+static int valid_byte(int byte) { return byte >= 0 && byte < PGW_REF_WL_BYTES; }
+
+int pgw_ref_wl_place(int edge, int taps_per_ck, int offset, int what)
+{
+    int g = edge - offset;
+    int coarse;
+    int fine;
+    int sampler;
+
+    if (taps_per_ck <= 0)
+        return -1;
+
+    /* Split the gate position into whole CK and taps */
+    if (g < 0) {
+        coarse = 0;
+        fine = 0;
+    } else if (g < (COARSE_MAX + 1) * taps_per_ck) {
+        coarse = g / taps_per_ck;
+        fine = g % taps_per_ck;
+    } else {
+        coarse = COARSE_MAX;
+        fine = g - COARSE_MAX * taps_per_ck;
+    }
+
+    /* Put the sampler at the edge on the gate's coarse field */
+    sampler = edge - coarse * taps_per_ck;
+    if (sampler > TAP_MAX)
+        sampler = TAP_MAX;
+    if (sampler < 0)
+        sampler = 0;
+    switch (what) {
+    case PGW_REF_WL_RES_GATE:
+        return fine;
+    case PGW_REF_WL_RES_COARSE:
+        return coarse;
+    case PGW_REF_WL_RES_SAMPLER:
+        return sampler;
+    default:
+        return -1;
+    }
+}
+
+int pgw_ref_wl_expected_code(int w, int taps_per_ck)
+{
+    int m;
+
+    if (taps_per_ck <= 0)
+        return -1;
+    m = (w - 1) % taps_per_ck;
+    if (m < 0)
+        m += taps_per_ck;
+    return m + 1;
+}
+
+/* Start the edge search of both bytes, seed 0, the count being the low samples */
+static void start_search(struct wl_rank *rank, int id)
+{
+    int y;
+
+    for (y = 0; y < PGW_REF_WL_BYTES; y++)
+        pgw_ref_edge_init(edge_id(id, y), 0, rank->coarse, rank->hyst, rank->thresh, rank->bound,
+                          rank->trials);
+}
+
+static int search_ended(int id)
+{
+    int y;
+
+    for (y = 0; y < PGW_REF_WL_BYTES; y++)
+        if (pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS) < 0)
+            return 0;
+    return 1;
+}
+
+/* Judge the ended search: no pass or clipped high first, then the bound */
+static void end_search(struct wl_rank *rank, int id)
+{
+    int y;
+    int no_pass = 0;
+    int bound = 0;
+
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        int status = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS);
+        int right = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_RIGHT);
+
+        rank->status[y] = status;
+        rank->right[y] = right;
+        if (status & (PGW_REF_EST_NO_PASS | PGW_REF_EST_CLIP_HI))
+            no_pass = 1;
+        else if (status & PGW_REF_EST_BOUND)
+            bound = 1;
+        rank->edge[y] = rank->coarse_field[y] * rank->period + right + 1;
+    }
+    rank->phase = PGW_REF_WL_PHASE_END;
+    if (no_pass || bound) {
+        rank->state = PGW_REF_WL_FAILED;
+        rank->error = no_pass ? PGW_REF_WL_ERR_NO_PASS : PGW_REF_WL_ERR_BOUND;
+        return;
+    }
+    rank->state = PGW_REF_WL_PASSED;
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        if (rank->step == PGW_REF_WL_STEP_WRLEV) {
+            rank->wdqs[y] = rank->edge[y];
+        } else {
+            rank->gate[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
+                                             PGW_REF_WL_RES_GATE);
+            rank->gate_coarse[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
+                                                    PGW_REF_WL_RES_COARSE);
+            rank->sampler[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
+                                                PGW_REF_WL_RES_SAMPLER);
+        }
+    }
+}
+
+static int scan_position(const struct wl_rank *rank, int j)
+{
+    return (j >> 2) * rank->period + (j & 3) * rank->quarter;
+}
+
+int pgw_ref_wl_start(int id, int step, int trials, int thresh, int coarse, int hyst, int bound,
+                     int taps_per_ck, int offset)
+{
+    struct wl_rank *rank;
+    int y;
+
+    if (id < 0 || id >= PGW_REF_WL_INSTANCES || taps_per_ck <= 0)
+        return -1;
+    if (step != PGW_REF_WL_STEP_WRLEV && step != PGW_REF_WL_STEP_GATE)
+        return -1;
+    rank = &ranks[id];
+    memset(rank, 0, sizeof(*rank));
+    rank->used = 1;
+    rank->step = step;
+    rank->trials = (trials & 0xF) == 0 ? 1 : (trials & 0xF);
+    rank->thresh = thresh & 0xF;
+    rank->coarse = coarse & 0xF;
+    rank->hyst = hyst & 0x7;
+    rank->bound = bound & 0xFF;
+    rank->period = taps_per_ck;
+    rank->quarter = taps_per_ck / 4;
+    rank->offset = offset & TAP_MAX;
+    rank->state = PGW_REF_WL_RUNNING;
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        rank->scanning[y] = 1;
+        rank->scan_stop[y] = -1;
+        rank->coarse_field[y] = 0;
+    }
+    if (step == PGW_REF_WL_STEP_WRLEV) {
+        rank->phase = PGW_REF_WL_PHASE_FINE;
+        start_search(rank, id);
+        if (search_ended(id))
+            end_search(rank, id);
+    } else {
+        rank->phase = PGW_REF_WL_PHASE_SCAN;
+    }
+    return 0;
+}
+
+int pgw_ref_wl_expect(int id, int byte)
+{
+    struct wl_rank *rank = get_rank(id);
+    int code;
+
+    if (!rank || !valid_byte(byte) || rank->state != PGW_REF_WL_RUNNING)
+        return -1;
+    if (rank->phase == PGW_REF_WL_PHASE_SCAN)
+        return rank->scanning[byte] ? scan_position(rank, rank->scan_j) : -1;
+    code = pgw_ref_edge_expected(edge_id(id, byte));
+    if (code < 0)
+        return -1;
+    return rank->coarse_field[byte] * rank->period + code;
+}
+
+int pgw_ref_wl_sample(int id, int byte, int code, int level)
+{
+    struct wl_rank *rank = get_rank(id);
+    int answer;
+
+    if (!rank || !valid_byte(byte) || rank->step != PGW_REF_WL_STEP_WRLEV)
+        return -1;
+    if (rank->state != PGW_REF_WL_RUNNING) {
+        rank->mismatches++;
+        return -1;
+    }
+    answer = pgw_ref_edge_trial(edge_id(id, byte), code, level == 0);
+    if (answer < 0)
+        rank->mismatches++;
+    if (search_ended(id)) {
+        end_search(rank, id);
+        return answer < 0 ? -1 : 1;
+    }
+    return answer < 0 ? -1 : 0;
+}
+
+/* Take one burst of the coarse scan */
+static int scan_burst(struct wl_rank *rank, int id, const int *position, const int *level)
+{
+    int y;
+    int mismatch = 0;
+    int expected = scan_position(rank, rank->scan_j);
+
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        if (!rank->scanning[y])
+            continue;
+        if (position[y] != expected)
+            mismatch = 1;
+        rank->scan_highs[y] += level[y] ? 1 : 0;
+    }
+    if (mismatch)
+        rank->mismatches++;
+    rank->scan_burst++;
+    if (rank->scan_burst < rank->trials)
+        return mismatch ? -1 : 0;
+
+    /* Close the probe: a byte with T high samples stops */
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        if (rank->scanning[y] && rank->scan_highs[y] >= rank->thresh) {
+            rank->scanning[y] = 0;
+            rank->scan_stop[y] = rank->scan_j;
+        }
+        rank->scan_highs[y] = 0;
+    }
+    rank->scan_burst = 0;
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        if (rank->scan_stop[y] == 0) {
+            rank->state = PGW_REF_WL_FAILED;
+            rank->error = PGW_REF_WL_ERR_NO_PASS;
+            rank->phase = PGW_REF_WL_PHASE_END;
+            return mismatch ? -1 : 1;
+        }
+    }
+    if (rank->scanning[0] || rank->scanning[1]) {
+        if (rank->scan_j == SCAN_LAST) {
+            rank->state = PGW_REF_WL_FAILED;
+            rank->error = PGW_REF_WL_ERR_NO_PASS;
+            rank->phase = PGW_REF_WL_PHASE_END;
+            return mismatch ? -1 : 1;
+        }
+        rank->scan_j++;
+        return mismatch ? -1 : 0;
+    }
+
+    /* Hold each byte's coarse field two quarters below its stop */
+    for (y = 0; y < PGW_REF_WL_BYTES; y++)
+        rank->coarse_field[y] = rank->scan_stop[y] == 1 ? 0 : (rank->scan_stop[y] - 2) >> 2;
+    rank->phase = PGW_REF_WL_PHASE_FINE;
+    start_search(rank, id);
+    if (search_ended(id)) {
+        end_search(rank, id);
+        return mismatch ? -1 : 1;
+    }
+    return mismatch ? -1 : 0;
+}
+
+int pgw_ref_wl_burst(int id, int position0, int level0, int position1, int level1)
+{
+    struct wl_rank *rank = get_rank(id);
+    int position[PGW_REF_WL_BYTES];
+    int level[PGW_REF_WL_BYTES];
+    int y;
+    int mismatch = 0;
+
+    if (!rank || rank->step != PGW_REF_WL_STEP_GATE)
+        return -1;
+    if (rank->state != PGW_REF_WL_RUNNING) {
+        rank->mismatches++;
+        return -1;
+    }
+    position[0] = position0;
+    position[1] = position1;
+    level[0] = level0;
+    level[1] = level1;
+    if (rank->phase == PGW_REF_WL_PHASE_SCAN)
+        return scan_burst(rank, id, position, level);
+
+    /* Fine search of the bytes whose lane has not ended, the count being the low samples */
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        int eid = edge_id(id, y);
+        int fine = position[y] - rank->coarse_field[y] * rank->period;
+
+        if (pgw_ref_edge_result(eid, PGW_REF_EDGE_STATUS) >= 0)
+            continue;
+        if (pgw_ref_edge_trial(eid, fine, level[y] == 0) < 0)
+            mismatch = 1;
+    }
+    if (mismatch)
+        rank->mismatches++;
+    if (search_ended(id)) {
+        end_search(rank, id);
+        return mismatch ? -1 : 1;
+    }
+    return mismatch ? -1 : 0;
+}
+
+int pgw_ref_wl_state(int id)
+{
+    struct wl_rank *rank = get_rank(id);
+
+    return rank ? rank->state : -1;
+}
+
+int pgw_ref_wl_phase(int id)
+{
+    struct wl_rank *rank = get_rank(id);
+
+    return rank ? rank->phase : -1;
+}
+
+int pgw_ref_wl_error(int id)
+{
+    struct wl_rank *rank = get_rank(id);
+
+    return rank ? rank->error : -1;
+}
+
+int pgw_ref_wl_mismatches(int id)
+{
+    struct wl_rank *rank = get_rank(id);
+
+    return rank ? rank->mismatches : -1;
+}
+
+int pgw_ref_wl_result(int id, int what, int byte)
+{
+    struct wl_rank *rank = get_rank(id);
+
+    if (!rank || !valid_byte(byte))
+        return -1;
+    switch (what) {
+    case PGW_REF_WL_RES_SCAN:
+        return rank->scan_stop[byte];
+    case PGW_REF_WL_RES_PROBES:
+        return pgw_ref_edge_result(edge_id(id, byte), PGW_REF_EDGE_PROBES);
+    default:
+        break;
+    }
+    if (rank->phase != PGW_REF_WL_PHASE_END)
+        return -1;
+    switch (what) {
+    case PGW_REF_WL_RES_EDGE:
+        return rank->edge[byte];
+    case PGW_REF_WL_RES_RIGHT:
+        return rank->right[byte];
+    case PGW_REF_WL_RES_STATUS:
+        return rank->status[byte];
+    default:
+        break;
+    }
+    if (rank->state != PGW_REF_WL_PASSED)
+        return -1;
+    switch (what) {
+    case PGW_REF_WL_RES_WDQS:
+        return rank->step == PGW_REF_WL_STEP_WRLEV ? rank->wdqs[byte] : -1;
+    case PGW_REF_WL_RES_GATE:
+        return rank->step == PGW_REF_WL_STEP_GATE ? rank->gate[byte] : -1;
+    case PGW_REF_WL_RES_COARSE:
+        return rank->step == PGW_REF_WL_STEP_GATE ? rank->gate_coarse[byte] : -1;
+    case PGW_REF_WL_RES_SAMPLER:
+        return rank->step == PGW_REF_WL_STEP_GATE ? rank->sampler[byte] : -1;
+    default:
+        return -1;
+    }
+}

@@ -814,7 +814,8 @@ bytes of the rank together, byte ``y`` on ``pgw_edge`` lane ``y``, and both use
 the rising-edge search below.
 
 The unit samples ``TRIAL_CFG`` and the table at the step start. Below, ``N``,
-``T``, ``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``P`` is
+``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``M = floor(N/2) + 1``
+is the majority of ``N`` samples, ``P`` is
 ``T_TAPS_PER_CK`` of the step's set point, ``H = floor(P/2)`` and
 ``Q = floor(P/4)``. ``D_WLMRD``, ``D_WLO`` and ``OFFSET`` are bits [7:0],
 [7:0] and [6:0] of table entries 0xA6, 0xA7 and 0xAF. Field writes use the
@@ -828,7 +829,6 @@ Port                       Dir    Width        Description
 =========================  =====  ===========  ==================================================
 ``csr_table``              in     table        timing and mode-register table
 ``csr_trials``             in     4            ``TRIAL_CFG.TRIALS`` (``N``)
-``csr_thresh``             in     4            ``TRIAL_CFG.THRESH`` (``T``)
 ``csr_coarse``             in     4            ``TRIAL_CFG.COARSE`` (``S``)
 ``csr_hyst``               in     3            ``TRIAL_CFG.HYST`` (``k``)
 ``csr_bound``              in     8            ``TRIAL_CFG.BOUND`` (``B``)
@@ -865,7 +865,7 @@ Port                       Dir    Width        Description
 ``wlvl_edge_seed``         out    18*7         every seed zero
 ``wlvl_edge_coarse``       out    4            ``S``
 ``wlvl_edge_hyst``         out    3            ``k``
-``wlvl_edge_thresh``       out    4            ``T``
+``wlvl_edge_thresh``       out    4            ``M``
 ``wlvl_edge_bound``        out    8            ``B``
 ``edge_busy``              in     1            search running
 ``prb_req_valid``          in     1            probe request of ``pgw_edge``
@@ -895,9 +895,11 @@ Rising-edge search
 Both steps look for the lowest code at which a sampled level turns from low
 to high. A probe's count for lane ``y`` is the number of its ``N`` samples of
 byte ``y`` that read low, so the region that ``pgw_edge`` finds is a run of
-low samples. The search uses lanes 0 and 1, every seed is 0 and ``N``, ``T``,
-``S``, ``k`` and ``B`` come from ``TRIAL_CFG``. When lane ``y`` ends, its
-rising edge is ``e_y = right_y + 1``.
+low samples. The search uses lanes 0 and 1, every seed is 0, ``S``, ``k`` and
+``B`` come from ``TRIAL_CFG`` and the threshold is ``M`` in place of
+``TRIAL_CFG.THRESH``. A probe therefore passes when most of its samples read
+low, and edge noise leaves the edge where the level reads high as often as
+low. When lane ``y`` ends, its rising edge is ``e_y = right_y + 1``.
 
 The search fails when a lane ends with the no pass flag or the clipped high
 flag (no rising edge below 128), with the no pass code, and otherwise, when a
@@ -944,7 +946,7 @@ oldest one. Bit ``y`` of ``phy_gate_dqs`` in that clock is the sample of byte
    with the coarse field ``j >> 2`` and the fine code ``(j mod 4) * Q`` on
    every byte that is still scanning. A probe writes the coarse fields and
    fine codes of those bytes and applies them. A byte stops scanning at the
-   first ``j`` at which at least ``T`` of its samples read high, and
+   first ``j`` at which at least ``M`` of its samples read high, and
    ``j_y`` is that ``j``. The step fails with the no pass code when a byte
    stops at ``j`` = 0 (the gate is inside the burst at position 0) or is still
    scanning after ``j`` = 63.

@@ -843,7 +843,6 @@ module pgw_chan (
       .rst_n(rst_n),
       .csr_table(csr_table),
       .csr_trials(csr_trials),
-      .csr_thresh(csr_thresh),
       .csr_coarse(csr_coarse),
       .csr_hyst(csr_hyst),
       .csr_bound(csr_bound),

@@ -5,7 +5,6 @@ module pgw_wlvl (
     rst_n,
     csr_table,
     csr_trials,
-    csr_thresh,
     csr_coarse,
     csr_hyst,
     csr_bound,
@@ -96,7 +95,6 @@ module pgw_wlvl (
   input wire [PGW_TBL_BUS_W-1:0] csr_table;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PGW_CNT_W-1:0] csr_trials;
-  input wire [PGW_CNT_W-1:0] csr_thresh;
   input wire [3:0] csr_coarse;
   input wire [2:0] csr_hyst;
   input wire [7:0] csr_bound;
@@ -206,7 +204,6 @@ module pgw_wlvl (
   reg rank_q;
   reg gate_q;
   reg [PGW_CNT_W-1:0] trials_q;
-  reg [PGW_CNT_W-1:0] thresh_q;
   reg [3:0] coarse_q;
   reg [2:0] hyst_q;
   reg [7:0] bound_q;
@@ -306,7 +303,6 @@ module pgw_wlvl (
       rank_q <= 1'b0;
       gate_q <= 1'b0;
       trials_q <= {PGW_CNT_W{1'b0}};
-      thresh_q <= {PGW_CNT_W{1'b0}};
       coarse_q <= 4'd0;
       hyst_q <= 3'd0;
       bound_q <= 8'd0;
@@ -324,7 +320,6 @@ module pgw_wlvl (
       rank_q <= (NUM_RANK > 1) ? seq_step_rank : 1'b0;
       gate_q <= (seq_step_id == PGW_STEP_GATE);
       trials_q <= csr_trials;
-      thresh_q <= csr_thresh;
       coarse_q <= csr_coarse;
       hyst_q <= csr_hyst;
       bound_q <= csr_bound;
@@ -366,6 +361,10 @@ module pgw_wlvl (
     endcase
   end
 
+  // Judge a byte by the majority of its samples, so that edge noise
+  // leaves the edge where the level is as often high as low
+  wire [PGW_CNT_W-1:0] majority = {1'b0, trials_q[PGW_CNT_W-1:1]} + 1'b1;
+
   // Find the bytes that read high and their coarse fields two quarters back
   reg [PGW_BYTES-1:0] scan_high;
   reg [BYTE_COARSE_W-1:0] scan_base;
@@ -374,7 +373,7 @@ module pgw_wlvl (
   /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      scan_high[y] = scanning_q[y] && (probe_rsp_high[y*PGW_CNT_W+:PGW_CNT_W] >= thresh_q);
+      scan_high[y] = scanning_q[y] && (probe_rsp_high[y*PGW_CNT_W+:PGW_CNT_W] >= majority);
       scan_back = scan_hit_q[y*SCAN_W+:SCAN_W] - 6'd2;
       scan_base[y*PGW_COARSE_W+:PGW_COARSE_W] = (scan_hit_q[y*SCAN_W+:SCAN_W] < 6'd2) ?
           {PGW_COARSE_W{1'b0}} : scan_back[SCAN_W-1:2];
@@ -889,7 +888,7 @@ module pgw_wlvl (
   assign wlvl_edge_seed = {PGW_LANE_CODES_W{1'b0}};
   assign wlvl_edge_coarse = coarse_q;
   assign wlvl_edge_hyst = hyst_q;
-  assign wlvl_edge_thresh = thresh_q;
+  assign wlvl_edge_thresh = majority;
   assign wlvl_edge_bound = bound_q;
   assign wlvl_prb_req_ready = in_search && probe_req_ready;
   assign wlvl_prb_rsp_valid = in_search && probe_rsp_valid;

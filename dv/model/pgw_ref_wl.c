@@ -176,8 +176,8 @@ static int scan_position(const struct wl_rank *rank, int j)
     return (j >> 2) * rank->period + (j & 3) * rank->quarter;
 }
 
-int pgw_ref_wl_start(int id, int step, int trials, int thresh, int coarse, int hyst, int bound,
-                     int taps_per_ck, int offset)
+int pgw_ref_wl_start(int id, int step, int trials, int coarse, int hyst, int bound, int taps_per_ck,
+                     int offset)
 {
     struct wl_rank *rank;
     int y;
@@ -191,7 +191,7 @@ int pgw_ref_wl_start(int id, int step, int trials, int thresh, int coarse, int h
     rank->used = 1;
     rank->step = step;
     rank->trials = (trials & 0xF) == 0 ? 1 : (trials & 0xF);
-    rank->thresh = thresh & 0xF;
+    rank->thresh = rank->trials / 2 + 1;
     rank->coarse = coarse & 0xF;
     rank->hyst = hyst & 0x7;
     rank->bound = bound & 0xFF;

@@ -42,17 +42,18 @@ extern "C" {
 
 /*
  * A step of one rank, written from the unit specification. Start it with the
- * TRIAL_CFG fields, T_TAPS_PER_CK of the step's set point and GATE_OFFSET,
+ * TRIAL_CFG fields other than THRESH, T_TAPS_PER_CK of the step's set point and GATE_OFFSET,
  * then feed its samples in order: every write leveling sample of a byte with
  * the write DQS code it was taken at, or every read burst of the gate step
  * with the combined gate position and level of both bytes. A sample returns
  * 0 while the step goes on, 1 when the step ended with it and -1 when its
- * position differs from the expected one or the byte takes no sample. After a
+ * position differs from the expected one or the byte takes no sample. Every
+ * probe is judged by the majority of its samples, floor(N/2) + 1. After a
  * mismatch the model goes on with its own positions and counts the mismatch.
  * Every call returns -1 for an id out of range or an instance never started.
  */
-int pgw_ref_wl_start(int id, int step, int trials, int thresh, int coarse, int hyst, int bound,
-                     int taps_per_ck, int offset);
+int pgw_ref_wl_start(int id, int step, int trials, int coarse, int hyst, int bound, int taps_per_ck,
+                     int offset);
 int pgw_ref_wl_expect(int id, int byte);
 int pgw_ref_wl_sample(int id, int byte, int code, int level);
 int pgw_ref_wl_burst(int id, int position0, int level0, int position1, int level1);

@@ -43,7 +43,7 @@ static void wl_case(int period, double skew0, double skew1)
     int y;
     char what[96];
 
-    pgw_ref_wl_start(0, PGW_REF_WL_STEP_WRLEV, 8, 8, 8, 3, 255, period, 0);
+    pgw_ref_wl_start(0, PGW_REF_WL_STEP_WRLEV, 8, 8, 3, 255, period, 0);
     while (pgw_ref_wl_state(0) == PGW_REF_WL_RUNNING && guard < 100000) {
         for (y = 0; y < 2; y++) {
             int code = pgw_ref_wl_expect(0, y);
@@ -86,7 +86,7 @@ static void gate_case(int period, int offset, double edge0, double edge1)
     int y;
     char what[96];
 
-    pgw_ref_wl_start(1, PGW_REF_WL_STEP_GATE, 8, 7, 8, 3, 255, period, offset);
+    pgw_ref_wl_start(1, PGW_REF_WL_STEP_GATE, 8, 8, 3, 255, period, offset);
     while (pgw_ref_wl_state(1) == PGW_REF_WL_RUNNING && guard < 100000) {
         int position[2];
         int t;
@@ -131,7 +131,7 @@ int main(void)
     }
 
     /* A gate inside the burst at position 0 fails with no pass */
-    pgw_ref_wl_start(2, PGW_REF_WL_STEP_GATE, 4, 4, 8, 3, 255, 32, 16);
+    pgw_ref_wl_start(2, PGW_REF_WL_STEP_GATE, 4, 8, 3, 255, 32, 16);
     pgw_ref_wl_burst(2, 0, 1, 0, 1);
     pgw_ref_wl_burst(2, 0, 1, 0, 1);
     pgw_ref_wl_burst(2, 0, 1, 0, 1);

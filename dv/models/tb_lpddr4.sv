@@ -664,7 +664,7 @@ module tb_lpddr4 #(
     sample.rank = RANK;
     sample.y = y;
     sample.code = code;
-    sample.level = int'(wl.wl_level(st.sp, y, code));
+    sample.level = wl.muted() ? 0 : int'(wl.wl_level(st.sp, y, code));
     sample.cycle = st.cycle;
     if (tb_wl_pkg::record) begin
       tb_wl_pkg::wl_samples.push_back(sample);
@@ -910,7 +910,7 @@ module tb_lpddr4 #(
       int lane;
       lane = tb_wl_pkg::tbl_lane_wlfb(wl_fb_byte.pop_front());
       void'(wl_fb_due.pop_front());
-      wl_oe[lane]  = !wl.mute;
+      wl_oe[lane]  = !wl.muted();
       wl_out[lane] = wl_fb_value.pop_front();
     end
     dq_oe  <= fb_oe | wl_oe;

@@ -56,7 +56,7 @@ package tb_wl_pkg;
     // Delay in taps from CK at the device to DQS at the device, at write DQS code zero
     real wl_skew[BYTES];
     bit leveling;
-    bit mute;
+    int mute_entries;
     int wl_pulses;
     int wl_entries;
     int gate_bursts;
@@ -93,10 +93,18 @@ package tb_wl_pkg;
         end
       end
       leveling = 1'b0;
-      mute = $test$plusargs("wl_mute");
+      // Leave the feedback lanes undriven in the first leveling entries when asked
+      mute_entries = 0;
+      if (!$value$plusargs("wl_mute=%d", mute_entries) && $test$plusargs("wl_mute")) begin
+        mute_entries = 1 << 30;
+      end
       wl_pulses = 0;
       wl_entries = 0;
       gate_bursts = 0;
+    endfunction
+
+    function bit muted();
+      return wl_entries <= mute_entries;
     endfunction
 
     // Draw new write DQS skews and read DQS edges for another run of the same seed

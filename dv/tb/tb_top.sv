@@ -841,6 +841,7 @@ module tb_top #(
   end
 
   `include "tb_tests.svh"
+  `include "tb_tests_wl.svh"
 
   // Run the selected test
   initial begin : main
@@ -871,7 +872,8 @@ module tb_top #(
     $display("tb_top: test %0s, build NUM_CH=%0d NUM_RANK=%0d, seed %0d, table %0s", test_name,
              NUM_CH, NUM_RANK, seed, table_file);
     #(0.1);
-    run_test(test_name);
+    if (test_name.len() > 3 && test_name.substr(0, 2) == "wl_") run_wl_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

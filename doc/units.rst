@@ -861,8 +861,8 @@ Port                       Dir    Width        Description
 ``dly_rsp_valid``          in     1            request answered
 ``wlvl_edge_start``        out    1            ``pgw_edge`` start
 ``wlvl_edge_abort``        out    1            ``pgw_edge`` abort
-``wlvl_edge_lane_en``      out    18           lanes 0 and 1
-``wlvl_edge_seed``         out    18*7         every seed zero
+``wlvl_edge_lane_en``      out    18           lanes of the searched bytes, in 0 and 1
+``wlvl_edge_seed``         out    18*7         seeds of lanes 0 and 1
 ``wlvl_edge_coarse``       out    4            ``S``
 ``wlvl_edge_hyst``         out    3            ``k``
 ``wlvl_edge_thresh``       out    4            ``M``
@@ -875,6 +875,7 @@ Port                       Dir    Width        Description
 ``wlvl_prb_rsp_valid``     out    1            probe answered
 ``wlvl_prb_rsp_count``     out    18*4         count per lane
 ``edge_done``              in     1            search ended
+``edge_left``              in     18*7         left edge per lane
 ``edge_right``             in     18*7         right edge per lane
 ``edge_status``            in     18*4         status flags per lane
 ``wlvl_dqs``               out    2            ``phy_train_dqs`` while the unit owns the engines
@@ -894,22 +895,34 @@ Rising-edge search
 
 Both steps look for the lowest code at which a sampled level turns from low
 to high. A probe's count for lane ``y`` is the number of its ``N`` samples of
-byte ``y`` that read low, so the region that ``pgw_edge`` finds is a run of
-low samples. The search uses lanes 0 and 1, every seed is 0, ``S``, ``k`` and
-``B`` come from ``TRIAL_CFG`` and the threshold is ``M`` in place of
-``TRIAL_CFG.THRESH``. A probe therefore passes when most of its samples read
-low, and edge noise leaves the edge where the level reads high as often as
-low. When lane ``y`` ends, its rising edge is ``e_y = right_y + 1``.
+byte ``y`` that read high, so the region that ``pgw_edge`` finds is a run of
+high samples and its left edge is the rising edge. The search uses the lanes
+of the bytes being searched (both at first), ``S``, ``k`` and ``B`` come from
+``TRIAL_CFG`` and the threshold is ``M`` in place of ``TRIAL_CFG.THRESH``. A
+probe therefore passes when most of its samples read high, and edge noise
+leaves the edge where the level reads high as often as low. The first search
+seeds every lane at 0.
 
-The search fails when a lane ends with the no pass flag or the clipped high
-flag (no rising edge below 128), with the no pass code, and otherwise, when a
-lane ends with the bound flag, with the bound code. The clipped low flag is
-expected, because the run that starts at code 0 has no left edge, and it is
-ignored.
+A lane ends in one of these ways.
 
-The search finds the right edge only when the low run that it lands in is at
-least ``S`` wide and the high run after the edge is wider than ``S``. Keep
-``S`` at or below ``H`` at both set points.
+* It ends with neither the no pass, the clipped low nor the bound flag. Its
+  rising edge is ``e_y = left_y``. The clipped high flag is ignored.
+* It ends with the bound flag. The step fails with the bound code.
+* It ends with the clipped low flag, because its high run reaches code 0 and
+  the rising edge lies below the range, or with the no pass flag, which is
+  what a high run at code 0 narrower than ``k`` gives. Write leveling then
+  searches such lanes once more, each seeded at ``right_y + 1 + U`` (held at
+  127) after clipped low and at ``U`` after no pass, where
+  ``U = (P - H) + floor(H/2)`` steps over the low run into the middle of the
+  next high run. A lane that ends this second search with the clipped low or
+  no pass flag fails the step with the no pass code. In read gate training
+  the first search starts in the preamble, so either flag fails the step with
+  the no pass code at once.
+
+When lanes fail both ways in one search, the no pass code is reported.
+The search finds the rising edge only when the runs it crosses are at least
+``S`` and ``k`` wide. Keep ``S`` and ``k`` at or below ``H`` at both set
+points.
 
 Write leveling (step 2)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -926,9 +939,9 @@ Write leveling (step 2)
 5. Write ``F_WRLEV`` = 0 and report the step done.
 
 The feedback is low while the delayed DQS rising edge meets CK low and high
-while it meets CK high, so ``e_y`` is the lowest code above 0 at which DQS
-passes the CK rising edge, and it lies in 1 to ``P`` when ``P`` is at most
-126.
+while it meets CK high, so ``e_y`` is the lowest code at which DQS passes a
+CK rising edge, not counting an edge closer to code 0 than the high run
+needs. It lies in 1 to about ``P + k`` when ``P`` is at most 100.
 
 Read gate training (step 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -955,7 +968,7 @@ oldest one. Bit ``y`` of ``phy_gate_dqs`` in that clock is the sample of byte
    about ``5Q`` taps above the coarse boundary ``c_y*P``, which keeps it
    inside the fine range with margin on both sides.
 4. Search with the coarse fields held. A probe writes the code of lane ``y``
-   as the gate fine code of byte ``y``, applies it and counts the low
+   as the gate fine code of byte ``y``, applies it and counts the high
    samples. The edge of byte ``y`` is ``E_y = c_y*P + e_y``.
 5. Place the gate ``OFFSET`` taps before the edge and the tracking sampler at
    the edge, writing all three codes of both bytes and applying them.

@@ -889,6 +889,7 @@ module pgw_chan (
       .wlvl_prb_rsp_valid(wlvl_prb_rsp_valid),
       .wlvl_prb_rsp_count(wlvl_prb_rsp_count),
       .edge_done(edge_done & owner_is_wlvl),
+      .edge_left(edge_left),
       .edge_right(edge_right),
       .edge_status(edge_status),
       .wlvl_dqs(wlvl_dqs),

@@ -51,6 +51,7 @@ module pgw_wlvl (
     wlvl_prb_rsp_valid,
     wlvl_prb_rsp_count,
     edge_done,
+    edge_left,
     edge_right,
     edge_status,
     wlvl_dqs,
@@ -152,6 +153,7 @@ module pgw_wlvl (
   output wire wlvl_prb_rsp_valid;
   output wire [PGW_LANE_CNT_W-1:0] wlvl_prb_rsp_count;
   input wire edge_done;
+  input wire [PGW_LANE_CODES_W-1:0] edge_left;
   input wire [PGW_LANE_CODES_W-1:0] edge_right;
   input wire [PGW_LANE_STAT_W-1:0] edge_status;
 
@@ -249,7 +251,11 @@ module pgw_wlvl (
   reg [PGW_BYTES*SCAN_W-1:0] scan_hit_q;
   reg scan_req_q;
 
-  // Edges and placement per byte
+  // Searched lanes, seeds, edges and placement per byte
+  reg [PGW_BYTES-1:0] lanes_q;
+  reg [BYTE_CODES_W-1:0] seeds_q;
+  reg again_q;
+  reg [PGW_TAP_W:0] skip_q;
   reg [BYTE_CODES_W-1:0] rise_q;
   reg [BYTE_COARSE_W-1:0] base_coarse_q;
   reg [PGW_BYTES*POS_W-1:0] place_fine_q;
@@ -261,7 +267,6 @@ module pgw_wlvl (
   wire probe_reads_idle;
   wire probe_req_ready;
   wire probe_rsp_valid;
-  wire [BYTE_CNT_W-1:0] probe_rsp_low;
   wire [BYTE_CNT_W-1:0] probe_rsp_high;
   wire probe_cmd_valid;
   wire [7:0] probe_cmd_data;
@@ -298,6 +303,10 @@ module pgw_wlvl (
   wire [7:0] taps_sp0 = csr_table[IDX_TAPS0*PGW_TBL_W+:8];
   wire [7:0] taps_sp1 = csr_table[IDX_TAPS1*PGW_TBL_W+:8];
 
+  // Step from the top of a high run to the middle of the next one
+  wire [7:0] skip_sp0 = taps_sp0 - {1'b0, taps_sp0[7:1]} + {2'b00, taps_sp0[7:2]};
+  wire [7:0] skip_sp1 = taps_sp1 - {1'b0, taps_sp1[7:1]} + {2'b00, taps_sp1[7:2]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_q <= 1'b0;
@@ -307,6 +316,7 @@ module pgw_wlvl (
       hyst_q <= 3'd0;
       bound_q <= 8'd0;
       taps_q <= 8'd0;
+      skip_q <= {(PGW_TAP_W + 1) {1'b0}};
       wlmrd_q <= {WAIT_W{1'b0}};
       wlo_q <= {WAIT_W{1'b0}};
       offset_q <= {PGW_TAP_W{1'b0}};
@@ -324,6 +334,7 @@ module pgw_wlvl (
       hyst_q <= csr_hyst;
       bound_q <= csr_bound;
       taps_q <= seq_step_sp ? taps_sp1 : taps_sp0;
+      skip_q <= seq_step_sp ? skip_sp1 : skip_sp0;
       wlmrd_q <= csr_table[PGW_TBL_WLMRD*PGW_TBL_W+:WAIT_W];
       wlo_q <= csr_table[PGW_TBL_WLO*PGW_TBL_W+:WAIT_W];
       offset_q <= csr_table[PGW_TBL_GATE_OFFSET*PGW_TBL_W+:PGW_TAP_W];
@@ -380,19 +391,38 @@ module pgw_wlvl (
     end
   end
 
-  // Judge the searched lanes
+  // Judge the searched lanes. A run of high samples that reaches code 0 has
+  // its rising edge below the range, and a run narrower than the hysteresis
+  // there ends with no pass. Write leveling then searches again from the
+  // middle of the next high run, and read gate training fails.
   reg search_no_pass;
   reg search_bound;
+  reg [PGW_BYTES-1:0] search_low;
+  reg [BYTE_CODES_W-1:0] next_seed;
+  reg [PGW_TAP_W+1:0] next_sum;
   always @(*) begin
     search_no_pass = 1'b0;
-    search_bound   = 1'b0;
+    search_bound = 1'b0;
+    search_low = {PGW_BYTES{1'b0}};
+    next_seed = {BYTE_CODES_W{1'b0}};
     for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      if (edge_status[y*PGW_STAT_W+PGW_EST_NO_PASS] || edge_status[y*PGW_STAT_W+PGW_EST_CLIP_HI]) begin
-        search_no_pass = 1'b1;
+      if (edge_status[y*PGW_STAT_W+PGW_EST_NO_PASS]) begin
+        next_sum = {1'b0, skip_q};
+      end else begin
+        next_sum = {2'b00, edge_right[y*PGW_TAP_W+:PGW_TAP_W]} + {1'b0, skip_q} + 1'b1;
       end
-      if (edge_status[y*PGW_STAT_W+PGW_EST_BOUND]) begin
-        search_bound = 1'b1;
+      next_seed[y*PGW_TAP_W+:PGW_TAP_W] = (next_sum > {2'b00, PGW_TAP_MAX[PGW_TAP_W-1:0]}) ?
+          PGW_TAP_MAX[PGW_TAP_W-1:0] : next_sum[PGW_TAP_W-1:0];
+      if (lanes_q[y]) begin
+        search_low[y] = edge_status[y*PGW_STAT_W+PGW_EST_CLIP_LO] ||
+            edge_status[y*PGW_STAT_W+PGW_EST_NO_PASS];
+        if (edge_status[y*PGW_STAT_W+PGW_EST_BOUND]) begin
+          search_bound = 1'b1;
+        end
       end
+    end
+    if ((search_low != {PGW_BYTES{1'b0}}) && (gate_q || again_q)) begin
+      search_no_pass = 1'b1;
     end
   end
 
@@ -510,6 +540,9 @@ module pgw_wlvl (
       scanning_q <= {PGW_BYTES{1'b0}};
       scan_hit_q <= {PGW_BYTES * SCAN_W{1'b0}};
       scan_req_q <= 1'b0;
+      lanes_q <= {PGW_BYTES{1'b0}};
+      seeds_q <= {BYTE_CODES_W{1'b0}};
+      again_q <= 1'b0;
       rise_q <= {BYTE_CODES_W{1'b0}};
       base_coarse_q <= {BYTE_COARSE_W{1'b0}};
       place_fine_q <= {PGW_BYTES * POS_W{1'b0}};
@@ -562,6 +595,9 @@ module pgw_wlvl (
               act_q <= 1'b0;
               scan_q <= {SCAN_W{1'b0}};
               scanning_q <= {PGW_BYTES{1'b1}};
+              lanes_q <= {PGW_BYTES{1'b1}};
+              seeds_q <= {BYTE_CODES_W{1'b0}};
+              again_q <= 1'b0;
               state_q <= gate_q ? S_SCAN : S_LEVEL_ON;
             end
           end
@@ -598,11 +634,13 @@ module pgw_wlvl (
 
           S_CHECK: begin
             for (y = 0; y < PGW_BYTES; y = y + 1) begin
-              rise_q[y*PGW_TAP_W+:PGW_TAP_W] <= edge_right[y*PGW_TAP_W+:PGW_TAP_W] + 1'b1;
+              if (lanes_q[y]) begin
+                rise_q[y*PGW_TAP_W+:PGW_TAP_W] <= edge_left[y*PGW_TAP_W+:PGW_TAP_W];
+              end
               place_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W] <=
                   base_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W];
               place_fine_q[y*POS_W+:POS_W] <= {
-                {(POS_W - PGW_TAP_W) {1'b0}}, edge_right[y*PGW_TAP_W+:PGW_TAP_W] + 1'b1
+                {(POS_W - PGW_TAP_W) {1'b0}}, edge_left[y*PGW_TAP_W+:PGW_TAP_W]
               } - {{(POS_W - PGW_TAP_W) {1'b0}}, offset_q};
             end
             placed_q <= {PGW_BYTES{1'b0}};
@@ -610,6 +648,12 @@ module pgw_wlvl (
               err_q <= search_no_pass ? PGW_ERR_NO_PASS : PGW_ERR_BOUND;
               cleanup_q <= 1'b1;
               state_q <= S_DRAIN;
+            end else if (search_low != {PGW_BYTES{1'b0}}) begin
+              lanes_q <= search_low;
+              seeds_q <= next_seed;
+              again_q <= 1'b1;
+              edge_start_q <= 1'b1;
+              state_q <= S_SEARCH;
             end else begin
               state_q <= gate_q ? S_PLACE : S_WDQS_WRITE;
             end
@@ -839,7 +883,6 @@ module pgw_wlvl (
       .req_coarse(scan_coarse),
       .req_fine(req_fine),
       .probe_rsp_valid(probe_rsp_valid),
-      .probe_rsp_low(probe_rsp_low),
       .probe_rsp_high(probe_rsp_high),
       .probe_cmd_valid(probe_cmd_valid),
       .cmd_ready(cmd_ready && !cmd_valid_q),
@@ -884,15 +927,15 @@ module pgw_wlvl (
   // Edge search outputs
   assign wlvl_edge_start = edge_start_q;
   assign wlvl_edge_abort = edge_abort_q;
-  assign wlvl_edge_lane_en = BYTE_LANES;
-  assign wlvl_edge_seed = {PGW_LANE_CODES_W{1'b0}};
+  assign wlvl_edge_lane_en = {{(PGW_LANES - PGW_BYTES) {1'b0}}, lanes_q};
+  assign wlvl_edge_seed = {{(PGW_LANE_CODES_W - BYTE_CODES_W) {1'b0}}, seeds_q};
   assign wlvl_edge_coarse = coarse_q;
   assign wlvl_edge_hyst = hyst_q;
   assign wlvl_edge_thresh = majority;
   assign wlvl_edge_bound = bound_q;
   assign wlvl_prb_req_ready = in_search && probe_req_ready;
   assign wlvl_prb_rsp_valid = in_search && probe_rsp_valid;
-  assign wlvl_prb_rsp_count = {{(PGW_LANE_CNT_W - BYTE_CNT_W) {1'b0}}, probe_rsp_low};
+  assign wlvl_prb_rsp_count = {{(PGW_LANE_CNT_W - BYTE_CNT_W) {1'b0}}, probe_rsp_high};
 
   assign wlvl_dqs = probe_dqs;
 

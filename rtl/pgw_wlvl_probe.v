@@ -18,7 +18,6 @@ module pgw_wlvl_probe (
     req_coarse,
     req_fine,
     probe_rsp_valid,
-    probe_rsp_low,
     probe_rsp_high,
     probe_cmd_valid,
     cmd_ready,
@@ -70,7 +69,6 @@ module pgw_wlvl_probe (
   input wire [BYTE_COARSE_W-1:0] req_coarse;
   input wire [BYTE_CODES_W-1:0] req_fine;
   output wire probe_rsp_valid;
-  output wire [BYTE_CNT_W-1:0] probe_rsp_low;
   output wire [BYTE_CNT_W-1:0] probe_rsp_high;
 
   // Read bursts on the command port
@@ -127,7 +125,6 @@ module pgw_wlvl_probe (
   reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
   reg [PGW_BYTES-1:0] dqs_q;
   reg rsp_valid_q;
-  reg [BYTE_CNT_W-1:0] rsp_low_q;
   reg [BYTE_CNT_W-1:0] rsp_high_q;
 
   wire cmd_hs = cmd_valid_q && cmd_ready;
@@ -202,7 +199,6 @@ module pgw_wlvl_probe (
       dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
       dqs_q <= {PGW_BYTES{1'b0}};
       rsp_valid_q <= 1'b0;
-      rsp_low_q <= {BYTE_CNT_W{1'b0}};
       rsp_high_q <= {BYTE_CNT_W{1'b0}};
     end else begin
       rsp_valid_q <= 1'b0;
@@ -310,10 +306,7 @@ module pgw_wlvl_probe (
             end
             if (trials_done && !cmd_valid_q && !pulse_wait_q) begin
               rsp_valid_q <= 1'b1;
-              rsp_high_q  <= high_q;
-              for (y = 0; y < PGW_BYTES; y = y + 1) begin
-                rsp_low_q[y*PGW_CNT_W+:PGW_CNT_W] <= cfg_trials - high_q[y*PGW_CNT_W+:PGW_CNT_W];
-              end
+              rsp_high_q <= high_q;
               state_q <= P_IDLE;
             end
           end
@@ -331,7 +324,6 @@ module pgw_wlvl_probe (
 
   assign probe_req_ready = req_ready;
   assign probe_rsp_valid = rsp_valid_q;
-  assign probe_rsp_low = rsp_low_q;
   assign probe_rsp_high = rsp_high_q;
 
   assign probe_cmd_valid = cmd_valid_q;

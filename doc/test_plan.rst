@@ -232,6 +232,63 @@ those of command bus training alone.
 The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 
+Write leveling and read gate tests
+----------------------------------
+
+These tests run device initialization, write leveling and read gate
+training (``STEP_EN`` 0x00D, or 0x00F with ``+cbt``) with tracking off. Before
+each cold start the device model draws a write DQS skew and a read DQS edge
+for every rank and byte, and every sample has 5% edge noise. The reference
+model ``dv/model/pgw_ref_wl.c`` takes every write leveling sample and every
+gate sample of the read calibration bursts, checks each code and gate
+position that the block probes, and computes the edges, the gate placement
+and the outcome of every attempt. After each run the write DQS, gate, coarse
+and sampler codes at the PHY and in slots 7 to 14 must equal the model's, and
+a run that the model fails must fail with its step, error code and retry
+count. After every run no device may be left in write leveling or drive a
+feedback lane.
+
+======================  ============================================================
+Test                    What it shows
+======================  ============================================================
+``wl_accuracy``         the accuracy target for write DQS and the gate, three cold
+                        starts with new skews and edges (one with ``+cbt``), at
+                        set point 1 and at set point 0. A write DQS code counts
+                        when it lies within 2 taps of the code at which the DQS
+                        edge meets a CK rising edge, a gate when the sampler's
+                        combined position lies within 2 taps of the read DQS edge.
+                        A failed run counts every byte as a miss. Every miss is
+                        printed
+``wl_abort``            a software abort of every channel while rank 0 is in write
+                        leveling (``+step=2``) or in read gate training
+                        (``+step=3``): the aborted status, the leveling field
+                        clear in both FSP copies, no feedback lane driven and
+                        every code at its default
+``wl_watchdog``         the step watchdog expiring mid-search with retries, with
+                        the same checks and the watchdog code
+``wl_model``            outcomes that the model decides: no feedback at all
+                        (``no_feedback``, every attempt fails with no pass),
+                        no feedback in the first attempt only (``retry_pass``,
+                        each rank passes on its retry), read DQS edges beyond the
+                        coarse scan (``gate_far``) and inside the burst at position
+                        0 (``gate_early``), both failing read gate training with
+                        no pass
+``wl_restore``          both set points trained and stored, then each restored:
+                        slots 7 to 14 return to the PHY, no leveling entry and no
+                        read burst during the restore, the stored sets unchanged
+======================  ============================================================
+
+The device model draws write DQS skews over the whole delay range for
+``wl_accuracy``. The other tests keep them between 8 and 20 taps, so that
+their outcome does not depend on the weakness below.
+
+Write leveling fails when a byte's DQS meets a CK rising edge within
+``HYST - 1`` taps above code 0. The low run below that edge is then narrower
+than the hysteresis, the right linear search reaches code 0 and the lane ends
+with no pass. With ``HYST`` = 3 this is about one byte in 16 at set point 1,
+so most large-build runs with skews over the whole range have a failed
+channel, and the ``wl_accuracy`` rows fall below the target.
+
 Cover points
 ------------
 
@@ -247,6 +304,10 @@ Cover points
   a job with no eye.
 * A sweep in which no row passes.
 * Both set points, cold and warm starts, restore from the store.
+* Write leveling and read gate training: a pass, a pass on a retry, no pass
+  after every retry, an abort and a watchdog expiry in each step, a coarse scan
+  that stops at position 0 and one that runs past its last point, and gate
+  placements with the coarse field above zero.
 
 Planned with the remaining units
 --------------------------------

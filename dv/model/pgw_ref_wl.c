@@ -26,6 +26,8 @@ struct wl_rank {
     int phase;
     int error;
     int mismatches;
+    int round;
+    int searching;
 
     /* Coarse scan of the gate step */
     int scan_j;
@@ -38,7 +40,7 @@ struct wl_rank {
     /* Results */
     int coarse_field[PGW_REF_WL_BYTES];
     int edge[PGW_REF_WL_BYTES];
-    int right[PGW_REF_WL_BYTES];
+    int left[PGW_REF_WL_BYTES];
     int status[PGW_REF_WL_BYTES];
     int wdqs[PGW_REF_WL_BYTES];
     int gate[PGW_REF_WL_BYTES];
@@ -111,64 +113,128 @@ int pgw_ref_wl_expected_code(int w, int taps_per_ck)
     return m + 1;
 }
 
-/* Start the edge search of both bytes, seed 0, the count being the low samples */
-static void start_search(struct wl_rank *rank, int id)
+/* Start a search of the bytes in a mask with their seeds, the count being the high samples */
+static void start_search(struct wl_rank *rank, int id, int mask, const int *seeds)
 {
     int y;
 
+    rank->round++;
+    rank->searching = mask;
     for (y = 0; y < PGW_REF_WL_BYTES; y++)
-        pgw_ref_edge_init(edge_id(id, y), 0, rank->coarse, rank->hyst, rank->thresh, rank->bound,
-                          rank->trials);
+        if (mask & (1 << y))
+            pgw_ref_edge_init(edge_id(id, y), seeds[y], rank->coarse, rank->hyst, rank->thresh,
+                              rank->bound, rank->trials);
 }
 
-static int search_ended(int id)
+static int lane_searching(const struct wl_rank *rank, int y) { return (rank->searching >> y) & 1; }
+
+static int lane_ended(int id, int y)
+{
+    return pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS) >= 0;
+}
+
+static int search_ended(const struct wl_rank *rank, int id)
 {
     int y;
 
     for (y = 0; y < PGW_REF_WL_BYTES; y++)
-        if (pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS) < 0)
+        if (lane_searching(rank, y) && !lane_ended(id, y))
             return 0;
     return 1;
 }
 
-/* Judge the ended search: no pass or clipped high first, then the bound */
+static void fail_step(struct wl_rank *rank, int error)
+{
+    rank->phase = PGW_REF_WL_PHASE_END;
+    rank->state = PGW_REF_WL_FAILED;
+    rank->error = error;
+}
+
+static void pass_step(struct wl_rank *rank)
+{
+    int y;
+
+    rank->phase = PGW_REF_WL_PHASE_END;
+    rank->state = PGW_REF_WL_PASSED;
+    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
+        if (rank->step == PGW_REF_WL_STEP_WRLEV) {
+            rank->wdqs[y] = rank->edge[y];
+            continue;
+        }
+        rank->gate[y] =
+            pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset, PGW_REF_WL_RES_GATE);
+        rank->gate_coarse[y] =
+            pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset, PGW_REF_WL_RES_COARSE);
+        rank->sampler[y] =
+            pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset, PGW_REF_WL_RES_SAMPLER);
+    }
+}
+
+/*
+ * Judge an ended search. A lane without the no pass, clipped low and bound
+ * flags has its rising edge at its left edge. A bound fails the step, and so
+ * does a clipped low or no pass lane, except after the first write leveling
+ * search, which searches such lanes again above their high run. No pass wins
+ * over bound.
+ */
 static void end_search(struct wl_rank *rank, int id)
 {
     int y;
     int no_pass = 0;
     int bound = 0;
+    int again = 0;
+    int seeds[PGW_REF_WL_BYTES] = {0, 0};
+    int half = rank->period / 2;
+    int step_over = (rank->period - half) + half / 2;
 
     for (y = 0; y < PGW_REF_WL_BYTES; y++) {
-        int status = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS);
-        int right = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_RIGHT);
+        int status;
+        int left;
+        int right;
 
+        if (!lane_searching(rank, y))
+            continue;
+        status = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_STATUS);
+        left = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_LEFT);
+        right = pgw_ref_edge_result(edge_id(id, y), PGW_REF_EDGE_RIGHT);
         rank->status[y] = status;
-        rank->right[y] = right;
-        if (status & (PGW_REF_EST_NO_PASS | PGW_REF_EST_CLIP_HI))
-            no_pass = 1;
-        else if (status & PGW_REF_EST_BOUND)
+        rank->left[y] = left;
+        if (status & PGW_REF_EST_BOUND) {
             bound = 1;
-        rank->edge[y] = rank->coarse_field[y] * rank->period + right + 1;
-    }
-    rank->phase = PGW_REF_WL_PHASE_END;
-    if (no_pass || bound) {
-        rank->state = PGW_REF_WL_FAILED;
-        rank->error = no_pass ? PGW_REF_WL_ERR_NO_PASS : PGW_REF_WL_ERR_BOUND;
-        return;
-    }
-    rank->state = PGW_REF_WL_PASSED;
-    for (y = 0; y < PGW_REF_WL_BYTES; y++) {
-        if (rank->step == PGW_REF_WL_STEP_WRLEV) {
-            rank->wdqs[y] = rank->edge[y];
+        } else if (status & (PGW_REF_EST_NO_PASS | PGW_REF_EST_CLIP_LO)) {
+            if (rank->step == PGW_REF_WL_STEP_WRLEV && rank->round == 1) {
+                again |= 1 << y;
+                seeds[y] = (status & PGW_REF_EST_NO_PASS) ? step_over : right + 1 + step_over;
+                if (seeds[y] > TAP_MAX)
+                    seeds[y] = TAP_MAX;
+            } else {
+                no_pass = 1;
+            }
         } else {
-            rank->gate[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
-                                             PGW_REF_WL_RES_GATE);
-            rank->gate_coarse[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
-                                                    PGW_REF_WL_RES_COARSE);
-            rank->sampler[y] = pgw_ref_wl_place(rank->edge[y], rank->period, rank->offset,
-                                                PGW_REF_WL_RES_SAMPLER);
+            rank->edge[y] = rank->coarse_field[y] * rank->period + left;
         }
     }
+    if (no_pass) {
+        fail_step(rank, PGW_REF_WL_ERR_NO_PASS);
+    } else if (bound) {
+        fail_step(rank, PGW_REF_WL_ERR_BOUND);
+    } else if (again) {
+        start_search(rank, id, again, seeds);
+        if (search_ended(rank, id))
+            end_search(rank, id);
+    } else {
+        pass_step(rank);
+    }
+}
+
+/* Start the first search of both bytes, seeded at 0 */
+static void first_search(struct wl_rank *rank, int id)
+{
+    int seeds[PGW_REF_WL_BYTES] = {0, 0};
+
+    start_search(rank, id, (1 << PGW_REF_WL_BYTES) - 1, seeds);
+    if (search_ended(rank, id))
+        end_search(rank, id);
 }
 
 static int scan_position(const struct wl_rank *rank, int j)
@@ -206,9 +272,7 @@ int pgw_ref_wl_start(int id, int step, int trials, int coarse, int hyst, int bou
     }
     if (step == PGW_REF_WL_STEP_WRLEV) {
         rank->phase = PGW_REF_WL_PHASE_FINE;
-        start_search(rank, id);
-        if (search_ended(id))
-            end_search(rank, id);
+        first_search(rank, id);
     } else {
         rank->phase = PGW_REF_WL_PHASE_SCAN;
     }
@@ -224,6 +288,8 @@ int pgw_ref_wl_expect(int id, int byte)
         return -1;
     if (rank->phase == PGW_REF_WL_PHASE_SCAN)
         return rank->scanning[byte] ? scan_position(rank, rank->scan_j) : -1;
+    if (!lane_searching(rank, byte))
+        return -1;
     code = pgw_ref_edge_expected(edge_id(id, byte));
     if (code < 0)
         return -1;
@@ -241,12 +307,16 @@ int pgw_ref_wl_sample(int id, int byte, int code, int level)
         rank->mismatches++;
         return -1;
     }
-    answer = pgw_ref_edge_trial(edge_id(id, byte), code, level == 0);
+    if (!lane_searching(rank, byte) || lane_ended(id, byte)) {
+        rank->mismatches++;
+        return -1;
+    }
+    answer = pgw_ref_edge_trial(edge_id(id, byte), code, level != 0);
     if (answer < 0)
         rank->mismatches++;
-    if (search_ended(id)) {
+    if (search_ended(rank, id)) {
         end_search(rank, id);
-        return answer < 0 ? -1 : 1;
+        return answer < 0 ? -1 : rank->phase == PGW_REF_WL_PHASE_END;
     }
     return answer < 0 ? -1 : 0;
 }
@@ -303,12 +373,8 @@ static int scan_burst(struct wl_rank *rank, int id, const int *position, const i
     for (y = 0; y < PGW_REF_WL_BYTES; y++)
         rank->coarse_field[y] = rank->scan_stop[y] == 1 ? 0 : (rank->scan_stop[y] - 2) >> 2;
     rank->phase = PGW_REF_WL_PHASE_FINE;
-    start_search(rank, id);
-    if (search_ended(id)) {
-        end_search(rank, id);
-        return mismatch ? -1 : 1;
-    }
-    return mismatch ? -1 : 0;
+    first_search(rank, id);
+    return mismatch ? -1 : rank->phase == PGW_REF_WL_PHASE_END;
 }
 
 int pgw_ref_wl_burst(int id, int position0, int level0, int position1, int level1)
@@ -337,16 +403,16 @@ int pgw_ref_wl_burst(int id, int position0, int level0, int position1, int level
         int eid = edge_id(id, y);
         int fine = position[y] - rank->coarse_field[y] * rank->period;
 
-        if (pgw_ref_edge_result(eid, PGW_REF_EDGE_STATUS) >= 0)
+        if (!lane_searching(rank, y) || lane_ended(id, y))
             continue;
-        if (pgw_ref_edge_trial(eid, fine, level[y] == 0) < 0)
+        if (pgw_ref_edge_trial(eid, fine, level[y] != 0) < 0)
             mismatch = 1;
     }
     if (mismatch)
         rank->mismatches++;
-    if (search_ended(id)) {
+    if (search_ended(rank, id)) {
         end_search(rank, id);
-        return mismatch ? -1 : 1;
+        return mismatch ? -1 : rank->phase == PGW_REF_WL_PHASE_END;
     }
     return mismatch ? -1 : 0;
 }
@@ -398,8 +464,8 @@ int pgw_ref_wl_result(int id, int what, int byte)
     switch (what) {
     case PGW_REF_WL_RES_EDGE:
         return rank->edge[byte];
-    case PGW_REF_WL_RES_RIGHT:
-        return rank->right[byte];
+    case PGW_REF_WL_RES_LEFT:
+        return rank->left[byte];
     case PGW_REF_WL_RES_STATUS:
         return rank->status[byte];
     default:

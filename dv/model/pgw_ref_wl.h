@@ -38,7 +38,7 @@ extern "C" {
 #define PGW_REF_WL_RES_SAMPLER 5
 #define PGW_REF_WL_RES_STATUS 6
 #define PGW_REF_WL_RES_PROBES 7
-#define PGW_REF_WL_RES_RIGHT 8
+#define PGW_REF_WL_RES_LEFT 8
 
 /*
  * A step of one rank, written from the unit specification. Start it with the

@@ -34,11 +34,10 @@ static int gate_level(int position, double edge, int period)
     return fmod(phase, (double)period) < (double)half;
 }
 
-/* Run write leveling on two noise-free bytes and compare with the closed form */
+/* Run write leveling on two noise-free bytes: the edge is the first CK rising edge above code 0 */
 static void wl_case(int period, double skew0, double skew1)
 {
     double skew[2] = {skew0, skew1};
-    int short_run = 0;
     int guard = 0;
     int y;
     char what[96];
@@ -55,18 +54,6 @@ static void wl_case(int period, double skew0, double skew1)
                 pgw_ref_wl_sample(0, y, code, wl_level(code, skew[y], period));
         }
         guard++;
-    }
-    /* A low run below the edge narrower than the hysteresis ends the lane with no pass */
-    for (y = 0; y < 2; y++) {
-        double w = period * ceil(skew[y] / period) - skew[y];
-        int expected = pgw_ref_wl_expected_code((int)ceil(w), period);
-
-        if (expected < 3)
-            short_run = 1;
-    }
-    if (short_run) {
-        check("write leveling short low run fails", pgw_ref_wl_error(0), PGW_REF_WL_ERR_NO_PASS);
-        return;
     }
     for (y = 0; y < 2; y++) {
         double w = period * ceil(skew[y] / period) - skew[y];
@@ -129,6 +116,26 @@ int main(void)
             gate_case(periods[i], 16, 20.5 + s * 3, 400.5 - s * 2);
         }
     }
+
+    /* No feedback: both searches of write leveling end with no pass */
+    pgw_ref_wl_start(3, PGW_REF_WL_STEP_WRLEV, 4, 8, 3, 255, 32, 0);
+    {
+        int guard = 0;
+        int y;
+
+        while (pgw_ref_wl_state(3) == PGW_REF_WL_RUNNING && guard < 10000) {
+            for (y = 0; y < 2; y++) {
+                int code = pgw_ref_wl_expect(3, y);
+
+                if (code >= 0)
+                    pgw_ref_wl_sample(3, y, code, 0);
+            }
+            guard++;
+        }
+    }
+    check("no feedback fails", pgw_ref_wl_state(3), PGW_REF_WL_FAILED);
+    check("no feedback fails with no pass", pgw_ref_wl_error(3), PGW_REF_WL_ERR_NO_PASS);
+    check("no feedback mismatches", pgw_ref_wl_mismatches(3), 0);
 
     /* A gate inside the burst at position 0 fails with no pass */
     pgw_ref_wl_start(2, PGW_REF_WL_STEP_GATE, 4, 8, 3, 255, 32, 16);

@@ -335,9 +335,10 @@ task automatic wl_check_rank(input integer c, input integer r, input integer sp,
              wl_phy_sampler(c, r, y));
     if (!count_accuracy) continue;
 
-    // Judge the write DQS code against the device's true edge
+    // Judge the write DQS code against the nearest code at which DQS meets a CK rising edge
     truth = tb_wl_pkg::wl_get(c, r).wl_true(sp, y);
     found = phy_wdqs(c, r, y);
+    truth = truth + real'(p) * $floor((real'(found) - truth) / real'(p) + 0.5);
     wl_eyes[0] = wl_eyes[0] + 1;
     if (real'(found) - truth > real'(WL_TOLERANCE) || truth - real'(found) > real'(WL_TOLERANCE))
     begin

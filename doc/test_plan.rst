@@ -251,14 +251,14 @@ feedback lane.
 ======================  ============================================================
 Test                    What it shows
 ======================  ============================================================
-``wl_accuracy``         the accuracy target for write DQS and the gate, three cold
-                        starts with new skews and edges (one with ``+cbt``), at
-                        set point 1 and at set point 0. A write DQS code counts
-                        when it lies within 2 taps of the code at which the DQS
-                        edge meets a CK rising edge, a gate when the sampler's
-                        combined position lies within 2 taps of the read DQS edge.
-                        A failed run counts every byte as a miss. Every miss is
-                        printed
+``wl_accuracy``         the accuracy target for write DQS and the gate over cold
+                        starts with new skews and edges at set point 1 and at set
+                        point 0, and one cold start with command bus training
+                        (``+cbt``). A write DQS code counts when it lies within 2
+                        taps of a code at which the DQS edge meets a CK rising
+                        edge, a gate when the sampler's combined position lies
+                        within 2 taps of the read DQS edge. A failed run counts
+                        every byte as a miss. Every miss is printed
 ``wl_abort``            a software abort of every channel while rank 0 is in write
                         leveling (``+step=2``) or in read gate training
                         (``+step=3``): the aborted status, the leveling field
@@ -279,15 +279,11 @@ Test                    What it shows
 ======================  ============================================================
 
 The device model draws write DQS skews over the whole delay range for
-``wl_accuracy``. The other tests keep them between 8 and 20 taps, so that
-their outcome does not depend on the weakness below.
-
-Write leveling fails when a byte's DQS meets a CK rising edge within
-``HYST - 1`` taps above code 0. The low run below that edge is then narrower
-than the hysteresis, the right linear search reaches code 0 and the lane ends
-with no pass. With ``HYST`` = 3 this is about one byte in 16 at set point 1,
-so most large-build runs with skews over the whole range have a failed
-channel, and the ``wl_accuracy`` rows fall below the target.
+``wl_accuracy`` and read DQS edges from 8 taps to 15 CK periods. The other
+tests keep the skews between 8 and 20 taps. Write leveling may align DQS to
+the CK rising edge one period above the first one when a high run reaches
+code 0, so the accuracy check takes the rising edge nearest to the trained
+code, and the reference model checks the choice itself.
 
 Cover points
 ------------

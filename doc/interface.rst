@@ -967,3 +967,5 @@ The testbench checks these at all times.
 * Every step ends within its watchdog bound plus the cleanup bound.
 * Every abort or reset path leaves the devices out of CBT with VREF(CA) at
   the value saved before the step, or at the device default after a reset.
+* Every abort path of write leveling leaves ``F_WRLEV`` cleared, and the
+  block sends no command other than MRW while a rank is in write leveling.

@@ -285,6 +285,30 @@ the CK rising edge one period above the first one when a high run reaches
 code 0, so the accuracy check takes the rising edge nearest to the trained
 code, and the reference model checks the choice itself.
 
+The accuracy rows gave these counts of eyes within 2 taps.
+
+==================================  ==============  ==============
+Row                                 Write DQS       Gate
+==================================  ==============  ==============
+``wl_accuracy_s401``, large         96 of 96        96 of 96
+``wl_accuracy_s401``, small         24 of 24        24 of 24
+``wl_accuracy_sp0_s402``, large     93 of 96        95 of 96
+``wl_accuracy_sp0_s402``, small     23 of 24        24 of 24
+``wl_accuracy_cbt_s403``, large     16 of 16        16 of 16
+``wl_accuracy_cbt_s403``, small     4 of 4          4 of 4
+==================================  ==============  ==============
+
+Every miss lies 2.5 taps above the true edge at set point 0, where the edge
+noise reaches 2.1 taps. The left linear phase of the search climbs only from
+the lowest passing point of the binary phase, so one noisy fail just above the
+edge leaves the edge late. At set point 0 the rows therefore clear the target
+by a small margin.
+
+The planted faults of ``pgw_wlvl`` (M0068 to M0073) run against
+``tb_wl_retry_pass_s432_small``. Five are killed, and M0073, which changes
+only the probe counts of lanes that write leveling never enables, is proved
+equivalent at the other outputs.
+
 Cover points
 ------------
 

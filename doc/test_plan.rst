@@ -253,8 +253,9 @@ Test                    What it shows
 ======================  ============================================================
 ``wl_accuracy``         the accuracy target for write DQS and the gate over cold
                         starts with new skews and edges at set point 1 and at set
-                        point 0, and one cold start with command bus training
-                        (``+cbt``). A write DQS code counts when it lies within 2
+                        point 0, with five trials, a coarse step of 5 and a
+                        hysteresis of 1 (``cfg``), and one cold start with command
+                        bus training (``+cbt``). A write DQS code counts when it lies within 2
                         taps of a code at which the DQS edge meets a CK rising
                         edge, a gate when the sampler's combined position lies
                         within 2 taps of the read DQS edge. A failed run counts
@@ -272,7 +273,8 @@ Test                    What it shows
                         each rank passes on its retry), read DQS edges beyond the
                         coarse scan (``gate_far``) and inside the burst at position
                         0 (``gate_early``), both failing read gate training with
-                        no pass
+                        no pass, and a probe bound of 6 (``bound``), which fails
+                        write leveling with the bound code
 ``wl_restore``          both set points trained and stored, then each restored:
                         slots 7 to 14 return to the PHY, no leveling entry and no
                         read burst during the restore, the stored sets unchanged
@@ -296,6 +298,8 @@ Row                                 Write DQS       Gate
 ``wl_accuracy_sp0_s402``, small     23 of 24        24 of 24
 ``wl_accuracy_cbt_s403``, large     16 of 16        16 of 16
 ``wl_accuracy_cbt_s403``, small     4 of 4          4 of 4
+``wl_accuracy_cfg_s404``, large     48 of 48        48 of 48
+``wl_accuracy_cfg_s404``, small     12 of 12        12 of 12
 ==================================  ==============  ==============
 
 Every miss lies 2.5 taps above the true edge at set point 0, where the edge

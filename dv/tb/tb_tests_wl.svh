@@ -246,6 +246,7 @@ task automatic wl_config_values();
   if (!$value$plusargs("thresh=%d", cfg_thresh)) cfg_thresh = cfg_trials - 1;
   void'($value$plusargs("coarse=%d", cfg_coarse));
   void'($value$plusargs("hyst=%d", cfg_hyst));
+  void'($value$plusargs("bound=%d", cfg_bound));
 endtask
 
 task automatic wl_config(input [31:0] step_en);

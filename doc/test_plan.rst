@@ -308,10 +308,12 @@ the lowest passing point of the binary phase, so one noisy fail just above the
 edge leaves the edge late. At set point 0 the rows therefore clear the target
 by a small margin.
 
-The planted faults of ``pgw_wlvl`` (M0068 to M0073) run against
-``tb_wl_retry_pass_s432_small``. Five are killed, and M0073, which changes
-only the probe counts of lanes that write leveling never enables, is proved
-equivalent at the other outputs.
+The planted faults of ``pgw_wlvl`` M0068 to M0073 run against
+``tb_wl_retry_pass_s432_small`` and M0074 to M0077 against
+``tb_wl_accuracy_s401_small``. Eight are killed. M0073, which changes only the
+probe counts of lanes that write leveling never enables, is proved equivalent
+at the other outputs, and M0077, which holds the sampler code at 127 from a
+sum of 127, is proved equivalent at every output.
 
 Cover points
 ------------

@@ -41,12 +41,9 @@ localparam integer WL_RUNNING = 0;
 localparam integer WL_PASSED = 1;
 localparam integer WL_FAILED = 2;
 localparam integer WL_RES_WDQS = 0;
-localparam integer WL_RES_EDGE = 1;
-localparam integer WL_RES_SCAN = 2;
 localparam integer WL_RES_GATE = 3;
 localparam integer WL_RES_COARSE = 4;
 localparam integer WL_RES_SAMPLER = 5;
-localparam integer WL_RES_STATUS = 6;
 
 // Accuracy target: trained write DQS and gate edges within 2 taps for 95% of the eyes
 localparam integer WL_TOLERANCE = 2;

@@ -1,0 +1,31 @@
+[tasks]
+scorr
+pdr
+
+[options]
+mode prove
+scorr: timeout 600
+pdr: timeout 600
+
+[engines]
+scorr: abc scorr; pdr
+pdr: abc pdr
+
+[script]
+read_verilog -I . pgw_wlvl_probe.v
+read_verilog -I . pgw_wlvl.v
+read_verilog -I . pgw_wlvl_mut.v
+proc
+opt_clean
+miter -equiv -flatten -make_assert pgw_wlvl pgw_wlvl_mut tb_m0077_miter
+hierarchy -top tb_m0077_miter
+setundef -anyseq
+setundef -zero -init
+
+[files]
+../../../rtl/include/pgw_defs.vh
+../../../rtl/include/pgw_table.vh
+../../../rtl/include/pgw_regs.vh
+../../../rtl/pgw_wlvl_probe.v
+../../../rtl/pgw_wlvl.v
+$PGW_EQUIV_PLANT/rtl/pgw_wlvl_mut.v

@@ -1,15 +1,12 @@
 [tasks]
 scorr
-pdr
 
 [options]
 mode prove
-scorr: timeout 600
-pdr: timeout 600
+timeout 600
 
 [engines]
-scorr: abc scorr; pdr
-pdr: abc pdr
+abc scorr; pdr
 
 [script]
 read_verilog -I . pgw_wlvl_probe.v

@@ -266,7 +266,10 @@ Test                    What it shows
                         clear in both FSP copies, no feedback lane driven and
                         every code at its default
 ``wl_watchdog``         the step watchdog expiring mid-search with retries, with
-                        the same checks and the watchdog code
+                        the same checks and the watchdog code. With a cleanup
+                        bound of 2 clocks (``cleanup_timeout``) the cleanup runs
+                        out too, the devices are reset and the run fails with the
+                        cleanup timeout code and no retry
 ``wl_model``            outcomes that the model decides: no feedback at all
                         (``no_feedback``, every attempt fails with no pass),
                         no feedback in the first attempt only (``retry_pass``,

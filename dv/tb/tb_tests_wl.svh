@@ -561,26 +561,36 @@ task automatic test_wl_abort();
   end
 endtask
 
-// Let the watchdog of write leveling (+step=2) or read gate training (+step=3) expire mid-search
+// Let the watchdog of write leveling (+step=2) or read gate training (+step=3) expire mid-search,
+// and with +cleanup_wdog=N let the cleanup run out of its bound too, which resets the devices
 task automatic test_wl_watchdog();
   integer step;
   integer c;
   integer bound;
-  if (!$value$plusargs("step=%d", step)) step = PGW_STEP_WLVL;
+  integer err;
+  integer retries;
   wl_config_values();
+  if (!$value$plusargs("step=%d", step)) step = PGW_STEP_WLVL;
   if (!$value$plusargs("wdog=%d", bound)) bound = step == PGW_STEP_WLVL ? 700 : 400;
   cfg_wdog[step] = bound;
-  $display("wl_watchdog: WDOG[%0d] %0d clocks, %0d retries", step, bound, cfg_retry);
+  err = PGW_ERR_WATCHDOG;
+  retries = cfg_retry;
+  if ($value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP])) begin
+    err = PGW_ERR_CLEANUP_TIMEOUT;
+    retries = 0;
+  end
+  $display("wl_watchdog: WDOG[%0d] %0d clocks, WDOG[9] %0d clocks, %0d retries", step, bound,
+           cfg_wdog[PGW_STEP_CLEANUP], cfg_retry);
   wl_draw(0, cfg_sp);
   wl_cold_start(WL_STEP_EN);
   wait_inits();
   wl_model_on = 1'b0;
   expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    wl_check_failed_ch(c, step, PGW_ERR_WATCHDOG, cfg_retry, 1'b0);
+    wl_check_failed_ch(c, step, err, retries, 1'b0);
     if (step == PGW_STEP_WLVL)
       check_eq($sformatf("ch%0d rank0 leveling entries", c), tb_wl_pkg::wl_get(c, 0).wl_entries,
-               cfg_retry + 1);
+               retries + 1);
   end
 endtask
 

@@ -366,6 +366,92 @@ listed known failures. In the first, the borrowed training of set point 1
 enters at set point 0's chosen VREF(CA), where the drawn eyes can be closed
 for CS. The second still expects a cold start that trains set point 1 alone.
 
+Write leveling and read gate tests
+----------------------------------
+
+These tests run device initialization, write leveling and read gate
+training (``STEP_EN`` 0x00D, or 0x00F with ``+cbt``) with tracking off. Before
+each cold start the device model draws a write DQS skew and a read DQS edge
+for every rank and byte, and every sample has 5% edge noise. The reference
+model ``dv/model/pgw_ref_wl.c`` takes every write leveling sample and every
+gate sample of the read calibration bursts, checks each code and gate
+position that the block probes, and computes the edges, the gate placement
+and the outcome of every attempt. After each run the write DQS, gate, coarse
+and sampler codes at the PHY and in slots 7 to 14 must equal the model's, and
+a run that the model fails must fail with its step, error code and retry
+count. After every run no device may be left in write leveling or drive a
+feedback lane.
+
+======================  ============================================================
+Test                    What it shows
+======================  ============================================================
+``wl_accuracy``         the accuracy target for write DQS and the gate over cold
+                        starts with new skews and edges at set point 1 and at set
+                        point 0, with five trials, a coarse step of 5 and a
+                        hysteresis of 1 (``cfg``), and one cold start with command
+                        bus training (``+cbt``). A write DQS code counts when it lies within 2
+                        taps of a code at which the DQS edge meets a CK rising
+                        edge, a gate when the sampler's combined position lies
+                        within 2 taps of the read DQS edge. A failed run counts
+                        every byte as a miss. Every miss is printed
+``wl_abort``            a software abort of every channel while rank 0 is in write
+                        leveling (``+step=2``) or in read gate training
+                        (``+step=3``): the aborted status, the leveling field
+                        clear in both FSP copies, no feedback lane driven and
+                        every code at its default
+``wl_watchdog``         the step watchdog expiring mid-search with retries, with
+                        the same checks and the watchdog code. With a cleanup
+                        bound of 2 clocks (``cleanup_timeout``) the cleanup runs
+                        out too, the devices are reset and the run fails with the
+                        cleanup timeout code and no retry
+``wl_model``            outcomes that the model decides: no feedback at all
+                        (``no_feedback``, every attempt fails with no pass),
+                        no feedback in the first attempt only (``retry_pass``,
+                        each rank passes on its retry), read DQS edges beyond the
+                        coarse scan (``gate_far``) and inside the burst at position
+                        0 (``gate_early``), both failing read gate training with
+                        no pass, and a probe bound of 6 (``bound``), which fails
+                        write leveling with the bound code
+``wl_restore``          both set points trained and stored, then each restored:
+                        slots 7 to 14 return to the PHY, no leveling entry and no
+                        read burst during the restore, the stored sets unchanged
+======================  ============================================================
+
+The device model draws write DQS skews over the whole delay range for
+``wl_accuracy`` and read DQS edges from 8 taps to 15 CK periods. The other
+tests keep the skews between 8 and 20 taps. Write leveling may align DQS to
+the CK rising edge one period above the first one when a high run reaches
+code 0, so the accuracy check takes the rising edge nearest to the trained
+code, and the reference model checks the choice itself.
+
+The accuracy rows gave these counts of eyes within 2 taps.
+
+==================================  ==============  ==============
+Row                                 Write DQS       Gate
+==================================  ==============  ==============
+``wl_accuracy_s401``, large         96 of 96        96 of 96
+``wl_accuracy_s401``, small         24 of 24        24 of 24
+``wl_accuracy_sp0_s402``, large     93 of 96        95 of 96
+``wl_accuracy_sp0_s402``, small     23 of 24        24 of 24
+``wl_accuracy_cbt_s403``, large     16 of 16        16 of 16
+``wl_accuracy_cbt_s403``, small     4 of 4          4 of 4
+``wl_accuracy_cfg_s404``, large     48 of 48        48 of 48
+``wl_accuracy_cfg_s404``, small     12 of 12        12 of 12
+==================================  ==============  ==============
+
+Every miss lies 2.5 taps above the true edge at set point 0, where the edge
+noise reaches 2.1 taps. The left linear phase of the search climbs only from
+the lowest passing point of the binary phase, so one noisy fail just above the
+edge leaves the edge late. At set point 0 the rows therefore clear the target
+by a small margin.
+
+The planted faults of ``pgw_wlvl`` M0068 to M0073 run against
+``tb_wl_retry_pass_s432_small`` and M0074 to M0077 against
+``tb_wl_accuracy_s401_small``. Eight are killed. M0073, which changes only the
+probe counts of lanes that write leveling never enables, is proved equivalent
+at the other outputs, and M0077, which holds the sampler code at 127 from a
+sum of 127, is proved equivalent at every output.
+
 Cover points
 ------------
 
@@ -381,6 +467,10 @@ Cover points
   a job with no eye.
 * A sweep in which no row passes.
 * Both set points, cold and warm starts, restore from the store.
+* Write leveling and read gate training: a pass, a pass on a retry, no pass
+  after every retry, an abort and a watchdog expiry in each step, a coarse scan
+  that stops at position 0 and one that runs past its last point, and gate
+  placements with the coarse field above zero.
 
 Planned with the remaining units
 --------------------------------

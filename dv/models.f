@@ -1,4 +1,5 @@
 dv/models/tb_pkg.sv
+dv/models/tb_wl_pkg.sv
 dv/models/tb_lpddr4.sv
 dv/models/tb_phy.sv
 dv/models/tb_clkunit.sv

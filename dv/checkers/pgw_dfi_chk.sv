@@ -349,6 +349,70 @@ module pgw_dfi_chk (
     end
   end
 
+  // Pair each read response with its return. A read answers with DQ[7:0] of
+  // the first beat of the first valid phase of its return, no earlier than the
+  // clock after that return.
+  localparam integer BEATS_PER_PHASE = PGW_BEATS / PGW_PHASES;
+
+  logic [PGW_OP_W-1:0] op_fifo[$];
+  logic [7:0] rd_byte_fifo[$];
+  logic [7:0] rd_byte_now;
+  logic rd_early_q;
+  logic rd_bad_q;
+  logic [7:0] rd_seen_q;
+  logic [7:0] rd_expected_q;
+
+  always_comb begin
+    rd_byte_now = 8'h00;
+    for (int p = PGW_PHASES - 1; p >= 0; p--) begin
+      if (phy_dfi_rddata_valid[p]) rd_byte_now = phy_dfi_rddata[p*BEATS_PER_PHASE*PGW_DQ_W+:8];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_fifo.delete();
+      rd_byte_fifo.delete();
+      rd_early_q <= 1'b0;
+      rd_bad_q <= 1'b0;
+      rd_seen_q <= 8'h00;
+      rd_expected_q <= 8'h00;
+    end else begin
+      rd_early_q <= 1'b0;
+      rd_bad_q   <= 1'b0;
+      if (rsp_valid && op_fifo.size() > 0) begin
+        logic [PGW_OP_W-1:0] op;
+        op = op_fifo.pop_front();
+        if (op == PGW_OP_MRR || op == PGW_OP_MPC_RD) begin
+          if (rd_byte_fifo.size() == 0) begin
+            rd_early_q <= 1'b1;
+          end else begin
+            logic [7:0] expected;
+            expected = rd_byte_fifo.pop_front();
+            rd_bad_q <= (rsp_data != {8'h00, expected});
+            rd_seen_q <= rsp_data[7:0];
+            rd_expected_q <= expected;
+          end
+        end
+      end
+      if (accept) op_fifo.push_back(cmd_op);
+      if (blk_reads != 0 && phy_dfi_rddata_valid != '0) rd_byte_fifo.push_back(rd_byte_now);
+    end
+  end
+
+  a_rd_rsp_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_early_q)
+  else $error("pgw_dfi_chk: read response before the clock after its return");
+
+  a_rd_rsp_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_bad_q)
+  else
+    $error(
+        "pgw_dfi_chk: read response data 0x%02h differs from its return 0x%02h",
+        rd_seen_q,
+        rd_expected_q
+    );
+
   // Remember the sequencer's done until the run leaves INIT
   logic seq_done_seen;
 

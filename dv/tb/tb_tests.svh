@@ -921,8 +921,22 @@ task automatic check_trained_judged(input integer sp, input bit cold, input bit 
   integer c;
   integer misses;
   integer other;
+  check_sp_begin(sp, cold, other);
+  phy_query();
+  query_true_rows();
+  misses = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, judge, misses);
+  cbt2d_check_last_map();
+  check_sp_end(other);
+  if (misses != 0)
+    $display("check_trained: %0d codes or rows outside %0d taps of the true centres or the widest row",
+             misses, CENTRE_TOLERANCE);
+endtask
 
-  // A cold start that names set point 1 trains an untrained set point 0 first at its own clock
+// Check the set point 0 result sets that a cold start naming set point 1 trained first at their
+// own clock, and leave only the pulses made at the clock of set point sp for the next checks
+task automatic check_sp_begin(input integer sp, input bit cold, output integer other);
+  integer c;
   other = clk_pulses_at(1 - sp);
   if (other > 0 && sp == 0) fail($sformatf("%0d CBT pulses at the set point 1 clock", other));
   if (other > 0 && sp == 1) begin
@@ -932,16 +946,12 @@ task automatic check_trained_judged(input integer sp, input bit cold, input bit 
     if (cold) clk_expect_start_sp1(PLAN_TRAIN_SP0);
   end
   if (other > 0) clk_pulses_keep(sp);
-  phy_query();
-  query_true_rows();
-  misses = 0;
-  for (c = 0; c < NUM_CH; c = c + 1) check_trained_ch(c, sp, cold, judge, misses);
-  cbt2d_check_last_map();
+endtask
+
+// Put every pulse back after check_sp_begin
+task automatic check_sp_end(input integer other);
   if (other > 0) clk_pulses_restore();
   clk_start_set = 1'b0;
-  if (misses != 0)
-    $display("check_trained: %0d codes or rows outside %0d taps of the true centres or the widest row",
-             misses, CENTRE_TOLERANCE);
 endtask
 
 // Check one channel and its devices after a failed or aborted cold-start training

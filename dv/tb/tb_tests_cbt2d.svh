@@ -177,6 +177,7 @@ task automatic test_cbt_accuracy();
   integer bit_misses;
   integer misses;
   integer misses_so_far;
+  integer other;
   integer slot[64];
   integer shape_hits[3];
   integer shape_total[3];
@@ -210,6 +211,7 @@ task automatic test_cbt_accuracy();
     clear_monitor(1'b1);
     request_init_all(cfg_sp);
     wait_inits();
+    check_sp_begin(cfg_sp, 1'b1, other);
     phy_query();
     query_true_rows();
     for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -236,6 +238,7 @@ task automatic test_cbt_accuracy();
       end
     end
     cbt2d_check_last_map();
+    check_sp_end(other);
     $display("accuracy: after run %0d, %0d of %0d eyes within target", k + 1, hits, total);
   end
   for (k = 0; k < 3; k = k + 1)

@@ -375,7 +375,10 @@ before any channel sends its next command.
    to set point 1, for the channels with a cold start whose set point 1 is
    untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
    in turn, such a channel enters CBT at the set point 0 clock with FSP-WR = 1
-   and CKE low. Barrier, switch to set point 1, and the channel trains the
+   and CKE low. It enters with the codes at hand, which are set point 0's
+   trained CA, CS and VREF(CA) codes when phase 2 trained set point 0, so the
+   CA eye of set point 1 must be open at set point 0's VREF(CA) for CS
+   centering and the deskew to find a pass. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
    and re-centering). A channel whose training fails or is aborted restores
    its CA and CS codes and VREF(CA) with CKE still low. A channel whose

@@ -119,11 +119,12 @@ run per row.
   clock runs at set point 1, because the device initialization needs the set
   point 0 clock. To start set point 1 cold again, you first run an
   initialization that names set point 0.
-- The first training of set point 1 enters CBT at the VREF(CA) that set point
-  0 chose in the same cold start, so CS centering at set point 1 fails where
-  that code closes the set point 1 eye. The `cbt_budget` rows at set point 1
-  fail this way and are listed known failures until the entry VREF(CA) is
-  settled. The `cbt_eye_stop` rows still expect a cold start that trains set
+- The first training of set point 1 enters CBT with the CA, CS and VREF(CA)
+  codes that set point 0 trained in the same cold start, so the set point 1
+  CA eye must be open at set point 0's VREF(CA). The `cbt_budget` rows at set
+  point 1 draw eyes that are closed there and are listed known failures.
+  Entering at the VREF(CA) that the initial list leaves in FSP 1 would remove
+  this condition. The `cbt_eye_stop` rows still expect a cold start that trains set
   point 1 alone and are listed known failures.
 - The reference model replays one CBT run per CBT entry, so the retries that
   a borrowed step makes inside one entry are not compared with it. The set

@@ -310,10 +310,12 @@ the set point at which it stopped. ``restore`` retrains set point 0 with
 ``RETRAIN``, and ``restore_full`` restores set point 0 before its cold start
 that names set point 1, because a cold start at the set point 1 clock is
 refused.
-The ``cbt_budget`` rows at set point 1 and the ``cbt_eye_stop`` rows are
-listed known failures. In the first, the borrowed training of set point 1
-enters at set point 0's chosen VREF(CA), where the drawn eyes can be closed
-for CS. The second still expects a cold start that trains set point 1 alone.
+The ``cbt_budget`` rows at set point 1, the small ``cbt_accuracy``,
+``ellipse60`` and ``skew30`` rows and the ``cbt_eye_stop`` rows are listed
+known failures. In the first three, the borrowed training of set point 1
+enters at set point 0's trained VREF(CA), where the drawn eyes fail CS
+centering. The large accuracy rows were not run against this release. The
+``cbt_eye_stop`` rows still expect a cold start that trains set point 1 alone.
 
 Cover points
 ------------

@@ -122,7 +122,11 @@ run per row.
 - The first training of set point 1 enters CBT with the CA, CS and VREF(CA)
   codes that set point 0 trained in the same cold start, so the set point 1
   CA eye must be open at set point 0's VREF(CA). The `cbt_budget` rows at set
-  point 1 draw eyes that are closed there and are listed known failures.
+  point 1 and the small `cbt_accuracy`, `ellipse60` and `skew30` rows draw
+  eyes that fail CS centering there and are listed known failures. The large
+  accuracy rows were not run against this release and are expected to fail in
+  the same way, so the accuracy figure above is not reproduced at set point
+  1.
   Entering at the VREF(CA) that the initial list leaves in FSP 1 would remove
   this condition. The `cbt_eye_stop` rows still expect a cold start that trains set
   point 1 alone and are listed known failures.

@@ -59,6 +59,7 @@ bit wl_model_on = 1'b0;
 integer wl_steps[MAX_CH][MAX_RANK][2];
 integer wl_last_state[MAX_CH][MAX_RANK][2];
 integer wl_last_error[MAX_CH][MAX_RANK][2];
+integer wl_step_sp[MAX_CH][MAX_RANK][2];
 integer wl_mismatch_prints;
 bit wl_verbose = 1'b0;
 integer wl_sp;
@@ -110,17 +111,22 @@ task automatic wl_model_fail(input string what);
   wl_mismatch_prints = wl_mismatch_prints + 1;
 endtask
 
-// Start a step of the model, counting the attempts of the rank
+// Start a step of the model at the set point that the devices run at, counting the attempts
+// of the rank at that set point, because an initialization may train at the boot set point first
 task automatic wl_model_start(input integer c, input integer r, input integer step);
   integer kind;
+  integer sp;
   kind = wl_kind(step);
-  void'(pgw_ref_wl_start(wl_id(c, r), step, cfg_trials, cfg_coarse, cfg_hyst,
-                         cfg_bound, wl_period(wl_sp), wl_offset));
+  sp = tb_pkg::dev_get(c, r).sp;
+  void'(pgw_ref_wl_start(kind == 0 ? wl_id(c, r) : wl_id(c, r) + 8, step, cfg_trials, cfg_coarse,
+                         cfg_hyst, cfg_bound, wl_period(sp), wl_offset));
+  if (wl_steps[c][r][kind] > 0 && wl_step_sp[c][r][kind] != sp) wl_steps[c][r][kind] = 0;
   wl_steps[c][r][kind] = wl_steps[c][r][kind] + 1;
+  wl_step_sp[c][r][kind] = sp;
   wl_last_state[c][r][kind] = WL_RUNNING;
   wl_last_error[c][r][kind] = 0;
-  $display("wl model: ch%0d rank%0d %0s attempt %0d starts at cycle %0d", c, r,
-           wl_step_name(kind), wl_steps[c][r][kind], cyc);
+  $display("wl model: ch%0d rank%0d %0s attempt %0d at set point %0d starts at cycle %0d", c, r,
+           wl_step_name(kind), wl_steps[c][r][kind], sp, cyc);
 endtask
 
 task automatic wl_model_end(input integer c, input integer r, input integer kind);
@@ -179,16 +185,12 @@ task automatic wl_feed_gate();
     if (!s0.is_cal || s0.y != 0 || s1.y != 1) continue;
     id = wl_id(s0.ch, s0.rank) + 8;
 
-    // A burst after a failed or before any attempt starts the next attempt
-    if (wl_last_state[s0.ch][s0.rank][1] == WL_PASSED) continue;
-    if (wl_last_state[s0.ch][s0.rank][1] != WL_RUNNING || wl_steps[s0.ch][s0.rank][1] == 0) begin
-      void'(pgw_ref_wl_start(id, PGW_STEP_GATE, cfg_trials, cfg_coarse, cfg_hyst,
-                             cfg_bound, wl_period(wl_sp), wl_offset));
-      wl_steps[s0.ch][s0.rank][1] = wl_steps[s0.ch][s0.rank][1] + 1;
-      wl_last_state[s0.ch][s0.rank][1] = WL_RUNNING;
-      $display("wl model: ch%0d rank%0d read gate training attempt %0d starts at cycle %0d",
-               s0.ch, s0.rank, wl_steps[s0.ch][s0.rank][1], cyc);
-    end
+    // A burst after a failed or before any attempt, or at another set point, starts an attempt
+    if (wl_last_state[s0.ch][s0.rank][1] == WL_PASSED &&
+        wl_step_sp[s0.ch][s0.rank][1] == tb_pkg::dev_get(s0.ch, s0.rank).sp)
+      continue;
+    if (wl_last_state[s0.ch][s0.rank][1] != WL_RUNNING || wl_steps[s0.ch][s0.rank][1] == 0)
+      wl_model_start(s0.ch, s0.rank, PGW_STEP_GATE);
     e0 = pgw_ref_wl_expect(id, 0);
     e1 = pgw_ref_wl_expect(id, 1);
     answer = pgw_ref_wl_burst(id, s0.position, s0.level, s1.position, s1.level);
@@ -226,6 +228,7 @@ task automatic wl_model_arm(input integer sp);
     wl_steps[c][r][k] = 0;
     wl_last_state[c][r][k] = WL_RUNNING;
     wl_last_error[c][r][k] = 0;
+    wl_step_sp[c][r][k] = sp;
   end
   tb_wl_pkg::wl_samples.delete();
   tb_wl_pkg::gate_samples.delete();
@@ -403,6 +406,9 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
   for (k = 0; k < 2 && fail_step < 0; k = k + 1) begin
     for (r = 0; r < NUM_RANK && fail_step < 0; r = r + 1) begin
       attempts = wl_steps[c][r][k];
+      if (wl_steps[c][r][k] > 0 && wl_step_sp[c][r][k] != sp)
+        fail($sformatf("ch%0d rank%0d: the last %0s ran at set point %0d, expected %0d", c, r,
+                       wl_step_name(k), wl_step_sp[c][r][k], sp));
       if (wl_steps[c][r][k] == 0) begin
         fail($sformatf("ch%0d rank%0d: the model saw no %0s", c, r, wl_step_name(k)));
       end else if (wl_last_state[c][r][k] == WL_FAILED) begin

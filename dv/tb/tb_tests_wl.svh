@@ -638,6 +638,9 @@ task automatic test_wl_restore();
   save_results(1);
   $display("wl_restore: train set point 0");
   clear_irq();
+
+  // Ask for training, because a cold start may have stored the boot set point on its way
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
   select_sp(0);
   wl_model_arm(0);
   request_init_all(0);

@@ -14,13 +14,15 @@ Production timing values come from the JEDEC LPDDR4 specification.
              +-----------+   table, configuration, status    |
              |  pgw_csr  |-----------------------------------+
              | (results  |        +-----------+   stagger arbiter
-             |   store)  |        |  pgw_eye  |   (pgw_seq_arb)
+             |   store)  |        |  pgw_eye  |   (pgw_seq_arb) and
+             |           |        |           |   set-point clock
+             |           |        |           |   (pgw_seq_clk)
              +-----------+        | map RAM   |        |
                    |              +-----------+        |
                    |        row stores, jobs |         |
    +---------------+-------------------------+---------+--------+
    | pgw_chan x NUM_CH                                           |
-   |   pgw_seq ---- pgw_cbt ---------------- pgw_trk             |
+   |   pgw_seq ---- pgw_cbt ---- pgw_wlvl --- pgw_trk            |
    |      |           |      \                  |                |
    |   pgw_dfi     pgw_pat  pgw_edge         pgw_dly             |
    +-------------------------------------------------------------+
@@ -36,6 +38,13 @@ The current release contains:
   routed to their issuer,
 - the DFI frequency-change sequence for every initialization, with the
   table-valid rule after reset,
+- set-point clock switching: the clock port toward the SoC clock unit, a
+  coordinator that gathers the channels of a change, blocks new update
+  windows and switches the clock at barriers with CKE low, device
+  initialization of both FSP copies at set point 0, command bus training of
+  set point 1 at a borrowed clock between an entry and an exit at set point
+  0, the operating switch with FSP-OP and FSP-WR, the refusals and the reset
+  hold of a channel that cannot train the target,
 - a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
   pulses, CKE and RESET, timed by the table and by the controller's own last
   commands,
@@ -50,6 +59,11 @@ The current release contains:
   pipelined multiply-accumulate datapath, the argmax with its value margin and
   run-margin tie set, round-robin jobs with lock and cancel, and debug windows
   of the map and the row stores,
+- write leveling (first rising CK edge per byte on the table's feedback
+  lanes) and read gate training (first DQS rising edge after the preamble,
+  the gate placed a table offset before it with coarse and fine fields, the
+  tracking sampler placed at the edge), as steps 2 and 3, which software
+  enables in `STEP_EN`,
 - PRBS7, PRBS15, PRBS23 and walking-one patterns with per-bit compare,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
   for up to 18 lanes in lockstep,
@@ -67,9 +81,8 @@ The current release contains:
 - APB4 registers, the table, status, interrupt and a results store for two
   set points.
 
-Not yet built: write leveling, read gate training, read and write DQ deskew,
-the host and DRAM VREF sweeps, refresh during a warm retrain, and set-point
-clock switching. See the known issues below.
+Not yet built: read and write DQ deskew, the host and DRAM VREF sweeps and
+refresh during a warm retrain. See the known issues below.
 
 ## Builds
 
@@ -93,9 +106,10 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 367 of 368 seeded eyes (elliptical, diamond, flat-topped, 30 taps of CA skew, 5% edge noise). Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | At set point 1, 142 of 256 seeded eyes in the four large rows: 64 of 64 elliptical, and 21, 29 and 28 of 64 in the mixed-shape and 30-tap skew rows, where channels fail CS centering at the entry codes (known issue). Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
+| Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 166,946 to 223,639 DFI clocks at set point 1, 92,531 to 149,030 at set point 0 | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
@@ -121,14 +135,15 @@ run per row.
   initialization that names set point 0.
 - The first training of set point 1 enters CBT with the CA, CS and VREF(CA)
   codes that set point 0 trained in the same cold start, so the set point 1
-  CA eye must be open at set point 0's VREF(CA). The `cbt_budget` rows at set
-  point 1 and the small `cbt_accuracy`, `ellipse60` and `skew30` rows draw
-  eyes that fail CS centering there and are listed known failures. The large
-  accuracy rows were not run against this release and are expected to fail in
-  the same way, so the accuracy figure above is not reproduced at set point
-  1.
-  Entering at the VREF(CA) that the initial list leaves in FSP 1 would remove
-  this condition. The `cbt_eye_stop` rows still expect a cold start that trains set
+  CA eye must be open at those codes. The `cbt_budget` rows at set point 1,
+  the `cbt_accuracy` rows of both builds, `skew30` of both builds and the
+  small `ellipse60` row draw eyes that fail CS centering there and are listed
+  known failures, so the CBT accuracy target is not met at set point 1 in
+  this release. Entering the borrowed step at the default codes and the
+  VREF(CA) that the initial list leaves in FSP 1 would remove this condition.
+  `ellipse60` (small) and `wl_accuracy_cfg` (both builds, at set point 1)
+  also trip the command engine checker's `T_SW_CKEH` assertion, a command
+  more than 80 clocks after a switch, which was not analysed. The `cbt_eye_stop` rows still expect a cold start that trains set
   point 1 alone and are listed known failures.
 - The reference model replays one CBT run per CBT entry, so the retries that
   a borrowed step makes inside one entry are not compared with it. The set
@@ -137,6 +152,22 @@ run per row.
   slow has no test, because the step watchdogs are block-wide. The time of
   the clock switches is not part of a measured full-training figure, since
   the full-training target is not measured.
+- The leveling failure-path rows at set point 1 (`wl_abort`, `wl_watchdog`,
+  `wl_cleanup_timeout`, `wl_no_feedback`, `wl_retry_pass`, `wl_gate_early`,
+  `wl_bound`) still expect a cold start that trains set point 1 alone, while
+  a failure in the set point 0 training that now comes first ends in the
+  reset held code. They are listed known failures. Their `_sp0` rows run the
+  same failure paths at set point 0 and pass. Write leveling at set point 0
+  meets the accuracy target with little margin, because the search's linear
+  phase re-probes its lowest passing code with fresh noise and lands 2 to 3
+  taps late.
+- The four `trk_other_sp` rows (the 320 us stay at set point 0) fail after
+  the set-point clock changes, with the write DQ codes one tap below the
+  tracking model from the first window at set point 0. The test still
+  assumes that its cold start trains set point 1 alone, so the cause is
+  probably on the test side, but it was not analysed to the end.
+- `pgw_seq.v` (about 1,170 lines), `pgw_cbt.v` (about 1,210 lines) and
+  `pgw_wlvl.v` are past the size at which the house style splits a module.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
   chosen 2 to 3 rows high (17 of 64 eyes within target in
   `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below
@@ -147,15 +178,18 @@ run per row.
   step-start code, and CS is not searched again at the chosen VREF(CA). With
   30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
   centering can fail with no pass.
-- Not built: write leveling, read gate training, read and write DQ deskew,
-  the host and DRAM VREF sweeps and refresh during a warm retrain. The
-  full-training target is therefore not measured.
+- Not built: read and write DQ deskew, the host and DRAM VREF sweeps and
+  refresh during a warm retrain. The full-training target is therefore not
+  measured. Write leveling and read gate training are off after reset
+  (`STEP_EN` bits 2 and 3), and only the leveling tests enable them.
   Tracking works from the codes that training leaves (the defaults for write
-  DQ and the gate), and the tracking tests place the device model's write DQ
+  DQ), and the tracking tests place the device model's write DQ
   eye centres on them in place of write DQ training. A re-acquire that finds
   the read DQS edge moved past its distance sets the retrain request instead
   of retraining the gate.
-- Ten planted faults survive their tests with no proof: M0033, M0034,
+- Twelve planted faults survive their tests with no proof: M0100 and M0102
+  in the set-point coordinator (reset values read as unobservable from the
+  design), M0033, M0034,
   M0036, M0037, M0046 and M0047 in the eye engine (reset values and an
   unreachable default, whose miter proofs timed out or were not run),
   M0055 in command bus training, and M0091, M0094 and M0095 in tracking and

@@ -1061,29 +1061,67 @@ endtask
 // A stay of 320 us at the other set point, checked from the first clock of traffic back
 task automatic test_trk_other_sp();
   integer c;
+  integer r;
+  integer l;
   integer stay;
-  integer trained_us;
+  integer restored_us;
+  integer count[MAX_RANK];
+  integer seen[MAX_RANK];
+  integer slot[64];
+  integer base0[MAX_CH][MAX_RANK];
   realtime left_at;
   reg [31:0] v;
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("stay_us=%d", stay)) stay = 320;
   trk_two_sp_eyes = 1'b1;
-  trk_cold_start(1);
+  trk_cold_start_begin(1);
+
+  // Take the set point 0 baselines, which the cold start reads before its first switch
+  repeat (4) @(posedge clk);
+  while (clk_sp_req !== 1'b1 && mc_init_busy != '0) @(negedge clk);
+  if (clk_sp_req !== 1'b1) fail("cold start to set point 1 requested no switch");
+  trk_drain_events();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    trk_counts(c, count, seen);
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (seen[r] != 3)
+        trk_model_fail($sformatf("ch%0d rank%0d: no set point 0 baseline read in the cold start",
+                                 c, r));
+      base0[c][r] = count[r];
+    end
+    trk_pending[c].delete();
+  end
+  wait_inits();
+
+  // Take the stored set point 0 write codes with those baselines into the model
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      read_results_set(c, r, 0, slot);
+      check_eq($sformatf("ch%0d rank%0d set point 0 valid mark after the cold start", c, r),
+               slot[PGW_SLOT_VALID], PGW_SLOT_VALID_MARK);
+      for (l = 0; l < PGW_LANES; l = l + 1)
+        trk_trained[c][0][r][l] = slot[PGW_SLOT_WDQ+l] & ((1 << PGW_TAP_W) - 1);
+      trk_baseline[c][0][r] = base0[c][r];
+    end
+    trk_has_baseline[c][0] = 1;
+    $display("trk: ch%0d set point 0 stored by the cold start, baselines %0d %0d", c, base0[c][0],
+             (NUM_RANK > 1) ? base0[c][1] : 0);
+  end
   mc_traffic_en = '1;
   for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
   trk_residual_on = '1;
   trk_run_us(50);
 
-  // Leave for set point 0, which trains, and stay there while drifting. The stay counts
-  // from the departure, so a long training at set point 0 is part of it.
+  // Leave for set point 0, which restores with re-acquire, and stay there while drifting.
+  // The stay counts from the departure.
   trk_residual_on = '0;
   $display("trk: to set point 0 for %0d us", stay);
   left_at = $realtime;
-  trk_init_all(0, INIT_TRAIN);
-  trained_us = integer'(($realtime - left_at) / 1000.0);
-  $display("trk: set point 0 trained after %0d us of the stay", trained_us);
-  if (trained_us < stay) trk_run_us(stay - trained_us);
+  trk_init_all(0, INIT_RESTORE);
+  restored_us = integer'(($realtime - left_at) / 1000.0);
+  $display("trk: set point 0 restored after %0d us of the stay", restored_us);
+  if (restored_us < stay) trk_run_us(stay - restored_us);
 
   // Come back: restore with re-acquire, residual from the first clock of traffic
   $display("trk: back to set point 1");

@@ -97,7 +97,7 @@ module pgw_seq_clk (
   wire [PGW_TBL_W-1:0] t_skew = csr_table[PGW_TBL_T_SKEW*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] t_resp0 = csr_table[RESP0_I*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] t_resp1 = csr_table[RESP1_I*PGW_TBL_W+:PGW_TBL_W];
-  wire [PGW_TBL_W-1:0] t_resp = clk_sp ? t_resp1 : t_resp0;
+  reg [PGW_TBL_W-1:0] t_resp_q;
 
   // Classify the channels
   reg [NUM_CH-1:0] in_reset;
@@ -143,14 +143,16 @@ module pgw_seq_clk (
     else clk_sp <= clk_sp_cur;
   end
 
-  // Sum the gather limit in two stages
+  // Sum the gather limit in three stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      t_resp_q <= {PGW_TBL_W{1'b0}};
       lim_base_q <= {LIM_W{1'b0}};
       lim_q <= {LIM_W{1'b0}};
     end else begin
+      t_resp_q <= clk_sp ? t_resp1 : t_resp0;
       lim_base_q <= {2'b00, t_skew} + {{(LIM_W - 8) {1'b0}}, csr_blackout_limit};
-      lim_q <= lim_base_q + {2'b00, t_resp};
+      lim_q <= lim_base_q + {2'b00, t_resp_q};
     end
   end
 

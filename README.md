@@ -115,9 +115,9 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | -66.7 ps on 66 endpoints, all from `phy_dfi_rddata_valid` (synthesis estimate, ideal clocks, 620 ps input delay), measured before the read returns were registered and not measured since | no negative slack | `make synth` |
-| Worst setup slack at 1876 ps, slow corner, small build | +107.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 29 ps left in the layout estimate of the same run | no negative slack | `make synth` |
-| Cells and registers, large build | about 201,000 and 41,100 | | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, large build | +81.0 ps, no failing endpoint (synthesis estimate, ideal clocks), 31 ps left in the layout estimate of the same run, worst path from the tracking unit's state into the command engine's wait-index read | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, small build | +52.1 ps, no failing endpoint (synthesis estimate, ideal clocks), 9 ps left in the layout estimate of the same run, worst path the set-point coordinator's gather limit sum | no negative slack | `make synth` |
+| Cells and registers, large build | about 215,000 and 42,900 | | `make synth` |
 | Planted faults in the table | 64: 43 killed, 9 proved equivalent, 2 waived, 10 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
@@ -141,6 +141,9 @@ run per row.
   known failures, so the CBT accuracy target is not met at set point 1 in
   this release. Entering the borrowed step at the default codes and the
   VREF(CA) that the initial list leaves in FSP 1 would remove this condition.
+  `cbt_island` (large) has trained one CA bit of rank 1 at set point 1 4
+  taps from its true centre since the set-point clock changes. It is a
+  listed known failure, and its cause was not analysed.
   `ellipse60` (small) and `wl_accuracy_cfg` (both builds, at set point 1)
   also trip the command engine checker's `T_SW_CKEH` assertion, a command
   more than 80 clocks after a switch, which was not analysed. The `cbt_eye_stop` rows still expect a cold start that trains set
@@ -161,11 +164,11 @@ run per row.
   meets the accuracy target with little margin, because the search's linear
   phase re-probes its lowest passing code with fresh noise and lands 2 to 3
   taps late.
-- The four `trk_other_sp` rows (the 320 us stay at set point 0) fail after
-  the set-point clock changes, with the write DQ codes one tap below the
-  tracking model from the first window at set point 0. The test still
-  assumes that its cold start trains set point 1 alone, so the cause is
-  probably on the test side, but it was not analysed to the end.
+- `trk_other_sp` restores set point 0, which the cold start trained, for its
+  320 us stay. Drift starts only after the cold start, so both set points
+  hold the same baseline and the test cannot tell which set point's kept
+  baseline a re-acquire uses. A retrain of set point 0 from set point 1 takes
+  longer than the stay with CBT enabled and is not part of the test.
 - `pgw_seq.v` (about 1,170 lines), `pgw_cbt.v` (about 1,210 lines) and
   `pgw_wlvl.v` are past the size at which the house style splits a module.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
@@ -226,13 +229,10 @@ run per row.
   set point, so a run without CBT can write one set point's record into the
   other set point's result set. After a stopped restore the devices keep any
   VREF field already written while the mirrors take the defaults.
-- The command engine now completes the block's own read responses from the
-  registered PHY returns, one clock later, and a full update window is one
-  clock longer. The small build then meets setup at 1876 ps in synthesis with
-  +107.2 ps, its worst path inside the command engine's wait-index read. The
-  large build was not synthesized again. Before the change it missed by
-  -66.7 ps, every failing endpoint on the path from `phy_dfi_rddata_valid`,
-  which the change registers.
+- Both builds meet setup at 1876 ps in synthesis, but the layout estimates
+  of the same runs leave only 31 ps (large) and 9 ps (small), so layout may
+  still miss. One synthesis run of the small build missed by -56.6 ps on the
+  coordinator's gather limit sum before that sum got a third register stage.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.

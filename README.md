@@ -111,7 +111,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
-| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 166,946 to 223,639 DFI clocks at set point 1, 92,531 to 149,030 at set point 0 | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
+| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0. Not measured at set point 1 in this release, whose `cbt_budget` rows fail CS centering at the entry codes (known issue) | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |

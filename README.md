@@ -118,7 +118,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, large build | +81.0 ps, no failing endpoint (synthesis estimate, ideal clocks), 31 ps left in the layout estimate of the same run, worst path from the tracking unit's state into the command engine's wait-index read | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +52.1 ps, no failing endpoint (synthesis estimate, ideal clocks), 9 ps left in the layout estimate of the same run, worst path the set-point coordinator's gather limit sum | no negative slack | `make synth` |
 | Cells and registers, large build | about 215,000 and 42,900 | | `make synth` |
-| Planted faults in the table | 64: 43 killed, 9 proved equivalent, 2 waived, 10 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Planted faults in the table | 82: 57 killed, 11 proved equivalent, 2 waived, 12 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI

@@ -164,6 +164,14 @@ run per row.
   meets the accuracy target with little margin, because the search's linear
   phase re-probes its lowest passing code with fresh noise and lands 2 to 3
   taps late.
+- The `trk_stop` rows that stop the oscillator baseline step (an abort, an
+  init start and a kill after a cleanup timeout, in the cold start that names
+  set point 1) fail since the set-point clock changes and are listed known
+  failures. The kill now ends in the reset held code where the test expects
+  the cleanup timeout code, the init start leaves the channel failed, and
+  the abort trips the command engine checker's rule that CKE and reset keep
+  still while `dfi_init_start` is high, which may be a fault of the reset
+  hold. None of them was analysed. The re-acquire rows of `trk_stop` pass.
 - `trk_other_sp` restores set point 0, which the cold start trained, for its
   320 us stay. Drift starts only after the cold start, so both set points
   hold the same baseline and the test cannot tell which set point's kept

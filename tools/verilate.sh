@@ -49,8 +49,12 @@ binary=$model_dir/obj/V$top
 
 # Build the C++ at -O0. The test process of a testbench becomes one very
 # large coroutine, which GCC had not compiled after 20 minutes at -Os.
+# Turn Verilator's own optimizations off as well, because its conversion of
+# the top-level testbench ran past 35 minutes with them and takes about four
+# without.
 build_cmd=(
   verilator
+  -O0
   --binary
   --timing
   --assert

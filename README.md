@@ -115,9 +115,9 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +81.0 ps, no failing endpoint (synthesis estimate, ideal clocks), 31 ps left in the layout estimate of the same run, worst path from the tracking unit's state into the command engine's wait-index read | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, large build | +43.4 ps, no failing endpoint (synthesis estimate, ideal clocks), 3 ps left in the layout estimate of the same run | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +52.1 ps, no failing endpoint (synthesis estimate, ideal clocks), 9 ps left in the layout estimate of the same run, worst path the set-point coordinator's gather limit sum | no negative slack | `make synth` |
-| Cells and registers, large build | about 215,000 and 42,900 | | `make synth` |
+| Cells and registers, large build | about 213,000 and 42,900 | | `make synth` |
 | Planted faults in the table | 82: 57 killed, 11 proved equivalent, 2 waived, 12 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
@@ -238,7 +238,7 @@ run per row.
   other set point's result set. After a stopped restore the devices keep any
   VREF field already written while the mirrors take the defaults.
 - Both builds meet setup at 1876 ps in synthesis, but the layout estimates
-  of the same runs leave only 31 ps (large) and 9 ps (small), so layout may
+  of the same runs leave only 3 ps (large) and 9 ps (small), so layout may
   still miss. One synthesis run of the small build missed by -56.6 ps on the
   coordinator's gather limit sum before that sum got a third register stage.
 - Hold at the fast corner is not met before layout (about -48 ps on input

@@ -245,9 +245,15 @@ run per row.
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.
 - Coverage and formal proofs of the block's properties are not part of CI
-  yet. `make test` runs two top-level tests and two eye unit tests under
-  Verilator as well, and each Verilator build of the top-level testbench
-  takes about ten minutes.
+  yet. `make test` runs two top-level tests, two eye unit tests and the clock
+  unit model's test under Verilator as well, and each Verilator build of the
+  top-level testbench takes about nine minutes with Verilator's
+  optimizations off (its conversion ran past 35 minutes with them on). Both
+  top-level `regs` rows under Verilator now fail and are listed known
+  failures: the read-return monitor sees a random `mc_dfi_rddata_valid` at
+  time 0, before the first clock edge applies the reset to registers that
+  Verilator starts at random values. This was not analysed further, and the
+  rows were not run with Verilator's optimizations on against this release.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,
   tRFCab and the controller-to-block gaps) were typed in without a copy of the
   JEDEC standard at hand and are not checked against it.

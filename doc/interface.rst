@@ -401,17 +401,17 @@ before any channel sends its next command.
    to set point 1, for the channels with a cold start whose set point 1 is
    untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
    in turn, such a channel enters CBT at the set point 0 clock with FSP-WR = 1
-   and CKE low. It enters with the codes at hand, which are set point 0's
-   trained CA, CS and VREF(CA) codes when phase 2 trained set point 0, so the
-   CA eye of set point 1 must be open at set point 0's VREF(CA) for CS
-   centering and the deskew to find a pass. Barrier, switch to set point 1, and the channel trains the
+   and CKE low. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
-   and re-centering). A channel whose training fails or is aborted restores
-   its CA and CS codes and VREF(CA) with CKE still low. A channel whose
-   training succeeds keeps the trained CA and CS codes aside and also puts
-   the codes of the step start back with CKE low, because only those decode
-   at the set point 0 clock. Barrier, switch back to set point 0, raise CKE
-   and exit CBT. The other channels of the change wait with CKE low on every
+   and re-centering). At the set point 1 clock the training starts from
+   ``DEFAULT_CODE`` for the CA and CS delays and from ``VREF_CA_MAP.START``
+   for VREF(CA), the value that the initial MRW list leaves in FSP 1, and
+   every retry starts from them again. A channel whose training fails or is
+   aborted restores the CA and CS codes and VREF(CA) of its entry with CKE
+   still low. A channel whose training succeeds keeps the trained CA and CS
+   codes aside and also puts the codes of its entry back with CKE low,
+   because only those decode at the set point 0 clock. Barrier, switch back
+   to set point 0, raise CKE and exit CBT. The other channels of the change wait with CKE low on every
    rank, so each rank costs two switches that every channel shares. When you
    disable CBT in ``STEP_EN``, you state that the CA and CS codes at hand
    (``DEFAULT_CODE``, or set point 0's trained codes) decode at set point 1,

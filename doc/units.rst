@@ -583,11 +583,12 @@ Entry
 ~~~~~
 
 1. Snapshot the codes. Keep the rank's current VREF(CA) mirror as the saved
-   code. The saved code is also the entry VREF(CA).
+   code. The saved code is also the entry VREF(CA), except at a borrowed
+   clock.
 2. Write ``F_CBT`` = 1. Drive the CBT mode lane high. After ``T_CACKEL``,
    ``CKE_LO`` for the rank, then wait ``T_CAENT``. At a borrowed clock the
-   other rank's ``CKE_LO`` and the first barrier come before the ``T_CAENT``
-   wait, as described below.
+   other rank's ``CKE_LO``, the first barrier and the defaults request come
+   before the ``T_CAENT`` wait, as described below.
 3. Load the entry VREF(CA) as described below, with the ``T_VREFCA_LONG``
    wait.
 
@@ -745,9 +746,9 @@ points are these.
    ``CKE_LO`` for the rank as above, then ``CKE_LO`` for the other rank.
 2. First barrier. ``cbt_sw_ask`` is high with ``cbt_sw_sp`` naming the target
    until ``clk_sp`` equals the target.
-3. At the target's clock, the ``T_CAENT`` wait, the entry VREF(CA) load and
-   phases 2 to 8. Every command waits ``T_SW_CKEH`` after the switch, as the
-   command engine describes.
+3. At the target's clock, the defaults request to ``pgw_dly``, the
+   ``T_CAENT`` wait, the entry VREF(CA) load and phases 2 to 8. Every command
+   waits ``T_SW_CKEH`` after the switch, as the command engine describes.
 4. With CKE still low, the codes of the step start are restored from the
    snapshot and the saved VREF(CA) code is loaded, as in the cleanup below.
    The trained codes would miss the home clock's CA eye.
@@ -756,6 +757,18 @@ points are these.
 6. Exit at the home clock: ``CKE_HI`` for the rank, ``CKE_HI`` for the other
    rank, and the rest of the exit as above. The ``F_VREF_CA`` write carries
    the code of row ``R`` into the target's copy.
+
+The codes of the step start were trained for the home clock and may miss the
+target's CA eye, so the training at the target's clock starts from the codes
+that an untrained set point has. The defaults request sets every code of the
+channel to its default (see ``pgw_dly``), so the rank's CA and CS delays hold
+``DEFAULT_CODE``. The entry VREF(CA) at the target's clock is
+``VREF_CA_MAP.START``, the value that the initial MRW list leaves in the
+target's copy, and its load uses ``T_VREFCA_LONG``. The priming pulse, CS
+centering and the deskew therefore run from ``DEFAULT_CODE`` and ``START``,
+exactly as in the first CBT step after a cold start at the home clock. The
+saved code, the snapshot and the ``F_VREF_CA`` writes keep their meaning
+above.
 
 After a successful borrowed step the rank's codes in ``pgw_dly`` are those of
 the step start. The unit presents the trained codes on ``cbt_final_codes``
@@ -767,10 +780,15 @@ from ``cbt_done`` until its next sweep starts, with CA bit ``i`` in
 clock in which the barrier passes.
 
 Each rank sees one entry and one exit per step, whatever happens between
-them. A failed attempt (no pass, bound, no eye) is cleaned up at the target's
-clock up to the saved VREF(CA) load, with CKE low. While fewer than
-``RETRY_CFG`` retries have been used, the unit pulses ``cbt_retry`` and starts
-the next attempt at phase 2 without leaving CBT. A borrowed step's result is
+them. While fewer than ``RETRY_CFG`` retries have been used, a failed attempt
+(no pass, bound, no eye) is cleaned up at the target's clock with CKE low, as
+the cleanup below describes up to its VREF(CA) load, but with the defaults
+request in place of the restore and ``START`` in place of the saved code. The
+unit then pulses ``cbt_retry`` and starts the next attempt at phase 2 without
+leaving CBT, so every attempt at the target's clock starts from
+``DEFAULT_CODE`` and ``START``. Only the last cleanup of the step (after
+success, after the last failed attempt, an abort or a watchdog expiry)
+restores the snapshot and loads the saved code. A borrowed step's result is
 therefore final, and the sequencer does not retry it. An abort or a watchdog
 expiry ends the attempts. The unit asks for the home set point only once the
 codes and VREF(CA) are back, so the cleanup order at a borrowed clock is
@@ -788,12 +806,13 @@ to ``RETRY_CFG`` times, and every attempt starts again from the entry. At a
 borrowed clock the unit retries inside the step instead, as described above.
 
 The cleanup first waits for every response in flight and cancels the eye job
-if one is queued or running. If CKE of the rank is low, the CA and CS codes
-are restored from the snapshot, the saved VREF(CA) code is loaded (after a
-``T_DHTRAIN`` wait) and ``T_VREFCA_LONG`` is waited. At a borrowed clock the
-second barrier follows. It passes at once when the clock never left the home
-set point. Then, if CBT was entered, the exit above follows with the saved
-VREF(CA) code in place of the chosen one. Last, every code is restored from the snapshot and the DQ lanes
+if one is queued or running. If CKE of the rank is low, every code is
+restored from the snapshot, a ``T_DHTRAIN`` wait and a ``T_CAENT`` wait
+follow, and the saved VREF(CA) code is loaded as a VREF(CA) load with
+``T_VREFCA_LONG``. At a borrowed clock the second barrier follows. It passes
+at once when the clock never left the home set point. Then, if CBT was
+entered, the exit above follows with the saved VREF(CA) code in place of the
+chosen one. Last, every code is restored from the snapshot and the DQ lanes
 are released. The exit commands are decodable because the CA bus is back at
 its codes and VREF(CA) from before the step.
 

@@ -411,8 +411,8 @@ before any channel sends its next command.
    still low. A channel whose training succeeds keeps the trained CA and CS
    codes aside and also puts the codes of its entry back with CKE low,
    because only those decode at the set point 0 clock. Barrier, switch back
-   to set point 0, raise CKE and exit CBT. The other channels of the change wait with CKE low on every
-   rank, so each rank costs two switches that every channel shares. When you
+   to set point 0, raise CKE and exit CBT. The other channels of the change
+   wait with CKE low on every rank, so each rank costs two switches that every channel shares. When you
    disable CBT in ``STEP_EN``, you state that the CA and CS codes at hand
    (``DEFAULT_CODE``, or set point 0's trained codes) decode at set point 1,
    and the block takes them as the trained codes of set point 1 at the

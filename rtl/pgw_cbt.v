@@ -293,6 +293,7 @@ module pgw_cbt (
   localparam [4:0] S_PARK_LO = 5'd21;
   localparam [4:0] S_SW_WAIT = 5'd22;
   localparam [4:0] S_PARK_HI = 5'd23;
+  localparam [4:0] S_BORROW_DEF = 5'd24;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -418,6 +419,7 @@ module pgw_cbt (
   wire [PGW_TAP_W-1:0] sweep_cs_code;
 
   wire retry_left;
+  wire rearm;
   wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
   wire kill_now = seq_step_kill && (state_q != S_IDLE) && (state_q != S_KILL_DRAIN);
   wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH) &&
@@ -434,6 +436,7 @@ module pgw_cbt (
 
   // Retry a failed attempt, never an aborted one
   assign retry_left = (err_q != PGW_ERR_ABORTED) && (attempt_q < retry_limit_q);
+  assign rearm = cleanup_q && borrowed_q && retry_left;
 
   // Pick the rank's current VREF(CA) mirror
   wire [PGW_VCODE_W-1:0] vref_now;
@@ -770,7 +773,7 @@ module pgw_cbt (
                 state_q <= S_PARK_LO;
               end else begin
                 sw_want_q <= target_sp_q;
-                sw_after_q <= S_CAENT;
+                sw_after_q <= S_BORROW_DEF;
                 state_q <= S_SW_WAIT;
               end
             end
@@ -787,8 +790,23 @@ module pgw_cbt (
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               sw_want_q <= target_sp_q;
-              sw_after_q <= S_CAENT;
+              sw_after_q <= S_BORROW_DEF;
               state_q <= S_SW_WAIT;
+              act_q <= 1'b0;
+            end
+          end
+
+          // Start the target's training from the default codes and the
+          // map's start VREF(CA), because the home codes may miss its CA eye
+          S_BORROW_DEF: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_DEFAULTS;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              vref_value_q <= vref_start_q;
+              vref_long_q <= 1'b1;
+              state_q <= S_CAENT;
               act_q <= 1'b0;
             end
           end
@@ -867,7 +885,7 @@ module pgw_cbt (
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q <= 1'b0;
-              if (cleanup_q && borrowed_q && retry_left) begin
+              if (rearm) begin
                 // Start the next attempt inside CBT at the borrowed clock
                 cleanup_q <= 1'b0;
                 err_q <= PGW_ERR_NONE;
@@ -992,11 +1010,12 @@ module pgw_cbt (
             end
           end
 
-          // Restore the codes, then load the saved VREF(CA) while CKE is low
+          // Restore the codes, then load the saved VREF(CA) while CKE is low.
+          // An attempt retried at a borrowed clock takes the defaults instead.
           S_CL_RESTORE: begin
             if (!act_q) begin
               dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_RESTORE;
+              dly_op_q <= rearm ? PGW_DLY_DEFAULTS : PGW_DLY_RESTORE;
               act_q <= 1'b1;
             end else if (dly_idle) begin
               state_q <= S_CL_WAIT_DH;
@@ -1013,7 +1032,7 @@ module pgw_cbt (
               cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              vref_value_q <= saved_vref_q;
+              vref_value_q <= rearm ? vref_start_q : saved_vref_q;
               vref_long_q <= 1'b1;
               state_q <= S_CAENT;
               act_q <= 1'b0;

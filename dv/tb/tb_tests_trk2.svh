@@ -68,6 +68,33 @@ task automatic trk_check_passed(input integer c, input integer sp);
            v[CH_STATE_TRAINED_LSB+sp], 1);
 endtask
 
+// Check a channel left with its devices in reset after a failed or refused initialization
+task automatic trk_check_held(input integer c, input integer err, input integer step,
+                              input string when);
+  reg [31:0] v;
+  reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+  $display("trk: ch%0d %0s, CH_STATE 0x%08h, reset_n %b", c, when, v, phy_dfi_reset_n[c]);
+  check_eq($sformatf("ch%0d CH_STATE.DONE %0s", c, when), v[CH_STATE_DONE_BIT], 1);
+  check_eq($sformatf("ch%0d CH_STATE.FAILED %0s", c, when), v[CH_STATE_FAILED_BIT], 1);
+  check_eq($sformatf("ch%0d CH_STATE.ERR %0s", c, when), v[19:16], err);
+  check_eq($sformatf("ch%0d CH_STATE.FAIL_STEP %0s", c, when), v[23:20], step);
+  check_eq($sformatf("ch%0d CH_STATE.TRAINED %0s", c, when), v[25:24], 0);
+  check_eq($sformatf("ch%0d phy_dfi_reset_n %0s", c, when), phy_dfi_reset_n[c], 0);
+endtask
+
+// Recover every channel with a cold start that names set point 0 and then one that names
+// set point 1. The retrain mark makes each of them train, so every channel reads a baseline.
+task automatic trk_recover_cold();
+  $display("trk: recovery with a cold start that names set point 0 at cycle %0d", cyc);
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_COLD_START) |
+                              (1 << PGW_CTRL_RETRAIN)));
+  trk_init_all(0, INIT_TRAIN);
+  $display("trk: recovery with a cold start that names set point 1 at cycle %0d", cyc);
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_COLD_START) |
+                              (1 << PGW_CTRL_RETRAIN)));
+  trk_init_all(1, INIT_TRAIN);
+endtask
+
 // Wait for a channel's init_complete to rise
 task automatic trk_wait_complete(input integer c, input integer timeout);
   integer n;
@@ -82,7 +109,9 @@ task automatic trk_wait_complete(input integer c, input integer timeout);
   end
 endtask
 
-// Baseline step killed after its watchdog and a cleanup timeout on every channel
+// Baseline step killed after its watchdog and a cleanup timeout on every channel. The
+// baseline is set point 0's, inside the change that a cold start naming set point 1 makes,
+// so the fallback leaves the devices in reset and the run ends with the reset held code.
 task automatic trk_kill_baseline(input integer target);
   integer c;
   integer hold;
@@ -94,17 +123,14 @@ task automatic trk_kill_baseline(input integer target);
            cfg_wdog[PGW_STEP_CLEANUP]);
   trk_cold_start_begin(1);
   trk_model_on = '0;
+  trk_wait_step(target, PGW_STEP_OSC, 4, 2000000);
+  check_eq($sformatf("ch%0d clock set point in its first baseline", target), clk_sp_cur, 0);
   wait_inits();
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    $display("trk: ch%0d after the kill, CH_STATE 0x%08h", c, v);
-    check_eq($sformatf("ch%0d CH_STATE.FAILED after the kill", c), v[CH_STATE_FAILED_BIT], 1);
-    check_eq($sformatf("ch%0d CH_STATE.ERR after the kill", c), v[19:16], 5);
-    check_eq($sformatf("ch%0d CH_STATE.FAIL_STEP after the kill", c), v[23:20], PGW_STEP_OSC);
-    check_eq($sformatf("ch%0d CH_STATE.TRAINED after the kill", c), v[25:24], 0);
-  end
+  for (c = 0; c < NUM_CH; c = c + 1)
+    trk_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_OSC, "after the kill");
 
-  // Start again in the first clock after the target's init_complete, with the same bounds
+  // Start again in the first clock after the target's init_complete. The request is no cold
+  // start and names untrained set point 1, so it is refused without a command.
   mc_force_start[target] <= 1'b1;
   apb.read(ch_reg(target, PGW_REG_CH_STATE), v, err);
   if (err) fail("first-clock read of CH_STATE refused");
@@ -114,16 +140,15 @@ task automatic trk_kill_baseline(input integer target);
   $display("trk: ch%0d init_start for %0d clocks, CH_STATE 0x%08h", target, hold, v);
   @(posedge clk);
   trk_wait_complete(target, 2000000);
-  reg_read(ch_reg(target, PGW_REG_CH_STATE), v);
-  check_eq($sformatf("ch%0d CH_STATE.ERR after the second kill", target), v[19:16], 5);
+  trk_check_held(target, PGW_ERR_UNTRAINED, PGW_STEP_CLK_WAIT, "after the refused start");
 
-  // Restore the bounds and train every channel
+  // Restore the bounds and recover every channel
   cfg_wdog[PGW_STEP_OSC] = PGW_RST_WDOG;
   cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_OSC), 32'(cfg_wdog[PGW_STEP_OSC]));
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
   trk_model_on = '1;
-  trk_init_all(1, INIT_TRAIN);
+  trk_recover_cold();
 endtask
 
 // Software abort, init_start or kill in the baseline step, or abort or init_start in the re-acquire
@@ -147,13 +172,20 @@ task automatic test_trk_stop();
   if (how == "kill") begin
     trk_kill_baseline(target);
   end else if (step == "baseline") begin
+    // The first baseline is set point 0's, before the operating switch of the change to set
+    // point 1. The stop leaves the devices in reset, and the start that follows it is refused
+    // as an untrained set point once the change has ended, so the channel recovers with cold
+    // starts.
     trk_cold_start_begin(1);
     trk_model_on[target] = 1'b0;
     trk_wait_step(target, PGW_STEP_OSC, 16, 2000000);
+    check_eq($sformatf("ch%0d clock set point in its first baseline", target), clk_sp_cur, 0);
     repeat (into) @(posedge clk);
     trk_stop_step(target, how);
     wait_inits();
-    trk_init_kind[target] = INIT_TRAIN;
+    trk_check_held(target, PGW_ERR_UNTRAINED, PGW_STEP_CLK_WAIT, "after the stop");
+    trk_model_on[target] = 1'b1;
+    trk_recover_cold();
   end else begin
     trk_cold_start(1);
     mc_traffic_en = '1;
@@ -170,7 +202,7 @@ task automatic test_trk_stop();
     wait_inits();
     trk_init_kind[target] = INIT_RESTORE;
   end
-  if (how != "kill") begin
+  if (how != "kill" && step != "baseline") begin
     trk_model_on[target] = 1'b1;
     trk_init_done(target);
   end

@@ -164,14 +164,19 @@ run per row.
   meets the accuracy target with little margin, because the search's linear
   phase re-probes its lowest passing code with fresh noise and lands 2 to 3
   taps late.
-- The `trk_stop` rows that stop the oscillator baseline step (an abort, an
-  init start and a kill after a cleanup timeout, in the cold start that names
-  set point 1) fail since the set-point clock changes and are listed known
-  failures. The kill now ends in the reset held code where the test expects
-  the cleanup timeout code, the init start leaves the channel failed, and
-  the abort trips the command engine checker's rule that CKE and reset keep
-  still while `dfi_init_start` is high, which may be a fault of the reset
-  hold. None of them was analysed. The re-acquire rows of `trk_stop` pass.
+- In the `trk_stop` rows that stop the oscillator baseline step, the first
+  baseline of the cold start that names set point 1 is set point 0's, before
+  the operating switch. The rows expect the devices to be left in reset, the
+  initialization that follows the stop to be refused with the untrained code,
+  and the channel to recover through a cold start that names set point 0 and
+  one that names set point 1. The kill rows and the small abort row pass. Two
+  faults of the design keep the others listed as known failures. After a
+  software abort, the reset hold's `RST_LO` can issue while
+  `mc_dfi_init_start` is high, which the command engine checker flags. An
+  init start in set point 0's baseline does not abort the step, so set point
+  0 is trained and stored, the devices stay out of reset, and the channel
+  opens update windows at set point 1 with set point 1 untrained. The
+  re-acquire rows of `trk_stop` pass.
 - `trk_other_sp` restores set point 0, which the cold start trained, for its
   320 us stay. Drift starts only after the cold start, so both set points
   hold the same baseline and the test cannot tell which set point's kept

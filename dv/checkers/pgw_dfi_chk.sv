@@ -828,6 +828,7 @@ module pgw_dfi_chk (
   logic sp_seen;
   int   sw_ckel;
   int   sw_ckeh;
+  int   sw_ckeh_taken;
 
   assign sw_ckel = int'(csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W]);
   assign sw_ckeh = int'(csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W]);
@@ -835,12 +836,19 @@ module pgw_dfi_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_switch <= COUNT_CAP;
+      sw_ckeh_taken <= 0;
       cke_low_len <= 0;
       sp_seen <= 1'b0;
     end else begin
       sp_seen <= clk_sp;
-      if (clk_sw_busy || clk_sp != sp_seen) since_switch <= 0;
-      else if (since_switch < COUNT_CAP) since_switch <= since_switch + 1;
+      // Keep the wait that the table held in the last clock of the switch, since
+      // the table may be written after the switch and before TABLE_VALID is set
+      if (clk_sw_busy || clk_sp != sp_seen) begin
+        since_switch  <= 0;
+        sw_ckeh_taken <= sw_ckeh;
+      end else if (since_switch < COUNT_CAP) begin
+        since_switch <= since_switch + 1;
+      end
       if (|phy_dfi_cke) cke_low_len <= 0;
       else if (cke_low_len < COUNT_CAP) cke_low_len <= cke_low_len + 1;
     end
@@ -854,10 +862,16 @@ module pgw_dfi_chk (
   // Take no command, WAIT included, within T_SW_CKEH of a switch
   a_sw_ckeh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_valid && cmd_ready) |-> (since_switch >= sw_ckeh))
+      (cmd_valid && cmd_ready) |-> (since_switch >= sw_ckeh_taken))
   else
     $error(
-        "pgw_dfi_chk: command %0d clocks after a switch, T_SW_CKEH is %0d", since_switch, sw_ckeh
+        "pgw_dfi_chk: command %0d clocks after a switch, T_SW_CKEH at the switch is %0d",
+        $sampled(
+            since_switch
+        ),
+        $sampled(
+            sw_ckeh_taken
+        )
     );
 
   // Report a safe switch only in RESET or INIT

@@ -582,6 +582,11 @@ module tb_lpddr4 #(
         st.mr_write(ma, op);
         wl_mode_update(t);
         cbt_field = st.field(0, F_CBT) != 0;
+
+        // Flag an MRW in CBT other than the one that clears the CBT field
+        if (st.cbt && cbt_field && !mangled) begin
+          st.violation("CBT", $sformatf("MRW MR%0d 0x%02h in CBT leaves F_CBT set", ma, 8'(op)));
+        end
         if (!st.cbt && cbt_field) begin
           st.cbt = 1'b1;
           t_cbt_entry = t;

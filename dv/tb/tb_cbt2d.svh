@@ -2,6 +2,7 @@
 
 typedef struct {
   int sessions;
+  int attempts;
   int trials;
   int complete;
   int mismatches;
@@ -129,9 +130,16 @@ localparam integer CBT2D_RES_ROWS_DONE = 12;
 // Printed mismatches per rank
 localparam integer CBT2D_PRINT_LIMIT = 12;
 
+// Cycle after every recorded event, the open end of an attempt's window
+localparam integer CBT2D_CYC_END = 32'h7FFF_FFFF;
+
 // Step-start codes (CS last) and saved VREF(CA) of each rank, -1 to take them from the pulses
 integer cbt2d_entry_vref[MAX_CH][MAX_RANK];
 integer cbt2d_start_code[MAX_CH][MAX_RANK][PGW_CA_W+1];
+
+// Set while the replayed pulses come from borrowed steps, whose failed attempts are retried
+// inside one CBT entry
+bit cbt2d_retry_in_entry = 1'b0;
 
 // Model state kept for the checks after the replay
 integer cbt2d_rows[MAX_CH][MAX_RANK][64];
@@ -144,6 +152,7 @@ task automatic cbt2d_expect_cold_start();
   integer c;
   integer r;
   integer b;
+  cbt2d_retry_in_entry = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     for (r = 0; r < MAX_RANK; r = r + 1) begin
       cbt2d_entry_vref[c][r] = cfg_vca_start;
@@ -157,12 +166,20 @@ task automatic cbt2d_expect_from_pulses();
   integer c;
   integer r;
   integer b;
+  cbt2d_retry_in_entry = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     for (r = 0; r < MAX_RANK; r = r + 1) begin
       cbt2d_entry_vref[c][r] = -1;
       for (b = 0; b <= PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = -1;
     end
   end
+endtask
+
+// Expect borrowed steps: every attempt at the target's clock starts from DEFAULT_CODE and
+// VREF_CA_MAP.START, and a failed attempt is followed by the next one inside the same entry
+task automatic cbt2d_expect_borrowed();
+  cbt2d_expect_cold_start();
+  cbt2d_retry_in_entry = 1'b1;
 endtask
 
 initial begin : cbt2d_init
@@ -378,8 +395,10 @@ task automatic cbt2d_collect(input integer c, input integer r, inout cbt2d_t res
   cbt2d_ch_edge[c][r] = pgw_ref_cbt_result(id, CBT2D_RES_CH_EDGE, 0);
 endtask
 
-// Check one session's row-store writes, eye request and eye result against the model
+// Check one attempt's row-store writes, eye request and eye result against the model. The
+// attempt holds the session's eye events from cycle from_cyc up to but not including to_cyc.
 task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input integer session_num,
+                                       input integer from_cyc, input integer to_cyc,
                                        inout cbt2d_t res);
   integer  id;
   integer  i;
@@ -403,6 +422,7 @@ task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input i
     ev = eye_events[i];
     if (integer'(ev.ch) != c || integer'(ev.rank) != r || integer'(ev.session) != session_num)
       continue;
+    if (integer'(ev.cyc) < from_cyc || integer'(ev.cyc) >= to_cyc) continue;
     if (ev.locked && integer'(ev.kind) != EYE_EV_DONE && integer'(ev.kind) != EYE_EV_CANCEL)
       fail($sformatf(
            "ch%0d rank%0d session %0d: %0s while the row store is locked at cycle %0d",
@@ -557,35 +577,39 @@ task automatic cbt2d_model_eye(input integer c, input integer r, input integer s
   void'(pgw_ref_cbt_eye(cbt2d_id(c, r), row, col, max, no_eye));
 endtask
 
-// Tell whether the design's eye job of a session ended with a done pulse
+// Tell whether the design's eye job of an attempt ended with a done pulse
 function automatic bit cbt2d_session_done(input integer c, input integer r,
-                                          input integer session_num);
+                                          input integer session_num, input integer from_cyc,
+                                          input integer to_cyc);
   integer i;
   for (i = 0; i < eye_events.size(); i = i + 1) begin
     if (integer'(eye_events[i].ch) == c && integer'(eye_events[i].rank) == r &&
-        integer'(eye_events[i].session) == session_num && integer'(eye_events[i].kind) == EYE_EV_DONE)
+        integer'(eye_events[i].session) == session_num &&
+        integer'(eye_events[i].kind) == EYE_EV_DONE && integer'(eye_events[i].cyc) >= from_cyc &&
+        integer'(eye_events[i].cyc) < to_cyc)
       return 1'b1;
   end
   return 1'b0;
 endfunction
 
-// Close one session: take the model's results and check the session's eye traffic. A session
-// whose eye job was cancelled (abort, watchdog, reset) leaves the model in the eye phase.
+// Close one attempt of a session: take the model's results and check the attempt's eye traffic.
+// An attempt whose eye job was cancelled (abort, watchdog, reset) leaves the model in the eye
+// phase.
 task automatic cbt2d_end_session(input integer c, input integer r, input integer session_num,
-                                 inout cbt2d_t res);
+                                 input integer from_cyc, input integer to_cyc, inout cbt2d_t res);
   integer id;
   id = cbt2d_id(c, r);
   if (pgw_ref_cbt_expect(
           id, CBT2D_EXP_PHASE
       ) == CBT2D_PHASE_EYE && cbt2d_session_done(
-          c, r, session_num
+          c, r, session_num, from_cyc, to_cyc
       ))
     cbt2d_model_eye(c, r, session_num);
   cbt2d_collect(c, r, res);
-  cbt2d_check_eye_traffic(c, r, session_num, res);
-  $display("cbt2d: ch%0d rank%0d session %0d ended in %0s after %0d pulses", c, r, session_num,
-           cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)), pgw_ref_cbt_expect(
-           id, CBT2D_EXP_PULSES));
+  cbt2d_check_eye_traffic(c, r, session_num, from_cyc, to_cyc, res);
+  $display("cbt2d: ch%0d rank%0d session %0d attempt %0d ended in %0s after %0d pulses", c, r,
+           session_num, res.attempts, cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)),
+           pgw_ref_cbt_expect(id, CBT2D_EXP_PULSES));
 endtask
 
 // Replay one rank's recorded run through the reference model
@@ -603,6 +627,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   integer printed;
   integer phase;
   integer noted;
+  integer attempt_from;
   longint codes;
   pulse_t pl;
   tb_pkg::cbt_trial_t trial;
@@ -639,6 +664,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   res.trials = n;
   session_now = -1;
   phase = -1;
+  attempt_from = 0;
 
   for (k = 0; k < n; k = k + 1) begin
     pl = pulses[idx[k]];
@@ -647,10 +673,24 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
 
     // Start the model at every CBT entry
     if (integer'(pl.session) != session_now) begin
-      if (session_now >= 0) cbt2d_end_session(c, r, session_now, res);
+      if (session_now >= 0) cbt2d_end_session(c, r, session_now, attempt_from, CBT2D_CYC_END, res);
       session_now  = integer'(pl.session);
       res.sessions = res.sessions + 1;
+      res.attempts = res.attempts + 1;
+      attempt_from = 0;
       cbt2d_model_start(c, r, pl, vref, noted);
+    end else if (cbt2d_retry_in_entry) begin
+      // Start the next attempt of a borrowed step once the model's attempt has failed
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE)
+        cbt2d_model_eye(c, r, session_now);
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_FAILED) begin
+        cbt2d_end_session(c, r, session_now, attempt_from, integer'(pl.cyc), res);
+        $display("cbt2d: ch%0d rank%0d session %0d attempt %0d starts inside the entry at cycle %0d",
+                 c, r, session_now, res.attempts + 1, integer'(pl.cyc));
+        res.attempts = res.attempts + 1;
+        attempt_from = integer'(pl.cyc);
+        cbt2d_model_start(c, r, pl, vref, noted);
+      end
     end
 
     // Check the device's view against the PHY outputs
@@ -739,13 +779,13 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
 
   // Report the model's verdict on the last session
   if (res.sessions > 0) begin
-    cbt2d_end_session(c, r, session_now, res);
+    cbt2d_end_session(c, r, session_now, attempt_from, CBT2D_CYC_END, res);
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
     res.complete = (phase == CBT2D_PHASE_DONE) ? 1 : 0;
     res.flags = (phase == CBT2D_PHASE_FAILED) ? pgw_ref_cbt_expect(id, CBT2D_EXP_ERROR) : 0;
     $display(
-        "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions, %0d mismatches, last session %0s%0s", c,
-        r, res.trials, res.sessions, res.mismatches, cbt2d_phase_name(phase),
+        "cbt2d: ch%0d rank%0d: %0d pulses in %0d sessions and %0d attempts, %0d mismatches, last session %0s%0s",
+        c, r, res.trials, res.sessions, res.attempts, res.mismatches, cbt2d_phase_name(phase),
         (phase == CBT2D_PHASE_FAILED) ? $sformatf(" with error %0d", res.flags) : "");
     if (res.complete)
       $display(

@@ -943,7 +943,10 @@ task automatic check_sp_begin(input integer sp, input bit cold, output integer o
     $display("check_trained: set point 0 trained first, %0d pulses at its clock", other);
     clk_check_sp0_sets(1'b0);
     for (c = 0; c < NUM_CH; c = c + 1) trained_sp[c] = trained_sp[c] | 1;
-    if (cold) clk_expect_start_sp1(PLAN_TRAIN_SP0);
+    if (cold) begin
+      clk_start_set = 1'b1;
+      cbt2d_expect_borrowed();
+    end
   end
   if (other > 0) clk_pulses_keep(sp);
 endtask
@@ -966,7 +969,8 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
   cbt2d_t m;
 
   // A cold start that names set point 1 holds the devices of a failed channel in reset, and a
-  // failure at the borrowed clock follows a complete set point 0 training with one CBT entry
+  // failure at the borrowed clock follows a complete set point 0 training with one CBT entry,
+  // inside which the borrowed step makes its retries
   held = (sp == 1);
   borrowed = held && clk_borrowed_failure;
   if (held) err = PGW_ERR_RESET_HELD;
@@ -991,6 +995,8 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
     if (r == 0) begin
       if (m.sessions != sessions)
         fail($sformatf("ch%0d rank0: %0d CBT sessions, expected %0d", c, m.sessions, sessions));
+      if (m.attempts != retries + 1)
+        fail($sformatf("ch%0d rank0: %0d CBT attempts, expected %0d", c, m.attempts, retries + 1));
       if (m.complete != 0)
         fail($sformatf("ch%0d rank0: the model's flow completed before the step was stopped", c));
       if (stop_phase >= 0 && m.phase != stop_phase)
@@ -1029,7 +1035,8 @@ task automatic check_failed(input integer sp, input integer err, input integer r
     $display("check_failed: set point 0 trained first, the failure came at the borrowed clock");
     clk_check_sp0_sets(1'b0);
     for (c = 0; c < NUM_CH; c = c + 1) trained_sp[c] = trained_sp[c] | 1;
-    clk_expect_start_sp1(PLAN_TRAIN_SP0);
+    clk_start_set = 1'b1;
+    cbt2d_expect_borrowed();
     clk_pulses_keep(1);
   end
   phy_query();

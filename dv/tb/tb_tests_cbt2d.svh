@@ -4,6 +4,7 @@ localparam integer ACCURACY_TAPS = 2;
 localparam integer ACCURACY_ROWS = 1;
 localparam integer ACCURACY_PERCENT = 95;
 localparam integer CBT_CLOCK_LIMIT = 400000;
+localparam integer ISLAND_LEN_MAX = 3;
 
 integer eye_shape_of[MAX_CH][MAX_RANK];
 
@@ -410,6 +411,10 @@ task automatic test_cbt_island();
   config_random();
   pick_sp();
   cfg_seed_code = cfg_default_code;
+
+  // Keep the hysteresis above the longest island. A coarse step can land on an island across a
+  // gap narrower than S, and only the linear phase's k passes in a row reject it then.
+  cfg_hyst = $urandom_range(ISLAND_LEN_MAX + 1, 7);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (sp = 0; sp < 2; sp = sp + 1) begin
@@ -417,7 +422,7 @@ task automatic test_cbt_island();
           width  = $urandom_range(44, 50);
           centre = cfg_default_code - 3 + $urandom_range(0, 6);
           add_eye(c, r, b, sp, centre, width, eye_vref_centre(), 127);
-          length = $urandom_range(1, 3);
+          length = $urandom_range(1, ISLAND_LEN_MAX);
           gap = $urandom_range(3, 10);
           if ($urandom_range(0, 1) == 0) eye_island(c, r, b, sp, centre + width / 2 + gap, length);
           else eye_island(c, r, b, sp, centre - width / 2 - gap - length, length);
@@ -501,7 +506,44 @@ task automatic test_cbt_reset_phase();
   first_clock_part($urandom_range(0, 1));
 endtask
 
-// Abort the channels or let the watchdog expire while their eye jobs wait or run
+// Check the set point 0 result sets of the channels in mask after a cold start that named set
+// point 1, from the pulses made at the set point 0 clock. The replay runs before any register
+// read, because the clock monitor tags pulses again once a clock passes with the pulses kept.
+task automatic check_sp0_sets_of(input [NUM_CH-1:0] mask);
+  integer c;
+  integer r;
+  integer misses;
+  integer slot[64];
+  cbt2d_t m[MAX_CH][MAX_RANK];
+  clk_pulses_keep(0);
+  cbt2d_expect_cold_start();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (!mask[c]) continue;
+    for (r = 0; r < NUM_RANK; r = r + 1) cbt2d_analyse(c, r, m[c][r]);
+  end
+  clk_pulses_restore();
+  misses = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (!mask[c]) continue;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (m[c][r].sessions != 1 || m[c][r].complete == 0)
+        fail($sformatf(
+             "ch%0d rank%0d: %0d CBT sessions at the set point 0 clock, complete %0d, expected 1 complete session",
+             c,
+             r,
+             m[c][r].sessions,
+             m[c][r].complete
+             ));
+      read_results_set(c, r, 0, slot);
+      clk_sp0_slot[c][r] = slot;
+      check_rank_set(c, r, 0, slot, m[c][r], 1'b0, misses);
+    end
+  end
+endtask
+
+// Abort the channels or let the watchdog expire while their eye jobs wait or run. A cold start
+// that names set point 1 trains set point 0 first, and both stops land in that training, whose
+// failure holds the channel's devices in reset.
 task automatic test_cbt_eye_stop();
   integer c;
   integer n;
@@ -520,10 +562,13 @@ task automatic test_cbt_eye_stop();
   cfg_retry = $urandom_range(0, 2);
 
   if (mode == "watchdog") begin
-    // Time the sweep and the eye job of rank 0 in a first training
+    // Time the sweep and the eye job of rank 0 in a first training of set point 0, where the
+    // watchdog counts from the step start
+    cfg_sp = 0;
     cold_start_all(1'b1);
     wait_inits();
-    check_trained(cfg_sp, 1'b1);
+    check_trained(0, 1'b1);
+    pick_sp();
     latest   = 0;
     earliest = 32'h7FFF_FFFF;
     for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -561,7 +606,7 @@ task automatic test_cbt_eye_stop();
       check_eq($sformatf("ch%0d CH_EYE after every job was cancelled", c), v, 0);
     end
   end else begin
-    // Abort the even channels in their eye jobs and let the others finish
+    // Abort the even channels in their first eye jobs and let the others train both set points
     stop = '0;
     for (c = 0; c < NUM_CH; c = c + 2) stop[c] = 1'b1;
     cold_start_all(1'b1);
@@ -585,17 +630,406 @@ task automatic test_cbt_eye_stop();
     query_true_rows();
     n = 0;
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      if (stop[c]) begin
-        check_failed_ch(c, cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, M_SWEEP);
-        reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
-        check_eq($sformatf("ch%0d CH_EYE after its job was cancelled", c), v, 0);
-      end else begin
-        check_trained_ch(c, cfg_sp, 1'b1, 1'b1, n);
-      end
+      if (!stop[c]) continue;
+      check_failed_ch(c, cfg_sp, PGW_ERR_ABORTED, 0, 1'b1, M_SWEEP);
+      reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
+      check_eq($sformatf("ch%0d CH_EYE after its job was cancelled", c), v, 0);
     end
+    if (cfg_sp == 1) begin
+      check_sp0_sets_of(~stop);
+      clk_pulses_keep(1);
+      clk_start_set = 1'b1;
+      cbt2d_expect_borrowed();
+    end
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (stop[c]) continue;
+      if (cfg_sp == 1) trained_sp[c] = 1;
+      check_trained_ch(c, cfg_sp, 1'b1, 1'b1, n);
+    end
+    if (cfg_sp == 1) clk_pulses_restore();
+    clk_start_set = 1'b0;
     cbt2d_check_last_map();
     check_stop("sweep", 127, stop);
   end
+endtask
+
+// Event log of the borrowed-clock watchdog test
+
+localparam integer BW_PULSE = 0;
+localparam integer BW_STROBE = 1;
+localparam integer BW_SWITCH = 2;
+localparam integer BW_CKE_HI = 3;
+localparam integer BW_MRW = 4;
+localparam integer BW_RESET = 5;
+localparam integer BW_MARGIN = 2000;
+
+typedef struct {
+  integer kind;
+  integer ch;
+  integer rank;
+  integer cyc;
+  integer sp;
+  integer value;
+  integer data;
+  integer cke;
+  logic [48:0] codes;
+} bw_event_t;
+
+bit bw_on = 1'b0;
+bw_event_t bw_log[$];
+reg bw_prev_cke[MAX_CH][MAX_RANK];
+reg bw_prev_dqs[MAX_CH];
+reg bw_prev_rst[MAX_CH];
+reg bw_prev_sp = 1'b0;
+
+task automatic bw_push(input integer kind, input integer c, input integer r, input integer value,
+                       input integer data);
+  bw_event_t ev;
+  integer k;
+  ev.kind = kind;
+  ev.ch = c;
+  ev.rank = r;
+  ev.cyc = cyc;
+  ev.sp = integer'(clk_sp_cur);
+  ev.value = value;
+  ev.data = data;
+  ev.cke = 0;
+  ev.codes = '0;
+  if (c >= 0) begin
+    for (k = 0; k < NUM_RANK; k = k + 1)
+      if (phy_dfi_cke[c*CMD_W+k] === 1'b1) ev.cke = ev.cke | (1 << k);
+    ev.codes = {phy_cs_code[(c*NUM_RANK)*7+:7], phy_ca_code[(c*NUM_RANK)*42+:42]};
+  end
+  bw_log.push_back(ev);
+endtask
+
+// Log clock switches and, per channel, rank 0's VREF(CA) strobes, CKE rises, MRWs, pulses and resets
+always @(negedge clk) begin : bw_watch
+  integer c;
+  integer r;
+  reg dqs_now;
+  reg cke_now;
+  reg [5:0] ca0;
+  reg [5:0] ca2;
+  if (bw_on && rst_n && clk_sp_cur !== bw_prev_sp) bw_push(BW_SWITCH, -1, 0, integer'(clk_sp_cur), 0);
+  bw_prev_sp = clk_sp_cur;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    dqs_now = phy_train_dqs[c*2+(table_entry(PGW_TBL_LANE_VREF_STROBE)&1)];
+    if (bw_on && rst_n && dqs_now === 1'b1 && bw_prev_dqs[c] !== 1'b1)
+      bw_push(BW_STROBE, c, 0, lanes_vref_code(c), 0);
+    bw_prev_dqs[c] = dqs_now;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      cke_now = phy_dfi_cke[c*CMD_W+r];
+      if (bw_on && rst_n && phy_dfi_reset_n[c] === 1'b1) begin
+        if (cke_now === 1'b1 && bw_prev_cke[c][r] !== 1'b1) bw_push(BW_CKE_HI, c, r, 0, 0);
+        if (cke_now === 1'b0 && phy_dfi_cs[c*CMD_W+r] === 1'b1) bw_push(BW_PULSE, c, r, 0, 0);
+        ca0 = phy_dfi_address[c*PGW_ADDR_W+:6];
+        ca2 = phy_dfi_address[c*PGW_ADDR_W+12+:6];
+        if (cke_now === 1'b1 && phy_dfi_cs[c*CMD_W+r] === 1'b1 &&
+            ca0[4:0] == PGW_CA_MRW1_A[4:0] && ca2[4:0] == PGW_CA_MRW2_A[4:0])
+          bw_push(BW_MRW, c, r, integer'(phy_dfi_address[c*PGW_ADDR_W+6+:6]),
+                  integer'({ca0[5], ca2[5], phy_dfi_address[c*PGW_ADDR_W+18+:6]}));
+      end
+      bw_prev_cke[c][r] = cke_now;
+    end
+    if (bw_on && rst_n && phy_dfi_reset_n[c] !== 1'b1 && bw_prev_rst[c] === 1'b1)
+      bw_push(BW_RESET, c, 0, 0, 0);
+    bw_prev_rst[c] = phy_dfi_reset_n[c];
+  end
+end
+
+// Find the first event of a kind at or after index from, for channel c (any channel when -1)
+function automatic integer bw_find(input integer from, input integer kind, input integer c);
+  integer i;
+  for (i = (from < 0) ? 0 : from; i < bw_log.size(); i = i + 1)
+    if (bw_log[i].kind == kind && (c < 0 || bw_log[i].ch == c)) return i;
+  return -1;
+endfunction
+
+// Time rank 0's borrowed step of every channel from the switch to set point 1: the load of the
+// chosen row, which ends its eye job, and the arrival at the second barrier
+task automatic bw_times(output integer job_end[MAX_CH], output integer arrive[MAX_CH],
+                        output integer switch_at);
+  integer i;
+  integer c;
+  integer first;
+  integer strobes[MAX_CH];
+  first = -1;
+  for (i = 0; i < bw_log.size() && first < 0; i = i + 1)
+    if (bw_log[i].kind == BW_SWITCH && bw_log[i].value == 1) first = i;
+  switch_at = (first < 0) ? -1 : bw_log[first].cyc;
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    strobes[c] = 0;
+    job_end[c] = -1;
+    arrive[c]  = -1;
+  end
+  if (first < 0) return;
+
+  // Count each channel's loads at the set point 1 clock: the entry load, the rows, the chosen row
+  // and the load of the saved code
+  for (i = first + 1; i < bw_log.size(); i = i + 1) begin
+    if (bw_log[i].kind == BW_SWITCH) break;
+    if (bw_log[i].kind != BW_STROBE) continue;
+    c = bw_log[i].ch;
+    strobes[c] = strobes[c] + 1;
+    if (strobes[c] == 2 + row_count()) job_end[c] = bw_log[i].cyc - switch_at;
+    if (strobes[c] == 3 + row_count())
+      arrive[c] = bw_log[i].cyc - switch_at + timing(1, PGW_T_VREFCA_LONG);
+  end
+endtask
+
+// Draw CA and CS eyes around the default code, wider ones at set point 1 for every channel but f
+task automatic bw_eyes(input integer f);
+  integer c;
+  integer r;
+  integer b;
+  integer sp;
+  integer height;
+  bit wide;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (sp = 0; sp < 2; sp = sp + 1) begin
+        wide = (c != f && sp == 1);
+        height = $urandom_range(100, 127);
+        for (b = 0; b < EYE_BITS; b = b + 1)
+          add_eye(c, r, b, sp, (b < PGW_CA_W) ? cfg_default_code - cfg_skew / 2 + $urandom_range(
+                  0, cfg_skew) : cfg_default_code - 3 + $urandom_range(0, 6),
+                  wide ? $urandom_range(66, 72) : $urandom_range(44, 56), eye_vref_centre(),
+                  height);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+// Train set point 0 cold after a reset, then start the borrowed training of set point 1 with a
+// cold-start request
+task automatic bw_run(input integer wdog);
+  integer c;
+  do_reset(8);
+  record_power_on_vref();
+  for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
+  write_config();
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  clear_monitor(1'b1);
+  $display("borrowed_watchdog: train set point 0 cold");
+  request_init_all(0);
+  wait_inits();
+  check_trained(0, 1'b1);
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(wdog));
+  clear_irq();
+  clear_monitor(1'b0);
+  bw_log.delete();
+  bw_on = 1'b1;
+  $display("borrowed_watchdog: cold start that names set point 1 with WDOG[1] %0d clocks", wdog);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  request_init_all(1);
+  wait_inits();
+  bw_on = 1'b0;
+endtask
+
+// Check the order of the stopped channel's cleanup at the borrowed clock and its exit at home
+task automatic bw_check_order(input integer x, input integer saved_vref, input [48:0] saved_codes);
+  integer i;
+  integer last_pulse;
+  integer load;
+  integer back;
+  integer cke_rank[MAX_RANK];
+  integer exit_mrw;
+  integer vref_mrw;
+  integer reset;
+  integer r;
+  integer field;
+  integer after;
+
+  // Last pulse of rank 0, at the set point 1 clock
+  last_pulse = -1;
+  for (i = 0; i < bw_log.size(); i = i + 1)
+    if (bw_log[i].kind == BW_PULSE && bw_log[i].ch == x && bw_log[i].rank == 0) last_pulse = i;
+  if (last_pulse < 0) begin
+    fail($sformatf("ch%0d: no CBT pulse in the borrowed run", x));
+    return;
+  end
+  check_eq($sformatf("ch%0d clock set point at the last pulse", x), bw_log[last_pulse].sp, 1);
+
+  // The load of the saved code with the restored codes, CKE low on every rank, at set point 1
+  load = bw_find(last_pulse, BW_STROBE, x);
+  back = bw_find(last_pulse, BW_SWITCH, -1);
+  if (load < 0 || back < 0 || back < load) begin
+    fail($sformatf("ch%0d: cleanup load at event %0d, switch back at event %0d", x, load, back));
+    return;
+  end
+  $display("borrowed_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d",
+           x, bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
+  check_eq($sformatf("ch%0d clock set point at the cleanup load", x), bw_log[load].sp, 1);
+  check_eq($sformatf("ch%0d CKE of every rank at the cleanup load", x), bw_log[load].cke, 0);
+  check_eq($sformatf("ch%0d VREF(CA) of the cleanup load", x), bw_log[load].value, saved_vref);
+  check_eq($sformatf("ch%0d rank0 CA and CS codes at the cleanup load", x), bw_log[load].codes,
+           saved_codes);
+  if (bw_find(load + 1, BW_STROBE, x) >= 0 && bw_find(load + 1, BW_STROBE, x) < back)
+    fail($sformatf("ch%0d: another VREF(CA) load after the cleanup load", x));
+  check_eq($sformatf("ch%0d switch after the cleanup load goes to set point", x),
+           bw_log[back].value, 0);
+
+  // CKE high on rank 0 and then the other rank, then the exit and the VREF(CA) write at home
+  after = back;
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    cke_rank[r] = -1;
+    for (i = back; i < bw_log.size() && cke_rank[r] < 0; i = i + 1)
+      if (bw_log[i].kind == BW_CKE_HI && bw_log[i].ch == x && bw_log[i].rank == r) cke_rank[r] = i;
+    if (cke_rank[r] < 0) fail($sformatf("ch%0d rank%0d: no CKE high after the switch back", x, r));
+    else if (cke_rank[r] < after)
+      fail($sformatf("ch%0d rank%0d CKE high before the rank before it", x, r));
+    else after = cke_rank[r];
+  end
+  if (bw_find(back, BW_CKE_HI, x) >= 0 && bw_find(back, BW_CKE_HI, x) < back)
+    fail($sformatf("ch%0d: CKE high before the switch back", x));
+  exit_mrw = -1;
+  vref_mrw = -1;
+  for (i = after; i < bw_log.size() && vref_mrw < 0; i = i + 1) begin
+    if (bw_log[i].kind != BW_MRW || bw_log[i].ch != x || bw_log[i].rank != 0) continue;
+    if (exit_mrw < 0 && bw_log[i].value == tb_pkg::tbl_field_ma(tb_pkg::F_CBT)) exit_mrw = i;
+    else if (exit_mrw >= 0 && bw_log[i].value == tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA))
+      vref_mrw = i;
+  end
+  if (exit_mrw < 0 || vref_mrw < 0) begin
+    fail($sformatf("ch%0d: exit MRW at event %0d, VREF(CA) MRW at event %0d after CKE high", x,
+                   exit_mrw, vref_mrw));
+    return;
+  end
+  check_eq($sformatf("ch%0d clock set point at the exit MRW", x), bw_log[exit_mrw].sp, 0);
+  check_eq($sformatf("ch%0d F_CBT of the exit MRW", x), tb_pkg::tbl_field_get(
+           tb_pkg::F_CBT, bw_log[exit_mrw].data), 0);
+  field = tb_pkg::tbl_field_get(tb_pkg::F_VREF_CA, bw_log[vref_mrw].data);
+  check_eq($sformatf("ch%0d F_VREF_CA after the exit", x), field, saved_vref);
+  $display("borrowed_watchdog: ch%0d CKE high at %0d, exit MRW at %0d, VREF(CA) MRW 0x%02h at %0d",
+           x, bw_log[cke_rank[0]].cyc, bw_log[exit_mrw].cyc, bw_log[vref_mrw].data,
+           bw_log[vref_mrw].cyc);
+
+  // The reset hold follows the exit and holds across every later switch
+  reset = bw_find(vref_mrw, BW_RESET, x);
+  if (reset < 0) begin
+    fail($sformatf("ch%0d: no reset hold after the exit", x));
+    return;
+  end
+  for (i = vref_mrw; i < reset; i = i + 1)
+    if (bw_log[i].kind == BW_SWITCH)
+      fail($sformatf("ch%0d: clock switch at cycle %0d before the reset hold", x, bw_log[i].cyc));
+  for (i = reset + 1; i < bw_log.size(); i = i + 1)
+    if (bw_log[i].ch == x && bw_log[i].kind != BW_STROBE)
+      fail($sformatf("ch%0d: event %0d at cycle %0d while its devices are held in reset", x,
+                     bw_log[i].kind, bw_log[i].cyc));
+  $display("borrowed_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
+           x, bw_log[reset].cyc, bw_switches_after(reset), bw_log[bw_last(BW_SWITCH)].cyc);
+endtask
+
+function automatic integer bw_last(input integer kind);
+  integer i;
+  for (i = bw_log.size() - 1; i >= 0; i = i - 1) if (bw_log[i].kind == kind) return i;
+  return 0;
+endfunction
+
+function automatic integer bw_switches_after(input integer from);
+  integer i;
+  integer n;
+  n = 0;
+  for (i = from; i < bw_log.size(); i = i + 1) if (bw_log[i].kind == BW_SWITCH) n = n + 1;
+  return n;
+endfunction
+
+// Let one channel's borrowed CBT step expire in its eye job, queued behind the other channels'
+// jobs, while the others train on
+task automatic test_cbt_borrowed_watchdog();
+  integer c;
+  integer r;
+  integer f;
+  integer x;
+  integer n;
+  integer wdog;
+  integer other_arrive;
+  integer switch_at;
+  integer job_end[MAX_CH];
+  integer arrive[MAX_CH];
+  integer cancels;
+  integer i;
+  bit order_ok;
+  config_random();
+  cfg_sp = 1;
+  cfg_coarse = $urandom_range(4, 5);
+  cfg_row_last = cfg_row_first + 7;
+  cfg_retry = $urandom_range(0, 2);
+
+  // Channel f, with the narrowest eyes, ends its sweep first and takes the eye engine. The others
+  // queue during its job and the engine serves them in channel order after f, so x comes last.
+  f = $urandom_range(0, NUM_CH - 1);
+  x = (f + NUM_CH - 1) % NUM_CH;
+  $display("borrowed_watchdog: ch%0d sweeps first, ch%0d waits last for the eye engine, %0d rows, coarse step %0d",
+           f, x, row_count(), cfg_coarse);
+  bw_eyes(f);
+
+  // Time every channel's borrowed step with the reset bound
+  bw_run(PGW_RST_WDOG);
+  check_trained(1, 1'b1);
+  bw_times(job_end, arrive, switch_at);
+  other_arrive = -1;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("borrowed_watchdog: ch%0d rank0 chosen row loaded %0d clocks and second barrier reached %0d clocks after the switch",
+             c, job_end[c], arrive[c]);
+    if (job_end[c] < 0 || arrive[c] < 0)
+      fail($sformatf("borrowed_watchdog: ch%0d rank0 borrowed step not timed", c));
+    if (c != x && arrive[c] > other_arrive) other_arrive = arrive[c];
+  end
+  for (c = 0; c < NUM_CH; c = c + 1)
+    if (c != f && job_end[c] >= 0 && job_end[c] < job_end[f])
+      fail($sformatf("borrowed_watchdog: ch%0d ended its eye job before ch%0d", c, f));
+  if (NUM_CH < 2 || job_end[x] - other_arrive < 2 * BW_MARGIN) begin
+    fail($sformatf(
+         "borrowed_watchdog: ch%0d ends its eye job %0d clocks after the switch, the others reach the barrier by %0d, no bound between",
+         x,
+         job_end[x],
+         other_arrive
+         ));
+    return;
+  end
+  wdog = (other_arrive + job_end[x]) / 2;
+
+  // Run again with a bound that the others meet and the wide channel misses in its eye job
+  bw_run(wdog);
+  for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 1;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) read_results_set(c, r, 0, clk_sp0_slot[c][r]);
+  clk_borrowed_failure = 1'b1;
+  clk_start_set = 1'b1;
+  cbt2d_expect_borrowed();
+  phy_query();
+  query_true_rows();
+  check_failed_ch(x, 1, PGW_ERR_WATCHDOG, 0, 1'b0, M_SWEEP);
+
+  // Leave the eye map window unchecked, because the cancelled job of x filled part of the map
+  n = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (c == x) continue;
+    trained_sp[c] = 3;
+    check_trained_ch(c, 1, 1'b1, 1'b1, n);
+  end
+  clk_borrowed_failure = 1'b0;
+  clk_start_set = 1'b0;
+
+  // The job of the stopped channel was cancelled once, and its cleanup ran in order
+  cancels = 0;
+  for (i = 0; i < eye_events.size(); i = i + 1)
+    if (integer'(eye_events[i].ch) == x && integer'(eye_events[i].kind) == EYE_EV_CANCEL &&
+        bw_log.size() > 0 && integer'(eye_events[i].cyc) >= bw_log[0].cyc)
+      cancels = cancels + 1;
+  check_eq($sformatf("ch%0d eye job cancels", x), cancels, 1);
+
+  // The step starts after the device initialization's defaults request, so its snapshot holds
+  // DEFAULT_CODE and its saved VREF(CA) is START
+  bw_check_order(x, cfg_vca_start, {7'(cfg_default_code), {PGW_CA_W{7'(cfg_default_code)}}});
+  clk_check_devices(1, NUM_CH'(1 << x));
+  if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask
 
 // Stop a restore with the cleanup bound, then restore again
@@ -710,6 +1144,7 @@ task automatic run_test_cbt2d(input string name, output bit found);
     "cbt_island": test_cbt_island();
     "cbt_reset_phase": test_cbt_reset_phase();
     "cbt_eye_stop": test_cbt_eye_stop();
+    "cbt_borrowed_watchdog": test_cbt_borrowed_watchdog();
     "restore_watchdog": test_restore_watchdog();
     default: found = 1'b0;
   endcase

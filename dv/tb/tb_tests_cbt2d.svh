@@ -355,15 +355,21 @@ task automatic test_cbt_wide_eye();
   end
 endtask
 
-// Close every eye at the swept rows, or raise the eye minimum above any map value
+// Close every eye at the swept rows, or raise the eye minimum above any map value. With
+// +open_sp0 only set point 1's eyes close, so a cold start that names set point 1 trains set
+// point 0 and then fails every attempt of the borrowed step inside one CBT entry.
 task automatic test_cbt_no_eye();
   integer c;
+  integer r;
   integer row;
+  integer slot[64];
   bit no_eye;
+  bit open_sp0;
   reg [31:0] v;
   config_random();
   pick_sp();
   no_eye = $test$plusargs("eye_min");
+  open_sp0 = $test$plusargs("open_sp0") && !no_eye && cfg_sp == 1;
   cfg_retry = $urandom_range(0, 2);
   cfg_seed_code = cfg_default_code;
   config_list_vref(cfg_sp);
@@ -376,8 +382,16 @@ task automatic test_cbt_no_eye();
     cfg_row_first = 30;
     cfg_row_last  = 33;
     eyes_around(cfg_vca_start, 22, 22);
-    $display("no_eye: every eye closed from VREF(CA) code %0d up, rows from code %0d",
-             cfg_vca_start + 22, row_code(cfg_row_first));
+    if (open_sp0) begin
+      for (c = 0; c < NUM_CH; c = c + 1)
+        for (r = 0; r < NUM_RANK; r = r + 1)
+          for (row = 0; row < EYE_BITS; row = row + 1)
+            add_eye(c, r, row, 0, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(
+                    44, 56), eye_vref_centre(), 127);
+      apply_eyes();
+    end
+    $display("no_eye: every eye%0s closed from VREF(CA) code %0d up, rows from code %0d",
+             open_sp0 ? " of set point 1" : "", cfg_vca_start + 22, row_code(cfg_row_first));
   end
   cold_start_all(1'b0);
   wait_inits();
@@ -388,7 +402,13 @@ task automatic test_cbt_no_eye();
     if (no_eye)
       check_eq($sformatf("ch%0d CH_EYE after a job with no eye", c), v & 32'hFF00_7FFF,
                32'h8100_0000);
-    else check_eq($sformatf("ch%0d CH_EYE with no job asked for", c), v, 0);
+    else if (open_sp0) begin
+      // The last job was the one of set point 0's last rank
+      read_results_set(c, NUM_RANK - 1, 0, slot);
+      check_eq($sformatf("ch%0d CH_EYE kept from set point 0", c), v,
+               (slot[54] & 'h3F) | (((slot[54] >> 8) & 'h7F) << 8) | ((slot[55] & 'hF) << 16) |
+                   (1 << 31));
+    end else check_eq($sformatf("ch%0d CH_EYE with no job asked for", c), v, 0);
     if (!no_eye) begin
       for (row = 0; row < ROWS; row = row + 1) begin
         reg_read(eye_rows_addr(c, row), v);

@@ -517,25 +517,11 @@ task automatic clk_check_sp0_sets(input bit judge);
   end
 endtask
 
-// Expect the set point 1 training to start from the set point 0 result set, whose codes and
-// VREF(CA) the snapshot of the step takes, when set point 0 trained in the same start
-task automatic clk_expect_start_sp1(input integer plan);
-  integer c;
-  integer r;
-  integer b;
+// Expect every attempt of the borrowed set point 1 training to start from the default codes and
+// VREF_CA_MAP.START, whatever set point 0 trained in the same start
+task automatic clk_expect_start_sp1();
   clk_start_set = 1'b1;
-  if (!(plan & PLAN_TRAIN_SP0)) begin
-    cbt2d_expect_from_pulses();
-    return;
-  end
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    for (r = 0; r < NUM_RANK; r = r + 1) begin
-      cbt2d_entry_vref[c][r] = clk_sp0_slot[c][r][PGW_SLOT_VREF_CA];
-      for (b = 0; b < PGW_CA_W; b = b + 1)
-      cbt2d_start_code[c][r][b] = clk_sp0_slot[c][r][PGW_SLOT_CA+b];
-      cbt2d_start_code[c][r][PGW_CA_W] = clk_sp0_slot[c][r][PGW_SLOT_CS];
-    end
-  end
+  cbt2d_expect_borrowed();
 endtask
 
 // Check a cold start that named set point 1 from the set point 0 clock on every channel in mask,
@@ -557,7 +543,7 @@ task automatic clk_check_cold_sp1(input [NUM_CH-1:0] mask, input integer trained
   if (plan & PLAN_TRAIN_SP0) clk_check_sp0_sets(1'b1);
 
   // Set point 1 with the checks of every training, its pulses alone
-  clk_expect_start_sp1(plan);
+  clk_expect_start_sp1();
   clk_pulses_keep(1);
   phy_query();
   query_true_rows();
@@ -1125,7 +1111,7 @@ task automatic test_sp_stop();
     end
   end
   clk_check_sp0_sets(1'b1);
-  clk_expect_start_sp1(plan);
+  clk_expect_start_sp1();
   clk_pulses_keep(1);
   phy_query();
   query_true_rows();
@@ -1196,6 +1182,65 @@ task automatic clk_reset_at_sp1();
   clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
 endtask
 
+// A second init_start on one channel after the operating switch of a change to set point 0. The
+// new initialization waits until the change has ended and then restores without a switch.
+task automatic test_sp_restart();
+  integer c;
+  integer target;
+  integer delay;
+  integer hold;
+  integer n;
+  integer last_other;
+  config_random();
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+
+  // Start the change on every channel and wait for its operating switch
+  target = $urandom_range(0, NUM_CH - 1);
+  delay  = $urandom_range(1, clk_entry(PGW_TBL_T_SW_CKEH) - 1);
+  hold   = $urandom_range(1, 40);
+  $display("clock: change to set point 0, ch%0d starts again %0d clocks after the switch", target,
+           delay);
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  request_init_all(0);
+  n = 0;
+  while (clk_sp_cur !== 1'b0 && n < 400000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  if (clk_sp_cur !== 1'b0) fail("the clock never reached set point 0");
+
+  // Raise init_start again while the channel still works on the change
+  repeat (delay) @(posedge clk);
+  if (mc_dfi_init_complete[target] === 1'b1)
+    fail($sformatf("ch%0d completed within %0d clocks of the switch", target, delay));
+  $display("clock: ch%0d init_start again at cycle %0d for %0d clocks", target, cyc, hold);
+  mc_force_start[target] <= 1'b1;
+  repeat (hold) @(posedge clk);
+  mc_force_start[target] <= 1'b0;
+  wait_inits();
+  clk_print_skew();
+
+  // The restarted channel completes only after every other channel of the change
+  last_other = -1;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    if (c != target && clk_complete_at[c] > last_other) last_other = clk_complete_at[c];
+  $display("clock: ch%0d completed at cycle %0d, the other channels by cycle %0d", target,
+           clk_complete_at[target], last_other);
+  if (clk_complete_at[target] <= last_other)
+    fail($sformatf("ch%0d completed at cycle %0d, before the change ended at cycle %0d", target,
+                   clk_complete_at[target], last_other));
+  if (clk_start_fall_at[target].size() < 2)
+    fail($sformatf("ch%0d init_start fell %0d times, expected 2", target,
+                   clk_start_fall_at[target].size()));
+  clk_check_restored(0, "after the second init start");
+endtask
+
 // Run a test of this file by name
 task automatic run_clk_test(input string name, output bit found);
   found = 1'b1;
@@ -1208,6 +1253,7 @@ task automatic run_clk_test(input string name, output bit found);
     "sp_sweep": test_sp_sweep();
     "sp_phyupd": test_sp_phyupd();
     "sp_switch_late": test_sp_switch_late();
+    "sp_restart": test_sp_restart();
     default: found = 1'b0;
   endcase
 endtask

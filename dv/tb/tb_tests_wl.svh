@@ -60,6 +60,8 @@ integer wl_steps[MAX_CH][MAX_RANK][2];
 integer wl_last_state[MAX_CH][MAX_RANK][2];
 integer wl_last_error[MAX_CH][MAX_RANK][2];
 integer wl_step_sp[MAX_CH][MAX_RANK][2];
+integer wl_prior_retries[MAX_CH];
+integer wl_sp0_attempts[MAX_CH][MAX_RANK][2];
 integer wl_mismatch_prints;
 bit wl_verbose = 1'b0;
 integer wl_sp;
@@ -120,7 +122,12 @@ task automatic wl_model_start(input integer c, input integer r, input integer st
   sp = tb_pkg::dev_get(c, r).sp;
   void'(pgw_ref_wl_start(kind == 0 ? wl_id(c, r) : wl_id(c, r) + 8, step, cfg_trials, cfg_coarse,
                          cfg_hyst, cfg_bound, wl_period(sp), wl_offset));
-  if (wl_steps[c][r][kind] > 0 && wl_step_sp[c][r][kind] != sp) wl_steps[c][r][kind] = 0;
+  // Keep the retries of set point 0's passed steps, which count in the same initialization
+  if (wl_steps[c][r][kind] > 0 && wl_step_sp[c][r][kind] != sp) begin
+    wl_prior_retries[c] = wl_prior_retries[c] + wl_steps[c][r][kind] - 1;
+    wl_sp0_attempts[c][r][kind] = wl_steps[c][r][kind];
+    wl_steps[c][r][kind] = 0;
+  end
   wl_steps[c][r][kind] = wl_steps[c][r][kind] + 1;
   wl_step_sp[c][r][kind] = sp;
   wl_last_state[c][r][kind] = WL_RUNNING;
@@ -222,10 +229,12 @@ task automatic wl_model_arm(input integer sp);
   wl_verbose = $test$plusargs("wl_verbose");
   wl_mismatch_prints = 0;
   wl_offset = table_entry(PGW_TBL_GATE_OFFSET) & 'h7F;
+  for (c = 0; c < MAX_CH; c = c + 1) wl_prior_retries[c] = 0;
   for (c = 0; c < MAX_CH; c = c + 1)
   for (r = 0; r < MAX_RANK; r = r + 1)
   for (k = 0; k < 2; k = k + 1) begin
     wl_steps[c][r][k] = 0;
+    wl_sp0_attempts[c][r][k] = 0;
     wl_last_state[c][r][k] = WL_RUNNING;
     wl_last_error[c][r][k] = 0;
     wl_step_sp[c][r][k] = sp;
@@ -396,19 +405,31 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
   integer fail_err;
   integer attempts;
   integer retries;
+  integer step_sp;
+  bit held;
   reg [31:0] v;
+
+  // A step that fails in set point 0's training of a cold start that names set point 1 leaves
+  // the devices in reset, and the run ends with the reset held code before set point 1 runs
+  held = 1'b0;
+  for (k = 0; k < 2; k = k + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  if (sp == 1 && wl_steps[c][r][k] > 0 && wl_step_sp[c][r][k] == 0 &&
+      wl_last_state[c][r][k] == WL_FAILED)
+    held = 1'b1;
+  step_sp = held ? 0 : sp;
 
   // Find the step the model expects to fail, if any, the last attempt of each rank deciding
   fail_step = -1;
   fail_err  = 0;
   attempts  = 0;
-  retries   = 0;
+  retries   = wl_prior_retries[c];
   for (k = 0; k < 2 && fail_step < 0; k = k + 1) begin
     for (r = 0; r < NUM_RANK && fail_step < 0; r = r + 1) begin
       attempts = wl_steps[c][r][k];
-      if (wl_steps[c][r][k] > 0 && wl_step_sp[c][r][k] != sp)
+      if (wl_steps[c][r][k] > 0 && wl_step_sp[c][r][k] != step_sp)
         fail($sformatf("ch%0d rank%0d: the last %0s ran at set point %0d, expected %0d", c, r,
-                       wl_step_name(k), wl_step_sp[c][r][k], sp));
+                       wl_step_name(k), wl_step_sp[c][r][k], step_sp));
       if (wl_steps[c][r][k] == 0) begin
         fail($sformatf("ch%0d rank%0d: the model saw no %0s", c, r, wl_step_name(k)));
       end else if (wl_last_state[c][r][k] == WL_FAILED) begin
@@ -432,10 +453,13 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
              PGW_SST_OK | (PGW_SST_OK << 2));
     for (r = 0; r < NUM_RANK; r = r + 1) wl_check_rank(c, r, sp, count_accuracy);
   end else begin
-    $display("ch%0d: the model expects %0s to fail with error %0d after %0d attempts", c,
-             wl_step_name(wl_kind(fail_step)), fail_err, attempts);
+    $display("ch%0d: the model expects %0s to fail with error %0d after %0d attempts%0s", c,
+             wl_step_name(wl_kind(fail_step)), fail_err, attempts,
+             held ? " at set point 0, leaving the devices in reset" : "");
     check_eq($sformatf("ch%0d CH_STATE failed", c), v[10], 1);
-    check_eq($sformatf("ch%0d CH_STATE.ERR", c), (v >> 16) & 'hF, fail_err);
+    check_eq($sformatf("ch%0d CH_STATE.ERR", c), (v >> 16) & 'hF,
+             held ? PGW_ERR_RESET_HELD : fail_err);
+    if (held) check_eq($sformatf("ch%0d phy_dfi_reset_n", c), phy_dfi_reset_n[c], 0);
     check_eq($sformatf("ch%0d CH_STATE.FAIL_STEP", c), (v >> 20) & 'hF, fail_step);
     check_eq($sformatf("ch%0d CH_STATE.RETRIES", c), (v >> 12) & 'hF, retries + attempts - 1);
     reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
@@ -499,15 +523,39 @@ task automatic test_wl_accuracy();
   wl_report_accuracy();
 endtask
 
-// Check a channel whose run ended failed in a write leveling or read gate step
+// Retries of the passed steps that the model saw in the current initialization, at either set
+// point
+function automatic integer wl_passed_retries(input integer c);
+  integer r;
+  integer k;
+  integer n;
+  n = wl_prior_retries[c];
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (k = 0; k < 2; k = k + 1)
+  if (wl_steps[c][r][k] > 0 && wl_last_state[c][r][k] == WL_PASSED)
+    n = n + wl_steps[c][r][k] - 1;
+  return n;
+endfunction
+
+// Check a channel whose run ended failed in a write leveling or read gate step at set point
+// fail_sp. When set point 0's step fails in a cold start that names set point 1, the devices
+// are left in reset and the run ends with the reset held code. When set point 1's own step
+// fails after the operating switch, set point 0 stays trained and the devices run.
 task automatic wl_check_failed_ch(input integer c, input integer step, input integer err,
-                                  input integer retries, input bit aborted);
+                                  input integer retries, input bit aborted,
+                                  input integer fail_sp);
   reg [31:0] v;
   reg [31:0] irq_status;
   integer r;
+  integer code;
+  bit held;
+  held = cfg_sp == 1 && fail_sp == 0;
+  code = held ? PGW_ERR_RESET_HELD : err;
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(
-           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, aborted, retries, err, step, 0, cfg_sp));
+           PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 1, aborted, retries, code, step,
+           cfg_sp == 1 && fail_sp == 1, cfg_sp));
+  check_eq($sformatf("ch%0d phy_dfi_reset_n", c), phy_dfi_reset_n[c], !held);
   reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
   check_eq($sformatf("ch%0d CH_STEP_STATUS of step %0d", c, step), (v >> (2 * step)) & 3,
            PGW_SST_FAILED);
@@ -524,34 +572,49 @@ task automatic wl_check_failed_ch(input integer c, input integer step, input int
   check_phy_codes(c);
 endtask
 
-// Abort every channel in write leveling (+step=2) or read gate training (+step=3) of rank 0
+// Abort every channel in write leveling (+step=2) or read gate training (+step=3) of rank 0,
+// in the step that runs at the set point +abort_sp names (0 when not given)
 task automatic test_wl_abort();
   integer step;
   integer c;
   integer n;
+  integer abort_sp;
   integer target[MAX_CH];
+  integer base[MAX_CH];
+  integer count;
+  integer retries;
   reg [NUM_CH-1:0] aborted;
   reg hit;
   if (!$value$plusargs("step=%d", step)) step = PGW_STEP_WLVL;
+  if (!$value$plusargs("abort_sp=%d", abort_sp)) abort_sp = 0;
   wl_config_values();
   wl_draw(0, cfg_sp);
-  for (c = 0; c < NUM_CH; c = c + 1)
+  for (c = 0; c < NUM_CH; c = c + 1) begin
     target[c] = step == PGW_STEP_WLVL ? $urandom_range(4, 60) : $urandom_range(2, 80);
+    base[c] = -1;
+  end
   wl_cold_start(WL_STEP_EN);
   n = 0;
   aborted = '0;
-  while (aborted != {NUM_CH{1'b1}} && n < 400000) begin
+  while (aborted != {NUM_CH{1'b1}} && n < 2000000) begin
     @(negedge clk);
     n = n + 1;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       if (aborted[c]) continue;
-      if (step == PGW_STEP_WLVL)
-        hit = tb_wl_pkg::wl_get(c, 0).leveling && tb_wl_pkg::wl_get(c, 0).wl_pulses >= target[c];
-      else hit = tb_wl_pkg::wl_get(c, 0).gate_bursts >= target[c];
+
+      // Count pulses or bursts from the first clock of the step at the chosen set point
+      count = step == PGW_STEP_WLVL ? tb_wl_pkg::wl_get(c, 0).wl_pulses :
+          tb_wl_pkg::wl_get(c, 0).gate_bursts;
+      if (base[c] < 0 && clk_sp_cur === 1'(abort_sp) &&
+          (step != PGW_STEP_WLVL || tb_wl_pkg::wl_get(c, 0).leveling))
+        base[c] = count;
+      hit = base[c] >= 0 && count - base[c] >= target[c] &&
+          (step != PGW_STEP_WLVL || tb_wl_pkg::wl_get(c, 0).leveling);
       if (hit) begin
-        $display("wl_abort: abort ch%0d in %0s after %0d pulses and %0d bursts of rank 0 at cycle %0d",
+        $display("wl_abort: abort ch%0d in %0s after %0d pulses and %0d bursts of rank 0 at cycle %0d, clock at set point %0d",
                  c, wl_step_name(wl_kind(step)), tb_wl_pkg::wl_get(c, 0).wl_pulses,
-                 tb_wl_pkg::wl_get(c, 0).gate_bursts, cyc);
+                 tb_wl_pkg::wl_get(c, 0).gate_bursts, cyc, clk_sp_cur);
+        check_eq($sformatf("ch%0d clock set point at the abort", c), clk_sp_cur, abort_sp);
         reg_write(PGW_REG_ABORT, 32'(1 << c));
         aborted[c] = 1'b1;
       end
@@ -559,11 +622,19 @@ task automatic test_wl_abort();
   end
   if (aborted != {NUM_CH{1'b1}}) fail($sformatf("wl_abort: targets not reached, aborted %b", aborted));
   wait_inits();
+  wl_model_drain();
   wl_model_on = 1'b0;
   expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    wl_check_failed_ch(c, step, PGW_ERR_ABORTED, 0, 1'b1);
-    check_eq($sformatf("ch%0d rank0 leveling entries", c), tb_wl_pkg::wl_get(c, 0).wl_entries, 1);
+    retries = abort_sp == 1 ? wl_passed_retries(c) : 0;
+    wl_check_failed_ch(c, step, PGW_ERR_ABORTED, retries, 1'b1, abort_sp);
+
+    // Count set point 0's entries too when the abort hits set point 1
+    count = 1;
+    if (abort_sp == 1)
+      count = wl_sp0_attempts[c][0][0] + (step == PGW_STEP_WLVL ? 1 : wl_steps[c][0][0]);
+    check_eq($sformatf("ch%0d rank0 leveling entries", c), tb_wl_pkg::wl_get(c, 0).wl_entries,
+             count);
   end
 endtask
 
@@ -593,7 +664,7 @@ task automatic test_wl_watchdog();
   wl_model_on = 1'b0;
   expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    wl_check_failed_ch(c, step, err, retries, 1'b0);
+    wl_check_failed_ch(c, step, err, retries, 1'b0, 0);
     if (step == PGW_STEP_WLVL)
       check_eq($sformatf("ch%0d rank0 leveling entries", c), tb_wl_pkg::wl_get(c, 0).wl_entries,
                retries + 1);

@@ -155,15 +155,21 @@ run per row.
   slow has no test, because the step watchdogs are block-wide. The time of
   the clock switches is not part of a measured full-training figure, since
   the full-training target is not measured.
-- The leveling failure-path rows at set point 1 (`wl_abort`, `wl_watchdog`,
-  `wl_cleanup_timeout`, `wl_no_feedback`, `wl_retry_pass`, `wl_gate_early`,
-  `wl_bound`) still expect a cold start that trains set point 1 alone, while
-  a failure in the set point 0 training that now comes first ends in the
-  reset held code. They are listed known failures. Their `_sp0` rows run the
-  same failure paths at set point 0 and pass. Write leveling at set point 0
-  meets the accuracy target with little margin, because the search's linear
-  phase re-probes its lowest passing code with fresh noise and lands 2 to 3
-  taps late.
+- The leveling failure-path rows at set point 1 fail in set point 0's
+  training, which a cold start that names set point 1 runs first, and expect
+  the reset held code with the failed step. The `wl_abort` rows with `_at1`
+  abort set point 1's own step after the operating switch and expect the
+  abort code with set point 0 trained. The `wl_cleanup_timeout_gate` rows at
+  set point 1 are listed known failures, because the cleanup-timeout fallback
+  inside a change keeps set point 0's trained write DQS codes where the
+  interface specification has the channel take the defaults. Write leveling
+  at set point 0 meets the accuracy target with little margin, because the
+  search's linear phase re-probes its lowest passing code with fresh noise
+  and lands 2 to 3 taps late.
+- A second `mc_dfi_init_start` on one channel after the operating switch of a
+  change (`sp_restart`, a listed known failure) never completes. The
+  channel's new initialization waits for the change to end, and the change
+  waits in its work phase for that channel's run.
 - In the `trk_stop` rows that stop the oscillator baseline step, the first
   baseline of the cold start that names set point 1 is set point 0's, before
   the operating switch. The rows expect the devices to be left in reset, the

@@ -834,7 +834,7 @@ task automatic bw_run(input integer wdog);
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
   set_table_valid();
   clear_monitor(1'b1);
-  $display("borrowed_watchdog: train set point 0 cold");
+  $display("borrow_watchdog: train set point 0 cold");
   request_init_all(0);
   wait_inits();
   check_trained(0, 1'b1);
@@ -843,7 +843,7 @@ task automatic bw_run(input integer wdog);
   clear_monitor(1'b0);
   bw_log.delete();
   bw_on = 1'b1;
-  $display("borrowed_watchdog: cold start that names set point 1 with WDOG[1] %0d clocks", wdog);
+  $display("borrow_watchdog: cold start that names set point 1 with WDOG[1] %0d clocks", wdog);
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   request_init_all(1);
   wait_inits();
@@ -881,7 +881,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
     fail($sformatf("ch%0d: cleanup load at event %0d, switch back at event %0d", x, load, back));
     return;
   end
-  $display("borrowed_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d",
+  $display("borrow_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d",
            x, bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
   check_eq($sformatf("ch%0d clock set point at the cleanup load", x), bw_log[load].sp, 1);
   check_eq($sformatf("ch%0d CKE of every rank at the cleanup load", x), bw_log[load].cke, 0);
@@ -924,7 +924,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
            tb_pkg::F_CBT, bw_log[exit_mrw].data), 0);
   field = tb_pkg::tbl_field_get(tb_pkg::F_VREF_CA, bw_log[vref_mrw].data);
   check_eq($sformatf("ch%0d F_VREF_CA after the exit", x), field, saved_vref);
-  $display("borrowed_watchdog: ch%0d CKE high at %0d, exit MRW at %0d, VREF(CA) MRW 0x%02h at %0d",
+  $display("borrow_watchdog: ch%0d CKE high at %0d, exit MRW at %0d, VREF(CA) MRW 0x%02h at %0d",
            x, bw_log[cke_rank[0]].cyc, bw_log[exit_mrw].cyc, bw_log[vref_mrw].data,
            bw_log[vref_mrw].cyc);
 
@@ -941,7 +941,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
     if (bw_log[i].ch == x && bw_log[i].kind != BW_STROBE)
       fail($sformatf("ch%0d: event %0d at cycle %0d while its devices are held in reset", x,
                      bw_log[i].kind, bw_log[i].cyc));
-  $display("borrowed_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
+  $display("borrow_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
            x, bw_log[reset].cyc, bw_switches_after(reset), bw_log[bw_last(BW_SWITCH)].cyc);
 endtask
 
@@ -961,7 +961,7 @@ endfunction
 
 // Let one channel's borrowed CBT step expire in its eye job, queued behind the other channels'
 // jobs, while the others train on
-task automatic test_cbt_borrowed_watchdog();
+task automatic test_cbt_borrow_watchdog();
   integer c;
   integer r;
   integer f;
@@ -985,7 +985,7 @@ task automatic test_cbt_borrowed_watchdog();
   // queue during its job and the engine serves them in channel order after f, so x comes last.
   f = $urandom_range(0, NUM_CH - 1);
   x = (f + NUM_CH - 1) % NUM_CH;
-  $display("borrowed_watchdog: ch%0d sweeps first, ch%0d waits last for the eye engine, %0d rows, coarse step %0d",
+  $display("borrow_watchdog: ch%0d sweeps first, ch%0d waits last for the eye engine, %0d rows, coarse step %0d",
            f, x, row_count(), cfg_coarse);
   bw_eyes(f);
 
@@ -995,18 +995,18 @@ task automatic test_cbt_borrowed_watchdog();
   bw_times(job_end, arrive, switch_at);
   other_arrive = -1;
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    $display("borrowed_watchdog: ch%0d rank0 chosen row loaded %0d clocks and second barrier reached %0d clocks after the switch",
+    $display("borrow_watchdog: ch%0d rank0 chosen row loaded %0d clocks and second barrier reached %0d clocks after the switch",
              c, job_end[c], arrive[c]);
     if (job_end[c] < 0 || arrive[c] < 0)
-      fail($sformatf("borrowed_watchdog: ch%0d rank0 borrowed step not timed", c));
+      fail($sformatf("borrow_watchdog: ch%0d rank0 borrowed step not timed", c));
     if (c != x && arrive[c] > other_arrive) other_arrive = arrive[c];
   end
   for (c = 0; c < NUM_CH; c = c + 1)
     if (c != f && job_end[c] >= 0 && job_end[c] < job_end[f])
-      fail($sformatf("borrowed_watchdog: ch%0d ended its eye job before ch%0d", c, f));
+      fail($sformatf("borrow_watchdog: ch%0d ended its eye job before ch%0d", c, f));
   if (NUM_CH < 2 || job_end[x] - other_arrive < 2 * BW_MARGIN) begin
     fail($sformatf(
-         "borrowed_watchdog: ch%0d ends its eye job %0d clocks after the switch, the others reach the barrier by %0d, no bound between",
+         "borrow_watchdog: ch%0d ends its eye job %0d clocks after the switch, the others reach the barrier by %0d, no bound between",
          x,
          job_end[x],
          other_arrive
@@ -1164,7 +1164,7 @@ task automatic run_test_cbt2d(input string name, output bit found);
     "cbt_island": test_cbt_island();
     "cbt_reset_phase": test_cbt_reset_phase();
     "cbt_eye_stop": test_cbt_eye_stop();
-    "cbt_borrowed_watchdog": test_cbt_borrowed_watchdog();
+    "cbt_borrow_watchdog": test_cbt_borrow_watchdog();
     "restore_watchdog": test_restore_watchdog();
     default: found = 1'b0;
   endcase

@@ -54,18 +54,41 @@ Test                      What it shows
                           no eye job. With an eye minimum above any map value
                           (``no_eye_min``) each attempt fails with no eye and
                           ``CH_EYE`` reports it. The devices leave CBT with the
-                          saved VREF(CA)
-``cbt_island``            a pass island of 1 to 3 codes beside every eye: the
-                          training matches the model and centres the eye
+                          saved VREF(CA). With set point 1's eyes alone closed
+                          (``no_pass_sp1``) set point 0 trains, and every
+                          attempt of the borrowed step fails inside one CBT
+                          entry, each replayed from ``DEFAULT_CODE`` and
+                          ``START``, before the devices are held in reset
+``cbt_island``            a pass island of 1 to 3 codes beside every eye, with the
+                          hysteresis ``k`` above the island length: the training
+                          matches the model and centres the eye
 ``cbt_reset_phase``       reset in the sweep, in the eye job and in the
                           re-centering, each followed by an APB transfer and
                           ``dfi_init_start`` in the first clock: the devices leave
                           CBT, the table is reloaded and the training completes
 ``cbt_eye_stop``          software abort of every other channel while its eye job
-                          waits or runs, the others training to the end, and a
-                          watchdog expiry in the eye job with retries: the job is
-                          cancelled, ``CH_EYE`` keeps its value and the devices
-                          leave CBT with the saved VREF(CA)
+                          waits or runs, the others training both set points to
+                          the end, and a watchdog expiry in the eye job with
+                          retries, both in the set point 0 training of a cold
+                          start that names set point 1: the job is cancelled,
+                          ``CH_EYE`` keeps its value, the cleanup loads the saved
+                          VREF(CA) and the stopped channels complete with the
+                          reset held code after the operating switch
+``cbt_borrow_watchdog``   a step watchdog expiry at the borrowed clock in a cold
+                          start that names set point 1 after set point 0 has
+                          trained (finding 17). One channel's eye job queues last
+                          behind the
+                          other channels' jobs, and the bound, timed in a first
+                          run, lets the others finish while it expires. Its job
+                          is cancelled once, and at the set point 1 clock with
+                          CKE low on every rank it loads the saved VREF(CA) with
+                          the codes of the step start. Only then does the clock
+                          switch back, and CKE rises on rank 0 and then rank 1,
+                          the exit MRW clears ``F_CBT`` and ``F_VREF_CA`` gets the
+                          saved code. The devices are then held in reset across
+                          every later switch, in the large build through the
+                          other channels' rank 1 training, and the others
+                          complete at set point 1
 ``passthrough``           random controller traffic before and after training,
                           with the one-clock checker on every signal in both
                           directions
@@ -137,7 +160,7 @@ value that the initial MRW list writes and puts the VREF(CA) centre 45% to 60%
 of the half-height above it (a diamond eye 4 rows above it), far enough that
 the tie set is not cut by the first row.
 
-=========================  =====  =====  ===============================
+=========================  =====  =====  ======================================
 Rows                       Build  Eyes   Eyes drawn
 =========================  =====  =====  ======================================
 ``accuracy_s301``          large  64     mixed shapes, 30 taps of CA skew,
@@ -312,9 +335,12 @@ clock port and checks the following in every run.
 
 The CBT pulses are tagged with the clock's set point and replayed through the
 reference model one set point at a time. A cold start that names set point 1
-must train set point 0 first and then set point 1 from the set point 0 codes
-and VREF(CA), with every CBT entry and exit at the set point 0 clock and every
-device at FSP-OP 1 and FSP-WR 1 at the end.
+must train set point 0 first and then set point 1, with every CBT entry and
+exit at the set point 0 clock and every device at FSP-OP 1 and FSP-WR 1 at the
+end. The replay starts every attempt at the borrowed clock from
+``DEFAULT_CODE`` and ``START``, also an attempt that follows a failed one
+inside the same CBT entry, and checks each attempt's row-store writes and eye
+job on their own.
 
 ======================  ============================================================
 Test                    What it shows
@@ -360,13 +386,8 @@ code and its devices in reset, and the checks of the stopped session follow
 the set point at which it stopped. ``restore`` retrains set point 0 with
 ``RETRAIN``, and ``restore_full`` restores set point 0 before its cold start
 that names set point 1, because a cold start at the set point 1 clock is
-refused.
-The ``cbt_budget`` rows at set point 1, the small ``cbt_accuracy``,
-``ellipse60`` and ``skew30`` rows and the ``cbt_eye_stop`` rows are listed
-known failures. In the first three, the borrowed training of set point 1
-enters at set point 0's trained VREF(CA), where the drawn eyes fail CS
-centering. The large accuracy rows were not run against this release. The
-``cbt_eye_stop`` rows still expect a cold start that trains set point 1 alone.
+refused. The ``cbt_eye_stop`` rows stop the set point 0 training of such a
+cold start, and the stopped channels end with the reset held code.
 
 Write leveling and read gate tests
 ----------------------------------

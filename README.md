@@ -106,12 +106,12 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | At set point 1, 142 of 256 seeded eyes in the four large rows: 64 of 64 elliptical, and 21, 29 and 28 of 64 in the mixed-shape and 30-tap skew rows, where channels fail CS centering at the entry codes (known issue). Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | At set point 1, 255 of 256 seeded eyes in the four large rows (64 of 64 elliptical, 64 and 63 of 64 mixed-shape, 64 of 64 with 30 taps of skew) and 112 of 112 in the three small rows. Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
-| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0. Not measured at set point 1 in this release, whose `cbt_budget` rows fail CS centering at the entry codes (known issue) | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
+| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0, 188,559 to 291,716 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
@@ -133,28 +133,28 @@ run per row.
   clock runs at set point 1, because the device initialization needs the set
   point 0 clock. To start set point 1 cold again, you first run an
   initialization that names set point 0.
-- The first training of set point 1 enters CBT with the CA, CS and VREF(CA)
-  codes that set point 0 trained in the same cold start, so the set point 1
-  CA eye must be open at those codes. The `cbt_budget` rows at set point 1,
-  the `cbt_accuracy` rows of both builds, `skew30` of both builds and the
-  small `ellipse60` row draw eyes that fail CS centering there and are listed
-  known failures, so the CBT accuracy target is not met at set point 1 in
-  this release. Entering the borrowed step at the default codes and the
-  VREF(CA) that the initial list leaves in FSP 1 would remove this condition.
-  `cbt_island` (large) has trained one CA bit of rank 1 at set point 1 4
-  taps from its true centre since the set-point clock changes. It is a
-  listed known failure, and its cause was not analysed.
-  `ellipse60` (small) and `wl_accuracy_cfg` (both builds, at set point 1)
+- The edge search rejects a pass island only when the hysteresis `k` of
+  `TRIAL_CFG` is above the island's length. With `k` = 1, a coarse step that
+  lands on an island across a gap narrower than `S` is taken as the eye's
+  edge, and the centre moves by half of the gap and island. The large
+  `cbt_island` row showed it at `k` = 1 (a CA bit 4 taps off, with the
+  reference model matching every pulse), so the test now draws `k` from 4
+  to 7, above its longest island of 3 codes.
+- `ellipse60` (small) and `wl_accuracy_cfg` (both builds, at set point 1)
   also trip the command engine checker's `T_SW_CKEH` assertion, a command
-  more than 80 clocks after a switch, which was not analysed. The `cbt_eye_stop` rows still expect a cold start that trains set
-  point 1 alone and are listed known failures.
-- The reference model replays one CBT run per CBT entry, so the retries that
-  a borrowed step makes inside one entry are not compared with it. The set
-  point tests keep the stopped channel out of that replay.
-- A watchdog expiry of one channel's borrowed CBT while another channel is
-  slow has no test, because the step watchdogs are block-wide. The time of
-  the clock switches is not part of a measured full-training figure, since
-  the full-training target is not measured.
+  more than 80 clocks after a switch, which was not analysed.
+- `sp_stop` keeps its stopped channel out of the reference model's replay.
+  The replay itself follows every attempt of a borrowed step, also the
+  retries inside one CBT entry (the `cbt_no_pass_sp1` rows).
+- The step watchdogs are block-wide and restart at every barrier, so a
+  borrowed CBT step that expires is the last of its change to end at the
+  borrowed clock, unless another channel has restarted its watchdog with a
+  retry. `cbt_borrow_watchdog` slows the expiring channel by its
+  place in the eye queue, and it cannot show that channel waiting at the
+  second barrier for a slower one. In the large build the channel then
+  waits at the operating switch through the other channels' rank 1
+  training. The time of the clock switches is not part of a measured
+  full-training figure, since the full-training target is not measured.
 - The leveling failure-path rows at set point 1 fail in set point 0's
   training, which a cold start that names set point 1 runs first, and expect
   the reset held code with the failed step. The `wl_abort` rows with `_at1`

@@ -685,8 +685,9 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
         cbt2d_model_eye(c, r, session_now);
       if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_FAILED) begin
         cbt2d_end_session(c, r, session_now, attempt_from, integer'(pl.cyc), res);
-        $display("cbt2d: ch%0d rank%0d session %0d attempt %0d starts inside the entry at cycle %0d",
-                 c, r, session_now, res.attempts + 1, integer'(pl.cyc));
+        $display(
+            "cbt2d: ch%0d rank%0d session %0d attempt %0d starts inside the entry at cycle %0d", c,
+            r, session_now, res.attempts + 1, integer'(pl.cyc));
         res.attempts = res.attempts + 1;
         attempt_from = integer'(pl.cyc);
         cbt2d_model_start(c, r, pl, vref, noted);

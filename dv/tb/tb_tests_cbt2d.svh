@@ -34,7 +34,7 @@ task automatic draw_skew(input integer skew, output integer offset[PGW_CA_W]);
 endtask
 
 // Settings of the seeded eyes
-string acc_shape;
+string  acc_shape;
 integer acc_skew;
 integer acc_width_lo;
 integer acc_width_hi;
@@ -384,10 +384,10 @@ task automatic test_cbt_no_eye();
     eyes_around(cfg_vca_start, 22, 22);
     if (open_sp0) begin
       for (c = 0; c < NUM_CH; c = c + 1)
-        for (r = 0; r < NUM_RANK; r = r + 1)
-          for (row = 0; row < EYE_BITS; row = row + 1)
-            add_eye(c, r, row, 0, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(
-                    44, 56), eye_vref_centre(), 127);
+      for (r = 0; r < NUM_RANK; r = r + 1)
+      for (row = 0; row < EYE_BITS; row = row + 1)
+      add_eye(c, r, row, 0, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(44, 56),
+              eye_vref_centre(), 127);
       apply_eyes();
     end
     $display("no_eye: every eye%0s closed from VREF(CA) code %0d up, rows from code %0d",
@@ -717,7 +717,7 @@ task automatic bw_push(input integer kind, input integer c, input integer r, inp
   ev.codes = '0;
   if (c >= 0) begin
     for (k = 0; k < NUM_RANK; k = k + 1)
-      if (phy_dfi_cke[c*CMD_W+k] === 1'b1) ev.cke = ev.cke | (1 << k);
+    if (phy_dfi_cke[c*CMD_W+k] === 1'b1) ev.cke = ev.cke | (1 << k);
     ev.codes = {phy_cs_code[(c*NUM_RANK)*7+:7], phy_ca_code[(c*NUM_RANK)*42+:42]};
   end
   bw_log.push_back(ev);
@@ -731,7 +731,8 @@ always @(negedge clk) begin : bw_watch
   reg cke_now;
   reg [5:0] ca0;
   reg [5:0] ca2;
-  if (bw_on && rst_n && clk_sp_cur !== bw_prev_sp) bw_push(BW_SWITCH, -1, 0, integer'(clk_sp_cur), 0);
+  if (bw_on && rst_n && clk_sp_cur !== bw_prev_sp)
+    bw_push(BW_SWITCH, -1, 0, integer'(clk_sp_cur), 0);
   bw_prev_sp = clk_sp_cur;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     dqs_now = phy_train_dqs[c*2+(table_entry(PGW_TBL_LANE_VREF_STROBE)&1)];
@@ -747,8 +748,8 @@ always @(negedge clk) begin : bw_watch
         ca2 = phy_dfi_address[c*PGW_ADDR_W+12+:6];
         if (cke_now === 1'b1 && phy_dfi_cs[c*CMD_W+r] === 1'b1 &&
             ca0[4:0] == PGW_CA_MRW1_A[4:0] && ca2[4:0] == PGW_CA_MRW2_A[4:0])
-          bw_push(BW_MRW, c, r, integer'(phy_dfi_address[c*PGW_ADDR_W+6+:6]),
-                  integer'({ca0[5], ca2[5], phy_dfi_address[c*PGW_ADDR_W+18+:6]}));
+          bw_push(BW_MRW, c, r, integer'(phy_dfi_address[c*PGW_ADDR_W+6+:6]), integer'({
+                  ca0[5], ca2[5], phy_dfi_address[c*PGW_ADDR_W+18+:6]}));
       end
       bw_prev_cke[c][r] = cke_now;
     end
@@ -762,7 +763,7 @@ end
 function automatic integer bw_find(input integer from, input integer kind, input integer c);
   integer i;
   for (i = (from < 0) ? 0 : from; i < bw_log.size(); i = i + 1)
-    if (bw_log[i].kind == kind && (c < 0 || bw_log[i].ch == c)) return i;
+  if (bw_log[i].kind == kind && (c < 0 || bw_log[i].ch == c)) return i;
   return -1;
 endfunction
 
@@ -809,13 +810,12 @@ task automatic bw_eyes(input integer f);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (sp = 0; sp < 2; sp = sp + 1) begin
-        wide = (c != f && sp == 1);
+        wide   = (c != f && sp == 1);
         height = $urandom_range(100, 127);
         for (b = 0; b < EYE_BITS; b = b + 1)
-          add_eye(c, r, b, sp, (b < PGW_CA_W) ? cfg_default_code - cfg_skew / 2 + $urandom_range(
-                  0, cfg_skew) : cfg_default_code - 3 + $urandom_range(0, 6),
-                  wide ? $urandom_range(66, 72) : $urandom_range(44, 56), eye_vref_centre(),
-                  height);
+        add_eye(c, r, b, sp, (b < PGW_CA_W) ? cfg_default_code - cfg_skew / 2 + $urandom_range(
+                0, cfg_skew) : cfg_default_code - 3 + $urandom_range(0, 6), wide ? $urandom_range(
+                66, 72) : $urandom_range(44, 56), eye_vref_centre(), height);
       end
     end
   end
@@ -881,8 +881,9 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
     fail($sformatf("ch%0d: cleanup load at event %0d, switch back at event %0d", x, load, back));
     return;
   end
-  $display("borrow_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d",
-           x, bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
+  $display(
+      "borrow_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d", x,
+      bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
   check_eq($sformatf("ch%0d clock set point at the cleanup load", x), bw_log[load].sp, 1);
   check_eq($sformatf("ch%0d CKE of every rank at the cleanup load", x), bw_log[load].cke, 0);
   check_eq($sformatf("ch%0d VREF(CA) of the cleanup load", x), bw_log[load].value, saved_vref);
@@ -898,7 +899,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     cke_rank[r] = -1;
     for (i = back; i < bw_log.size() && cke_rank[r] < 0; i = i + 1)
-      if (bw_log[i].kind == BW_CKE_HI && bw_log[i].ch == x && bw_log[i].rank == r) cke_rank[r] = i;
+    if (bw_log[i].kind == BW_CKE_HI && bw_log[i].ch == x && bw_log[i].rank == r) cke_rank[r] = i;
     if (cke_rank[r] < 0) fail($sformatf("ch%0d rank%0d: no CKE high after the switch back", x, r));
     else if (cke_rank[r] < after)
       fail($sformatf("ch%0d rank%0d CKE high before the rank before it", x, r));
@@ -915,8 +916,12 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
       vref_mrw = i;
   end
   if (exit_mrw < 0 || vref_mrw < 0) begin
-    fail($sformatf("ch%0d: exit MRW at event %0d, VREF(CA) MRW at event %0d after CKE high", x,
-                   exit_mrw, vref_mrw));
+    fail($sformatf(
+         "ch%0d: exit MRW at event %0d, VREF(CA) MRW at event %0d after CKE high",
+         x,
+         exit_mrw,
+         vref_mrw
+         ));
     return;
   end
   check_eq($sformatf("ch%0d clock set point at the exit MRW", x), bw_log[exit_mrw].sp, 0);
@@ -939,10 +944,15 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
       fail($sformatf("ch%0d: clock switch at cycle %0d before the reset hold", x, bw_log[i].cyc));
   for (i = reset + 1; i < bw_log.size(); i = i + 1)
     if (bw_log[i].ch == x && bw_log[i].kind != BW_STROBE)
-      fail($sformatf("ch%0d: event %0d at cycle %0d while its devices are held in reset", x,
-                     bw_log[i].kind, bw_log[i].cyc));
-  $display("borrow_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
-           x, bw_log[reset].cyc, bw_switches_after(reset), bw_log[bw_last(BW_SWITCH)].cyc);
+      fail($sformatf(
+           "ch%0d: event %0d at cycle %0d while its devices are held in reset",
+           x,
+           bw_log[i].kind,
+           bw_log[i].cyc
+           ));
+  $display(
+      "borrow_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
+      x, bw_log[reset].cyc, bw_switches_after(reset), bw_log[bw_last(BW_SWITCH)].cyc);
 endtask
 
 function automatic integer bw_last(input integer kind);
@@ -985,8 +995,9 @@ task automatic test_cbt_borrow_watchdog();
   // queue during its job and the engine serves them in channel order after f, so x comes last.
   f = $urandom_range(0, NUM_CH - 1);
   x = (f + NUM_CH - 1) % NUM_CH;
-  $display("borrow_watchdog: ch%0d sweeps first, ch%0d waits last for the eye engine, %0d rows, coarse step %0d",
-           f, x, row_count(), cfg_coarse);
+  $display(
+      "borrow_watchdog: ch%0d sweeps first, ch%0d waits last for the eye engine, %0d rows, coarse step %0d",
+      f, x, row_count(), cfg_coarse);
   bw_eyes(f);
 
   // Time every channel's borrowed step with the reset bound
@@ -995,8 +1006,9 @@ task automatic test_cbt_borrow_watchdog();
   bw_times(job_end, arrive, switch_at);
   other_arrive = -1;
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    $display("borrow_watchdog: ch%0d rank0 chosen row loaded %0d clocks and second barrier reached %0d clocks after the switch",
-             c, job_end[c], arrive[c]);
+    $display(
+        "borrow_watchdog: ch%0d rank0 chosen row loaded %0d clocks and second barrier reached %0d clocks after the switch",
+        c, job_end[c], arrive[c]);
     if (job_end[c] < 0 || arrive[c] < 0)
       fail($sformatf("borrow_watchdog: ch%0d rank0 borrowed step not timed", c));
     if (c != x && arrive[c] > other_arrive) other_arrive = arrive[c];

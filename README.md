@@ -140,9 +140,6 @@ run per row.
   `cbt_island` row showed it at `k` = 1 (a CA bit 4 taps off, with the
   reference model matching every pulse), so the test now draws `k` from 4
   to 7, above its longest island of 3 codes.
-- `ellipse60` (small) and `wl_accuracy_cfg` (both builds, at set point 1)
-  also trip the command engine checker's `T_SW_CKEH` assertion, a command
-  more than 80 clocks after a switch, which was not analysed.
 - `sp_stop` keeps its stopped channel out of the reference model's replay.
   The replay itself follows every attempt of a borrowed step, also the
   retries inside one CBT entry (the `cbt_no_pass_sp1` rows).

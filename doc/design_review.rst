@@ -257,7 +257,11 @@ it. The tests are listed in the test plan under set-point clock switching.
      - ``sp_sweep``, both builds: the change to set point 0 starts in channel
        0's sweep. No device may be in CBT at the switch, channel 0 must
        leave CBT at the set point 1 clock, and its stored set point 1 result
-       must stay as it was.
+       must stay as it was. ``sp_restart``, both builds, raises
+       ``dfi_init_start`` of one channel again after the operating switch of
+       a change. Its new initialization must wait for the change to end and
+       restore without a switch. The rows are listed known failures, because
+       the channel never completes.
    * - A first training of set point 1 in a warm start cannot refresh the
        ranks that wait while another rank trains at the borrowed clock,
        because their CA bus is untrained there.
@@ -286,11 +290,15 @@ it. The tests are listed in the test plan under set-point clock switching.
      - Channels reach each barrier within their own step watchdogs, and the
        watchdog of a borrowed CBT step stops while its channel waits at a
        barrier.
-     - ``cleanup_timeout`` at set point 1 lets the watchdog of the borrowed
-       step expire and checks that the fallback reset comes within the
-       watchdog bounds plus one switch. A watchdog expiry of one channel
-       while another is slow has no test, because the watchdogs are
-       block-wide.
+     - ``cbt_borrow_watchdog``, both builds: one channel's borrowed step
+       expires in its eye job, queued behind the other channels' jobs. The
+       test checks the cancel, the cleanup at the set point 1 clock with CKE
+       low, the switch back only after it, the exit and the reset hold, and
+       that the other channels complete at set point 1. Because the
+       watchdogs are block-wide and restart at every barrier, no other
+       channel is still working at the borrowed clock when the bound
+       expires. ``cleanup_timeout`` at set point 1 checks that the fallback
+       reset comes within the watchdog bounds plus one switch.
    * - Each channel's CBT exits were spaced by the eye queue, so the switch
        budget counted one switch per channel.
      - Low

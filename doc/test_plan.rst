@@ -264,16 +264,22 @@ Test                    What it shows
                         the step. In the first clock after the abort write, or after
                         the stopping ``dfi_init_start`` falls, ``dfi_init_start``
                         rises, and an APB read of ``CH_STATE`` follows right
-                        behind and must show INIT and busy. The restarted run must
-                        pass, its baseline or re-acquired write codes must match the
-                        reference model, and tracking must then meet the residual
-                        target. ``+stop=kill`` cuts ``WDOG[8]`` to 40 to 200 clocks
-                        and ``WDOG[9]`` to 1 to 4, so that the sequencer kills the
-                        baseline on every channel. Each channel must end failed
-                        with the cleanup timeout code at step 8 and no trained set
-                        point, a ``dfi_init_start`` in the first clock after
-                        ``dfi_init_complete`` must end the same way, and with the
-                        bounds restored every channel must train and track
+                        behind and must show INIT and busy. The first baseline of
+                        the cold start is set point 0's, so the stop leaves the
+                        devices in reset and the restarted run is refused with the
+                        untrained code. Every channel then recovers with a cold
+                        start that names set point 0 and one that names set point
+                        1. After a stopped re-acquire the restarted run must pass
+                        with its write codes matched to the reference model.
+                        Tracking must then meet the residual target.
+                        ``+stop=kill`` cuts ``WDOG[8]`` to 40 to 200 clocks and
+                        ``WDOG[9]`` to 1 to 4, so that the sequencer kills set
+                        point 0's baseline on every channel. Each channel must end
+                        with the reset held code at step 8, its devices in reset
+                        and no trained set point, a ``dfi_init_start`` in the
+                        first clock after ``dfi_init_complete`` must be refused
+                        with the untrained code, and with the bounds restored every
+                        channel must recover, train and track
 ``trk_borrow``          at set point 0, with 85 taps per CK, read DQS edges at fine
                         taps 128 and 129 that the baseline carries into the coarse
                         field, then 800 us of falling drift until every gate and
@@ -374,6 +380,11 @@ Test                    What it shows
                         the block is reset at the borrowed clock, an APB read and
                         ``mc_dfi_init_start`` come in the first clock, and the cold
                         start then completes
+``sp_restart``          ``mc_dfi_init_start`` of one channel rises again 1 to 137
+                        clocks after the operating switch of a change to set point
+                        0. The channel's new initialization must complete after
+                        every other channel, with no further switch, and every
+                        channel must restore set point 0 from the store
 ``clkunit_model``       the clock unit model and the device models' switch rules on
                         their own
 ======================  ============================================================
@@ -421,7 +432,9 @@ Test                    What it shows
                         leveling (``+step=2``) or in read gate training
                         (``+step=3``): the aborted status, the leveling field
                         clear in both FSP copies, no feedback lane driven and
-                        every code at its default
+                        every code at its default. The ``at1`` rows abort set
+                        point 1's own step after the operating switch, so set
+                        point 0 stays trained and the devices run
 ``wl_watchdog``         the step watchdog expiring mid-search with retries, with
                         the same checks and the watchdog code. With a cleanup
                         bound of 2 clocks (``cleanup_timeout``) the cleanup runs
@@ -439,6 +452,11 @@ Test                    What it shows
                         slots 7 to 14 return to the PHY, no leveling entry and no
                         read burst during the restore, the stored sets unchanged
 ======================  ============================================================
+
+In the rows at set point 1 the cold start trains set point 0 first, and the
+failure that a row provokes happens there. Such a run ends with the reset
+held code, the failed step and the devices in reset, and the retry count
+covers the retries of both set points.
 
 The device model draws write DQS skews over the whole delay range for
 ``wl_accuracy`` and read DQS edges from 8 taps to 15 CK periods. The other

@@ -394,9 +394,13 @@ task automatic test_cbt_no_eye();
              open_sp0 ? " of set point 1" : "", cfg_vca_start + 22, row_code(cfg_row_first));
   end
   cold_start_all(1'b0);
+  if (open_sp0) bw_start();
   wait_inits();
   check_failed(cfg_sp, no_eye ? PGW_ERR_NO_EYE : PGW_ERR_NO_PASS, cfg_retry, 1'b0, M_SWEEP);
   check_stop("sweep", 127, {NUM_CH{1'b1}});
+
+  // The last cleanup of the borrowed step restores set point 0's codes and VREF(CA)
+  if (open_sp0) bw_check_homing();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
     if (no_eye)
@@ -759,6 +763,26 @@ always @(negedge clk) begin : bw_watch
   end
 end
 
+// Start a new event log
+task automatic bw_start();
+  bw_log.delete();
+  bw_on = 1'b1;
+endtask
+
+// Check every channel's cleanup and exit order after a failed borrowed step of rank 0 whose
+// snapshot held the stored set point 0 codes
+task automatic bw_check_homing();
+  integer c;
+  integer b;
+  logic [48:0] codes;
+  bw_on = 1'b0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    codes = 49'(clk_sp0_slot[c][0][PGW_SLOT_CS]) << 42;
+    for (b = 0; b < PGW_CA_W; b = b + 1) codes[b*7+:7] = 7'(clk_sp0_slot[c][0][PGW_SLOT_CA+b]);
+    bw_check_order(c, clk_sp0_slot[c][0][PGW_SLOT_VREF_CA], codes);
+  end
+endtask
+
 // Find the first event of a kind at or after index from, for channel c (any channel when -1)
 function automatic integer bw_find(input integer from, input integer kind, input integer c);
   integer i;
@@ -882,8 +906,8 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
     return;
   end
   $display(
-      "borrow_watchdog: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d", x,
-      bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
+      "borrowed cleanup: ch%0d last pulse at cycle %0d, cleanup load at %0d, switch back at %0d",
+      x, bw_log[last_pulse].cyc, bw_log[load].cyc, bw_log[back].cyc);
   check_eq($sformatf("ch%0d clock set point at the cleanup load", x), bw_log[load].sp, 1);
   check_eq($sformatf("ch%0d CKE of every rank at the cleanup load", x), bw_log[load].cke, 0);
   check_eq($sformatf("ch%0d VREF(CA) of the cleanup load", x), bw_log[load].value, saved_vref);
@@ -929,7 +953,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
            tb_pkg::F_CBT, bw_log[exit_mrw].data), 0);
   field = tb_pkg::tbl_field_get(tb_pkg::F_VREF_CA, bw_log[vref_mrw].data);
   check_eq($sformatf("ch%0d F_VREF_CA after the exit", x), field, saved_vref);
-  $display("borrow_watchdog: ch%0d CKE high at %0d, exit MRW at %0d, VREF(CA) MRW 0x%02h at %0d",
+  $display("borrowed cleanup: ch%0d CKE high at %0d, exit MRW at %0d, VREF(CA) MRW 0x%02h at %0d",
            x, bw_log[cke_rank[0]].cyc, bw_log[exit_mrw].cyc, bw_log[vref_mrw].data,
            bw_log[vref_mrw].cyc);
 
@@ -951,7 +975,7 @@ task automatic bw_check_order(input integer x, input integer saved_vref, input [
            bw_log[i].cyc
            ));
   $display(
-      "borrow_watchdog: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
+      "borrowed cleanup: ch%0d reset hold from cycle %0d, %0d switches after it, the last at cycle %0d",
       x, bw_log[reset].cyc, bw_switches_after(reset), bw_log[bw_last(BW_SWITCH)].cyc);
 endtask
 

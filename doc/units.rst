@@ -370,13 +370,24 @@ A change to set point 0 runs the operating switch of part 3 with set point 0,
 at the set point 1 clock. The run at set point 0 then follows as a run without
 a change, with the device initialization on a cold start.
 
+When ``mc_dfi_init_start`` rises again during part 1 or 2, the running step
+is aborted and cleaned up at the clock it runs at and is not retried. The
+parts left of 1 and 2 are skipped, and the channel takes the defaults and
+drives its devices into reset, as after a failed part 2. It meets the
+operating switch with its devices in reset, and its run then starts over
+without completing. A rise during the operating switch waits until the switch
+has ended. The ``RST_LO`` of the hold waits, like every command, while
+``mc_dfi_init_start`` is high.
+
 Each step, restore and field write of a part uses the set point that the part
 works on. Commands are timed by ``pgw_dfi`` at ``clk_sp``. A ``clk_fail``
 pulse during the run makes the run end failed with the clock code.
 
 When a cleanup timeout happens while ``clk_sp`` is 1 or during a change, the
 fallback drives ``RST_LO``, clears the trained flags of both set points, does
-not initialize the devices and ends the run with the reset held code. In a
+not initialize the devices and ends the run with the reset held code. Before
+the operating switch of a change it takes the defaults request after the
+restore and before the ``RST_LO``, as every failure there does. In a
 change, the channel still meets the operating switch with its devices in
 reset.
 
@@ -391,8 +402,9 @@ the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
 them back to ``pgw_dly`` (a write of the CA group, the CS group and the
 VREF(CA) mirror per rank, then one apply). With CBT disabled and set point 1
 untrained, it sends the apply alone. In the operating switch to set point 0
-it takes the defaults request at the same point. ``seq_held`` is high from the
-``RST_LO`` of a reset hold until the next device initialization starts, and
+it takes the defaults request at the same point. ``seq_held`` rises when the program of a
+reset hold ends, after ``pgw_dfi`` has taken its ``RST_LO``, and stays high
+until the next device initialization starts, and
 ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
 ownership state.
 

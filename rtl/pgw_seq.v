@@ -412,6 +412,8 @@ module pgw_seq (
   wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
   // Hold a restart of a change's run until the operating switch, so that the channel stays at every barrier
   wire restart_now = (restart_q || dfi_init_restart) && !(chg_q && !op_done_q);
+  // Before the operating switch a restart stops the training and holds the devices in reset
+  wire restart_pre = (restart_q || dfi_init_restart) && chg_q && !op_done_q;
   wire start_untrained = !cold_run && start_sp && !trained_q[1];
   wire pre_op = chg_q && !op_done_q;
   wire want_pre_zero = cold_q && !trained_q[0] && !pre_zero_done_q;
@@ -536,7 +538,11 @@ module pgw_seq (
           req_pend_q <= 1'b1;
           req_pend_sp_q <= dfi_init_sp;
         end
-        if (dfi_init_restart) restart_q <= 1'b1;
+        // A rise after the queued request's fall brings a request of its own
+        if (dfi_init_restart) begin
+          restart_q  <= 1'b1;
+          req_pend_q <= 1'b0;
+        end
       end
 
       case (state_q)
@@ -630,8 +636,13 @@ module pgw_seq (
         end
 
         // Run a short command program, then continue
+        // The hold starts once its RST_LO has gone out, which waits while the
+        // controller holds the initialization start
         ST_PROG: begin
-          if (prog_idle && !init_go_q) state_q <= after_q;
+          if (prog_idle && !init_go_q) begin
+            if (init_prog_q == PGW_PROG_HOLD) held_q <= 1'b1;
+            state_q <= after_q;
+          end
         end
 
         // Write FSP-OP and FSP-WR and drop CKE for the operating switch
@@ -707,7 +718,6 @@ module pgw_seq (
           init_go_q <= 1'b1;
           init_prog_q <= PGW_PROG_HOLD;
           init_stop_q <= 1'b0;
-          held_q <= 1'b1;
           after_q <= hold_next_q ? ST_BRANCH : ST_END;
           state_q <= ST_PROG;
         end
@@ -779,6 +789,8 @@ module pgw_seq (
           attempt_q  <= 4'd0;
           if (restart_now) begin
             state_q <= ST_END;
+          end else if (restart_pre && target_q && !held_q && (want_pre_zero || want_borrow)) begin
+            state_q <= ST_FAIL;
           end else if (pre_op && target_q && !held_q && want_pre_zero) begin
             // Train set point 0 first in a cold start that names set point 1
             sp_q <= 1'b0;
@@ -825,6 +837,8 @@ module pgw_seq (
         ST_STEP_NEXT: begin
           if (restart_now) begin
             state_q <= ST_END;
+          end else if (restart_pre) begin
+            state_q <= ST_FAIL;
           end else if (cur_step_q == STEP_END) begin
             store_go_write_q <= 1'b1;
             store_write_q <= 1'b1;
@@ -841,6 +855,8 @@ module pgw_seq (
         ST_STEP_OWN: begin
           if (restart_now) begin
             state_q <= ST_END;
+          end else if (restart_pre) begin
+            state_q <= ST_FAIL;
           end else if (engines_idle) begin
             seq_owner <= step_owner;
             seq_step_start <= 1'b1;
@@ -860,9 +876,9 @@ module pgw_seq (
             done_ok_q <= step_ok;
             done_err_q <= step_err;
             state_q <= ST_STEP_RET;
-          end else if (restart_now || csr_abort || wd_expired) begin
+          end else if (restart_now || restart_pre || csr_abort || wd_expired) begin
             seq_step_abort <= 1'b1;
-            why_q <= restart_now ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
+            why_q <= (restart_now || restart_pre) ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
             seq_step <= PGW_STEP_CLEANUP;
             wd_rem_q <= wdog_cleanup;
             state_q <= ST_STEP_CLEAN;
@@ -924,7 +940,8 @@ module pgw_seq (
                 cur_rank_q <= cur_rank_q + 1'b1;
               end
               state_q <= ST_STEP_NEXT;
-            end else if (why_q != WHY_SOFT && attempt_q < retry_limit_q && !borrow_q) begin
+            end else if (why_q != WHY_SOFT && why_q != WHY_RESTART && attempt_q < retry_limit_q &&
+                         !borrow_q) begin
               attempt_q <= attempt_q + 1'b1;
               seq_retries <= retries_next;
               state_q <= ST_STEP_OWN;
@@ -962,6 +979,13 @@ module pgw_seq (
             seq_err <= PGW_ERR_RESET_HELD;
             hold_next_q <= pre_op;
             state_q <= ST_HOLD;
+            // Take the defaults before the operating switch, as any failure there does
+            if (pre_op) begin
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              after_q <= ST_HOLD;
+              state_q <= ST_DLY;
+            end
           end else begin
             held_q <= 1'b0;
             init_go_q <= 1'b1;

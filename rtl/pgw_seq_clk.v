@@ -115,7 +115,8 @@ module pgw_seq_clk (
   wire [NUM_CH-1:0] join_other = join_live & (chan_join_sp ^ {NUM_CH{clk_sp}});
   wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^{NUM_CH{target_q}});
   wire [NUM_CH-1:0] gather_ok = join_target | (in_reset & ~chan_join & ~chan_busy);
-  wire [NUM_CH-1:0] part = gathered_q & chan_busy;
+  // A gathered channel that waits to join again has ended its run of the change
+  wire [NUM_CH-1:0] part = gathered_q & chan_busy & ~join_live;
   wire all_ready = &(chan_sw_ready | ~part);
   wire ask_any = |(part & chan_sw_ask & (chan_sw_sp ^{NUM_CH{clk_sp}}));
   wire ask_none = ~|(part & chan_sw_ask);

@@ -339,7 +339,8 @@ starts over at step 2. A channel that takes part in a change stays in it
 until the operating switch, so that it keeps meeting every barrier. Its
 commands wait while ``mc_dfi_init_start`` is high, its run starts over after
 the operating switch, and the new initialization waits until the change has
-ended.
+ended. Before the operating switch of a change to set point 1, the abort
+leaves the channel with its devices in reset, as any abort there does.
 
 Set points and the clock
 ------------------------

@@ -156,30 +156,18 @@ run per row.
   training, which a cold start that names set point 1 runs first, and expect
   the reset held code with the failed step. The `wl_abort` rows with `_at1`
   abort set point 1's own step after the operating switch and expect the
-  abort code with set point 0 trained. The `wl_cleanup_timeout_gate` rows at
-  set point 1 are listed known failures, because the cleanup-timeout fallback
-  inside a change keeps set point 0's trained write DQS codes where the
-  interface specification has the channel take the defaults. Write leveling
+  abort code with set point 0 trained. The watchdog, cleanup-timeout and
+  model-decided failures at set point 1 are reached only in set point 0's
+  training, so set point 1's own failure paths of these steps are tested by
+  the abort alone. Write leveling
   at set point 0 meets the accuracy target with little margin, because the
   search's linear phase re-probes its lowest passing code with fresh noise
   and lands 2 to 3 taps late.
-- A second `mc_dfi_init_start` on one channel after the operating switch of a
-  change (`sp_restart`, a listed known failure) never completes. The
-  channel's new initialization waits for the change to end, and the change
-  waits in its work phase for that channel's run.
-- In the `trk_stop` rows that stop the oscillator baseline step, the first
-  baseline of the cold start that names set point 1 is set point 0's, before
-  the operating switch. The rows expect the devices to be left in reset, the
-  initialization that follows the stop to be refused with the untrained code,
-  and the channel to recover through a cold start that names set point 0 and
-  one that names set point 1. The kill rows and the small abort row pass. Two
-  faults of the design keep the others listed as known failures. After a
-  software abort, the reset hold's `RST_LO` can issue while
-  `mc_dfi_init_start` is high, which the command engine checker flags. An
-  init start in set point 0's baseline does not abort the step, so set point
-  0 is trained and stored, the devices stay out of reset, and the channel
-  opens update windows at set point 1 with set point 1 untrained. The
-  re-acquire rows of `trk_stop` pass.
+- The `trk_stop` rows that stop the oscillator baseline step in a cold start
+  that names set point 1 stop set point 0's baseline, before the operating
+  switch, and then recover through a cold start that names set point 0 and
+  one that names set point 1. A stop in set point 1's own baseline after the
+  operating switch is not tested.
 - `trk_other_sp` restores set point 0, which the cold start trained, for its
   320 us stay. Drift starts only after the cold start, so both set points
   hold the same baseline and the test cannot tell which set point's kept

@@ -260,8 +260,7 @@ it. The tests are listed in the test plan under set-point clock switching.
        must stay as it was. ``sp_restart``, both builds, raises
        ``dfi_init_start`` of one channel again after the operating switch of
        a change. Its new initialization must wait for the change to end and
-       restore without a switch. The rows are listed known failures, because
-       the channel never completes.
+       restore without a switch.
    * - A first training of set point 1 in a warm start cannot refresh the
        ranks that wait while another rank trains at the borrowed clock,
        because their CA bus is untrained there.

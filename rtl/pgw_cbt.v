@@ -293,7 +293,7 @@ module pgw_cbt (
   localparam [4:0] S_PARK_LO = 5'd21;
   localparam [4:0] S_SW_WAIT = 5'd22;
   localparam [4:0] S_PARK_HI = 5'd23;
-  localparam [4:0] S_BORROW_DEF = 5'd24;
+  localparam [4:0] S_BORROW_DEF = 5'd28;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;

@@ -547,6 +547,7 @@ module tb_mc #(
   reg                      reset_dropped;
   reg                      prev_complete;
   reg                      prev_phy_reset_n;
+  reg                      reset_seen = 1'b0;
 
   initial begin
     prev_valid = 1'b0;
@@ -558,16 +559,19 @@ module tb_mc #(
     prev_ctrlupd_req = 1'b0;
   end
 
+  // Judge nothing before the first reset. Under Verilator a clock edge at time 0 can come before
+  // the reset edge, while the block's registers still hold their random start values.
   always @(negedge clk) begin : pass_check
     reg mc_now;
     if (!rst_n) begin
+      reset_seen = 1'b1;
       prev_valid = 1'b0;
       outstanding_seen = 0;
       reset_held = 1'b0;
       reset_dropped = 1'b0;
       prev_complete = 1'b0;
       prev_phy_reset_n = 1'b0;
-    end else begin
+    end else if (reset_seen) begin
       // Take a run that put the devices into reset and ended with them there as a reset hold,
       // which lasts until reset is released again. A run that sends no command keeps the hold.
       if (phy_dfi_reset_n === 1'b1) begin

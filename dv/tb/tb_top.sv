@@ -20,6 +20,12 @@ module tb_top #(
   // Clock, reset and counters
   wire clk;
   reg rst_n = 1'b1;
+
+  // Judge the block only after its first reset. Under Verilator a clock edge at time 0 can come
+  // before the reset edge at 0.5 ns, while every register still holds its random start value.
+  reg reset_seen = 1'b0;
+  wire monitor_on = rst_n && reset_seen;
+  always @(negedge rst_n) reset_seen = 1'b1;
   integer cyc;
   integer errors;
   integer seed;
@@ -608,7 +614,7 @@ module tb_top #(
         prev_cke_r[c][r] = cke_now;
 
         // Record a CS pulse of a rank held in CKE low
-        if (rst_n && phy_dfi_reset_n[c] === 1'b1 && cke_now === 1'b0 && phy_dfi_cs[c*CMD_W+r] === 1'b1) begin
+        if (monitor_on && phy_dfi_reset_n[c] === 1'b1 && cke_now === 1'b0 && phy_dfi_cs[c*CMD_W+r] === 1'b1) begin
           pl.ch = 8'(c);
           pl.rank = 8'(r);
           pl.session = 16'(session[c][r]);
@@ -700,26 +706,26 @@ module tb_top #(
       ev.session = (r < NUM_RANK) ? 16'(session[c][r]) : 16'hFFFF;
       ev.locked = dut.eye_row_lock[c];
       ev.cyc = 32'(cyc);
-      if (rst_n && dut.chan_eye_row_clear[c] === 1'b1) begin
+      if (monitor_on && dut.chan_eye_row_clear[c] === 1'b1) begin
         ev.kind = EYE_EV_CLEAR;
         eye_events.push_back(ev);
       end
-      if (rst_n && dut.chan_eye_row_we[c] === 1'b1) begin
+      if (monitor_on && dut.chan_eye_row_we[c] === 1'b1) begin
         ev.kind = EYE_EV_WRITE;
         ev.addr = dut.chan_eye_row_addr[c*6+:6];
         ev.data = dut.chan_eye_row_data[c*16+:16];
         eye_events.push_back(ev);
       end
-      if (rst_n && dut.chan_eye_req[c] === 1'b1) begin
+      if (monitor_on && dut.chan_eye_req[c] === 1'b1) begin
         ev.kind   = EYE_EV_REQUEST;
         ev.trials = dut.chan_eye_trials[c*4+:4];
         eye_events.push_back(ev);
       end
-      if (rst_n && dut.chan_eye_cancel[c] === 1'b1) begin
+      if (monitor_on && dut.chan_eye_cancel[c] === 1'b1) begin
         ev.kind = EYE_EV_CANCEL;
         eye_events.push_back(ev);
       end
-      if (rst_n && dut.eye_done[c] === 1'b1) begin
+      if (monitor_on && dut.eye_done[c] === 1'b1) begin
         ev.kind = EYE_EV_DONE;
         ev.row = dut.eye_res_row;
         ev.col = dut.eye_res_col;
@@ -756,7 +762,7 @@ module tb_top #(
     reg in_mc;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       now_codes = channel_codes(c);
-      in_mc = rst_n && mc_dfi_init_complete[c] === 1'b1 && !window_open(c);
+      in_mc = monitor_on && mc_dfi_init_complete[c] === 1'b1 && !window_open(c);
       if (prev_in_mc[c] === 1'b1 && in_mc && now_codes !== prev_codes[c]) begin
         $display("ERROR ch%0d PHY codes changed in MC at %0t", c, $time);
         code_errors = code_errors + 1;
@@ -816,19 +822,19 @@ module tb_top #(
     open_now = 0;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       counted = 1'b0;
-      if (rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
+      if (monitor_on && mc_dfi_ctrlupd_ack[c] === 1'b1) begin
         // A ctrlupd window starts after the acknowledge clock, and only when the request was still up
         if (!ctrl_prev_ack[c]) ctrl_taken[c] = (mc_dfi_ctrlupd_req[c] === 1'b1);
         counted = ctrl_prev_ack[c] && ctrl_taken[c];
         win_ctrl[c] = 1'b1;
-      end else if (rst_n && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
+      end else if (monitor_on && mc_dfi_phyupd_req[c] === 1'b1 && mc_dfi_phyupd_ack[c] === 1'b1) begin
         counted = win_acked[c];
         win_acked[c] = 1'b1;
         win_ctrl[c] = 1'b0;
       end else begin
         win_acked[c] = 1'b0;
       end
-      ctrl_prev_ack[c] = rst_n && mc_dfi_ctrlupd_ack[c] === 1'b1;
+      ctrl_prev_ack[c] = monitor_on && mc_dfi_ctrlupd_ack[c] === 1'b1;
       if (!rst_n) begin
         win_was_open[c] = 1'b0;
         win_len[c] = 0;

@@ -244,12 +244,14 @@ run per row.
   yet. `make test` runs two top-level tests, two eye unit tests and the clock
   unit model's test under Verilator as well, and each Verilator build of the
   top-level testbench takes about nine minutes with Verilator's
-  optimizations off (its conversion ran past 35 minutes with them on). Both
-  top-level `regs` rows under Verilator now fail and are listed known
-  failures: the read-return monitor sees a random `mc_dfi_rddata_valid` at
-  time 0, before the first clock edge applies the reset to registers that
-  Verilator starts at random values. This was not analysed further, and the
-  rows were not run with Verilator's optimizations on against this release.
+  optimizations off (its conversion ran past 35 minutes with them on).
+  Under Verilator a clock edge can come at time 0, before the reset edge,
+  while the block's registers still hold random values, so the testbench
+  monitors start at the first reset. The small `regs` row passes with that
+  change. The large row stays listed as a known failure, because its build
+  was killed twice when the compiler ran out of memory on the shared machine
+  and it was not rerun. Neither row was run with Verilator's optimizations on
+  against this release.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,
   tRFCab and the controller-to-block gaps) were typed in without a copy of the
   JEDEC standard at hand and are not checked against it.

@@ -249,8 +249,8 @@ run per row.
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset. The small `regs` row passes with that
   change. The large row stays listed as a known failure, because its build
-  was killed twice when the compiler ran out of memory on the shared machine
-  and it was not rerun. Neither row was run with Verilator's optimizations on
+  after the change was killed when the compiler ran out of memory on the
+  shared machine, and it was not run again in time. Neither row was run with Verilator's optimizations on
   against this release.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,
   tRFCab and the controller-to-block gaps) were typed in without a copy of the

@@ -671,12 +671,14 @@ and a refused write changes nothing:
 * a write to a read-only register or to the results window,
 * a write with ``pstrb`` other than ``4'b1111``,
 * a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, ``EYE_ROW_LO`` to
-  ``EYE_CFG``, ``TRK_CTRL`` to ``TRK_GAIN``, ``TRK_MR4``, the watchdog
+  ``EYE_CFG``, ``RDQ_CFG`` to ``WVREF_CFG``, ``TRK_CTRL`` to ``TRK_GAIN``,
+  ``TRK_MR4``, the watchdog
   registers or the table window while any channel is busy
   (``CH_STATE.BUSY``),
 * a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
   larger than the trial count,
-* a write to ``CBT_CFG`` whose ``ROW_FIRST`` is larger than its ``ROW_LAST``,
+* a write to ``CBT_CFG``, ``RVREF_CFG`` or ``WVREF_CFG`` whose ``ROW_FIRST``
+  is larger than its ``ROW_LAST``,
 * a write to the eye map window or the row-store window,
 * an access to the per-channel block, the results window or the row-store
   window of a channel that the build does not have.
@@ -692,7 +694,7 @@ Offset      Name                Access  Reset           Fields
 ==========  ==================  ======  ==============  =============================================
 0x0000      ``ID``              RO      0x50470001      identification
 0x0004      ``BUILD``           RO      build           [3:0] ``NUM_CH``, [7:4] ``NUM_RANK``,
-                                                        [15:8] table entries (176)
+                                                        [15:8] table entries (192)
 0x0008      ``CTRL``            RW      0               [0] ``TABLE_VALID``, [1] ``COLD_START``,
                                                         [2] ``RETRAIN``
 0x000C      ``ABORT``           WO      0               [C-1:0] write 1 to abort a channel's step
@@ -730,6 +732,16 @@ Offset      Name                Access  Reset           Fields
 0x0058      ``CLK_STATE``       RO      0               set-point clock status, see below
 0x005C      ``CLK_COUNT``       RO      0               [15:0] switches made, [31:16] changes
                                                         abandoned, each saturating
+0x0060      ``RDQ_CFG``         RW      0x55553C5A      [7:0] ``PAT0`` (MR32), [15:8] ``PAT1``
+                                                        (MR40), [23:16] ``INV0`` (MR15),
+                                                        [31:24] ``INV1`` (MR20), read DQ
+                                                        calibration pattern and inversion
+0x0064      ``RVREF_CFG``       RW      0x00403F00      [5:0] ``ROW_FIRST``, [13:8] ``ROW_LAST``
+                                                        (host VREF rows swept), [22:16]
+                                                        ``SEED`` (seed of the read deskew)
+0x0068      ``WVREF_CFG``       RW      0x00403F00      [5:0] ``ROW_FIRST``, [13:8] ``ROW_LAST``
+                                                        (VREF(DQ) rows swept), [22:16]
+                                                        ``SEED`` (seed of the write deskew)
 0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
                                                         asks for the grant again
 0x0074      ``TRK_CTRL``        RW      0x00082021      [0] ``EN``, [5:4] ``BURSTS`` (N),
@@ -759,7 +771,7 @@ Offset      Name                Access  Reset           Fields
 0x011C+32c  ``CH_UPD[c]``       RO      0               [7:0] ``TIMEOUTS``, [15:8] ``LATE_ACKS``,
                                                         [23:16] ``NO_FIT``, [31:24] ``CTRLUPD``,
                                                         each saturating at 255
-0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
+0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 192
 0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
 0x3000+4i   ``EYE_MAP[i]``      RO      0               bits [32*i[1:0]+31:32*i[1:0]] of eye map
                                                         RAM word ``i[9:2]``, ``i`` < 1024
@@ -771,13 +783,14 @@ Writing 1 to ``CTRL.COLD_START`` or ``CTRL.RETRAIN`` marks the request for
 every channel, and each channel consumes its mark when it accepts its next
 initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
-software clears it. Bits of ``STEP_EN`` for steps that the current release does
-not build (4 to 7) always read as zero and are reported as disabled, and writes
-to them are ignored. Bits 2 and 3 (write leveling and read gate training) are
-built and writable but reset to zero, so a system that was set up for command
-bus training alone trains as before after an update. Set them to run the two
-steps. The register therefore resets to 0x103 and reads 0x10F after a write of
-0x1FF.
+software clears it. Every bit of ``STEP_EN`` is writable. Bits 2 to 7 (write
+leveling, read gate training and the DQ steps) reset to zero, so a system that
+was set up for command bus training alone trains as before after an update.
+Set them to run those steps. The register therefore resets to 0x103 and reads
+0x1FF after a write of 0x1FF. Read DQ training (steps 4 and 5) needs a trained
+read gate, and write DQ training (steps 6 and 7) needs trained read DQ codes,
+because the read-FIFO bursts are captured with them. A step that is disabled
+leaves the codes that the rank had before it.
 
 ``UPD_CFG.BACKOFF`` is read when a back-off starts and can be written at any
 time. ``CH_UPD`` counts, per channel, the phyupd requests withdrawn after
@@ -988,11 +1001,16 @@ Index        Entries                    Format
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
+0xB1         ``T_VREFDQ``               [7:0] clocks from the MRW that writes
+                                        ``F_VREF_DQ`` to the next burst (tVREF_LONG)
+0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF
+                                        code to the next burst
 ===========  =========================  ==================================================
 
-All other indices below 176 are reserved, read back what was written and are
-not used. Entries 0xA6 and 0xA7 are used at both set points, so give them in
-DFI clocks of the faster set point.
+All other indices below 192 are reserved, read back what was written and are
+not used. Entries 0xA6, 0xA7, 0xB1 and 0xB2 are used at both set points, so
+give them in DFI clocks of the faster set point. The default test table holds
+134 in ``T_VREFDQ`` (250 ns) and 8 in ``T_HVREF``.
 
 The entries 0xA1 to 0xA5 are block-wide. The block counts them in clocks at
 whatever set point the clock runs at, so give each one for the faster clock.
@@ -1132,6 +1150,9 @@ clipped high and bit 3 probe bound reached.
 
 Slots 7 to 14 hold the codes that write leveling and read gate training
 placed, or the codes that the rank had before when these steps are disabled.
+Slots 15 to 50, 52 and 53 hold the codes that the DQ steps (4 to 7) placed,
+with the same rule. The host VREF code is one per channel. It is slot 53 of
+rank 0, and slot 53 of rank 1 is not used.
 Slots 54 to 62 record the rank's last command bus training. The row and
 column are the eye job's choice, the eye maximum is its filtered value there,
 and the row count covers the rows of the sweep whose row store entry was not
@@ -1231,3 +1252,6 @@ The testbench checks these at all times.
   at a barrier that every channel of the change has reached.
 * Every abort path of write leveling leaves ``F_WRLEV`` cleared, and the
   block sends no command other than MRW while a rank is in write leveling.
+* Every abort path of the VREF sweeps leaves the host VREF code and the
+  devices' VREF(DQ) at the value saved before the step, and every read and
+  write DQ code at its value from before the step.

@@ -12,7 +12,7 @@ Engine ownership
 
 Inside a channel, the sequencer ``pgw_seq`` grants the channel's engines to one
 step unit at a time: itself (device initialization, restore and the reset
-fallback), ``pgw_cbt``, ``pgw_wlvl`` or ``pgw_trk`` (the oscillator baseline
+fallback), ``pgw_cbt``, ``pgw_wlvl``, ``pgw_dqt`` or ``pgw_trk`` (the oscillator baseline
 and the re-acquire after a restore). Inside an update window ``pgw_trk`` holds the
 engines from the clock in which ``pgw_dfi`` hands them over until it reports
 that it holds them no longer, while the sequencer is idle. The engines are the command port of ``pgw_dfi``, the
@@ -307,8 +307,8 @@ It samples the configuration, records the set point and takes these steps.
    go to step 5. A re-acquire that still fails ends the run as failed with the
    failed step 8 and keeps the codes that its cleanup left.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
-   then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3 and
-   ``pgw_trk`` step 8. A step that
+   then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
+   ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that
    fails (watchdog, no pass, bound, no eye) is cleaned up and tried again up
    to ``RETRY_CFG`` times. A step that still fails, or a software abort, ends
    the training as failed.
@@ -1319,6 +1319,353 @@ takes about 12 to 20 probes. A write leveling probe takes about
 ``8*(D_WLO + 1) + 6`` clocks, and a read gate probe about ``8*T_MRR +
 T_RDLAT + 8`` clocks. A coarse scan probe is as long as a read gate probe,
 and the scan takes ``j_y + 1`` probes of the slower byte.
+
+DQ training (pgw_dqt)
+---------------------
+
+``pgw_dqt`` runs training steps 4 to 7 for one rank at one set point per
+step. It deskews the 18 read DQ and DBI bits against each other with read DQ
+calibration bursts (step 4), sweeps the host read VREF with the deskewed bits
+moving together and centres every bit again at the chosen VREF (step 5),
+deskews the 18 write DQ and DBI bits with write-FIFO and read-FIFO bursts
+(step 6), and sweeps VREF(DQ) of the rank's devices with a re-centering after
+it (step 7). The sequencer runs each step for rank 0 and then for rank 1,
+after read gate training, so every burst is captured with a trained gate.
+
+The unit decides what to probe. How one probe runs (the code writes, the VREF
+change, the bursts and the pass counts) is the job of ``pgw_dqt_probe``, which
+``pgw_chan`` instantiates beside it. The unit samples ``TRIAL_CFG``,
+``RDQ_CFG``, ``RVREF_CFG``, ``WVREF_CFG``, ``HVREF_MAP``, ``VREF_DQ_MAP`` and
+the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
+the fields of ``TRIAL_CFG``. Lane ``i`` of a group is DQ ``i`` for ``i`` below
+16, DBI0 for 16 and DBI1 for 17, as in the results slots. A VREF row ``v``
+maps to the code ``START + v*STEP`` of ``HVREF_MAP`` in the read steps and of
+``VREF_DQ_MAP`` in the write steps, 7 bits wide and wrapping.
+
+Ports
+~~~~~
+
+The probe port toward ``pgw_dqt_probe`` is listed in the next section.
+
+=====================  ===  ======  ============================================================
+Port                   Dir  Width   Description
+=====================  ===  ======  ============================================================
+``csr_table``          in   table   timing and mode-register table
+``csr_trials``         in   4       ``TRIAL_CFG.TRIALS`` (``N``)
+``csr_thresh``         in   4       ``TRIAL_CFG.THRESH`` (``T``)
+``csr_coarse``         in   4       ``TRIAL_CFG.COARSE`` (``S``)
+``csr_hyst``           in   3       ``TRIAL_CFG.HYST`` (``k``)
+``csr_bound``          in   8       ``TRIAL_CFG.BOUND`` (``B``)
+``csr_rdq_cfg``        in   32      ``RDQ_CFG``
+``csr_rvref_cfg``      in   23      ``RVREF_CFG[22:0]``
+``csr_wvref_cfg``      in   23      ``WVREF_CFG[22:0]``
+``csr_hvref_map``      in   10      ``HVREF_MAP[9:0]``
+``csr_vref_dq_map``    in   10      ``VREF_DQ_MAP[9:0]``
+``seq_step_start``     in   1       step start pulse, as for ``pgw_wlvl``
+``seq_step_id``        in   4       4, 5, 6 or 7
+``seq_step_rank``      in   1       rank of the step
+``seq_step_sp``        in   1       set point of the step
+``seq_step_abort``     in   1       run the cleanup and end
+``seq_step_kill``      in   1       end without cleanup and without ``dqt_done``
+``dqt_done``           out  1       step end pulse
+``dqt_ok``             out  1       step passed, valid with ``dqt_done``
+``dqt_err``            out  4       error code, valid with ``dqt_done``
+``dqt_busy``           out  1       a step is running or draining
+``dqt_cmd_valid``      out  1       command port, as for ``pgw_wlvl``
+``cmd_ready``          in   1       command taken
+``dqt_cmd_op``         out  4       operation
+``dqt_cmd_rank``       out  1       rank
+``dqt_cmd_addr``       out  6       mode-register address
+``dqt_cmd_data``       out  8       data or MPC operand
+``dqt_cmd_ca``         out  6       CA pattern
+``dqt_cmd_wait_idx``   out  5       wait index
+``rsp_valid``          in   1       command response
+``dqt_dly_req_valid``  out  1       ``pgw_dly`` request
+``dly_req_ready``      in   1       request taken
+``dqt_dly_req_op``     out  3       operation
+``dqt_dly_req_rank``   out  1       rank
+``dqt_dly_req_group``  out  4       code group
+``dqt_dly_req_mask``   out  18      lane mask
+``dqt_dly_req_codes``  out  18*7    codes
+``dly_rsp_valid``      in   1       request answered
+``dly_rdq_code``       in   R*18*7  active read DQ codes, rank ``r`` at ``[126r +: 126]``
+``dly_wdq_code``       in   R*18*7  active write DQ codes, as above
+``dly_vref_dq``        in   R*7     VREF(DQ) mirror of each rank
+``dqt_edge_start``     out  1       ``pgw_edge`` start
+``dqt_edge_abort``     out  1       ``pgw_edge`` abort
+``dqt_edge_lane_en``   out  18      searched lanes
+``dqt_edge_seed``      out  18*7    seeds
+``dqt_edge_coarse``    out  4       ``S``
+``dqt_edge_hyst``      out  3       ``k``
+``dqt_edge_thresh``    out  4       ``T``
+``dqt_edge_bound``     out  8       ``B``
+``edge_busy``          in   1       search running
+``prb_req_valid``      in   1       probe request of ``pgw_edge``
+``dqt_prb_req_ready``  out  1       probe taken
+``prb_req_mask``       in   18      lanes of the probe
+``prb_req_codes``      in   18*7    codes of the probe
+``dqt_prb_rsp_valid``  out  1       probe answered
+``dqt_prb_rsp_count``  out  18*4    count per lane
+``edge_done``          in   1       search ended
+``edge_left``          in   18*7    left edge per lane
+``edge_right``         in   18*7    right edge per lane
+``edge_centre``        in   18*7    centre per lane
+``edge_status``        in   18*4    status flags per lane
+``dqt_eye_row_we``     out  1       row-store write
+``dqt_eye_row_addr``   out  6       row of the write
+``dqt_eye_row_data``   out  16      entry of the write
+``dqt_eye_row_clear``  out  1       clear of the channel's row store
+``dqt_eye_req``        out  1       eye job request
+``dqt_eye_trials``     out  4       ``N``
+``dqt_eye_cancel``     out  1       eye job cancel
+``eye_row_lock``       in   1       the channel's job is queued or running
+``eye_done``           in   1       job end pulse
+``eye_res_row``        in   6       chosen row
+``eye_res_col``        in   7       chosen column
+``eye_res_no_eye``     in   1       the job found no eye
+``ref_hold``           in   1       ask for no new probe and present no new command
+``dqt_probe_gap``      out  1       no probe is asked for or running and no command is presented
+=====================  ===  ======  ============================================================
+
+``pgw_chan`` routes the command, ``pgw_dly`` and ``pgw_edge`` ports and the
+eye engine port to ``pgw_dqt`` while the sequencer names ``PGW_OWNER_DQT`` (3)
+as the owner. The unit starts on ``seq_step_start`` with step 4, 5, 6 or 7, is
+busy from the next clock and ends with one ``dqt_done`` pulse.
+
+Probe port
+~~~~~~~~~~
+
+The unit asks ``pgw_dqt_probe`` for one probe at a time on a valid/ready port
+and gets one response per probe. It holds a request until ``dqp_ready`` is
+high, and asks for the next probe only after the response and once
+``dqp_busy`` is low.
+
+=======================  ===  =====  ===================================================
+Port                     Dir  Width  Description
+=======================  ===  =====  ===================================================
+``dqt_probe_valid``      out  1      a probe is asked for
+``dqp_ready``            in   1      the probe is taken
+``dqt_probe_kind``       out  2      0 read, 1 write, 2 host VREF, 3 VREF(DQ)
+``dqt_probe_rank``       out  1      rank of the step
+``dqt_probe_sp``         out  1      set point of the step
+``dqt_probe_vcode``      out  7      VREF code of kinds 2 and 3
+``dqt_probe_mask``       out  18     lanes of the probe (kinds 0 and 1)
+``dqt_probe_codes``      out  18*7   code of lane ``i`` at ``[7i +: 7]`` (kinds 0 and 1)
+``dqt_probe_stop``       out  1      one-clock pulse, end the probe at once
+``dqp_busy``             in   1      the probe holds the command and ``pgw_dly`` ports
+``dqp_rsp_valid``        in   1      one-clock pulse, the probe has ended
+``dqp_rsp_count``        in   18*4   passing trials of lane ``i`` at ``[4i +: 4]``
+``dqp_rsp_all``          in   4      trials in which every lane of the mask passed
+``dqp_cmd_valid``        in   1      command of the probe, as ``dqt_cmd_valid``
+``dqp_cmd_op``           in   4      operation
+``dqp_cmd_rank``         in   1      rank
+``dqp_cmd_addr``         in   6      mode-register address
+``dqp_cmd_data``         in   8      data or MPC operand
+``dqp_cmd_ca``           in   6      CA pattern
+``dqp_cmd_wait_idx``     in   5      wait index
+``dqt_probe_cmd_ready``  out  1      ``cmd_ready`` while ``dqp_busy`` is high
+``dqt_probe_rsp_valid``  out  1      ``rsp_valid`` while ``dqp_busy`` is high
+``dqp_dly_req_valid``    in   1      ``pgw_dly`` request of the probe
+``dqp_dly_req_op``       in   3      operation
+``dqp_dly_req_rank``     in   1      rank
+``dqp_dly_req_group``    in   4      code group
+``dqp_dly_req_mask``     in   18     lane mask
+``dqp_dly_req_codes``    in   18*7   codes
+``dqt_probe_dly_ready``  out  1      ``dly_req_ready`` while ``dqp_busy`` is high
+``dqt_probe_dly_rsp``    out  1      ``dly_rsp_valid`` while ``dqp_busy`` is high
+=======================  ===  =====  ===================================================
+
+The kinds do this.
+
+* Read (0). Write the codes of the masked lanes into the rank's read DQ group
+  of ``pgw_dly`` and apply them, then send ``N`` MPC read DQ calibration
+  bursts to the rank and count, for each masked lane, the bursts in which
+  every beat of the lane matched the pattern. Lanes outside the mask count
+  zero.
+* Write (1). The same with the rank's write DQ group and trials of MPC
+  write-FIFO and read-FIFO bursts.
+* Host VREF (2). Write the code into the host VREF slot (slot 53 of rank 0)
+  and apply it, then wait ``T_HVREF``. The counts are zero.
+* VREF(DQ) (3). Write ``F_VREF_DQ`` with the code to the rank as a field write
+  with the base of the step's set point, then wait ``T_VREFDQ`` after its issue
+  clock. The counts are zero. The VREF(DQ) mirror in ``pgw_dly`` is not
+  written.
+
+While ``dqp_busy`` is high, ``pgw_dqt`` passes the probe's commands and
+``pgw_dly`` requests to its own ports unchanged and returns their ready and
+response signals to the probe. The probe raises ``dqp_busy`` in the clock after
+it takes a request and lowers it once every command and request of the probe
+has been answered. ``dqp_rsp_valid`` comes in a clock in which ``dqp_busy`` is
+still high. The unit presents no command or request of its own while
+``dqp_busy`` is high or a request is waiting.
+
+A stop ends the probe without a response. The probe starts nothing new,
+withdraws a presented ``WAIT``, holds any other presented command or request
+until it is taken, and lowers ``dqp_busy`` once every response in flight has
+returned. A stop with no probe running is ignored.
+
+The ports between ``pgw_dqt_probe`` and the rest of the channel (``pgw_pat``,
+read data and write data) are given with the probe's own description.
+
+Refresh between probes
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ref_hold`` is high the unit asks for no new probe, and it keeps every
+other command back as well. ``dqt_probe_gap`` is high while no probe request is
+waiting, ``dqp_busy`` is low and the unit presents no command, so a REFab can
+then go out on the command port between two probes. The unit never waits for
+``ref_hold`` to fall except before a probe or a command, so an eye job wait
+goes on while refreshes go out.
+
+Searches
+~~~~~~~~
+
+Every search runs on ``pgw_edge`` with ``N``, ``T``, ``S``, ``k`` and ``B``
+from ``TRIAL_CFG``. ``pgw_edge`` passes each probe to the unit, which turns it
+into one probe request of the step's kind (read in steps 4 and 5, write in
+steps 6 and 7) in one of two modes.
+
+* Bit mode. The request carries the mask and the codes of the ``pgw_edge``
+  probe as they are. Lane ``i``'s count is ``dqp_rsp_count`` of lane ``i``.
+* Column mode. ``pgw_edge`` searches lane 0 alone, and its code is a column
+  ``c`` that stands for the common offset ``c - 64``. The request masks all 18
+  lanes and carries for lane ``i``
+
+  ``code_i = d_i + c - 64``, held at 0 when it is below 0 and at 127 when it
+  is above 127,
+
+  where ``d_i`` is the deskewed code of lane ``i``. Lane 0's count is
+  ``dqp_rsp_all``, the trials in which all 18 bits passed, and any probe of
+  the row that holds a bit at a limit sets the row's clipped flag.
+
+A deskew or a re-centering searches lanes 0 to 17 in bit mode. When any lane
+ends with no pass, the step fails with the no pass code, and otherwise, when
+any lane ends with the bound flag, with the bound code.
+
+Read DQ deskew (step 4)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes.
+2. Load the read DQ calibration registers of the rank: four field writes at
+   the step's set point, ``F_RDQ_PAT0`` (MR32) with ``RDQ_CFG.PAT0``,
+   ``F_RDQ_PAT1`` (MR40) with ``RDQ_CFG.PAT1``, ``F_RDQ_INV0`` (MR15) with
+   ``RDQ_CFG.INV0`` and ``F_RDQ_INV1`` (MR20) with ``RDQ_CFG.INV1``, in that
+   order.
+3. Search lanes 0 to 17 in bit mode with read probes, every lane seeded at
+   ``RVREF_CFG.SEED``, at the host VREF code that the rank holds.
+4. Write the centre of lane ``i`` as the rank's read DQ code of lane ``i``,
+   apply the codes and report the step done.
+
+Host read VREF sweep (step 5)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host VREF is one code per channel, so only the step for rank 0 sweeps.
+The step for rank 1 centres the rank's bits at the VREF and offset that rank
+0 chose.
+
+1. Snapshot the codes. Take ``d_i`` as the rank's active read DQ code of lane
+   ``i`` at the step start, which is the centre that step 4 left.
+2. Load the read DQ calibration registers of the rank as in step 4.
+3. For rank 0, sweep, ask for the eye job and load the chosen row as below,
+   with the row code sent as a host VREF probe. Keep the chosen column ``C``.
+   For rank 1, take ``C`` kept from the last successful step 5 of rank 0, or
+   64 when there is none since reset.
+4. Re-centre. Search lanes 0 to 17 in bit mode with read probes, lane ``i``
+   seeded at ``d_i + C - 64`` held at 0 or 127.
+5. Write the centres as the rank's read DQ codes, apply them and report the
+   step done. The host VREF code stays at the chosen row's code.
+
+Write DQ deskew (step 6)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes.
+2. Search lanes 0 to 17 in bit mode with write probes, every lane seeded at
+   ``WVREF_CFG.SEED``, at the VREF(DQ) that the rank holds.
+3. Write the centres as the rank's write DQ codes, apply them and report the
+   step done.
+
+DRAM VREF(DQ) sweep (step 7)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes. Take ``d_i`` as the rank's active write DQ code of
+   lane ``i`` at the step start and the rank's VREF(DQ) mirror as the saved
+   code.
+2. Sweep, ask for the eye job and load the chosen row as below, with each row
+   code sent as a VREF(DQ) probe.
+3. Re-centre with write probes, lane ``i`` seeded at ``d_i + C - 64`` held at
+   0 or 127.
+4. Write the centres as the rank's write DQ codes and the chosen row's code
+   into the rank's VREF(DQ) mirror, apply both and report the step done.
+
+Sweep and eye job
+~~~~~~~~~~~~~~~~~
+
+The unit clears the channel's row store and visits the rows ``ROW_FIRST``,
+``ROW_FIRST + 1`` and so on up to ``ROW_LAST`` of ``RVREF_CFG`` (step 5) or
+``WVREF_CFG`` (step 7). A write of either register with ``ROW_FIRST`` above
+``ROW_LAST`` is refused. For each row it sends the row's code as a VREF probe
+and then searches lane 0 alone in column mode. The first row is seeded at
+column 64. Every later row is seeded at the centre of the last row that ended
+without no pass or the bound flag, or at column 64 when there is none.
+
+After the row's search the unit writes the row store entry at the row number
+in the format of ``pgw_cbt``: the left edge in ``[6:0]``, the right edge in
+``[13:7]``, in ``[14]`` the row's clipped flag or'ed with lane 0's clipped low
+and clipped high flags, and in ``[15]`` the empty flag, set when lane 0 ended
+with no pass or the bound flag. A row that ends empty does not fail the step.
+When every row is empty, the step fails with the no pass code and no eye job
+is asked for.
+
+After the last row the unit pulses ``dqt_eye_req`` with ``N`` and waits for
+``eye_done``. The step's watchdog keeps running through the wait, including
+the time the job spends queued behind other channels' jobs. When
+``eye_res_no_eye`` is set, the step fails with the no eye code. Otherwise the
+chosen row is ``R = eye_res_row`` and the chosen column ``C =
+eye_res_col``, and the unit sends the code of row ``R`` as a VREF probe of
+the step's kind before it re-centres.
+
+Failures and cleanup
+~~~~~~~~~~~~~~~~~~~~
+
+A failure (no pass, bound, no eye), an abort or a watchdog expiry ends the
+running search and runs the cleanup, and the step reports the failure's code
+or the aborted code. The sequencer then retries the step up to
+``RETRY_CFG`` times, and every attempt starts again from the snapshot.
+
+The cleanup stops the probe and the search, cancels the eye job if one is
+queued or running, and waits until ``dqp_busy`` is low, ``pgw_edge`` is idle
+and every command and ``pgw_dly`` response has returned. In step 7, when a
+VREF(DQ) probe was taken, it then sends a VREF(DQ) probe with the saved code.
+Last, it restores every code from the snapshot, which also returns the host
+VREF code of step 5, and reports the step done with ``dqt_ok`` low. The read
+DQ calibration registers keep the values that the step wrote, because they
+change nothing outside read DQ calibration.
+
+A kill ends the step without a cleanup and without ``dqt_done``. The unit
+stops the probe and the search, cancels the eye job and starts nothing new. It
+holds any command or ``pgw_dly`` request that it has already presented until it
+is taken, and stays busy until ``dqp_busy`` is low and every response in
+flight has returned.
+
+Results
+~~~~~~~
+
+The unit writes only ``pgw_dly``. The sequencer writes the read DQ codes
+(slots 15 to 32), the write DQ codes (slots 33 to 50), the VREF(DQ) mirror
+(slot 52) and the host VREF code (slot 53) with the rest of the result set,
+and a restore applies the codes and writes ``F_VREF_DQ`` back to the devices.
+``CH_EDGE`` and the command bus training record are not changed by these
+steps. ``CH_EYE`` shows every eye job, the ones of steps 5 and 7 included.
+
+Clock budget
+~~~~~~~~~~~~
+
+With the default configuration (``N`` = 8, ``S`` = 8, ``k`` = 3, 64 rows) a
+search takes about 12 to 20 probes. A read probe takes about ``8*T_MRR +
+T_RDLAT + 8`` clocks and a write probe about 90. A read row takes about 530
+clocks and a write row about 1,600, so the read sweep takes about 34,000
+clocks and each rank's write sweep about 100,000, plus an eye job of about
+19,000 each.
 
 Drift tracking (pgw_trk)
 ------------------------

@@ -1001,16 +1001,15 @@ Index        Entries                    Format
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
-0xB1         ``T_VREFDQ``               [7:0] clocks from the MRW that writes
-                                        ``F_VREF_DQ`` to the next burst (tVREF_LONG)
 0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF
                                         code to the next burst
 ===========  =========================  ==================================================
 
 All other indices below 192 are reserved, read back what was written and are
-not used. Entries 0xA6, 0xA7, 0xB1 and 0xB2 are used at both set points, so
-give them in DFI clocks of the faster set point. The default test table holds
-134 in ``T_VREFDQ`` (250 ns) and 8 in ``T_HVREF``.
+not used. Entries 0xA6, 0xA7 and 0xB2 are used at both set points, so give
+them in DFI clocks of the faster set point. The default test table holds 8 in
+``T_HVREF``. A write of ``F_VREF_DQ`` waits ``T_VREFCA_LONG``, which covers
+tVREF_LONG of both VREF(CA) and VREF(DQ).
 
 The entries 0xA1 to 0xA5 are block-wide. The block counts them in clocks at
 whatever set point the clock runs at, so give each one for the faster clock.

@@ -48,6 +48,10 @@ MPC            0      1     ``000000`` with CA5 = OP[6]
                1      0     OP[5:0]
 MPC_RD         0      1     ``000000`` with CA5 = OP[6]
                1      0     OP[5:0]
+MPC_RD_BURST   0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
+MPC_WR         0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
 REFAB          0      1     ``101000`` (all banks)
                1      0     ``000000``
 CBT pulse      0      1     pattern
@@ -63,13 +67,23 @@ issue clock. ``MPC_RD`` is an MPC that returns a read burst (read DQ
 calibration or read FIFO). Like MRR, it issues only once the controller's reads
 have returned.
 
+``MPC_RD_BURST`` and ``MPC_WR`` carry the bursts of DQ training.
+``MPC_RD_BURST`` is an MPC that returns a whole BL16 burst to ``pgw_pat``. It
+drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue clock and in the
+clock after it, and like MRR it issues only once the controller's reads have
+returned. ``MPC_WR`` is an MPC that writes one BL16 burst into the write FIFO
+of the addressed devices, with data that comes with the command. Both are
+described under "Write and read bursts" below.
+
 The MPC operand is taken from ``data[6:0]``. The engine decodes every
 command on the PHY side, the controller's included, by the first-edge CA of
 each phase whose ``CS`` is high. The block's own CBT pulses are left out,
 because the device does not decode commands in CBT. ACT-1, RD-1, WR-1 and
 MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
 CAS-2 and MRW-2 continue one. The block's own ``MPC_RD`` counts as a command
-of class MRR, because its burst is as long as an MRR's.
+of class MRR, because its burst is as long as an MRR's. So does
+``MPC_RD_BURST``. The block's own ``MPC_WR`` counts as a command of class WR,
+because it carries a write burst.
 
 Two kinds of timer hold a command back.
 
@@ -105,6 +119,40 @@ way.
 The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly
 ``T_RDLAT`` clocks later, in the same phase.
 
+Write and read bursts
+~~~~~~~~~~~~~~~~~~~~~
+
+The command port carries ``cmd_wrdata``, 288 bits, which only ``MPC_WR``
+uses. It holds two words of ``pgw_pat``'s layout, word ``w`` at
+``[144*w +: 144]`` with beat ``b`` of lane ``l`` at bit ``18*b + l`` of the
+word. Word 0 holds beats 0 to 7 of the burst and word 1 beats 8 to 15. Lanes 0
+to 15 are DQ0 to DQ15, lane 16 is DBI0 and lane 17 is DBI1.
+
+The engine keeps the data of up to two ``MPC_WR`` commands that have been
+accepted and whose data has not gone out. It accepts an ``MPC_WR`` only while
+one of the two places is free and no ``MPC_WR`` was accepted in the clock
+before. Let ``t`` be the issue clock of an ``MPC_WR`` and ``W`` be
+``T_WRLAT`` of ``clk_sp``, with 0 acting as 1. In clocks ``t + W`` and
+``t + W + 1`` the engine drives ``phy_dfi_wrdata_en`` to ``4'b1111``, word 0
+and then word 1 of the command's data on ``phy_dfi_wrdata`` (DQ ``d`` of beat
+``b`` at bit ``16*b + d``), and its DBI lanes on ``phy_dfi_wrdata_mask`` (lane
+``16 + y`` of beat ``b`` at bit ``2*b + y``). In every other clock outside MC,
+``phy_dfi_wrdata_en``, ``phy_dfi_wrdata`` and ``phy_dfi_wrdata_mask`` are
+zero. ``MPC_WR`` responds with zero data in the clock after its last data
+clock, so a response means that its data has gone out.
+
+The engine passes every read burst of ``MPC_RD_BURST`` to ``pgw_pat`` as two
+words on ``dfi_rd_trial_valid`` and ``dfi_rd_trial_data``. Read returns come
+back in issue order, and the engine gives each clock with a valid phase to
+the oldest read that has not completed. An MRR or ``MPC_RD`` takes one such
+clock, and an ``MPC_RD_BURST`` takes two, the first for beats 0 to 7 and the
+second for beats 8 to 15. In the clock after each of the two, the engine
+raises ``dfi_rd_trial_valid`` for one clock with the word that holds DQ ``d``
+of beat ``b`` (bit ``16*b + d`` of ``phy_dfi_rddata``) at bit ``18*b + d`` and
+DBI lane ``y`` of beat ``b`` (bit ``2*b + y`` of ``phy_dfi_rddata_dbi``) at
+bit ``18*b + 16 + y``. ``MPC_RD_BURST`` responds with zero data in the clock
+after its second clock returns. No other read raises ``dfi_rd_trial_valid``.
+
 Clock switches
 ~~~~~~~~~~~~~~
 
@@ -133,9 +181,12 @@ from releasing devices at a clock that they were not trained for.
 Pattern generator and compare (pgw_pat)
 ---------------------------------------
 
-A run is ``N`` trials (``TRIAL_CFG.TRIALS``). Each trial is a burst of ``B``
-beats (1 for CA, 8 for DQ) on ``L`` lanes (6 for CA, 18 for DQ). The word of a
-trial holds beat ``b`` of lane ``l`` at bit ``b*18 + l``.
+A run is ``N`` trials (``TRIAL_CFG.TRIALS``). The unit generates and compares
+words, and each word holds ``B`` beats (1 for CA, 8 for DQ) on ``L`` lanes (6
+for CA, 18 for DQ), beat ``b`` of lane ``l`` at bit ``b*18 + l``. A trial is
+one word, or two words in pair mode, which DQ training uses for its BL16
+bursts. The first word of a pair holds beats 0 to 7 of the burst and the
+second word beats 8 to 15.
 
 Every lane has its own linear feedback shift register of the selected length
 ``n``. The register shifts once per beat.
@@ -154,18 +205,28 @@ lane ``l`` is loaded with ``SEED[n-1:0] ^ ((37*l + 1) mod 2^n)``, and a zero
 result is replaced by 1.
 
 In walking-one mode, beat ``j`` of the run (counting beats from zero over all
-trials) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
+words) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
+
+In fixed mode the mode field is not used, and every trial carries the read DQ
+calibration pattern. With a pattern ``P`` (16 bits) and an inversion ``V`` (16
+bits) sampled at the start, beat ``b`` of word ``w`` of the run carries bit
+``b`` of byte ``w mod 2`` of ``P``, so the words of a pair carry the low byte
+and then the high byte. Lane ``l`` below 16 carries that bit exclusive-or'ed
+with bit ``l`` of ``V``, and lanes 16 and 17 carry it as it is. Beats at or
+above ``B`` carry zero.
 
 ``N`` = 0 ends the run at once with zero counts. ``B`` = 0 acts as 1 and a
 larger ``B`` than 8 as 8, and ``L`` = 0 acts as 1 and a larger ``L`` than 18 as
 18. Lanes at or above ``L`` carry zero and never count.
 
-Every generated trial is pushed into an expected-data FIFO of eight entries,
-and generation stalls while the FIFO is full. Each returned trial is compared
-with the oldest entry. A lane passes a trial when every one of its ``B`` beats
-matches. The unit counts the passing trials of each lane, and the composite
-count of trials in which every enabled lane passed. After ``N`` compares it
-returns the counts, and it returns counts at no other time (an empty run
+Every generated word is pushed into an expected-data FIFO of eight entries
+when the consumer takes it, and generation stalls while the FIFO is full. The
+unit generates ``N`` words, or ``2N`` in pair mode. Each returned word is
+compared with the oldest entry, and returned words that find the FIFO empty
+are dropped. A lane passes a trial when every one of its ``B`` beats matches,
+in both words in pair mode. The unit counts the passing trials of each lane,
+and the composite count of trials in which every enabled lane passed. After
+``N`` trials it returns the counts, and it returns counts at no other time (an empty run
 answers once, two clocks after its start). The counts read zero from a reset
 or a clear until the next start.
 
@@ -1487,9 +1548,11 @@ The kinds do this.
 * Host VREF (2). Write the code into the host VREF slot (slot 53 of rank 0)
   and apply it, then wait ``T_HVREF``. The counts are zero.
 * VREF(DQ) (3). Write ``F_VREF_DQ`` with the code to the rank as a field write
-  with the base of the step's set point, then wait ``T_VREFDQ`` after its issue
-  clock. The counts are zero. The VREF(DQ) mirror in ``pgw_dly`` is not
-  written.
+  with the base of the step's set point, write the code into the rank's
+  VREF(DQ) mirror in ``pgw_dly`` and apply it, then wait ``T_VREFCA_LONG``
+  after the MRW's issue clock. The counts are zero. The LPDDR4 settling time
+  tVREF_LONG is the same for VREF(CA) and VREF(DQ), so the one entry serves
+  both.
 
 While ``dqp_busy`` is high, ``pgw_dqt`` passes the probe's commands and
 ``pgw_dly`` requests to its own ports unchanged and returns their ready and
@@ -1504,8 +1567,10 @@ withdraws a presented ``WAIT``, holds any other presented command or request
 until it is taken, and lowers ``dqp_busy`` once every response in flight has
 returned. A stop with no probe running is ignored.
 
-The ports between ``pgw_dqt_probe`` and the rest of the channel (``pgw_pat``,
-read data and write data) are given with the probe's own description.
+The probe reads ``TRIAL_CFG``, ``PAT_CFG``, ``RDQ_CFG`` and the table
+directly, which cannot change while a channel is busy. The ports between
+``pgw_dqt_probe`` and the rest of the channel (``pgw_pat``, read data and write
+data) are given with the probe's own description.
 
 Refresh between probes
 ~~~~~~~~~~~~~~~~~~~~~~

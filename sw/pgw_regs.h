@@ -28,6 +28,9 @@
 #define PGW_EYE_CFG             0x0054u
 #define PGW_CLK_STATE           0x0058u
 #define PGW_CLK_COUNT           0x005Cu
+#define PGW_RDQ_CFG             0x0060u
+#define PGW_RVREF_CFG           0x0064u
+#define PGW_WVREF_CFG           0x0068u
 #define PGW_UPD_CFG             0x0070u
 #define PGW_TRK_CTRL            0x0074u
 #define PGW_TRK_PERIOD          0x0078u
@@ -84,11 +87,14 @@
 #define PGW_CTRL_RESET          0x00000000u
 #define PGW_IRQ_STATUS_RESET    0x00000000u
 #define PGW_IRQ_MASK_RESET      0x00000000u
-#define PGW_STEP_EN_RESET       0x000001F3u
+#define PGW_STEP_EN_RESET       0x00000103u
 #define PGW_TRIAL_CFG_RESET     0x00403888u
 #define PGW_PAT_CFG_RESET       0x00005A02u
 #define PGW_RETRY_CFG_RESET     0x00000002u
 #define PGW_CBT_CFG_RESET       0x2A403F00u
+#define PGW_RDQ_CFG_RESET       0x55553C5Au
+#define PGW_RVREF_CFG_RESET     0x00403F00u
+#define PGW_WVREF_CFG_RESET     0x00403F00u
 #define PGW_EYE_TAPS_LO_RESET   0x10181004u
 #define PGW_EYE_TAPS_HI_RESET   0x00000004u
 #define PGW_EYE_CFG_RESET       0x00040401u
@@ -176,6 +182,24 @@
 #define PGW_CBT_SEED_MASK           0x007F0000u
 #define PGW_CBT_CS_PATTERN_SHIFT    24u
 #define PGW_CBT_CS_PATTERN_MASK     0x3F000000u
+
+/* RDQ_CFG fields, the values written to MR32, MR40, MR15 and MR20 */
+#define PGW_RDQ_PAT0_SHIFT          0u
+#define PGW_RDQ_PAT0_MASK           0x000000FFu
+#define PGW_RDQ_PAT1_SHIFT          8u
+#define PGW_RDQ_PAT1_MASK           0x0000FF00u
+#define PGW_RDQ_INV0_SHIFT          16u
+#define PGW_RDQ_INV0_MASK           0x00FF0000u
+#define PGW_RDQ_INV1_SHIFT          24u
+#define PGW_RDQ_INV1_MASK           0xFF000000u
+
+/* RVREF_CFG and WVREF_CFG fields */
+#define PGW_DQV_ROW_FIRST_SHIFT     0u
+#define PGW_DQV_ROW_FIRST_MASK      0x0000003Fu
+#define PGW_DQV_ROW_LAST_SHIFT      8u
+#define PGW_DQV_ROW_LAST_MASK       0x00003F00u
+#define PGW_DQV_SEED_SHIFT          16u
+#define PGW_DQV_SEED_MASK           0x007F0000u
 
 /* Eye filter taps, signed 8-bit with 6 fractional bits, taps 0 to 3 in EYE_*_LO */
 #define PGW_EYE_TAP_SHIFT(k)        (8u * ((unsigned)(k) % 4u))
@@ -347,7 +371,7 @@
 #define PGW_EST_BOUND               0x8u
 
 /* Table entries */
-#define PGW_TBL_ENTRIES             176u
+#define PGW_TBL_ENTRIES             192u
 #define PGW_TBL_ENTRY_MASK          0x00FFFFFFu
 
 /* Timing blocks, one per set point */
@@ -387,6 +411,7 @@
 #define PGW_T_PHYUPD_RESP           28u
 #define PGW_T_TAPS_PER_CK           29u
 #define PGW_T_OSC_RUN               30u
+#define PGW_T_WRLAT                 31u
 
 /* Mode-register field descriptors and their base values */
 #define PGW_TBL_FIELD               0x40u
@@ -458,6 +483,10 @@
 #define PGW_TBL_MPC_RD_FIFO         0xACu
 #define PGW_TBL_MPC_WR_FIFO         0xADu
 #define PGW_TBL_MPC_RD_DQCAL        0xAEu
+
+/* DQ training entries */
+#define PGW_TBL_WR_FIFO_BURSTS      0xB1u
+#define PGW_TBL_T_HVREF             0xB2u
 #define PGW_MPC_OPERAND_MASK        0x0000007Fu
 
 /* Results store word address {channel[1:0], rank, set point, slot[5:0]} */

@@ -47,6 +47,7 @@ localparam [3:0] PGW_OP_RST_HI = 4'd8;
 localparam [3:0] PGW_OP_REFAB = 4'd9;
 localparam [3:0] PGW_OP_MPC_RD = 4'd10;
 localparam [3:0] PGW_OP_MPC_WR = 4'd11;
+localparam [3:0] PGW_OP_MPC_RD_BURST = 4'd12;
 
 // LPDDR4 command encodings, CA[5:0] at the first and second edge
 localparam [5:0] PGW_CA_MRW1_A = 6'b000110;

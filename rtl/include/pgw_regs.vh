@@ -28,6 +28,9 @@ localparam [15:0] PGW_REG_EYE_COL_HI = 16'h0050;
 localparam [15:0] PGW_REG_EYE_CFG = 16'h0054;
 localparam [15:0] PGW_REG_CLK_STATE = 16'h0058;
 localparam [15:0] PGW_REG_CLK_COUNT = 16'h005C;
+localparam [15:0] PGW_REG_RDQ_CFG = 16'h0060;
+localparam [15:0] PGW_REG_RVREF_CFG = 16'h0064;
+localparam [15:0] PGW_REG_WVREF_CFG = 16'h0068;
 localparam [15:0] PGW_REG_WDOG_BASE = 16'h0080;
 
 // Update window and tracking registers
@@ -91,6 +94,18 @@ localparam integer PGW_CC_SEED_LSB = 16;
 localparam integer PGW_CC_CS_PATTERN_LSB = 24;
 localparam integer PGW_CC_CS_PATTERN_W = 6;
 
+// RDQ_CFG fields
+localparam integer PGW_RC_PAT0_LSB = 0;
+localparam integer PGW_RC_PAT1_LSB = 8;
+localparam integer PGW_RC_INV0_LSB = 16;
+localparam integer PGW_RC_INV1_LSB = 24;
+
+// RVREF_CFG and WVREF_CFG fields
+localparam integer PGW_VC_ROW_FIRST_LSB = 0;
+localparam integer PGW_VC_ROW_LAST_LSB = 8;
+localparam integer PGW_VC_SEED_LSB = 16;
+localparam integer PGW_VC_W = 23;
+
 // EYE_CFG fields
 localparam integer PGW_EC_VALUE_MARGIN_LSB = 0;
 localparam integer PGW_EC_RUN_MARGIN_LSB = 8;
@@ -124,7 +139,7 @@ localparam integer PGW_VM_STEP_LSB = 8;
 localparam integer PGW_VM_STEP_W = 2;
 
 // Reset values
-localparam [31:0] PGW_RST_STEP_EN = 32'h0000_01F3;
+localparam [31:0] PGW_RST_STEP_EN = 32'h0000_0103;
 localparam [31:0] PGW_RST_TRIAL_CFG = 32'h0040_3888;
 localparam [31:0] PGW_RST_PAT_CFG = 32'h0000_5A02;
 localparam [31:0] PGW_RST_RETRY_CFG = 32'h0000_0002;
@@ -142,6 +157,8 @@ localparam [31:0] PGW_RST_TRK_CTRL = 32'h0008_2021;
 localparam [31:0] PGW_RST_TRK_PERIOD = 32'h10A8_0640;
 localparam [31:0] PGW_RST_TRK_GAIN = 32'h0000_FFC0;
 localparam [31:0] PGW_RST_TRK_MR4 = 32'h0000_0501;
+localparam [31:0] PGW_RST_RDQ_CFG = 32'h5555_3C5A;
+localparam [31:0] PGW_RST_DQ_VREF_CFG = 32'h0040_3F00;
 
 // UPD_CFG fields
 localparam integer PGW_UC_BACKOFF_LSB = 0;

@@ -1,6 +1,6 @@
 // Table entry indices
 
-localparam integer PGW_TBL_ENTRIES = 176;
+localparam integer PGW_TBL_ENTRIES = 192;
 localparam integer PGW_TBL_IDX_W = 8;
 localparam integer PGW_TBL_W = 24;
 localparam integer PGW_TBL_BUS_W = PGW_TBL_ENTRIES * PGW_TBL_W;
@@ -43,6 +43,7 @@ localparam [4:0] PGW_T_MPC = 5'd27;
 localparam [4:0] PGW_T_PHYUPD_RESP = 5'd28;
 localparam [4:0] PGW_T_TAPS_PER_CK = 5'd29;
 localparam [4:0] PGW_T_OSC_RUN = 5'd30;
+localparam [4:0] PGW_T_WRLAT = 5'd31;
 localparam [4:0] PGW_T_NONE = 5'd31;
 
 // Mode-register field descriptors
@@ -114,3 +115,7 @@ localparam integer PGW_TBL_MPC_OSC_STOP = 'hAB;
 localparam integer PGW_TBL_MPC_RD_FIFO = 'hAC;
 localparam integer PGW_TBL_MPC_WR_FIFO = 'hAD;
 localparam integer PGW_TBL_MPC_RD_DQCAL = 'hAE;
+
+// DQ training entries
+localparam integer PGW_TBL_WR_FIFO_BURSTS = 'hB1;
+localparam integer PGW_TBL_T_HVREF = 'hB2;

@@ -256,6 +256,42 @@ difference from the rank's baseline count, which ``TRK_GAIN`` converts into the
 write DQ offset in taps. Set ``TRK_GAIN`` to the write DQ delay change in taps
 per count, which is negative because the count falls as the DQS tree slows.
 
+DQ training bursts
+~~~~~~~~~~~~~~~~~~
+
+DQ training sends whole BL16 bursts. Beats 0 to 7 of a burst travel in one DFI
+clock and beats 8 to 15 in the next, with DQ ``d`` of beat ``b`` of the clock
+at bit ``16*b + d`` of the data bus and DBI lane ``y`` (DBI0 or DBI1, the
+devices' DMI pins) of beat ``b`` at bit ``2*b + y`` of the mask or DBI bus.
+
+A write-FIFO burst is an MPC with the write-FIFO operand (entry 0xAD) to one
+rank. Let ``t`` be its issue clock and ``W`` be ``T_WRLAT`` of the set point
+that the clock runs at, with 0 acting as 1. The block drives
+``phy_dfi_wrdata_en`` to ``4'b1111`` in clocks ``t + W`` and ``t + W + 1``,
+with beats 0 to 7 on ``phy_dfi_wrdata`` and ``phy_dfi_wrdata_mask`` in the
+first and beats 8 to 15 in the second. Those two clocks are the burst's data,
+and every other clock outside MC has ``phy_dfi_wrdata_en`` low. The PHY
+delays each write DQ and DBI lane by ``phy_wdq_code`` of the addressed rank,
+and the devices store DQ and DMI of the burst in the next entry of their write
+FIFO. The block writes at most four bursts in a row and reads all of them
+back, in the order written, before it writes again, so a device FIFO of four
+entries or more never overflows.
+
+A read-FIFO burst (operand entry 0xAC) or a read DQ calibration burst
+(operand entry 0xAE) drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue
+clock and in the clock after it. Beats 0 to 7 return in the first clock with
+valid phases and beats 8 to 15 in the second, DQ on ``phy_dfi_rddata`` and the
+DBI lanes on ``phy_dfi_rddata_dbi``, captured with ``phy_rdq_code`` of the
+addressed rank and the host VREF code. A read-FIFO burst returns the oldest
+entry of the devices' write FIFO.
+
+A read DQ calibration burst carries the pattern of the mode registers MR32,
+MR40, MR15 and MR20 (fields ``F_RDQ_PAT0``, ``F_RDQ_PAT1``, ``F_RDQ_INV0`` and
+``F_RDQ_INV1``). Beat ``b`` of 0 to 7 carries bit ``b`` of MR32 and beat
+``8 + b`` carries bit ``b`` of MR40. DQ ``d`` of 0 to 7 carries that bit
+inverted when bit ``d`` of MR15 is set, and DQ ``8 + d`` carries it inverted
+when bit ``d`` of MR20 is set. DBI0 and DBI1 carry the bit without inversion.
+
 DFI ownership
 -------------
 
@@ -1001,6 +1037,8 @@ Index        Entries                    Format
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
+0xB1         ``WR_FIFO_BURSTS``         [2:0] write-FIFO bursts per round of a write
+                                        probe, 0 acts as 1 and above 4 as 4
 0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF
                                         code to the next burst
 ===========  =========================  ==================================================
@@ -1066,7 +1104,15 @@ Offset  Name                Minimum time
 29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
                             gate's coarse carry in tracking
 30      ``T_OSC_RUN``       DQS oscillator start to the first read of its count
+31      ``T_WRLAT``         issue clock of an MPC write-FIFO command to its first
+                            ``phy_dfi_wrdata_en`` clock, exactly
 ======  ==================  ========================================================
+
+``T_WRLAT`` is an exact time, not a minimum, and 0 acts as 1. It is not a wait
+index, because a wait index of 31 means no wait. Because the block's write-FIFO
+command counts as a write, ``T_WR_GAP`` also times the block's next command
+after it, so give ``T_WR_GAP`` at least ``T_WRLAT + 2`` plus the devices'
+write-to-read turnaround.
 
 Field descriptors (offset within 0x40):
 

@@ -369,6 +369,15 @@ training fails still raises ``mc_dfi_init_complete``, with its default codes
 restored, a failure status and the interrupt, so the controller is never left
 waiting.
 
+In a warm start (any initialization that is not a cold start) the block
+refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
+rate that it reads from MR4 at the start, as the unit specification describes.
+It counts from zero at the fall of ``mc_dfi_init_start``, so issue every
+refresh that you have postponed before you raise it. The block raises
+``mc_dfi_init_complete`` with no refresh owed, and you take over the refresh
+schedule from that clock. It does not count the time for which the clock is
+stopped in a switch.
+
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
 starts over at step 2. A channel that takes part in a change stays in it
@@ -1037,6 +1046,8 @@ Index        Entries                    Format
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
+0xB0         ``REF_POSTPONE``           [3:0] most REFab that a rank may be owed in a
+                                        warm start (``P``, 8 for LPDDR4)
 0xB1         ``WR_FIFO_BURSTS``         [2:0] write-FIFO bursts per round of a write
                                         probe, 0 acts as 1 and above 4 as 4
 0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF

@@ -602,6 +602,166 @@ when the codes take the defaults and when another set point is set. A failed
 training restores the codes of the step start and leaves the bits as they
 were.
 
+Refresh in a warm start (pgw_seq_ref)
+-------------------------------------
+
+In a warm start the devices hold data, so the channel keeps refreshing them
+while it trains or restores. ``pgw_seq_ref`` counts the refreshes that each
+rank is owed and sends REFab between probes through an arbiter in front of the
+command port of ``pgw_dfi``. A warm start is an initialization that runs no
+device initialization. A cold start sends no refresh, because the devices hold
+no data yet.
+
+Owed count
+~~~~~~~~~~
+
+The unit keeps one quarter timer per channel and one count per rank, in
+quarters of a refresh interval. A quarter is ``Q = floor(T_REFI / 4)`` clocks
+(0 acts as 1), with ``T_REFI`` of the set point that the clock runs at. In the
+first clock in which ``mc_dfi_init_start`` is low after being high, the timer
+and every count are zero. In each later clock the timer advances by one, and a
+clock in which it reaches ``Q`` is a tick, after which it starts again from
+zero. Clocks for which the DFI clock is stopped in a switch are not counted.
+
+At each tick of a warm run the count of every rank grows by the weight of the
+rank's refresh rate, and each REFab sent to the rank lowers it by 4. The rank
+owes ``floor(count / 4)`` refreshes. The count saturates at 255 and is held at
+zero while ``phy_dfi_reset_n`` is low. The weight follows the value ``f`` of
+the MR4 refresh-rate field ``F_REF_RATE``.
+
+==========  ================================  ======  ===========
+``f[2:0]``  Device state                      Weight  Interval
+==========  ================================  ======  ===========
+0 to 3      nominal rate or slower            1       ``4*Q``
+4           twice the nominal rate            2       ``2*Q``
+5 to 7      four times the nominal rate       4       ``Q``
+==========  ================================  ======  ===========
+
+The block never stretches the interval beyond ``4*Q``, which every device
+state allows. At the start of a warm run, before any REFab, the unit reads
+``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
+weights for the run. Until a rank's value has returned, its weight is 4. The
+value is taken from the response as ``f = (data >> lowest) & mask``, with
+the field descriptor's lowest bit and width. Keep the temperature steady
+through a run, because MR4 is not read again until the next warm start.
+
+When REFab goes out
+~~~~~~~~~~~~~~~~~~~
+
+The arbiter takes the command port for one command of its own, the MRR of
+MR4 or a REFab, in a clock in which all of these hold.
+
+* The run is warm and the sequencer is outside the operating switch of a
+  change (``seq_ref_open``).
+* The owner presents no command and ``pgw_dfi`` owes no response.
+* No probe is in flight, that is, no probe request taken from ``pgw_edge``
+  is waiting for its answer.
+* The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
+  step, ``pgw_wlvl`` while write-leveling mode is on, and ``pgw_dqt`` while
+  ``dqt_ref_hold`` is high.
+* ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
+* A rank still has its MR4 value to read, or owes at least one refresh and has
+  its CKE high.
+
+MR4 reads go first, then REFab to rank 0 and then to rank 1. Both commands use
+wait index ``T_XP``, so a REFab right after a ``CKE_HI`` keeps its exit time.
+While the arbiter holds the port, the owner's commands and the probe requests
+of ``pgw_edge`` wait, and the response to the arbiter's command does not reach
+the owner. The arbiter lets the port go in the clock after that response, and
+the class gap ``T_RFCAB`` then holds the owner's next command. A REFab
+therefore always falls between two probes.
+
+Training modes
+~~~~~~~~~~~~~~
+
+A device in CBT or write-leveling mode cannot take REFab. Let ``P`` be
+``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4) and ``U = max(P - 1, 1)``. The
+unit raises ``ref_due`` while any rank owes a refresh and ``ref_urgent`` while
+any rank owes at least ``U``. A step that holds a device in a training mode
+returns it to normal mode at its next probe or row boundary once
+``ref_urgent`` is high, lowers its hold until ``ref_due`` falls, enters the
+mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
+in its section.
+
+``pgw_cbt`` is meant to leave CBT the same way at a row boundary, and also
+while its eye job waits in a warm run. Leaving CBT takes the cleanup order of
+the step (codes and VREF(CA) of the step start restored with CKE low, CKE
+high, CBT lane low, ``F_CBT`` cleared), and the way back takes the entry again
+before the sweep codes are applied. This release does not do it yet.
+``pgw_cbt`` holds refresh off for its whole step, so a warm retrain with
+``STEP_EN[1]`` set can owe more than ``P`` refreshes.
+
+End of a run
+~~~~~~~~~~~~
+
+Before ``mc_dfi_init_complete`` rises, the sequencer waits until
+``ref_idle`` is high, which means that no rank with its CKE high owes a
+refresh and the arbiter no longer holds the port. The controller thus gets
+the devices back with nothing owed. A run that starts over because
+``mc_dfi_init_start`` rose again does not wait, and its refresh count starts
+again from zero at the next fall.
+
+Guarantee
+~~~~~~~~~
+
+Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
+each rank's weight taken from its MR4 field at each tick. A rank then owes at
+most ``P`` refreshes in every clock of the run, and at most one when
+``mc_dfi_init_complete`` rises. The first bound holds in runs without a
+command bus training step, as long as a write leveling probe takes fewer than
+``Q`` clocks. The device model checks both bounds on every warm start.
+
+Ports
+~~~~~
+
+=========================  =====  ===========  ==================================================
+Port                       Dir    Width        Description
+=========================  =====  ===========  ==================================================
+``csr_table``              in     table        timing and mode-register table
+``clk_sp``                 in     1            set point that the clock runs at
+``clk_sw_busy``            in     1            a switch is in flight
+``mc_dfi_init_start``      in     1            controller's initialization request
+``seq_warm``               in     1            a warm run is in progress
+``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
+``own_ref_hold``           in     1            the owner holds refresh off
+``own_cmd_valid``          in     1            owner's command, after the owner multiplexer
+``own_cmd_op``             in     4            operation
+``own_cmd_rank``           in     1            rank
+``own_cmd_addr``           in     6            mode-register address
+``own_cmd_data``           in     8            data or MPC operand
+``own_cmd_ca``             in     6            CA pattern
+``own_cmd_wait_idx``       in     5            wait index
+``own_cmd_ready``          out    1            owner's command taken
+``ref_cmd_valid``          out    1            command to ``pgw_dfi``
+``ref_cmd_op``             out    4            operation
+``ref_cmd_rank``           out    1            rank
+``ref_cmd_addr``           out    6            mode-register address
+``ref_cmd_data``           out    8            data or MPC operand
+``ref_cmd_ca``             out    6            CA pattern
+``ref_cmd_wait_idx``       out    5            wait index
+``eng_cmd_ready``          in     1            ``pgw_dfi`` took the command
+``eng_rsp_valid``          in     1            response of ``pgw_dfi``
+``eng_rsp_data``           in     16           response data
+``own_rsp_valid``          out    1            response passed on to the owner
+``dfi_cmd_idle``           in     1            ``pgw_dfi`` owes no response
+``edge_prb_req_valid``     in     1            probe request of ``pgw_edge``
+``own_prb_req_ready``      in     1            owner takes the probe
+``prb_rsp_valid``          in     1            owner answers the probe
+``ref_prb_req_valid``      out    1            probe request passed on to the owner
+``ref_prb_req_ready``      out    1            probe taken, to ``pgw_edge``
+``phy_dfi_cke``            in     4*R          CKE of every phase and rank
+``phy_dfi_reset_n``        in     1            device reset
+``ref_due``                out    1            a rank owes at least one refresh
+``ref_urgent``             out    1            a rank owes at least ``U`` refreshes
+``ref_idle``               out    1            nothing owed on a rank with CKE high, port free
+=========================  =====  ===========  ==================================================
+
+``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
+start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
+outside the operating switch, a kill and the reset fallback. ``pgw_chan``
+drives ``own_ref_hold`` high while ``pgw_cbt`` owns the engines and from the
+hold output of ``pgw_wlvl`` or ``pgw_dqt`` while one of them does.
+
 Command bus training (pgw_cbt)
 ------------------------------
 
@@ -1232,6 +1392,9 @@ Port                       Dir    Width        Description
 ``phy_dq_sample``          in     16           write-leveling feedback
 ``phy_gate_dqs``           in     2            gate sampler levels
 ``phy_trk_valid``          in     1            the sampler levels are valid
+``ref_due``                in     1            a rank owes a refresh
+``ref_urgent``             in     1            a rank nears the postponement limit
+``wlvl_ref_hold``          out    1            write-leveling mode is on, no REFab
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command, ``pgw_dly`` and ``pgw_edge`` ports to
@@ -1293,6 +1456,24 @@ while it meets CK high, so ``e_y`` is the lowest code at which DQS passes a
 CK rising edge, not counting an edge closer to code 0 than the high run
 needs. It lies in 1 to about ``P + k`` when ``P`` is at most 100.
 
+Refresh in write leveling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a warm start the devices need refresh during step 2 (see the refresh
+section). ``wlvl_ref_hold`` is high from the clock in which the unit presents
+a write of ``F_WRLEV`` = 1 until the write of ``F_WRLEV`` = 0 that follows it
+has responded. Before the unit takes a probe request from ``pgw_edge`` while
+the mode is on, it checks ``ref_urgent``. When it is high, the unit leaves
+the mode and comes back.
+
+1. Write ``F_WRLEV`` = 0. The hold falls when it has responded.
+2. Wait until ``ref_due`` is low, while the arbiter sends the owed REFab.
+3. Write ``F_WRLEV`` = 1, wait ``D_WLMRD`` clocks after its issue and take the
+   probe.
+
+The probe then runs as if nothing had happened, because the codes stay as
+they were. Read gate training holds no mode and keeps the hold low.
+
 Read gate training (step 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1353,7 +1534,8 @@ starts again from the snapshot.
 
 The cleanup waits until every command response has returned, every burst of
 the unit has returned its sample and ``pgw_edge`` and ``pgw_dly`` are idle.
-If the write of ``F_WRLEV`` = 1 was taken by the command engine, it writes
+If write-leveling mode is on (a write of ``F_WRLEV`` = 1 was taken by the
+command engine and no write of ``F_WRLEV`` = 0 after it), it writes
 ``F_WRLEV`` = 0. Last, it restores every code from the snapshot and reports
 the step done with ``wlvl_ok`` low.
 

@@ -658,7 +658,7 @@ MR4 or a REFab, in a clock in which all of these hold.
   is waiting for its answer.
 * The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
   step, ``pgw_wlvl`` while write-leveling mode is on, and ``pgw_dqt`` while
-  ``dqt_ref_hold`` is high.
+  ``dqt_probe_gap`` is low.
 * ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
 * A rank still has its MR4 value to read, or owes at least one refresh and has
   its CKE high.
@@ -754,13 +754,17 @@ Port                       Dir    Width        Description
 ``ref_due``                out    1            a rank owes at least one refresh
 ``ref_urgent``             out    1            a rank owes at least ``U`` refreshes
 ``ref_idle``               out    1            nothing owed on a rank with CKE high, port free
+``ref_busy``               out    1            the arbiter holds the port
 =========================  =====  ===========  ==================================================
 
 ``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
 start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
 outside the operating switch, a kill and the reset fallback. ``pgw_chan``
-drives ``own_ref_hold`` high while ``pgw_cbt`` owns the engines and from the
-hold output of ``pgw_wlvl`` or ``pgw_dqt`` while one of them does.
+drives ``own_ref_hold`` high while ``pgw_cbt`` owns the engines, from
+``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
+``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of
+``pgw_dqt`` from ``ref_busy``, so that no new probe starts while a REFab is
+on its way.
 
 Command bus training (pgw_cbt)
 ------------------------------

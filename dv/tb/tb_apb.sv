@@ -134,6 +134,7 @@ module tb_apb #(
       endcase
     end
     if (addr == PGW_REG_CLK_STATE || addr == PGW_REG_CLK_COUNT) return KIND_RO;
+    if (addr >= PGW_REG_RDQ_CFG && addr <= PGW_REG_WVREF_CFG) return KIND_RW;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return KIND_RW;
     if (addr >= PGW_REG_UPD_CFG && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4)
       return KIND_RW;
@@ -182,6 +183,8 @@ module tb_apb #(
       PGW_REG_UPD_CFG, PGW_REG_TRK_GAIN, PGW_REG_TRK_MR4: return 32'h0000_FFFF;
       PGW_REG_TRK_CTRL: return 32'h00FF_FF31;
       PGW_REG_TRK_PERIOD: return 32'hFFFF_FFFF;
+      PGW_REG_RDQ_CFG: return 32'hFFFF_FFFF;
+      PGW_REG_RVREF_CFG, PGW_REG_WVREF_CFG: return 32'h007F_3F3F;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return 32'h00FF_FFFF;
@@ -219,6 +222,8 @@ module tb_apb #(
       PGW_REG_TRK_PERIOD: return PGW_RST_TRK_PERIOD;
       PGW_REG_TRK_GAIN: return PGW_RST_TRK_GAIN;
       PGW_REG_TRK_MR4: return PGW_RST_TRK_MR4;
+      PGW_REG_RDQ_CFG: return PGW_RST_RDQ_CFG;
+      PGW_REG_RVREF_CFG, PGW_REG_WVREF_CFG: return PGW_RST_DQ_VREF_CFG;
       default: begin
         if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG)
           return PGW_RST_WDOG;
@@ -235,6 +240,7 @@ module tb_apb #(
     addr = addr_in & 16'hFFFC;
     if (addr == PGW_REG_CTRL) return 1'b1;
     if (addr >= PGW_REG_STEP_EN && addr <= PGW_REG_EYE_CFG) return 1'b1;
+    if (addr >= PGW_REG_RDQ_CFG && addr <= PGW_REG_WVREF_CFG) return 1'b1;
     if (addr >= PGW_REG_TRK_CTRL && addr <= PGW_REG_TRK_GAIN || addr == PGW_REG_TRK_MR4)
       return 1'b1;
     if (addr >= PGW_REG_WDOG_BASE && addr < PGW_REG_WDOG_BASE + 4 * PGW_NUM_WDOG) return 1'b1;
@@ -257,6 +263,8 @@ module tb_apb #(
       if (data[7:4] > data[3:0]) return 1'b1;
     end
     if (addr == PGW_REG_CBT_CFG && data[5:0] > data[13:8]) return 1'b1;
+    if ((addr == PGW_REG_RVREF_CFG || addr == PGW_REG_WVREF_CFG) && data[5:0] > data[13:8])
+      return 1'b1;
     return 1'b0;
   endfunction
 

@@ -1490,6 +1490,7 @@ task automatic test_regs();
   // Every mapped register
   for (addr = 16'h0000; addr <= PGW_REG_EYE_ROW_LO + 4 * (EYE_REGS - 1); addr = addr + 4)
     list.push_back(addr);
+  for (addr = PGW_REG_RDQ_CFG; addr <= PGW_REG_WVREF_CFG; addr = addr + 4) list.push_back(addr);
   for (i = 0; i < PGW_NUM_WDOG; i = i + 1) list.push_back(PGW_REG_WDOG_BASE + 16'(4 * i));
   for (addr = PGW_REG_UPD_CFG; addr <= PGW_REG_TRK_GAIN; addr = addr + 4) list.push_back(addr);
   list.push_back(PGW_REG_TRK_MR4);
@@ -1546,7 +1547,9 @@ task automatic test_regs();
     if (apb.kind(addr) != KIND_RW || addr == PGW_REG_CTRL) continue;
     v = 32'($urandom) & apb.field_mask(addr);
     if (addr == PGW_REG_STEP_EN) v = 32'($urandom) & 32'h1FF;
-    if (addr == PGW_REG_CBT_CFG && v[5:0] > v[13:8]) v[13:8] = 6'($urandom_range(v[5:0], 63));
+    if ((addr == PGW_REG_CBT_CFG || addr == PGW_REG_RVREF_CFG || addr == PGW_REG_WVREF_CFG) &&
+        v[5:0] > v[13:8])
+      v[13:8] = 6'($urandom_range(v[5:0], 63));
     if (addr == PGW_REG_TRIAL_CFG) begin
       v[3:0] = 4'($urandom_range(1, 15));
       v[7:4] = 4'($urandom_range(0, v[3:0]));
@@ -1599,6 +1602,14 @@ task automatic test_regs();
   check_eq("CBT_CFG after a refused row range", w, v);
   apb.write(PGW_REG_CBT_CFG, 32'h2A40_0A0A, err);
   if (err) fail("CBT_CFG with ROW_FIRST equal to ROW_LAST refused");
+  for (i = 0; i < 2; i = i + 1) begin
+    addr = i ? PGW_REG_WVREF_CFG : PGW_REG_RVREF_CFG;
+    reg_read(addr, v);
+    apb.write(addr, 32'h0040_0A0B, err);
+    if (!err) fail($sformatf("0x%04h with ROW_FIRST 11 above ROW_LAST 10 accepted", addr));
+    reg_read(addr, w);
+    check_eq($sformatf("0x%04h after a refused row range", addr), w, v);
+  end
   reg_read(results_addr(0, 0, 0, 5), w);
   check_eq("results word after a refused write", w, 0);
   bad.push_back(16'h006C);

@@ -45,6 +45,7 @@ module tb_lpddr4 #(
   localparam int P_NONE = 15;
 
   tb_dev_state st;
+  tb_dq_pkg::tb_dq_state dq;
 
   // Decoder
   bit want_second;
@@ -316,6 +317,8 @@ module tb_lpddr4 #(
     st.reset_registers();
     st.cbt = 1'b0;
     st.reads.delete();
+    dq.fifo_reset();
+    dq.ref_armed = 1'b0;
     feedback_stop();
     wl_stop();
     clear_marks();
@@ -459,19 +462,67 @@ module tb_lpddr4 #(
     vref_lanes_prev = lanes;
   endfunction
 
-  function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t,
-                                    bit is_cal = 1'b0);
+  function automatic tb_read_t make_read(bit is_mrr, int value, int bank, int row, int col,
+                                        longint t, bit is_cal, bit is_fifo);
     tb_read_t entry;
     entry.rank = RANK;
     entry.cycle = st.cycle;
     entry.t = t;
     entry.is_mrr = is_mrr;
     entry.is_cal = is_cal;
+    entry.is_fifo = is_fifo;
     entry.value = value;
     entry.bank = bank;
     entry.row = row;
     entry.col = col;
+    for (int b = 0; b < 16; b++) begin
+      entry.beats[b] = '0;
+    end
+    return entry;
+  endfunction
+
+  function automatic void push_read(bit is_mrr, int value, int bank, int row, int col, longint t);
+    st.reads.push_back(make_read(is_mrr, value, bank, row, col, t, 1'b0, 1'b0));
+  endfunction
+
+  // Queue a read DQ calibration burst: MR32 and MR40 with the MR15 and MR20 inversion
+  function automatic void push_calibration(longint t);
+    tb_read_t entry;
+    int pattern;
+    int invert;
+    pattern = st.mr_read(tbl_field_ma(F_RDQ_PAT0)) | (st.mr_read(tbl_field_ma(F_RDQ_PAT1)) << 8);
+    invert = st.mr_read(tbl_field_ma(F_RDQ_INV0)) | (st.mr_read(tbl_field_ma(F_RDQ_INV1)) << 8);
+    entry = make_read(1'b0, pattern, invert, 0, 0, t, 1'b1, 1'b0);
+    for (int b = 0; b < 16; b++) begin
+      entry.beats[b] = tb_dq_pkg::cal_beat(pattern, invert, b, dq.dbi_invert);
+    end
     st.reads.push_back(entry);
+    dq.rdcal_count++;
+  endfunction
+
+  // Queue a read-FIFO burst of the entry at the read pointer
+  function automatic void push_fifo_read(longint t);
+    tb_dq_pkg::fifo_entry_t fifo_entry;
+    tb_read_t entry;
+    fifo_entry = dq.fifo_read();
+    entry = make_read(1'b0, 0, 0, 0, 0, t, 1'b1, 1'b1);
+    for (int b = 0; b < 16; b++) begin
+      entry.beats[b] = fifo_entry.data[b];
+    end
+    st.reads.push_back(entry);
+  endfunction
+
+  // Expect the data of a write-FIFO burst T_WRLAT clocks after the command
+  function automatic void push_fifo_write();
+    int latency;
+    latency = tbl_timing(st.sp, tb_dq_pkg::T_WRLAT);
+    if (latency < 1) begin
+      st.violation("TABLE", $sformatf("T_WRLAT %0d is below the model's minimum of 1", latency));
+      latency = 1;
+    end
+    dq.wr_due.push_back(st.cycle + longint'(latency));
+    dq.wr_issue.push_back(st.cycle);
+    dq.wfifo_count++;
   endfunction
 
   // Start a DQS oscillator run, timed by F_OSC_RUNTIME in units of 16 CK, or open-ended at zero
@@ -621,10 +672,12 @@ module tb_lpddr4 #(
         if (op == tbl_mpc(MPC_OSC_STOP)) begin
           osc_stop(t);
         end
-        if (op == tbl_mpc(MPC_RD_DQCAL) || op == tbl_mpc(MPC_RD_FIFO)) begin
-          push_read(1'b0, st.mr_read(tbl_field_ma(F_RDQ_PAT0)) | (st.mr_read(
-                    tbl_field_ma(F_RDQ_PAT1)) << 8), st.mr_read(tbl_field_ma(F_RDQ_INV0)
-                    ) | (st.mr_read(tbl_field_ma(F_RDQ_INV1)) << 8), 0, 0, t, 1'b1);
+        if (op == tbl_mpc(MPC_RD_DQCAL)) begin
+          push_calibration(t);
+        end else if (op == tbl_mpc(MPC_RD_FIFO)) begin
+          push_fifo_read(t);
+        end else if (op == tbl_mpc(MPC_WR_FIFO)) begin
+          push_fifo_write();
         end
         if (zq_latch) begin
           t_zq_latch = t;
@@ -640,6 +693,7 @@ module tb_lpddr4 #(
       P_REF: begin
         if (a1[5]) begin
           t_ref = t;
+          dq.ref_command(st.cycle);
         end
       end
       P_ACT1: begin
@@ -866,6 +920,7 @@ module tb_lpddr4 #(
 
   initial begin
     st = dev_get(CH, RANK);
+    dq = tb_dq_pkg::dq_get(CH, RANK);
     clear_marks();
     t_reset_fall = NEVER;
     t_reset_rise = NEVER;
@@ -931,6 +986,7 @@ module tb_lpddr4 #(
         leave_reset(t0);
       end
       st.osc_update(t0);
+      dq.ref_clock(st.sp, st.ref_rate, st.cycle);
       watch_vref_lanes(t0);
       if (train_dqs[tbl_vref_strobe_byte()] && st.cbt && !cke[0]) begin
         strobe(t0);

@@ -65,6 +65,15 @@ module tb_phy #(
   int burst_used;
   bit rdlat_reported;
 
+  // Read burst in return and the write-FIFO burst taking data
+  int burst_phases;
+  tb_dq_pkg::lanes_t burst_pass;
+  bit wcol_active;
+  int wcol_rank;
+  int wcol_got;
+  longint wcol_issue;
+  tb_dq_pkg::lanes_t wcol_data[tb_dq_pkg::MAX_BEATS];
+
   // Select the code set of the addressed rank per phase
   always @* begin : code_select
     int sel;
@@ -194,6 +203,117 @@ module tb_phy #(
     report(CH, -1, rule, detail, dev_get(CH, 0).expect_violations);
   endfunction
 
+  // Codes of one rank's read or write DQ group
+  function automatic void group_codes(int rank, bit write, output int codes[LANES]);
+    for (int l = 0; l < LANES; l++) begin
+      codes[l] = write ? int'(wdq_code[(rank*LANES+l)*7+:7]) : int'(rdq_code[(rank*LANES+l)*7+:7]);
+    end
+  endfunction
+
+  // Capture an MPC read burst through the read eyes and record it as a trial
+  function automatic void start_dq_burst();
+    tb_dq_pkg::dq_trial_t trial;
+    tb_dq_pkg::tb_dq_state dq;
+    tb_dq_pkg::fifo_entry_t entry;
+    int codes[LANES];
+    int sp;
+    int beats;
+    sp = dev_get(CH, 0).sp;
+    beats = tb_dq_pkg::burst_beats();
+    dq = tb_dq_pkg::dq_get(CH, burst.rank);
+    group_codes(burst.rank, 1'b0, codes);
+    burst_pass = dq.capture(tb_dq_pkg::GROUP_READ, sp, codes, int'(hvref_code));
+    trial.ch = CH;
+    trial.rank = burst.rank;
+    trial.cycle = cycle;
+    trial.read_pass = int'(burst_pass);
+    trial.read_codes = codes;
+    trial.read_vref = int'(hvref_code);
+    if (!burst.is_fifo) begin
+      trial.kind = tb_dq_pkg::KIND_RDCAL;
+      trial.codes = codes;
+      trial.vref = int'(hvref_code);
+      trial.pass = int'(burst_pass);
+      trial.write_pass = 0;
+      trial.write_cycle = -1;
+    end else begin
+      tb_dq_pkg::lanes_t same;
+      if (dq.rd_pending.size() == 0) begin
+        phy_violation("DQ_MODEL", "read-FIFO burst without a FIFO entry");
+        return;
+      end
+      entry = dq.rd_pending.pop_front();
+      same = '1;
+      for (int b = 0; b < beats; b++) begin
+        same = same & ~((entry.data[b] ^ ~burst_pass) ^ entry.sent[b]);
+      end
+      trial.kind = tb_dq_pkg::KIND_FIFO;
+      trial.codes = entry.codes;
+      trial.vref = entry.vref;
+      trial.pass = entry.written ? int'(same) : 0;
+      trial.write_pass = entry.pass;
+      trial.write_cycle = entry.written ? entry.cycle : -1;
+    end
+    if (tb_dq_pkg::record) begin
+      tb_dq_pkg::dq_trials.push_back(trial);
+    end
+  endfunction
+
+  // Take the data of the write-FIFO bursts that are due, phase 0 of the due clock first
+  function automatic void write_capture(int sp);
+    tb_dq_pkg::tb_dq_state dq;
+    int beats;
+    int codes[LANES];
+    beats = tb_dq_pkg::burst_beats();
+    for (int r = 0; r < NUM_RANK; r++) begin
+      dq = tb_dq_pkg::dq_get(CH, r);
+      while (dq.wr_due.size() > 0 && dq.wr_due[0] <= cycle) begin
+        if (wcol_active || dq.wr_due[0] < cycle) begin
+          phy_violation("WRLAT", $sformatf(
+                        "write-FIFO burst of rank %0d issued at clock %0d overlaps another burst's data",
+                        r,
+                        dq.wr_issue[0]
+                        ));
+        end else begin
+          wcol_active = 1'b1;
+          wcol_rank = r;
+          wcol_got = 0;
+          wcol_issue = dq.wr_issue[0];
+        end
+        void'(dq.wr_due.pop_front());
+        void'(dq.wr_issue.pop_front());
+      end
+    end
+    if (!wcol_active) begin
+      return;
+    end
+    for (int p = 0; p < 4 && wcol_got < beats; p++) begin
+      if (!dfi_wrdata_en[p]) begin
+        phy_violation("WRLAT", $sformatf(
+                      "no write data in phase %0d, clock %0d after the write-FIFO command of rank %0d",
+                      p,
+                      cycle - wcol_issue,
+                      wcol_rank
+                      ));
+      end
+      for (int j = 0; j < 2; j++) begin
+        wcol_data[wcol_got][15:0] = dfi_wrdata[(2*p+j)*16+:16];
+        wcol_data[wcol_got][16]   = dfi_wrdata_mask[(2*p+j)*2];
+        wcol_data[wcol_got][17]   = dfi_wrdata_mask[(2*p+j)*2+1];
+        wcol_got++;
+      end
+    end
+    if (wcol_got >= beats) begin
+      for (int b = beats; b < tb_dq_pkg::MAX_BEATS; b++) begin
+        wcol_data[b] = '0;
+      end
+      dq = tb_dq_pkg::dq_get(CH, wcol_rank);
+      group_codes(wcol_rank, 1'b1, codes);
+      dq.fifo_write(wcol_data, codes, vref_dq(wcol_rank), sp, cycle);
+      wcol_active = 1'b0;
+    end
+  endfunction
+
   // Take the oldest read burst decoded by any rank up to a clock
   function automatic bit next_burst(longint upto);
     int best_rank;
@@ -225,6 +345,12 @@ module tb_phy #(
     burst_valid = 1'b0;
     burst_used = 0;
     rdlat_reported = 1'b0;
+    burst_phases = 4;
+    burst_pass = '1;
+    wcol_active = 1'b0;
+    wcol_rank = 0;
+    wcol_got = 0;
+    wcol_issue = 0;
     dfi_rddata = '0;
     dfi_rddata_dbi = '0;
     dfi_rddata_valid = '0;
@@ -237,12 +363,14 @@ module tb_phy #(
     end
     for (int r = 0; r < NUM_RANK; r++) begin
       void'(dev_get(CH, r));
+      void'(tb_dq_pkg::dq_get(CH, r));
     end
   end
 
   // Return read data and watch the DQ lanes
   always @(posedge clk) begin : clock_step
     logic [127:0] data;
+    logic [15:0] dbi;
     logic [3:0] valid;
     logic [15:0] contention;
     int rdlat;
@@ -255,7 +383,9 @@ module tb_phy #(
     if (dfi_reset_n !== 1'b1) begin
       rd_slots.delete();
       burst_valid = 1'b0;
+      wcol_active = 1'b0;
     end
+    write_capture(sp);
 
     // Queue the read enables
     rdlat = tbl_timing(sp, T_RDLAT);
@@ -275,6 +405,7 @@ module tb_phy #(
 
     // Fill the phases that are due
     data = '0;
+    dbi = '0;
     valid = '0;
     trk_levels = '0;
     trk_taken = 1'b0;
@@ -283,9 +414,13 @@ module tb_phy #(
       rd_slot_t slot;
       slot = rd_slots.pop_front();
       valid[slot.phase] = 1'b1;
-      if (!burst_valid || burst_used == 4) begin
+      if (!burst_valid || burst_used == burst_phases) begin
         burst_valid = next_burst(slot.cycle);
         burst_used  = 0;
+        burst_phases = (burst_valid && burst.is_cal) ? tb_dq_pkg::burst_beats() / 2 : 4;
+        if (burst_valid && burst.is_cal) begin
+          start_dq_burst();
+        end
 
         // Sample DQS of both bytes of the burst's rank when the burst starts to return
         if (burst_valid) begin
@@ -317,7 +452,10 @@ module tb_phy #(
         if (burst.is_mrr) begin
           word = {8'h00, burst.value[7:0]};
         end else if (burst.is_cal) begin
-          word = tb_cal_word(burst.value, burst.bank, 2 * burst_used + j);
+          tb_dq_pkg::lanes_t lanes;
+          lanes = burst.beats[2*burst_used+j] ^ ~burst_pass;
+          word = lanes[15:0];
+          dbi[(2*slot.phase+j)*2+:2] = lanes[17:16];
         end else begin
           word = tb_read_word(CH, burst.rank, burst.bank, burst.row, burst.col, 2 * burst_used + j);
         end
@@ -330,7 +468,7 @@ module tb_phy #(
     trk_valid <= valid != 4'h0;
     trk_dqs <= trk_levels;
     gate_dqs <= gate_levels;
-    dfi_rddata_dbi <= '0;
+    dfi_rddata_dbi <= dbi;
 
     // Report a lane driven from both ends
     contention = 16'd0;
@@ -502,7 +640,8 @@ module tb_phy #(
   function automatic void set_wdq_centre(int rank, int lane, real centre);
     tb_dev_state st;
     st = dev(rank);
-    st.wdq_centre0[lane] = centre - st.drift_now((lane < 16) ? lane / 8 : lane - 16);
+    st.set_wdq_centre_sp(0, lane, centre);
+    st.set_wdq_centre_sp(1, lane, centre);
   endfunction
 
   function automatic real wdq_centre(int rank, int lane);
@@ -540,6 +679,152 @@ module tb_phy #(
 
   function automatic int trk_position(int rank, int y);
     return sampler_position(rank, y);
+  endfunction
+
+  // DQ training API
+
+  function automatic tb_dq_pkg::tb_dq_state dq(int rank);
+    void'(dev(rank));
+    return tb_dq_pkg::dq_get(CH, rank);
+  endfunction
+
+  function automatic void set_rdq_eye(int rank, int lane, int sp, int centre, int width,
+                                      int vref_centre, int half_height);
+    dq(rank).set_eye(tb_dq_pkg::GROUP_READ, sp & 1, lane, centre, width, vref_centre, half_height);
+  endfunction
+
+  function automatic void set_wdq_eye(int rank, int lane, int sp, int centre, int width,
+                                      int vref_centre, int half_height);
+    dq(rank).set_eye(tb_dq_pkg::GROUP_WRITE, sp & 1, lane, centre, width, vref_centre,
+                     half_height);
+  endfunction
+
+  function automatic void set_rdq_island(int rank, int lane, int sp, int start, int length);
+    dq(rank).set_island(tb_dq_pkg::GROUP_READ, sp & 1, lane, start, length);
+  endfunction
+
+  function automatic void set_wdq_island(int rank, int lane, int sp, int start, int length);
+    dq(rank).set_island(tb_dq_pkg::GROUP_WRITE, sp & 1, lane, start, length);
+  endfunction
+
+  function automatic void set_rdq_shape(int rank, int lane, int sp, int shape, int band);
+    dq(rank).set_shape(tb_dq_pkg::GROUP_READ, sp & 1, lane, shape, band);
+  endfunction
+
+  function automatic void set_wdq_shape(int rank, int lane, int sp, int shape, int band);
+    dq(rank).set_shape(tb_dq_pkg::GROUP_WRITE, sp & 1, lane, shape, band);
+  endfunction
+
+  function automatic void set_rdq_closed(int rank, int lane, int sp);
+    dq(rank).set_closed(tb_dq_pkg::GROUP_READ, sp & 1, lane);
+  endfunction
+
+  function automatic void set_wdq_closed(int rank, int lane, int sp);
+    dq(rank).set_closed(tb_dq_pkg::GROUP_WRITE, sp & 1, lane);
+  endfunction
+
+  function automatic int true_rdq_centre(int rank, int lane);
+    return dq(rank).true_centre_sp(tb_dq_pkg::GROUP_READ, get_sp(), lane);
+  endfunction
+
+  function automatic int true_rdq_centre_sp(int rank, int lane, int sp);
+    return dq(rank).true_centre_sp(tb_dq_pkg::GROUP_READ, sp, lane);
+  endfunction
+
+  function automatic int true_wdq_centre(int rank, int lane);
+    return dq(rank).true_centre_sp(tb_dq_pkg::GROUP_WRITE, get_sp(), lane);
+  endfunction
+
+  function automatic int true_wdq_centre_sp(int rank, int lane, int sp);
+    return dq(rank).true_centre_sp(tb_dq_pkg::GROUP_WRITE, sp, lane);
+  endfunction
+
+  function automatic int true_hvref_row(int start, int step, int row_first, int row_last);
+    return dq(0).true_row(tb_dq_pkg::GROUP_READ, get_sp(), start, step, row_first, row_last);
+  endfunction
+
+  function automatic int true_vref_dq_row(int rank, int start, int step, int row_first,
+                                          int row_last);
+    return dq(rank).true_row(tb_dq_pkg::GROUP_WRITE, get_sp(), start, step, row_first, row_last);
+  endfunction
+
+  function automatic bit rdq_pass(int rank, int lane, int code, int vref);
+    return dq(rank).pass(tb_dq_pkg::GROUP_READ, get_sp(), lane, code, vref, 1'b0);
+  endfunction
+
+  function automatic bit wdq_pass(int rank, int lane, int code, int vref);
+    return dq(rank).pass(tb_dq_pkg::GROUP_WRITE, get_sp(), lane, code, vref, 1'b0);
+  endfunction
+
+  function automatic real rdq_opening(int rank, int vref);
+    return dq(rank).opening(tb_dq_pkg::GROUP_READ, get_sp(), vref);
+  endfunction
+
+  function automatic real wdq_opening(int rank, int vref);
+    return dq(rank).opening(tb_dq_pkg::GROUP_WRITE, get_sp(), vref);
+  endfunction
+
+  // VREF(DQ) code in effect, from the FSP-OP copy
+  function automatic int vref_dq(int rank);
+    tb_dev_state st;
+    st = dev(rank);
+    return st.field(st.fsp_op(), F_VREF_DQ);
+  endfunction
+
+  function automatic int rdcal_bursts(int rank);
+    return dq(rank).rdcal_count;
+  endfunction
+
+  function automatic int wfifo_bursts(int rank);
+    return dq(rank).wfifo_count;
+  endfunction
+
+  function automatic int rfifo_bursts(int rank);
+    return dq(rank).rfifo_count;
+  endfunction
+
+  function automatic int wfifo_ptr(int rank);
+    return dq(rank).wr_ptr;
+  endfunction
+
+  function automatic int rfifo_ptr(int rank);
+    return dq(rank).rd_ptr;
+  endfunction
+
+  // Refresh check of every rank of the channel
+  function automatic void ref_arm(real owed);
+    for (int r = 0; r < NUM_RANK; r++) begin
+      dq(r).ref_arm(owed, dev(r).cycle);
+    end
+  endfunction
+
+  function automatic void ref_disarm();
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dq_pkg::tb_dq_state state;
+      state = dq(r);
+      state.ref_armed = 1'b0;
+    end
+  endfunction
+
+  function automatic int ref_count(int rank);
+    return dq(rank).ref_count;
+  endfunction
+
+  // Longest interval between REFab since the arm, the open interval up to now included
+  function automatic longint ref_max_gap(int rank);
+    tb_dq_pkg::tb_dq_state state;
+    longint open_gap;
+    state = dq(rank);
+    open_gap = state.ref_armed ? dev(rank).cycle - state.ref_last : 0;
+    return open_gap > state.ref_max_gap ? open_gap : state.ref_max_gap;
+  endfunction
+
+  function automatic real ref_owed(int rank);
+    return dq(rank).ref_owed;
+  endfunction
+
+  function automatic real ref_owed_max(int rank);
+    return dq(rank).ref_owed_max;
   endfunction
 
 endmodule

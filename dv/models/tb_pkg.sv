@@ -5,7 +5,7 @@ package tb_pkg;
   timeunit 1ns; timeprecision 1ps;
 
   // Sizes
-  localparam int TBL_ENTRIES = 176;
+  localparam int TBL_ENTRIES = 192;
   localparam int TBL_VALUE_MAX = 32'h00FF_FFFF;
   localparam int MAX_CH = 4;
   localparam int MAX_RANK = 2;
@@ -135,6 +135,8 @@ package tb_pkg;
     longint t;
     bit is_mrr;
     bit is_cal;
+    bit is_fifo;
+    logic [LANES-1:0] beats[16];
     int value;
     int bank;
     int row;
@@ -495,7 +497,7 @@ package tb_pkg;
     real trk_rate[BYTES];
     real trk_tref[BYTES];
     real rdqs_edge0[BYTES];
-    real wdq_centre0[LANES];
+    real wdq_centre0[NUM_SP][LANES];
 
     // DQS interval oscillator, times in CK phases
     int osc_base;
@@ -570,7 +572,8 @@ package tb_pkg;
         rdqs_edge0[y] = real'(guard_code + rand_range(1'b0, -6, 6)) + 0.5;
       end
       for (int l = 0; l < LANES; l++) begin
-        wdq_centre0[l] = real'(guard_code);
+        wdq_centre0[0][l] = real'(guard_code);
+        wdq_centre0[1][l] = real'(guard_code);
       end
       osc_base = rand_range(1'b0, 2000, 3000);
       osc_per_tap = 16.0;
@@ -611,9 +614,20 @@ package tb_pkg;
 
     // Write DQ eye centre now, lanes 16 and 17 being DBI0 and DBI1
     function real wdq_centre(int l);
+      return wdq_centre_sp(sp, l);
+    endfunction
+
+    function real wdq_centre_sp(int s, int l);
       int y;
       y = (l < 16) ? l / 8 : l - 16;
-      return wdq_centre0[l] + drift_now(y);
+      return wdq_centre0[s&1][l] + drift_now(y);
+    endfunction
+
+    // Put a write DQ eye centre at a position now, at one set point
+    function void set_wdq_centre_sp(int s, int l, real centre);
+      int y;
+      y = (l < 16) ? l / 8 : l - 16;
+      wdq_centre0[s&1][l] = centre - drift_now(y);
     endfunction
 
     // Oscillator count of a run ending at a time, falling as the DQS tree slows

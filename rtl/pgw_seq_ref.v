@@ -1,0 +1,309 @@
+// Refresh in a warm start
+
+module pgw_seq_ref (
+    clk,
+    rst_n,
+    csr_table,
+    clk_sp,
+    clk_sw_busy,
+    mc_dfi_init_start,
+    seq_warm,
+    seq_ref_open,
+    own_ref_hold,
+    own_cmd_valid,
+    own_cmd_op,
+    own_cmd_rank,
+    own_cmd_addr,
+    own_cmd_data,
+    own_cmd_ca,
+    own_cmd_wait_idx,
+    own_cmd_ready,
+    ref_cmd_valid,
+    ref_cmd_op,
+    ref_cmd_rank,
+    ref_cmd_addr,
+    ref_cmd_data,
+    ref_cmd_ca,
+    ref_cmd_wait_idx,
+    eng_cmd_ready,
+    eng_rsp_valid,
+    eng_rsp_data,
+    own_rsp_valid,
+    dfi_cmd_idle,
+    edge_prb_req_valid,
+    own_prb_req_ready,
+    prb_rsp_valid,
+    ref_prb_req_valid,
+    ref_prb_req_ready,
+    phy_dfi_cke,
+    phy_dfi_reset_n,
+    ref_due,
+    ref_urgent,
+    ref_idle,
+    ref_busy
+);
+
+  parameter integer NUM_RANK = 2;
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGW_TBL_BUS_W-1:0] csr_table;
+  input wire clk_sp;
+  input wire clk_sw_busy;
+  input wire mc_dfi_init_start;
+
+  // Sequencer state
+  input wire seq_warm;
+  input wire seq_ref_open;
+  input wire own_ref_hold;
+
+  // Owner's command, after the owner multiplexer
+  input wire own_cmd_valid;
+  input wire [PGW_OP_W-1:0] own_cmd_op;
+  input wire own_cmd_rank;
+  input wire [5:0] own_cmd_addr;
+  input wire [7:0] own_cmd_data;
+  input wire [PGW_CA_W-1:0] own_cmd_ca;
+  input wire [PGW_TIDX_W-1:0] own_cmd_wait_idx;
+  output wire own_cmd_ready;
+
+  // Command port of pgw_dfi
+  output wire ref_cmd_valid;
+  output wire [PGW_OP_W-1:0] ref_cmd_op;
+  output wire ref_cmd_rank;
+  output wire [5:0] ref_cmd_addr;
+  output wire [7:0] ref_cmd_data;
+  output wire [PGW_CA_W-1:0] ref_cmd_ca;
+  output wire [PGW_TIDX_W-1:0] ref_cmd_wait_idx;
+  input wire eng_cmd_ready;
+  input wire eng_rsp_valid;
+  input wire [15:0] eng_rsp_data;
+  output wire own_rsp_valid;
+  input wire dfi_cmd_idle;
+
+  // Probe requests of pgw_edge
+  input wire edge_prb_req_valid;
+  input wire own_prb_req_ready;
+  input wire prb_rsp_valid;
+  output wire ref_prb_req_valid;
+  output wire ref_prb_req_ready;
+
+  // Device pins
+  input wire [PGW_PHASES*NUM_RANK-1:0] phy_dfi_cke;
+  input wire phy_dfi_reset_n;
+
+  // Refresh state for the step units and the sequencer
+  output wire ref_due;
+  output wire ref_urgent;
+  output wire ref_idle;
+  output wire ref_busy;
+
+  localparam integer QTR_W = PGW_TBL_W - 2;
+  localparam integer COUNT_W = 8;
+  localparam integer WEIGHT_W = 3;
+  localparam integer POST_W = 4;
+  localparam [COUNT_W-1:0] COUNT_MAX = 8'd255;
+  localparam [COUNT_W-1:0] ONE_REF = 8'd4;
+  localparam [WEIGHT_W-1:0] WEIGHT_1X = 3'd1;
+  localparam [WEIGHT_W-1:0] WEIGHT_2X = 3'd2;
+  localparam [WEIGHT_W-1:0] WEIGHT_4X = 3'd4;
+  localparam integer IDX_REFI0 = PGW_TBL_TIMING_SP0 + {27'd0, PGW_T_REFI};
+  localparam integer IDX_REFI1 = PGW_TBL_TIMING_SP1 + {27'd0, PGW_T_REFI};
+  localparam integer IDX_RATE_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_REF_RATE};
+  localparam integer RATE_DESC_LSB = IDX_RATE_DESC * PGW_TBL_W;
+  localparam integer IDX_POSTPONE = 'hB0;
+
+  // Arbiter states
+  localparam integer ARB_W = 2;
+  localparam [ARB_W-1:0] ARB_IDLE = 2'd0;
+  localparam [ARB_W-1:0] ARB_SEND = 2'd1;
+  localparam [ARB_W-1:0] ARB_RSP = 2'd2;
+
+  // Take the table values
+  wire [PGW_TBL_W-1:0] refi_sp0 = csr_table[IDX_REFI0*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] refi_sp1 = csr_table[IDX_REFI1*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] refi = clk_sp ? refi_sp1 : refi_sp0;
+  wire [QTR_W-1:0] quarter_raw = refi[PGW_TBL_W-1:2];
+  wire [QTR_W-1:0] quarter = (|quarter_raw) ? quarter_raw : {{(QTR_W - 1) {1'b0}}, 1'b1};
+  wire [PGW_FD_MA_W-1:0] rate_ma = csr_table[RATE_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] rate_lowest = csr_table[RATE_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] rate_width = csr_table[RATE_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [POST_W-1:0] postpone = csr_table[IDX_POSTPONE*PGW_TBL_W+:POST_W];
+
+  // Leave a training mode at max(P - 1, 1) owed
+  wire [POST_W-1:0] urgent_refs = (postpone > 4'd2) ? postpone - 4'd1 : 4'd1;
+  wire [COUNT_W-1:0] urgent_count = {2'd0, urgent_refs, 2'd0};
+
+  reg [ARB_W-1:0] arb_q;
+  reg init_start_q;
+  reg warm_q;
+  reg [QTR_W-1:0] timer_q;
+  reg prb_flight_q;
+  reg sel_read_q;
+  reg sel_rank_q;
+  reg [NUM_RANK*COUNT_W-1:0] count_q;
+  reg [NUM_RANK*WEIGHT_W-1:0] weight_q;
+  reg [NUM_RANK-1:0] read_due_q;
+  reg [NUM_RANK*COUNT_W-1:0] count_next;
+  reg [NUM_RANK*WEIGHT_W-1:0] weight_next;
+  reg [NUM_RANK-1:0] read_due_next;
+
+  // Find the start of a run and the ticks
+  wire init_fall = init_start_q & ~mc_dfi_init_start;
+  wire warm_rise = seq_warm & ~warm_q;
+  wire tick = ~init_fall & (timer_q >= quarter);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_start_q <= 1'b0;
+      warm_q <= 1'b0;
+      timer_q <= {QTR_W{1'b0}};
+    end else begin
+      init_start_q <= mc_dfi_init_start;
+      warm_q <= seq_warm;
+      if (init_fall || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
+      else timer_q <= timer_q + 1'b1;
+    end
+  end
+
+  // Decode the ranks that may take a command
+  wire arb_idle = (arb_q == ARB_IDLE);
+  wire prb_take = edge_prb_req_valid & own_prb_req_ready & arb_idle;
+  wire [NUM_RANK-1:0] cke_high;
+  wire [NUM_RANK-1:0] owes;
+  wire [NUM_RANK-1:0] urgent;
+  wire [NUM_RANK-1:0] want_read;
+  wire [NUM_RANK-1:0] want_ref;
+  genvar r;
+  generate
+    for (r = 0; r < NUM_RANK; r = r + 1) begin : g_rank
+      assign cke_high[r] = phy_dfi_cke[r];
+      assign owes[r] = (count_q[r*COUNT_W+:COUNT_W] >= ONE_REF);
+      assign urgent[r] = (count_q[r*COUNT_W+:COUNT_W] >= urgent_count);
+      assign want_read[r] = read_due_q[r] & cke_high[r];
+      assign want_ref[r] = owes[r] & cke_high[r];
+    end
+  endgenerate
+
+  // Pick MR4 reads first, then REFab, the lowest rank first
+  wire any_read = |want_read;
+  wire [NUM_RANK-1:0] want_any = any_read ? want_read : want_ref;
+  wire pick_rank = (NUM_RANK > 1) && !want_any[0];
+  wire may_take = seq_ref_open & dfi_cmd_idle & ~own_cmd_valid & ~prb_flight_q & ~prb_take &
+      ~own_ref_hold & ~clk_sw_busy & phy_dfi_reset_n & ~mc_dfi_init_start;
+  wire take = arb_idle & may_take & (|want_any);
+
+  // Run the arbiter
+  wire send_go = (arb_q == ARB_SEND) & eng_cmd_ready;
+  wire rsp_mine = (arb_q == ARB_RSP) & eng_rsp_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_q <= ARB_IDLE;
+      sel_read_q <= 1'b0;
+      sel_rank_q <= 1'b0;
+      prb_flight_q <= 1'b0;
+    end else begin
+      case (arb_q)
+        ARB_IDLE: begin
+          if (take) begin
+            sel_read_q <= any_read;
+            sel_rank_q <= pick_rank;
+            arb_q <= ARB_SEND;
+          end
+        end
+        ARB_SEND: begin
+          if (eng_cmd_ready) arb_q <= ARB_RSP;
+        end
+        ARB_RSP: begin
+          if (eng_rsp_valid) arb_q <= ARB_IDLE;
+        end
+        default: arb_q <= ARB_IDLE;
+      endcase
+
+      // Track the probe between pgw_edge and the owner
+      if (prb_take) prb_flight_q <= 1'b1;
+      else if (prb_rsp_valid) prb_flight_q <= 1'b0;
+    end
+  end
+
+  // Extract the refresh-rate field and its weight
+  wire [7:0] rate_shifted = eng_rsp_data[7:0] >> rate_lowest;
+  wire [2:0] rate_mask = (rate_width == 3'd0) ? 3'b001 : ((rate_width == 3'd1) ? 3'b011 : 3'b111);
+  wire [2:0] rate = rate_shifted[2:0] & rate_mask;
+  wire [WEIGHT_W-1:0] rate_weight = (rate <= 3'd3) ? WEIGHT_1X : ((rate == 3'd4) ? WEIGHT_2X : WEIGHT_4X);
+
+  // Keep each rank's owed count in quarters
+  wire ref_sent = send_go & ~sel_read_q;
+  wire read_back = rsp_mine & sel_read_q;
+  wire grow = tick & seq_warm;
+  reg [COUNT_W:0] grown;
+  reg [COUNT_W-1:0] held;
+  reg mine;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < NUM_RANK; k = k + 1) begin
+      mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
+      grown = {1'b0, count_q[k*COUNT_W+:COUNT_W]} + {{(COUNT_W - WEIGHT_W + 1) {1'b0}}, weight_q[k*WEIGHT_W+:WEIGHT_W]};
+      held = count_q[k*COUNT_W+:COUNT_W];
+      if (grow) held = grown[COUNT_W] ? COUNT_MAX : grown[COUNT_W-1:0];
+
+      // Pay one refresh, never below zero
+      if (ref_sent && mine) held = (held >= ONE_REF) ? held - ONE_REF : {COUNT_W{1'b0}};
+      if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
+      count_next[k*COUNT_W+:COUNT_W] = held;
+
+      weight_next[k*WEIGHT_W+:WEIGHT_W] = weight_q[k*WEIGHT_W+:WEIGHT_W];
+      if (init_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
+      else if (read_back && mine) weight_next[k*WEIGHT_W+:WEIGHT_W] = rate_weight;
+
+      read_due_next[k] = read_due_q[k];
+      if (init_fall || !seq_warm) read_due_next[k] = 1'b0;
+      else if (warm_rise) read_due_next[k] = 1'b1;
+      else if (read_back && mine) read_due_next[k] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= {NUM_RANK * COUNT_W{1'b0}};
+      weight_q <= {NUM_RANK{WEIGHT_4X}};
+      read_due_q <= {NUM_RANK{1'b0}};
+    end else begin
+      count_q <= count_next;
+      weight_q <= weight_next;
+      read_due_q <= read_due_next;
+    end
+  end
+
+  // Drive the command port
+  wire arb_send = (arb_q == ARB_SEND);
+  assign ref_cmd_valid = arb_send | (arb_idle & own_cmd_valid);
+  assign ref_cmd_op = arb_send ? (sel_read_q ? PGW_OP_MRR : PGW_OP_REFAB) : own_cmd_op;
+  assign ref_cmd_rank = arb_send ? sel_rank_q : own_cmd_rank;
+  assign ref_cmd_addr = arb_send ? (sel_read_q ? rate_ma : 6'd0) : own_cmd_addr;
+  assign ref_cmd_data = arb_send ? 8'd0 : own_cmd_data;
+  assign ref_cmd_ca = arb_send ? {PGW_CA_W{1'b0}} : own_cmd_ca;
+  assign ref_cmd_wait_idx = arb_send ? PGW_T_XP : own_cmd_wait_idx;
+  assign own_cmd_ready = eng_cmd_ready & arb_idle;
+  assign own_rsp_valid = eng_rsp_valid & ~(arb_q == ARB_RSP);
+
+  // Hold probe requests while the port is taken
+  assign ref_prb_req_valid = edge_prb_req_valid & arb_idle;
+  assign ref_prb_req_ready = own_prb_req_ready & arb_idle;
+
+  // Report the refresh state
+  wire [NUM_RANK-1:0] pending = want_read | want_ref;
+  assign ref_due = |owes;
+  assign ref_urgent = |urgent;
+  assign ref_idle = ~seq_warm | ~phy_dfi_reset_n | (arb_idle & ~|pending);
+  assign ref_busy = ~arb_idle;
+
+  // Most table entries and the upper CKE phases are read by other units
+  wire unused_ref = &{1'b0, csr_table, refi[1:0], rate_shifted[7:3], eng_rsp_data[15:8], phy_dfi_cke};
+
+endmodule

@@ -69,7 +69,10 @@ module pgw_dfi (
     clk_sp,
     clk_sw_busy,
     dfi_sw_safe,
-    seq_held
+    seq_held,
+    cmd_wrdata,
+    dfi_rd_trial_valid,
+    dfi_rd_trial_data
 );
 
   parameter integer NUM_RANK = 2;
@@ -167,6 +170,11 @@ module pgw_dfi (
   // Devices held in reset until the next cold start
   input wire seq_held;
 
+  // Write data of the block's write-FIFO bursts and words of its read bursts
+  input wire [2*PGW_BEATS*PGW_LANES-1:0] cmd_wrdata;
+  output wire dfi_rd_trial_valid;
+  output wire [PGW_BEATS*PGW_LANES-1:0] dfi_rd_trial_data;
+
   // Local sizes
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
   localparam integer BLK_LEN_W = 9;
@@ -225,6 +233,9 @@ module pgw_dfi (
   wire [PGW_PHASES*NUM_RANK-1:0] eng_cke;
   wire eng_reset_n;
   wire [PGW_PHASES-1:0] eng_rddata_en;
+  wire [PGW_PHASES-1:0] eng_wrdata_en;
+  wire [PGW_DATA_W-1:0] eng_wrdata;
+  wire [PGW_MASK_W-1:0] eng_wrdata_mask;
 
   // Accept an initialization once the window's commands have finished
   wire own_reset = (own_q == PGW_OWN_RESET);
@@ -578,7 +589,14 @@ module pgw_dfi (
       .blk_quiet(blk_quiet),
       .fit_limit(fit_limit_q),
       .gap_fits(gap_fits),
-      .phy_rd_en(phy_dfi_rddata_en)
+      .phy_rd_en(phy_dfi_rddata_en),
+      .phy_dfi_rddata_dbi(phy_dfi_rddata_dbi),
+      .cmd_wrdata(cmd_wrdata),
+      .eng_wrdata_en(eng_wrdata_en),
+      .eng_wrdata(eng_wrdata),
+      .eng_wrdata_mask(eng_wrdata_mask),
+      .rd_trial_valid(dfi_rd_trial_valid),
+      .rd_trial_data(dfi_rd_trial_data)
   );
 
   pgw_dfi_mux #(
@@ -615,7 +633,10 @@ module pgw_dfi (
       .phy_dfi_rddata_dbi(phy_dfi_rddata_dbi),
       .phy_dfi_rddata_valid(phy_dfi_rddata_valid),
       .blk_rd_busy(blk_rd_busy),
-      .ctrl_rd_zero(ctrl_rd_zero)
+      .ctrl_rd_zero(ctrl_rd_zero),
+      .eng_wrdata_en(eng_wrdata_en),
+      .eng_wrdata(eng_wrdata),
+      .eng_wrdata_mask(eng_wrdata_mask)
   );
 
   // Outputs

@@ -35,7 +35,14 @@ module pgw_dfi_cmd (
     blk_quiet,
     fit_limit,
     gap_fits,
-    phy_rd_en
+    phy_rd_en,
+    phy_dfi_rddata_dbi,
+    cmd_wrdata,
+    eng_wrdata_en,
+    eng_wrdata,
+    eng_wrdata_mask,
+    rd_trial_valid,
+    rd_trial_data
 );
 
   parameter integer NUM_RANK = 2;
@@ -53,6 +60,10 @@ module pgw_dfi_cmd (
   localparam integer BEATS_PER_PHASE = PGW_BEATS / PGW_PHASES;
   localparam integer NUM_GAPS = 8;
   localparam integer FIT_W = 9;
+  localparam integer WORD_W = PGW_BEATS * PGW_LANES;
+  localparam integer BURST_W = 2 * WORD_W;
+  localparam integer WR_DEPTH = 2;
+  localparam integer WR_CNT_W = 2;
 
   // First-edge CA fields: CA5 carries a parameter, ACT is told by CA1:CA0
   localparam integer CA_CMD_W = PGW_CA_W - 1;
@@ -139,6 +150,15 @@ module pgw_dfi_cmd (
   output wire gap_fits;
   input wire [PGW_PHASES-1:0] phy_rd_en;
 
+  // Write and read bursts of DQ training
+  input wire [PGW_MASK_W-1:0] phy_dfi_rddata_dbi;
+  input wire [BURST_W-1:0] cmd_wrdata;
+  output wire [PGW_PHASES-1:0] eng_wrdata_en;
+  output wire [PGW_DATA_W-1:0] eng_wrdata;
+  output wire [PGW_MASK_W-1:0] eng_wrdata_mask;
+  output wire rd_trial_valid;
+  output wire [WORD_W-1:0] rd_trial_data;
+
   integer i;
   integer p;
   genvar g;
@@ -184,6 +204,8 @@ module pgw_dfi_cmd (
   wire [NUM_GAPS-1:0] gap_within;
   reg dec_en_q;
   reg rd_cal_q;
+  reg wr_fifo_q;
+  reg rd_second_q;
 
   // Engine levels
   reg [NUM_RANK-1:0] cke_lvl_q;
@@ -201,6 +223,7 @@ module pgw_dfi_cmd (
   reg [RSP_DEPTH-1:0] slot_done_q;
   reg [RSP_DEPTH-1:0] slot_cbt_q;
   reg [RSP_DEPTH-1:0] slot_mrr_q;
+  reg [RSP_DEPTH-1:0] slot_wr_q;
   reg [RSP_DEPTH-1:0] slot_due_q;
   reg [RSP_DEPTH*RSP_W-1:0] slot_data_q;
   reg [RSP_DEPTH*PGW_TBL_W-1:0] slot_timer_q;
@@ -209,12 +232,15 @@ module pgw_dfi_cmd (
   wire op_wait = (op_q == PGW_OP_WAIT);
   wire op_mrr = (op_q == PGW_OP_MRR);
   wire op_rd_cal = (op_q == PGW_OP_MPC_RD);
-  wire op_read = op_mrr | op_rd_cal;
+  wire op_rd_burst = (op_q == PGW_OP_MPC_RD_BURST);
+  wire op_read = op_mrr | op_rd_cal | op_rd_burst;
+  wire op_wr = (op_q == PGW_OP_MPC_WR);
   wire op_cbt = (op_q == PGW_OP_CBT);
   wire gap_clear = &gap_zero_q;
+  reg wr_full_q;
 
   assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) & (~op_read | ctrl_rd_zero) &
-      ~rsp_full_q & eng_run & ~mc_dfi_init_start;
+      (~op_wr | ~wr_full_q) & ~rsp_full_q & eng_run & ~mc_dfi_init_start;
 
   wire cmd_go = cmd_valid & cmd_ready;
   wire cmd_take = cmd_valid & ~cmd_seen_q;
@@ -275,14 +301,18 @@ module pgw_dfi_cmd (
   end
 
   // Decode every command on the PHY side except CBT pulses, and time the
-  // block's own read-calibration MPC as a read
+  // block's own read MPCs as reads and its write-FIFO MPC as a write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_en_q <= 1'b1;
       rd_cal_q <= 1'b0;
+      wr_fifo_q <= 1'b0;
+      rd_second_q <= 1'b0;
     end else begin
       dec_en_q <= ~(cmd_go & op_cbt);
-      rd_cal_q <= cmd_go & op_rd_cal;
+      rd_cal_q <= cmd_go & (op_rd_cal | op_rd_burst);
+      wr_fifo_q <= cmd_go & op_wr;
+      rd_second_q <= cmd_go & op_rd_burst;
     end
   end
 
@@ -294,6 +324,7 @@ module pgw_dfi_cmd (
     for (p = 0; p < PGW_PHASES; p = p + 1) begin
       phase_class = ca_class(phy_dfi_address[p*PGW_CA_W+:CA_CMD_W]);
       if (rd_cal_q && phase_class == PGW_CLASS_MPC) phase_class = PGW_CLASS_MRR;
+      if (wr_fifo_q && phase_class == PGW_CLASS_MPC) phase_class = PGW_CLASS_WR;
       if (dec_en_q && |phy_dfi_cs[p*NUM_RANK+:NUM_RANK]) begin
         for (i = 0; i < NUM_GAPS; i = i + 1) begin
           if (phase_class == GAP_CLASS[i*PGW_CLASS_W+:PGW_CLASS_W]) gap_hit[i] = 1'b1;
@@ -371,7 +402,7 @@ module pgw_dfi_cmd (
   always @* begin
     phase_cs = {PGW_PHASES{1'b0}};
     eng_address = {PGW_ADDR_W{1'b0}};
-    eng_rddata_en = {PGW_PHASES{1'b0}};
+    eng_rddata_en = {PGW_PHASES{rd_second_q}};
     if (cmd_go) begin
       case (op_q)
         PGW_OP_MRW: begin
@@ -395,11 +426,16 @@ module pgw_dfi_cmd (
           eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
           eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
         end
-        PGW_OP_MPC_RD: begin
+        PGW_OP_MPC_RD, PGW_OP_MPC_RD_BURST: begin
           phase_cs[0] = 1'b1;
           eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
           eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
           eng_rddata_en = {PGW_PHASES{1'b1}};
+        end
+        PGW_OP_MPC_WR: begin
+          phase_cs[0] = 1'b1;
+          eng_address[0*PGW_CA_W+:PGW_CA_W] = {data_q[6], PGW_CA_MPC_A[CA_CMD_W-1:0]};
+          eng_address[1*PGW_CA_W+:PGW_CA_W] = data_q[PGW_CA_W-1:0];
         end
         PGW_OP_REFAB: begin
           phase_cs[0] = 1'b1;
@@ -473,10 +509,15 @@ module pgw_dfi_cmd (
   reg [RSP_PTR_W-1:0] mrr_rd_q;
   reg [RSP_PTR_W-1:0] mrr_wr_q;
   reg [RSP_CNT_W-1:0] mrr_count_q;
+  reg [RSP_DEPTH-1:0] mrr_burst_q;
+  reg mrr_half_q;
 
+  // A burst read takes two return clocks and completes with the second
   wire mrr_waiting = |mrr_count_q;
   wire mrr_push = cmd_go & op_read;
-  wire mrr_pop = mrr_waiting & rd_return_q;
+  wire mrr_head_burst = mrr_burst_q[mrr_rd_q];
+  wire mrr_first = mrr_waiting & rd_return_q & mrr_head_burst & ~mrr_half_q;
+  wire mrr_pop = mrr_waiting & rd_return_q & ~mrr_first;
   wire [RSP_PTR_W-1:0] mrr_slot = mrr_order_q[mrr_rd_q*RSP_PTR_W+:RSP_PTR_W];
   wire [RSP_DEPTH-1:0] mrr_pick = mrr_waiting ? ({{(RSP_DEPTH - 1) {1'b0}}, 1'b1} << mrr_slot) :
       {RSP_DEPTH{1'b0}};
@@ -487,11 +528,16 @@ module pgw_dfi_cmd (
       mrr_rd_q <= {RSP_PTR_W{1'b0}};
       mrr_wr_q <= {RSP_PTR_W{1'b0}};
       mrr_count_q <= {RSP_CNT_W{1'b0}};
+      mrr_burst_q <= {RSP_DEPTH{1'b0}};
+      mrr_half_q <= 1'b0;
     end else begin
       if (mrr_push) begin
         mrr_order_q[mrr_wr_q*RSP_PTR_W+:RSP_PTR_W] <= rsp_tail_q;
+        mrr_burst_q[mrr_wr_q] <= op_rd_burst;
         mrr_wr_q <= mrr_wr_q + 1'b1;
       end
+      if (mrr_first) mrr_half_q <= 1'b1;
+      else if (mrr_pop) mrr_half_q <= 1'b0;
       if (mrr_pop) mrr_rd_q <= mrr_rd_q + 1'b1;
       mrr_count_q <= mrr_count_q + {{(RSP_CNT_W - 1) {1'b0}}, mrr_push} -
           {{(RSP_CNT_W - 1) {1'b0}}, mrr_pop};
@@ -522,9 +568,123 @@ module pgw_dfi_cmd (
     end
   end
 
+  // Gather the returned beats into lane order
+  reg [WORD_W-1:0] rd_word;
+  reg [WORD_W-1:0] rd_word_q;
+  integer b;
+
+  always @* begin
+    for (b = 0; b < PGW_BEATS; b = b + 1) begin
+      rd_word[b*PGW_LANES+:PGW_LANES] = {
+        phy_dfi_rddata_dbi[b*PGW_BYTES+:PGW_BYTES], phy_dfi_rddata[b*PGW_DQ_W+:PGW_DQ_W]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_word_q <= rd_word;
+  end
+
+  // Hand both words of a burst read to the pattern unit
+  assign rd_trial_valid = mrr_waiting & rd_return_q & mrr_head_burst;
+  assign rd_trial_data  = rd_word_q;
+
+  // Queue the data of accepted write-FIFO commands
+  // A command goes out at most every second clock, so two entries are never
+  // due in adjacent clocks and the second half of one burst cannot collide
+  // with the first half of the next.
+  localparam [WR_CNT_W-1:0] WR_FULL = WR_DEPTH[WR_CNT_W-1:0];
+
+  reg [BURST_W-1:0] wr_data_q[0:WR_DEPTH-1];
+  reg [PGW_TBL_W-1:0] wr_timer_q[0:WR_DEPTH-1];
+  reg [RSP_PTR_W-1:0] wr_slot_q[0:WR_DEPTH-1];
+  reg [WR_DEPTH-1:0] wr_valid_q;
+  reg wr_head_q;
+  reg wr_tail_q;
+  reg [WR_CNT_W-1:0] wr_count_q;
+  reg wr_half_q;
+  reg wr_done_q;
+  reg [RSP_PTR_W-1:0] wr_done_slot_q;
+
+  wire [PGW_TBL_W-1:0] wrlat_entry = tbl_cur[PGW_T_WRLAT*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] wr_timer_load = (|wrlat_entry) ? wrlat_entry - 1'b1 : {PGW_TBL_W{1'b0}};
+  wire wr_push = cmd_go & op_wr;
+  wire wr_due = wr_valid_q[wr_head_q] & ~|wr_timer_q[wr_head_q];
+  wire wr_send = wr_due | wr_half_q;
+  wire wr_pop = wr_half_q;
+  wire [WR_CNT_W-1:0] wr_count_next = wr_count_q + {{(WR_CNT_W - 1) {1'b0}}, wr_push} -
+      {{(WR_CNT_W - 1) {1'b0}}, wr_pop};
+  integer w;
+
+  always @(posedge clk) begin
+    if (wr_push) wr_data_q[wr_tail_q] <= cmd_wrdata;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= {WR_DEPTH{1'b0}};
+      wr_head_q <= 1'b0;
+      wr_tail_q <= 1'b0;
+      wr_count_q <= {WR_CNT_W{1'b0}};
+      wr_full_q <= 1'b0;
+      wr_half_q <= 1'b0;
+      wr_done_q <= 1'b0;
+      wr_done_slot_q <= {RSP_PTR_W{1'b0}};
+      for (w = 0; w < WR_DEPTH; w = w + 1) begin
+        wr_timer_q[w] <= {PGW_TBL_W{1'b0}};
+        wr_slot_q[w]  <= {RSP_PTR_W{1'b0}};
+      end
+    end else begin
+
+      // Count every waiting entry down to its first data clock
+      for (w = 0; w < WR_DEPTH; w = w + 1) begin
+        if (wr_valid_q[w] && |wr_timer_q[w]) wr_timer_q[w] <= wr_timer_q[w] - 1'b1;
+      end
+
+      // Open an entry for an accepted command
+      if (wr_push) begin
+        wr_valid_q[wr_tail_q] <= 1'b1;
+        wr_timer_q[wr_tail_q] <= wr_timer_load;
+        wr_slot_q[wr_tail_q] <= rsp_tail_q;
+        wr_tail_q <= ~wr_tail_q;
+      end
+
+      // Send the two halves and retire the entry
+      wr_half_q <= wr_due & ~wr_half_q;
+      if (wr_pop) begin
+        wr_valid_q[wr_head_q] <= 1'b0;
+        wr_head_q <= ~wr_head_q;
+      end
+      wr_done_q <= wr_pop;
+      wr_done_slot_q <= wr_slot_q[wr_head_q];
+      wr_count_q <= wr_count_next;
+      wr_full_q <= (wr_count_next == WR_FULL);
+    end
+  end
+
+  // Drive the burst's beats onto the data and mask lanes
+  wire [WORD_W-1:0] wr_word = wr_half_q ? wr_data_q[wr_head_q][WORD_W+:WORD_W] :
+      wr_data_q[wr_head_q][0+:WORD_W];
+  reg [PGW_DATA_W-1:0] wr_lanes;
+  reg [PGW_MASK_W-1:0] wr_dbi;
+
+  always @* begin
+    for (b = 0; b < PGW_BEATS; b = b + 1) begin
+      wr_lanes[b*PGW_DQ_W+:PGW_DQ_W] = wr_word[b*PGW_LANES+:PGW_DQ_W];
+      wr_dbi[b*PGW_BYTES+:PGW_BYTES] = wr_word[b*PGW_LANES+PGW_DQ_W+:PGW_BYTES];
+    end
+  end
+
+  assign eng_wrdata_en = {PGW_PHASES{wr_send}};
+  assign eng_wrdata = wr_send ? wr_lanes : {PGW_DATA_W{1'b0}};
+  assign eng_wrdata_mask = wr_send ? wr_dbi : {PGW_MASK_W{1'b0}};
+
   // Complete responses
-  wire [RSP_W-1:0] mrr_word = {{(RSP_W - MRR_BYTE_W) {1'b0}}, mrr_byte_q};
-  wire [RSP_DEPTH-1:0] mrr_fill = rd_return_q ? mrr_pick : {RSP_DEPTH{1'b0}};
+  wire [RSP_W-1:0] mrr_word = mrr_head_burst ? {RSP_W{1'b0}} :
+      {{(RSP_W - MRR_BYTE_W) {1'b0}}, mrr_byte_q};
+  wire [RSP_DEPTH-1:0] mrr_fill = mrr_pop ? mrr_pick : {RSP_DEPTH{1'b0}};
+  wire [RSP_DEPTH-1:0] wr_fill = wr_done_q ? ({{(RSP_DEPTH - 1) {1'b0}}, 1'b1} << wr_done_slot_q) :
+      {RSP_DEPTH{1'b0}};
   wire [RSP_DEPTH-1:0] cbt_fill = slot_cbt_q & slot_due_q;
   wire [PGW_TBL_W-1:0] adr_entry = tbl_cur[PGW_T_ADR*PGW_TBL_W+:PGW_TBL_W];
 
@@ -542,6 +702,7 @@ module pgw_dfi_cmd (
       slot_done_q  <= {RSP_DEPTH{1'b0}};
       slot_cbt_q   <= {RSP_DEPTH{1'b0}};
       slot_mrr_q   <= {RSP_DEPTH{1'b0}};
+      slot_wr_q    <= {RSP_DEPTH{1'b0}};
       slot_due_q   <= {RSP_DEPTH{1'b0}};
       slot_data_q  <= {RSP_DEPTH * RSP_W{1'b0}};
       slot_timer_q <= {RSP_DEPTH * PGW_TBL_W{1'b0}};
@@ -553,6 +714,7 @@ module pgw_dfi_cmd (
           slot_done_q[i] <= 1'b0;
           slot_cbt_q[i]  <= 1'b0;
           slot_mrr_q[i]  <= 1'b0;
+          slot_wr_q[i]   <= 1'b0;
           slot_due_q[i]  <= 1'b0;
         end else if (cbt_fill[i]) begin
           slot_done_q[i] <= 1'b1;
@@ -563,6 +725,10 @@ module pgw_dfi_cmd (
           slot_done_q[i] <= 1'b1;
           slot_mrr_q[i] <= 1'b0;
           slot_data_q[i*RSP_W+:RSP_W] <= mrr_word;
+        end else if (wr_fill[i]) begin
+          slot_done_q[i] <= 1'b1;
+          slot_wr_q[i] <= 1'b0;
+          slot_data_q[i*RSP_W+:RSP_W] <= {RSP_W{1'b0}};
         end else if (slot_cbt_q[i]) begin
           slot_due_q[i] <= ~|slot_timer_q[i*PGW_TBL_W+1+:PGW_TBL_W-1];
         end
@@ -571,7 +737,7 @@ module pgw_dfi_cmd (
         // Neither waits for the issue, a retire or a fill, which keeps the
         // controller's init start and the read returns off the timer path. The
         // timer is read only while its slot waits for CBT feedback.
-        if (!(slot_cbt_q[i] | slot_mrr_q[i] | slot_done_q[i])) begin
+        if (!(slot_cbt_q[i] | slot_mrr_q[i] | slot_wr_q[i] | slot_done_q[i])) begin
           slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= adr_entry;
         end else if (slot_cbt_q[i]) begin
           slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] <= slot_timer_q[i*PGW_TBL_W+:PGW_TBL_W] - 1'b1;
@@ -584,6 +750,8 @@ module pgw_dfi_cmd (
             slot_due_q[i] <= ~|adr_entry;
           end else if (op_read) begin
             slot_mrr_q[i] <= 1'b1;
+          end else if (op_wr) begin
+            slot_wr_q[i] <= 1'b1;
           end else begin
             slot_done_q[i] <= 1'b1;
             slot_data_q[i*RSP_W+:RSP_W] <= {RSP_W{1'b0}};

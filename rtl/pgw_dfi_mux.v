@@ -32,7 +32,10 @@ module pgw_dfi_mux (
     phy_dfi_rddata_dbi,
     phy_dfi_rddata_valid,
     blk_rd_busy,
-    ctrl_rd_zero
+    ctrl_rd_zero,
+    eng_wrdata_en,
+    eng_wrdata,
+    eng_wrdata_mask
 );
 
   parameter integer NUM_RANK = 2;
@@ -84,6 +87,11 @@ module pgw_dfi_mux (
   input wire blk_rd_busy;
   output wire ctrl_rd_zero;
 
+  // Write data of the command engine
+  input wire [PGW_PHASES-1:0] eng_wrdata_en;
+  input wire [PGW_DATA_W-1:0] eng_wrdata;
+  input wire [PGW_MASK_W-1:0] eng_wrdata_mask;
+
   // Count the set phases of a clock
   function automatic [PHASE_CNT_W-1:0] phase_count;
     input [PGW_PHASES-1:0] phases;
@@ -119,7 +127,7 @@ module pgw_dfi_mux (
       phy_dfi_cs <= eng_cs;
       phy_dfi_cke <= eng_cke;
       phy_dfi_reset_n <= eng_reset_n;
-      phy_dfi_wrdata_en <= {PGW_PHASES{1'b0}};
+      phy_dfi_wrdata_en <= eng_wrdata_en;
       phy_dfi_rddata_en <= eng_rddata_en;
     end
   end
@@ -130,8 +138,8 @@ module pgw_dfi_mux (
       phy_dfi_wrdata <= mc_dfi_wrdata;
       phy_dfi_wrdata_mask <= mc_dfi_wrdata_mask;
     end else begin
-      phy_dfi_wrdata <= {PGW_DATA_W{1'b0}};
-      phy_dfi_wrdata_mask <= {PGW_MASK_W{1'b0}};
+      phy_dfi_wrdata <= eng_wrdata;
+      phy_dfi_wrdata_mask <= eng_wrdata_mask;
     end
   end
 

@@ -18,7 +18,11 @@ module pgw_pat (
     cmp_data,
     res_valid,
     res_count,
-    res_all_count
+    res_all_count,
+    pat_pair,
+    pat_fixed,
+    pat_fix_pattern,
+    pat_fix_invert
 );
 
   parameter integer FIFO_DEPTH = 8;
@@ -52,6 +56,12 @@ module pgw_pat (
   output wire [PGW_LANE_CNT_W-1:0] res_count;
   output wire [PGW_CNT_W-1:0] res_all_count;
 
+  // Two-word trials and the fixed read calibration pattern
+  input wire pat_pair;
+  input wire pat_fixed;
+  input wire [2*PGW_BEATS-1:0] pat_fix_pattern;
+  input wire [PGW_DQ_W-1:0] pat_fix_invert;
+
   localparam integer WORD_W = PGW_BEATS * PGW_LANES;
   localparam integer LFSR_W = 23;
   localparam integer OUT_DEPTH = 2;
@@ -66,6 +76,8 @@ module pgw_pat (
   localparam [LFSR_W-1:0] SEED_ADD = {{(LFSR_W - 1) {1'b0}}, 1'b1};
   localparam [3:0] BEATS_MAX = PGW_BEATS[3:0];
   localparam [4:0] LANES_MAX = PGW_LANES[4:0];
+  localparam integer WORDS_W = PGW_CNT_W + 1;
+  localparam integer PATTERN_W = 2 * PGW_BEATS;
 
   // Advance one register by one beat
   function automatic [LFSR_W-1:0] lfsr_next;
@@ -102,18 +114,22 @@ module pgw_pat (
   // Run configuration
   reg run_q;
   reg [1:0] mode_q;
-  reg [PGW_CNT_W-1:0] trials_q;
   reg [3:0] beats_q;
   reg [PGW_BEATS-1:0] beat_mask_q;
   reg [PGW_LANES-1:0] lane_mask_q;
   reg [PGW_LANES-1:0] lane_top_q;
   reg [PGW_LANES-1:0] lane_en_q;
   reg zero_run_q;
+  reg pair_q;
+  reg fixed_q;
+  reg [WORDS_W-1:0] words_q;
+  reg [PATTERN_W-1:0] fix_pattern_q;
+  reg [PGW_DQ_W-1:0] fix_invert_q;
 
   // Generator state
   reg [LFSR_W-1:0] lfsr_q[0:PGW_LANES-1];
   reg [PGW_LANES-1:0] walk_q;
-  reg [PGW_CNT_W-1:0] made_q;
+  reg [WORDS_W-1:0] made_q;
 
   // Output buffer
   reg [WORD_W-1:0] out_data_q[0:OUT_DEPTH-1];
@@ -130,7 +146,8 @@ module pgw_pat (
   // Compare pipeline
   reg pass_valid_q;
   reg [PGW_LANES-1:0] pass_q;
-  reg [PGW_CNT_W-1:0] cmp_count_q;
+  reg [PGW_LANES-1:0] pair_pass_q;
+  reg [WORDS_W-1:0] cmp_count_q;
   reg [PGW_CNT_W-1:0] lane_count_q[0:PGW_LANES-1];
   reg [PGW_CNT_W-1:0] all_count_q;
   reg res_valid_q;
@@ -160,15 +177,23 @@ module pgw_pat (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q <= PGW_PAT_PRBS7;
-      trials_q <= {PGW_CNT_W{1'b0}};
       beats_q <= 4'd1;
       beat_mask_q <= {PGW_BEATS{1'b0}};
       lane_mask_q <= {PGW_LANES{1'b0}};
       lane_top_q <= {PGW_LANES{1'b0}};
       lane_en_q <= {PGW_LANES{1'b0}};
+      pair_q <= 1'b0;
+      fixed_q <= 1'b0;
+      words_q <= {WORDS_W{1'b0}};
+      fix_pattern_q <= {PATTERN_W{1'b0}};
+      fix_invert_q <= {PGW_DQ_W{1'b0}};
     end else if (pat_start) begin
       mode_q <= pat_mode;
-      trials_q <= pat_trials;
+      pair_q <= pat_pair;
+      fixed_q <= pat_fixed;
+      words_q <= pat_pair ? {pat_trials, 1'b0} : {1'b0, pat_trials};
+      fix_pattern_q <= pat_fix_pattern;
+      fix_invert_q <= pat_fix_invert;
       beats_q <= beats_eff;
       lane_en_q <= pat_lane_en;
       for (b = 0; b < PGW_BEATS; b = b + 1) begin
@@ -188,6 +213,8 @@ module pgw_pat (
   reg [LFSR_W-1:0] lfsr_after[0:PGW_LANES-1];
   reg [PGW_LANES-1:0] walk_after;
   reg walk_wrap;
+  reg [PGW_BEATS-1:0] fix_byte;
+  reg [PGW_LANES-1:0] fix_flip;
 
   always @(*) begin
     for (l = 0; l < PGW_LANES; l = l + 1) begin
@@ -201,9 +228,13 @@ module pgw_pat (
       walk_wrap = |(walk_beat[b] & lane_top_q);
       walk_beat[b+1] = ((walk_beat[b] << 1) & lane_mask_q) | {{(PGW_LANES - 1) {1'b0}}, walk_wrap};
     end
+    fix_byte = made_q[0] ? fix_pattern_q[PGW_BEATS+:PGW_BEATS] : fix_pattern_q[0+:PGW_BEATS];
+    fix_flip = {{(PGW_LANES - PGW_DQ_W) {1'b0}}, fix_invert_q};
     for (b = 0; b < PGW_BEATS; b = b + 1) begin
       for (l = 0; l < PGW_LANES; l = l + 1) begin
-        if (mode_q == PGW_PAT_WALK1) begin
+        if (fixed_q) begin
+          trial_data[b*PGW_LANES+l] = (fix_byte[b] ^ fix_flip[l]) & beat_mask_q[b] & lane_mask_q[l];
+        end else if (mode_q == PGW_PAT_WALK1) begin
           trial_data[b*PGW_LANES+l] = walk_beat[b][l] & beat_mask_q[b];
         end else begin
           trial_data[b*PGW_LANES+l] = step_state[l][b+1][0] & beat_mask_q[b] & lane_mask_q[l];
@@ -225,20 +256,20 @@ module pgw_pat (
   // Generate the next trial into the output buffer
   // The engine sees only the registered buffer count, so gen_ready never
   // reaches the lane registers. A second entry keeps one trial per clock.
-  wire make = run_q && (made_q != trials_q) && !out_full;
+  wire make = run_q && (made_q != words_q) && !out_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q <= {PGW_LANES{1'b0}};
-      made_q <= {PGW_CNT_W{1'b0}};
+      made_q <= {WORDS_W{1'b0}};
       for (l = 0; l < PGW_LANES; l = l + 1) begin
         lfsr_q[l] <= {LFSR_W{1'b0}};
       end
     end else if (pat_clear) begin
-      made_q <= {PGW_CNT_W{1'b0}};
+      made_q <= {WORDS_W{1'b0}};
     end else if (pat_start) begin
       walk_q <= {{(PGW_LANES - 1) {1'b0}}, 1'b1};
-      made_q <= {PGW_CNT_W{1'b0}};
+      made_q <= {WORDS_W{1'b0}};
       for (l = 0; l < PGW_LANES; l = l + 1) begin
         lfsr_q[l] <= lfsr_seed(pat_seed, pat_mode, l[LFSR_W-1:0]);
       end
@@ -362,15 +393,18 @@ module pgw_pat (
     end
   end
 
-  // Count passing trials
-  wire all_pass = &(pass_q | ~(lane_en_q & lane_mask_q));
-  wire last_compare = (cmp_count_q + 1'b1 == trials_q);
+  // Count passing trials, each at its last word
+  wire first_word = pair_q & ~cmp_count_q[0];
+  wire [PGW_LANES-1:0] trial_pass = pair_q ? (pass_q & pair_pass_q) : pass_q;
+  wire all_pass = &(trial_pass | ~(lane_en_q & lane_mask_q));
+  wire last_compare = (cmp_count_q + 1'b1 == words_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= 1'b0;
       zero_run_q <= 1'b0;
-      cmp_count_q <= {PGW_CNT_W{1'b0}};
+      cmp_count_q <= {WORDS_W{1'b0}};
+      pair_pass_q <= {PGW_LANES{1'b0}};
       all_count_q <= {PGW_CNT_W{1'b0}};
       res_valid_q <= 1'b0;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
@@ -379,7 +413,7 @@ module pgw_pat (
     end else if (pat_clear) begin
       run_q <= 1'b0;
       zero_run_q <= 1'b0;
-      cmp_count_q <= {PGW_CNT_W{1'b0}};
+      cmp_count_q <= {WORDS_W{1'b0}};
       all_count_q <= {PGW_CNT_W{1'b0}};
       res_valid_q <= 1'b0;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
@@ -388,7 +422,7 @@ module pgw_pat (
     end else if (pat_start) begin
       run_q <= (pat_trials != {PGW_CNT_W{1'b0}});
       zero_run_q <= (pat_trials == {PGW_CNT_W{1'b0}});
-      cmp_count_q <= {PGW_CNT_W{1'b0}};
+      cmp_count_q <= {WORDS_W{1'b0}};
       all_count_q <= {PGW_CNT_W{1'b0}};
       res_valid_q <= 1'b0;
       for (l = 0; l < PGW_LANES; l = l + 1) begin
@@ -400,11 +434,12 @@ module pgw_pat (
       res_valid_q <= zero_run_q;
       if (pass_valid_q && run_q) begin
         cmp_count_q <= cmp_count_q + 1'b1;
-        if (all_pass) begin
+        pair_pass_q <= pass_q;
+        if (all_pass && !first_word) begin
           all_count_q <= all_count_q + 1'b1;
         end
         for (l = 0; l < PGW_LANES; l = l + 1) begin
-          if (pass_q[l]) begin
+          if (trial_pass[l] && !first_word) begin
             lane_count_q[l] <= lane_count_q[l] + 1'b1;
           end
         end

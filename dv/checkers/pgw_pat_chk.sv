@@ -11,6 +11,7 @@ module pgw_pat_chk #(
     input wire pat_start,
     input wire pat_clear,
     input wire [CNT_W-1:0] pat_trials,
+    input wire pat_pair,
     input wire gen_valid,
     input wire gen_ready,
     input wire [WORD_W-1:0] gen_data,
@@ -26,7 +27,7 @@ module pgw_pat_chk #(
   localparam integer OUT_DEPTH = 2;
 
   // Count the run independently of the unit
-  reg [CNT_W-1:0] trials_seen;
+  reg [CNT_W:0] trials_seen;
   reg [COUNT_W-1:0] pushes_seen;
   reg [COUNT_W-1:0] compares_seen;
   reg [COUNT_W-1:0] expected_fill;
@@ -47,7 +48,7 @@ module pgw_pat_chk #(
       expected_fill <= '0;
       run_open <= 1'b0;
     end else if (pat_start) begin
-      trials_seen <= pat_trials;
+      trials_seen <= pat_pair ? {pat_trials, 1'b0} : {1'b0, pat_trials};
       pushes_seen <= '0;
       compares_seen <= '0;
       expected_fill <= '0;
@@ -153,13 +154,13 @@ module pgw_pat_chk #(
   a_gen_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pat_start && !pat_clear && push |-> (pushes_seen < COUNT_W'(trials_seen)))
-  else $error("pgw_pat: more than %0d trials generated", trials_seen);
+  else $error("pgw_pat: more than %0d words generated", trials_seen);
 
   // Report only after the N-th compare
   a_res_after_n :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pat_start && !pat_clear && res_valid |-> (compares_seen == COUNT_W'(trials_seen)))
-  else $error("pgw_pat: result after %0d of %0d compares", compares_seen, trials_seen);
+  else $error("pgw_pat: result after %0d of %0d word compares", compares_seen, trials_seen);
 
   a_res_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,6 +193,7 @@ bind pgw_pat pgw_pat_chk #(
     .pat_start(pat_start),
     .pat_clear(pat_clear),
     .pat_trials(pat_trials),
+    .pat_pair(pat_pair),
     .gen_valid(gen_valid),
     .gen_ready(gen_ready),
     .gen_data(gen_data),

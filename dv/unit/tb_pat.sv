@@ -86,7 +86,11 @@ module tb_pat #(
       .cmp_data     (cmp_data),
       .res_valid    (res_valid),
       .res_count    (res_count),
-      .res_all_count(res_all_count)
+      .res_all_count(res_all_count),
+      .pat_pair     (1'b0),
+      .pat_fixed    (1'b0),
+      .pat_fix_pattern(16'h0000),
+      .pat_fix_invert(16'h0000)
   );
 
   // Run state

@@ -44,6 +44,9 @@ module pgw_csr (
     csr_vref_dq_step,
     csr_hvref_start,
     csr_hvref_step,
+    csr_rdq_cfg,
+    csr_rvref_cfg,
+    csr_wvref_cfg,
     csr_default_code,
     csr_blackout_limit,
     csr_step_limit,
@@ -152,6 +155,9 @@ module pgw_csr (
   output wire [1:0] csr_vref_dq_step;
   output wire [PGW_VCODE_W-1:0] csr_hvref_start;
   output wire [1:0] csr_hvref_step;
+  output wire [PGW_APB_DATA_W-1:0] csr_rdq_cfg;
+  output wire [PGW_VC_W-1:0] csr_rvref_cfg;
+  output wire [PGW_VC_W-1:0] csr_wvref_cfg;
   output wire [PGW_TAP_W-1:0] csr_default_code;
   output wire [7:0] csr_blackout_limit;
   output wire [3:0] csr_step_limit;
@@ -281,7 +287,10 @@ module pgw_csr (
   localparam [SEL_W-1:0] SEL_TRK = 6'd34;
   localparam [SEL_W-1:0] SEL_CLK_STATE = 6'd35;
   localparam [SEL_W-1:0] SEL_CLK_COUNT = 6'd36;
-  localparam integer SEL_COUNT = 35;
+  localparam [SEL_W-1:0] SEL_RDQ_CFG = 6'd37;
+  localparam [SEL_W-1:0] SEL_RVREF_CFG = 6'd38;
+  localparam [SEL_W-1:0] SEL_WVREF_CFG = 6'd39;
+  localparam integer SEL_COUNT = 40;
   localparam [SEL_COUNT-1:0] SEL_ONE = 1;
 
   // Fixed read values
@@ -295,6 +304,7 @@ module pgw_csr (
   localparam [PGW_NUM_STEPS-1:0] STEP_EN_RESET =
       PGW_RST_STEP_EN[PGW_NUM_STEPS-1:0] & PGW_STEPS_BUILT;
   localparam [31:0] CH_EDGE_MASK = 32'h0F7F_7F7F;
+  localparam [PGW_VC_W-1:0] DQV_MASK = 23'h7F_3F3F;
 
   // Read arrays padded to a power of two so that every index reads a defined value
   localparam integer WDOG_SLOTS = 16;
@@ -316,6 +326,7 @@ module pgw_csr (
   reg dec_guarded;
   reg dec_trial_bad;
   reg dec_cbt_bad;
+  reg dec_dqv_bad;
   wire dec_err;
   wire trk_dec_hit;
   wire [IDX_W-1:0] trk_dec_idx;
@@ -407,6 +418,9 @@ module pgw_csr (
         PGW_REG_EYE_CFG: dec_sel = SEL_EYE_CFG;
         PGW_REG_CLK_STATE: dec_sel = SEL_CLK_STATE;
         PGW_REG_CLK_COUNT: dec_sel = SEL_CLK_COUNT;
+        PGW_REG_RDQ_CFG: dec_sel = SEL_RDQ_CFG;
+        PGW_REG_RVREF_CFG: dec_sel = SEL_RVREF_CFG;
+        PGW_REG_WVREF_CFG: dec_sel = SEL_WVREF_CFG;
         default: dec_sel = SEL_NONE;
       endcase
     end
@@ -434,6 +448,7 @@ module pgw_csr (
       SEL_BLACKOUT_LIMIT, SEL_STEP_LIMIT, SEL_WDOG, SEL_TABLE: dec_guarded = 1'b1;
       SEL_EYE_ROW_LO, SEL_EYE_ROW_HI, SEL_EYE_COL_LO, SEL_EYE_COL_HI, SEL_EYE_CFG:
       dec_guarded = 1'b1;
+      SEL_RDQ_CFG, SEL_RVREF_CFG, SEL_WVREF_CFG: dec_guarded = 1'b1;
       SEL_TRK: begin
         dec_read_only = trk_dec_read_only;
         dec_guarded   = trk_dec_guarded;
@@ -445,10 +460,12 @@ module pgw_csr (
          (pwdata[PGW_TC_THRESH_LSB+:PGW_CNT_W] > pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W]));
     dec_cbt_bad = (dec_sel == SEL_CBT_CFG) &&
         (pwdata[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W]);
+    dec_dqv_bad = ((dec_sel == SEL_RVREF_CFG) || (dec_sel == SEL_WVREF_CFG)) &&
+        (pwdata[PGW_VC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_VC_ROW_LAST_LSB+:PGW_VROW_W]);
   end
 
   assign dec_err = (dec_sel == SEL_NONE) || dec_unit_bad ||
-      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad || dec_cbt_bad));
+      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad || dec_cbt_bad || dec_dqv_bad));
 
   // Setup stage registers
   reg [SEL_W-1:0] apb_sel_q;
@@ -567,6 +584,9 @@ module pgw_csr (
   reg [PGW_TAP_W-1:0] default_code_q;
   reg [7:0] blackout_limit_q;
   reg [3:0] step_limit_q;
+  reg [PGW_APB_DATA_W-1:0] rdq_cfg_q;
+  reg [PGW_VC_W-1:0] rvref_cfg_q;
+  reg [PGW_VC_W-1:0] wvref_cfg_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,6 +618,9 @@ module pgw_csr (
       default_code_q <= PGW_RST_DEFAULT_CODE[PGW_TAP_W-1:0];
       blackout_limit_q <= PGW_RST_BLACKOUT_LIMIT[7:0];
       step_limit_q <= PGW_RST_STEP_LIMIT[3:0];
+      rdq_cfg_q <= PGW_RST_RDQ_CFG;
+      rvref_cfg_q <= PGW_RST_DQ_VREF_CFG[PGW_VC_W-1:0];
+      wvref_cfg_q <= PGW_RST_DQ_VREF_CFG[PGW_VC_W-1:0];
     end else begin
       if (wr_en[SEL_CTRL]) begin
         table_valid_q <= apb_wdata_q[PGW_CTRL_TABLE_VALID];
@@ -662,6 +685,15 @@ module pgw_csr (
       end
       if (wr_en[SEL_STEP_LIMIT]) begin
         step_limit_q <= apb_wdata_q[3:0];
+      end
+      if (wr_en[SEL_RDQ_CFG]) begin
+        rdq_cfg_q <= apb_wdata_q;
+      end
+      if (wr_en[SEL_RVREF_CFG]) begin
+        rvref_cfg_q <= apb_wdata_q[PGW_VC_W-1:0] & DQV_MASK;
+      end
+      if (wr_en[SEL_WVREF_CFG]) begin
+        wvref_cfg_q <= apb_wdata_q[PGW_VC_W-1:0] & DQV_MASK;
       end
     end
   end
@@ -902,6 +934,9 @@ module pgw_csr (
       SEL_TRK: rd_mux = trk_rd_data;
       SEL_CLK_STATE: rd_mux = clk_status;
       SEL_CLK_COUNT: rd_mux = clk_count;
+      SEL_RDQ_CFG: rd_mux = rdq_cfg_q;
+      SEL_RVREF_CFG: rd_mux[PGW_VC_W-1:0] = rvref_cfg_q;
+      SEL_WVREF_CFG: rd_mux[PGW_VC_W-1:0] = wvref_cfg_q;
       default: rd_mux = {PGW_APB_DATA_W{1'b0}};
     endcase
   end
@@ -957,6 +992,9 @@ module pgw_csr (
   assign csr_vref_dq_step = vref_dq_step_q;
   assign csr_hvref_start = hvref_start_q;
   assign csr_hvref_step = hvref_step_q;
+  assign csr_rdq_cfg = rdq_cfg_q;
+  assign csr_rvref_cfg = rvref_cfg_q;
+  assign csr_wvref_cfg = wvref_cfg_q;
   assign csr_default_code = default_code_q;
   assign csr_blackout_limit = blackout_limit_q;
   assign csr_step_limit = step_limit_q;

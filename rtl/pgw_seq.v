@@ -85,7 +85,10 @@ module pgw_seq (
     cbt_sw_wait,
     seq_ca_trained,
     cbt_final_codes,
-    seq_held
+    seq_held,
+    seq_warm,
+    seq_ref_open,
+    ref_idle
 );
 
   parameter integer NUM_RANK = 2;
@@ -210,6 +213,11 @@ module pgw_seq (
 
   // The devices are held in reset until the next cold start
   output wire seq_held;
+
+  // Refresh in a warm run
+  output wire seq_warm;
+  output wire seq_ref_open;
+  input wire ref_idle;
 
   // Sequencer states
   localparam integer ST_W = 5;
@@ -401,9 +409,10 @@ module pgw_seq (
   wire step_enabled = en_wide[cur_step_q];
   wire step_last_rank = (cur_rank_q == LAST_RANK);
   wire step_is_wlvl = (cur_step_q == PGW_STEP_WLVL) || (cur_step_q == PGW_STEP_GATE);
+  wire step_is_dqt = (cur_step_q >= PGW_STEP_RDQ) && (cur_step_q <= PGW_STEP_WVREF);
   wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT :
       ((cur_step_q == PGW_STEP_OSC || reacq_q) ? PGW_OWNER_TRK :
-      (step_is_wlvl ? PGW_OWNER_WLVL : PGW_OWNER_SEQ));
+      (step_is_wlvl ? PGW_OWNER_WLVL : (step_is_dqt ? PGW_OWNER_DQT : PGW_OWNER_SEQ)));
 
   // Accept a request once tracking has given the engines back
   wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;
@@ -436,6 +445,12 @@ module pgw_seq (
   assign seq_join_sp = target_q;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
   assign seq_held = held_q;
+
+  // Allow refresh in a warm run outside the operating switch and the reset fallback
+  wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
+      (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
+  assign seq_warm = busy_q && !cold_q;
+  assign seq_ref_open = seq_warm && !held_q && !ref_shut;
 
   // Main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -1048,8 +1063,9 @@ module pgw_seq (
           end
         end
 
-        // Complete the run, or wait for the restarted request
-        ST_END: begin
+        // Complete the run once no refresh is owed, or wait for the restarted request
+        ST_END:
+        if (restart_now || ref_idle) begin
           wd_on_q  <= 1'b0;
           busy_q   <= 1'b0;
           seq_step <= PGW_STEP_IDLE;

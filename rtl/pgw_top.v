@@ -182,6 +182,9 @@ module pgw_top (
   wire [1:0] csr_vref_dq_step;
   wire [PGW_VCODE_W-1:0] csr_hvref_start;
   wire [1:0] csr_hvref_step;
+  wire [PGW_APB_DATA_W-1:0] csr_rdq_cfg;
+  wire [PGW_VC_W-1:0] csr_rvref_cfg;
+  wire [PGW_VC_W-1:0] csr_wvref_cfg;
   wire [PGW_TAP_W-1:0] csr_default_code;
   wire [7:0] csr_blackout_limit;
   wire [3:0] csr_step_limit;
@@ -329,6 +332,9 @@ module pgw_top (
       .csr_vref_dq_step(csr_vref_dq_step),
       .csr_hvref_start(csr_hvref_start),
       .csr_hvref_step(csr_hvref_step),
+      .csr_rdq_cfg(csr_rdq_cfg),
+      .csr_rvref_cfg(csr_rvref_cfg),
+      .csr_wvref_cfg(csr_wvref_cfg),
       .csr_default_code(csr_default_code),
       .csr_blackout_limit(csr_blackout_limit),
       .csr_step_limit(csr_step_limit),

@@ -116,6 +116,9 @@ localparam integer PGW_TBL_MPC_RD_FIFO = 'hAC;
 localparam integer PGW_TBL_MPC_WR_FIFO = 'hAD;
 localparam integer PGW_TBL_MPC_RD_DQCAL = 'hAE;
 
+// Refresh postponement limit
+localparam integer PGW_TBL_REF_POSTPONE = 'hB0;
+
 // DQ training entries
 localparam integer PGW_TBL_WR_FIFO_BURSTS = 'hB1;
 localparam integer PGW_TBL_T_HVREF = 'hB2;

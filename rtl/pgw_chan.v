@@ -632,6 +632,72 @@ module pgw_chan (
   assign chan_sw_op = seq_sw_op;
   assign chan_edge = cbt_edge_info;
 
+  // Refresh in a warm start, in front of the command port
+  wire seq_warm;
+  wire seq_ref_open;
+  wire wlvl_ref_hold;
+  wire ref_cmd_valid;
+  wire [PGW_OP_W-1:0] ref_cmd_op;
+  wire ref_cmd_rank;
+  wire [5:0] ref_cmd_addr;
+  wire [7:0] ref_cmd_data;
+  wire [PGW_CA_W-1:0] ref_cmd_ca;
+  wire [PGW_TIDX_W-1:0] ref_cmd_wait_idx;
+  wire eng_cmd_ready;
+  wire eng_rsp_valid;
+  wire edge_prb_req_valid;
+  wire ref_prb_req_ready;
+  wire ref_due;
+  wire ref_urgent;
+  wire ref_idle;
+  wire ref_busy;
+  wire own_ref_hold = owner_is_cbt | (owner_is_wlvl & wlvl_ref_hold);
+
+  pgw_seq_ref #(
+      .NUM_RANK(NUM_RANK)
+  ) u_seq_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(clk_sw_busy),
+      .mc_dfi_init_start(mc_dfi_init_start),
+      .seq_warm(seq_warm),
+      .seq_ref_open(seq_ref_open),
+      .own_ref_hold(own_ref_hold),
+      .own_cmd_valid(cmd_valid),
+      .own_cmd_op(cmd_op),
+      .own_cmd_rank(cmd_rank),
+      .own_cmd_addr(cmd_addr),
+      .own_cmd_data(cmd_data),
+      .own_cmd_ca(cmd_ca),
+      .own_cmd_wait_idx(cmd_wait_idx),
+      .own_cmd_ready(cmd_ready),
+      .ref_cmd_valid(ref_cmd_valid),
+      .ref_cmd_op(ref_cmd_op),
+      .ref_cmd_rank(ref_cmd_rank),
+      .ref_cmd_addr(ref_cmd_addr),
+      .ref_cmd_data(ref_cmd_data),
+      .ref_cmd_ca(ref_cmd_ca),
+      .ref_cmd_wait_idx(ref_cmd_wait_idx),
+      .eng_cmd_ready(eng_cmd_ready),
+      .eng_rsp_valid(eng_rsp_valid),
+      .eng_rsp_data(rsp_data),
+      .own_rsp_valid(rsp_valid),
+      .dfi_cmd_idle(dfi_cmd_idle),
+      .edge_prb_req_valid(edge_prb_req_valid),
+      .own_prb_req_ready(prb_req_ready),
+      .prb_rsp_valid(prb_rsp_valid),
+      .ref_prb_req_valid(prb_req_valid),
+      .ref_prb_req_ready(ref_prb_req_ready),
+      .phy_dfi_cke(phy_dfi_cke),
+      .phy_dfi_reset_n(phy_dfi_reset_n),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .ref_idle(ref_idle),
+      .ref_busy(ref_busy)
+  );
+
   pgw_dfi #(
       .NUM_RANK(NUM_RANK)
   ) u_dfi (
@@ -676,15 +742,15 @@ module pgw_chan (
       .dfi_init_restart(dfi_init_restart),
       .seq_init_done(seq_init_done),
       .dfi_own_state(dfi_own_state),
-      .cmd_valid(cmd_valid),
-      .cmd_ready(cmd_ready),
-      .cmd_op(cmd_op),
-      .cmd_rank(cmd_rank),
-      .cmd_addr(cmd_addr),
-      .cmd_data(cmd_data),
-      .cmd_ca(cmd_ca),
-      .cmd_wait_idx(cmd_wait_idx),
-      .rsp_valid(rsp_valid),
+      .cmd_valid(ref_cmd_valid),
+      .cmd_ready(eng_cmd_ready),
+      .cmd_op(ref_cmd_op),
+      .cmd_rank(ref_cmd_rank),
+      .cmd_addr(ref_cmd_addr),
+      .cmd_data(ref_cmd_data),
+      .cmd_ca(ref_cmd_ca),
+      .cmd_wait_idx(ref_cmd_wait_idx),
+      .rsp_valid(eng_rsp_valid),
       .rsp_data(rsp_data),
       .dfi_cmd_idle(dfi_cmd_idle),
       .upd_req(trk_upd_due),
@@ -793,7 +859,10 @@ module pgw_chan (
       .cbt_sw_wait(cbt_sw_wait),
       .seq_ca_trained(chan_ca_trained),
       .cbt_final_codes(cbt_final_codes),
-      .seq_held(seq_held)
+      .seq_held(seq_held),
+      .seq_warm(seq_warm),
+      .seq_ref_open(seq_ref_open),
+      .ref_idle(ref_idle)
   );
 
   pgw_cbt #(
@@ -967,7 +1036,10 @@ module pgw_chan (
       .wlvl_dqs(wlvl_dqs),
       .phy_dq_sample(phy_dq_sample),
       .phy_gate_dqs(phy_gate_dqs),
-      .phy_trk_valid(phy_trk_valid)
+      .phy_trk_valid(phy_trk_valid),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .wlvl_ref_hold(wlvl_ref_hold)
   );
 
   pgw_edge u_edge (
@@ -982,8 +1054,8 @@ module pgw_chan (
       .edge_thresh(edge_thresh),
       .edge_bound(edge_bound),
       .edge_busy(edge_busy),
-      .prb_req_valid(prb_req_valid),
-      .prb_req_ready(prb_req_ready),
+      .prb_req_valid(edge_prb_req_valid),
+      .prb_req_ready(ref_prb_req_ready),
       .prb_req_mask(prb_req_mask),
       .prb_req_codes(prb_req_codes),
       .prb_rsp_valid(prb_rsp_valid),

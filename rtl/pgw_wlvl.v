@@ -57,7 +57,10 @@ module pgw_wlvl (
     wlvl_dqs,
     phy_dq_sample,
     phy_gate_dqs,
-    phy_trk_valid
+    phy_trk_valid,
+    ref_due,
+    ref_urgent,
+    wlvl_ref_hold
 );
 
   parameter integer NUM_RANK = 2;
@@ -162,6 +165,9 @@ module pgw_wlvl (
   input wire [PGW_DQ_W-1:0] phy_dq_sample;
   input wire [PGW_BYTES-1:0] phy_gate_dqs;
   input wire phy_trk_valid;
+  input wire ref_due;
+  input wire ref_urgent;
+  output wire wlvl_ref_hold;
 
   // Step states
   localparam integer STATE_W = 5;
@@ -187,6 +193,8 @@ module pgw_wlvl (
   localparam [4:0] S_CLEAN_RESTORE = 5'd19;
   localparam [4:0] S_FINISH = 5'd20;
   localparam [4:0] S_KILL_DRAIN = 5'd21;
+  localparam [4:0] S_REF_OFF = 5'd22;
+  localparam [4:0] S_REF_WAIT = 5'd23;
 
   function automatic [FIELD_W-1:0] field_data;
     input [PGW_FD_OFS_W-1:0] lowest;
@@ -225,6 +233,7 @@ module pgw_wlvl (
   reg act_q;
   reg cleanup_q;
   reg leveling_q;
+  reg resume_q;
   reg [WAIT_W-1:0] wait_q;
   reg edge_start_q;
   reg edge_abort_q;
@@ -292,6 +301,10 @@ module pgw_wlvl (
   wire dly_idle = !port_dly_valid && !dly_wait_q;
   wire drained = cmd_idle && dly_idle && !probe_busy && probe_reads_idle && !edge_busy;
   wire in_search = (state_q == S_SEARCH);
+
+  // Leave write leveling for refresh before the next probe is taken
+  wire ref_leave = in_search && leveling_q && ref_urgent && prb_req_valid && probe_req_ready;
+  wire search_take = in_search && !ref_leave;
   wire in_scan = (state_q == S_SCAN);
 
   // Sample the configuration and the table at the start
@@ -523,6 +536,7 @@ module pgw_wlvl (
       state_q <= S_IDLE;
       act_q <= 1'b0;
       cleanup_q <= 1'b0;
+      resume_q <= 1'b0;
       wait_q <= {WAIT_W{1'b0}};
       edge_start_q <= 1'b0;
       edge_abort_q <= 1'b0;
@@ -580,6 +594,7 @@ module pgw_wlvl (
               state_q <= S_SNAP;
               act_q <= 1'b0;
               cleanup_q <= 1'b0;
+              resume_q <= 1'b0;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
             end
@@ -618,7 +633,8 @@ module pgw_wlvl (
 
           S_LEVEL_WAIT: begin
             if (wait_q == {WAIT_W{1'b0}}) begin
-              edge_start_q <= 1'b1;
+              edge_start_q <= !resume_q;
+              resume_q <= 1'b0;
               state_q <= S_SEARCH;
             end else begin
               wait_q <= wait_q - 1'b1;
@@ -629,6 +645,28 @@ module pgw_wlvl (
           S_SEARCH: begin
             if (edge_done) begin
               state_q <= S_CHECK;
+            end else if (ref_leave) begin
+              state_q <= S_REF_OFF;
+            end
+          end
+
+          // Leave write leveling, wait for the refreshes owed and enter again
+          S_REF_OFF: begin
+            if (!act_q) begin
+              cmd_valid_q <= 1'b1;
+              cmd_addr_q <= wrlev_ma_q;
+              cmd_data_q <= level_off_data;
+              act_q <= 1'b1;
+            end else if (cmd_idle) begin
+              act_q   <= 1'b0;
+              state_q <= S_REF_WAIT;
+            end
+          end
+
+          S_REF_WAIT: begin
+            if (!ref_due) begin
+              resume_q <= 1'b1;
+              state_q  <= S_LEVEL_ON;
             end
           end
 
@@ -859,7 +897,7 @@ module pgw_wlvl (
   end
 
   // Route the probe requests of the scan and of the search
-  wire req_valid = in_scan ? scan_req_q : (in_search && prb_req_valid);
+  wire req_valid = in_scan ? scan_req_q : (search_take && prb_req_valid);
   wire [PGW_BYTES-1:0] req_mask = in_scan ? scanning_q : prb_req_mask[PGW_BYTES-1:0];
   wire [BYTE_COARSE_W-1:0] scan_coarse = {PGW_BYTES{scan_q[SCAN_W-1:2]}};
   wire [BYTE_CODES_W-1:0] scan_codes = {PGW_BYTES{scan_fine}};
@@ -933,10 +971,13 @@ module pgw_wlvl (
   assign wlvl_edge_hyst = hyst_q;
   assign wlvl_edge_thresh = majority;
   assign wlvl_edge_bound = bound_q;
-  assign wlvl_prb_req_ready = in_search && probe_req_ready;
+  assign wlvl_prb_req_ready = search_take && probe_req_ready;
   assign wlvl_prb_rsp_valid = in_search && probe_rsp_valid;
   assign wlvl_prb_rsp_count = {{(PGW_LANE_CNT_W - BYTE_CNT_W) {1'b0}}, probe_rsp_high};
 
   assign wlvl_dqs = probe_dqs;
+
+  // Hold refresh off while the devices may be in write-leveling mode
+  assign wlvl_ref_hold = leveling_q || (state_q == S_LEVEL_ON);
 
 endmodule

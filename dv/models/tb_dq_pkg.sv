@@ -10,6 +10,8 @@ package tb_dq_pkg;
   localparam int T_WRLAT = 31;
   localparam int TBL_REF_POSTPONE = 'hB0;
   localparam int REF_POSTPONE_DEFAULT = 8;
+  localparam int TBL_WR_FIFO_BURSTS = 'hB1;
+  localparam int TBL_T_HVREF = 'hB2;
 
   // Eye groups
   localparam int GROUP_READ = 0;
@@ -23,6 +25,9 @@ package tb_dq_pkg;
   localparam int MAX_BEATS = 16;
   localparam int FIFO_MAX = 8;
   localparam int FIFO_DEPTH_DEFAULT = 5;
+
+  // Host VREF centre of the read eyes, the middle of the reset sweep of codes 0 to 63
+  localparam int RDQ_VREF_DEFAULT = 32;
 
   // Draw streams of this package, beside those of tb_pkg and tb_wl_pkg
   localparam int STREAM_DQ = 7;
@@ -46,6 +51,7 @@ package tb_dq_pkg;
     longint write_cycle;
     int read_codes[LANES];
     int read_vref;
+    int beats;
   } dq_trial_t;
 
   // One write FIFO entry, as captured and as sent
@@ -61,22 +67,6 @@ package tb_dq_pkg;
 
   bit record = 1'b1;
   dq_trial_t dq_trials[$];
-
-  // Beats of an MPC burst, read or write, from +dq_beats
-  int dq_beats = 0;
-
-  function automatic int burst_beats();
-    if (dq_beats == 0) begin
-      if (!$value$plusargs("dq_beats=%d", dq_beats)) begin
-        dq_beats = 8;
-      end
-      if (dq_beats != 8 && dq_beats != 16) begin
-        $display("FATAL: +dq_beats=%0d is not 8 or 16", dq_beats);
-        $fatal(1, "bad burst length");
-      end
-    end
-    return dq_beats;
-  endfunction
 
   // Refresh multiplier of tREFI for the MR4 refresh-rate field
   function automatic real ref_multiplier(int rate);
@@ -156,6 +146,8 @@ package tb_dq_pkg;
       int shape;
       int rdq_vref;
       int wdq_vref[NUM_SP];
+      int half_lo;
+      int half_hi;
       string shape_arg;
       ch   = ch_index;
       rank = rank_index;
@@ -184,7 +176,13 @@ package tb_dq_pkg;
       end
       shape = shape_code(shape_arg);
       if (!$value$plusargs("rdq_vref=%d", rdq_vref)) begin
-        rdq_vref = VREF_DEFAULT;
+        rdq_vref = RDQ_VREF_DEFAULT;
+      end
+      if (!$value$plusargs("dq_vref_half_lo=%d", half_lo)) begin
+        half_lo = 40;
+      end
+      if (!$value$plusargs("dq_vref_half_hi=%d", half_hi)) begin
+        half_hi = 55;
       end
       for (int s = 0; s < NUM_SP; s++) begin
         wdq_vref[s] = initial_vref_dq(s);
@@ -205,8 +203,10 @@ package tb_dq_pkg;
       rng_shape = seed_of(seed, ch, rank, STREAM_DQ_SHAPE);
       rng_channel = seed_of(seed, ch, 0, STREAM_DQ_CHANNEL);
       for (int s = 0; s < NUM_SP; s++) begin
-        draw_group(GROUP_READ, s, skew, width_lo, width_hi, centre, rdq_vref, shape);
-        draw_group(GROUP_WRITE, s, skew, width_lo, width_hi, centre, wdq_vref[s], shape);
+        draw_group(GROUP_READ, s, skew, width_lo, width_hi, centre, rdq_vref, half_lo, half_hi,
+                   shape);
+        draw_group(GROUP_WRITE, s, skew, width_lo, width_hi, centre, wdq_vref[s], half_lo, half_hi,
+                   shape);
       end
       fifo_reset();
       rdcal_count = 0;
@@ -271,7 +271,7 @@ package tb_dq_pkg;
 
     // Draw the eyes of one group and set point
     function void draw_group(int g, int s, int skew, int width_lo, int width_hi, int centre,
-                             int vref, int shape);
+                             int vref, int half_lo, int half_hi, int shape);
       int order[LANES];
       int j;
       int t;
@@ -306,7 +306,7 @@ package tb_dq_pkg;
         eye_c0[g][s][l] = real'(base + offset);
         eye_w[g][s][l] = $floor(real'(draw_range(STREAM_DQ, width_lo, width_hi)) * scale);
         eye_v0[g][s][l] = real'(vref_base);
-        eye_h[g][s][l] = real'(draw_range(STREAM_DQ, 30, 45));
+        eye_h[g][s][l] = real'(draw_range(STREAM_DQ, half_lo, half_hi));
         eye_shape[g][s][l] = shape == SHAPE_MIXED ? draw_range(STREAM_DQ_SHAPE, SHAPE_ELLIPSE, SHAPE_FLAT)
             : shape;
         eye_flat[g][s][l] = eye_shape[g][s][l] == SHAPE_FLAT ? real'(draw_range(STREAM_DQ_SHAPE, 8, 24))

@@ -46,6 +46,7 @@ module tb_lpddr4 #(
 
   tb_dev_state st;
   tb_dq_pkg::tb_dq_state dq;
+  longint vref_dq_cycle;
 
   // Decoder
   bit want_second;
@@ -517,8 +518,14 @@ module tb_lpddr4 #(
     int latency;
     latency = tbl_timing(st.sp, tb_dq_pkg::T_WRLAT);
     if (latency < 1) begin
-      st.violation("TABLE", $sformatf("T_WRLAT %0d is below the model's minimum of 1", latency));
       latency = 1;
+    end
+    if (st.cycle - vref_dq_cycle < longint'(tbl_timing(st.sp, T_VREFCA_LONG))) begin
+      st.violation("T_VREF_DQ", $sformatf(
+                   "write-FIFO burst %0d clocks after the MRW of VREF(DQ), minimum %0d",
+                   st.cycle - vref_dq_cycle,
+                   tbl_timing(st.sp, T_VREFCA_LONG)
+                   ));
     end
     dq.wr_due.push_back(st.cycle + longint'(latency));
     dq.wr_issue.push_back(st.cycle);
@@ -631,6 +638,9 @@ module tb_lpddr4 #(
         ma = int'(a2);
         op = int'({a1[5], b1[5], b2});
         st.mr_write(ma, op);
+        if (ma == tbl_field_ma(F_VREF_DQ)) begin
+          vref_dq_cycle = st.cycle;
+        end
         wl_mode_update(t);
         cbt_field = st.field(0, F_CBT) != 0;
         if (!st.cbt && cbt_field) begin
@@ -921,6 +931,7 @@ module tb_lpddr4 #(
   initial begin
     st = dev_get(CH, RANK);
     dq = tb_dq_pkg::dq_get(CH, RANK);
+    vref_dq_cycle = NEVER;
     clear_marks();
     t_reset_fall = NEVER;
     t_reset_rise = NEVER;

@@ -67,6 +67,8 @@ module tb_phy #(
 
   // Read burst in return and the write-FIFO burst taking data
   int burst_phases;
+  longint hvref_change;
+  logic [6:0] hvref_prev;
   tb_dq_pkg::lanes_t burst_pass;
   bit wcol_active;
   int wcol_rank;
@@ -210,6 +212,29 @@ module tb_phy #(
     end
   endfunction
 
+  // Take a calibration or FIFO burst as BL16 when its read enable goes on into the clock
+  // after its command and no other read was issued in that clock, as a DQ training burst
+  // does. The tracking bursts enable one clock and return eight beats.
+  function automatic bit long_burst();
+    bit enabled;
+    enabled = 1'b0;
+    foreach (rd_slots[i]) begin
+      if (rd_slots[i].cycle == burst.cycle + 1) begin
+        enabled = 1'b1;
+      end
+    end
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dev_state st;
+      st = dev_get(CH, r);
+      foreach (st.reads[i]) begin
+        if (st.reads[i].cycle == burst.cycle + 1) begin
+          enabled = 1'b0;
+        end
+      end
+    end
+    return enabled;
+  endfunction
+
   // Capture an MPC read burst through the read eyes and record it as a trial
   function automatic void start_dq_burst();
     tb_dq_pkg::dq_trial_t trial;
@@ -219,8 +244,16 @@ module tb_phy #(
     int sp;
     int beats;
     sp = dev_get(CH, 0).sp;
-    beats = tb_dq_pkg::burst_beats();
+    beats = 2 * burst_phases;
     dq = tb_dq_pkg::dq_get(CH, burst.rank);
+    if (burst.cycle - hvref_change < longint'(tbl[tb_dq_pkg::TBL_T_HVREF] & 'hFF)) begin
+      phy_violation("T_HVREF", $sformatf(
+                    "read burst %0d clocks after the host VREF code changed to %0d, minimum %0d",
+                    burst.cycle - hvref_change,
+                    hvref_code,
+                    tbl[tb_dq_pkg::TBL_T_HVREF] & 'hFF
+                    ));
+    end
     group_codes(burst.rank, 1'b0, codes);
     burst_pass = dq.capture(tb_dq_pkg::GROUP_READ, sp, codes, int'(hvref_code));
     trial.ch = CH;
@@ -229,6 +262,7 @@ module tb_phy #(
     trial.read_pass = int'(burst_pass);
     trial.read_codes = codes;
     trial.read_vref = int'(hvref_code);
+    trial.beats = beats;
     if (!burst.is_fifo) begin
       trial.kind = tb_dq_pkg::KIND_RDCAL;
       trial.codes = codes;
@@ -264,7 +298,7 @@ module tb_phy #(
     tb_dq_pkg::tb_dq_state dq;
     int beats;
     int codes[LANES];
-    beats = tb_dq_pkg::burst_beats();
+    beats = tb_dq_pkg::MAX_BEATS;
     for (int r = 0; r < NUM_RANK; r++) begin
       dq = tb_dq_pkg::dq_get(CH, r);
       while (dq.wr_due.size() > 0 && dq.wr_due[0] <= cycle) begin
@@ -346,6 +380,8 @@ module tb_phy #(
     burst_used = 0;
     rdlat_reported = 1'b0;
     burst_phases = 4;
+    hvref_change = -(64'sd1 <<< 40);
+    hvref_prev = '0;
     burst_pass = '1;
     wcol_active = 1'b0;
     wcol_rank = 0;
@@ -386,6 +422,10 @@ module tb_phy #(
       wcol_active = 1'b0;
     end
     write_capture(sp);
+    if (hvref_code !== hvref_prev) begin
+      hvref_change = cycle;
+      hvref_prev   = hvref_code;
+    end
 
     // Queue the read enables
     rdlat = tbl_timing(sp, T_RDLAT);
@@ -417,8 +457,9 @@ module tb_phy #(
       if (!burst_valid || burst_used == burst_phases) begin
         burst_valid = next_burst(slot.cycle);
         burst_used  = 0;
-        burst_phases = (burst_valid && burst.is_cal) ? tb_dq_pkg::burst_beats() / 2 : 4;
+        burst_phases = 4;
         if (burst_valid && burst.is_cal) begin
+          burst_phases = long_burst() ? 8 : 4;
           start_dq_burst();
         end
 

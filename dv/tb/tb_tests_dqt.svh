@@ -542,6 +542,7 @@ localparam integer DQM_CFG_SEED = 4;
 localparam integer DQM_CFG_COL = 5;
 localparam integer DQM_CFG_EYE_REG = 6;
 localparam integer DQM_CFG_KIND = 11;
+localparam integer DQM_CFG_VREF = 12;
 localparam integer DQM_CFG_START = 32;
 localparam integer DQM_RUN_DESKEW = 0;
 localparam integer DQM_RUN_SWEEP = 1;
@@ -560,9 +561,9 @@ localparam integer DQM_RES_NO_EYE = 8;
 localparam integer DQM_RES_VREF_CODE = 9;
 localparam integer DQM_RES_FINAL = 10;
 localparam integer DQM_PRINT_LIMIT = 12;
-localparam integer DQM_PHASE_EYE = 4;
-localparam integer DQM_PHASE_DONE = 6;
-localparam integer DQM_PHASE_FAILED = 7;
+localparam integer DQM_PHASE_EYE = 2;
+localparam integer DQM_PHASE_DONE = 4;
+localparam integer DQM_PHASE_FAILED = 5;
 
 // Outcome of a model run
 localparam integer DQM_IDLE = 0;
@@ -573,6 +574,7 @@ localparam integer DQM_FAILED = 3;
 // Runs of one training in the sequencer's order, per channel
 localparam integer DQM_PLAN_MAX = 8;
 bit dqt_model_on = 1'b0;
+bit dqt_warm = 1'b0;
 integer dqm_plan_step[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_rank[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_len[MAX_CH];
@@ -659,6 +661,9 @@ task automatic dqm_start_run(input integer c, input integer pos);
   step = dqm_plan_step[c][pos];
   r = dqm_plan_rank[c][pos];
   g = dqt_group(step);
+  if (step == PGW_STEP_RDQ || step == PGW_STEP_WDQ) run = DQM_RUN_DESKEW;
+  else if (step == PGW_STEP_RVREF && r != 0) run = DQM_RUN_RECENTER;
+  else run = DQM_RUN_SWEEP;
   void'(pgw_ref_dq_config(id, DQM_CFG_TRIAL, trial_cfg_value()));
   void'(pgw_ref_dq_config(id, DQM_CFG_KIND, g));
   for (l = 0; l < 5; l = l + 1) void'(pgw_ref_dq_config(id, DQM_CFG_EYE_REG + l, cfg_eye[l]));
@@ -676,9 +681,12 @@ task automatic dqm_start_run(input integer c, input integer pos);
     void'(pgw_ref_dq_config(id, DQM_CFG_SEED, dqt_wv_seed));
   end
   void'(pgw_ref_dq_config(id, DQM_CFG_COL, dqm_col[c]));
-  if (step == PGW_STEP_RDQ || step == PGW_STEP_WDQ) run = DQM_RUN_DESKEW;
-  else if (step == PGW_STEP_RVREF && r != 0) run = DQM_RUN_RECENTER;
-  else run = DQM_RUN_SWEEP;
+
+  // A warm start begins at VREF codes of an earlier training, which the model does not check
+  if (run == DQM_RUN_SWEEP || dqt_warm) void'(pgw_ref_dq_config(id, DQM_CFG_VREF, -1));
+  else if (run == DQM_RUN_RECENTER)
+    void'(pgw_ref_dq_config(id, DQM_CFG_VREF, dqm_vref[c][0][tb_dq_pkg::GROUP_READ]));
+  else void'(pgw_ref_dq_config(id, DQM_CFG_VREF, dqm_vref[c][r][g]));
   void'(pgw_ref_dq_start(id, run));
   dqm_pos[c] = pos;
   dqm_state[c] = DQM_RUNNING;
@@ -819,6 +827,7 @@ end
 // Arm the model and the trial records for one initialization
 task automatic dqt_model_arm();
   integer c;
+  dqt_warm = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     dqm_prints[c] = 0;
     dqm_restart(c, -1);
@@ -1270,6 +1279,7 @@ task automatic test_dqt_refresh();
   clear_monitor(1'b0);
   wl_model_arm(cfg_sp);
   dqt_model_arm();
+  dqt_warm = 1'b1;
   $display("dqt_refresh: warm retrain with MR4 refresh rate %0d, interval %0d clocks, postponement limit %0d",
            rate, 4 * q / weight, limit);
   request_init_all(cfg_sp);

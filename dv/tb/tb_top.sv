@@ -882,6 +882,7 @@ module tb_top #(
 
   `include "tb_tests.svh"
   `include "tb_tests_wl.svh"
+  `include "tb_tests_dqt.svh"
 
   // Run the selected test
   initial begin : main
@@ -915,6 +916,7 @@ module tb_top #(
              NUM_CH, NUM_RANK, seed, table_file);
     #(0.1);
     if (test_name.len() > 3 && test_name.substr(0, 2) == "wl_") run_wl_test(test_name);
+    else if (test_name.len() > 4 && test_name.substr(0, 3) == "dqt_") run_dqt_test(test_name);
     else run_test(test_name);
     finish_test();
   end

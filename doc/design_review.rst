@@ -87,8 +87,11 @@ First review
      - Every 2-D sweep follows a per-bit deskew and sweeps a common offset.
      - For CBT, ``cbt_accuracy`` on the review's case (``skew30`` rows, eyes
        40 taps wide with 30 taps of CA skew) and on seeded eyes of every
-       shape with 30 taps of skew, both builds. The read and write DQ groups
-       come with their sweeps.
+       shape with 30 taps of skew, both builds. For the read and write DQ
+       and DBI groups, ``dqt_train`` (``read``, ``write`` and ``accuracy``
+       rows, both builds) with 30 taps of skew over the 18 lanes of each
+       group, every trial matched to the reference model and the accuracy
+       target held in the ``accuracy`` rows.
    * - The argmax picked the VREF row by the single longest run, so noise
        chose the row on flat-topped eyes.
      - Medium
@@ -105,8 +108,13 @@ First review
      - A warm start issues REFab at the scaled ``tREFI`` between probes and
        leaves CBT or write leveling to refresh when the owed count nears the
        postponement limit.
-     - Not yet. Planned: a warm retrain at 4x refresh with the device model
-       checking refresh intervals.
+     - ``dqt_refresh``, both builds: a warm retrain of the DQ steps with
+       MR4 at four times the nominal rate at each set point, the owed count
+       of every rank checked by the testbench and the device model in every
+       clock, and the ``wl_leave`` rows, in which write leveling must leave
+       its mode to refresh. The ``cbt`` rows retrain with command bus
+       training, which does not leave CBT for refresh in this release (a
+       listed known issue).
    * - A late phyupd acknowledge held the stagger grant with no bound, and a
        ctrlupd window could leave a phyupd request behind.
      - Medium

@@ -454,6 +454,82 @@ probe counts of lanes that write leveling never enables, is proved equivalent
 at the other outputs, and M0077, which holds the sampler code at 127 from a
 sum of 127, is proved equivalent at every output.
 
+DQ training and refresh tests
+-----------------------------
+
+These tests run device initialization, write leveling, read gate training and
+the DQ steps up to the step that a row names (``+upto``, or ``+step`` for the
+corner and stop rows), with tracking off. Before each cold start the PHY model
+draws a read eye for every rank and lane in read DQ code and host VREF code,
+and the device model draws a write eye in write DQ code and VREF(DQ) code. The
+centres of the 18 lanes of a group are spread over 30 taps, as in the review's
+case for finding 7, and every trial has 5% edge noise. The eyes' VREF centres
+sit in the middle of the swept rows. ``VREF_DQ_MAP.START`` must equal the
+VREF(DQ) of the initial mode-register list, and the write rows stop below
+code 128.
+
+The reference model ``dv/model/pgw_ref_dq.c`` takes every read calibration
+burst and every read-FIFO burst, with the 18 codes, the VREF code and the
+lanes that passed. It checks each trial's codes and VREF, and computes the
+edges, the row store entries, the eye job, the chosen VREF and column and the
+final codes of every deskew, sweep and re-centering. After each run the read
+and write DQ codes at the PHY, the host VREF code and the devices' VREF(DQ)
+must equal the model's, and slots 15 to 32, 33 to 50, 52 and 53 must hold
+them.
+
+======================  ============================================================
+Test                    What it shows
+======================  ============================================================
+``dqt_train``           the read steps (``read`` rows, steps 4 and 5) and every DQ
+                        step (``write`` rows) against the model, at set point 1
+                        after set point 0 in the same cold start, and at set point
+                        0 alone (``sp0``). With ``+judge`` (``accuracy`` rows) it
+                        holds the accuracy target over several cold starts: every
+                        read and write DQ and DBI code within 2 taps of its lane's
+                        true centre, the host read VREF and each rank's VREF(DQ)
+                        within one row of the widest composite row, and the write
+                        DQS and gate codes as in ``wl_accuracy``. The
+                        ``accuracy_full_sp0`` rows add command bus training and
+                        judge the CA, CS and VREF(CA) codes too. Every miss is
+                        printed
+``dqt_budget``          a cold start that names set point 1 with every step on
+                        every channel, which trains both set points. Prints the
+                        DFI clocks from the initialization request to each
+                        channel's ``mc_dfi_init_complete`` and fails above
+                        2,000,000
+``dqt_corner``          for each of steps 4 to 7: eyes wider than the delay range
+                        (``wide``, a deskew ends with every lane at 63), no pass at
+                        any VREF (``no_pass``, the eyes open only at the boot VREF
+                        code, which the sweep leaves out, so a sweep finds no row
+                        and a deskew no code, every attempt fails with no pass and
+                        the devices keep their VREF(DQ)) and a pass island of 1 to 3
+                        codes beside every eye (``island``, trained as the model
+                        says and within target)
+``dqt_stop``            a software abort of every channel in the step (``abort``)
+                        and the step watchdog expiring with a retry
+                        (``watchdog``), for each of steps 4 to 7 at set point 0:
+                        the aborted or watchdog status, the step failed, the
+                        devices' VREF(DQ) at its boot value in both FSP copies, no
+                        device in write leveling or CBT, and every code and the
+                        host VREF at its default
+``dqt_reset``           reset during each of steps 4 to 7 with an APB read and
+                        ``dfi_init_start`` in the first clock after it: the devices
+                        come back with their default VREF(DQ), every code at its
+                        reset value, ``TABLE_VALID`` clear, and after the reload
+                        the training completes and matches the model
+``dqt_refresh``         a cold start, which must send no REFab, then a warm retrain
+                        with MR4 at four times the nominal refresh rate: every
+                        REFab is all-bank, no rank owes more than ``REF_POSTPONE``
+                        refreshes in any clock or more than one at
+                        ``mc_dfi_init_complete``, and the device model checks the
+                        same bound. ``wl_leave`` retrains write leveling and the
+                        gate alone with a postponement limit of 2, so write
+                        leveling must leave its mode to refresh, and no REFab may
+                        reach a device in write leveling. ``cbt`` retrains with
+                        command bus training, which does not leave CBT to refresh
+                        in this release
+======================  ============================================================
+
 Cover points
 ------------
 
@@ -473,6 +549,11 @@ Cover points
   after every retry, an abort and a watchdog expiry in each step, a coarse scan
   that stops at position 0 and one that runs past its last point, and gate
   placements with the coarse field above zero.
+* DQ steps 4 to 7: a deskew and a sweep that pass, an eye wider than the
+  range, no pass, a pass island, an abort, a watchdog expiry with a retry and
+  a reset in each step, and the re-centering of rank 1 at rank 0's host VREF.
+* REFab in a warm retrain at four times the nominal rate, none in a cold
+  start, and a write-leveling leave for refresh.
 
 Planned with the remaining units
 --------------------------------
@@ -480,11 +561,6 @@ Planned with the remaining units
 These tests come with the units that make them possible. Each answers a row
 of the design review.
 
-* The 2-D host read VREF and DRAM DQ VREF sweeps with 30 taps of per-bit
-  skew in their groups.
-* Warm retrain at 4x refresh with refresh intervals checked.
-* Full training of all channels at both set points against the 2,000,000
-  clock target.
 * A watchdog expiry of one channel's borrowed CBT step while another
   channel is slow. The step watchdogs are block-wide, so the tests cannot
   make one channel expire alone.

@@ -10,3 +10,4 @@ dv/model/pgw_ref_eye.c
 dv/model/pgw_ref_trk.c
 dv/model/pgw_ref_clk.c
 dv/model/pgw_ref_wl.c
+dv/model/pgw_ref_dq.c

@@ -763,14 +763,8 @@ task automatic dqm_feed(input tb_dq_pkg::dq_trial_t t);
   sp = tb_pkg::dev_get(c, r).sp;
   if (sp != dqm_sp[c]) dqm_restart(c, sp);
 
-  // Skip the calibration bursts of read gate training, which come before any DQ step
-  if (t.kind == tb_dq_pkg::KIND_RDCAL && dqt_step_en[PGW_STEP_GATE] &&
-      (wl_steps[c][r][1] == 0 || wl_last_state[c][r][1] != WL_PASSED ||
-       wl_step_sp[c][r][1] != sp))
-    return;
-
-  // Skip the calibration bursts of tracking, which come after every planned run has passed
-  if (dqm_state[c] == DQM_PASSED && dqm_pos[c] == dqm_plan_len[c] - 1) return;
+  // Skip the short calibration bursts of read gate training and tracking
+  if (t.kind == tb_dq_pkg::KIND_RDCAL && t.beats < tb_dq_pkg::MAX_BEATS) return;
 
   // A trial of another rank or group than the running run's ends the run in a mismatch
   if (dqm_state[c] == DQM_RUNNING &&

@@ -79,6 +79,15 @@ package tb_dq_pkg;
     endcase
   endfunction
 
+  // Weight of a quarter tick in the block's owed count, by the MR4 refresh-rate value
+  function automatic int ref_weight(int rate);
+    case (rate & 7)
+      0, 1, 2, 3: return 1;
+      4: return 2;
+      default: return 4;
+    endcase
+  endfunction
+
   function automatic int ref_postpone();
     int value;
     value = int'(tbl[TBL_REF_POSTPONE] & 'hF);
@@ -137,6 +146,13 @@ package tb_dq_pkg;
     longint ref_last;
     longint ref_max_gap;
     bit ref_over;
+
+    // Owed count of the warm-start guarantee, in quarters of a refresh interval
+    int ref_timer;
+    int ref_quarters;
+    int ref_quarters_max;
+    bit ref_limit_check;
+    bit ref_limit_over;
 
     function new(int ch_index, int rank_index);
       int skew;
@@ -219,6 +235,20 @@ package tb_dq_pkg;
       ref_last = -1;
       ref_max_gap = 0;
       ref_over = 1'b0;
+      ref_limit_check = 1'b1;
+      ref_clear();
+    endfunction
+
+    function void ref_clear();
+      ref_timer = 0;
+      ref_quarters = 0;
+      ref_quarters_max = 0;
+      ref_limit_over = 1'b0;
+    endfunction
+
+    // Refreshes owed by the guarantee's count, rounded down
+    function int ref_guarantee_owed();
+      return ref_quarters >= 0 ? ref_quarters / 4 : -((3 - ref_quarters) / 4);
     endfunction
 
     // VREF(DQ) code of a set point's initial MRW list, or the device default
@@ -563,14 +593,48 @@ package tb_dq_pkg;
       ref_last = cycle;
       ref_max_gap = 0;
       ref_over = 1'b0;
+      ref_clear();
+    endfunction
+
+    // End a warm run at init complete, which must find at most one refresh owed
+    function void ref_end(longint cycle);
+      if (ref_armed && ref_guarantee_owed() > 1) begin
+        dev_get(ch, rank).violation("REF_END", $sformatf(
+                                    "%0d refreshes owed when the run completed at clock %0d",
+                                    ref_guarantee_owed(),
+                                    cycle
+                                    ));
+      end
+      ref_armed = 1'b0;
     endfunction
 
     // Add one clock's share of a refresh at tREFI scaled by MR4
     function void ref_clock(int s, int rate, longint cycle);
       real interval;
       int limit;
+      int quarter;
       if (!ref_armed) begin
         return;
+      end
+
+      // Count the guarantee in quarter ticks of T_REFI at the clock's set point
+      quarter = tbl_timing(s, T_REFI) / 4;
+      quarter = quarter < 1 ? 1 : quarter;
+      ref_timer++;
+      if (ref_timer >= quarter) begin
+        ref_timer = 0;
+        ref_quarters += ref_weight(rate);
+        ref_quarters = ref_quarters > 255 ? 255 : ref_quarters;
+      end
+      ref_quarters_max = ref_quarters > ref_quarters_max ? ref_quarters : ref_quarters_max;
+      if (ref_limit_check && ref_guarantee_owed() > ref_postpone() && !ref_limit_over) begin
+        ref_limit_over = 1'b1;
+        dev_get(ch, rank).violation("REF_OWED", $sformatf(
+                                    "%0d refreshes owed, limit %0d, %0d clocks after the last REFab",
+                                    ref_guarantee_owed(),
+                                    ref_postpone(),
+                                    cycle - ref_last
+                                    ));
       end
       interval = real'(tbl_timing(s, T_REFI)) * ref_multiplier(rate);
       if (interval <= 0.0) begin
@@ -602,6 +666,10 @@ package tb_dq_pkg;
       end
       ref_last = cycle;
       ref_owed = ref_owed - 1.0;
+      ref_quarters -= 4;
+      if (ref_guarantee_owed() <= ref_postpone()) begin
+        ref_limit_over = 1'b0;
+      end
       if (ref_owed < -real'(ref_postpone())) begin
         ref_owed = -real'(ref_postpone());
       end

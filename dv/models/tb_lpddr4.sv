@@ -992,6 +992,7 @@ module tb_lpddr4 #(
       end
       cke_prev = cke[3];
       st.cke   = cke[3];
+      dq.ref_clear();
     end else begin
       if (st.in_reset) begin
         leave_reset(t0);

@@ -847,6 +847,30 @@ module tb_phy #(
     end
   endfunction
 
+  // End the warm run at init complete, checking the owed count of every rank
+  function automatic void ref_end();
+    for (int r = 0; r < NUM_RANK; r++) begin
+      dq(r).ref_end(dev(r).cycle);
+    end
+  endfunction
+
+  // Check the guarantee's bound of REF_POSTPONE in every clock, off for a run with CBT
+  function automatic void set_ref_limit_check(bit enable);
+    for (int r = 0; r < NUM_RANK; r++) begin
+      tb_dq_pkg::tb_dq_state state;
+      state = dq(r);
+      state.ref_limit_check = enable;
+    end
+  endfunction
+
+  function automatic int ref_owed_count(int rank);
+    return dq(rank).ref_guarantee_owed();
+  endfunction
+
+  function automatic int ref_owed_count_max(int rank);
+    return dq(rank).ref_quarters_max / 4;
+  endfunction
+
   function automatic int ref_count(int rank);
     return dq(rank).ref_count;
   endfunction

@@ -663,7 +663,8 @@ MR4 or a REFab, in a clock in which all of these hold.
 * A rank still has its MR4 value to read, or owes at least one refresh and has
   its CKE high.
 
-MR4 reads go first, then REFab to rank 0 and then to rank 1. Both commands use
+MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank that
+owes more, rank 0 on a tie. Both commands use
 wait index ``T_XP``, so a REFab right after a ``CKE_HI`` keeps its exit time.
 While the arbiter holds the port, the owner's commands and the probe requests
 of ``pgw_edge`` wait, and the response to the arbiter's command does not reach
@@ -675,8 +676,10 @@ Training modes
 ~~~~~~~~~~~~~~
 
 A device in CBT or write-leveling mode cannot take REFab. Let ``P`` be
-``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4) and ``U = max(P - 1, 1)``. The
-unit raises ``ref_due`` while any rank owes a refresh and ``ref_urgent`` while
+``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4), ``R`` be ``NUM_RANK`` and
+``U = max(P - R, 1)``. The margin of ``R`` lets every rank get its first REFab
+before another interval ends, because each REFab holds the channel's next
+command for ``T_RFCAB``. The unit raises ``ref_due`` while any rank owes a refresh and ``ref_urgent`` while
 any rank owes at least ``U``. A step that holds a device in a training mode
 returns it to normal mode at its next probe or row boundary once
 ``ref_urgent`` is high, lowers its hold until ``ref_due`` falls, enters the
@@ -2009,9 +2012,11 @@ zero counts. The delay codes therefore never change while a burst of the
 probe is in flight.
 
 A stop makes the probe send no further command and start no further
-request. The probe keeps presenting what it has already presented until it is
-taken, waits for every response in flight, and then lowers ``dqp_busy``
-without an answer. Read words of the stopped probe that reach ``pgw_pat``
+request, with one exception. A write probe still sends a read-FIFO burst for
+every write-FIFO burst of the round that it has sent, so the devices' write
+FIFO is empty when the probe ends. The probe keeps presenting what it has
+already presented until it is taken (a ``WAIT`` is withdrawn), waits for every
+response in flight, and then lowers ``dqp_busy`` without an answer. Read words of the stopped probe that reach ``pgw_pat``
 are dropped by the next probe's start, which cannot come before
 ``dqp_busy`` falls.
 

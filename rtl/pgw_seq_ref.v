@@ -133,8 +133,10 @@ module pgw_seq_ref (
   wire [PGW_FD_WID_W-1:0] rate_width = csr_table[RATE_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
   wire [POST_W-1:0] postpone = csr_table[IDX_POSTPONE*PGW_TBL_W+:POST_W];
 
-  // Leave a training mode at max(P - 1, 1) owed
-  wire [POST_W-1:0] urgent_refs = (postpone > 4'd2) ? postpone - 4'd1 : 4'd1;
+  // Leave a training mode at max(P - R, 1) owed, so that every rank gets its
+  // first REFab before another interval ends
+  localparam [POST_W-1:0] RANKS = NUM_RANK[POST_W-1:0];
+  wire [POST_W-1:0] urgent_refs = (postpone > RANKS) ? postpone - RANKS : 4'd1;
   wire [COUNT_W-1:0] urgent_count = {2'd0, urgent_refs, 2'd0};
 
   reg [ARB_W-1:0] arb_q;
@@ -188,10 +190,12 @@ module pgw_seq_ref (
     end
   endgenerate
 
-  // Pick MR4 reads first, then REFab, the lowest rank first
+  // Pick MR4 reads first, lowest rank first, then REFab to the rank that owes most
   wire any_read = |want_read;
   wire [NUM_RANK-1:0] want_any = any_read ? want_read : want_ref;
-  wire pick_rank = (NUM_RANK > 1) && !want_any[0];
+  wire [COUNT_W-1:0] count_top = count_q[NUM_RANK*COUNT_W-1-:COUNT_W];
+  wire top_first = ~any_read & (count_top > count_q[COUNT_W-1:0]);
+  wire pick_rank = (NUM_RANK > 1) && want_any[NUM_RANK-1] && (!want_any[0] || top_first);
   wire may_take = seq_ref_open & dfi_cmd_idle & ~own_cmd_valid & ~prb_flight_q & ~prb_take &
       ~own_ref_hold & ~clk_sw_busy & phy_dfi_reset_n & ~mc_dfi_init_start;
   wire take = arb_idle & may_take & (|want_any);

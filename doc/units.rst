@@ -660,12 +660,12 @@ MR4 or a REFab, in a clock in which all of these hold.
   step, ``pgw_wlvl`` while write-leveling mode is on, and ``pgw_dqt`` while
   ``dqt_probe_gap`` is low.
 * ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
-* A rank still has its MR4 value to read, or owes at least one refresh and has
-  its CKE high.
+* A rank with its CKE high still has its MR4 value to read or owes at least
+  one refresh.
 
 MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank that
-owes more, rank 0 on a tie. Both commands use
-wait index ``T_XP``, so a REFab right after a ``CKE_HI`` keeps its exit time.
+owes more, rank 0 on a tie. Both commands use wait index ``T_XP``, so a REFab
+right after a ``CKE_HI`` keeps its exit time.
 While the arbiter holds the port, the owner's commands and the probe requests
 of ``pgw_edge`` wait, and the response to the arbiter's command does not reach
 the owner. The arbiter lets the port go in the clock after that response, and
@@ -679,8 +679,8 @@ A device in CBT or write-leveling mode cannot take REFab. Let ``P`` be
 ``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4), ``R`` be ``NUM_RANK`` and
 ``U = max(P - R, 1)``. The margin of ``R`` lets every rank get its first REFab
 before another interval ends, because each REFab holds the channel's next
-command for ``T_RFCAB``. The unit raises ``ref_due`` while any rank owes a refresh and ``ref_urgent`` while
-any rank owes at least ``U``. A step that holds a device in a training mode
+command for ``T_RFCAB``. The unit raises ``ref_due`` while any rank owes a
+refresh and ``ref_urgent`` while any rank owes at least ``U``. A step that holds a device in a training mode
 returns it to normal mode at its next probe or row boundary once
 ``ref_urgent`` is high, lowers its hold until ``ref_due`` falls, enters the
 mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
@@ -699,7 +699,8 @@ End of a run
 
 Before ``mc_dfi_init_complete`` rises, the sequencer waits until
 ``ref_idle`` is high, which means that no rank with its CKE high owes a
-refresh and the arbiter no longer holds the port. The controller thus gets
+refresh or still has its MR4 value to read, and the arbiter no longer holds
+the port. The controller thus gets
 the devices back with nothing owed. A run that starts over because
 ``mc_dfi_init_start`` rose again does not wait, and its refresh count starts
 again from zero at the next fall.

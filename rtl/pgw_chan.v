@@ -142,13 +142,19 @@ module pgw_chan (
     clk_op_done,
     chan_join,
     chan_join_sp,
-    chan_ca_trained
+    chan_ca_trained,
+    csr_rdq_cfg,
+    csr_rvref_cfg,
+    csr_wvref_cfg,
+    csr_vref_dq_step,
+    csr_hvref_step
 );
 
   parameter integer NUM_RANK = 2;
 
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
+  `include "pgw_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -316,6 +322,13 @@ module pgw_chan (
   output wire chan_join;
   output wire chan_join_sp;
   output wire [2*NUM_RANK-1:0] chan_ca_trained;
+
+  // DQ training configuration
+  input wire [PGW_APB_DATA_W-1:0] csr_rdq_cfg;
+  input wire [PGW_VC_W-1:0] csr_rvref_cfg;
+  input wire [PGW_VC_W-1:0] csr_wvref_cfg;
+  input wire [1:0] csr_vref_dq_step;
+  input wire [1:0] csr_hvref_step;
 
   // Engine port wires
   wire dfi_init_req;
@@ -537,10 +550,104 @@ module pgw_chan (
   wire [PGW_LANE_CNT_W-1:0] res_count;
   wire [PGW_CNT_W-1:0] res_all_count;
 
+  // DQ training wires
+  wire dqt_done;
+  wire dqt_ok;
+  wire [PGW_ERR_W-1:0] dqt_err;
+  wire dqt_busy;
+  wire dqt_cmd_valid;
+  wire [PGW_OP_W-1:0] dqt_cmd_op;
+  wire dqt_cmd_rank;
+  wire [5:0] dqt_cmd_addr;
+  wire [7:0] dqt_cmd_data;
+  wire [PGW_CA_W-1:0] dqt_cmd_ca;
+  wire [PGW_TIDX_W-1:0] dqt_cmd_wait_idx;
+  wire dqt_dly_req_valid;
+  wire [2:0] dqt_dly_req_op;
+  wire dqt_dly_req_rank;
+  wire [PGW_GRP_W-1:0] dqt_dly_req_group;
+  wire [PGW_LANES-1:0] dqt_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] dqt_dly_req_codes;
+  wire dqt_edge_start;
+  wire dqt_edge_abort;
+  wire [PGW_LANES-1:0] dqt_edge_lane_en;
+  wire [PGW_LANE_CODES_W-1:0] dqt_edge_seed;
+  wire [3:0] dqt_edge_coarse;
+  wire [2:0] dqt_edge_hyst;
+  wire [PGW_CNT_W-1:0] dqt_edge_thresh;
+  wire [7:0] dqt_edge_bound;
+  wire dqt_prb_req_ready;
+  wire dqt_prb_rsp_valid;
+  wire [PGW_LANE_CNT_W-1:0] dqt_prb_rsp_count;
+  wire dqt_eye_row_we;
+  wire [PGW_VROW_W-1:0] dqt_eye_row_addr;
+  wire [15:0] dqt_eye_row_data;
+  wire dqt_eye_row_clear;
+  wire dqt_eye_req;
+  wire [PGW_CNT_W-1:0] dqt_eye_trials;
+  wire dqt_eye_cancel;
+  wire cbt_eye_row_we;
+  wire [PGW_VROW_W-1:0] cbt_eye_row_addr;
+  wire [15:0] cbt_eye_row_data;
+  wire cbt_eye_row_clear;
+  wire cbt_eye_req;
+  wire [PGW_CNT_W-1:0] cbt_eye_trials;
+  wire cbt_eye_cancel;
+  wire dqt_probe_gap;
+
+  // DQ probe wires
+  wire dqt_probe_valid;
+  wire dqp_ready;
+  wire [1:0] dqt_probe_kind;
+  wire dqt_probe_rank;
+  wire dqt_probe_sp;
+  wire [PGW_VCODE_W-1:0] dqt_probe_vcode;
+  wire [PGW_LANES-1:0] dqt_probe_mask;
+  wire [PGW_LANE_CODES_W-1:0] dqt_probe_codes;
+  wire dqt_probe_stop;
+  wire dqp_busy;
+  wire dqp_rsp_valid;
+  wire [PGW_LANE_CNT_W-1:0] dqp_rsp_count;
+  wire [PGW_CNT_W-1:0] dqp_rsp_all;
+  wire dqp_cmd_valid;
+  wire [PGW_OP_W-1:0] dqp_cmd_op;
+  wire dqp_cmd_rank;
+  wire [5:0] dqp_cmd_addr;
+  wire [7:0] dqp_cmd_data;
+  wire [PGW_CA_W-1:0] dqp_cmd_ca;
+  wire [PGW_TIDX_W-1:0] dqp_cmd_wait_idx;
+  wire [2*PGW_BEATS*PGW_LANES-1:0] dqp_cmd_wrdata;
+  wire dqt_probe_cmd_ready;
+  wire dqt_probe_rsp_valid;
+  wire dqp_dly_req_valid;
+  wire [2:0] dqp_dly_req_op;
+  wire dqp_dly_req_rank;
+  wire [PGW_GRP_W-1:0] dqp_dly_req_group;
+  wire [PGW_LANES-1:0] dqp_dly_req_mask;
+  wire [PGW_LANE_CODES_W-1:0] dqp_dly_req_codes;
+  wire dqt_probe_dly_ready;
+  wire dqt_probe_dly_rsp;
+  wire dqp_pat_start;
+  wire dqp_pat_pair;
+  wire dqp_pat_fixed;
+  wire [1:0] dqp_pat_mode;
+  wire [22:0] dqp_pat_seed;
+  wire [PGW_CNT_W-1:0] dqp_pat_trials;
+  wire [3:0] dqp_pat_beats;
+  wire [4:0] dqp_pat_lanes;
+  wire [PGW_LANES-1:0] dqp_pat_lane_en;
+  wire [2*PGW_BEATS-1:0] dqp_pat_fix_pattern;
+  wire [PGW_DQ_W-1:0] dqp_pat_fix_invert;
+  wire dqp_gen_ready;
+  wire dfi_rd_trial_valid;
+  wire [PGW_BEATS*PGW_LANES-1:0] dfi_rd_trial_data;
+
   // Select the engine owner
   wire owner_is_cbt = (seq_owner == PGW_OWNER_CBT);
   wire owner_is_wlvl = (seq_owner == PGW_OWNER_WLVL);
-  wire owner_is_trk = ~owner_is_cbt & ~owner_is_wlvl & ((seq_owner == PGW_OWNER_TRK) | trk_eng);
+  wire owner_is_dqt = (seq_owner == PGW_OWNER_DQT);
+  wire owner_is_trk = ~owner_is_cbt & ~owner_is_wlvl & ~owner_is_dqt &
+      ((seq_owner == PGW_OWNER_TRK) | trk_eng);
 
   // Serve the command port
   wire base_cmd_valid = owner_is_cbt ? cbt_cmd_valid : (owner_is_trk ? trk_cmd_valid : seq_cmd_valid);
@@ -552,13 +659,13 @@ module pgw_chan (
   wire [PGW_TIDX_W-1:0] base_cmd_wait_idx = owner_is_cbt ? cbt_cmd_wait_idx :
       (owner_is_trk ? trk_cmd_wait_idx : seq_cmd_wait_idx);
 
-  assign cmd_valid = owner_is_wlvl ? wlvl_cmd_valid : base_cmd_valid;
-  assign cmd_op = owner_is_wlvl ? wlvl_cmd_op : base_cmd_op;
-  assign cmd_rank = owner_is_wlvl ? wlvl_cmd_rank : base_cmd_rank;
-  assign cmd_addr = owner_is_wlvl ? wlvl_cmd_addr : base_cmd_addr;
-  assign cmd_data = owner_is_wlvl ? wlvl_cmd_data : base_cmd_data;
-  assign cmd_ca = owner_is_wlvl ? wlvl_cmd_ca : base_cmd_ca;
-  assign cmd_wait_idx = owner_is_wlvl ? wlvl_cmd_wait_idx : base_cmd_wait_idx;
+  assign cmd_valid = owner_is_wlvl ? wlvl_cmd_valid : (owner_is_dqt ? dqt_cmd_valid : base_cmd_valid);
+  assign cmd_op = owner_is_wlvl ? wlvl_cmd_op : (owner_is_dqt ? dqt_cmd_op : base_cmd_op);
+  assign cmd_rank = owner_is_wlvl ? wlvl_cmd_rank : (owner_is_dqt ? dqt_cmd_rank : base_cmd_rank);
+  assign cmd_addr = owner_is_wlvl ? wlvl_cmd_addr : (owner_is_dqt ? dqt_cmd_addr : base_cmd_addr);
+  assign cmd_data = owner_is_wlvl ? wlvl_cmd_data : (owner_is_dqt ? dqt_cmd_data : base_cmd_data);
+  assign cmd_ca = owner_is_wlvl ? wlvl_cmd_ca : (owner_is_dqt ? dqt_cmd_ca : base_cmd_ca);
+  assign cmd_wait_idx = owner_is_wlvl ? wlvl_cmd_wait_idx : (owner_is_dqt ? dqt_cmd_wait_idx : base_cmd_wait_idx);
 
   // Serve the delay register port
   wire base_dly_req_valid = owner_is_cbt ? cbt_dly_req_valid :
@@ -574,31 +681,43 @@ module pgw_chan (
   wire [PGW_LANE_CODES_W-1:0] base_dly_req_codes = owner_is_cbt ? cbt_dly_req_codes :
       (owner_is_trk ? trk_dly_req_codes : seq_dly_req_codes);
 
-  assign dly_req_valid = owner_is_wlvl ? wlvl_dly_req_valid : base_dly_req_valid;
-  assign dly_req_op = owner_is_wlvl ? wlvl_dly_req_op : base_dly_req_op;
-  assign dly_req_rank = owner_is_wlvl ? wlvl_dly_req_rank : base_dly_req_rank;
-  assign dly_req_group = owner_is_wlvl ? wlvl_dly_req_group : base_dly_req_group;
-  assign dly_req_mask = owner_is_wlvl ? wlvl_dly_req_mask : base_dly_req_mask;
-  assign dly_req_codes = owner_is_wlvl ? wlvl_dly_req_codes : base_dly_req_codes;
+  assign dly_req_valid = owner_is_wlvl ? wlvl_dly_req_valid :
+      (owner_is_dqt ? dqt_dly_req_valid : base_dly_req_valid);
+  assign dly_req_op = owner_is_wlvl ? wlvl_dly_req_op :
+      (owner_is_dqt ? dqt_dly_req_op : base_dly_req_op);
+  assign dly_req_rank = owner_is_wlvl ? wlvl_dly_req_rank :
+      (owner_is_dqt ? dqt_dly_req_rank : base_dly_req_rank);
+  assign dly_req_group = owner_is_wlvl ? wlvl_dly_req_group :
+      (owner_is_dqt ? dqt_dly_req_group : base_dly_req_group);
+  assign dly_req_mask = owner_is_wlvl ? wlvl_dly_req_mask :
+      (owner_is_dqt ? dqt_dly_req_mask : base_dly_req_mask);
+  assign dly_req_codes = owner_is_wlvl ? wlvl_dly_req_codes :
+      (owner_is_dqt ? dqt_dly_req_codes : base_dly_req_codes);
 
   // Share the edge search between the step units
-  assign edge_start = cbt_edge_start | wlvl_edge_start;
-  assign edge_abort = cbt_edge_abort | wlvl_edge_abort;
-  assign edge_lane_en = owner_is_wlvl ? wlvl_edge_lane_en : cbt_edge_lane_en;
-  assign edge_seed = owner_is_wlvl ? wlvl_edge_seed : cbt_edge_seed;
-  assign edge_coarse = owner_is_wlvl ? wlvl_edge_coarse : cbt_edge_coarse;
-  assign edge_hyst = owner_is_wlvl ? wlvl_edge_hyst : cbt_edge_hyst;
-  assign edge_thresh = owner_is_wlvl ? wlvl_edge_thresh : cbt_edge_thresh;
-  assign edge_bound = owner_is_wlvl ? wlvl_edge_bound : cbt_edge_bound;
-  assign prb_req_ready = owner_is_wlvl ? wlvl_prb_req_ready : cbt_prb_req_ready;
-  assign prb_rsp_valid = owner_is_wlvl ? wlvl_prb_rsp_valid : cbt_prb_rsp_valid;
-  assign prb_rsp_count = owner_is_wlvl ? wlvl_prb_rsp_count : cbt_prb_rsp_count;
+  assign edge_start = cbt_edge_start | wlvl_edge_start | dqt_edge_start;
+  assign edge_abort = cbt_edge_abort | wlvl_edge_abort | dqt_edge_abort;
+  assign edge_lane_en = owner_is_wlvl ? wlvl_edge_lane_en :
+      (owner_is_dqt ? dqt_edge_lane_en : cbt_edge_lane_en);
+  assign edge_seed = owner_is_wlvl ? wlvl_edge_seed :
+      (owner_is_dqt ? dqt_edge_seed : cbt_edge_seed);
+  assign edge_coarse = owner_is_wlvl ? wlvl_edge_coarse :
+      (owner_is_dqt ? dqt_edge_coarse : cbt_edge_coarse);
+  assign edge_hyst = owner_is_wlvl ? wlvl_edge_hyst :
+      (owner_is_dqt ? dqt_edge_hyst : cbt_edge_hyst);
+  assign edge_thresh = owner_is_wlvl ? wlvl_edge_thresh :
+      (owner_is_dqt ? dqt_edge_thresh : cbt_edge_thresh);
+  assign edge_bound = owner_is_wlvl ? wlvl_edge_bound :
+      (owner_is_dqt ? dqt_edge_bound : cbt_edge_bound);
+  assign prb_req_ready = owner_is_wlvl ? wlvl_prb_req_ready : (owner_is_dqt ? dqt_prb_req_ready : cbt_prb_req_ready);
+  assign prb_rsp_valid = owner_is_wlvl ? wlvl_prb_rsp_valid : (owner_is_dqt ? dqt_prb_rsp_valid : cbt_prb_rsp_valid);
+  assign prb_rsp_count = owner_is_wlvl ? wlvl_prb_rsp_count : (owner_is_dqt ? dqt_prb_rsp_count : cbt_prb_rsp_count);
 
   // Merge the step results of the step units
-  assign step_busy = cbt_busy | trk_busy | wlvl_busy;
-  assign step_done = cbt_done | trk_done | wlvl_done;
-  assign step_ok = trk_done ? trk_ok : (wlvl_done ? wlvl_ok : cbt_ok);
-  assign step_err = trk_done ? trk_err : (wlvl_done ? wlvl_err : cbt_err);
+  assign step_busy = cbt_busy | trk_busy | wlvl_busy | dqt_busy;
+  assign step_done = cbt_done | trk_done | wlvl_done | dqt_done;
+  assign step_ok = trk_done ? trk_ok : (wlvl_done ? wlvl_ok : (dqt_done ? dqt_ok : cbt_ok));
+  assign step_err = trk_done ? trk_err : (wlvl_done ? wlvl_err : (dqt_done ? dqt_err : cbt_err));
 
   // Drive the training sideband only while training owns it
   assign phy_train_dq_oe = owner_is_cbt ? cbt_dq_oe : {PGW_DQ_W{1'b0}};
@@ -606,6 +725,15 @@ module pgw_chan (
   assign phy_train_dqs = owner_is_cbt ? cbt_dqs : (owner_is_wlvl ? wlvl_dqs : {PGW_BYTES{1'b0}});
 
   assign dfi_window_open = (dfi_own_state == PGW_OWN_INIT) || (dfi_own_state == PGW_OWN_UPD);
+
+  // Share the eye engine port between the two-dimensional steps
+  assign chan_eye_row_we = owner_is_dqt ? dqt_eye_row_we : cbt_eye_row_we;
+  assign chan_eye_row_addr = owner_is_dqt ? dqt_eye_row_addr : cbt_eye_row_addr;
+  assign chan_eye_row_data = owner_is_dqt ? dqt_eye_row_data : cbt_eye_row_data;
+  assign chan_eye_row_clear = owner_is_dqt ? dqt_eye_row_clear : cbt_eye_row_clear;
+  assign chan_eye_req = owner_is_dqt ? dqt_eye_req : cbt_eye_req;
+  assign chan_eye_trials = owner_is_dqt ? dqt_eye_trials : cbt_eye_trials;
+  assign chan_eye_cancel = owner_is_dqt ? dqt_eye_cancel : cbt_eye_cancel;
 
   // Events and tracking status
   assign chan_evt_retrain = trk_evt_retrain;
@@ -651,7 +779,8 @@ module pgw_chan (
   wire ref_urgent;
   wire ref_idle;
   wire ref_busy;
-  wire own_ref_hold = owner_is_cbt | (owner_is_wlvl & wlvl_ref_hold);
+  wire own_ref_hold = owner_is_cbt | (owner_is_wlvl & wlvl_ref_hold) |
+      (owner_is_dqt & ~dqt_probe_gap);
 
   pgw_seq_ref #(
       .NUM_RANK(NUM_RANK)
@@ -769,7 +898,10 @@ module pgw_chan (
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
       .dfi_sw_safe(dfi_sw_safe),
-      .seq_held(seq_held)
+      .seq_held(seq_held),
+      .cmd_wrdata(owner_is_dqt ? dqp_cmd_wrdata : {(2 * PGW_BEATS * PGW_LANES) {1'b0}}),
+      .dfi_rd_trial_valid(dfi_rd_trial_valid),
+      .dfi_rd_trial_data(dfi_rd_trial_data)
   );
 
   pgw_seq #(
@@ -951,13 +1083,13 @@ module pgw_chan (
       .res_valid(res_valid),
       .res_count(res_count),
       .res_all_count(res_all_count),
-      .cbt_eye_row_we(chan_eye_row_we),
-      .cbt_eye_row_addr(chan_eye_row_addr),
-      .cbt_eye_row_data(chan_eye_row_data),
-      .cbt_eye_row_clear(chan_eye_row_clear),
-      .cbt_eye_req(chan_eye_req),
-      .cbt_eye_trials(chan_eye_trials),
-      .cbt_eye_cancel(chan_eye_cancel),
+      .cbt_eye_row_we(cbt_eye_row_we),
+      .cbt_eye_row_addr(cbt_eye_row_addr),
+      .cbt_eye_row_data(cbt_eye_row_data),
+      .cbt_eye_row_clear(cbt_eye_row_clear),
+      .cbt_eye_req(cbt_eye_req),
+      .cbt_eye_trials(cbt_eye_trials),
+      .cbt_eye_cancel(cbt_eye_cancel),
       .eye_row_lock(eye_row_lock),
       .eye_done(eye_done),
       .eye_res_row(eye_res_row),
@@ -1042,6 +1174,176 @@ module pgw_chan (
       .wlvl_ref_hold(wlvl_ref_hold)
   );
 
+  pgw_dqt #(
+      .NUM_RANK(NUM_RANK)
+  ) u_dqt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_trials(csr_trials),
+      .csr_thresh(csr_thresh),
+      .csr_coarse(csr_coarse),
+      .csr_hyst(csr_hyst),
+      .csr_bound(csr_bound),
+      .csr_rdq_cfg(csr_rdq_cfg),
+      .csr_rvref_cfg(csr_rvref_cfg),
+      .csr_wvref_cfg(csr_wvref_cfg),
+      .csr_hvref_map({csr_hvref_step, 1'b0, csr_hvref_start}),
+      .csr_vref_dq_map({csr_vref_dq_step, 1'b0, csr_vref_dq_start}),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_sp(seq_step_sp),
+      .seq_step_abort(seq_step_abort & owner_is_dqt),
+      .seq_step_kill(seq_step_kill & owner_is_dqt),
+      .dqt_done(dqt_done),
+      .dqt_ok(dqt_ok),
+      .dqt_err(dqt_err),
+      .dqt_busy(dqt_busy),
+      .dqt_cmd_valid(dqt_cmd_valid),
+      .cmd_ready(cmd_ready & owner_is_dqt),
+      .dqt_cmd_op(dqt_cmd_op),
+      .dqt_cmd_rank(dqt_cmd_rank),
+      .dqt_cmd_addr(dqt_cmd_addr),
+      .dqt_cmd_data(dqt_cmd_data),
+      .dqt_cmd_ca(dqt_cmd_ca),
+      .dqt_cmd_wait_idx(dqt_cmd_wait_idx),
+      .rsp_valid(rsp_valid & owner_is_dqt),
+      .dqt_dly_req_valid(dqt_dly_req_valid),
+      .dly_req_ready(dly_req_ready & owner_is_dqt),
+      .dqt_dly_req_op(dqt_dly_req_op),
+      .dqt_dly_req_rank(dqt_dly_req_rank),
+      .dqt_dly_req_group(dqt_dly_req_group),
+      .dqt_dly_req_mask(dqt_dly_req_mask),
+      .dqt_dly_req_codes(dqt_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid & owner_is_dqt),
+      .dly_rdq_code(phy_rdq_code),
+      .dly_wdq_code(phy_wdq_code),
+      .dly_vref_dq(dly_vref_dq),
+      .dqt_edge_start(dqt_edge_start),
+      .dqt_edge_abort(dqt_edge_abort),
+      .dqt_edge_lane_en(dqt_edge_lane_en),
+      .dqt_edge_seed(dqt_edge_seed),
+      .dqt_edge_coarse(dqt_edge_coarse),
+      .dqt_edge_hyst(dqt_edge_hyst),
+      .dqt_edge_thresh(dqt_edge_thresh),
+      .dqt_edge_bound(dqt_edge_bound),
+      .edge_busy(edge_busy),
+      .prb_req_valid(prb_req_valid & owner_is_dqt),
+      .dqt_prb_req_ready(dqt_prb_req_ready),
+      .prb_req_mask(prb_req_mask),
+      .prb_req_codes(prb_req_codes),
+      .dqt_prb_rsp_valid(dqt_prb_rsp_valid),
+      .dqt_prb_rsp_count(dqt_prb_rsp_count),
+      .edge_done(edge_done & owner_is_dqt),
+      .edge_left(edge_left),
+      .edge_right(edge_right),
+      .edge_centre(edge_centre),
+      .edge_status(edge_status),
+      .dqt_eye_row_we(dqt_eye_row_we),
+      .dqt_eye_row_addr(dqt_eye_row_addr),
+      .dqt_eye_row_data(dqt_eye_row_data),
+      .dqt_eye_row_clear(dqt_eye_row_clear),
+      .dqt_eye_req(dqt_eye_req),
+      .dqt_eye_trials(dqt_eye_trials),
+      .dqt_eye_cancel(dqt_eye_cancel),
+      .eye_row_lock(eye_row_lock),
+      .eye_done(eye_done & owner_is_dqt),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_no_eye(eye_res_no_eye),
+      .ref_hold(ref_busy),
+      .dqt_probe_gap(dqt_probe_gap),
+      .dqt_probe_valid(dqt_probe_valid),
+      .dqp_ready(dqp_ready),
+      .dqt_probe_kind(dqt_probe_kind),
+      .dqt_probe_rank(dqt_probe_rank),
+      .dqt_probe_sp(dqt_probe_sp),
+      .dqt_probe_vcode(dqt_probe_vcode),
+      .dqt_probe_mask(dqt_probe_mask),
+      .dqt_probe_codes(dqt_probe_codes),
+      .dqt_probe_stop(dqt_probe_stop),
+      .dqp_busy(dqp_busy),
+      .dqp_rsp_valid(dqp_rsp_valid),
+      .dqp_rsp_count(dqp_rsp_count),
+      .dqp_rsp_all(dqp_rsp_all),
+      .dqp_cmd_valid(dqp_cmd_valid),
+      .dqp_cmd_op(dqp_cmd_op),
+      .dqp_cmd_rank(dqp_cmd_rank),
+      .dqp_cmd_addr(dqp_cmd_addr),
+      .dqp_cmd_data(dqp_cmd_data),
+      .dqp_cmd_ca(dqp_cmd_ca),
+      .dqp_cmd_wait_idx(dqp_cmd_wait_idx),
+      .dqt_probe_cmd_ready(dqt_probe_cmd_ready),
+      .dqt_probe_rsp_valid(dqt_probe_rsp_valid),
+      .dqp_dly_req_valid(dqp_dly_req_valid),
+      .dqp_dly_req_op(dqp_dly_req_op),
+      .dqp_dly_req_rank(dqp_dly_req_rank),
+      .dqp_dly_req_group(dqp_dly_req_group),
+      .dqp_dly_req_mask(dqp_dly_req_mask),
+      .dqp_dly_req_codes(dqp_dly_req_codes),
+      .dqt_probe_dly_ready(dqt_probe_dly_ready),
+      .dqt_probe_dly_rsp(dqt_probe_dly_rsp)
+  );
+
+  pgw_dqt_probe u_dqt_probe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .csr_trials(csr_trials),
+      .csr_pat_mode(csr_pat_mode),
+      .csr_pat_seed(csr_pat_seed),
+      .csr_rdq_cfg(csr_rdq_cfg),
+      .dqt_probe_valid(dqt_probe_valid),
+      .dqp_ready(dqp_ready),
+      .dqt_probe_kind(dqt_probe_kind),
+      .dqt_probe_rank(dqt_probe_rank),
+      .dqt_probe_sp(dqt_probe_sp),
+      .dqt_probe_vcode(dqt_probe_vcode),
+      .dqt_probe_mask(dqt_probe_mask),
+      .dqt_probe_codes(dqt_probe_codes),
+      .dqt_probe_stop(dqt_probe_stop),
+      .dqp_busy(dqp_busy),
+      .dqp_rsp_valid(dqp_rsp_valid),
+      .dqp_rsp_count(dqp_rsp_count),
+      .dqp_rsp_all(dqp_rsp_all),
+      .dqp_cmd_valid(dqp_cmd_valid),
+      .dqp_cmd_op(dqp_cmd_op),
+      .dqp_cmd_rank(dqp_cmd_rank),
+      .dqp_cmd_addr(dqp_cmd_addr),
+      .dqp_cmd_data(dqp_cmd_data),
+      .dqp_cmd_ca(dqp_cmd_ca),
+      .dqp_cmd_wait_idx(dqp_cmd_wait_idx),
+      .dqp_cmd_wrdata(dqp_cmd_wrdata),
+      .dqt_probe_cmd_ready(dqt_probe_cmd_ready),
+      .dqt_probe_rsp_valid(dqt_probe_rsp_valid),
+      .dqp_dly_req_valid(dqp_dly_req_valid),
+      .dqp_dly_req_op(dqp_dly_req_op),
+      .dqp_dly_req_rank(dqp_dly_req_rank),
+      .dqp_dly_req_group(dqp_dly_req_group),
+      .dqp_dly_req_mask(dqp_dly_req_mask),
+      .dqp_dly_req_codes(dqp_dly_req_codes),
+      .dqt_probe_dly_ready(dqt_probe_dly_ready),
+      .dqt_probe_dly_rsp(dqt_probe_dly_rsp),
+      .dqp_pat_start(dqp_pat_start),
+      .dqp_pat_pair(dqp_pat_pair),
+      .dqp_pat_fixed(dqp_pat_fixed),
+      .dqp_pat_mode(dqp_pat_mode),
+      .dqp_pat_seed(dqp_pat_seed),
+      .dqp_pat_trials(dqp_pat_trials),
+      .dqp_pat_beats(dqp_pat_beats),
+      .dqp_pat_lanes(dqp_pat_lanes),
+      .dqp_pat_lane_en(dqp_pat_lane_en),
+      .dqp_pat_fix_pattern(dqp_pat_fix_pattern),
+      .dqp_pat_fix_invert(dqp_pat_fix_invert),
+      .gen_valid(gen_valid),
+      .dqp_gen_ready(dqp_gen_ready),
+      .gen_data(gen_data),
+      .res_valid(res_valid),
+      .res_count(res_count),
+      .res_all_count(res_all_count)
+  );
+
   pgw_edge u_edge (
       .clk(clk),
       .rst_n(rst_n),
@@ -1070,22 +1372,26 @@ module pgw_chan (
   pgw_pat u_pat (
       .clk(clk),
       .rst_n(rst_n),
-      .pat_start(cbt_pat_start),
-      .pat_clear(cbt_pat_clear),
-      .pat_mode(cbt_pat_mode),
-      .pat_seed(cbt_pat_seed),
-      .pat_trials(cbt_pat_trials),
-      .pat_beats(cbt_pat_beats),
-      .pat_lanes(cbt_pat_lanes),
-      .pat_lane_en(cbt_pat_lane_en),
+      .pat_start(owner_is_dqt ? dqp_pat_start : cbt_pat_start),
+      .pat_clear(owner_is_dqt ? dqt_probe_stop : cbt_pat_clear),
+      .pat_mode(owner_is_dqt ? dqp_pat_mode : cbt_pat_mode),
+      .pat_seed(owner_is_dqt ? dqp_pat_seed : cbt_pat_seed),
+      .pat_trials(owner_is_dqt ? dqp_pat_trials : cbt_pat_trials),
+      .pat_beats(owner_is_dqt ? dqp_pat_beats : cbt_pat_beats),
+      .pat_lanes(owner_is_dqt ? dqp_pat_lanes : cbt_pat_lanes),
+      .pat_lane_en(owner_is_dqt ? dqp_pat_lane_en : cbt_pat_lane_en),
       .gen_valid(gen_valid),
-      .gen_ready(cbt_gen_ready),
+      .gen_ready(owner_is_dqt ? dqp_gen_ready : cbt_gen_ready),
       .gen_data(gen_data),
-      .cmp_valid(cbt_cmp_valid),
-      .cmp_data(cbt_cmp_data),
+      .cmp_valid(owner_is_dqt ? dfi_rd_trial_valid : cbt_cmp_valid),
+      .cmp_data(owner_is_dqt ? dfi_rd_trial_data : cbt_cmp_data),
       .res_valid(res_valid),
       .res_count(res_count),
-      .res_all_count(res_all_count)
+      .res_all_count(res_all_count),
+      .pat_pair(owner_is_dqt & dqp_pat_pair),
+      .pat_fixed(owner_is_dqt & dqp_pat_fixed),
+      .pat_fix_pattern(dqp_pat_fix_pattern),
+      .pat_fix_invert(dqp_pat_fix_invert)
   );
 
   pgw_dly #(

@@ -22,6 +22,9 @@ rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
 rtl/pgw_wlvl_probe.v
 rtl/pgw_wlvl.v
+rtl/pgw_dqt_probe.v
+rtl/pgw_dqt_sweep.v
+rtl/pgw_dqt.v
 rtl/pgw_eye_rows.v
 rtl/pgw_eye_filt.v
 rtl/pgw_eye_argmax.v

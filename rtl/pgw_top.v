@@ -610,7 +610,12 @@ module pgw_top (
           .clk_op_done(clk_op_done),
           .chan_join(ch_join[ch]),
           .chan_join_sp(ch_join_sp[ch]),
-          .chan_ca_trained(ch_ca_trained[ch*NUM_RANK*2+:NUM_RANK*2])
+          .chan_ca_trained(ch_ca_trained[ch*NUM_RANK*2+:NUM_RANK*2]),
+          .csr_rdq_cfg(csr_rdq_cfg),
+          .csr_rvref_cfg(csr_rvref_cfg),
+          .csr_wvref_cfg(csr_wvref_cfg),
+          .csr_vref_dq_step(csr_vref_dq_step),
+          .csr_hvref_step(csr_hvref_step)
       );
     end
   endgenerate

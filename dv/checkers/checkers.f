@@ -12,3 +12,4 @@ dv/checkers/pgw_top_chk.sv
 dv/checkers/pgw_trk_chk.sv
 dv/checkers/pgw_clk_sp_chk.sv
 dv/checkers/pgw_wlvl_chk.sv
+dv/checkers/pgw_dqt_chk.sv

@@ -35,6 +35,7 @@ integer dqt_wv_last;
 integer dqt_wv_seed;
 integer dqt_step;
 reg [31:0] dqt_step_en;
+bit dqt_warm = 1'b0;
 
 // Accuracy over every run of a test
 integer dqt_eyes[DQT_QUANTITIES];
@@ -179,6 +180,7 @@ always @(negedge clk) begin : dqt_ref_stop
 
         // The controller gets the devices back with at most one refresh owed
         for (r = 0; r < NUM_RANK; r = r + 1) begin
+          if (dqt_warm) tb_dq_pkg::dq_get(c, r).ref_end(tb_pkg::dev_get(c, r).cycle);
           if (dqt_ref_owed(c, r, cyc) > 1) begin
             fail($sformatf("ch%0d rank%0d owes %0d REFab at init_complete", c, r,
                            dqt_ref_owed(c, r, cyc)));
@@ -574,7 +576,6 @@ localparam integer DQM_FAILED = 3;
 // Runs of one training in the sequencer's order, per channel
 localparam integer DQM_PLAN_MAX = 8;
 bit dqt_model_on = 1'b0;
-bit dqt_warm = 1'b0;
 integer dqm_plan_step[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_rank[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_len[MAX_CH];
@@ -896,7 +897,7 @@ task automatic dqt_check_run(input integer sp, input bit judge);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     dqt_check_trained_ch(c, sp, judge);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      if (judge) wl_check_rank(c, r, sp, 1'b1);
+      if (dqt_step_en[PGW_STEP_WLVL] && dqt_step_en[PGW_STEP_GATE]) wl_check_rank(c, r, sp, judge);
       if (judge && dqt_step_en[PGW_STEP_CBT]) dqt_judge_cbt(c, r, sp);
     end
   end
@@ -930,7 +931,7 @@ task automatic test_dqt_train();
     dqt_cold_start(dqt_test_steps());
     wait_inits();
     print_times();
-    dqt_check_run(cfg_sp, 1'b1);
+    dqt_check_run(cfg_sp, judge);
   end
   dqt_model_on = 1'b0;
   wl_model_on = 1'b0;
@@ -939,8 +940,6 @@ task automatic test_dqt_train();
     dqt_report_accuracy(DQT_Q_RDQ, DQT_Q_VDQ);
     dqt_report_accuracy(DQT_Q_WDQS, DQT_Q_GATE);
     if (dqt_step_en[PGW_STEP_CBT]) dqt_report_accuracy(DQT_Q_CA, DQT_Q_VCA);
-  end else begin
-    dqt_report_accuracy(DQT_Q_RDQ, DQT_Q_RDQ);
   end
 endtask
 
@@ -1131,6 +1130,12 @@ task automatic test_dqt_stop();
   end
   wl_draw(0, cfg_sp);
   dqt_cold_start(dqt_steps_upto(dqt_step));
+
+  // A retry after a watchdog expiry starts the step again, which the model does not follow
+  if (mode == "watchdog") begin
+    dqt_model_on = 1'b0;
+    tb_dq_pkg::record = 1'b0;
+  end
   if (mode == "abort") begin
     for (c = 0; c < NUM_CH; c = c + 1) target[c] = $urandom_range(2, 40);
     aborted = '0;

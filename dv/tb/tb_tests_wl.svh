@@ -69,6 +69,34 @@ integer wl_offset;
 integer wl_eyes[2];
 integer wl_misses[2];
 
+// REFab sent to each rank, and the count at the rank's last write-leveling entry
+integer wl_refs[MAX_CH][MAX_RANK];
+integer wl_entry_refs[MAX_CH][MAX_RANK];
+
+initial begin : wl_refs_init
+  integer c;
+  integer r;
+  for (c = 0; c < MAX_CH; c = c + 1)
+  for (r = 0; r < MAX_RANK; r = r + 1) begin
+    wl_refs[c][r] = 0;
+    wl_entry_refs[c][r] = 0;
+  end
+end
+
+// Count REFab at the PHY, CS high on a rank with CKE high and CA[4:0] of a refresh
+always @(negedge clk) begin : wl_ref_count
+  integer c;
+  integer r;
+  integer p;
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (p = 0; p < PGW_PHASES; p = p + 1)
+  if (rst_n && phy_dfi_reset_n[c] === 1'b1 && phy_dfi_cs[c*CMD_W+p*NUM_RANK+r] === 1'b1 &&
+      phy_dfi_cke[c*CMD_W+p*NUM_RANK+r] === 1'b1 &&
+      phy_dfi_address[c*PGW_ADDR_W+p*PGW_CA_W+:5] === 5'b01000)
+    wl_refs[c][r] = wl_refs[c][r] + 1;
+end
+
 function automatic integer wl_id(input integer c, input integer r);
   return c * 2 + r;
 endfunction
@@ -149,7 +177,14 @@ task automatic wl_feed_leveling();
     s  = tb_wl_pkg::wl_samples.pop_front();
     id = wl_id(s.ch, s.rank);
     if (s.y < 0) begin
-      wl_model_start(s.ch, s.rank, PGW_STEP_WLVL);
+      // An entry after a REFab goes on with the search, because a warm start leaves the mode
+      // to refresh. A retry after a cleanup with a REFab in between is taken for such a leave.
+      if (wl_last_state[s.ch][s.rank][0] == WL_RUNNING && wl_steps[s.ch][s.rank][0] > 0 &&
+          wl_refs[s.ch][s.rank] != wl_entry_refs[s.ch][s.rank])
+        $display("wl model: ch%0d rank%0d write leveling goes on after %0d REFab at cycle %0d",
+                 s.ch, s.rank, wl_refs[s.ch][s.rank] - wl_entry_refs[s.ch][s.rank], cyc);
+      else wl_model_start(s.ch, s.rank, PGW_STEP_WLVL);
+      wl_entry_refs[s.ch][s.rank] = wl_refs[s.ch][s.rank];
       continue;
     end
     if (wl_last_state[s.ch][s.rank][0] != WL_RUNNING) begin

@@ -1806,10 +1806,14 @@ Read DQ deskew (step 4)
    ``F_RDQ_PAT1`` (MR40) with ``RDQ_CFG.PAT1``, ``F_RDQ_INV0`` (MR15) with
    ``RDQ_CFG.INV0`` and ``F_RDQ_INV1`` (MR20) with ``RDQ_CFG.INV1``, in that
    order.
-3. Search lanes 0 to 17 in bit mode with read probes, every lane seeded at
-   ``RVREF_CFG.SEED``, at the host VREF code that the rank holds.
-4. Write the centre of lane ``i`` as the rank's read DQ code of lane ``i``,
-   apply the codes and report the step done.
+3. Send the code of the middle row ``(ROW_FIRST + ROW_LAST) >> 1`` of
+   ``RVREF_CFG`` as a host VREF probe. The deskew then runs near the middle of
+   the eye rather than at ``START``, which is the lowest row of the sweep.
+4. Search lanes 0 to 17 in bit mode with read probes, every lane seeded at
+   ``RVREF_CFG.SEED``.
+5. Write the centre of lane ``i`` as the rank's read DQ code of lane ``i``,
+   apply the codes and report the step done. The host VREF code stays at the
+   middle row's code.
 
 Host read VREF sweep (step 5)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1834,17 +1838,18 @@ Write DQ deskew (step 6)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 1. Snapshot the codes.
-2. Search lanes 0 to 17 in bit mode with write probes, every lane seeded at
-   ``WVREF_CFG.SEED``, at the VREF(DQ) that the rank holds.
-3. Write the centres as the rank's write DQ codes, apply them and report the
-   step done.
+2. Send the code of the middle row ``(ROW_FIRST + ROW_LAST) >> 1`` of
+   ``WVREF_CFG`` as a VREF(DQ) probe.
+3. Search lanes 0 to 17 in bit mode with write probes, every lane seeded at
+   ``WVREF_CFG.SEED``.
+4. Write the centres as the rank's write DQ codes, apply them and report the
+   step done. VREF(DQ) and its mirror stay at the middle row's code.
 
 DRAM VREF(DQ) sweep (step 7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 1. Snapshot the codes. Take ``d_i`` as the rank's active write DQ code of
-   lane ``i`` at the step start and the rank's VREF(DQ) mirror as the saved
-   code.
+   lane ``i`` at the step start.
 2. Sweep, ask for the eye job and load the chosen row as below, with each row
    code sent as a VREF(DQ) probe.
 3. Re-centre with write probes, lane ``i`` seeded at ``d_i + C - 64`` held at
@@ -1889,11 +1894,12 @@ or the aborted code. The sequencer then retries the step up to
 
 The cleanup stops the probe and the search, cancels the eye job if one is
 queued or running, and waits until ``dqp_busy`` is low, ``pgw_edge`` is idle
-and every command and ``pgw_dly`` response has returned. In step 7, when a
-VREF(DQ) probe was taken, it then sends a VREF(DQ) probe with the saved code.
+and every command and ``pgw_dly`` response has returned. In steps 6 and 7,
+when a VREF(DQ) probe was taken, it then sends a VREF(DQ) probe with the saved
+code, which is the rank's VREF(DQ) mirror at the step start.
 Last, it restores every code from the snapshot, which also returns the host
-VREF code of step 5, and reports the step done with ``dqt_ok`` low. The read
-DQ calibration registers keep the values that the step wrote, because they
+VREF code of steps 4 and 5, and reports the step done with ``dqt_ok`` low. The
+read DQ calibration registers keep the values that the step wrote, because they
 change nothing outside read DQ calibration.
 
 A kill ends the step without a cleanup and without ``dqt_done``. The unit

@@ -238,9 +238,13 @@ module pgw_dfi_cmd (
   wire op_cbt = (op_q == PGW_OP_CBT);
   wire gap_clear = &gap_zero_q;
   reg wr_full_q;
+  reg wr_empty_q;
 
-  assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) & (~op_read | ctrl_rd_zero) &
-      (~op_wr | ~wr_full_q) & ~rsp_full_q & eng_run & ~mc_dfi_init_start;
+  // A read also waits for the data of every write-FIFO burst, so a read-FIFO
+  // burst never overtakes the write that fills the entry it reads
+  assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) &
+      (~op_read | (ctrl_rd_zero & wr_empty_q)) & (~op_wr | ~wr_full_q) & ~rsp_full_q & eng_run &
+      ~mc_dfi_init_start;
 
   wire cmd_go = cmd_valid & cmd_ready;
   wire cmd_take = cmd_valid & ~cmd_seen_q;
@@ -627,6 +631,7 @@ module pgw_dfi_cmd (
       wr_tail_q <= 1'b0;
       wr_count_q <= {WR_CNT_W{1'b0}};
       wr_full_q <= 1'b0;
+      wr_empty_q <= 1'b1;
       wr_half_q <= 1'b0;
       wr_done_q <= 1'b0;
       wr_done_slot_q <= {RSP_PTR_W{1'b0}};
@@ -659,6 +664,7 @@ module pgw_dfi_cmd (
       wr_done_slot_q <= wr_slot_q[wr_head_q];
       wr_count_q <= wr_count_next;
       wr_full_q <= (wr_count_next == WR_FULL);
+      wr_empty_q <= (wr_count_next == {WR_CNT_W{1'b0}});
     end
   end
 

@@ -65,7 +65,10 @@ module pgw_dfi_chk (
     clk_sp,
     clk_sw_busy,
     dfi_sw_safe,
-    seq_held
+    seq_held,
+    cmd_wrdata,
+    dfi_rd_trial_valid,
+    dfi_rd_trial_data
 );
 
   parameter integer NUM_RANK = 2;
@@ -138,6 +141,9 @@ module pgw_dfi_chk (
   input wire clk_sw_busy;
   input wire dfi_sw_safe;
   input wire seq_held;
+  input wire [2*PGW_BEATS*PGW_LANES-1:0] cmd_wrdata;
+  input wire dfi_rd_trial_valid;
+  input wire [PGW_BEATS*PGW_LANES-1:0] dfi_rd_trial_data;
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
@@ -216,6 +222,7 @@ module pgw_dfi_chk (
   // remainder counts the clocks from now to the first legal command.
   logic cbt_issue;
   logic rdcal_issue;
+  logic wrfifo_issue;
   int gap_rem_q[PGW_TIMING_ENTRIES];
   int gap_rem[PGW_TIMING_ENTRIES];
   int gap_worst;
@@ -230,6 +237,7 @@ module pgw_dfi_chk (
           int t;
           t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
           if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
+          if (wrfifo_issue && t == PGW_T_MPC) t = PGW_T_WR_GAP;
           if (t >= 0 && timing(t) > gap_rem[t]) gap_rem[t] = timing(t);
         end
       end
@@ -244,10 +252,12 @@ module pgw_dfi_chk (
     if (!rst_n) begin
       cbt_issue   <= 1'b0;
       rdcal_issue <= 1'b0;
+      wrfifo_issue <= 1'b0;
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= 0;
     end else begin
       cbt_issue   <= accept && (cmd_op == PGW_OP_CBT);
-      rdcal_issue <= accept && (cmd_op == PGW_OP_MPC_RD);
+      rdcal_issue <= accept && ((cmd_op == PGW_OP_MPC_RD) || (cmd_op == PGW_OP_MPC_RD_BURST));
+      wrfifo_issue <= accept && (cmd_op == PGW_OP_MPC_WR);
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= gap_rem[t];
     end
   end
@@ -270,6 +280,7 @@ module pgw_dfi_chk (
           int t;
           t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
           if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
+          if (wrfifo_issue && t == PGW_T_MPC) t = PGW_T_WR_GAP;
           if (t >= 0 && timing(t) > all_rem[t]) all_rem[t] = timing(t);
         end
       end
@@ -391,6 +402,17 @@ module pgw_dfi_chk (
       if (rsp_valid && op_fifo.size() > 0) begin
         logic [PGW_OP_W-1:0] op;
         op = op_fifo.pop_front();
+        if (op == PGW_OP_MPC_RD_BURST) begin
+          if (rd_byte_fifo.size() < 2) begin
+            rd_early_q <= 1'b1;
+          end else begin
+            void'(rd_byte_fifo.pop_front());
+            void'(rd_byte_fifo.pop_front());
+            rd_bad_q <= (rsp_data != 16'h0000);
+            rd_seen_q <= rsp_data[7:0];
+            rd_expected_q <= 8'h00;
+          end
+        end
         if (op == PGW_OP_MRR || op == PGW_OP_MPC_RD) begin
           if (rd_byte_fifo.size() == 0) begin
             rd_early_q <= 1'b1;
@@ -431,7 +453,8 @@ module pgw_dfi_chk (
   end
 
   wire mc_first = own_mc && (own_prev != PGW_OWN_MC);
-  wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT) && (cmd_op != PGW_OP_MPC_RD);
+  wire immediate_op = (cmd_op != PGW_OP_MRR) && (cmd_op != PGW_OP_CBT) && (cmd_op != PGW_OP_MPC_RD) &&
+      (cmd_op != PGW_OP_MPC_RD_BURST) && (cmd_op != PGW_OP_MPC_WR);
 
   // Pass controller traffic through one register stage
   a_mc_command :
@@ -905,6 +928,180 @@ module pgw_dfi_chk (
   ) |-> !phy_dfi_reset_n && (phy_dfi_cke == '0))
   else $error("pgw_dfi_chk: held devices see reset high or CKE high");
 
+  // Model the data of the block's write-FIFO bursts. Burst data is due in
+  // clocks t + W and t + W + 1 after the issue clock t, which is the clock
+  // after the accept.
+  localparam integer WORD_W = PGW_BEATS * PGW_LANES;
+  localparam integer WR_QUEUE_MAX = 2;
+
+  typedef struct {
+    longint due;
+    logic [2*WORD_W-1:0] data;
+  } wr_burst_t;
+
+  longint cyc;
+  wr_burst_t wr_queue[$];
+  longint wr_last_q[$];
+  logic wr_bad_q;
+  logic wr_over_q;
+  logic wr_rsp_early_q;
+  logic [PGW_PHASES-1:0] wr_seen_en_q;
+
+  function automatic int wrlat();
+    int w;
+    w = timing(PGW_T_WRLAT);
+    return (w < 1) ? 1 : w;
+  endfunction
+
+  // Lay one word out on the DFI data and mask lanes
+  function automatic logic [PGW_DATA_W+PGW_MASK_W-1:0] word_lanes(input logic [WORD_W-1:0] word);
+    logic [PGW_DATA_W-1:0] lanes;
+    logic [PGW_MASK_W-1:0] dbi;
+    for (int b = 0; b < PGW_BEATS; b++) begin
+      for (int d = 0; d < PGW_DQ_W; d++) lanes[b*PGW_DQ_W+d] = word[b*PGW_LANES+d];
+      for (int y = 0; y < PGW_BYTES; y++) dbi[b*PGW_BYTES+y] = word[b*PGW_LANES+PGW_DQ_W+y];
+    end
+    return {dbi, lanes};
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      wr_queue.delete();
+      wr_last_q.delete();
+      wr_bad_q <= 1'b0;
+      wr_over_q <= 1'b0;
+      wr_rsp_early_q <= 1'b0;
+      wr_seen_en_q <= '0;
+    end else begin
+      logic [PGW_PHASES-1:0] want_en;
+      logic [PGW_DATA_W+PGW_MASK_W-1:0] want_lanes;
+      cyc <= cyc + 1;
+      want_en = '0;
+      want_lanes = '0;
+      wr_bad_q <= 1'b0;
+      wr_over_q <= 1'b0;
+      wr_rsp_early_q <= 1'b0;
+
+      // Compare this clock's PHY write data with the oldest due burst
+      if (wr_queue.size() > 0) begin
+        if (wr_queue[0].due == cyc) begin
+          want_en = '1;
+          want_lanes = word_lanes(wr_queue[0].data[0+:WORD_W]);
+        end else if (wr_queue[0].due + 1 == cyc) begin
+          want_en = '1;
+          want_lanes = word_lanes(wr_queue[0].data[WORD_W+:WORD_W]);
+          void'(wr_queue.pop_front());
+        end
+      end
+      if (own_prev != PGW_OWN_MC) begin
+        wr_seen_en_q <= phy_dfi_wrdata_en;
+        if (phy_dfi_wrdata_en != want_en ||
+            {phy_dfi_wrdata_mask, phy_dfi_wrdata} != want_lanes) begin
+          wr_bad_q <= 1'b1;
+        end
+      end
+
+      // Queue an accepted write-FIFO burst
+      if (accept && cmd_op == PGW_OP_MPC_WR) begin
+        wr_burst_t burst;
+        burst.due  = cyc + 1 + wrlat();
+        burst.data = cmd_wrdata;
+        wr_queue.push_back(burst);
+        wr_last_q.push_back(burst.due + 1);
+        if (wr_queue.size() > WR_QUEUE_MAX) wr_over_q <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the write responses after their data, in issue order
+  logic [PGW_OP_W-1:0] wr_op_fifo[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_op_fifo.delete();
+    end else begin
+      if (rsp_valid && wr_op_fifo.size() > 0) begin
+        logic [PGW_OP_W-1:0] op;
+        op = wr_op_fifo.pop_front();
+        if (op == PGW_OP_MPC_WR && wr_last_q.size() > 0) begin
+          if (cyc <= wr_last_q[0]) wr_rsp_early_q <= 1'b1;
+          void'(wr_last_q.pop_front());
+        end
+      end
+      if (accept) wr_op_fifo.push_back(cmd_op);
+    end
+  end
+
+  a_wr_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_bad_q)
+  else
+    $error(
+        "pgw_dfi_chk: block write data or enable %b differs from the burst due in the clock before",
+        wr_seen_en_q
+    );
+
+  a_wr_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_over_q)
+  else $error("pgw_dfi_chk: more than two write-FIFO bursts wait for their data");
+
+  a_wr_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_rsp_early_q)
+  else $error("pgw_dfi_chk: write-FIFO response before the clock after its last data clock");
+
+  // Pass both returned clocks of every burst read to the pattern unit, in the
+  // clock after each returns, and no other read
+  logic [PGW_OP_W-1:0] rd_op_fifo[$];
+  int rd_half;
+  logic trial_due_q;
+  logic [WORD_W-1:0] trial_want_q;
+  logic trial_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_op_fifo.delete();
+      rd_half <= 0;
+      trial_due_q <= 1'b0;
+      trial_want_q <= '0;
+      trial_bad_q <= 1'b0;
+    end else begin
+      logic due;
+      logic [WORD_W-1:0] want;
+      due  = 1'b0;
+      want = '0;
+      trial_bad_q <= (dfi_rd_trial_valid != trial_due_q) ||
+          (trial_due_q && dfi_rd_trial_data != trial_want_q);
+      if (blk_reads != 0 && phy_dfi_rddata_valid != '0 && rd_op_fifo.size() > 0) begin
+        if (rd_op_fifo[0] == PGW_OP_MPC_RD_BURST) begin
+          due = 1'b1;
+          for (int b = 0; b < PGW_BEATS; b++) begin
+            want[b*PGW_LANES+:PGW_LANES] = {
+              phy_dfi_rddata_dbi[b*PGW_BYTES+:PGW_BYTES], phy_dfi_rddata[b*PGW_DQ_W+:PGW_DQ_W]
+            };
+          end
+          if (rd_half == 1) begin
+            void'(rd_op_fifo.pop_front());
+            rd_half <= 0;
+          end else begin
+            rd_half <= 1;
+          end
+        end else begin
+          void'(rd_op_fifo.pop_front());
+        end
+      end
+      trial_due_q  <= due;
+      trial_want_q <= want;
+      if (accept && (cmd_op == PGW_OP_MRR || cmd_op == PGW_OP_MPC_RD ||
+                     cmd_op == PGW_OP_MPC_RD_BURST)) begin
+        rd_op_fifo.push_back(cmd_op);
+      end
+    end
+  end
+
+  a_rd_trial :
+  assert property (@(posedge clk) disable iff (!rst_n) !trial_bad_q)
+  else $error("pgw_dfi_chk: burst read word to the pattern unit missing, early or wrong");
+
 endmodule
 
 bind pgw_dfi pgw_dfi_chk #(
@@ -974,5 +1171,8 @@ bind pgw_dfi pgw_dfi_chk #(
     .clk_sp(clk_sp),
     .clk_sw_busy(clk_sw_busy),
     .dfi_sw_safe(dfi_sw_safe),
-    .seq_held(seq_held)
+    .seq_held(seq_held),
+    .cmd_wrdata(cmd_wrdata),
+    .dfi_rd_trial_valid(dfi_rd_trial_valid),
+    .dfi_rd_trial_data(dfi_rd_trial_data)
 );

@@ -1,0 +1,2 @@
++incdir+dv/unit
+dv/unit/tb_dqt_probe.sv

@@ -131,7 +131,9 @@ to 15 are DQ0 to DQ15, lane 16 is DBI0 and lane 17 is DBI1.
 The engine keeps the data of up to two ``MPC_WR`` commands that have been
 accepted and whose data has not gone out. It accepts an ``MPC_WR`` only while
 one of the two places is free and no ``MPC_WR`` was accepted in the clock
-before. Let ``t`` be the issue clock of an ``MPC_WR`` and ``W`` be
+before, and it accepts a read only when the data of every ``MPC_WR`` has gone
+out, so a read-FIFO burst never overtakes the write that fills its entry. Let
+``t`` be the issue clock of an ``MPC_WR`` and ``W`` be
 ``T_WRLAT`` of ``clk_sp``, with 0 acting as 1. In clocks ``t + W`` and
 ``t + W + 1`` the engine drives ``phy_dfi_wrdata_en`` to ``4'b1111``, word 0
 and then word 1 of the command's data on ``phy_dfi_wrdata`` (DQ ``d`` of beat

@@ -640,9 +640,11 @@ the MR4 refresh-rate field ``F_REF_RATE``.
 ==========  ================================  ======  ===========
 
 The block never stretches the interval beyond ``4*Q``, which every device
-state allows. At the start of a warm run, before any REFab, the unit reads
-``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
-weights for the run. Until a rank's value has returned, its weight is 4. The
+state allows. At the first tick of a warm run, before any REFab, the unit
+reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
+weights for the run. A run shorter than ``Q``, such as a plain restore,
+therefore sends no command of the unit. Until a rank's value has returned,
+its weight is 4, so the first tick always makes one refresh owed. The
 value is taken from the response as ``f = (data >> lowest) & mask``, with
 the field descriptor's lowest bit and width. Keep the temperature steady
 through a run, because MR4 is not read again until the next warm start.

@@ -141,7 +141,7 @@ module pgw_seq_ref (
 
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
-  reg warm_q;
+  reg asked_q;
   reg [QTR_W-1:0] timer_q;
   reg prb_flight_q;
   reg sel_read_q;
@@ -155,17 +155,17 @@ module pgw_seq_ref (
 
   // Find the start of a run and the ticks
   wire init_fall = init_start_q & ~mc_dfi_init_start;
-  wire warm_rise = seq_warm & ~warm_q;
   wire tick = ~init_fall & (timer_q >= quarter);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_start_q <= 1'b0;
-      warm_q <= 1'b0;
+      asked_q <= 1'b0;
       timer_q <= {QTR_W{1'b0}};
     end else begin
       init_start_q <= mc_dfi_init_start;
-      warm_q <= seq_warm;
+      if (init_fall || !seq_warm) asked_q <= 1'b0;
+      else if (tick) asked_q <= 1'b1;
       if (init_fall || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
       else timer_q <= timer_q + 1'b1;
     end
@@ -265,9 +265,10 @@ module pgw_seq_ref (
       if (init_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
       else if (read_back && mine) weight_next[k*WEIGHT_W+:WEIGHT_W] = rate_weight;
 
+      // Ask for MR4 at the first tick, so that a short restore sends nothing
       read_due_next[k] = read_due_q[k];
       if (init_fall || !seq_warm) read_due_next[k] = 1'b0;
-      else if (warm_rise) read_due_next[k] = 1'b1;
+      else if (grow && !asked_q) read_due_next[k] = 1'b1;
       else if (read_back && mine) read_due_next[k] = 1'b0;
     end
   end

@@ -221,8 +221,8 @@ above ``B`` carry zero.
 larger ``B`` than 8 as 8, and ``L`` = 0 acts as 1 and a larger ``L`` than 18 as
 18. Lanes at or above ``L`` carry zero and never count.
 
-Every generated word is pushed into an expected-data FIFO of eight entries
-when the consumer takes it, and generation stalls while the FIFO is full. The
+Every generated word is pushed into an expected-data FIFO of sixteen words
+(eight BL16 bursts) when the consumer takes it, and generation stalls while the FIFO is full. The
 unit generates ``N`` words, or ``2N`` in pair mode. Each returned word is
 compared with the oldest entry, and returned words that find the FIFO empty
 are dropped. A lane passes a trial when every one of its ``B`` beats matches,
@@ -1986,26 +1986,28 @@ Probes
 ~~~~~~
 
 Every probe is taken in one clock, and ``dqp_busy`` is high from the next
-clock until the clock after ``dqp_rsp_valid``. Each ``pgw_dly`` request waits
+clock until the clock after ``dqp_rsp_valid``. A read or write probe starts
+``pgw_pat`` in the clock after the take, so that its first words are ready
+when the codes have been applied. Each ``pgw_dly`` request waits
 for its answer before the next one is presented.
 
 * Read (0). Write the masked codes into the read DQ group of the rank, then
-  apply. Start ``pgw_pat`` in pair and fixed mode with ``N``, ``B`` = 8,
+  apply. ``pgw_pat`` runs in pair and fixed mode with ``N``, ``B`` = 8,
   ``L`` = 18, ``P``, ``V`` and the mask as the enabled lanes. Send ``N``
   ``MPC_RD_BURST`` commands to the rank with the read DQ calibration operand
   (entry 0xAE) and wait index 31. Burst ``k`` (from 0) is presented only once
   ``pgw_pat`` has handed over ``2k + 2`` words, and the probe takes every word
-  that is offered, so at most four bursts are in flight.
+  that is offered, so at most eight bursts are in flight.
 * Write (1). Write the masked codes into the write DQ group of the rank, then
-  apply. Start ``pgw_pat`` in pair mode with ``N``, ``B`` = 8, ``L`` = 18,
+  apply. ``pgw_pat`` runs in pair mode with ``N``, ``B`` = 8, ``L`` = 18,
   the mode and seed of ``PAT_CFG`` and the mask as the enabled lanes. Then run
   rounds until ``N`` bursts have been written and read. A round of ``b =
   min(F, bursts left)`` bursts takes two words for each burst and sends them
   with an ``MPC_WR`` to the rank with the write-FIFO operand (entry 0xAD),
   then sends ``b`` ``MPC_RD_BURST`` commands with the read-FIFO operand
   (entry 0xAC). Every command uses wait index 31. The words that a round
-  reads back are the round's own, because the expected-data FIFO holds eight
-  words and ``F`` is at most 4.
+  reads back are the round's own, because ``F`` is at most 4, which also
+  keeps the devices' write FIFO of five entries from overflowing.
 * Host VREF (2). Write the code into the host VREF group of rank 0 (lane 0 of
   the mask), apply, and count ``T_HVREF`` (entry 0xB2, bits [7:0]) clocks
   from the clock after the apply's answer.

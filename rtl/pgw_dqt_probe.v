@@ -255,7 +255,7 @@ module pgw_dqt_probe (
   wire stopping = stop_q | dqt_probe_stop;
   wire cmds_done = ~cmd_valid_q & (pending_q == {PEND_W{1'b0}});
   wire kind_bursts = (kind_q == KIND_READ) | (kind_q == KIND_WRITE);
-  wire in_bursts = (state_q == S_BURSTS) & ~pat_start_q;
+  wire in_bursts = (state_q == S_BURSTS);
   wire word_hs = gen_valid & dqp_gen_ready;
 
   // Take words for the pattern unit's expected-data FIFO
@@ -302,11 +302,14 @@ module pgw_dqt_probe (
       case (state_q)
         S_IDLE: begin
           if (take) begin
-            kind_q  <= dqt_probe_kind;
-            rank_q  <= dqt_probe_rank;
+            kind_q <= dqt_probe_kind;
+            rank_q <= dqt_probe_rank;
             vcode_q <= dqt_probe_vcode;
-            mask_q  <= dqt_probe_mask;
+            mask_q <= dqt_probe_mask;
             codes_q <= dqt_probe_codes;
+            // Start the pattern unit now, so its first words wait ready while the
+            // codes are written and applied
+            pat_start_q <= (dqt_probe_kind == KIND_READ) || (dqt_probe_kind == KIND_WRITE);
             state_q <= (dqt_probe_kind == KIND_VREF_DQ) ? S_VREF_MRW : S_WRITE;
           end
         end
@@ -332,10 +335,7 @@ module pgw_dqt_probe (
                 state_q <= S_HOLD;
               end
               KIND_VREF_DQ: state_q <= S_SETTLE;
-              default: begin
-                pat_start_q <= 1'b1;
-                state_q <= S_BURSTS;
-              end
+              default: state_q <= S_BURSTS;
             endcase
           end
         end
@@ -351,8 +351,8 @@ module pgw_dqt_probe (
         end
 
         S_BURSTS: begin
-          if (in_bursts && stopping && flushed) state_q <= S_DRAIN;
-          else if (in_bursts && !stopping && (rd_all_sent || wr_all_sent)) state_q <= S_FINISH;
+          if (stopping && flushed) state_q <= S_DRAIN;
+          else if (!stopping && (rd_all_sent || wr_all_sent)) state_q <= S_FINISH;
         end
 
         S_FINISH: begin
@@ -548,7 +548,7 @@ module pgw_dqt_probe (
       res_seen_q <= 1'b0;
       count_q <= {PGW_LANE_CNT_W{1'b0}};
       all_q <= {PGW_CNT_W{1'b0}};
-    end else if (res_valid && kind_bursts && (in_bursts || (state_q == S_FINISH))) begin
+    end else if (res_valid && kind_bursts && (state_q != S_IDLE)) begin
       res_seen_q <= 1'b1;
       count_q <= res_count;
       all_q <= res_all_count;

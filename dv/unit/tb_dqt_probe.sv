@@ -15,6 +15,7 @@ module tb_dqt_probe #(
   localparam integer TIMING_BUS_W = PGW_TIMING_ENTRIES * PGW_TBL_W;
   localparam integer DEFAULT_PROBES = 400;
   localparam integer DEVICE_FIFO = 5;
+  localparam integer PAT_FIFO_DEPTH = 16;
   localparam integer PROBE_TIMEOUT = 4000;
   localparam integer MAX_PRINTED_ERRORS = 40;
   localparam int KIND_READ = 0;
@@ -180,7 +181,9 @@ module tb_dqt_probe #(
       .res_all_count(res_all_count)
   );
 
-  pgw_pat u_pat (
+  pgw_pat #(
+      .FIFO_DEPTH(PAT_FIFO_DEPTH)
+  ) u_pat (
       .clk(clk),
       .rst_n(rst_n),
       .pat_start(pat_start),

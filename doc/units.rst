@@ -19,7 +19,9 @@ that it holds them no longer, while the sequencer is idle. The engines are the c
 probe port between ``pgw_edge`` and the owner, and the write and apply port of
 ``pgw_dly``. ``pgw_chan`` routes each engine port to the owner named by
 ``pgw_seq`` and holds every other unit's requests off. The owner changes only
-while no command, probe or code write is in flight.
+while no command, probe or code write is in flight. In a warm start the
+refresh arbiter of ``pgw_seq_ref`` sits between the owner and the command port
+and sends REFab between probes.
 
 Command engine (pgw_dfi)
 ------------------------

@@ -26,8 +26,9 @@ package tb_dq_pkg;
   localparam int FIFO_MAX = 8;
   localparam int FIFO_DEPTH_DEFAULT = 5;
 
-  // Host VREF centre of the read eyes, the middle of the reset sweep of codes 0 to 63
-  localparam int RDQ_VREF_DEFAULT = 32;
+  // VREF centre of the read and write eyes, the middle of the reset sweep of codes 0 to 63,
+  // where the deskew of steps 4 and 6 runs
+  localparam int DQ_VREF_DEFAULT = 32;
 
   // Draw streams of this package, beside those of tb_pkg and tb_wl_pkg
   localparam int STREAM_DQ = 7;
@@ -192,7 +193,7 @@ package tb_dq_pkg;
       end
       shape = shape_code(shape_arg);
       if (!$value$plusargs("rdq_vref=%d", rdq_vref)) begin
-        rdq_vref = RDQ_VREF_DEFAULT;
+        rdq_vref = DQ_VREF_DEFAULT;
       end
       if (!$value$plusargs("dq_vref_half_lo=%d", half_lo)) begin
         half_lo = 40;
@@ -200,12 +201,10 @@ package tb_dq_pkg;
       if (!$value$plusargs("dq_vref_half_hi=%d", half_hi)) begin
         half_hi = 55;
       end
-      for (int s = 0; s < NUM_SP; s++) begin
-        wdq_vref[s] = initial_vref_dq(s);
+      if (!$value$plusargs("wdq_vref=%d", wdq_vref[0])) begin
+        wdq_vref[0] = DQ_VREF_DEFAULT;
       end
-      if ($value$plusargs("wdq_vref=%d", wdq_vref[0])) begin
-        wdq_vref[1] = wdq_vref[0];
-      end
+      wdq_vref[1] = wdq_vref[0];
       dbi_invert = $test$plusargs("rdq_dbi_invert");
       if (!$value$plusargs("wfifo_depth=%d", fifo_depth)) begin
         fifo_depth = FIFO_DEPTH_DEFAULT;
@@ -249,22 +248,6 @@ package tb_dq_pkg;
     // Refreshes owed by the guarantee's count, rounded down
     function int ref_guarantee_owed();
       return ref_quarters >= 0 ? ref_quarters / 4 : -((3 - ref_quarters) / 4);
-    endfunction
-
-    // VREF(DQ) code of a set point's initial MRW list, or the device default
-    function int initial_vref_dq(int s);
-      int ma;
-      int value;
-      int code;
-      ma = tbl_field_ma(F_VREF_DQ);
-      code = VREF_DEFAULT;
-      for (int i = 0; i < 16; i++) begin
-        value = tbl_init_entry(s, i);
-        if (value[16] && ((value >> 8) & 'h3F) == ma) begin
-          code = tbl_field_get(F_VREF_DQ, value & 'hFF);
-        end
-      end
-      return code;
     endfunction
 
     // Step one of the four streams, splitmix64

@@ -58,6 +58,7 @@ module pgw_seq_chk #(
   localparam [2:0] OWNER_SEQ = 3'd0;
   localparam [2:0] OWNER_CBT = 3'd1;
   localparam [2:0] OWNER_WLVL = 3'd2;
+  localparam [2:0] OWNER_DQT = 3'd3;
   localparam [2:0] OWNER_TRK = 3'd4;
   localparam [3:0] STEP_OSC = 4'd8;
   localparam [3:0] STEP_REACQ = 4'd11;
@@ -97,7 +98,7 @@ module pgw_seq_chk #(
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_owner == OWNER_SEQ || seq_owner == OWNER_CBT || seq_owner == OWNER_WLVL ||
-      seq_owner == OWNER_TRK);
+      seq_owner == OWNER_TRK || seq_owner == OWNER_DQT);
 
   a_owner_change_idle :
   assert property (@(posedge clk) disable iff (!rst_n) seq_owner != $past(

@@ -1120,10 +1120,10 @@ Offset  Name                Minimum time
 ======  ==================  ========================================================
 
 ``T_WRLAT`` is an exact time, not a minimum, and 0 acts as 1. It is not a wait
-index, because a wait index of 31 means no wait. Because the block's write-FIFO
-command counts as a write, ``T_WR_GAP`` also times the block's next command
-after it, so give ``T_WR_GAP`` at least ``T_WRLAT + 2`` plus the devices'
-write-to-read turnaround.
+index, because a wait index of 31 means no wait. The block's next read after
+a write-FIFO command waits ``T_WR_GAP`` from that command's issue clock, and
+every other command waits ``T_MPC`` as after any MPC. Give ``T_WR_GAP`` at
+least ``T_WRLAT + 2`` plus the devices' write-to-read turnaround.
 
 Field descriptors (offset within 0x40):
 

@@ -84,8 +84,10 @@ because the device does not decode commands in CBT. ACT-1, RD-1, WR-1 and
 MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
 CAS-2 and MRW-2 continue one. The block's own ``MPC_RD`` counts as a command
 of class MRR, because its burst is as long as an MRR's. So does
-``MPC_RD_BURST``. The block's own ``MPC_WR`` counts as a command of class WR,
-because it carries a write burst.
+``MPC_RD_BURST``. The block's own ``MPC_WR`` counts as an MPC, and in addition
+the engine issues a read (MRR, ``MPC_RD`` or ``MPC_RD_BURST``) no earlier than
+``T_WR_GAP`` clocks after the issue clock of its last ``MPC_WR``, which covers
+the write data and the devices' write-to-read turnaround.
 
 Two kinds of timer hold a command back.
 

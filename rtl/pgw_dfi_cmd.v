@@ -204,7 +204,6 @@ module pgw_dfi_cmd (
   wire [NUM_GAPS-1:0] gap_within;
   reg dec_en_q;
   reg rd_cal_q;
-  reg wr_fifo_q;
   reg rd_second_q;
 
   // Engine levels
@@ -239,12 +238,13 @@ module pgw_dfi_cmd (
   wire gap_clear = &gap_zero_q;
   reg wr_full_q;
   reg wr_empty_q;
+  reg wr_turn_zero_q;
 
   // A read also waits for the data of every write-FIFO burst, so a read-FIFO
   // burst never overtakes the write that fills the entry it reads
   assign cmd_ready = cmd_seen_q & wait_zero_q & (op_wait | gap_clear) &
-      (~op_read | (ctrl_rd_zero & wr_empty_q)) & (~op_wr | ~wr_full_q) & ~rsp_full_q & eng_run &
-      ~mc_dfi_init_start;
+      (~op_read | (ctrl_rd_zero & wr_empty_q & wr_turn_zero_q)) & (~op_wr | ~wr_full_q) &
+      ~rsp_full_q & eng_run & ~mc_dfi_init_start;
 
   wire cmd_go = cmd_valid & cmd_ready;
   wire cmd_take = cmd_valid & ~cmd_seen_q;
@@ -305,18 +305,35 @@ module pgw_dfi_cmd (
   end
 
   // Decode every command on the PHY side except CBT pulses, and time the
-  // block's own read MPCs as reads and its write-FIFO MPC as a write
+  // block's own read MPCs as reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_en_q <= 1'b1;
       rd_cal_q <= 1'b0;
-      wr_fifo_q <= 1'b0;
       rd_second_q <= 1'b0;
     end else begin
       dec_en_q <= ~(cmd_go & op_cbt);
       rd_cal_q <= cmd_go & (op_rd_cal | op_rd_burst);
-      wr_fifo_q <= cmd_go & op_wr;
       rd_second_q <= cmd_go & op_rd_burst;
+    end
+  end
+
+  // Hold reads for T_WR_GAP from the issue clock of the last write-FIFO
+  // command. Other commands follow it at T_MPC like any MPC, so the bursts
+  // of a write round go out close together.
+  reg  [PGW_TBL_W-1:0] wr_turn_q;
+  wire [PGW_TBL_W-1:0] wr_gap_entry = tbl_cur[PGW_T_WR_GAP*PGW_TBL_W+:PGW_TBL_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_turn_q <= {PGW_TBL_W{1'b0}};
+      wr_turn_zero_q <= 1'b1;
+    end else if (cmd_go && op_wr) begin
+      wr_turn_q <= (|wr_gap_entry) ? wr_gap_entry - 1'b1 : {PGW_TBL_W{1'b0}};
+      wr_turn_zero_q <= ~|wr_gap_entry[PGW_TBL_W-1:1];
+    end else if (|wr_turn_q) begin
+      wr_turn_q <= wr_turn_q - 1'b1;
+      wr_turn_zero_q <= ~|wr_turn_q[PGW_TBL_W-1:1];
     end
   end
 
@@ -328,7 +345,6 @@ module pgw_dfi_cmd (
     for (p = 0; p < PGW_PHASES; p = p + 1) begin
       phase_class = ca_class(phy_dfi_address[p*PGW_CA_W+:CA_CMD_W]);
       if (rd_cal_q && phase_class == PGW_CLASS_MPC) phase_class = PGW_CLASS_MRR;
-      if (wr_fifo_q && phase_class == PGW_CLASS_MPC) phase_class = PGW_CLASS_WR;
       if (dec_en_q && |phy_dfi_cs[p*NUM_RANK+:NUM_RANK]) begin
         for (i = 0; i < NUM_GAPS; i = i + 1) begin
           if (phase_class == GAP_CLASS[i*PGW_CLASS_W+:PGW_CLASS_W]) gap_hit[i] = 1'b1;
@@ -802,8 +818,9 @@ module pgw_dfi_cmd (
   // Mark the block quiet when no response is owed and, if nothing is accepted
   // in this clock, a command on the PHY side two clocks later keeps every class
   // gap. An empty queue also means that the PHY command of this clock is not
-  // the block's.
-  assign blk_quiet = &gap_near_q & ~mc_prev_q & rsp_idle_q;
+  // the block's. The write-to-read hold counts too, so that the controller's
+  // first read keeps it.
+  assign blk_quiet = &gap_near_q & ~mc_prev_q & rsp_idle_q & wr_turn_zero_q;
 
   // Time the controller's read returns as one more gap for the fit check.
   // The block's first read issues T_RDLAT + 2 clocks after the controller's

@@ -222,7 +222,6 @@ module pgw_dfi_chk (
   // remainder counts the clocks from now to the first legal command.
   logic cbt_issue;
   logic rdcal_issue;
-  logic wrfifo_issue;
   int gap_rem_q[PGW_TIMING_ENTRIES];
   int gap_rem[PGW_TIMING_ENTRIES];
   int gap_worst;
@@ -237,7 +236,6 @@ module pgw_dfi_chk (
           int t;
           t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
           if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
-          if (wrfifo_issue && t == PGW_T_MPC) t = PGW_T_WR_GAP;
           if (t >= 0 && timing(t) > gap_rem[t]) gap_rem[t] = timing(t);
         end
       end
@@ -252,12 +250,10 @@ module pgw_dfi_chk (
     if (!rst_n) begin
       cbt_issue   <= 1'b0;
       rdcal_issue <= 1'b0;
-      wrfifo_issue <= 1'b0;
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= 0;
     end else begin
       cbt_issue   <= accept && (cmd_op == PGW_OP_CBT);
       rdcal_issue <= accept && ((cmd_op == PGW_OP_MPC_RD) || (cmd_op == PGW_OP_MPC_RD_BURST));
-      wrfifo_issue <= accept && (cmd_op == PGW_OP_MPC_WR);
       for (int t = 0; t < PGW_TIMING_ENTRIES; t++) gap_rem_q[t] <= gap_rem[t];
     end
   end
@@ -280,7 +276,6 @@ module pgw_dfi_chk (
           int t;
           t = gap_index(phy_dfi_address[p*PGW_CA_W+:PGW_CA_W]);
           if (rdcal_issue && t == PGW_T_MPC) t = PGW_T_MRR;
-          if (wrfifo_issue && t == PGW_T_MPC) t = PGW_T_WR_GAP;
           if (t >= 0 && timing(t) > all_rem[t]) all_rem[t] = timing(t);
         end
       end
@@ -1097,6 +1092,31 @@ module pgw_dfi_chk (
       end
     end
   end
+
+  // Hold every read of the block for T_WR_GAP after a write-FIFO issue
+  longint wr_issue_cyc;
+  int wr_turn_need;
+  logic wr_turn_bad_q;
+  wire blk_read_op = (cmd_op == PGW_OP_MRR) || (cmd_op == PGW_OP_MPC_RD) ||
+      (cmd_op == PGW_OP_MPC_RD_BURST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_issue_cyc <= -1000000;
+      wr_turn_need <= 0;
+      wr_turn_bad_q <= 1'b0;
+    end else begin
+      wr_turn_bad_q <= accept && blk_read_op && (cyc - wr_issue_cyc < longint'(wr_turn_need));
+      if (accept && cmd_op == PGW_OP_MPC_WR) begin
+        wr_issue_cyc <= cyc;
+        wr_turn_need <= timing(PGW_T_WR_GAP);
+      end
+    end
+  end
+
+  a_wr_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_turn_bad_q)
+  else $error("pgw_dfi_chk: block read less than T_WR_GAP after a write-FIFO command");
 
   a_rd_trial :
   assert property (@(posedge clk) disable iff (!rst_n) !trial_bad_q)

@@ -352,6 +352,7 @@ module tb_dqt_probe #(
   int wr_due_rank[$];
   logic [WORD_W-1:0] wr_first[$];
   longint last_mrw_cyc;
+  longint last_wr_cyc;
   int mrw_seen;
   int mpc_rd_seen;
   int mpc_wr_seen;
@@ -535,6 +536,9 @@ module tb_dqt_probe #(
             operand == PGW_VCODE_W'(entry(PGW_TBL_MPC_RD_FIFO))) begin
           logic [BURST_W-1:0] burst;
           mpc_rd_seen++;
+          if (cyc - last_wr_cyc < longint'(timing(PGW_T_WR_GAP))) begin
+            fail("read burst less than T_WR_GAP after a write-FIFO burst");
+          end
           if (phy_rddata_en != 4'b1111) fail("read burst without its first read enable");
           rd_en_left = 1;
           if (operand == PGW_VCODE_W'(entry(PGW_TBL_MPC_RD_DQCAL))) begin
@@ -558,6 +562,7 @@ module tb_dqt_probe #(
         end else if (operand == PGW_VCODE_W'(entry(PGW_TBL_MPC_WR_FIFO))) begin
           int w;
           mpc_wr_seen++;
+          last_wr_cyc = cyc;
           w = timing(PGW_T_WRLAT);
           if (w < 1) w = 1;
           wr_due.push_back(cyc + w);
@@ -769,6 +774,7 @@ module tb_dqt_probe #(
     errors = 0;
     cyc = 0;
     mrw_seen = 0;
+    last_wr_cyc = -1000;
     mpc_rd_seen = 0;
     mpc_wr_seen = 0;
     probes_all_pass = 0;

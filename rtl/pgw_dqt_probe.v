@@ -241,7 +241,7 @@ module pgw_dqt_probe (
   wire [ROUND_W-1:0] round_entry = csr_table[PGW_TBL_WR_FIFO_BURSTS*PGW_TBL_W+:ROUND_W];
   wire [HOLD_W-1:0] hvref_hold = csr_table[PGW_TBL_T_HVREF*PGW_TBL_W+:HOLD_W];
 
-  // Hold the write-FIFO round to what the expected-data FIFO can cover
+  // Keep a write-FIFO round within the devices' five FIFO entries
   wire [ROUND_W-1:0] round_max = (round_entry == 3'd0) ? ROUND_MIN :
       ((round_entry > ROUND_MAX) ? ROUND_MAX : round_entry);
   wire [ROUND_W-1:0] round_size = (left_q < {2'b00, round_max}) ? left_q[ROUND_W-1:0] : round_max;
@@ -268,10 +268,10 @@ module pgw_dqt_probe (
   wire rd_next = rd_take & (sent_q != {1'b0, csr_trials}) & (handed_q >= words_needed);
   wire wr_next = in_bursts & (kind_q == KIND_WRITE) & writing_q & (buf_words_q == 2'd2);
   wire back_next = in_bursts & (kind_q == KIND_WRITE) & ~writing_q & (rd_left_q != 3'd0);
+
   // A stopped write probe still reads back the bursts it has written, so that
   // the devices' write FIFO is empty for the next probe
-  wire flush_next = back_next & (kind_q == KIND_WRITE);
-  wire burst_load = cmd_free & (stopping ? flush_next : (rd_next | wr_next | back_next));
+  wire burst_load = cmd_free & (stopping ? back_next : (rd_next | wr_next | back_next));
   wire flushed = (kind_q != KIND_WRITE) | (~writing_q & (rd_left_q == 3'd0));
 
   // Find the end of the burst phase

@@ -195,6 +195,9 @@ end
 
 task automatic dqt_config_values();
   config_defaults();
+
+  // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
+  mc_init_timeout = 32'd8000000;
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
   void'($value$plusargs("retry=%d", cfg_retry));
   void'($value$plusargs("trials=%d", cfg_trials));
@@ -650,6 +653,12 @@ task automatic dqm_restart(input integer c, input integer sp);
   end
 endtask
 
+// VREF code of the middle swept row of a group, at which its deskew runs
+function automatic integer dqm_middle_code(input integer g);
+  if (g == tb_dq_pkg::GROUP_READ) return dqt_hv_code((dqt_rv_first + dqt_rv_last) >> 1);
+  return dqt_vdq_code((dqt_wv_first + dqt_wv_last) >> 1);
+endfunction
+
 // Configure and start the model for one run of the plan
 task automatic dqm_start_run(input integer c, input integer pos);
   integer id;
@@ -683,11 +692,12 @@ task automatic dqm_start_run(input integer c, input integer pos);
   end
   void'(pgw_ref_dq_config(id, DQM_CFG_COL, dqm_col[c]));
 
-  // A warm start begins at VREF codes of an earlier training, which the model does not check
-  if (run == DQM_RUN_SWEEP || dqt_warm) void'(pgw_ref_dq_config(id, DQM_CFG_VREF, -1));
-  else if (run == DQM_RUN_RECENTER)
+  // A deskew runs at the code of the middle swept row, and rank 1's re-centering at rank 0's
+  // chosen host VREF. A warm start that skips a step keeps an earlier training's VREF there.
+  if (run == DQM_RUN_DESKEW) void'(pgw_ref_dq_config(id, DQM_CFG_VREF, dqm_middle_code(g)));
+  else if (run == DQM_RUN_RECENTER && !dqt_warm)
     void'(pgw_ref_dq_config(id, DQM_CFG_VREF, dqm_vref[c][0][tb_dq_pkg::GROUP_READ]));
-  else void'(pgw_ref_dq_config(id, DQM_CFG_VREF, dqm_vref[c][r][g]));
+  else void'(pgw_ref_dq_config(id, DQM_CFG_VREF, -1));
   void'(pgw_ref_dq_start(id, run));
   dqm_pos[c] = pos;
   dqm_state[c] = DQM_RUNNING;
@@ -720,6 +730,7 @@ task automatic dqm_end_run(input integer c);
     dqm_outcome[c][step][r] = DQM_PASSED;
     for (l = 0; l < PGW_LANES; l = l + 1)
       dqm_codes[c][r][g][l] = pgw_ref_dq_result(id, DQM_RES_FINAL, l);
+    if (step == PGW_STEP_RDQ || step == PGW_STEP_WDQ) dqm_vref[c][r][g] = dqm_middle_code(g);
     if (step == PGW_STEP_RVREF && r == 0 || step == PGW_STEP_WVREF) begin
       dqm_vref[c][r][g] = pgw_ref_dq_result(id, DQM_RES_VREF_CODE, 0);
       dqm_eye_row[c][r][g] = pgw_ref_dq_result(id, DQM_RES_EYE_ROW, 0);
@@ -1004,10 +1015,12 @@ task automatic dqt_check_failed_ch(input integer c, input integer step, input in
     reg_read(results_addr(c, r, cfg_sp, PGW_SLOT_VALID), v);
     check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, cfg_sp), v, 0);
 
-    // The devices keep the VREF(DQ) of the step start, the boot value in a cold start
+    // The devices keep the VREF(DQ) of the step start, which the write deskew leaves at the
+    // middle swept row
     for (f = 0; f < 2; f = f + 1)
       check_eq($sformatf("ch%0d rank%0d VREF(DQ) of FSP copy %0d", c, r, f), dqt_dev_vdq(c, r, f),
-               cfg_vdq_start);
+               (f == cfg_sp && step == PGW_STEP_WVREF && dqt_step_en[PGW_STEP_WDQ]) ?
+               dqm_middle_code(tb_dq_pkg::GROUP_WRITE) : cfg_vdq_start);
     check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), tb_pkg::dev_get(c, r).cbt, 0);
   end
   wl_check_devices(c);
@@ -1022,8 +1035,8 @@ task automatic test_dqt_corner();
   integer r;
   integer l;
   integer g;
-  integer open_code;
   bit sweep;
+  reg [31:0] step_en;
   dqt_config_values();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 0;
   if (!$value$plusargs("case=%s", kind)) kind = "wide";
@@ -1031,11 +1044,9 @@ task automatic test_dqt_corner();
   sweep = dqt_step == PGW_STEP_RVREF || dqt_step == PGW_STEP_WVREF;
   wl_draw(0, cfg_sp);
 
-  // Keep the boot VREF out of the sweep, so that a sweep sees only the closed rows
-  if (kind == "no_pass" && sweep) begin
-    if (dqt_rv_first == 0) dqt_rv_first = 1;
-    if (dqt_wv_first == 0) dqt_wv_first = 1;
-  end
+  // A deskew runs at a swept row, so a sweep with no pass at any row runs without its deskew
+  step_en = dqt_steps_upto(dqt_step);
+  if (kind == "no_pass" && sweep) step_en = step_en & ~(32'h1 << (dqt_step - 1));
   $display("dqt_corner: %0s eyes in %0s at set point %0d", kind, dqt_step_name(dqt_step), cfg_sp);
   do_reset(8);
   record_power_on_vref();
@@ -1043,11 +1054,8 @@ task automatic test_dqt_corner();
   dqt_draw_eyes();
   if (kind == "wide") dqt_eyes_wide(g);
   else if (kind == "island") dqt_eyes_island(g);
-  else begin
-    open_code = g == tb_dq_pkg::GROUP_READ ? cfg_hv_start : cfg_vdq_start;
-    dqt_eyes_closed(g, sweep ? open_code : -1);
-  end
-  dqt_write_config(dqt_steps_upto(dqt_step));
+  else dqt_eyes_closed(g, -1);
+  dqt_write_config(step_en);
   load_table();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
   select_sp(cfg_sp);

@@ -689,7 +689,7 @@ task automatic test_wl_restore();
     for (c = 0; c < NUM_CH; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       entries[c][r] = tb_wl_pkg::wl_get(c, r).wl_entries;
-      bursts[c][r]  = tb_wl_pkg::wl_get(c, r).gate_bursts;
+      bursts[c][r]  = tb_dq_pkg::dq_get(c, r).rdcal_count;
     end
     clear_irq();
     select_sp(sp);
@@ -702,8 +702,9 @@ task automatic test_wl_restore();
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         check_eq($sformatf("ch%0d rank%0d leveling entries during the restore", c, r),
                  tb_wl_pkg::wl_get(c, r).wl_entries - entries[c][r], 0);
-        check_eq($sformatf("ch%0d rank%0d read bursts during the restore", c, r),
-                 tb_wl_pkg::wl_get(c, r).gate_bursts - bursts[c][r], 0);
+        // A warm restore may read MR4 for refresh, so count the calibration bursts alone
+        check_eq($sformatf("ch%0d rank%0d read calibration bursts during the restore", c, r),
+                 tb_dq_pkg::dq_get(c, r).rdcal_count - bursts[c][r], 0);
         for (y = 0; y < PGW_BYTES; y = y + 1) begin
           check_eq($sformatf("ch%0d rank%0d sp%0d restored write DQS byte %0d", c, r, sp, y),
                    phy_wdqs(c, r, y), saved_set[c][r][sp][PGW_SLOT_WDQS+y]);

@@ -1369,7 +1369,9 @@ module pgw_chan (
       .edge_status(edge_status)
   );
 
-  pgw_pat u_pat (
+  pgw_pat #(
+      .FIFO_DEPTH(16)
+  ) u_pat (
       .clk(clk),
       .rst_n(rst_n),
       .pat_start(owner_is_dqt ? dqp_pat_start : cbt_pat_start),

@@ -13,3 +13,5 @@ dv/checkers/pgw_trk_chk.sv
 dv/checkers/pgw_clk_sp_chk.sv
 dv/checkers/pgw_wlvl_chk.sv
 dv/checkers/pgw_dqt_chk.sv
+dv/checkers/pgw_dqt_probe_chk.sv
+dv/checkers/pgw_seq_ref_chk.sv

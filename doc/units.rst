@@ -2038,8 +2038,10 @@ are dropped by the next probe's start, which cannot come before
 ``dqp_busy`` falls.
 
 With the default table and ``N`` = 8, a read probe takes about ``2N +
-T_RDLAT + 12`` clocks, and a write probe with ``F`` = 4 about ``2*(4*T_WR_GAP
-+ 4*T_MRR + T_RDLAT + 8)`` clocks.
+T_RDLAT + 14`` clocks, and a write probe with ``F`` = 4 about
+``2*(3*T_MPC + T_WR_GAP + 8) + T_RDLAT + 14`` clocks, because the second
+round's writes follow the first round's reads at once. At set point 0 these
+are about 38 and 74 clocks.
 
 Drift tracking (pgw_trk)
 ------------------------

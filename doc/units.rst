@@ -2009,9 +2009,8 @@ for its answer before the next one is presented.
   min(F, bursts left)`` bursts takes two words for each burst and sends them
   with an ``MPC_WR`` to the rank with the write-FIFO operand (entry 0xAD),
   then sends ``b`` ``MPC_RD_BURST`` commands with the read-FIFO operand
-  (entry 0xAC). Every command uses wait index 31. The words that a round
-  reads back are the round's own, because ``F`` is at most 4, which also
-  keeps the devices' write FIFO of five entries from overflowing.
+  (entry 0xAC). Every command uses wait index 31. ``F`` is at most 4, so the
+  devices' write FIFO of five entries never overflows.
 * Host VREF (2). Write the code into the host VREF group of rank 0 (lane 0 of
   the mask), apply, and count ``T_HVREF`` (entry 0xB2, bits [7:0]) clocks
   from the clock after the apply's answer.
@@ -2033,9 +2032,9 @@ request, with one exception. A write probe still sends a read-FIFO burst for
 every write-FIFO burst of the round that it has sent, so the devices' write
 FIFO is empty when the probe ends. The probe keeps presenting what it has
 already presented until it is taken (a ``WAIT`` is withdrawn), waits for every
-response in flight, and then lowers ``dqp_busy`` without an answer. Read words of the stopped probe that reach ``pgw_pat``
-are dropped by the next probe's start, which cannot come before
-``dqp_busy`` falls.
+response in flight, and then lowers ``dqp_busy`` without an answer. Every
+read word of the stopped probe has therefore reached ``pgw_pat`` before the
+next probe starts it again.
 
 With the default table and ``N`` = 8, a read probe takes about ``2N +
 T_RDLAT + 14`` clocks, and a write probe with ``F`` = 4 about

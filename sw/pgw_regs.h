@@ -145,7 +145,7 @@
 /* STEP_EN, one bit per step, and the steps this release builds */
 #define PGW_STEP_EN_BIT(s)          (1u << (unsigned)(s))
 #define PGW_STEP_EN_MASK            0x000001FFu
-#define PGW_STEPS_BUILT             0x0000013Fu
+#define PGW_STEPS_BUILT             0x000001FFu
 
 /* TRIAL_CFG fields */
 #define PGW_TRIAL_TRIALS_SHIFT      0u

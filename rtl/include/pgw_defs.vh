@@ -128,7 +128,7 @@ localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 
 // Steps built in this release
-localparam [8:0] PGW_STEPS_BUILT = 9'b100111111;
+localparam [8:0] PGW_STEPS_BUILT = 9'b111111111;
 
 // Step status in CH_STEP_STATUS
 localparam [1:0] PGW_SST_NOT_RUN = 2'd0;

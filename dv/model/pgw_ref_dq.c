@@ -485,6 +485,20 @@ int pgw_ref_dq_eye_result(int id, int what)
     return pgw_ref_eye_result(EYE_ID_BASE + id, what);
 }
 
+int pgw_ref_dq_eye_cell(int id, int row, int col)
+{
+    if (!dq_used(id))
+        return -1;
+    return pgw_ref_eye_cell(EYE_ID_BASE + id, row, col);
+}
+
+int pgw_ref_dq_eye_window(int id, int index)
+{
+    if (!dq_used(id))
+        return -1;
+    return pgw_ref_eye_window(EYE_ID_BASE + id, index);
+}
+
 int pgw_ref_dq_result(int id, int what, int index)
 {
     const struct dq_rank *rank;

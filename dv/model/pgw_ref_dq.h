@@ -114,6 +114,10 @@ int pgw_ref_dq_trial(int id, int vref, int pass_mask);
 int pgw_ref_dq_eye(int id, int row, int col, int max, int no_eye);
 int pgw_ref_dq_eye_run(int id);
 int pgw_ref_dq_eye_result(int id, int what);
+
+/* One filtered map cell, or the 32-bit map debug window i, of the model's last eye job */
+int pgw_ref_dq_eye_cell(int id, int row, int col);
+int pgw_ref_dq_eye_window(int id, int index);
 int pgw_ref_dq_result(int id, int what, int index);
 int pgw_ref_dq_slot(int id, int slot);
 

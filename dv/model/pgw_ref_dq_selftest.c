@@ -6,6 +6,9 @@
 #include <stdlib.h>
 
 #include "pgw_ref.h"
+#include "pgw_ref_eye.h"
+
+#define CHECK_EYE_ID 60
 
 #define LANES PGW_REF_DQ_LANES
 #define TRIAL_CFG 0x00403888
@@ -220,6 +223,24 @@ static void sweep_case(unsigned int seed, int kind)
         }
     }
     chosen = pgw_ref_dq_eye_run(id);
+
+    /* The map of the model's job is the eye model's map of the same rows */
+    {
+        int rows[PGW_REF_DQ_ROWS];
+        int regs[5] = {0x10181004, 0x00000004, 0x10181004, 0x00000004, 0x00040401};
+        int i;
+
+        for (row = 0; row < PGW_REF_DQ_ROWS; row++)
+            rows[row] = pgw_ref_dq_result(id, PGW_REF_DQ_RES_ROW_ENTRY, row);
+        pgw_ref_eye_reset(CHECK_EYE_ID);
+        pgw_ref_eye_job(CHECK_EYE_ID, rows, TRIAL_CFG & 0xF, regs);
+        for (i = 0; i < 4 * PGW_REF_DQ_ROWS * 4; i++)
+            if (pgw_ref_dq_eye_window(id, i) != pgw_ref_eye_window(CHECK_EYE_ID, i))
+                break;
+        snprintf(what, sizeof(what), "seed %u map windows equal up to", seed);
+        check(what, i, 4 * PGW_REF_DQ_ROWS * 4);
+        check("map cell", pgw_ref_dq_eye_cell(id, chosen, 64), pgw_ref_eye_cell(CHECK_EYE_ID, chosen, 64));
+    }
     snprintf(what, sizeof(what), "seed %u chosen row within one of %d (chose %d)", seed, best_row,
              chosen);
     check(what, abs(chosen - best_row) <= 1, 1);

@@ -217,6 +217,9 @@ task automatic dqt_config_values();
   void'($value$plusargs("rv_last=%d", dqt_rv_last));
   void'($value$plusargs("wv_first=%d", dqt_wv_first));
   config_list_vref(cfg_sp);
+
+  // Keep every swept VREF code within 7 bits, as the VREF maps require
+  if (cfg_row_last > PGW_TAP_MAX - cfg_vca_start) cfg_row_last = PGW_TAP_MAX - cfg_vca_start;
   if (!$value$plusargs("hv_start=%d", cfg_hv_start)) cfg_hv_start = 45;
   void'($value$plusargs("vdq_start=%d", cfg_vdq_start));
   if (!$value$plusargs("wv_last=%d", dqt_wv_last))

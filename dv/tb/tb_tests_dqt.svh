@@ -535,6 +535,10 @@ import "DPI-C" function int pgw_ref_dq_expect(
   input int what
 );
 import "DPI-C" function int pgw_ref_dq_eye_run(input int id);
+import "DPI-C" function int pgw_ref_dq_eye_window(
+  input int id,
+  input int index
+);
 import "DPI-C" function int pgw_ref_dq_result(
   input int id,
   input int what,
@@ -565,6 +569,7 @@ localparam integer DQM_EXP_TRIALS = 24;
 localparam integer DQM_RES_ROW_ENTRY = 4;
 localparam integer DQM_RES_EYE_ROW = 5;
 localparam integer DQM_RES_EYE_COL = 6;
+localparam integer DQM_RES_EYE_MAX = 7;
 localparam integer DQM_RES_NO_EYE = 8;
 localparam integer DQM_RES_VREF_CODE = 9;
 localparam integer DQM_RES_FINAL = 10;
@@ -599,6 +604,8 @@ integer dqm_codes[MAX_CH][MAX_RANK][2][PGW_LANES];
 integer dqm_vref[MAX_CH][MAX_RANK][2];
 integer dqm_col[MAX_CH];
 integer dqm_eye_row[MAX_CH][MAX_RANK][2];
+integer dqm_eye_col[MAX_CH][MAX_RANK][2];
+integer dqm_eye_max[MAX_CH][MAX_RANK][2];
 integer dqm_rows[MAX_CH][MAX_RANK][2][64];
 
 function automatic integer dqm_id(input integer c, input integer r);
@@ -737,6 +744,8 @@ task automatic dqm_end_run(input integer c);
     if (step == PGW_STEP_RVREF && r == 0 || step == PGW_STEP_WVREF) begin
       dqm_vref[c][r][g] = pgw_ref_dq_result(id, DQM_RES_VREF_CODE, 0);
       dqm_eye_row[c][r][g] = pgw_ref_dq_result(id, DQM_RES_EYE_ROW, 0);
+      dqm_eye_col[c][r][g] = pgw_ref_dq_result(id, DQM_RES_EYE_COL, 0);
+      dqm_eye_max[c][r][g] = pgw_ref_dq_result(id, DQM_RES_EYE_MAX, 0);
       for (l = 0; l < 64; l = l + 1)
         dqm_rows[c][r][g][l] = pgw_ref_dq_result(id, DQM_RES_ROW_ENTRY, l);
       if (step == PGW_STEP_RVREF) dqm_col[c] = pgw_ref_dq_result(id, DQM_RES_EYE_COL, 0);
@@ -851,6 +860,65 @@ task automatic dqt_model_drain();
   while (tb_dq_pkg::dq_trials.size() > 0) dqm_feed(tb_dq_pkg::dq_trials.pop_front());
 endtask
 
+// Rank and group of a channel's last sweep in the plan, the rank negative when there is none
+task automatic dqm_last_sweep(output integer r, output integer g);
+  r = -1;
+  g = tb_dq_pkg::GROUP_READ;
+  if (dqt_step_en[PGW_STEP_WVREF]) begin
+    r = NUM_RANK - 1;
+    g = tb_dq_pkg::GROUP_WRITE;
+  end else if (dqt_step_en[PGW_STEP_RVREF]) begin
+    r = 0;
+  end
+endtask
+
+// Check CH_EYE, the row-store window and the map of the engine's last job against the model's
+// last sweep of each channel
+task automatic dqt_check_eye_windows();
+  integer c;
+  integer r;
+  integer g;
+  integer row;
+  integer i;
+  integer last;
+  integer misses;
+  reg [31:0] v;
+  dqm_last_sweep(r, g);
+  if (r < 0) return;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
+    check_eq($sformatf("ch%0d CH_EYE against the model's last sweep", c), v,
+             dqm_eye_row[c][r][g] | (dqm_eye_col[c][r][g] << 8) | (dqm_eye_max[c][r][g] << 16) |
+                 (1 << 31));
+    for (row = 0; row < ROWS; row = row + 1) begin
+      reg_read(eye_rows_addr(c, row), v);
+      check_eq($sformatf("ch%0d row-store entry %0d against the model's last sweep", c, row), v,
+               dqm_rows[c][r][g][row]);
+    end
+  end
+
+  // The map holds the filtered map of the job that ended last
+  last = -1;
+  for (i = eye_events.size() - 1; i >= 0 && last < 0; i = i - 1)
+    if (integer'(eye_events[i].kind) == EYE_EV_DONE) last = integer'(eye_events[i].ch);
+  if (last < 0) begin
+    fail("eye map: no eye job has ended, nothing to check");
+    return;
+  end
+  misses = 0;
+  for (i = 0; i < 1024; i = i + 1) begin
+    reg_read(PGW_REG_EYE_MAP_BASE + 16'(4 * i), v);
+    if (v != 32'(pgw_ref_dq_eye_window(dqm_id(last, r), i))) begin
+      if (misses < DQM_PRINT_LIMIT)
+        fail($sformatf("eye map word %0d after ch%0d's last job: seen 0x%08h, model 0x%08h", i,
+                       last, v, pgw_ref_dq_eye_window(dqm_id(last, r), i)));
+      misses = misses + 1;
+    end
+  end
+  $display("dqt eye: CH_EYE and row stores of %0d channels and the map of ch%0d's last job checked, %0d map words differ",
+           NUM_CH, last, misses);
+endtask
+
 // Check one rank's codes at the PHY and in the devices against the model's runs
 task automatic dqt_model_check_rank(input integer c, input integer r, input integer sp);
   integer s;
@@ -915,6 +983,7 @@ task automatic dqt_check_run(input integer sp, input bit judge);
       if (judge && dqt_step_en[PGW_STEP_CBT]) dqt_judge_cbt(c, r, sp);
     end
   end
+  dqt_check_eye_windows();
 endtask
 
 // Fold the leveling model's accuracy counts into this test's

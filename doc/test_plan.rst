@@ -489,7 +489,7 @@ Test                    What it shows
                         true centre, the host read VREF and each rank's VREF(DQ)
                         within one row of the widest composite row, and the write
                         DQS and gate codes as in ``wl_accuracy``. The
-                        ``accuracy_full_sp0`` rows add command bus training and
+                        ``accuracy_cbt_sp0`` rows add command bus training and
                         judge the CA, CS and VREF(CA) codes too. Every miss is
                         printed
 ``dqt_budget``          a cold start that names set point 1 with every step on

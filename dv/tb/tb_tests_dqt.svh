@@ -452,8 +452,8 @@ task automatic dqt_eyes_island(input integer g);
   for (l = 0; l < PGW_LANES; l = l + 1) begin
     centre = tb_dq_pkg::dq_get(c, r).centre(g, s, l);
     half = tb_dq_pkg::dq_get(c, r).eye_w[g][s][l] / 2.0;
-    if ($urandom_range(0, 1) == 0) start = integer'($floor(centre + half)) + $urandom_range(4, 8);
-    else start = integer'($floor(centre - half)) - $urandom_range(6, 10);
+    if ($urandom_range(0, 1) == 0) start = integer'($floor(centre + half)) + $urandom_range(8, 12);
+    else start = integer'($floor(centre - half)) - $urandom_range(10, 14);
     if (start < 0) start = 0;
     if (start > PGW_TAP_MAX - 3) start = PGW_TAP_MAX - 3;
     tb_dq_pkg::dq_get(c, r).set_island(g, s, l, start, $urandom_range(1, 3));
@@ -979,7 +979,10 @@ task automatic dqt_check_run(input integer sp, input bit judge);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     dqt_check_trained_ch(c, sp, judge);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      if (dqt_step_en[PGW_STEP_WLVL] && dqt_step_en[PGW_STEP_GATE]) wl_check_rank(c, r, sp, judge);
+      // The oscillator baseline moves the gate and the sampler to the edge it acquires, so a run
+      // with step 8 leaves the leveling codes to the leveling tests
+      if (dqt_step_en[PGW_STEP_WLVL] && dqt_step_en[PGW_STEP_GATE] && !dqt_step_en[PGW_STEP_OSC])
+        wl_check_rank(c, r, sp, judge);
       if (judge && dqt_step_en[PGW_STEP_CBT]) dqt_judge_cbt(c, r, sp);
     end
   end
@@ -1021,7 +1024,7 @@ task automatic test_dqt_train();
   dqt_take_wl_accuracy();
   if (judge) begin
     dqt_report_accuracy(DQT_Q_RDQ, DQT_Q_VDQ);
-    dqt_report_accuracy(DQT_Q_WDQS, DQT_Q_GATE);
+    if (!dqt_step_en[PGW_STEP_OSC]) dqt_report_accuracy(DQT_Q_WDQS, DQT_Q_GATE);
     if (dqt_step_en[PGW_STEP_CBT]) dqt_report_accuracy(DQT_Q_CA, DQT_Q_VCA);
   end
 endtask
@@ -1080,7 +1083,7 @@ task automatic dqt_check_failed_ch(input integer c, input integer step, input in
            PGW_SST_FAILED);
   for (f = PGW_STEP_WLVL; f < step; f = f + 1)
     check_eq($sformatf("ch%0d CH_STEP_STATUS of step %0d", c, f), (v >> (2 * f)) & 3,
-             PGW_SST_OK);
+             dqt_step_en[f] ? PGW_SST_OK : PGW_SST_DISABLED);
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
   if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
   for (r = 0; r < NUM_RANK; r = r + 1) begin

@@ -499,12 +499,13 @@ Test                    What it shows
                         2,000,000
 ``dqt_corner``          for each of steps 4 to 7: eyes wider than the delay range
                         (``wide``, a deskew ends with every lane at 63), no pass at
-                        any VREF (``no_pass``, the eyes open only at the boot VREF
-                        code, which the sweep leaves out, so a sweep finds no row
-                        and a deskew no code, every attempt fails with no pass and
-                        the devices keep their VREF(DQ)) and a pass island of 1 to 3
-                        codes beside every eye (``island``, trained as the model
-                        says and within target)
+                        any VREF (``no_pass``, every eye of the group closed, so a
+                        deskew finds no code and a sweep, which then runs without
+                        the deskew before it because a deskew runs at a swept row,
+                        finds no row. Every attempt fails with no pass and the
+                        devices keep their VREF(DQ)) and a pass island of 1 to 3
+                        codes 8 to 14 taps beside every eye (``island``, trained as
+                        the model says and within target)
 ``dqt_stop``            a software abort of every channel in the step (``abort``)
                         and the step watchdog expiring with a retry
                         (``watchdog``), for each of steps 4 to 7 at set point 0:

@@ -399,6 +399,22 @@ module tb_dq_model_test #(
     check_eq("true read centre", u_phy.true_rdq_centre(0, 2), CODE);
     check_eq("read opening at the VREF centre", int'(u_phy.rdq_opening(0, 32)), 40);
 
+    // A device reset right after a write-FIFO command drops its data and the FIFO
+    $display("tb_dq_model_test: reset after a write-FIFO command");
+    records = phy_hits("WRLAT");
+    mpc(0, tbl_mpc(MPC_WR_FIFO), 1'b0);
+    repeat (tbl_timing(0, T_WRLAT) - 1) @(negedge clk);
+    reset_n = 1'b0;
+    cke = '0;
+    idle(tbl_timing(0, T_INIT1) + 2);
+    check_eq("WRLAT after a reset", phy_hits("WRLAT"), records);
+    check_eq("write pointer after a reset", u_phy.wfifo_ptr(0), 0);
+    reset_n = 1'b1;
+    idle(tbl_timing(0, T_INIT3) + 2);
+    @(negedge clk);
+    cke = '1;
+    idle(tbl_timing(0, T_INIT5) + 2);
+
     // Refresh at four times the rate: refresh in time, then let the count run over
     $display("tb_dq_model_test: refresh check at the 4x rate");
     u_phy.set_ref_rate(0, 5);

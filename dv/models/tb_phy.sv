@@ -415,13 +415,21 @@ module tb_phy #(
     last_rank <= phase3_rank;
     sp = dev_get(CH, 0).sp;
 
-    // Forget the reads in flight while the devices are in reset, as the devices do
+    // Forget the reads in flight and the write data still due while the devices are in reset,
+    // because a reset cuts the bursts short
     if (dfi_reset_n !== 1'b1) begin
       rd_slots.delete();
       burst_valid = 1'b0;
       wcol_active = 1'b0;
+      for (int r = 0; r < NUM_RANK; r++) begin
+        tb_dq_pkg::tb_dq_state state;
+        state = tb_dq_pkg::dq_get(CH, r);
+        state.wr_due.delete();
+        state.wr_issue.delete();
+      end
+    end else begin
+      write_capture(sp);
     end
-    write_capture(sp);
     if (hvref_code !== hvref_prev) begin
       hvref_change = cycle;
       hvref_prev   = hvref_code;

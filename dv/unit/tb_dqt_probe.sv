@@ -831,9 +831,14 @@ module tb_dqt_probe #(
     if (probes_all_pass == 0 || probes_part_pass == 0) begin
       fail("the run never reached both a full and a partial composite count");
     end
-    if (errors != 0) $error("tb_dqt_probe: FAIL with %0d errors", errors);
-    else $display("tb_dqt_probe: PASS");
-    $finish;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("tb_dqt_probe: %0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
   end
 
 endmodule

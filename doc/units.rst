@@ -674,9 +674,11 @@ MR4 or a REFab, in a clock in which all of these hold.
 MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank that
 owes more, rank 0 on a tie. Both commands use wait index ``T_XP``, so a REFab
 right after a ``CKE_HI`` keeps its exit time.
-While the arbiter holds the port, the owner's commands and the probe requests
-of ``pgw_edge`` wait, and the response to the arbiter's command does not reach
-the owner. The arbiter lets the port go in the clock after that response, and
+From the clock in which the arbiter takes the port until it lets it go, the
+owner's commands and the probe requests of ``pgw_edge`` wait, and the response
+to the arbiter's command does not reach the owner. An owner that takes a probe
+request with a registered ready must hold refresh off from the clock after it
+saw the request, so that a request it has seen is never hidden. The arbiter lets the port go in the clock after that response, and
 the class gap ``T_RFCAB`` then holds the owner's next command. A REFab
 therefore always falls between two probes.
 

@@ -173,7 +173,6 @@ module pgw_seq_ref (
 
   // Decode the ranks that may take a command
   wire arb_idle = (arb_q == ARB_IDLE);
-  wire prb_take = edge_prb_req_valid & own_prb_req_ready & arb_idle;
   wire [NUM_RANK-1:0] cke_high;
   wire [NUM_RANK-1:0] owes;
   wire [NUM_RANK-1:0] urgent;
@@ -196,9 +195,15 @@ module pgw_seq_ref (
   wire [COUNT_W-1:0] count_top = count_q[NUM_RANK*COUNT_W-1-:COUNT_W];
   wire top_first = ~any_read & (count_top > count_q[COUNT_W-1:0]);
   wire pick_rank = (NUM_RANK > 1) && want_any[NUM_RANK-1] && (!want_any[0] || top_first);
-  wire may_take = seq_ref_open & dfi_cmd_idle & ~own_cmd_valid & ~prb_flight_q & ~prb_take &
-      ~own_ref_hold & ~clk_sw_busy & phy_dfi_reset_n & ~mc_dfi_init_start;
+  wire may_take = seq_ref_open & dfi_cmd_idle & ~own_cmd_valid & ~prb_flight_q & ~own_ref_hold &
+      ~clk_sw_busy & phy_dfi_reset_n & ~mc_dfi_init_start;
   wire take = arb_idle & may_take & (|want_any);
+
+  // Hide probe requests from the clock of the take on. An owner that takes a
+  // request with a registered ready holds refresh off from the next clock, so
+  // a request that it saw is never hidden before its handshake.
+  wire prb_pass = arb_idle & ~take;
+  wire prb_take = edge_prb_req_valid & own_prb_req_ready & prb_pass;
 
   // Run the arbiter
   wire send_go = (arb_q == ARB_SEND) & eng_cmd_ready;
@@ -298,8 +303,8 @@ module pgw_seq_ref (
   assign own_rsp_valid = eng_rsp_valid & ~(arb_q == ARB_RSP);
 
   // Hold probe requests while the port is taken
-  assign ref_prb_req_valid = edge_prb_req_valid & arb_idle;
-  assign ref_prb_req_ready = own_prb_req_ready & arb_idle;
+  assign ref_prb_req_valid = edge_prb_req_valid & prb_pass;
+  assign ref_prb_req_ready = own_prb_req_ready & prb_pass;
 
   // Report the refresh state
   wire [NUM_RANK-1:0] pending = want_read | want_ref;

@@ -92,11 +92,12 @@ module pgw_seq_ref_chk #(
       ref_busy |-> !ref_prb_req_valid && !ref_prb_req_ready)
   else $error("pgw_seq_ref: probe request passed while the arbiter holds the port");
 
+  // A request hidden while the port is free is hidden for the take
   a_probe_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ref_busy |-> (ref_prb_req_valid == edge_prb_req_valid) &&
-      (ref_prb_req_ready == own_prb_req_ready))
-  else $error("pgw_seq_ref: probe request changed while the port is free");
+      (!ref_busy && ((ref_prb_req_valid != edge_prb_req_valid) ||
+      (ref_prb_req_ready != own_prb_req_ready))) |=> ref_busy)
+  else $error("pgw_seq_ref: probe request hidden without a take");
 
   a_rsp_hidden :
   assert property (@(posedge clk) disable iff (!rst_n) (ref_rsp_owed && eng_rsp_valid) |-> !own_rsp_valid)

@@ -1,0 +1,440 @@
+// Warm-start refresh unit test
+
+`timescale 1ns / 1ps
+
+module tb_seq_ref #(
+    parameter integer NUM_CH   = 4,
+    parameter integer NUM_RANK = 2
+);
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  localparam integer RUNS = 12;
+  localparam integer RUN_CLOCKS = 30000;
+  localparam integer MRR_LATENCY = 12;
+  localparam integer T_RFCAB = 20;
+  localparam integer PROBE_MAX = 60;
+  localparam integer MAX_PRINTED_ERRORS = 30;
+  localparam integer RATE_LOWEST = 1;
+
+  reg clk;
+  reg rst_n;
+  int errors;
+  longint cyc;
+  int unsigned rng_state;
+
+  `include "tb_unit_rng.svh"
+
+  // Stimulus of the unit
+  reg [PGW_TBL_BUS_W-1:0] table_bus;
+  reg clk_sp;
+  reg mc_init_start;
+  reg seq_warm;
+  reg seq_ref_open;
+  reg own_hold;
+  reg own_valid;
+  reg [PGW_OP_W-1:0] own_op;
+  reg eng_ready;
+  reg eng_rsp;
+  reg [15:0] eng_data;
+  reg eng_idle;
+  reg eng_rsp_mine;
+  reg edge_valid;
+  reg own_prb_ready;
+  reg prb_rsp;
+  reg [PGW_PHASES*NUM_RANK-1:0] cke;
+  reg reset_pin;
+
+  // Outputs of the unit
+  wire own_ready;
+  wire ref_valid;
+  wire [PGW_OP_W-1:0] ref_op;
+  wire ref_rank;
+  wire [5:0] ref_addr;
+  wire [7:0] ref_data;
+  wire [PGW_CA_W-1:0] ref_ca;
+  wire [PGW_TIDX_W-1:0] ref_wait_idx;
+  wire own_rsp;
+  wire prb_valid_out;
+  wire prb_ready_out;
+  wire ref_due;
+  wire ref_urgent;
+  wire ref_idle;
+  wire ref_busy;
+
+  pgw_seq_ref #(
+      .NUM_RANK(NUM_RANK)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(table_bus),
+      .clk_sp(clk_sp),
+      .clk_sw_busy(1'b0),
+      .mc_dfi_init_start(mc_init_start),
+      .seq_warm(seq_warm),
+      .seq_ref_open(seq_ref_open),
+      .own_ref_hold(own_hold),
+      .own_cmd_valid(own_valid),
+      .own_cmd_op(own_op),
+      .own_cmd_rank(1'b0),
+      .own_cmd_addr(6'd0),
+      .own_cmd_data(8'd0),
+      .own_cmd_ca({PGW_CA_W{1'b0}}),
+      .own_cmd_wait_idx(PGW_T_NONE),
+      .own_cmd_ready(own_ready),
+      .ref_cmd_valid(ref_valid),
+      .ref_cmd_op(ref_op),
+      .ref_cmd_rank(ref_rank),
+      .ref_cmd_addr(ref_addr),
+      .ref_cmd_data(ref_data),
+      .ref_cmd_ca(ref_ca),
+      .ref_cmd_wait_idx(ref_wait_idx),
+      .eng_cmd_ready(eng_ready),
+      .eng_rsp_valid(eng_rsp),
+      .eng_rsp_data(eng_data),
+      .own_rsp_valid(own_rsp),
+      .dfi_cmd_idle(eng_idle),
+      .edge_prb_req_valid(edge_valid),
+      .own_prb_req_ready(own_prb_ready),
+      .prb_rsp_valid(prb_rsp),
+      .ref_prb_req_valid(prb_valid_out),
+      .ref_prb_req_ready(prb_ready_out),
+      .phy_dfi_cke(cke),
+      .phy_dfi_reset_n(reset_pin),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .ref_idle(ref_idle),
+      .ref_busy(ref_busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    if (errors <= MAX_PRINTED_ERRORS) $display("ERROR %0s (cycle %0d)", what, cyc);
+  endtask
+
+  // Run parameters
+  int rate[NUM_RANK];
+  int postpone;
+  int refi[2];
+  bit warm_run;
+
+  function automatic int weight_of(input int f);
+    if (f <= 3) return 1;
+    if (f == 4) return 2;
+    return 4;
+  endfunction
+
+  function automatic int quarter();
+    int q;
+    q = refi[clk_sp] / 4;
+    return q == 0 ? 1 : q;
+  endfunction
+
+  // Engine model: ready at random, REFab holds the next command for T_RFCAB,
+  // responses in order, MRR data after MRR_LATENCY clocks
+  typedef struct {
+    longint due;
+    bit mrr;
+    int rank;
+    bit mine;
+  } rsp_t;
+  rsp_t rsp_q[$];
+  longint gap_until;
+  int owner_sent;
+  int owner_answered;
+  int refs[NUM_RANK];
+  int mrrs[NUM_RANK];
+  int arb_cmds;
+
+  // Reference count, kept from the rules of the specification
+  int ref_count[NUM_RANK];
+  bit known[NUM_RANK];
+  int timer;
+  bit init_prev;
+  int owed_max;
+
+  wire ref_take = ref_valid && eng_ready && ref_busy;
+  wire own_take = own_valid && own_ready;
+
+  always @(posedge clk) begin
+    rsp_t r;
+    bit   init_fall;
+    bit   tick;
+    int   k;
+    bit   popped;
+    eng_rsp  <= 1'b0;
+    eng_data <= 16'd0;
+    popped = 1'b0;
+    if (rst_n) begin
+      init_fall = init_prev && !mc_init_start;
+      tick = !init_fall && (timer >= quarter());
+
+      // Accept a command
+      if (ref_valid && eng_ready) begin
+        r.mrr  = (ref_op == PGW_OP_MRR);
+        r.rank = ref_rank;
+        r.mine = ref_busy;
+        r.due  = cyc + (r.mrr ? MRR_LATENCY : 1);
+        rsp_q.push_back(r);
+        if (ref_busy) begin
+          arb_cmds++;
+          if (!warm_run) fail("arbiter command in a cold run");
+          if (ref_op == PGW_OP_REFAB) begin
+            refs[ref_rank]++;
+            gap_until <= cyc + T_RFCAB;
+          end else if (ref_op == PGW_OP_MRR) begin
+            mrrs[ref_rank]++;
+            if (ref_addr != 6'd4) fail($sformatf("MR4 read of address %0d", ref_addr));
+          end else begin
+            fail($sformatf("arbiter operation %0d", ref_op));
+          end
+          if (cke[ref_rank] !== 1'b1 || !reset_pin)
+            fail("arbiter command with CKE low or in reset");
+        end else begin
+          owner_sent++;
+        end
+      end
+
+      // Return the oldest response when due
+      if (rsp_q.size() > 0 && rsp_q[0].due <= cyc) begin
+        r = rsp_q.pop_front();
+        popped = 1'b1;
+        eng_rsp <= 1'b1;
+        eng_rsp_mine <= r.mine;
+        if (r.mrr) eng_data <= 16'((rate[r.rank] << RATE_LOWEST) | 16'h0001);
+        if (r.mrr && r.mine) known[r.rank] = 1'b1;
+      end
+
+      // Keep the reference count
+      timer = (init_fall || tick) ? 1 : timer + 1;
+      for (k = 0; k < NUM_RANK; k++) begin
+        if (tick && seq_warm) ref_count[k] += known[k] ? weight_of(rate[k]) : 4;
+        if (ref_count[k] > 255) ref_count[k] = 255;
+        if (ref_valid && eng_ready && ref_busy && ref_op == PGW_OP_REFAB && ref_rank == k)
+          ref_count[k] = ref_count[k] >= 4 ? ref_count[k] - 4 : 0;
+        if (init_fall || !reset_pin) ref_count[k] = 0;
+        if (init_fall) known[k] = 1'b0;
+        if (ref_count[k] / 4 > owed_max) owed_max = ref_count[k] / 4;
+      end
+      init_prev = mc_init_start;
+    end
+    eng_idle <= (rsp_q.size() == 0) && !popped;
+  end
+
+  always @(posedge clk) begin
+    eng_ready <= (cyc + 1 >= gap_until) && (below(3) != 0);
+  end
+
+  // Compare the unit's refresh state with the reference count
+  always @(negedge clk) begin
+    int k;
+    bit due;
+    bit urgent;
+    int limit;
+    if (rst_n) begin
+      due = 1'b0;
+      urgent = 1'b0;
+      limit = postpone > NUM_RANK ? postpone - NUM_RANK : 1;
+      for (k = 0; k < NUM_RANK; k++) begin
+        due = due || (ref_count[k] >= 4);
+        urgent = urgent || (ref_count[k] >= 4 * limit);
+      end
+      if (ref_due !== due) fail($sformatf("ref_due %0d, reference %0d", ref_due, due));
+      if (ref_urgent !== urgent)
+        fail($sformatf("ref_urgent %0d, reference %0d", ref_urgent, urgent));
+      if (own_rsp !== (eng_rsp && !eng_rsp_mine))
+        fail($sformatf(
+             "owner response %0d, engine response %0d of the arbiter %0d",
+             own_rsp,
+             eng_rsp,
+             eng_rsp_mine
+             ));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && own_rsp) owner_answered++;
+  end
+
+  // Owner model: commands and probes, and a training mode that it leaves when
+  // refresh is urgent, as the step units do
+  int probe_left;
+  bit probe_open;
+  bit owner_on;
+  bit mode_left;
+  task automatic owner_step();
+    if (own_valid && own_ready) own_valid <= 1'b0;
+    prb_rsp <= 1'b0;
+    if (edge_valid && prb_valid_out && prb_ready_out) begin
+      edge_valid <= 1'b0;
+      own_prb_ready <= 1'b0;
+      probe_open = 1'b1;
+      probe_left = between(5, PROBE_MAX);
+    end
+    if (probe_open) begin
+      probe_left--;
+      if (probe_left <= 0) begin
+        if (!own_valid) begin
+          prb_rsp <= 1'b1;
+          probe_open = 1'b0;
+        end
+      end else if (!own_valid && below(8) == 0) begin
+        own_valid <= 1'b1;
+        own_op <= PGW_OP_MPC;
+      end
+    end else if (owner_on && !edge_valid && !own_valid) begin
+      // Leave the mode at a probe boundary once refresh is urgent, come back when nothing is owed
+      if (own_hold && ref_urgent) begin
+        own_hold <= 1'b0;
+        mode_left = 1'b1;
+      end else if (mode_left && !ref_due) begin
+        own_hold <= 1'b1;
+        mode_left = 1'b0;
+      end else if (below(4) == 0) begin
+        own_valid <= 1'b1;
+        own_op <= PGW_OP_MPC;
+      end else if (below(3) == 0) begin
+        edge_valid <= 1'b1;
+      end
+    end
+    if (edge_valid) own_prb_ready <= (below(2) == 0);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && owner_on) owner_step();
+  end
+
+  // One run from the fall of the initialization request to the completion
+  task automatic run(input bit warm, input int clocks, input bit modes);
+    int k;
+    int sent;
+    warm_run = warm;
+    for (k = 0; k < NUM_RANK; k++) begin
+      rate[k] = below(8);
+      refs[k] = 0;
+      mrrs[k] = 0;
+    end
+    postpone = between(2, 8);
+    clk_sp = below(2);
+    table_bus[8'hB0*PGW_TBL_W+:PGW_TBL_W] = postpone;
+    owed_max = 0;
+    arb_cmds = 0;
+    $display("run: %0s, %0d clocks, set point %0d, P %0d, MR4 rates %p, training mode %0d",
+             warm ? "warm" : "cold", clocks, clk_sp, postpone, rate, modes);
+    mc_init_start <= 1'b1;
+    repeat (3) @(posedge clk);
+    mc_init_start <= 1'b0;
+    repeat (2) @(posedge clk);
+    seq_warm <= warm;
+    seq_ref_open <= warm;
+    owner_on = 1'b1;
+    own_hold <= modes;
+    mode_left = 1'b0;
+    repeat (clocks) @(posedge clk);
+
+    // Finish as the sequencer does, then wait until the owner is quiet
+    own_hold <= 1'b0;
+    mode_left = 1'b0;
+    owner_on  = 1'b0;
+    while (own_valid || edge_valid || probe_open) begin
+      @(posedge clk);
+      owner_step();
+    end
+    @(posedge clk);
+    prb_rsp <= 1'b0;
+    while (!ref_idle) @(posedge clk);
+    for (k = 0; k < NUM_RANK; k++) begin
+      if (ref_count[k] >= 8)
+        fail($sformatf("rank %0d owes %0d at the end of the run", k, ref_count[k] / 4));
+    end
+    seq_warm <= 1'b0;
+    seq_ref_open <= 1'b0;
+    while (own_valid || rsp_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    sent = 0;
+    for (k = 0; k < NUM_RANK; k++) begin
+      sent = sent + refs[k];
+      if (warm && clocks > quarter() && mrrs[k] != 1)
+        fail($sformatf("rank %0d: %0d MR4 reads in a warm run", k, mrrs[k]));
+      if (clocks < quarter() / 2 && mrrs[k] != 0)
+        fail($sformatf("rank %0d: MR4 read in a run shorter than a quarter", k));
+    end
+    if (owed_max > postpone) fail($sformatf("%0d refreshes owed, limit %0d", owed_max, postpone));
+    if (owner_answered != owner_sent)
+      fail($sformatf("owner sent %0d commands and got %0d responses", owner_sent, owner_answered));
+    $display("run: REFab %p, MR4 reads %p, most owed %0d, arbiter commands %0d", refs, mrrs,
+             owed_max, arb_cmds);
+  endtask
+
+  initial begin
+    int n;
+    int k;
+    if (!$value$plusargs("seed=%d", rng_state)) rng_state = 1;
+    rng_state = rng_state * 32'h9E3779B1 + 1;
+    errors = 0;
+    cyc = 0;
+    rst_n = 1'b0;
+    table_bus = '0;
+    refi[0] = between(300, 500);
+    refi[1] = between(700, 1200);
+    table_bus[(PGW_TBL_TIMING_SP0+PGW_T_REFI)*PGW_TBL_W+:PGW_TBL_W] = refi[0];
+    table_bus[(PGW_TBL_TIMING_SP1+PGW_T_REFI)*PGW_TBL_W+:PGW_TBL_W] = refi[1];
+    table_bus[(PGW_TBL_FIELD+PGW_F_REF_RATE)*PGW_TBL_W+:PGW_TBL_W] = 24'h002004 | (RATE_LOWEST << 8);
+    clk_sp = 1'b0;
+    mc_init_start = 1'b0;
+    seq_warm = 1'b0;
+    seq_ref_open = 1'b0;
+    own_hold = 1'b0;
+    own_valid = 1'b0;
+    own_op = PGW_OP_MPC;
+    eng_ready = 1'b0;
+    eng_rsp = 1'b0;
+    eng_data = 16'd0;
+    eng_idle = 1'b1;
+    eng_rsp_mine = 1'b0;
+    edge_valid = 1'b0;
+    own_prb_ready = 1'b0;
+    prb_rsp = 1'b0;
+    cke = {PGW_PHASES * NUM_RANK{1'b1}};
+    reset_pin = 1'b1;
+    gap_until = 0;
+    owner_sent = 0;
+    owner_answered = 0;
+    timer = 0;
+    init_prev = 1'b0;
+    owner_on = 1'b0;
+    probe_open = 1'b0;
+    for (k = 0; k < NUM_RANK; k++) begin
+      ref_count[k] = 0;
+      known[k] = 1'b0;
+    end
+    $display("tb_seq_ref: NUM_RANK=%0d, tREFI %0d and %0d clocks, seed %0d", NUM_RANK, refi[0],
+             refi[1], rng_state);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // A cold run sends nothing, nor does a warm run shorter than a quarter
+    run(1'b0, RUN_CLOCKS / 4, 1'b0);
+    run(1'b1, 20, 1'b0);
+    for (n = 0; n < RUNS; n++) begin
+      run(1'b1, between(RUN_CLOCKS / 2, RUN_CLOCKS), n % 2 == 1);
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("tb_seq_ref: %0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -237,7 +237,6 @@ module pgw_dqt_sweep (
   reg [PGW_LANES-1:0] prq_mask_q;
   reg [PGW_LANE_CODES_W-1:0] prq_codes_q;
   reg [PGW_LANE_CNT_W-1:0] prq_count_q;
-  reg prq_take_q;
   reg prq_rsp_q;
   reg vref_go_q;
   reg vref_done_q;
@@ -326,12 +325,10 @@ module pgw_dqt_sweep (
       prq_mask_q <= {PGW_LANES{1'b0}};
       prq_codes_q <= {PGW_LANE_CODES_W{1'b0}};
       prq_count_q <= {PGW_LANE_CNT_W{1'b0}};
-      prq_take_q <= 1'b0;
       prq_rsp_q <= 1'b0;
       row_clip_q <= 1'b0;
       vref_done_q <= 1'b0;
     end else begin
-      prq_take_q  <= 1'b0;
       prq_rsp_q   <= 1'b0;
       prq_stop_q  <= 1'b0;
       vref_done_q <= 1'b0;
@@ -353,7 +350,6 @@ module pgw_dqt_sweep (
             prq_q <= P_PRESENT;
           end else if (edge_take) begin
             prq_edge_q <= 1'b1;
-            prq_take_q <= 1'b1;
             prq_kind_q <= search_kind;
             if (column_mode) begin
               prq_mask_q  <= ALL_LANES;
@@ -654,7 +650,9 @@ module pgw_dqt_sweep (
   assign sweep_edge_abort = edge_abort_q;
   assign sweep_edge_lane_en = lane_en_q;
   assign sweep_edge_seed = seed_q;
-  assign sweep_prb_req_ready = prq_take_q;
+  // Take the search's probe in the clock it is offered, so that a request held
+  // back by the refresh arbiter is never half taken
+  assign sweep_prb_req_ready = edge_take;
   assign sweep_prb_rsp_valid = prq_rsp_q;
   assign sweep_prb_rsp_count = prq_count_q;
 

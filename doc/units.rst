@@ -1939,117 +1939,23 @@ Clock budget
 ~~~~~~~~~~~~
 
 With the default configuration (``N`` = 8, ``S`` = 8, ``k`` = 3, 64 rows) a
-search takes about 12 to 20 probes. A read probe takes about ``8*T_MRR +
-T_RDLAT + 8`` clocks and a write probe about 90. A read row takes about 530
-clocks and a write row about 1,600, so the read sweep takes about 34,000
-clocks and each rank's write sweep about 100,000, plus an eye job of about
-19,000 each.
+search takes about 12 to 20 probes, and a deskew or a re-centering about 25
+probes of its slowest lane. In the large build at set point 0 with the default
+test table, a read probe took about 50 clocks and a write probe about 90,
+with the gaps between probes. The steps of one rank then took about
 
-DQ training probe (pgw_dqt_probe)
----------------------------------
+===============================  ===================================
+Step                             DFI clocks
+===============================  ===================================
+read DQ deskew                   1,300
+host read VREF sweep, rank 0     88,000, the eye job included
+write DQ deskew                  2,500
+VREF(DQ) sweep                   119,000, the eye job included
+===============================  ===================================
 
-``pgw_dqt_probe`` runs one probe of steps 4 to 7 at a time for ``pgw_dqt``.
-It takes the probe port described with ``pgw_dqt`` and drives the pattern
-unit. Its commands and ``pgw_dly`` requests pass through ``pgw_dqt``. The
-read words of its bursts go from ``pgw_dfi`` to ``pgw_pat`` directly, because
-``pgw_chan`` connects ``dfi_rd_trial_valid`` and ``dfi_rd_trial_data`` to the
-compare port of ``pgw_pat`` while ``PGW_OWNER_DQT`` owns the engines.
-
-Below, ``N`` is ``TRIAL_CFG.TRIALS``, ``P`` is ``RDQ_CFG[15:0]`` (MR40 byte
-above the MR32 byte), ``V`` is ``RDQ_CFG[31:16]`` (MR20 byte above the MR15
-byte) and ``F`` is ``WR_FIFO_BURSTS[2:0]`` (table entry 0xB1), with 0 acting
-as 1 and values above 4 as 4. The probe reads these and the table from its
-inputs, which cannot change while a channel is busy.
-
-Ports
-~~~~~
-
-The ports toward ``pgw_dqt`` are those of the probe port table, with the
-directions turned, and ``dqp_cmd_wrdata`` beside ``dqp_cmd_op``.
-
-=========================  ===  ======  ==================================================
-Port                       Dir  Width   Description
-=========================  ===  ======  ==================================================
-``csr_table``              in   table   timing and mode-register table
-``csr_trials``             in   4       ``N``
-``csr_pat_mode``           in   2       ``PAT_CFG`` mode, for write probes
-``csr_pat_seed``           in   23      ``PAT_CFG`` seed, for write probes
-``csr_rdq_cfg``            in   32      ``RDQ_CFG``, ``P`` and ``V``
-``dqp_cmd_wrdata``         out  288     data of an ``MPC_WR``, as ``cmd_wrdata``
-``dqp_pat_start``          out  1       ``pgw_pat`` start
-``dqp_pat_pair``           out  1       pair mode, always 1
-``dqp_pat_fixed``          out  1       fixed mode, 1 for read probes
-``dqp_pat_mode``           out  2       ``csr_pat_mode``
-``dqp_pat_seed``           out  23      ``csr_pat_seed``
-``dqp_pat_trials``         out  4       ``N``
-``dqp_pat_beats``          out  4       8
-``dqp_pat_lanes``          out  5       18
-``dqp_pat_lane_en``        out  18      the probe's mask
-``dqp_pat_fix_pattern``    out  16      ``P``
-``dqp_pat_fix_invert``     out  16      ``V``
-``gen_valid``              in   1       a word is offered
-``dqp_gen_ready``          out  1       the word is taken
-``gen_data``               in   144     the offered word
-``res_valid``              in   1       the run's counts are ready
-``res_count``              in   18*4    passing trials per lane
-``res_all_count``          in   4       trials in which every masked lane passed
-=========================  ===  ======  ==================================================
-
-Probes
-~~~~~~
-
-Every probe is taken in one clock, and ``dqp_busy`` is high from the next
-clock until the clock after ``dqp_rsp_valid``. A read or write probe starts
-``pgw_pat`` in the clock after the take, so that its first words are ready
-when the codes have been applied. Each ``pgw_dly`` request waits
-for its answer before the next one is presented.
-
-* Read (0). Write the masked codes into the read DQ group of the rank, then
-  apply. ``pgw_pat`` runs in pair and fixed mode with ``N``, ``B`` = 8,
-  ``L`` = 18, ``P``, ``V`` and the mask as the enabled lanes. Send ``N``
-  ``MPC_RD_BURST`` commands to the rank with the read DQ calibration operand
-  (entry 0xAE) and wait index 31. Burst ``k`` (from 0) is presented only once
-  ``pgw_pat`` has handed over ``2k + 2`` words, and the probe takes every word
-  that is offered, so at most eight bursts are in flight.
-* Write (1). Write the masked codes into the write DQ group of the rank, then
-  apply. ``pgw_pat`` runs in pair mode with ``N``, ``B`` = 8, ``L`` = 18,
-  the mode and seed of ``PAT_CFG`` and the mask as the enabled lanes. Then run
-  rounds until ``N`` bursts have been written and read. A round of ``b =
-  min(F, bursts left)`` bursts takes two words for each burst and sends them
-  with an ``MPC_WR`` to the rank with the write-FIFO operand (entry 0xAD),
-  then sends ``b`` ``MPC_RD_BURST`` commands with the read-FIFO operand
-  (entry 0xAC). Every command uses wait index 31. ``F`` is at most 4, so the
-  devices' write FIFO of five entries never overflows.
-* Host VREF (2). Write the code into the host VREF group of rank 0 (lane 0 of
-  the mask), apply, and count ``T_HVREF`` (entry 0xB2, bits [7:0]) clocks
-  from the clock after the apply's answer.
-* VREF(DQ) (3). Send an MRW to the rank that writes ``F_VREF_DQ`` with the
-  code, with the field base of ``dqt_probe_sp``. Write the code into the
-  rank's VREF(DQ) group (lane 0 of the mask) and apply it. Then send a
-  ``WAIT`` with the wait index of ``T_VREFCA_LONG``, which the engine counts
-  from the MRW's issue clock.
-
-The probe answers once every command and ``pgw_dly`` request has been
-answered and, in the read and write kinds, ``pgw_pat`` has returned its
-counts. ``dqp_rsp_count`` is ``res_count`` with every lane outside the mask
-cleared, and ``dqp_rsp_all`` is ``res_all_count``. The VREF kinds answer with
-zero counts. The delay codes therefore never change while a burst of the
-probe is in flight.
-
-A stop makes the probe send no further command and start no further
-request, with one exception. A write probe still sends a read-FIFO burst for
-every write-FIFO burst of the round that it has sent, so the devices' write
-FIFO is empty when the probe ends. The probe keeps presenting what it has
-already presented until it is taken (a ``WAIT`` is withdrawn), waits for every
-response in flight, and then lowers ``dqp_busy`` without an answer. Every
-read word of the stopped probe has therefore reached ``pgw_pat`` before the
-next probe starts it again.
-
-With the default table and ``N`` = 8, a read probe takes about ``2N +
-T_RDLAT + 14`` clocks, and a write probe with ``F`` = 4 about
-``2*(3*T_MPC + T_WR_GAP + 8) + T_RDLAT + 14`` clocks, because the second
-round's writes follow the first round's reads at once. At set point 0 these
-are about 38 and 74 clocks.
+The full training of both set points, every step on every channel, took
+1,460,770 DFI clocks in the large build (``dqt_budget``, seed 531) against the
+limit of 2,000,000.
 
 Drift tracking (pgw_trk)
 ------------------------

@@ -55,9 +55,9 @@ module pgw_dqt_chk #(
     input wire own_present
 );
 
-  reg edge_open;
-  reg probe_open;
-  reg vref_back;
+  reg  edge_open;
+  reg  probe_open;
+  reg  vref_back;
 
   wire edge_hs = prb_req_valid && dqt_prb_req_ready;
   wire probe_hs = dqt_probe_valid && dqp_ready;
@@ -148,8 +148,7 @@ module pgw_dqt_chk #(
   else $error("pgw_dqt: probe request changed while waiting for ready");
 
   a_probe_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dqt_probe_valid |-> !probe_open && !dqp_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) dqt_probe_valid |-> !probe_open && !dqp_busy)
   else $error("pgw_dqt: probe asked for while another runs");
 
   a_probe_ref :

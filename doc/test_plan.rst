@@ -531,6 +531,30 @@ Test                    What it shows
                         in this release
 ======================  ============================================================
 
+The accuracy rows gave these counts of eyes within target at set point 1,
+every eye with 30 taps of skew in its group and 5% edge noise.
+
+==================================  ==========  ==========  ==========  ========
+Row                                 Read DQ     Write DQ    Host VREF   VREF(DQ)
+==================================  ==========  ==========  ==========  ========
+``dqt_accuracy_s521``, large        288 of 288  288 of 288  8 of 8      16 of 16
+``dqt_accuracy_s521``, small        144 of 144  144 of 144  8 of 8      8 of 8
+==================================  ==========  ==========  ==========  ========
+
+The write DQS and gate codes of the same runs were all within 2 taps (32 of
+32 each in the large row, 16 of 16 in the small row). ``dqt_budget`` took
+1,460,770 DFI clocks in the large build and 757,080 in the small build. In the
+warm retrains at four times the nominal refresh rate no rank owed more than 6
+refreshes at set point 1 or 7 at set point 0, against a limit of 8, and none
+was owed at ``mc_dfi_init_complete``. The ``dqt_refresh_4x_cbt`` rows are
+listed known failures, because command bus training does not leave CBT for
+refresh in this release.
+
+The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
+against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, a changed
+clear value of a code register, and M0115, a clamp compare that gives the
+same value either way, survive without a proof and are listed known.
+
 Cover points
 ------------
 

@@ -22,9 +22,10 @@ Production timing values come from the JEDEC LPDDR4 specification.
                    |        row stores, jobs |         |
    +---------------+-------------------------+---------+--------+
    | pgw_chan x NUM_CH                                           |
-   |   pgw_seq ---- pgw_cbt ---- pgw_wlvl --- pgw_trk            |
-   |      |           |      \                  |                |
-   |   pgw_dfi     pgw_pat  pgw_edge         pgw_dly             |
+   |   pgw_seq -- pgw_cbt -- pgw_wlvl -- pgw_dqt -- pgw_trk      |
+   |   pgw_seq_ref                       pgw_dqt_probe           |
+   |      |           |          |              |                |
+   |   pgw_dfi     pgw_pat    pgw_edge       pgw_dly             |
    +-------------------------------------------------------------+
      ^ DFI (controller)    v DFI (PHY)    v delay/VREF codes   ^ sampled DQ, DQS
 ```
@@ -64,7 +65,20 @@ The current release contains:
   the gate placed a table offset before it with coarse and fine fields, the
   tracking sampler placed at the edge), as steps 2 and 3, which software
   enables in `STEP_EN`,
-- PRBS7, PRBS15, PRBS23 and walking-one patterns with per-bit compare,
+- DQ training of every rank as steps 4 to 7, which software enables in
+  `STEP_EN`: read DQ and DBI deskew with MPC read DQ calibration bursts
+  (patterns in MR32 and MR40, inversion in MR15 and MR20), the 2-D host read
+  VREF sweep on rank 0 with the eye job and read re-centering of every rank,
+  write DQ and DBI deskew with MPC write-FIFO and read-FIFO bursts, and the
+  2-D VREF(DQ) sweep of each rank with write re-centering. Each sweep follows
+  the deskew of its 18 bits and sweeps a common offset on one composite lane.
+  Every trained code and VREF is stored and restored,
+- refresh during warm starts: an owed count per rank at the table's tREFI
+  scaled by the MR4 refresh rate, REFab between probes through an arbiter in
+  front of the command port, write leveling left for refresh when the count
+  nears the postponement limit, and nothing owed at `dfi_init_complete`,
+- PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
+  per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
   for up to 18 lanes in lockstep,
 - drift tracking per channel: the oscillator baseline step, update windows
@@ -81,8 +95,8 @@ The current release contains:
 - APB4 registers, the table, status, interrupt and a results store for two
   set points.
 
-Not yet built: read and write DQ deskew, the host and DRAM VREF sweeps and
-refresh during a warm retrain. See the known issues below.
+Not yet built: leaving CBT mode for refresh in a warm retrain. See the known
+issues below.
 
 ## Builds
 
@@ -110,6 +124,10 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
+| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 432 of 432, write 432 of 432, host read VREF 16 of 16, VREF(DQ) 24 of 24 seeded eyes with 30 taps of skew and 5% edge noise, and write DQS and gate 48 of 48 each in the same runs | 95% of seeded eyes | `make test`, `dqt_accuracy` rows |
+| DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
+| Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,460,770 DFI clocks (large), 757,080 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
+| Warm retrain of steps 2 to 7 at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 (limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0. Not measured at set point 1 in this release, whose `cbt_budget` rows fail CS centering at the entry codes (known issue) | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
@@ -122,10 +140,10 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
-clocks at 533 MHz. The CBT figures cover command bus training only, so they
-say nothing yet about the full-training target of 2,000,000 clocks. The
-accuracy, budget, residual and blackout figures come from fixed seeds, one
-run per row.
+clocks at 533 MHz, which the full-training figure does not include. The
+full-training figure sweeps 51 VREF(CA), 64 host read VREF and 51 VREF(DQ)
+rows (see the known issues). The accuracy, budget, residual and blackout
+figures come from fixed seeds, one run per row.
 
 ## Known issues
 
@@ -189,15 +207,12 @@ run per row.
   step-start code, and CS is not searched again at the chosen VREF(CA). With
   30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
   centering can fail with no pass.
-- Not built: read and write DQ deskew, the host and DRAM VREF sweeps and
-  refresh during a warm retrain. The full-training target is therefore not
-  measured. Write leveling and read gate training are off after reset
-  (`STEP_EN` bits 2 and 3), and only the leveling tests enable them.
-  Tracking works from the codes that training leaves (the defaults for write
-  DQ), and the tracking tests place the device model's write DQ
-  eye centres on them in place of write DQ training. A re-acquire that finds
-  the read DQS edge moved past its distance sets the retrain request instead
-  of retraining the gate.
+- Write leveling, read gate training and the DQ steps are off after reset
+  (`STEP_EN` bits 2 to 7), and only the leveling and DQ tests enable them.
+  The tracking tests still run without write DQ training and place the
+  device model's write DQ eye centres on the codes that training leaves. A
+  re-acquire that finds the read DQS edge moved past its distance sets the
+  retrain request instead of retraining the gate.
 - Twelve planted faults survive their tests with no proof: M0100 and M0102
   in the set-point coordinator (reset values read as unobservable from the
   design), M0033, M0034,
@@ -258,8 +273,28 @@ run per row.
   tRFCab and the controller-to-block gaps) were typed in without a copy of the
   JEDEC standard at hand and are not checked against it.
 - The device model does not check the controller-to-block gaps (`T_RD_GAP`,
-  `T_WR_GAP`, `T_ACT_GAP`, `T_PRE_GAP`) or refresh intervals, because a device
-  cannot tell the block's commands from the controller's. The test
-  `init_after_traffic` checks the first of them from the command stream.
+  `T_WR_GAP`, `T_ACT_GAP`, `T_PRE_GAP`), because a device cannot tell the
+  block's commands from the controller's. The test `init_after_traffic`
+  checks the first of them from the command stream. The device model checks
+  refresh only in the warm starts of the `dqt_refresh` rows, which arm the
+  check, because the controller model sends no refresh of its own.
+- A warm retrain with command bus training does not leave CBT mode to
+  refresh. This is specified but not built, so such a retrain can owe more
+  than `REF_POSTPONE` refreshes. The `dqt_refresh_4x_cbt` rows are listed
+  known failures. In both rows the CBT checker also reports a VREF(CA)
+  load answered without a request about 11 us into the warm retrain, a
+  response that reaches the CBT unit during its step, which is not analysed
+  yet.
+- The VREF(CA) and VREF(DQ) sweeps start at `START`, which must equal the
+  boot value of the initial mode-register list (77 in the default test
+  table), and their codes must stay within 7 bits, so the DQ tests sweep 51
+  VREF(CA) and 51 VREF(DQ) rows and 64 host read VREF rows (from code 45),
+  and the full-training figure is measured with those rows. A deskew runs at
+  the middle swept row, so the "no pass at any VREF" rows of the two sweeps
+  run without the deskew before them.
+- The leveling reference model goes on with a write-leveling search when the
+  block enters the mode again after a REFab, as a warm start's refresh leave
+  does. A retry after a cleanup with a REFab between the exit and the entry
+  would be taken for such a leave. No test makes one.
 - A controller command that addresses both ranks in one phase gets rank 0's
   CA codes in the PHY model. The tests send commands to one rank at a time.

@@ -518,6 +518,11 @@ Test                    What it shows
                         come back with their default VREF(DQ), every code at its
                         reset value, ``TABLE_VALID`` clear, and after the reload
                         the training completes and matches the model
+``dqt_restore``         both set points trained in one cold start and stored, then
+                        each restored: every read and write DQ code, the host VREF
+                        code and the devices' VREF(DQ) come back from slots 15 to
+                        53, with no read calibration burst, steps 4 to 7 not run
+                        and both stored sets unchanged
 ``dqt_refresh``         a cold start, which must send no REFab, then a warm retrain
                         with MR4 at four times the nominal refresh rate: every
                         REFab is all-bank, no rank owes more than ``REF_POSTPONE``
@@ -532,17 +537,20 @@ Test                    What it shows
 ======================  ============================================================
 
 The accuracy rows gave these counts of eyes within target at set point 1,
-every eye with 30 taps of skew in its group and 5% edge noise.
+every eye with 30 taps of skew in its group and 5% edge noise. The ``mixed``
+rows draw elliptical, diamond and flat-topped eyes.
 
 ==================================  ==========  ==========  ==========  ========
 Row                                 Read DQ     Write DQ    Host VREF   VREF(DQ)
 ==================================  ==========  ==========  ==========  ========
 ``dqt_accuracy_s521``, large        288 of 288  288 of 288  8 of 8      16 of 16
 ``dqt_accuracy_s521``, small        144 of 144  144 of 144  8 of 8      8 of 8
+``dqt_accuracy_mixed_s522``, large  288 of 288  288 of 288  8 of 8      16 of 16
+``dqt_accuracy_mixed_s522``, small  72 of 72    72 of 72    4 of 4      4 of 4
 ==================================  ==========  ==========  ==========  ========
 
-The write DQS and gate codes of the same runs were all within 2 taps (32 of
-32 each in the large row, 16 of 16 in the small row). ``dqt_budget`` took
+The write DQS and gate codes of the same runs were all within 2 taps (64 of
+64 each in the large rows, 24 of 24 in the small rows). ``dqt_budget`` took
 1,460,770 DFI clocks in the large build and 757,080 in the small build. In the
 warm retrains at four times the nominal refresh rate no rank owed more than 6
 refreshes at set point 1 or 7 at set point 0, against a limit of 8, and none

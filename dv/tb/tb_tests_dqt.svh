@@ -1391,6 +1391,56 @@ task automatic test_dqt_refresh();
   wl_model_on = 1'b0;
 endtask
 
+// Train both set points cold, then restore each and compare every DQ code and VREF with its slot
+task automatic test_dqt_restore();
+  integer c;
+  integer r;
+  integer l;
+  integer sp;
+  integer rdcal[MAX_CH][MAX_RANK];
+  reg [31:0] v;
+  dqt_config_values();
+  cfg_sp = 1;
+  wl_draw(0, 1);
+  $display("dqt_restore: train both set points");
+  dqt_cold_start(DQT_STEP_EN_DQ);
+  wait_inits();
+  dqt_check_run(1, 1'b0);
+  save_results(0);
+  save_results(1);
+  dqt_model_on = 1'b0;
+  wl_model_on = 1'b0;
+  for (sp = 0; sp < 2; sp = sp + 1) begin
+    $display("dqt_restore: restore set point %0d", sp);
+    for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) rdcal[c][r] = tb_dq_pkg::dq_get(c, r).rdcal_count;
+    clear_irq();
+    select_sp(sp);
+    request_init_all(sp);
+    wait_inits();
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+      check_eq($sformatf("ch%0d CH_STEP_STATUS steps 4 to 7 after the restore", c), (v >> 8) & 'hFF, 0);
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        check_eq($sformatf("ch%0d rank%0d read calibration bursts during the restore", c, r),
+                 tb_dq_pkg::dq_get(c, r).rdcal_count - rdcal[c][r], 0);
+        for (l = 0; l < PGW_LANES; l = l + 1) begin
+          check_eq($sformatf("ch%0d rank%0d sp%0d restored read DQ lane %0d", c, r, sp, l),
+                   dqt_phy_rdq(c, r, l), saved_set[c][r][sp][PGW_SLOT_RDQ+l]);
+          check_eq($sformatf("ch%0d rank%0d sp%0d restored write DQ lane %0d", c, r, sp, l),
+                   dqt_phy_wdq(c, r, l), saved_set[c][r][sp][PGW_SLOT_WDQ+l]);
+        end
+        check_eq($sformatf("ch%0d rank%0d sp%0d restored VREF(DQ) in FSP %0d", c, r, sp, sp),
+                 dqt_dev_vdq(c, r, sp), saved_set[c][r][sp][PGW_SLOT_VREF_DQ]);
+      end
+      check_eq($sformatf("ch%0d sp%0d restored host VREF", c, sp), dqt_phy_hvref(c),
+               saved_set[c][0][sp][PGW_SLOT_HVREF]);
+    end
+    check_results_saved(0, "after the restore");
+    check_results_saved(1, "after the restore");
+  end
+endtask
+
 task automatic run_dqt_test(input string name);
   case (name)
     "dqt_train": test_dqt_train();
@@ -1399,6 +1449,7 @@ task automatic run_dqt_test(input string name);
     "dqt_stop": test_dqt_stop();
     "dqt_reset": test_dqt_reset();
     "dqt_refresh": test_dqt_refresh();
+    "dqt_restore": test_dqt_restore();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

@@ -118,6 +118,20 @@ Test                      What it shows
                           stores read every clock, locks, round-robin picks,
                           cancels queued, running and in the pick clock, reset
                           mid-job, and the exact job length
+``dqt_probe_unit``        ``pgw_dqt_probe`` with ``pgw_pat`` and the command engine
+                          against the bench's own device, PHY and ``pgw_dly``
+                          models: random probes of all four kinds with random
+                          trials, latencies and patterns, some stopped, with the
+                          counts, the write-data clocks, the FIFO and the VREF
+                          waits checked
+``seq_ref_unit``          ``pgw_seq_ref`` against its own count of the owed
+                          refreshes: ``ref_due`` and ``ref_urgent`` every clock,
+                          the MR4 reads, at most ``REF_POSTPONE`` owed with a
+                          training-mode owner that leaves, and at most one owed at
+                          the end
+``dq_model``              the DQ device and PHY models without the design:
+                          calibration data, closed eyes, FIFO order, the settling
+                          and write-latency rules and the refresh rules
 ========================  ========================================================
 
 Accuracy and budget runs

@@ -392,9 +392,10 @@ module pgw_dqt_sweep (
           end
         end
 
+        // Answer nothing once a stop has come, because the search is aborted
         P_ANSWER: begin
-          prq_rsp_q <= prq_edge_q;
-          vref_done_q <= !prq_edge_q;
+          prq_rsp_q <= prq_edge_q && !sweep_stop;
+          vref_done_q <= !prq_edge_q && !sweep_stop;
           prq_q <= P_IDLE;
         end
 

@@ -564,7 +564,11 @@ Row                                 Read DQ     Write DQ    Host VREF   VREF(DQ)
 ==================================  ==========  ==========  ==========  ========
 
 The write DQS and gate codes of the same runs were all within 2 taps (64 of
-64 each in the large rows, 24 of 24 in the small rows). ``dqt_budget`` took
+64 each in the large rows, 24 of 24 in the small rows). The
+``dqt_accuracy_cbt_sp0`` rows, which train every step up to 7 at set point 0
+with command bus training, gave read DQ 360 of 360, write DQ 360 of 360, host
+read VREF 12 of 12, VREF(DQ) 20 of 20, write DQS 39 of 40, gate 40 of 40, CA
+and CS 140 of 140 and VREF(CA) 20 of 20 within target. ``dqt_budget`` took
 1,460,770 DFI clocks in the large build and 757,080 in the small build. In the
 warm retrains at four times the nominal refresh rate no rank owed more than 6
 refreshes at set point 1 or 7 at set point 0, against a limit of 8, and none

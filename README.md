@@ -124,7 +124,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
-| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 792 of 792, write 792 of 792, host read VREF 28 of 28, VREF(DQ) 44 of 44 seeded eyes (elliptical and mixed shapes) with 30 taps of skew and 5% edge noise, and write DQS and gate 88 of 88 each in the same runs | 95% of seeded eyes | `make test`, `dqt_accuracy` and `dqt_accuracy_mixed` rows |
+| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 792 of 792, write 792 of 792, host read VREF 28 of 28, VREF(DQ) 44 of 44 seeded eyes (elliptical and mixed shapes) with 30 taps of skew and 5% edge noise, and write DQS and gate 88 of 88 each in the same runs, all at set point 1. At set point 0 with command bus training: read 360 of 360, write 360 of 360, host read VREF 12 of 12, VREF(DQ) 20 of 20, write DQS 39 of 40, gate 40 of 40, CA and CS 140 of 140, VREF(CA) 20 of 20 | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed` and `dqt_accuracy_cbt_sp0` rows |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,460,770 DFI clocks (large), 757,080 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
 | Warm retrain of steps 2 to 7 at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 (limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` rows |

@@ -136,7 +136,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, large build | +43.4 ps, no failing endpoint (synthesis estimate, ideal clocks), 3 ps left in the layout estimate of the same run | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +52.1 ps, no failing endpoint (synthesis estimate, ideal clocks), 9 ps left in the layout estimate of the same run, worst path the set-point coordinator's gather limit sum | no negative slack | `make synth` |
 | Cells and registers, large build | about 213,000 and 42,900 | | `make synth` |
-| Planted faults in the table | 82: 57 killed, 11 proved equivalent, 2 waived, 12 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Planted faults in the table | 88: 61 killed, 11 proved equivalent, 2 waived, 14 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -213,7 +213,9 @@ figures come from fixed seeds, one run per row.
   device model's write DQ eye centres on the codes that training leaves. A
   re-acquire that finds the read DQS edge moved past its distance sets the
   retrain request instead of retraining the gate.
-- Twelve planted faults survive their tests with no proof: M0100 and M0102
+- Fourteen planted faults survive their tests with no proof: M0110 and M0115
+  in DQ training (a clear value of a code register, not analysed, and a
+  clamp compare that gives the same value either way), M0100 and M0102
   in the set-point coordinator (reset values read as unobservable from the
   design), M0033, M0034,
   M0036, M0037, M0046 and M0047 in the eye engine (reset values and an

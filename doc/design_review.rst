@@ -112,9 +112,9 @@ First review
        MR4 at four times the nominal rate at each set point, the owed count
        of every rank checked by the testbench and the device model in every
        clock, and the ``wl_leave`` rows, in which write leveling must leave
-       its mode to refresh. The ``cbt`` rows retrain with command bus
-       training, which does not leave CBT for refresh in this release (a
-       listed known issue).
+       its mode to refresh, and the ``cbt`` rows, which retrain with command
+       bus training and must leave CBT to refresh. With CBT some ranks owe
+       8 refreshes, the limit, so that case passes with no margin.
    * - A late phyupd acknowledge held the stagger grant with no bound, and a
        ctrlupd window could leave a phyupd request behind.
      - Medium

@@ -256,6 +256,42 @@ difference from the rank's baseline count, which ``TRK_GAIN`` converts into the
 write DQ offset in taps. Set ``TRK_GAIN`` to the write DQ delay change in taps
 per count, which is negative because the count falls as the DQS tree slows.
 
+DQ training bursts
+~~~~~~~~~~~~~~~~~~
+
+DQ training sends whole BL16 bursts. Beats 0 to 7 of a burst travel in one DFI
+clock and beats 8 to 15 in the next, with DQ ``d`` of beat ``b`` of the clock
+at bit ``16*b + d`` of the data bus and DBI lane ``y`` (DBI0 or DBI1, the
+devices' DMI pins) of beat ``b`` at bit ``2*b + y`` of the mask or DBI bus.
+
+A write-FIFO burst is an MPC with the write-FIFO operand (entry 0xAD) to one
+rank. Let ``t`` be its issue clock and ``W`` be ``T_WRLAT`` of the set point
+that the clock runs at, with 0 acting as 1. The block drives
+``phy_dfi_wrdata_en`` to ``4'b1111`` in clocks ``t + W`` and ``t + W + 1``,
+with beats 0 to 7 on ``phy_dfi_wrdata`` and ``phy_dfi_wrdata_mask`` in the
+first and beats 8 to 15 in the second. Those two clocks are the burst's data,
+and every other clock outside MC has ``phy_dfi_wrdata_en`` low. The PHY
+delays each write DQ and DBI lane by ``phy_wdq_code`` of the addressed rank,
+and the devices store DQ and DMI of the burst in the next entry of their write
+FIFO. The block writes at most four bursts in a row and reads all of them
+back, in the order written, before it writes again, so a device FIFO of four
+entries or more never overflows.
+
+A read-FIFO burst (operand entry 0xAC) or a read DQ calibration burst
+(operand entry 0xAE) drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue
+clock and in the clock after it. Beats 0 to 7 return in the first clock with
+valid phases and beats 8 to 15 in the second, DQ on ``phy_dfi_rddata`` and the
+DBI lanes on ``phy_dfi_rddata_dbi``, captured with ``phy_rdq_code`` of the
+addressed rank and the host VREF code. A read-FIFO burst returns the oldest
+entry of the devices' write FIFO.
+
+A read DQ calibration burst carries the pattern of the mode registers MR32,
+MR40, MR15 and MR20 (fields ``F_RDQ_PAT0``, ``F_RDQ_PAT1``, ``F_RDQ_INV0`` and
+``F_RDQ_INV1``). Beat ``b`` of 0 to 7 carries bit ``b`` of MR32 and beat
+``8 + b`` carries bit ``b`` of MR40. DQ ``d`` of 0 to 7 carries that bit
+inverted when bit ``d`` of MR15 is set, and DQ ``8 + d`` carries it inverted
+when bit ``d`` of MR20 is set. DBI0 and DBI1 carry the bit without inversion.
+
 DFI ownership
 -------------
 
@@ -332,6 +368,15 @@ restored instead of trained, unless ``CTRL.RETRAIN`` is set. A channel whose
 training fails still raises ``mc_dfi_init_complete``, with its default codes
 restored, a failure status and the interrupt, so the controller is never left
 waiting.
+
+In a warm start (any initialization that is not a cold start) the block
+refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
+rate that it reads from MR4 at the start, as the unit specification describes.
+It counts from zero at the fall of ``mc_dfi_init_start``, so issue every
+refresh that you have postponed before you raise it. The block raises
+``mc_dfi_init_complete`` with no refresh owed, and you take over the refresh
+schedule from that clock. It does not count the time for which the clock is
+stopped in a switch.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
@@ -672,12 +717,14 @@ and a refused write changes nothing:
 * a write to a read-only register or to the results window,
 * a write with ``pstrb`` other than ``4'b1111``,
 * a write to ``CTRL``, ``STEP_EN`` to ``STEP_LIMIT``, ``EYE_ROW_LO`` to
-  ``EYE_CFG``, ``TRK_CTRL`` to ``TRK_GAIN``, ``TRK_MR4``, the watchdog
+  ``EYE_CFG``, ``RDQ_CFG`` to ``WVREF_CFG``, ``TRK_CTRL`` to ``TRK_GAIN``,
+  ``TRK_MR4``, the watchdog
   registers or the table window while any channel is busy
   (``CH_STATE.BUSY``),
 * a write of zero to the ``TRIALS`` field of ``TRIAL_CFG``, or of a threshold
   larger than the trial count,
-* a write to ``CBT_CFG`` whose ``ROW_FIRST`` is larger than its ``ROW_LAST``,
+* a write to ``CBT_CFG``, ``RVREF_CFG`` or ``WVREF_CFG`` whose ``ROW_FIRST``
+  is larger than its ``ROW_LAST``,
 * a write to the eye map window or the row-store window,
 * an access to the per-channel block, the results window or the row-store
   window of a channel that the build does not have.
@@ -693,7 +740,7 @@ Offset      Name                Access  Reset           Fields
 ==========  ==================  ======  ==============  =============================================
 0x0000      ``ID``              RO      0x50470001      identification
 0x0004      ``BUILD``           RO      build           [3:0] ``NUM_CH``, [7:4] ``NUM_RANK``,
-                                                        [15:8] table entries (176)
+                                                        [15:8] table entries (192)
 0x0008      ``CTRL``            RW      0               [0] ``TABLE_VALID``, [1] ``COLD_START``,
                                                         [2] ``RETRAIN``
 0x000C      ``ABORT``           WO      0               [C-1:0] write 1 to abort a channel's step
@@ -731,6 +778,16 @@ Offset      Name                Access  Reset           Fields
 0x0058      ``CLK_STATE``       RO      0               set-point clock status, see below
 0x005C      ``CLK_COUNT``       RO      0               [15:0] switches made, [31:16] changes
                                                         abandoned, each saturating
+0x0060      ``RDQ_CFG``         RW      0x55553C5A      [7:0] ``PAT0`` (MR32), [15:8] ``PAT1``
+                                                        (MR40), [23:16] ``INV0`` (MR15),
+                                                        [31:24] ``INV1`` (MR20), read DQ
+                                                        calibration pattern and inversion
+0x0064      ``RVREF_CFG``       RW      0x00403F00      [5:0] ``ROW_FIRST``, [13:8] ``ROW_LAST``
+                                                        (host VREF rows swept), [22:16]
+                                                        ``SEED`` (seed of the read deskew)
+0x0068      ``WVREF_CFG``       RW      0x00403F00      [5:0] ``ROW_FIRST``, [13:8] ``ROW_LAST``
+                                                        (VREF(DQ) rows swept), [22:16]
+                                                        ``SEED`` (seed of the write deskew)
 0x0070      ``UPD_CFG``         RW      0x00000100      [15:0] ``BACKOFF``, clocks before a channel
                                                         asks for the grant again
 0x0074      ``TRK_CTRL``        RW      0x00082021      [0] ``EN``, [5:4] ``BURSTS`` (N),
@@ -760,7 +817,7 @@ Offset      Name                Access  Reset           Fields
 0x011C+32c  ``CH_UPD[c]``       RO      0               [7:0] ``TIMEOUTS``, [15:8] ``LATE_ACKS``,
                                                         [23:16] ``NO_FIT``, [31:24] ``CTRLUPD``,
                                                         each saturating at 255
-0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 176
+0x1000+4i   ``TABLE[i]``        RW      0               [23:0] table entry ``i``, ``i`` < 192
 0x2000+4a   ``RESULTS[a]``      RO      0               [15:0] results store word ``a``
 0x3000+4i   ``EYE_MAP[i]``      RO      0               bits [32*i[1:0]+31:32*i[1:0]] of eye map
                                                         RAM word ``i[9:2]``, ``i`` < 1024
@@ -772,13 +829,14 @@ Writing 1 to ``CTRL.COLD_START`` or ``CTRL.RETRAIN`` marks the request for
 every channel, and each channel consumes its mark when it accepts its next
 initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
-software clears it. Bits of ``STEP_EN`` for steps that the current release does
-not build (4 to 7) always read as zero and are reported as disabled, and writes
-to them are ignored. Bits 2 and 3 (write leveling and read gate training) are
-built and writable but reset to zero, so a system that was set up for command
-bus training alone trains as before after an update. Set them to run the two
-steps. The register therefore resets to 0x103 and reads 0x10F after a write of
-0x1FF.
+software clears it. Every bit of ``STEP_EN`` is writable. Bits 2 to 7 (write
+leveling, read gate training and the DQ steps) reset to zero, so a system that
+was set up for command bus training alone trains as before after an update.
+Set them to run those steps. The register therefore resets to 0x103 and reads
+0x1FF after a write of 0x1FF. Read DQ training (steps 4 and 5) needs a trained
+read gate, and write DQ training (steps 6 and 7) needs trained read DQ codes,
+because the read-FIFO bursts are captured with them. A step that is disabled
+leaves the codes that the rank had before it.
 
 ``UPD_CFG.BACKOFF`` is read when a back-off starts and can be written at any
 time. ``CH_UPD`` counts, per channel, the phyupd requests withdrawn after
@@ -989,11 +1047,19 @@ Index        Entries                    Format
 0xA8-0xAE    MPC operands               [6:0] operand of ZQ start, ZQ latch, oscillator
                                         start, oscillator stop, read FIFO, write FIFO,
                                         read DQ calibration
+0xB0         ``REF_POSTPONE``           [3:0] most REFab that a rank may be owed in a
+                                        warm start (``P``, 8 for LPDDR4)
+0xB1         ``WR_FIFO_BURSTS``         [2:0] write-FIFO bursts per round of a write
+                                        probe, 0 acts as 1 and above 4 as 4
+0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF
+                                        code to the next burst
 ===========  =========================  ==================================================
 
-All other indices below 176 are reserved, read back what was written and are
-not used. Entries 0xA6 and 0xA7 are used at both set points, so give them in
-DFI clocks of the faster set point.
+All other indices below 192 are reserved, read back what was written and are
+not used. Entries 0xA6, 0xA7 and 0xB2 are used at both set points, so give
+them in DFI clocks of the faster set point. The default test table holds 8 in
+``T_HVREF``. A write of ``F_VREF_DQ`` waits ``T_VREFCA_LONG``, which covers
+tVREF_LONG of both VREF(CA) and VREF(DQ).
 
 The entries 0xA1 to 0xA5 are block-wide. The block counts them in clocks at
 whatever set point the clock runs at, so give each one for the faster clock.
@@ -1050,7 +1116,15 @@ Offset  Name                Minimum time
 29      ``T_TAPS_PER_CK``   delay taps in one CK period (not a time), for the
                             gate's coarse carry in tracking
 30      ``T_OSC_RUN``       DQS oscillator start to the first read of its count
+31      ``T_WRLAT``         issue clock of an MPC write-FIFO command to its first
+                            ``phy_dfi_wrdata_en`` clock, exactly
 ======  ==================  ========================================================
+
+``T_WRLAT`` is an exact time, not a minimum, and 0 acts as 1. It is not a wait
+index, because a wait index of 31 means no wait. The block's next read after
+a write-FIFO command waits ``T_WR_GAP`` from that command's issue clock, and
+every other command waits ``T_MPC`` as after any MPC. Give ``T_WR_GAP`` at
+least ``T_WRLAT + 2`` plus the devices' write-to-read turnaround.
 
 Field descriptors (offset within 0x40):
 
@@ -1133,6 +1207,9 @@ clipped high and bit 3 probe bound reached.
 
 Slots 7 to 14 hold the codes that write leveling and read gate training
 placed, or the codes that the rank had before when these steps are disabled.
+Slots 15 to 50, 52 and 53 hold the codes that the DQ steps (4 to 7) placed,
+with the same rule. The host VREF code is one per channel. It is slot 53 of
+rank 0, and slot 53 of rank 1 is not used.
 Slots 54 to 62 record the rank's last command bus training. The row and
 column are the eye job's choice, the eye maximum is its filtered value there,
 and the row count covers the rows of the sweep whose row store entry was not
@@ -1232,3 +1309,6 @@ The testbench checks these at all times.
   at a barrier that every channel of the change has reached.
 * Every abort path of write leveling leaves ``F_WRLEV`` cleared, and the
   block sends no command other than MRW while a rank is in write leveling.
+* Every abort path of the VREF sweeps leaves the host VREF code and the
+  devices' VREF(DQ) at the value saved before the step, and every read and
+  write DQ code at its value from before the step.

@@ -12,14 +12,16 @@ Engine ownership
 
 Inside a channel, the sequencer ``pgw_seq`` grants the channel's engines to one
 step unit at a time: itself (device initialization, restore and the reset
-fallback), ``pgw_cbt``, ``pgw_wlvl`` or ``pgw_trk`` (the oscillator baseline
+fallback), ``pgw_cbt``, ``pgw_wlvl``, ``pgw_dqt`` or ``pgw_trk`` (the oscillator baseline
 and the re-acquire after a restore). Inside an update window ``pgw_trk`` holds the
 engines from the clock in which ``pgw_dfi`` hands them over until it reports
 that it holds them no longer, while the sequencer is idle. The engines are the command port of ``pgw_dfi``, the
 probe port between ``pgw_edge`` and the owner, and the write and apply port of
 ``pgw_dly``. ``pgw_chan`` routes each engine port to the owner named by
 ``pgw_seq`` and holds every other unit's requests off. The owner changes only
-while no command, probe or code write is in flight.
+while no command, probe or code write is in flight. In a warm start the
+refresh arbiter of ``pgw_seq_ref`` sits between the owner and the command port
+and sends REFab between probes.
 
 Command engine (pgw_dfi)
 ------------------------
@@ -48,6 +50,10 @@ MPC            0      1     ``000000`` with CA5 = OP[6]
                1      0     OP[5:0]
 MPC_RD         0      1     ``000000`` with CA5 = OP[6]
                1      0     OP[5:0]
+MPC_RD_BURST   0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
+MPC_WR         0      1     ``000000`` with CA5 = OP[6]
+               1      0     OP[5:0]
 REFAB          0      1     ``101000`` (all banks)
                1      0     ``000000``
 CBT pulse      0      1     pattern
@@ -63,13 +69,25 @@ issue clock. ``MPC_RD`` is an MPC that returns a read burst (read DQ
 calibration or read FIFO). Like MRR, it issues only once the controller's reads
 have returned.
 
+``MPC_RD_BURST`` and ``MPC_WR`` carry the bursts of DQ training.
+``MPC_RD_BURST`` is an MPC that returns a whole BL16 burst to ``pgw_pat``. It
+drives ``phy_dfi_rddata_en`` to ``4'b1111`` in its issue clock and in the
+clock after it, and like MRR it issues only once the controller's reads have
+returned. ``MPC_WR`` is an MPC that writes one BL16 burst into the write FIFO
+of the addressed devices, with data that comes with the command. Both are
+described under "Write and read bursts" below.
+
 The MPC operand is taken from ``data[6:0]``. The engine decodes every
 command on the PHY side, the controller's included, by the first-edge CA of
 each phase whose ``CS`` is high. The block's own CBT pulses are left out,
 because the device does not decode commands in CBT. ACT-1, RD-1, WR-1 and
 MWR-1, MRW-1, MRR-1, MPC, PRE and REF start a command of their class. ACT-2,
 CAS-2 and MRW-2 continue one. The block's own ``MPC_RD`` counts as a command
-of class MRR, because its burst is as long as an MRR's.
+of class MRR, because its burst is as long as an MRR's. So does
+``MPC_RD_BURST``. The block's own ``MPC_WR`` counts as an MPC, and in addition
+the engine issues a read (MRR, ``MPC_RD`` or ``MPC_RD_BURST``) no earlier than
+``T_WR_GAP`` clocks after the issue clock of its last ``MPC_WR``, which covers
+the write data and the devices' write-to-read turnaround.
 
 Two kinds of timer hold a command back.
 
@@ -105,6 +123,42 @@ way.
 The PHY returns read data for every phase of ``phy_dfi_rddata_en`` exactly
 ``T_RDLAT`` clocks later, in the same phase.
 
+Write and read bursts
+~~~~~~~~~~~~~~~~~~~~~
+
+The command port carries ``cmd_wrdata``, 288 bits, which only ``MPC_WR``
+uses. It holds two words of ``pgw_pat``'s layout, word ``w`` at
+``[144*w +: 144]`` with beat ``b`` of lane ``l`` at bit ``18*b + l`` of the
+word. Word 0 holds beats 0 to 7 of the burst and word 1 beats 8 to 15. Lanes 0
+to 15 are DQ0 to DQ15, lane 16 is DBI0 and lane 17 is DBI1.
+
+The engine keeps the data of up to two ``MPC_WR`` commands that have been
+accepted and whose data has not gone out. It accepts an ``MPC_WR`` only while
+one of the two places is free and no ``MPC_WR`` was accepted in the clock
+before, and it accepts a read only when the data of every ``MPC_WR`` has gone
+out, so a read-FIFO burst never overtakes the write that fills its entry. Let
+``t`` be the issue clock of an ``MPC_WR`` and ``W`` be
+``T_WRLAT`` of ``clk_sp``, with 0 acting as 1. In clocks ``t + W`` and
+``t + W + 1`` the engine drives ``phy_dfi_wrdata_en`` to ``4'b1111``, word 0
+and then word 1 of the command's data on ``phy_dfi_wrdata`` (DQ ``d`` of beat
+``b`` at bit ``16*b + d``), and its DBI lanes on ``phy_dfi_wrdata_mask`` (lane
+``16 + y`` of beat ``b`` at bit ``2*b + y``). In every other clock outside MC,
+``phy_dfi_wrdata_en``, ``phy_dfi_wrdata`` and ``phy_dfi_wrdata_mask`` are
+zero. ``MPC_WR`` responds with zero data in the clock after its last data
+clock, so a response means that its data has gone out.
+
+The engine passes every read burst of ``MPC_RD_BURST`` to ``pgw_pat`` as two
+words on ``dfi_rd_trial_valid`` and ``dfi_rd_trial_data``. Read returns come
+back in issue order, and the engine gives each clock with a valid phase to
+the oldest read that has not completed. An MRR or ``MPC_RD`` takes one such
+clock, and an ``MPC_RD_BURST`` takes two, the first for beats 0 to 7 and the
+second for beats 8 to 15. In the clock after each of the two, the engine
+raises ``dfi_rd_trial_valid`` for one clock with the word that holds DQ ``d``
+of beat ``b`` (bit ``16*b + d`` of ``phy_dfi_rddata``) at bit ``18*b + d`` and
+DBI lane ``y`` of beat ``b`` (bit ``2*b + y`` of ``phy_dfi_rddata_dbi``) at
+bit ``18*b + 16 + y``. ``MPC_RD_BURST`` responds with zero data in the clock
+after its second clock returns. No other read raises ``dfi_rd_trial_valid``.
+
 Clock switches
 ~~~~~~~~~~~~~~
 
@@ -136,9 +190,12 @@ from releasing devices at a clock that they were not trained for.
 Pattern generator and compare (pgw_pat)
 ---------------------------------------
 
-A run is ``N`` trials (``TRIAL_CFG.TRIALS``). Each trial is a burst of ``B``
-beats (1 for CA, 8 for DQ) on ``L`` lanes (6 for CA, 18 for DQ). The word of a
-trial holds beat ``b`` of lane ``l`` at bit ``b*18 + l``.
+A run is ``N`` trials (``TRIAL_CFG.TRIALS``). The unit generates and compares
+words, and each word holds ``B`` beats (1 for CA, 8 for DQ) on ``L`` lanes (6
+for CA, 18 for DQ), beat ``b`` of lane ``l`` at bit ``b*18 + l``. A trial is
+one word, or two words in pair mode, which DQ training uses for its BL16
+bursts. The first word of a pair holds beats 0 to 7 of the burst and the
+second word beats 8 to 15.
 
 Every lane has its own linear feedback shift register of the selected length
 ``n``. The register shifts once per beat.
@@ -157,18 +214,28 @@ lane ``l`` is loaded with ``SEED[n-1:0] ^ ((37*l + 1) mod 2^n)``, and a zero
 result is replaced by 1.
 
 In walking-one mode, beat ``j`` of the run (counting beats from zero over all
-trials) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
+words) has lane ``l`` high exactly when ``l`` equals ``j mod L``.
+
+In fixed mode the mode field is not used, and every trial carries the read DQ
+calibration pattern. With a pattern ``P`` (16 bits) and an inversion ``V`` (16
+bits) sampled at the start, beat ``b`` of word ``w`` of the run carries bit
+``b`` of byte ``w mod 2`` of ``P``, so the words of a pair carry the low byte
+and then the high byte. Lane ``l`` below 16 carries that bit exclusive-or'ed
+with bit ``l`` of ``V``, and lanes 16 and 17 carry it as it is. Beats at or
+above ``B`` carry zero.
 
 ``N`` = 0 ends the run at once with zero counts. ``B`` = 0 acts as 1 and a
 larger ``B`` than 8 as 8, and ``L`` = 0 acts as 1 and a larger ``L`` than 18 as
 18. Lanes at or above ``L`` carry zero and never count.
 
-Every generated trial is pushed into an expected-data FIFO of eight entries,
-and generation stalls while the FIFO is full. Each returned trial is compared
-with the oldest entry. A lane passes a trial when every one of its ``B`` beats
-matches. The unit counts the passing trials of each lane, and the composite
-count of trials in which every enabled lane passed. After ``N`` compares it
-returns the counts, and it returns counts at no other time (an empty run
+Every generated word is pushed into an expected-data FIFO of sixteen words
+(eight BL16 bursts) when the consumer takes it, and generation stalls while the FIFO is full. The
+unit generates ``N`` words, or ``2N`` in pair mode. Each returned word is
+compared with the oldest entry, and returned words that find the FIFO empty
+are dropped. A lane passes a trial when every one of its ``B`` beats matches,
+in both words in pair mode. The unit counts the passing trials of each lane,
+and the composite count of trials in which every enabled lane passed. After
+``N`` trials it returns the counts, and it returns counts at no other time (an empty run
 answers once, two clocks after its start). The counts read zero from a reset
 or a clear until the next start.
 
@@ -310,8 +377,8 @@ It samples the configuration, records the set point and takes these steps.
    go to step 5. A re-acquire that still fails ends the run as failed with the
    failed step 8 and keeps the codes that its cleanup left.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
-   then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3 and
-   ``pgw_trk`` step 8. A step that
+   then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
+   ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that
    fails (watchdog, no pass, bound, no eye) is cleaned up and tried again up
    to ``RETRY_CFG`` times. A step that still fails, or a software abort, ends
    the training as failed.
@@ -555,6 +622,185 @@ the apply of the operating switch to set point 1 (for ``s`` = 1). It is cleared
 when the codes take the defaults and when another set point is set. A failed
 training restores the codes of the step start and leaves the bits as they
 were.
+
+Refresh in a warm start (pgw_seq_ref)
+-------------------------------------
+
+In a warm start the devices hold data, so the channel keeps refreshing them
+while it trains or restores. ``pgw_seq_ref`` counts the refreshes that each
+rank is owed and sends REFab between probes through an arbiter in front of the
+command port of ``pgw_dfi``. A warm start is an initialization that runs no
+device initialization. A cold start sends no refresh, because the devices hold
+no data yet.
+
+Owed count
+~~~~~~~~~~
+
+The unit keeps one quarter timer per channel and one count per rank, in
+quarters of a refresh interval. A quarter is ``Q = floor(T_REFI / 4)`` clocks
+(0 acts as 1), with ``T_REFI`` of the set point that the clock runs at. In the
+first clock in which ``mc_dfi_init_start`` is low after being high, the timer
+and every count are zero. In each later clock the timer advances by one, and a
+clock in which it reaches ``Q`` is a tick, after which it starts again from
+zero. Clocks for which the DFI clock is stopped in a switch are not counted.
+
+At each tick of a warm run the count of every rank grows by the weight of the
+rank's refresh rate, and each REFab sent to the rank lowers it by 4. The rank
+owes ``floor(count / 4)`` refreshes. The count saturates at 255 and is held at
+zero while ``phy_dfi_reset_n`` is low. The weight follows the value ``f`` of
+the MR4 refresh-rate field ``F_REF_RATE``.
+
+==========  ================================  ======  ===========
+``f[2:0]``  Device state                      Weight  Interval
+==========  ================================  ======  ===========
+0 to 3      nominal rate or slower            1       ``4*Q``
+4           twice the nominal rate            2       ``2*Q``
+5 to 7      four times the nominal rate       4       ``Q``
+==========  ================================  ======  ===========
+
+The block never stretches the interval beyond ``4*Q``, which every device
+state allows. At the first tick of a warm run, before any REFab, the unit
+reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
+weights for the run. A run shorter than ``Q``, such as a plain restore,
+therefore sends no command of the unit. Until a rank's value has returned,
+its weight is 4, so the first tick always makes one refresh owed. The
+value is taken from the response as ``f = (data >> lowest) & mask``, with
+the field descriptor's lowest bit and width. Keep the temperature steady
+through a run, because MR4 is not read again until the next warm start.
+
+When REFab goes out
+~~~~~~~~~~~~~~~~~~~
+
+The arbiter takes the command port for one command of its own, the MRR of
+MR4 or a REFab, in a clock in which all of these hold.
+
+* The run is warm and the sequencer is outside the operating switch of a
+  change (``seq_ref_open``).
+* The owner presents no command and ``pgw_dfi`` owes no response.
+* No probe is in flight, that is, no probe request taken from ``pgw_edge``
+  is waiting for its answer.
+* The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
+  step, ``pgw_wlvl`` while write-leveling mode is on, and ``pgw_dqt`` while
+  ``dqt_probe_gap`` is low.
+* ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
+* A rank with its CKE high still has its MR4 value to read or owes at least
+  one refresh.
+
+MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank that
+owes more, rank 0 on a tie. Both commands use wait index ``T_XP``, so a REFab
+right after a ``CKE_HI`` keeps its exit time.
+From the clock in which the arbiter takes the port until it lets it go, the
+owner's commands and the probe requests of ``pgw_edge`` wait, and the response
+to the arbiter's command does not reach the owner. An owner that takes a probe
+request with a registered ready must hold refresh off from the clock after it
+saw the request, so that a request it has seen is never hidden. The arbiter lets the port go in the clock after that response, and
+the class gap ``T_RFCAB`` then holds the owner's next command. A REFab
+therefore always falls between two probes.
+
+Training modes
+~~~~~~~~~~~~~~
+
+A device in CBT or write-leveling mode cannot take REFab. Let ``P`` be
+``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4), ``R`` be ``NUM_RANK`` and
+``U = max(P - R, 1)``. The margin of ``R`` lets every rank get its first REFab
+before another interval ends, because each REFab holds the channel's next
+command for ``T_RFCAB``. The unit raises ``ref_due`` while any rank owes a
+refresh and ``ref_urgent`` while any rank owes at least ``U``. A step that holds a device in a training mode
+returns it to normal mode at its next probe or row boundary once
+``ref_urgent`` is high, lowers its hold until ``ref_due`` falls, enters the
+mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
+in its section.
+
+``pgw_cbt`` leaves CBT the same way before it takes the next probe request
+of a search or before it loads the VREF(CA) of the next row, once
+``ref_urgent`` is high. While its eye job waits in a warm run it leaves CBT as
+soon as ``ref_due`` is high, and it stays out until the job has ended and the
+sweep asks for the chosen VREF(CA). Leaving CBT follows the cleanup order of
+the step, so that the exit commands decode. The codes of the step start and
+the saved VREF(CA) are restored with CKE low, then CKE goes high, the CBT lane
+low, ``F_CBT`` is cleared and ``F_VREF_CA`` is written with the saved value.
+While CBT is left, ``cbt_ref_hold`` is low and the arbiter refreshes. The way
+back writes the centred CS code and applies it, enters CBT as at the step
+start, and loads the VREF(CA) of the row in work (or the one that the sweep
+asked for) with the long settle time. The probe codes are written again by the
+next probe. A step at a borrowed clock never leaves CBT, because it runs only
+in a cold start.
+
+End of a run
+~~~~~~~~~~~~
+
+Before ``mc_dfi_init_complete`` rises, the sequencer waits until
+``ref_idle`` is high, which means that no rank with its CKE high owes a
+refresh or still has its MR4 value to read, and the arbiter no longer holds
+the port. The controller thus gets
+the devices back with nothing owed. A run that starts over because
+``mc_dfi_init_start`` rose again does not wait, and its refresh count starts
+again from zero at the next fall.
+
+Guarantee
+~~~~~~~~~
+
+Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
+each rank's weight taken from its MR4 field at each tick. A rank then owes at
+most ``P`` refreshes in every clock of the run, and at most one when
+``mc_dfi_init_complete`` rises. The first bound holds as long as a probe of a
+step in a training mode takes fewer than ``Q`` clocks and a leave of CBT
+takes fewer than ``Q`` clocks. The device model checks both bounds on every warm start.
+
+Ports
+~~~~~
+
+=========================  =====  ===========  ==================================================
+Port                       Dir    Width        Description
+=========================  =====  ===========  ==================================================
+``csr_table``              in     table        timing and mode-register table
+``clk_sp``                 in     1            set point that the clock runs at
+``clk_sw_busy``            in     1            a switch is in flight
+``mc_dfi_init_start``      in     1            controller's initialization request
+``seq_warm``               in     1            a warm run is in progress
+``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
+``own_ref_hold``           in     1            the owner holds refresh off
+``own_cmd_valid``          in     1            owner's command, after the owner multiplexer
+``own_cmd_op``             in     4            operation
+``own_cmd_rank``           in     1            rank
+``own_cmd_addr``           in     6            mode-register address
+``own_cmd_data``           in     8            data or MPC operand
+``own_cmd_ca``             in     6            CA pattern
+``own_cmd_wait_idx``       in     5            wait index
+``own_cmd_ready``          out    1            owner's command taken
+``ref_cmd_valid``          out    1            command to ``pgw_dfi``
+``ref_cmd_op``             out    4            operation
+``ref_cmd_rank``           out    1            rank
+``ref_cmd_addr``           out    6            mode-register address
+``ref_cmd_data``           out    8            data or MPC operand
+``ref_cmd_ca``             out    6            CA pattern
+``ref_cmd_wait_idx``       out    5            wait index
+``eng_cmd_ready``          in     1            ``pgw_dfi`` took the command
+``eng_rsp_valid``          in     1            response of ``pgw_dfi``
+``eng_rsp_data``           in     16           response data
+``own_rsp_valid``          out    1            response passed on to the owner
+``dfi_cmd_idle``           in     1            ``pgw_dfi`` owes no response
+``edge_prb_req_valid``     in     1            probe request of ``pgw_edge``
+``own_prb_req_ready``      in     1            owner takes the probe
+``prb_rsp_valid``          in     1            owner answers the probe
+``ref_prb_req_valid``      out    1            probe request passed on to the owner
+``ref_prb_req_ready``      out    1            probe taken, to ``pgw_edge``
+``phy_dfi_cke``            in     4*R          CKE of every phase and rank
+``phy_dfi_reset_n``        in     1            device reset
+``ref_due``                out    1            a rank owes at least one refresh
+``ref_urgent``             out    1            a rank owes at least ``U`` refreshes
+``ref_idle``               out    1            nothing owed on a rank with CKE high, port free
+``ref_busy``               out    1            the arbiter holds the port
+=========================  =====  ===========  ==================================================
+
+``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
+start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
+outside the operating switch, a kill and the reset fallback. ``pgw_chan``
+drives ``own_ref_hold`` high while ``pgw_cbt`` owns the engines, from
+``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
+``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of
+``pgw_dqt`` from ``ref_busy``, so that no new probe starts while a REFab is
+on its way.
 
 Command bus training (pgw_cbt)
 ------------------------------
@@ -1205,6 +1451,9 @@ Port                       Dir    Width        Description
 ``phy_dq_sample``          in     16           write-leveling feedback
 ``phy_gate_dqs``           in     2            gate sampler levels
 ``phy_trk_valid``          in     1            the sampler levels are valid
+``ref_due``                in     1            a rank owes a refresh
+``ref_urgent``             in     1            a rank nears the postponement limit
+``wlvl_ref_hold``          out    1            write-leveling mode is on, no REFab
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command, ``pgw_dly`` and ``pgw_edge`` ports to
@@ -1266,6 +1515,24 @@ while it meets CK high, so ``e_y`` is the lowest code at which DQS passes a
 CK rising edge, not counting an edge closer to code 0 than the high run
 needs. It lies in 1 to about ``P + k`` when ``P`` is at most 100.
 
+Refresh in write leveling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a warm start the devices need refresh during step 2 (see the refresh
+section). ``wlvl_ref_hold`` is high from the clock in which the unit presents
+a write of ``F_WRLEV`` = 1 until the write of ``F_WRLEV`` = 0 that follows it
+has responded. Before the unit takes a probe request from ``pgw_edge`` while
+the mode is on, it checks ``ref_urgent``. When it is high, the unit leaves
+the mode and comes back.
+
+1. Write ``F_WRLEV`` = 0. The hold falls when it has responded.
+2. Wait until ``ref_due`` is low, while the arbiter sends the owed REFab.
+3. Write ``F_WRLEV`` = 1, wait ``D_WLMRD`` clocks after its issue and take the
+   probe.
+
+The probe then runs as if nothing had happened, because the codes stay as
+they were. Read gate training holds no mode and keeps the hold low.
+
 Read gate training (step 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1326,7 +1593,8 @@ starts again from the snapshot.
 
 The cleanup waits until every command response has returned, every burst of
 the unit has returned its sample and ``pgw_edge`` and ``pgw_dly`` are idle.
-If the write of ``F_WRLEV`` = 1 was taken by the command engine, it writes
+If write-leveling mode is on (a write of ``F_WRLEV`` = 1 was taken by the
+command engine and no write of ``F_WRLEV`` = 0 after it), it writes
 ``F_WRLEV`` = 0. Last, it restores every code from the snapshot and reports
 the step done with ``wlvl_ok`` low.
 
@@ -1353,6 +1621,375 @@ takes about 12 to 20 probes. A write leveling probe takes about
 ``8*(D_WLO + 1) + 6`` clocks, and a read gate probe about ``8*T_MRR +
 T_RDLAT + 8`` clocks. A coarse scan probe is as long as a read gate probe,
 and the scan takes ``j_y + 1`` probes of the slower byte.
+
+DQ training (pgw_dqt)
+---------------------
+
+``pgw_dqt`` runs training steps 4 to 7 for one rank at one set point per
+step. It deskews the 18 read DQ and DBI bits against each other with read DQ
+calibration bursts (step 4), sweeps the host read VREF with the deskewed bits
+moving together and centres every bit again at the chosen VREF (step 5),
+deskews the 18 write DQ and DBI bits with write-FIFO and read-FIFO bursts
+(step 6), and sweeps VREF(DQ) of the rank's devices with a re-centering after
+it (step 7). The sequencer runs each step for rank 0 and then for rank 1,
+after read gate training, so every burst is captured with a trained gate.
+
+The unit decides what to probe. How one probe runs (the code writes, the VREF
+change, the bursts and the pass counts) is the job of ``pgw_dqt_probe``, which
+``pgw_chan`` instantiates beside it. The unit samples ``TRIAL_CFG``,
+``RDQ_CFG``, ``RVREF_CFG``, ``WVREF_CFG``, ``HVREF_MAP``, ``VREF_DQ_MAP`` and
+the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
+the fields of ``TRIAL_CFG``. Lane ``i`` of a group is DQ ``i`` for ``i`` below
+16, DBI0 for 16 and DBI1 for 17, as in the results slots. A VREF row ``v``
+maps to the code ``START + v*STEP`` of ``HVREF_MAP`` in the read steps and of
+``VREF_DQ_MAP`` in the write steps, 7 bits wide and wrapping.
+
+Ports
+~~~~~
+
+The probe port toward ``pgw_dqt_probe`` is listed in the next section.
+
+=====================  ===  ======  ============================================================
+Port                   Dir  Width   Description
+=====================  ===  ======  ============================================================
+``csr_table``          in   table   timing and mode-register table
+``csr_trials``         in   4       ``TRIAL_CFG.TRIALS`` (``N``)
+``csr_thresh``         in   4       ``TRIAL_CFG.THRESH`` (``T``)
+``csr_coarse``         in   4       ``TRIAL_CFG.COARSE`` (``S``)
+``csr_hyst``           in   3       ``TRIAL_CFG.HYST`` (``k``)
+``csr_bound``          in   8       ``TRIAL_CFG.BOUND`` (``B``)
+``csr_rdq_cfg``        in   32      ``RDQ_CFG``
+``csr_rvref_cfg``      in   23      ``RVREF_CFG[22:0]``
+``csr_wvref_cfg``      in   23      ``WVREF_CFG[22:0]``
+``csr_hvref_map``      in   10      ``HVREF_MAP[9:0]``
+``csr_vref_dq_map``    in   10      ``VREF_DQ_MAP[9:0]``
+``seq_step_start``     in   1       step start pulse, as for ``pgw_wlvl``
+``seq_step_id``        in   4       4, 5, 6 or 7
+``seq_step_rank``      in   1       rank of the step
+``seq_step_sp``        in   1       set point of the step
+``seq_step_abort``     in   1       run the cleanup and end
+``seq_step_kill``      in   1       end without cleanup and without ``dqt_done``
+``dqt_done``           out  1       step end pulse
+``dqt_ok``             out  1       step passed, valid with ``dqt_done``
+``dqt_err``            out  4       error code, valid with ``dqt_done``
+``dqt_busy``           out  1       a step is running or draining
+``dqt_cmd_valid``      out  1       command port, as for ``pgw_wlvl``
+``cmd_ready``          in   1       command taken
+``dqt_cmd_op``         out  4       operation
+``dqt_cmd_rank``       out  1       rank
+``dqt_cmd_addr``       out  6       mode-register address
+``dqt_cmd_data``       out  8       data or MPC operand
+``dqt_cmd_ca``         out  6       CA pattern
+``dqt_cmd_wait_idx``   out  5       wait index
+``rsp_valid``          in   1       command response
+``dqt_dly_req_valid``  out  1       ``pgw_dly`` request
+``dly_req_ready``      in   1       request taken
+``dqt_dly_req_op``     out  3       operation
+``dqt_dly_req_rank``   out  1       rank
+``dqt_dly_req_group``  out  4       code group
+``dqt_dly_req_mask``   out  18      lane mask
+``dqt_dly_req_codes``  out  18*7    codes
+``dly_rsp_valid``      in   1       request answered
+``dly_rdq_code``       in   R*18*7  active read DQ codes, rank ``r`` at ``[126r +: 126]``
+``dly_wdq_code``       in   R*18*7  active write DQ codes, as above
+``dly_vref_dq``        in   R*7     VREF(DQ) mirror of each rank
+``dqt_edge_start``     out  1       ``pgw_edge`` start
+``dqt_edge_abort``     out  1       ``pgw_edge`` abort
+``dqt_edge_lane_en``   out  18      searched lanes
+``dqt_edge_seed``      out  18*7    seeds
+``dqt_edge_coarse``    out  4       ``S``
+``dqt_edge_hyst``      out  3       ``k``
+``dqt_edge_thresh``    out  4       ``T``
+``dqt_edge_bound``     out  8       ``B``
+``edge_busy``          in   1       search running
+``prb_req_valid``      in   1       probe request of ``pgw_edge``
+``dqt_prb_req_ready``  out  1       probe taken
+``prb_req_mask``       in   18      lanes of the probe
+``prb_req_codes``      in   18*7    codes of the probe
+``dqt_prb_rsp_valid``  out  1       probe answered
+``dqt_prb_rsp_count``  out  18*4    count per lane
+``edge_done``          in   1       search ended
+``edge_left``          in   18*7    left edge per lane
+``edge_right``         in   18*7    right edge per lane
+``edge_centre``        in   18*7    centre per lane
+``edge_status``        in   18*4    status flags per lane
+``dqt_eye_row_we``     out  1       row-store write
+``dqt_eye_row_addr``   out  6       row of the write
+``dqt_eye_row_data``   out  16      entry of the write
+``dqt_eye_row_clear``  out  1       clear of the channel's row store
+``dqt_eye_req``        out  1       eye job request
+``dqt_eye_trials``     out  4       ``N``
+``dqt_eye_cancel``     out  1       eye job cancel
+``eye_row_lock``       in   1       the channel's job is queued or running
+``eye_done``           in   1       job end pulse
+``eye_res_row``        in   6       chosen row
+``eye_res_col``        in   7       chosen column
+``eye_res_no_eye``     in   1       the job found no eye
+``ref_hold``           in   1       ask for no new probe and present no new command
+``dqt_probe_gap``      out  1       no probe is asked for or running and no command is presented
+=====================  ===  ======  ============================================================
+
+``pgw_chan`` routes the command, ``pgw_dly`` and ``pgw_edge`` ports and the
+eye engine port to ``pgw_dqt`` while the sequencer names ``PGW_OWNER_DQT`` (3)
+as the owner. The unit starts on ``seq_step_start`` with step 4, 5, 6 or 7, is
+busy from the next clock and ends with one ``dqt_done`` pulse.
+
+Probe port
+~~~~~~~~~~
+
+The unit asks ``pgw_dqt_probe`` for one probe at a time on a valid/ready port
+and gets one response per probe. It holds a request until ``dqp_ready`` is
+high, and asks for the next probe only after the response and once
+``dqp_busy`` is low.
+
+=======================  ===  =====  ===================================================
+Port                     Dir  Width  Description
+=======================  ===  =====  ===================================================
+``dqt_probe_valid``      out  1      a probe is asked for
+``dqp_ready``            in   1      the probe is taken
+``dqt_probe_kind``       out  2      0 read, 1 write, 2 host VREF, 3 VREF(DQ)
+``dqt_probe_rank``       out  1      rank of the step
+``dqt_probe_sp``         out  1      set point of the step
+``dqt_probe_vcode``      out  7      VREF code of kinds 2 and 3
+``dqt_probe_mask``       out  18     lanes of the probe (kinds 0 and 1)
+``dqt_probe_codes``      out  18*7   code of lane ``i`` at ``[7i +: 7]`` (kinds 0 and 1)
+``dqt_probe_stop``       out  1      one-clock pulse, end the probe at once
+``dqp_busy``             in   1      the probe holds the command and ``pgw_dly`` ports
+``dqp_rsp_valid``        in   1      one-clock pulse, the probe has ended
+``dqp_rsp_count``        in   18*4   passing trials of lane ``i`` at ``[4i +: 4]``
+``dqp_rsp_all``          in   4      trials in which every lane of the mask passed
+``dqp_cmd_valid``        in   1      command of the probe, as ``dqt_cmd_valid``
+``dqp_cmd_op``           in   4      operation
+``dqp_cmd_rank``         in   1      rank
+``dqp_cmd_addr``         in   6      mode-register address
+``dqp_cmd_data``         in   8      data or MPC operand
+``dqp_cmd_ca``           in   6      CA pattern
+``dqp_cmd_wait_idx``     in   5      wait index
+``dqt_probe_cmd_ready``  out  1      ``cmd_ready`` while ``dqp_busy`` is high
+``dqt_probe_rsp_valid``  out  1      ``rsp_valid`` while ``dqp_busy`` is high
+``dqp_dly_req_valid``    in   1      ``pgw_dly`` request of the probe
+``dqp_dly_req_op``       in   3      operation
+``dqp_dly_req_rank``     in   1      rank
+``dqp_dly_req_group``    in   4      code group
+``dqp_dly_req_mask``     in   18     lane mask
+``dqp_dly_req_codes``    in   18*7   codes
+``dqt_probe_dly_ready``  out  1      ``dly_req_ready`` while ``dqp_busy`` is high
+``dqt_probe_dly_rsp``    out  1      ``dly_rsp_valid`` while ``dqp_busy`` is high
+=======================  ===  =====  ===================================================
+
+The kinds do this.
+
+* Read (0). Write the codes of the masked lanes into the rank's read DQ group
+  of ``pgw_dly`` and apply them, then send ``N`` MPC read DQ calibration
+  bursts to the rank and count, for each masked lane, the bursts in which
+  every beat of the lane matched the pattern. Lanes outside the mask count
+  zero.
+* Write (1). The same with the rank's write DQ group and trials of MPC
+  write-FIFO and read-FIFO bursts.
+* Host VREF (2). Write the code into the host VREF slot (slot 53 of rank 0)
+  and apply it, then wait ``T_HVREF``. The counts are zero.
+* VREF(DQ) (3). Write ``F_VREF_DQ`` with the code to the rank as a field write
+  with the base of the step's set point, write the code into the rank's
+  VREF(DQ) mirror in ``pgw_dly`` and apply it, then wait ``T_VREFCA_LONG``
+  after the MRW's issue clock. The counts are zero. The LPDDR4 settling time
+  tVREF_LONG is the same for VREF(CA) and VREF(DQ), so the one entry serves
+  both.
+
+While ``dqp_busy`` is high, ``pgw_dqt`` passes the probe's commands and
+``pgw_dly`` requests to its own ports unchanged and returns their ready and
+response signals to the probe. The probe raises ``dqp_busy`` in the clock after
+it takes a request and lowers it once every command and request of the probe
+has been answered. ``dqp_rsp_valid`` comes in a clock in which ``dqp_busy`` is
+still high. The unit presents no command or request of its own while
+``dqp_busy`` is high or a request is waiting.
+
+A stop ends the probe without a response. The probe starts nothing new,
+withdraws a presented ``WAIT``, holds any other presented command or request
+until it is taken, and lowers ``dqp_busy`` once every response in flight has
+returned. A stop with no probe running is ignored.
+
+The probe reads ``TRIAL_CFG``, ``PAT_CFG``, ``RDQ_CFG`` and the table
+directly, which cannot change while a channel is busy. The ports between
+``pgw_dqt_probe`` and the rest of the channel (``pgw_pat``, read data and write
+data) are given with the probe's own description.
+
+Refresh between probes
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``ref_hold`` is high the unit asks for no new probe, and it keeps every
+other command back as well. ``dqt_probe_gap`` is high while no probe request is
+waiting, ``dqp_busy`` is low and the unit presents no command, so a REFab can
+then go out on the command port between two probes. The unit never waits for
+``ref_hold`` to fall except before a probe or a command, so an eye job wait
+goes on while refreshes go out.
+
+Searches
+~~~~~~~~
+
+Every search runs on ``pgw_edge`` with ``N``, ``T``, ``S``, ``k`` and ``B``
+from ``TRIAL_CFG``. ``pgw_edge`` passes each probe to the unit, which turns it
+into one probe request of the step's kind (read in steps 4 and 5, write in
+steps 6 and 7) in one of two modes.
+
+* Bit mode. The request carries the mask and the codes of the ``pgw_edge``
+  probe as they are. Lane ``i``'s count is ``dqp_rsp_count`` of lane ``i``.
+* Column mode. ``pgw_edge`` searches lane 0 alone, and its code is a column
+  ``c`` that stands for the common offset ``c - 64``. The request masks all 18
+  lanes and carries for lane ``i``
+
+  ``code_i = d_i + c - 64``, held at 0 when it is below 0 and at 127 when it
+  is above 127,
+
+  where ``d_i`` is the deskewed code of lane ``i``. Lane 0's count is
+  ``dqp_rsp_all``, the trials in which all 18 bits passed, and any probe of
+  the row that holds a bit at a limit sets the row's clipped flag.
+
+A deskew or a re-centering searches lanes 0 to 17 in bit mode. When any lane
+ends with no pass, the step fails with the no pass code, and otherwise, when
+any lane ends with the bound flag, with the bound code.
+
+Read DQ deskew (step 4)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes.
+2. Load the read DQ calibration registers of the rank: four field writes at
+   the step's set point, ``F_RDQ_PAT0`` (MR32) with ``RDQ_CFG.PAT0``,
+   ``F_RDQ_PAT1`` (MR40) with ``RDQ_CFG.PAT1``, ``F_RDQ_INV0`` (MR15) with
+   ``RDQ_CFG.INV0`` and ``F_RDQ_INV1`` (MR20) with ``RDQ_CFG.INV1``, in that
+   order.
+3. Send the code of the middle row ``(ROW_FIRST + ROW_LAST) >> 1`` of
+   ``RVREF_CFG`` as a host VREF probe. The deskew then runs near the middle of
+   the eye rather than at ``START``, which is the lowest row of the sweep.
+4. Search lanes 0 to 17 in bit mode with read probes, every lane seeded at
+   ``RVREF_CFG.SEED``.
+5. Write the centre of lane ``i`` as the rank's read DQ code of lane ``i``,
+   apply the codes and report the step done. The host VREF code stays at the
+   middle row's code.
+
+Host read VREF sweep (step 5)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host VREF is one code per channel, so only the step for rank 0 sweeps.
+The step for rank 1 centres the rank's bits at the VREF and offset that rank
+0 chose.
+
+1. Snapshot the codes. Take ``d_i`` as the rank's active read DQ code of lane
+   ``i`` at the step start, which is the centre that step 4 left.
+2. Load the read DQ calibration registers of the rank as in step 4.
+3. For rank 0, sweep, ask for the eye job and load the chosen row as below,
+   with the row code sent as a host VREF probe. Keep the chosen column ``C``.
+   For rank 1, take ``C`` kept from the last successful step 5 of rank 0, or
+   64 when there is none since reset.
+4. Re-centre. Search lanes 0 to 17 in bit mode with read probes, lane ``i``
+   seeded at ``d_i + C - 64`` held at 0 or 127.
+5. Write the centres as the rank's read DQ codes, apply them and report the
+   step done. The host VREF code stays at the chosen row's code.
+
+Write DQ deskew (step 6)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes.
+2. Send the code of the middle row ``(ROW_FIRST + ROW_LAST) >> 1`` of
+   ``WVREF_CFG`` as a VREF(DQ) probe.
+3. Search lanes 0 to 17 in bit mode with write probes, every lane seeded at
+   ``WVREF_CFG.SEED``.
+4. Write the centres as the rank's write DQ codes, apply them and report the
+   step done. VREF(DQ) and its mirror stay at the middle row's code.
+
+DRAM VREF(DQ) sweep (step 7)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. Snapshot the codes. Take ``d_i`` as the rank's active write DQ code of
+   lane ``i`` at the step start.
+2. Sweep, ask for the eye job and load the chosen row as below, with each row
+   code sent as a VREF(DQ) probe.
+3. Re-centre with write probes, lane ``i`` seeded at ``d_i + C - 64`` held at
+   0 or 127.
+4. Write the centres as the rank's write DQ codes and the chosen row's code
+   into the rank's VREF(DQ) mirror, apply both and report the step done.
+
+Sweep and eye job
+~~~~~~~~~~~~~~~~~
+
+The unit clears the channel's row store and visits the rows ``ROW_FIRST``,
+``ROW_FIRST + 1`` and so on up to ``ROW_LAST`` of ``RVREF_CFG`` (step 5) or
+``WVREF_CFG`` (step 7). A write of either register with ``ROW_FIRST`` above
+``ROW_LAST`` is refused. For each row it sends the row's code as a VREF probe
+and then searches lane 0 alone in column mode. The first row is seeded at
+column 64. Every later row is seeded at the centre of the last row that ended
+without no pass or the bound flag, or at column 64 when there is none.
+
+After the row's search the unit writes the row store entry at the row number
+in the format of ``pgw_cbt``: the left edge in ``[6:0]``, the right edge in
+``[13:7]``, in ``[14]`` the row's clipped flag or'ed with lane 0's clipped low
+and clipped high flags, and in ``[15]`` the empty flag, set when lane 0 ended
+with no pass or the bound flag. A row that ends empty does not fail the step.
+When every row is empty, the step fails with the no pass code and no eye job
+is asked for.
+
+After the last row the unit pulses ``dqt_eye_req`` with ``N`` and waits for
+``eye_done``. The step's watchdog keeps running through the wait, including
+the time the job spends queued behind other channels' jobs. When
+``eye_res_no_eye`` is set, the step fails with the no eye code. Otherwise the
+chosen row is ``R = eye_res_row`` and the chosen column ``C =
+eye_res_col``, and the unit sends the code of row ``R`` as a VREF probe of
+the step's kind before it re-centres.
+
+Failures and cleanup
+~~~~~~~~~~~~~~~~~~~~
+
+A failure (no pass, bound, no eye), an abort or a watchdog expiry ends the
+running search and runs the cleanup, and the step reports the failure's code
+or the aborted code. The sequencer then retries the step up to
+``RETRY_CFG`` times, and every attempt starts again from the snapshot.
+
+The cleanup stops the probe and the search, cancels the eye job if one is
+queued or running, and waits until ``dqp_busy`` is low, ``pgw_edge`` is idle
+and every command and ``pgw_dly`` response has returned. In steps 6 and 7,
+when a VREF(DQ) probe was taken, it then sends a VREF(DQ) probe with the saved
+code, which is the rank's VREF(DQ) mirror at the step start.
+Last, it restores every code from the snapshot, which also returns the host
+VREF code of steps 4 and 5, and reports the step done with ``dqt_ok`` low. The
+read DQ calibration registers keep the values that the step wrote, because they
+change nothing outside read DQ calibration.
+
+A kill ends the step without a cleanup and without ``dqt_done``. The unit
+stops the probe and the search, cancels the eye job and starts nothing new. It
+holds any command or ``pgw_dly`` request that it has already presented until it
+is taken, and stays busy until ``dqp_busy`` is low and every response in
+flight has returned.
+
+Results
+~~~~~~~
+
+The unit writes only ``pgw_dly``. The sequencer writes the read DQ codes
+(slots 15 to 32), the write DQ codes (slots 33 to 50), the VREF(DQ) mirror
+(slot 52) and the host VREF code (slot 53) with the rest of the result set,
+and a restore applies the codes and writes ``F_VREF_DQ`` back to the devices.
+``CH_EDGE`` and the command bus training record are not changed by these
+steps. ``CH_EYE`` shows every eye job, the ones of steps 5 and 7 included.
+
+Clock budget
+~~~~~~~~~~~~
+
+With the default configuration (``N`` = 8, ``S`` = 8, ``k`` = 3, 64 rows) a
+search takes about 12 to 20 probes, and a deskew or a re-centering about 25
+probes of its slowest lane. In the large build at set point 0 with the default
+test table, a read probe took about 50 clocks and a write probe about 90,
+with the gaps between probes. The steps of one rank then took about
+
+===============================  ===================================
+Step                             DFI clocks
+===============================  ===================================
+read DQ deskew                   1,300
+host read VREF sweep, rank 0     88,000, the eye job included
+write DQ deskew                  2,500
+VREF(DQ) sweep                   119,000, the eye job included
+===============================  ===================================
+
+The full training of both set points, every step on every channel, took
+1,460,770 DFI clocks in the large build (``dqt_budget``, seed 531) against the
+limit of 2,000,000.
 
 Drift tracking (pgw_trk)
 ------------------------

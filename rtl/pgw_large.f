@@ -13,6 +13,7 @@ rtl/pgw_dfi.v
 rtl/pgw_seq_init.v
 rtl/pgw_seq_res.v
 rtl/pgw_seq_keep.v
+rtl/pgw_seq_ref.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_seq_clk.v
@@ -21,6 +22,9 @@ rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
 rtl/pgw_wlvl_probe.v
 rtl/pgw_wlvl.v
+rtl/pgw_dqt_probe.v
+rtl/pgw_dqt_sweep.v
+rtl/pgw_dqt.v
 rtl/pgw_eye_rows.v
 rtl/pgw_eye_filt.v
 rtl/pgw_eye_argmax.v

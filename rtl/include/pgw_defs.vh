@@ -47,6 +47,7 @@ localparam [3:0] PGW_OP_RST_HI = 4'd8;
 localparam [3:0] PGW_OP_REFAB = 4'd9;
 localparam [3:0] PGW_OP_MPC_RD = 4'd10;
 localparam [3:0] PGW_OP_MPC_WR = 4'd11;
+localparam [3:0] PGW_OP_MPC_RD_BURST = 4'd12;
 
 // LPDDR4 command encodings, CA[5:0] at the first and second edge
 localparam [5:0] PGW_CA_MRW1_A = 6'b000110;
@@ -127,7 +128,7 @@ localparam [3:0] PGW_STEP_IDLE = 4'd15;
 localparam integer PGW_NUM_WDOG = 10;
 
 // Steps built in this release
-localparam [8:0] PGW_STEPS_BUILT = 9'b100001111;
+localparam [8:0] PGW_STEPS_BUILT = 9'b111111111;
 
 // Step status in CH_STEP_STATUS
 localparam [1:0] PGW_SST_NOT_RUN = 2'd0;

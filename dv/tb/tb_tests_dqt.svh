@@ -1,7 +1,6 @@
 // DQ training tests
 
 // Steps of these tests, device initialization, leveling and gate first
-localparam [31:0] DQT_STEP_EN_READ = 32'h03D;
 localparam [31:0] DQT_STEP_EN_DQ = 32'h0FD;
 localparam [31:0] DQT_STEP_EN_FULL = 32'h1FF;
 
@@ -420,8 +419,8 @@ task automatic dqt_eyes_wide(input integer g);
                                   g == tb_dq_pkg::GROUP_READ ? dqt_rdq_vref : dqt_wdq_vref, 127);
 endtask
 
-// Leave every eye of a group open only at one VREF code, or at none when code is negative
-task automatic dqt_eyes_closed(input integer g, input integer code);
+// Close every eye of a group at every VREF code
+task automatic dqt_eyes_closed(input integer g);
   integer c;
   integer r;
   integer s;
@@ -429,12 +428,7 @@ task automatic dqt_eyes_closed(input integer g, input integer code);
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
   for (s = 0; s < 2; s = s + 1)
-  for (l = 0; l < PGW_LANES; l = l + 1) begin
-    if (code < 0) tb_dq_pkg::dq_get(c, r).set_closed(g, s, l);
-    else
-      tb_dq_pkg::dq_get(c, r).set_eye(g, s, l, integer'(tb_dq_pkg::dq_get(c, r).centre(g, s, l)),
-                                      48, code, 1);
-  end
+  for (l = 0; l < PGW_LANES; l = l + 1) tb_dq_pkg::dq_get(c, r).set_closed(g, s, l);
 endtask
 
 // Put an isolated pass island of 1 to 3 codes beside every eye of a group
@@ -562,15 +556,11 @@ localparam integer DQM_RUN_RECENTER = 2;
 localparam integer DQM_MISS_MASK = 'hFF;
 localparam integer DQM_EXP_VREF = 18;
 localparam integer DQM_EXP_PHASE = 19;
-localparam integer DQM_EXP_ROW = 20;
-localparam integer DQM_EXP_PROBE = 21;
 localparam integer DQM_EXP_ERROR = 23;
-localparam integer DQM_EXP_TRIALS = 24;
 localparam integer DQM_RES_ROW_ENTRY = 4;
 localparam integer DQM_RES_EYE_ROW = 5;
 localparam integer DQM_RES_EYE_COL = 6;
 localparam integer DQM_RES_EYE_MAX = 7;
-localparam integer DQM_RES_NO_EYE = 8;
 localparam integer DQM_RES_VREF_CODE = 9;
 localparam integer DQM_RES_FINAL = 10;
 localparam integer DQM_PRINT_LIMIT = 12;
@@ -612,7 +602,7 @@ function automatic integer dqm_id(input integer c, input integer r);
   return c * 2 + r;
 endfunction
 
-// Write and the read steps of a rank train the group of the record kind
+// Group that the trials of a record kind train
 function automatic integer dqm_group_of_kind(input integer kind);
   return kind == tb_dq_pkg::KIND_RDCAL ? tb_dq_pkg::GROUP_READ : tb_dq_pkg::GROUP_WRITE;
 endfunction
@@ -1129,7 +1119,7 @@ task automatic test_dqt_corner();
   dqt_draw_eyes();
   if (kind == "wide") dqt_eyes_wide(g);
   else if (kind == "island") dqt_eyes_island(g);
-  else dqt_eyes_closed(g, -1);
+  else dqt_eyes_closed(g);
   dqt_write_config(step_en);
   load_table();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());

@@ -575,9 +575,10 @@ was owed at ``mc_dfi_init_complete``. With command bus training in the warm
 retrain (``dqt_refresh_4x_cbt``) some ranks owed 8, the limit itself.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
-against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, a changed
-clear value of a code register, and M0115, a clamp compare that gives the
-same value either way, survive without a proof and are listed known.
+against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, the reset
+value of a code register that is loaded before every use, and M0115, a clamp
+compare that gives the same value either way, survive. Both look equivalent,
+but no proof was run, so they are listed known.
 
 Cover points
 ------------

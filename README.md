@@ -212,8 +212,9 @@ figures come from fixed seeds, one run per row.
   re-acquire that finds the read DQS edge moved past its distance sets the
   retrain request instead of retraining the gate.
 - Fourteen planted faults survive their tests with no proof: M0110 and M0115
-  in DQ training (a clear value of a code register, not analysed, and a
-  clamp compare that gives the same value either way), M0100 and M0102
+  in DQ training (a reset value of a code register that is loaded before
+  every use, and a clamp compare that gives the same value either way, both
+  equivalent by inspection only), M0100 and M0102
   in the set-point coordinator (reset values read as unobservable from the
   design), M0033, M0034,
   M0036, M0037, M0046 and M0047 in the eye engine (reset values and an

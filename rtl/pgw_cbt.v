@@ -107,10 +107,7 @@ module pgw_cbt (
     cbt_sw_ask,
     cbt_sw_sp,
     cbt_sw_wait,
-    cbt_final_codes,
-    ref_due,
-    ref_urgent,
-    cbt_ref_hold
+    cbt_final_codes
 );
 
   parameter integer NUM_RANK = 2;
@@ -249,11 +246,6 @@ module pgw_cbt (
   output wire cbt_sw_wait;
   output wire [FINAL_W-1:0] cbt_final_codes;
 
-  // Refresh in a warm start
-  input wire ref_due;
-  input wire ref_urgent;
-  output wire cbt_ref_hold;
-
   localparam integer FIELD_W = 8;
   localparam integer PEND_W = 3;
   localparam [3:0] CA_BEATS = 4'd1;
@@ -301,11 +293,7 @@ module pgw_cbt (
   localparam [4:0] S_PARK_LO = 5'd21;
   localparam [4:0] S_SW_WAIT = 5'd22;
   localparam [4:0] S_PARK_HI = 5'd23;
-  localparam [4:0] S_REF_DRAIN = 5'd24;
-  localparam [4:0] S_REF_HOLD = 5'd25;
-  localparam [4:0] S_REF_CS = 5'd26;
-  localparam [4:0] S_REF_APPLY = 5'd27;
-  localparam [4:0] S_BORROW_DEF = 5'd28;
+  localparam [4:0] S_BORROW_DEF = 5'd24;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -388,14 +376,6 @@ module pgw_cbt (
   reg [3:0] attempt_q;
   reg retry_q;
   reg homing_q;
-
-  // Leave of CBT mode for refresh
-  reg leave_q;
-  reg back_q;
-  reg vload_pend_q;
-  reg probe_left_q;
-  reg eye_wait_q;
-  reg [PGW_VCODE_W-1:0] leave_code_q;
 
   // Command port
   reg cmd_valid_q;
@@ -585,33 +565,13 @@ module pgw_cbt (
   wire [FIELD_W-1:0] cbt_off_data = field_data(
       cbt_lowest_q, cbt_width_q, cbt_base_q, {FIELD_W{1'b0}}
   );
-  wire [PGW_VCODE_W-1:0] exit_vref = (cleanup_q || leave_q) ? saved_vref_q : sweep_vref_code;
+  wire [PGW_VCODE_W-1:0] exit_vref = cleanup_q ? saved_vref_q : sweep_vref_code;
   wire [FIELD_W-1:0] exit_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, exit_vref}
   );
   wire [FIELD_W-1:0] saved_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
   );
-
-  // Leave CBT for refresh at a row boundary, or while the eye job waits
-  wire leave_row = ref_urgent && !borrowed_q && !cleanup_q;
-  wire leave_eye = ref_due && eye_wait_q && !borrowed_q && !cleanup_q;
-
-  // Keep the next probe request waiting while CBT is left
-  wire sweep_prb_ready;
-  wire leave_probe = leave_row && (state_q == S_SWEEP) && prb_req_valid && sweep_prb_ready;
-  wire prb_block = leave_probe || leave_q || back_q;
-  assign cbt_prb_req_ready = sweep_prb_ready && !prb_block;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eye_wait_q <= 1'b0;
-    end else if (step_start || seq_step_kill || sweep_stop || eye_done) begin
-      eye_wait_q <= 1'b0;
-    end else if (cbt_eye_req) begin
-      eye_wait_q <= 1'b1;
-    end
-  end
 
   // Use the short settle time for a change of at most one code
   wire [PGW_VCODE_W-1:0] vload_up = sweep_vload_code - strobed_q;
@@ -686,11 +646,6 @@ module pgw_cbt (
       attempt_q <= 4'd0;
       retry_q <= 1'b0;
       homing_q <= 1'b0;
-      leave_q <= 1'b0;
-      back_q <= 1'b0;
-      vload_pend_q <= 1'b0;
-      probe_left_q <= 1'b0;
-      leave_code_q <= {PGW_VCODE_W{1'b0}};
       cmd_other_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_op_q <= PGW_OP_WAIT;
@@ -750,10 +705,6 @@ module pgw_cbt (
               swept_q <= 1'b0;
               attempt_q <= 4'd0;
               homing_q <= 1'b0;
-              leave_q <= 1'b0;
-              back_q <= 1'b0;
-              vload_pend_q <= 1'b0;
-              probe_left_q <= 1'b0;
               mode_level_q <= MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -813,7 +764,7 @@ module pgw_cbt (
               cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              vref_value_q <= back_q ? leave_code_q : saved_vref_q;
+              vref_value_q <= saved_vref_q;
               vref_long_q <= 1'b1;
               act_q <= 1'b0;
               if (!borrowed_q) begin
@@ -947,15 +898,12 @@ module pgw_cbt (
                 sw_want_q <= home_sp_q;
                 sw_after_q <= S_EXIT_CKE;
                 state_q <= S_SW_WAIT;
-              end else if (cleanup_q || leave_q) begin
+              end else if (cleanup_q) begin
                 state_q <= S_EXIT_CKE;
               end else begin
                 sweep_start_q <= !swept_q;
-                vload_done_q <= swept_q && !probe_left_q;
+                vload_done_q <= swept_q;
                 swept_q <= 1'b1;
-                back_q <= 1'b0;
-                vload_pend_q <= 1'b0;
-                probe_left_q <= 1'b0;
                 state_q <= S_SWEEP;
               end
             end
@@ -963,7 +911,7 @@ module pgw_cbt (
 
           // Serve the searches until they end
           S_SWEEP: begin
-            if (sweep_vload_req && !leave_row) begin
+            if (sweep_vload_req) begin
               vref_value_q <= sweep_vload_code;
               vref_long_q <= !vload_near;
               state_q <= S_VL_MARK;
@@ -978,19 +926,6 @@ module pgw_cbt (
                 cleanup_q <= 1'b1;
                 state_q <= S_DRAIN;
               end
-            end else if (sweep_vload_req) begin
-              leave_code_q <= sweep_vload_code;
-              vload_pend_q <= 1'b1;
-              leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
-            end else if (leave_probe) begin
-              leave_code_q <= strobed_q;
-              probe_left_q <= 1'b1;
-              leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
-            end else if (leave_eye) begin
-              leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
             end
           end
 
@@ -1051,10 +986,10 @@ module pgw_cbt (
               cmd_addr_q <= vref_ma_q;
               cmd_data_q <= exit_vref_data;
               cmd_wait_q <= PGW_T_CAEXT;
-              cmd_tag_q <= (cleanup_q || leave_q) ? TAG_VREF_SAVED : TAG_NONE;
+              cmd_tag_q <= cleanup_q ? TAG_VREF_SAVED : TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= cleanup_q ? S_CL_RESTORE_ALL : (leave_q ? S_REF_HOLD : S_FINISH);
+              state_q <= cleanup_q ? S_CL_RESTORE_ALL : S_FINISH;
               act_q   <= 1'b0;
             end
           end
@@ -1152,59 +1087,6 @@ module pgw_cbt (
             state_q <= S_IDLE;
           end
 
-          // Leave CBT for refresh the way the cleanup does, so that the exit
-          // commands decode, and come back with the centred CS code and the
-          // row's VREF(CA)
-          S_REF_DRAIN: begin
-            if (cmd_idle && dly_idle) begin
-              act_q   <= 1'b0;
-              state_q <= S_CL_RESTORE;
-            end
-          end
-
-          S_REF_HOLD: begin
-            mode_level_q <= MODE_OFF;
-            dq_oe_q <= {PGW_DQ_W{1'b0}};
-            dq_q <= {PGW_DQ_W{1'b0}};
-            if (sweep_vload_req) begin
-              leave_code_q <= sweep_vload_code;
-              vload_pend_q <= 1'b1;
-            end
-            if (sweep_done) begin
-              err_q <= sweep_err;
-              cleanup_q <= 1'b1;
-              leave_q <= 1'b0;
-              state_q <= S_DRAIN;
-            end else if ((vload_pend_q || probe_left_q) && !ref_due) begin
-              leave_q <= 1'b0;
-              back_q  <= 1'b1;
-              act_q   <= 1'b0;
-              state_q <= S_REF_CS;
-            end
-          end
-
-          S_REF_CS: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_REF_APPLY;
-              act_q   <= 1'b0;
-            end
-          end
-
-          S_REF_APPLY: begin
-            if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_APPLY;
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= S_ENTRY_MRW;
-              act_q   <= 1'b0;
-            end
-          end
-
           default: begin
             state_q <= S_IDLE;
             act_q   <= 1'b0;
@@ -1253,8 +1135,8 @@ module pgw_cbt (
       .sweep_edge_lane_en(cbt_edge_lane_en),
       .sweep_edge_seed(cbt_edge_seed),
       .edge_busy(edge_busy),
-      .prb_req_valid(prb_req_valid && !prb_block),
-      .sweep_prb_req_ready(sweep_prb_ready),
+      .prb_req_valid(prb_req_valid),
+      .sweep_prb_req_ready(cbt_prb_req_ready),
       .prb_req_mask(prb_req_mask),
       .prb_req_codes(prb_req_codes),
       .sweep_prb_rsp_valid(cbt_prb_rsp_valid),
@@ -1307,16 +1189,12 @@ module pgw_cbt (
   assign cbt_cmd_wait_idx = sweep_cmd_valid ? PGW_T_CACD : cmd_wait_q;
 
   // Delay register port outputs
-  wire ref_cs_write = dly_valid_q && (state_q == S_REF_CS);
   assign cbt_dly_req_valid = port_dly_valid;
   assign cbt_dly_req_op = dly_valid_q ? dly_op_q : sweep_dly_op;
   assign cbt_dly_req_rank = rank_q;
-  assign cbt_dly_req_group = ref_cs_write ? PGW_GRP_CS : sweep_dly_group;
-  assign cbt_dly_req_mask = ref_cs_write ? {{(PGW_LANES - 1) {1'b0}}, 1'b1} : sweep_dly_mask;
-  assign cbt_dly_req_codes = ref_cs_write ? {PGW_LANES{sweep_cs_code}} : sweep_dly_codes;
-
-  // Let the arbiter refresh only while CBT has been left
-  assign cbt_ref_hold = (state_q != S_REF_HOLD);
+  assign cbt_dly_req_group = sweep_dly_group;
+  assign cbt_dly_req_mask = sweep_dly_mask;
+  assign cbt_dly_req_codes = sweep_dly_codes;
 
   // Edge search configuration
   assign cbt_edge_coarse = coarse_q;

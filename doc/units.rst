@@ -711,20 +711,13 @@ returns it to normal mode at its next probe or row boundary once
 mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
 in its section.
 
-``pgw_cbt`` leaves CBT the same way before it takes the next probe request
-of a search or before it loads the VREF(CA) of the next row, once
-``ref_urgent`` is high. While its eye job waits in a warm run it leaves CBT as
-soon as ``ref_due`` is high, and it stays out until the job has ended and the
-sweep asks for the chosen VREF(CA). Leaving CBT follows the cleanup order of
-the step, so that the exit commands decode. The codes of the step start and
-the saved VREF(CA) are restored with CKE low, then CKE goes high, the CBT lane
-low, ``F_CBT`` is cleared and ``F_VREF_CA`` is written with the saved value.
-While CBT is left, ``cbt_ref_hold`` is low and the arbiter refreshes. The way
-back writes the centred CS code and applies it, enters CBT as at the step
-start, and loads the VREF(CA) of the row in work (or the one that the sweep
-asked for) with the long settle time. The probe codes are written again by the
-next probe. A step at a borrowed clock never leaves CBT, because it runs only
-in a cold start.
+``pgw_cbt`` is meant to leave CBT the same way at a row boundary, and also
+while its eye job waits in a warm run. Leaving CBT takes the cleanup order of
+the step (codes and VREF(CA) of the step start restored with CKE low, CKE
+high, CBT lane low, ``F_CBT`` cleared), and the way back takes the entry again
+before the sweep codes are applied. This release does not do it yet.
+``pgw_cbt`` holds refresh off for its whole step, so a warm retrain with
+``STEP_EN[1]`` set can owe more than ``P`` refreshes.
 
 End of a run
 ~~~~~~~~~~~~
@@ -743,9 +736,9 @@ Guarantee
 Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
 each rank's weight taken from its MR4 field at each tick. A rank then owes at
 most ``P`` refreshes in every clock of the run, and at most one when
-``mc_dfi_init_complete`` rises. The first bound holds as long as a probe of a
-step in a training mode takes fewer than ``Q`` clocks and a leave of CBT
-takes fewer than ``Q`` clocks. The device model checks both bounds on every warm start.
+``mc_dfi_init_complete`` rises. The first bound holds in runs without a
+command bus training step, as long as a write leveling probe takes fewer than
+``Q`` clocks. The device model checks both bounds on every warm start.
 
 Ports
 ~~~~~

@@ -75,7 +75,7 @@ The current release contains:
   Every trained code and VREF is stored and restored,
 - refresh during warm starts: an owed count per rank at the table's tREFI
   scaled by the MR4 refresh rate, REFab between probes through an arbiter in
-  front of the command port, write leveling and CBT mode left for refresh
+  front of the command port, write-leveling mode left for refresh
   when the count nears the postponement limit, and nothing owed at
   `dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
@@ -125,15 +125,15 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 792 of 792, write 792 of 792, host read VREF 28 of 28, VREF(DQ) 44 of 44 seeded eyes (elliptical and mixed shapes) with 30 taps of skew and 5% edge noise, and write DQS and gate 88 of 88 each in the same runs, all at set point 1. At set point 0 with command bus training: read 360 of 360, write 360 of 360, host read VREF 12 of 12, VREF(DQ) 20 of 20, write DQS 39 of 40, gate 40 of 40, CA and CS 140 of 140, VREF(CA) 20 of 20 | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed` and `dqt_accuracy_cbt_sp0` rows |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,460,770 DFI clocks (large), 757,080 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 for steps 2 to 7 (limit 8), 8 with command bus training as well, none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh` rows |
+| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 for steps 2 to 7 (limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0, 188,559 to 291,716 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +43.4 ps, no failing endpoint (synthesis estimate, ideal clocks), 3 ps left in the layout estimate of the same run | no negative slack | `make synth` |
-| Worst setup slack at 1876 ps, slow corner, small build | +52.1 ps, no failing endpoint (synthesis estimate, ideal clocks), 9 ps left in the layout estimate of the same run, worst path the set-point coordinator's gather limit sum | no negative slack | `make synth` |
-| Cells and registers, large build | about 213,000 and 42,900 | | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, large build | -47.8 ps, 25 failing endpoints (synthesis estimate, ideal clocks): the DQ training probe's state to the delay registers' shadow codes, and the sequencer's state to the edge lanes' probe counts (known issue). The layout estimate of the same run reports 21 ps to spare | no negative slack | `make synth` |
+| Worst setup slack at 1876 ps, slow corner, small build | +62.3 ps, no failing endpoint (synthesis estimate, ideal clocks), 23 ps left in the layout estimate of the same run, worst path from the tracking unit's state to the command engine's wait flag | no negative slack | `make synth` |
+| Cells and registers, large build | about 335,000 and 71,000 | | `make synth` |
 | Planted faults in the table | 88: 61 killed, 11 proved equivalent, 2 waived, 14 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
@@ -166,8 +166,7 @@ figures come from fixed seeds, one run per row.
   place in the eye queue, and it cannot show that channel waiting at the
   second barrier for a slower one. In the large build the channel then
   waits at the operating switch through the other channels' rank 1
-  training. The time of the clock switches is not part of a measured
-  full-training figure, since the full-training target is not measured.
+  training.
 - The leveling failure-path rows at set point 1 fail in set point 0's
   training, which a cold start that names set point 1 runs first, and expect
   the reset held code with the failed step. The `wl_abort` rows with `_at1`
@@ -249,10 +248,13 @@ figures come from fixed seeds, one run per row.
   set point, so a run without CBT can write one set point's record into the
   other set point's result set. After a stopped restore the devices keep any
   VREF field already written while the mirrors take the defaults.
-- Both builds meet setup at 1876 ps in synthesis, but the layout estimates
-  of the same runs leave only 3 ps (large) and 9 ps (small), so layout may
-  still miss. One synthesis run of the small build missed by -56.6 ps on the
-  coordinator's gather limit sum before that sum got a third register stage.
+- The large build misses setup at 1876 ps in synthesis by -47.8 ps on 25
+  endpoints, since the DQ training units were added. The paths run from the
+  DQ training probe's state through the channel's owner select into the
+  shadow registers of `pgw_dly`, and from the sequencer's state through the
+  probe routing into the edge lanes' counts. This was the first synthesis
+  run with DQ training, and the paths have not been pipelined yet. The small
+  build meets setup with +62.3 ps.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.
@@ -277,11 +279,14 @@ figures come from fixed seeds, one run per row.
   checks the first of them from the command stream. The device model checks
   refresh only in the warm starts of the `dqt_refresh` rows, which arm the
   check, because the controller model sends no refresh of its own.
-- A warm retrain with command bus training at four times the nominal
-  refresh rate meets the postponement limit with no margin: in the
-  `dqt_refresh_4x_cbt` rows some ranks owe 8 refreshes (limit 8), and the
-  device model counts up to 8.04 owed by its finer JEDEC count, because a
-  leave of CBT mode itself takes a few hundred clocks.
+- Command bus training does not leave CBT mode for refresh in a warm start.
+  It holds refresh off for its whole step, so a warm retrain with
+  `STEP_EN[1]` set owes more than `REF_POSTPONE` refreshes at four times the
+  nominal rate (the `dqt_refresh_4x_cbt` rows, listed known failures, see 9
+  owed against a limit of 8). A leave was written, but its way back left the
+  codes of the CA bits whose search had ended at their step-start values, so
+  the reference model's replay of `sp_sweep` (large, seed 641) saw other
+  codes than it expects, and the leave was taken out again.
 - The VREF(CA) and VREF(DQ) sweeps start at `START`, which must equal the
   boot value of the initial mode-register list (77 in the default test
   table), and their codes must stay within 7 bits, so the DQ tests sweep 51

@@ -585,7 +585,8 @@ Test                    What it shows
                         gate alone with a postponement limit of 2, so write
                         leveling must leave its mode to refresh, and no REFab may
                         reach a device in write leveling. ``cbt`` retrains with
-                        command bus training, which must leave CBT to refresh
+                        command bus training, which must leave CBT to refresh.
+                        Its rows fail (a listed known issue)
 ======================  ============================================================
 
 The accuracy rows gave these counts of eyes within target at set point 1,
@@ -611,7 +612,8 @@ and CS 140 of 140 and VREF(CA) 20 of 20 within target. ``dqt_budget`` took
 warm retrains at four times the nominal refresh rate no rank owed more than 6
 refreshes at set point 1 or 7 at set point 0, against a limit of 8, and none
 was owed at ``mc_dfi_init_complete``. With command bus training in the warm
-retrain (``dqt_refresh_4x_cbt``) some ranks owed 8, the limit itself.
+retrain (``dqt_refresh_4x_cbt``) a rank owes 9, over the limit, because CBT does
+not leave its mode for refresh.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
 against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, the reset

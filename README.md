@@ -287,6 +287,12 @@ figures come from fixed seeds, one run per row.
   analysed. Shutting refresh off during the fallback's device
   initialization did not remove it. The `cleanup_timeout` rows at set point
   1 pass.
+- `restore_watchdog` (large, seed 141) passed before the refresh unit and
+  the DQ steps were added and now fails: in the restore of set point 1 with
+  a cleanup bound of 543 clocks, every channel sends a command at the set
+  point 1 clock while the set-point checker sees the rank's codes as
+  untrained. The small row passes. The cause was not analysed, and the row
+  is listed as a known failure.
 - Command bus training does not leave CBT mode for refresh in a warm start.
   It holds refresh off for its whole step, so a warm retrain with
   `STEP_EN[1]` set owes more than `REF_POSTPONE` refreshes at four times the

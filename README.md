@@ -293,6 +293,11 @@ figures come from fixed seeds, one run per row.
   point 1 clock while the set-point checker sees the rank's codes as
   untrained. The small row passes. The cause was not analysed, and the row
   is listed as a known failure.
+- Both top-level `regs` rows under Verilator are listed known failures. In
+  the final check of this release the compiler was killed for lack of
+  memory while it built the grown top-level testbench (two Verilator builds
+  ran beside six simulations), so neither row ran. The unit and model rows
+  under Verilator pass.
 - Command bus training does not leave CBT mode for refresh in a warm start.
   It holds refresh off for its whole step, so a warm retrain with
   `STEP_EN[1]` set owes more than `REF_POSTPONE` refreshes at four times the

@@ -52,6 +52,7 @@ cmd=(
   --two-state="random:${seed}"
   --two-state-scope "${top}.dut"
   --violations error
+  --stop-after-errors 10
   --threads 1
   --status "$status"
   --status-ended

@@ -680,8 +680,8 @@ MR4 or a REFab, in a clock in which all of these hold.
 * No probe is in flight, that is, no probe request taken from ``pgw_edge``
   is waiting for its answer.
 * The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
-  step, ``pgw_wlvl`` while write-leveling mode is on, and ``pgw_dqt`` while
-  ``dqt_probe_gap`` is low.
+  step except while it has left CBT for refresh, ``pgw_wlvl`` while
+  write-leveling mode is on, and ``pgw_dqt`` while ``dqt_probe_gap`` is low.
 * ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
 * A rank with its CKE high still has its MR4 value to read or owes at least
   one refresh.
@@ -711,13 +711,8 @@ returns it to normal mode at its next probe or row boundary once
 mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
 in its section.
 
-``pgw_cbt`` is meant to leave CBT the same way at a row boundary, and also
-while its eye job waits in a warm run. Leaving CBT takes the cleanup order of
-the step (codes and VREF(CA) of the step start restored with CKE low, CKE
-high, CBT lane low, ``F_CBT`` cleared), and the way back takes the entry again
-before the sweep codes are applied. This release does not do it yet.
-``pgw_cbt`` holds refresh off for its whole step, so a warm retrain with
-``STEP_EN[1]`` set can owe more than ``P`` refreshes.
+``pgw_cbt`` leaves CBT in the same way before a probe or a VREF(CA) load,
+and also while its eye job waits, as described in its section.
 
 End of a run
 ~~~~~~~~~~~~
@@ -736,9 +731,10 @@ Guarantee
 Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
 each rank's weight taken from its MR4 field at each tick. A rank then owes at
 most ``P`` refreshes in every clock of the run, and at most one when
-``mc_dfi_init_complete`` rises. The first bound holds in runs without a
-command bus training step, as long as a write leveling probe takes fewer than
-``Q`` clocks. The device model checks both bounds on every warm start.
+``mc_dfi_init_complete`` rises. The first bound holds as long as a probe of
+a step in a training mode takes fewer than ``Q`` clocks and a leave of CBT
+takes fewer than ``Q`` clocks. The device model checks both bounds on every
+warm start.
 
 Ports
 ~~~~~
@@ -789,8 +785,8 @@ Port                       Dir    Width        Description
 ``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
 start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
 outside the operating switch, a kill and the reset fallback. ``pgw_chan``
-drives ``own_ref_hold`` high while ``pgw_cbt`` owns the engines, from
-``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
+drives ``own_ref_hold`` from ``cbt_ref_hold`` while ``pgw_cbt`` owns the
+engines, from ``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
 ``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of
 ``pgw_dqt`` from ``ref_busy``, so that no new probe starts while a REFab is
 on its way.
@@ -1076,6 +1072,61 @@ starts nothing new. It withdraws a presented ``WAIT`` that has not been
 accepted, holds any other command or ``pgw_dly`` request that it has already
 presented until it is taken, and keeps its DQ lanes driven until every
 response in flight has returned.
+
+Leaving CBT for refresh
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A device in CBT mode cannot take REFab, so in a warm start the unit leaves
+CBT for refresh (see the refresh section) and comes back to the point where
+it stopped. ``cbt_ref_hold`` is low only while CBT has been left, and high
+at every other time while the unit owns the engines. The unit leaves CBT in
+three places.
+
+* Before it takes a probe request of any search of the step from
+  ``pgw_edge``, when ``ref_urgent`` is high.
+* Before it serves a VREF(CA) load that the sweep asks for (the next row or
+  the chosen row), when ``ref_urgent`` is high.
+* While its eye job waits, as soon as ``ref_due`` is high.
+
+A cold start never leaves CBT, because ``ref_due`` and ``ref_urgent`` stay
+low in it, and a step at a borrowed clock never leaves CBT, because it runs
+only in a cold start. The step's watchdog keeps running while CBT is left.
+
+The leave follows the cleanup order, so that the exit commands decode.
+
+1. Wait for every command and ``pgw_dly`` request in flight.
+2. Restore every code from the snapshot, wait ``T_DHTRAIN`` and ``T_CAENT``,
+   and load the saved VREF(CA) code with ``T_VREFCA_LONG``, with CKE still
+   low.
+3. ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write
+   ``F_CBT`` = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the saved code.
+   Release every driven DQ lane and lower ``cbt_ref_hold``.
+
+The unit then waits until ``ref_due`` is low and it has a probe request or a
+VREF(CA) load to serve. A leave from the eye job's wait therefore lasts until
+the job has ended and the sweep asks for the chosen row. When the sweep ends
+while CBT is left (the job found no eye), the step fails with the no eye
+code and the cleanup restores the codes from the snapshot, with no further
+command to the device.
+
+The way back raises ``cbt_ref_hold`` and works like this.
+
+1. Enter CBT as at the step start. ``F_CBT`` = 1 is written, the mode lane
+   goes high, and after ``T_CACKEL`` ``CKE_LO`` goes out, followed by the
+   ``T_CAENT`` wait. The CA bus is at the codes of the step start and
+   VREF(CA) at the saved code, so the entry write decodes.
+2. Load VREF(CA) with ``T_VREFCA_LONG``. The code is the one that the sweep
+   asked for when the leave came before a VREF(CA) load, and otherwise the
+   last code strobed before the leave.
+3. Write the CS code and every CA code that the step has written since its
+   start, each with the value written last, and apply them. The codes that
+   the step has not written are still at their step-start values. Every CS
+   and CA code of the rank is therefore back at the value it had before the
+   leave, also for a lane whose search has already ended.
+4. Serve the probe request or end the VREF(CA) load, and go on.
+
+A search that goes on after a leave keeps its state, so CS centering keeps
+its reference and its pulse count across the leave.
 
 Results
 ~~~~~~~

@@ -678,7 +678,8 @@ MR4 or a REFab, in a clock in which all of these hold.
   change (``seq_ref_open``).
 * The owner presents no command and ``pgw_dfi`` owes no response.
 * No probe is in flight, that is, no probe request taken from ``pgw_edge``
-  is waiting for its answer.
+  is waiting for its answer. A probe in flight is forgotten while
+  ``seq_ref_open`` is low, because a killed step unit never answers it.
 * The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
   step except while it has left CBT for refresh, ``pgw_wlvl`` while
   write-leveling mode is on, and ``pgw_dqt`` while ``dqt_probe_gap`` is low.

@@ -233,8 +233,10 @@ module pgw_seq_ref (
         default: arb_q <= ARB_IDLE;
       endcase
 
-      // Track the probe between pgw_edge and the owner
-      if (prb_take) prb_flight_q <= 1'b1;
+      // Track the probe between pgw_edge and the owner. Forget it while the
+      // port is closed, because a killed step unit never answers its probe.
+      if (!seq_ref_open) prb_flight_q <= 1'b0;
+      else if (prb_take) prb_flight_q <= 1'b1;
       else if (prb_rsp_valid) prb_flight_q <= 1'b0;
     end
   end

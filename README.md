@@ -279,14 +279,6 @@ figures come from fixed seeds, one run per row.
   checks the first of them from the command stream. The device model checks
   refresh only in the warm starts of the `dqt_refresh` rows, which arm the
   check, because the controller model sends no refresh of its own.
-- `cleanup_timeout_sp0` (seed 102, both builds) hangs since the refresh unit
-  was added: after the cleanup timeout of a warm retrain at set point 0 and
-  the device-reset fallback, both channels stay in INIT with the cleanup
-  step shown (`CH_STATE` 0x150591) and never raise `mc_dfi_init_complete`.
-  The rows passed before and are listed known failures. The cause was not
-  analysed. Shutting refresh off during the fallback's device
-  initialization did not remove it. The `cleanup_timeout` rows at set point
-  1 pass.
 - `restore_watchdog` (large, seed 141) passed before the refresh unit and
   the DQ steps were added and now fails: in the restore of set point 1 with
   a cleanup bound of 543 clocks, every channel sends a command at the set

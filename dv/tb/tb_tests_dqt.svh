@@ -1319,6 +1319,8 @@ task automatic test_dqt_refresh();
   integer weight;
   integer limit;
   integer refs;
+  integer returns;
+  integer returns_start[MAX_CH][MAX_RANK];
   reg [31:0] step_en;
   dqt_config_values();
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
@@ -1354,6 +1356,8 @@ task automatic test_dqt_refresh();
   dqt_warm = 1'b1;
   $display("dqt_refresh: warm retrain with MR4 refresh rate %0d, interval %0d clocks, postponement limit %0d",
            rate, 4 * q / weight, limit);
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1) returns_start[c][r] = cbt_returns[c][r];
   request_init_all(cfg_sp);
   while (mc_dfi_init_start[0] !== 1'b1) @(negedge clk);
   while (mc_dfi_init_start[0] !== 1'b0) @(negedge clk);
@@ -1373,6 +1377,18 @@ task automatic test_dqt_refresh();
       if (refs == 0) fail($sformatf("ch%0d rank%0d got no REFab in the warm retrain", c, r));
     end
   end
+
+  // Count the returns to CBT after a refresh, which an owed count past the limit needs
+  returns = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      $display("dqt_refresh: ch%0d rank%0d left CBT for refresh %0d times", c, r,
+               cbt_returns[c][r] - returns_start[c][r]);
+      returns = returns + cbt_returns[c][r] - returns_start[c][r];
+    end
+  end
+  if ((step_en & 32'h2) != 0 && rate >= 5 && returns == 0)
+    fail("command bus training never left CBT for refresh at four times the nominal rate");
   dqt_ref_armed = 1'b0;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)

@@ -573,6 +573,10 @@ module tb_top #(
   integer session[MAX_CH][MAX_RANK];
   reg [41:0] last_pulse_codes[MAX_CH][MAX_RANK];
   reg prev_cke_r[MAX_CH][MAX_RANK];
+  // Ranks that left CBT in this initialization, and a REFab since
+  reg left_cbt_r[MAX_CH][MAX_RANK];
+  reg ref_since_left_r[MAX_CH][MAX_RANK];
+  integer cbt_returns[MAX_CH][MAX_RANK];
   integer monitor_errors;
   integer code_errors;
 
@@ -586,6 +590,9 @@ module tb_top #(
       for (r = 0; r < MAX_RANK; r = r + 1) begin
         session[c][r] = 0;
         prev_cke_r[c][r] = 1'b0;
+        left_cbt_r[c][r] = 1'b0;
+        ref_since_left_r[c][r] = 1'b0;
+        cbt_returns[c][r] = 0;
         last_pulse_codes[c][r] = '1;
       end
     end
@@ -609,8 +616,38 @@ module tb_top #(
     for (c = 0; c < NUM_CH; c = c + 1) begin
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         cke_now = phy_dfi_cke[c*CMD_W+r];
-        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0)
-          session[c][r] = session[c][r] + 1;
+
+        // Continue the session across a leave of CBT for refresh, that is an exit and an entry
+        // of one initialization with a REFab of the channel between them
+        if (mc_dfi_init_complete[c] !== 1'b0 || mc_dfi_init_start[c] === 1'b1 ||
+            phy_dfi_reset_n[c] !== 1'b1) begin
+          left_cbt_r[c][r] = 1'b0;
+          ref_since_left_r[c][r] = 1'b0;
+        end
+        if (left_cbt_r[c][r]) begin
+          for (other = 0; other < NUM_RANK; other = other + 1) begin
+            for (p = 0; p < PGW_PHASES; p = p + 1) begin
+              if (phy_dfi_cke[c*CMD_W+p*NUM_RANK+other] === 1'b1 &&
+                  phy_dfi_cs[c*CMD_W+p*NUM_RANK+other] === 1'b1 &&
+                  phy_dfi_address[c*PGW_ADDR_W+p*6+:6] === 6'b101000)
+                ref_since_left_r[c][r] = 1'b1;
+            end
+          end
+        end
+        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0) begin
+          if (left_cbt_r[c][r] && ref_since_left_r[c][r]) begin
+            cbt_returns[c][r] = cbt_returns[c][r] + 1;
+            $display("cbt monitor: ch%0d rank%0d back in CBT after a refresh at cycle %0d, session %0d goes on",
+                     c, r, cyc, session[c][r]);
+          end else begin
+            session[c][r] = session[c][r] + 1;
+          end
+          left_cbt_r[c][r] = 1'b0;
+          ref_since_left_r[c][r] = 1'b0;
+        end
+        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b0 && cke_now === 1'b1 &&
+            session[c][r] > 0 && mc_dfi_init_complete[c] === 1'b0)
+          left_cbt_r[c][r] = 1'b1;
         prev_cke_r[c][r] = cke_now;
 
         // Record a CS pulse of a rank held in CKE low
@@ -682,6 +719,15 @@ module tb_top #(
 
   eye_ev_t eye_events[$];
 
+  // Rank and session of a CBT eye job in flight, so that a job that ends while its rank has
+  // left CBT for refresh is still given to its session
+  integer eye_job_rank[MAX_CH];
+  integer eye_job_session[MAX_CH];
+  initial begin : eye_job_init
+    integer c;
+    for (c = 0; c < MAX_CH; c = c + 1) eye_job_rank[c] = -1;
+  end
+
   // Rank of a channel held in CBT with CKE low, or all ones when none is
   function automatic integer cbt_rank_of(input integer c);
     integer r;
@@ -704,6 +750,10 @@ module tb_top #(
       ev.ch = 8'(c);
       ev.rank = 8'(r);
       ev.session = (r < NUM_RANK) ? 16'(session[c][r]) : 16'hFFFF;
+      if (r >= NUM_RANK && eye_job_rank[c] >= 0 && left_cbt_r[c][eye_job_rank[c]]) begin
+        ev.rank = 8'(eye_job_rank[c]);
+        ev.session = 16'(eye_job_session[c]);
+      end
       ev.locked = dut.eye_row_lock[c];
       ev.cyc = 32'(cyc);
       if (monitor_on && dut.chan_eye_row_clear[c] === 1'b1) begin
@@ -720,10 +770,13 @@ module tb_top #(
         ev.kind   = EYE_EV_REQUEST;
         ev.trials = dut.chan_eye_trials[c*4+:4];
         eye_events.push_back(ev);
+        eye_job_rank[c] = (r < NUM_RANK) ? r : -1;
+        eye_job_session[c] = integer'(ev.session);
       end
       if (monitor_on && dut.chan_eye_cancel[c] === 1'b1) begin
         ev.kind = EYE_EV_CANCEL;
         eye_events.push_back(ev);
+        eye_job_rank[c] = -1;
       end
       if (monitor_on && dut.eye_done[c] === 1'b1) begin
         ev.kind = EYE_EV_DONE;
@@ -732,6 +785,7 @@ module tb_top #(
         ev.max = dut.eye_res_max;
         ev.no_eye = dut.eye_res_no_eye;
         eye_events.push_back(ev);
+        eye_job_rank[c] = -1;
       end
     end
   end

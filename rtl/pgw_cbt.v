@@ -107,7 +107,10 @@ module pgw_cbt (
     cbt_sw_ask,
     cbt_sw_sp,
     cbt_sw_wait,
-    cbt_final_codes
+    cbt_final_codes,
+    ref_due,
+    ref_urgent,
+    cbt_ref_hold
 );
 
   parameter integer NUM_RANK = 2;
@@ -246,6 +249,11 @@ module pgw_cbt (
   output wire cbt_sw_wait;
   output wire [FINAL_W-1:0] cbt_final_codes;
 
+  // Refresh in a warm start
+  input wire ref_due;
+  input wire ref_urgent;
+  output wire cbt_ref_hold;
+
   localparam integer FIELD_W = 8;
   localparam integer PEND_W = 3;
   localparam [3:0] CA_BEATS = 4'd1;
@@ -294,6 +302,11 @@ module pgw_cbt (
   localparam [4:0] S_SW_WAIT = 5'd22;
   localparam [4:0] S_PARK_HI = 5'd23;
   localparam [4:0] S_BORROW_DEF = 5'd24;
+  localparam [4:0] S_REF_DRAIN = 5'd25;
+  localparam [4:0] S_REF_HOLD = 5'd26;
+  localparam [4:0] S_REF_CS = 5'd27;
+  localparam [4:0] S_REF_CA = 5'd28;
+  localparam [4:0] S_REF_APPLY = 5'd29;
 
   // Command tags for the mode flags
   localparam [1:0] TAG_NONE = 2'd0;
@@ -377,6 +390,20 @@ module pgw_cbt (
   reg retry_q;
   reg homing_q;
 
+  // Leave of CBT for refresh
+  reg leave_q;
+  reg back_q;
+  reg vload_pend_q;
+  reg probe_left_q;
+  reg eye_wait_q;
+  reg [PGW_VCODE_W-1:0] leave_code_q;
+
+  // Last CS and CA codes that the searches wrote
+  reg [PGW_TAP_W-1:0] last_cs_q;
+  reg cs_written_q;
+  reg [FINAL_CA_W-1:0] last_ca_q;
+  reg [PGW_CA_W-1:0] ca_written_q;
+
   // Command port
   reg cmd_valid_q;
   reg [PGW_OP_W-1:0] cmd_op_q;
@@ -391,6 +418,10 @@ module pgw_cbt (
   reg dly_valid_q;
   reg dly_wait_q;
   reg [2:0] dly_op_q;
+  reg dly_own_q;
+  reg [PGW_GRP_W-1:0] dly_group_q;
+  reg [PGW_LANES-1:0] dly_mask_q;
+  reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
 
   // Sideband and completion
   reg [PGW_DQ_W-1:0] dq_oe_q;
@@ -565,13 +596,62 @@ module pgw_cbt (
   wire [FIELD_W-1:0] cbt_off_data = field_data(
       cbt_lowest_q, cbt_width_q, cbt_base_q, {FIELD_W{1'b0}}
   );
-  wire [PGW_VCODE_W-1:0] exit_vref = cleanup_q ? saved_vref_q : sweep_vref_code;
+  wire [PGW_VCODE_W-1:0] exit_vref = (cleanup_q || leave_q) ? saved_vref_q : sweep_vref_code;
   wire [FIELD_W-1:0] exit_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, exit_vref}
   );
   wire [FIELD_W-1:0] saved_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
   );
+
+  // Leave CBT for refresh before a probe or a load, or while the eye job waits
+  wire leave_row = ref_urgent && !borrowed_q && !cleanup_q;
+  wire leave_eye = ref_due && eye_wait_q && !borrowed_q && !cleanup_q;
+
+  // Hold back the next probe request while CBT is left
+  wire sweep_prb_ready;
+  wire leave_probe = leave_row && (state_q == S_SWEEP) && prb_req_valid && sweep_prb_ready;
+  wire prb_block = leave_probe || leave_q || back_q;
+  assign cbt_prb_req_ready = sweep_prb_ready && !prb_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eye_wait_q <= 1'b0;
+    end else if (step_start || seq_step_kill || sweep_stop || eye_done) begin
+      eye_wait_q <= 1'b0;
+    end else if (cbt_eye_req) begin
+      eye_wait_q <= 1'b1;
+    end
+  end
+
+  // Keep the last CS and CA codes that the searches wrote
+  wire sweep_dly_hs = sweep_dly_valid && !dly_valid_q && dly_req_ready;
+  wire sweep_dly_write = sweep_dly_hs && (sweep_dly_op == PGW_DLY_WRITE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_cs_q <= {PGW_TAP_W{1'b0}};
+      cs_written_q <= 1'b0;
+      last_ca_q <= {FINAL_CA_W{1'b0}};
+      ca_written_q <= {PGW_CA_W{1'b0}};
+    end else if (step_start) begin
+      cs_written_q <= 1'b0;
+      ca_written_q <= {PGW_CA_W{1'b0}};
+    end else if (sweep_dly_write) begin
+      if ((sweep_dly_group == PGW_GRP_CS) && sweep_dly_mask[0]) begin
+        last_cs_q <= sweep_dly_codes[0+:PGW_TAP_W];
+        cs_written_q <= 1'b1;
+      end
+      if (sweep_dly_group == PGW_GRP_CA) begin
+        for (i = 0; i < PGW_CA_W; i = i + 1) begin
+          if (sweep_dly_mask[i]) begin
+            last_ca_q[i*PGW_TAP_W+:PGW_TAP_W] <= sweep_dly_codes[i*PGW_TAP_W+:PGW_TAP_W];
+            ca_written_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Use the short settle time for a change of at most one code
   wire [PGW_VCODE_W-1:0] vload_up = sweep_vload_code - strobed_q;
@@ -646,6 +726,11 @@ module pgw_cbt (
       attempt_q <= 4'd0;
       retry_q <= 1'b0;
       homing_q <= 1'b0;
+      leave_q <= 1'b0;
+      back_q <= 1'b0;
+      vload_pend_q <= 1'b0;
+      probe_left_q <= 1'b0;
+      leave_code_q <= {PGW_VCODE_W{1'b0}};
       cmd_other_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_op_q <= PGW_OP_WAIT;
@@ -655,6 +740,10 @@ module pgw_cbt (
       cmd_tag_q <= TAG_NONE;
       dly_valid_q <= 1'b0;
       dly_op_q <= PGW_DLY_SNAPSHOT;
+      dly_own_q <= 1'b0;
+      dly_group_q <= PGW_GRP_CA;
+      dly_mask_q <= {PGW_LANES{1'b0}};
+      dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
       dq_oe_q <= {PGW_DQ_W{1'b0}};
       dq_q <= {PGW_DQ_W{1'b0}};
       dqs_q <= {PGW_BYTES{1'b0}};
@@ -673,6 +762,7 @@ module pgw_cbt (
       end
       if (dly_valid_q && dly_req_ready) begin
         dly_valid_q <= 1'b0;
+        dly_own_q <= 1'b0;
       end
 
       // Drive the CBT mode lane
@@ -694,6 +784,8 @@ module pgw_cbt (
         state_q <= S_DRAIN;
         cleanup_q <= 1'b1;
         homing_q <= 1'b0;
+        leave_q <= 1'b0;
+        back_q <= 1'b0;
         err_q <= PGW_ERR_ABORTED;
       end else begin
         case (state_q)
@@ -705,6 +797,10 @@ module pgw_cbt (
               swept_q <= 1'b0;
               attempt_q <= 4'd0;
               homing_q <= 1'b0;
+              leave_q <= 1'b0;
+              back_q <= 1'b0;
+              vload_pend_q <= 1'b0;
+              probe_left_q <= 1'b0;
               mode_level_q <= MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -764,7 +860,7 @@ module pgw_cbt (
               cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              vref_value_q <= saved_vref_q;
+              vref_value_q <= back_q ? leave_code_q : saved_vref_q;
               vref_long_q <= 1'b1;
               act_q <= 1'b0;
               if (!borrowed_q) begin
@@ -898,8 +994,10 @@ module pgw_cbt (
                 sw_want_q <= home_sp_q;
                 sw_after_q <= S_EXIT_CKE;
                 state_q <= S_SW_WAIT;
-              end else if (cleanup_q) begin
+              end else if (cleanup_q || leave_q) begin
                 state_q <= S_EXIT_CKE;
+              end else if (back_q) begin
+                state_q <= S_REF_CS;
               end else begin
                 sweep_start_q <= !swept_q;
                 vload_done_q <= swept_q;
@@ -911,7 +1009,7 @@ module pgw_cbt (
 
           // Serve the searches until they end
           S_SWEEP: begin
-            if (sweep_vload_req) begin
+            if (sweep_vload_req && !leave_row) begin
               vref_value_q <= sweep_vload_code;
               vref_long_q <= !vload_near;
               state_q <= S_VL_MARK;
@@ -926,6 +1024,20 @@ module pgw_cbt (
                 cleanup_q <= 1'b1;
                 state_q <= S_DRAIN;
               end
+            end else if (sweep_vload_req) begin
+              leave_code_q <= sweep_vload_code;
+              vload_pend_q <= 1'b1;
+              leave_q <= 1'b1;
+              state_q <= S_REF_DRAIN;
+            end else if (leave_probe) begin
+              leave_code_q <= strobed_q;
+              probe_left_q <= 1'b1;
+              leave_q <= 1'b1;
+              state_q <= S_REF_DRAIN;
+            end else if (leave_eye) begin
+              leave_code_q <= strobed_q;
+              leave_q <= 1'b1;
+              state_q <= S_REF_DRAIN;
             end
           end
 
@@ -986,11 +1098,17 @@ module pgw_cbt (
               cmd_addr_q <= vref_ma_q;
               cmd_data_q <= exit_vref_data;
               cmd_wait_q <= PGW_T_CAEXT;
-              cmd_tag_q <= cleanup_q ? TAG_VREF_SAVED : TAG_NONE;
+              cmd_tag_q <= (cleanup_q || leave_q) ? TAG_VREF_SAVED : TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= cleanup_q ? S_CL_RESTORE_ALL : S_FINISH;
-              act_q   <= 1'b0;
+              act_q <= 1'b0;
+              if (cleanup_q) begin
+                state_q <= S_CL_RESTORE_ALL;
+              end else if (leave_q) begin
+                state_q <= S_REF_HOLD;
+              end else begin
+                state_q <= S_FINISH;
+              end
             end
           end
 
@@ -1087,6 +1205,84 @@ module pgw_cbt (
             state_q <= S_IDLE;
           end
 
+          // Leave CBT for refresh in the cleanup order, so that the exit
+          // commands decode at the step-start codes and VREF(CA)
+          S_REF_DRAIN: begin
+            if (cmd_idle && dly_idle) begin
+              act_q   <= 1'b0;
+              state_q <= S_CL_RESTORE;
+            end
+          end
+
+          // Let the arbiter refresh until nothing is owed and work waits
+          S_REF_HOLD: begin
+            mode_level_q <= MODE_OFF;
+            dq_oe_q <= {PGW_DQ_W{1'b0}};
+            dq_q <= {PGW_DQ_W{1'b0}};
+            if (sweep_vload_req) begin
+              leave_code_q <= sweep_vload_code;
+              vload_pend_q <= 1'b1;
+            end
+            if (sweep_done) begin
+              err_q <= sweep_err;
+              cleanup_q <= 1'b1;
+              leave_q <= 1'b0;
+              state_q <= S_DRAIN;
+            end else if ((vload_pend_q || probe_left_q) && !ref_due) begin
+              leave_q <= 1'b0;
+              back_q  <= 1'b1;
+              act_q   <= 1'b0;
+              state_q <= S_ENTRY_MRW;
+            end
+          end
+
+          // Write back the last CS and CA codes after the entry
+          S_REF_CS: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_own_q <= 1'b1;
+              dly_group_q <= PGW_GRP_CS;
+              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, cs_written_q};
+              dly_codes_q <= {PGW_LANES{last_cs_q}};
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_REF_CA;
+              act_q   <= 1'b0;
+            end
+          end
+
+          S_REF_CA: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_own_q <= 1'b1;
+              dly_group_q <= PGW_GRP_CA;
+              dly_mask_q <= {{(PGW_LANES - PGW_CA_W) {1'b0}}, ca_written_q};
+              dly_codes_q <= {{(PGW_LANE_CODES_W - FINAL_CA_W) {1'b0}}, last_ca_q};
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              state_q <= S_REF_APPLY;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Apply the codes and go on where the step stopped
+          S_REF_APPLY: begin
+            if (!act_q) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_APPLY;
+              act_q <= 1'b1;
+            end else if (dly_idle) begin
+              vload_done_q <= vload_pend_q;
+              back_q <= 1'b0;
+              vload_pend_q <= 1'b0;
+              probe_left_q <= 1'b0;
+              state_q <= S_SWEEP;
+              act_q <= 1'b0;
+            end
+          end
+
           default: begin
             state_q <= S_IDLE;
             act_q   <= 1'b0;
@@ -1135,8 +1331,8 @@ module pgw_cbt (
       .sweep_edge_lane_en(cbt_edge_lane_en),
       .sweep_edge_seed(cbt_edge_seed),
       .edge_busy(edge_busy),
-      .prb_req_valid(prb_req_valid),
-      .sweep_prb_req_ready(cbt_prb_req_ready),
+      .prb_req_valid(prb_req_valid && !prb_block),
+      .sweep_prb_req_ready(sweep_prb_ready),
       .prb_req_mask(prb_req_mask),
       .prb_req_codes(prb_req_codes),
       .sweep_prb_rsp_valid(cbt_prb_rsp_valid),
@@ -1192,9 +1388,12 @@ module pgw_cbt (
   assign cbt_dly_req_valid = port_dly_valid;
   assign cbt_dly_req_op = dly_valid_q ? dly_op_q : sweep_dly_op;
   assign cbt_dly_req_rank = rank_q;
-  assign cbt_dly_req_group = sweep_dly_group;
-  assign cbt_dly_req_mask = sweep_dly_mask;
-  assign cbt_dly_req_codes = sweep_dly_codes;
+  assign cbt_dly_req_group = dly_own_q ? dly_group_q : sweep_dly_group;
+  assign cbt_dly_req_mask = dly_own_q ? dly_mask_q : sweep_dly_mask;
+  assign cbt_dly_req_codes = dly_own_q ? dly_codes_q : sweep_dly_codes;
+
+  // Let the arbiter refresh only while CBT has been left
+  assign cbt_ref_hold = (state_q != S_REF_HOLD);
 
   // Edge search configuration
   assign cbt_edge_coarse = coarse_q;

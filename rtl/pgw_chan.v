@@ -779,7 +779,8 @@ module pgw_chan (
   wire ref_urgent;
   wire ref_idle;
   wire ref_busy;
-  wire own_ref_hold = owner_is_cbt | (owner_is_wlvl & wlvl_ref_hold) |
+  wire cbt_ref_hold;
+  wire own_ref_hold = (owner_is_cbt & cbt_ref_hold) | (owner_is_wlvl & wlvl_ref_hold) |
       (owner_is_dqt & ~dqt_probe_gap);
 
   pgw_seq_ref #(
@@ -1106,7 +1107,10 @@ module pgw_chan (
       .cbt_sw_ask(cbt_sw_ask),
       .cbt_sw_sp(cbt_sw_sp),
       .cbt_sw_wait(cbt_sw_wait),
-      .cbt_final_codes(cbt_final_codes)
+      .cbt_final_codes(cbt_final_codes),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .cbt_ref_hold(cbt_ref_hold)
   );
 
   pgw_wlvl #(

@@ -77,10 +77,12 @@ module pgw_cbt_chk #(
     input wire cbt_borrowed,
     input wire cbt_retry,
     input wire cbt_sw_ask,
-    input wire cbt_sw_sp
+    input wire cbt_sw_sp,
+    input wire cbt_ref_hold
 );
 
   localparam integer SLOTS = 8;
+  localparam integer TAP_W = CODES_W / LANES;
   localparam integer SLOT_W = 4;
 
   // Track the commands in flight and which of them are CBT pulses
@@ -527,6 +529,78 @@ module pgw_cbt_chk #(
       cbt_retry |-> chk_borrowed && (chk_retries < chk_retry_limit))
   else $error("pgw_cbt: retry %0d of limit %0d", chk_retries + 1, chk_retry_limit);
 
+  // Record the CS and CA codes written since the step start, and the ones
+  // owed back after a leave of CBT for refresh
+  logic [TAP_W-1:0] chk_code[CA_W+1];
+  logic [CA_W:0] chk_written;
+  logic [CA_W:0] chk_owed;
+  logic chk_apply_owed;
+  logic chk_hold_prev;
+
+  wire dly_write_hs = dly_hs && (cbt_dly_req_op == DLY_WRITE);
+  wire [CA_W:0] write_lanes = !dly_write_hs ? '0 :
+      (cbt_dly_req_group == GRP_CA) ? {1'b0, cbt_dly_req_mask[CA_W-1:0]} :
+      (cbt_dly_req_group == GRP_CS) ? {cbt_dly_req_mask[0], {CA_W{1'b0}}} : '0;
+
+  function automatic logic [TAP_W-1:0] write_code(input int lane);
+    write_code = (lane == CA_W) ? cbt_dly_req_codes[0+:TAP_W] :
+        cbt_dly_req_codes[lane*TAP_W+:TAP_W];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_written <= '0;
+      chk_owed <= '0;
+      chk_apply_owed <= 1'b0;
+      chk_hold_prev <= 1'b1;
+      for (int l = 0; l <= CA_W; l++) chk_code[l] <= '0;
+    end else begin
+      chk_hold_prev <= cbt_ref_hold;
+      if (step_start || seq_step_kill) begin
+        chk_written <= '0;
+        chk_owed <= '0;
+        chk_apply_owed <= 1'b0;
+      end else if (!cbt_ref_hold && chk_hold_prev) begin
+        chk_owed <= chk_written;
+        chk_apply_owed <= 1'b1;
+      end else begin
+        for (int l = 0; l <= CA_W; l++) begin
+          if (write_lanes[l]) begin
+            chk_written[l] <= 1'b1;
+            chk_code[l] <= write_code(l);
+            if (write_code(l) == chk_code[l]) chk_owed[l] <= 1'b0;
+          end
+        end
+        if (dly_hs && (cbt_dly_req_op == DLY_APPLY) && (chk_owed == '0)) begin
+          chk_apply_owed <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stay quiet while the arbiter may refresh, with CKE high and lanes free
+  a_leave_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cbt_ref_hold |-> !cbt_cmd_valid && !cbt_dly_req_valid && !cbt_prb_req_ready &&
+          (in_flight == '0) && (chk_cke_low == '0))
+  else $error("pgw_cbt: request or CKE low while refresh is let through");
+
+  a_leave_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cbt_ref_hold && !chk_hold_prev |-> (cbt_dq_oe == '0))
+  else $error("pgw_cbt: DQ lane driven while CBT is left");
+
+  // Leave CBT only in a step at its own clock
+  a_leave_home :
+  assert property (@(posedge clk) disable iff (!rst_n) !cbt_ref_hold |-> cbt_busy && !chk_borrowed)
+  else $error("pgw_cbt: CBT left for refresh in a borrowed step or while idle");
+
+  // Take no probe and end no load before every code is back and applied
+  a_leave_codes_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prb_hs || vload_done_q) |-> (chk_owed == '0) && !chk_apply_owed)
+  else $error("pgw_cbt: search goes on after a leave with codes %b not written back", chk_owed);
+
 endmodule
 
 bind pgw_cbt pgw_cbt_chk #(
@@ -606,5 +680,6 @@ bind pgw_cbt pgw_cbt_chk #(
     .cbt_borrowed(cbt_borrowed),
     .cbt_retry(cbt_retry),
     .cbt_sw_ask(cbt_sw_ask),
-    .cbt_sw_sp(cbt_sw_sp)
+    .cbt_sw_sp(cbt_sw_sp),
+    .cbt_ref_hold(cbt_ref_hold)
 );

@@ -499,7 +499,10 @@ a failed training keeps that training's error code and failed step instead.
 The sequencer does not retry a restore, and the stored set and the trained
 flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
-it ended, while the mirrors in ``pgw_dly`` take the defaults.
+it ended, while the mirrors in ``pgw_dly`` take the defaults. At the set point
+1 clock of a warm run, the sequencer waits for ``ref_idle`` before it takes
+the defaults, because no command may go out there once the codes are no
+longer trained for set point 1.
 
 Set-point switches
 ------------------
@@ -674,8 +677,8 @@ When REFab goes out
 The arbiter takes the command port for one command of its own, the MRR of
 MR4 or a REFab, in a clock in which all of these hold.
 
-* The run is warm and the sequencer is outside the operating switch of a
-  change (``seq_ref_open``).
+* The run is warm, the sequencer is outside the operating switch of a
+  change, and the codes fit the clock (``seq_ref_open``).
 * The owner presents no command and ``pgw_dfi`` owes no response.
 * No probe is in flight, that is, no probe request taken from ``pgw_edge``
   is waiting for its answer. A probe in flight is forgotten while
@@ -721,7 +724,8 @@ End of a run
 Before ``mc_dfi_init_complete`` rises, the sequencer waits until
 ``ref_idle`` is high, which means that no rank with its CKE high owes a
 refresh or still has its MR4 value to read, and the arbiter no longer holds
-the port. The controller thus gets
+the port. It does not wait while the codes do not fit the clock, because
+refresh is then closed. The controller thus gets
 the devices back with nothing owed. A run that starts over because
 ``mc_dfi_init_start`` rose again does not wait, and its refresh count starts
 again from zero at the next fall.
@@ -785,7 +789,10 @@ Port                       Dir    Width        Description
 
 ``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
 start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
-outside the operating switch, a kill and the reset fallback. ``pgw_chan``
+outside the operating switch, a kill and the reset fallback, and while the
+codes fit the clock. The codes fit at the set point 0 clock, and at the set
+point 1 clock while ``seq_ca_trained`` marks every rank trained for set point
+1 and no defaults request of the sequencer is pending. ``pgw_chan``
 drives ``own_ref_hold`` from ``cbt_ref_hold`` while ``pgw_cbt`` owns the
 engines, from ``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
 ``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of

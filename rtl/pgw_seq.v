@@ -427,6 +427,8 @@ module pgw_seq (
   wire pre_op = chg_q && !op_done_q;
   wire want_pre_zero = cold_q && !trained_q[0] && !pre_zero_done_q;
   wire want_borrow = cold_q && en_q[PGW_STEP_CBT] && (!trained_q[1] || retrain_q) && !borrow_done_q;
+  wire restart_stop = restart_pre && ((state_q == ST_STEP_NEXT) || (state_q == ST_STEP_OWN) ||
+      ((state_q == ST_BRANCH) && target_q && !held_q && (want_pre_zero || want_borrow)));
   wire prog_idle = !init_busy && cmds_clear;
   wire [3:0] retries_next = (seq_retries == 4'hF) ? seq_retries : seq_retries + 1'b1;
 
@@ -448,11 +450,27 @@ module pgw_seq (
   assign seq_sw_op = (state_q == ST_OP_WAIT);
   assign seq_held = held_q;
 
+  // Find the ranks whose codes are trained for set point 1
+  reg sp1_codes;
+  integer r;
+
+  always @* begin
+    sp1_codes = 1'b1;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      sp1_codes = sp1_codes && seq_ca_trained[2*r+1];
+    end
+  end
+
+  // Close refresh at the set point 1 clock from a defaults request on, because
+  // no command may go out there with untrained codes
+  wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
+  wire ref_codes_ok = !clk_sp || (sp1_codes && !dflt_pend);
+
   // Allow refresh in a warm run outside the operating switch and the reset fallback
   wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
       (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
   assign seq_warm = busy_q && !cold_q;
-  assign seq_ref_open = seq_warm && !held_q && !ref_shut;
+  assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
 
   // Main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -560,557 +578,559 @@ module pgw_seq (
         end
       end
 
-      case (state_q)
-        ST_IDLE: begin
-          if (start_req) begin
-            req_pend_q <= 1'b0;
-            restart_q <= 1'b0;
-            reacq_q <= 1'b0;
-            busy_q <= 1'b1;
-            seq_time <= 32'd1;
-            sp_q <= start_sp;
-            seq_sp <= start_sp;
-            retrain_q <= csr_retrain;
-            en_q <= en_run;
-            retry_limit_q <= csr_retry;
-            run_fail_q <= 1'b0;
-            seq_done <= 1'b0;
-            seq_failed <= 1'b0;
-            seq_aborted <= 1'b0;
-            seq_retries <= 4'd0;
-            seq_err <= PGW_ERR_NONE;
-            seq_fail_step <= PGW_STEP_DEVINIT;
-            seq_step_status <= status_init;
-            // A cold start stays due until a device initialization completes
-            need_init_q <= cold_run;
-            target_q <= start_sp;
-            cold_q <= cold_run;
-            chg_q <= 1'b0;
-            pre_zero_q <= 1'b0;
-            pre_zero_done_q <= 1'b0;
-            borrow_q <= 1'b0;
-            borrow_done_q <= 1'b0;
-            cbt_trained_q <= 1'b0;
-            op_done_q <= 1'b0;
-            clk_err_q <= 1'b0;
-            train_after_q <= 1'b0;
-            if (start_untrained) begin
-              run_fail_q <= 1'b1;
-              seq_failed <= 1'b1;
-              seq_err <= PGW_ERR_UNTRAINED;
-              seq_fail_step <= PGW_STEP_CLK_WAIT;
-              state_q <= ST_END;
-            end else begin
-              seq_step <= PGW_STEP_CLK_WAIT;
-              state_q  <= ST_JOIN;
+      // Stop the training when a restart comes before the operating switch
+      if (restart_stop) begin
+        state_q <= ST_FAIL;
+      end else begin
+        case (state_q)
+          ST_IDLE: begin
+            if (start_req) begin
+              req_pend_q <= 1'b0;
+              restart_q <= 1'b0;
+              reacq_q <= 1'b0;
+              busy_q <= 1'b1;
+              seq_time <= 32'd1;
+              sp_q <= start_sp;
+              seq_sp <= start_sp;
+              retrain_q <= csr_retrain;
+              en_q <= en_run;
+              retry_limit_q <= csr_retry;
+              run_fail_q <= 1'b0;
+              seq_done <= 1'b0;
+              seq_failed <= 1'b0;
+              seq_aborted <= 1'b0;
+              seq_retries <= 4'd0;
+              seq_err <= PGW_ERR_NONE;
+              seq_fail_step <= PGW_STEP_DEVINIT;
+              seq_step_status <= status_init;
+              // A cold start stays due until a device initialization completes
+              need_init_q <= cold_run;
+              target_q <= start_sp;
+              cold_q <= cold_run;
+              chg_q <= 1'b0;
+              pre_zero_q <= 1'b0;
+              pre_zero_done_q <= 1'b0;
+              borrow_q <= 1'b0;
+              borrow_done_q <= 1'b0;
+              cbt_trained_q <= 1'b0;
+              op_done_q <= 1'b0;
+              clk_err_q <= 1'b0;
+              train_after_q <= 1'b0;
+              if (start_untrained) begin
+                run_fail_q <= 1'b1;
+                seq_failed <= 1'b1;
+                seq_err <= PGW_ERR_UNTRAINED;
+                seq_fail_step <= PGW_STEP_CLK_WAIT;
+                state_q <= ST_END;
+              end else begin
+                seq_step <= PGW_STEP_CLK_WAIT;
+                state_q  <= ST_JOIN;
+              end
             end
           end
-        end
 
-        // Wait for the coordinator to start the run
-        ST_JOIN: begin
-          if (restart_now) begin
-            state_q <= ST_END;
-          end else if (clk_fail) begin
-            run_fail_q <= 1'b1;
-            seq_failed <= 1'b1;
-            seq_err <= PGW_ERR_CLOCK;
-            seq_fail_step <= PGW_STEP_CLK_WAIT;
-            state_q <= ST_END;
-          end else if (clk_go) begin
-            chg_q <= clk_chg;
-            seq_step <= PGW_STEP_IDLE;
-            if (!clk_chg && cold_q && target_q && clk_sp) begin
+          // Wait for the coordinator to start the run
+          ST_JOIN: begin
+            if (restart_now) begin
+              state_q <= ST_END;
+            end else if (clk_fail) begin
               run_fail_q <= 1'b1;
               seq_failed <= 1'b1;
               seq_err <= PGW_ERR_CLOCK;
               seq_fail_step <= PGW_STEP_CLK_WAIT;
               state_q <= ST_END;
-            end else if (clk_chg && !target_q) begin
-              state_q <= ST_OP_ENTER;
-            end else if (cold_q) begin
-              state_q <= ST_COLD;
-            end else begin
-              state_q <= ST_BRANCH;
+            end else if (clk_go) begin
+              chg_q <= clk_chg;
+              seq_step <= PGW_STEP_IDLE;
+              if (!clk_chg && cold_q && target_q && clk_sp) begin
+                run_fail_q <= 1'b1;
+                seq_failed <= 1'b1;
+                seq_err <= PGW_ERR_CLOCK;
+                seq_fail_step <= PGW_STEP_CLK_WAIT;
+                state_q <= ST_END;
+              end else if (clk_chg && !target_q) begin
+                state_q <= ST_OP_ENTER;
+              end else if (cold_q) begin
+                state_q <= ST_COLD;
+              end else begin
+                state_q <= ST_BRANCH;
+              end
             end
           end
-        end
 
-        // Start the device initialization
-        ST_COLD: begin
-          held_q <= 1'b0;
-          init_go_q <= 1'b1;
-          init_prog_q <= PGW_PROG_COLD;
-          init_stop_q <= 1'b0;
-          why_q <= WHY_NONE;
-          cur_step_q <= PGW_STEP_DEVINIT;
-          seq_step <= PGW_STEP_DEVINIT;
-          wd_rem_q <= wdog_init;
-          wd_on_q <= 1'b1;
-          state_q <= ST_INIT;
-        end
-
-        // Run a short command program, then continue
-        // The hold starts once its RST_LO has gone out, which waits while the
-        // controller holds the initialization start
-        ST_PROG: begin
-          if (prog_idle && !init_go_q) begin
-            if (init_prog_q == PGW_PROG_HOLD) held_q <= 1'b1;
-            state_q <= after_q;
-          end
-        end
-
-        // Write FSP-OP and FSP-WR and drop CKE for the operating switch
-        ST_OP_ENTER: begin
-          if (held_q) begin
-            state_q <= ST_OP_WAIT;
-          end else begin
+          // Start the device initialization
+          ST_COLD: begin
+            held_q <= 1'b0;
             init_go_q <= 1'b1;
-            init_prog_q <= PGW_PROG_OP_ENTER;
+            init_prog_q <= PGW_PROG_COLD;
             init_stop_q <= 1'b0;
-            // With CBT disabled the codes at hand are taken as the target's, so only an apply marks them
-            back_kind_q <= cbt_trained_q ? PGW_BACK_CA : PGW_BACK_APPLY;
-            back_rank_q <= 1'b0;
-            back_sent_q <= 1'b0;
-            after_q <= ST_OP_CODES;
-            state_q <= ST_PROG;
-          end
-        end
-
-        // Put the codes of the target back while CKE is low
-        ST_OP_CODES: begin
-          if (target_q && !cbt_trained_q && trained_q[1]) begin
-            state_q <= ST_OP_WAIT;
-          end else if (!back_sent_q) begin
-            // Send the request of the current kind, then advance once it is done
-            back_sent_q <= 1'b1;
-            own_dly_valid_q <= 1'b1;
-            after_q <= ST_OP_CODES;
-            state_q <= ST_DLY;
-            if (!target_q) own_dly_op_q <= PGW_DLY_DEFAULTS;
-            else if (back_kind_q == PGW_BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
-            else own_dly_op_q <= PGW_DLY_WRITE;
-          end else begin
-            back_sent_q <= 1'b0;
-            if (!target_q || back_kind_q == PGW_BACK_APPLY) begin
-              state_q <= ST_OP_WAIT;
-            end else if (back_kind_q != PGW_BACK_VREF) begin
-              back_kind_q <= back_kind_q + 1'b1;
-            end else if (back_rank_q == LAST_RANK) begin
-              back_kind_q <= PGW_BACK_APPLY;
-            end else begin
-              back_kind_q <= PGW_BACK_CA;
-              back_rank_q <= 1'b1;
-            end
-          end
-        end
-
-        ST_OP_WAIT: begin
-          seq_step <= PGW_STEP_CLK_WAIT;
-          if (clk_op_done && !clk_sw_busy) begin
-            seq_step <= PGW_STEP_IDLE;
-            state_q  <= ST_OP_EXIT;
-          end
-        end
-
-        // Raise CKE at the new clock
-        ST_OP_EXIT: begin
-          op_done_q <= 1'b1;
-          sp_q <= target_q;
-          after_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
-          if (held_q) begin
-            state_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
-          end else begin
-            init_go_q <= 1'b1;
-            init_prog_q <= PGW_PROG_OP_EXIT;
-            init_stop_q <= 1'b0;
-            state_q <= ST_PROG;
-          end
-        end
-
-        // Drive the devices into reset and keep them there
-        ST_HOLD: begin
-          init_go_q <= 1'b1;
-          init_prog_q <= PGW_PROG_HOLD;
-          init_stop_q <= 1'b0;
-          after_q <= hold_next_q ? ST_BRANCH : ST_END;
-          state_q <= ST_PROG;
-        end
-
-        // Device initialization, or the reset fallback without a watchdog
-        ST_INIT: begin
-          if (init_prog_q == PGW_PROG_COLD && !init_stop_q) begin
-            if (restart_now) begin
-              init_stop_q <= 1'b1;
-              why_q <= WHY_RESTART;
-            end else if (csr_abort) begin
-              init_stop_q <= 1'b1;
-              why_q <= WHY_SOFT;
-            end else if (wd_expired) begin
-              init_stop_q <= 1'b1;
-              why_q <= WHY_WDOG;
-            end
-          end
-          if (!init_busy) begin
-            wd_on_q <= 1'b0;
-            state_q <= ST_INIT_DRAIN;
-          end
-        end
-
-        ST_INIT_DRAIN: begin
-          if (cmds_clear) begin
-            if (init_prog_q == PGW_PROG_FALLBACK) begin
-              trained_q <= 2'b00;
-              need_init_q <= 1'b0;
-              held_q <= 1'b0;
-              own_dly_valid_q <= 1'b1;
-              own_dly_op_q <= PGW_DLY_DEFAULTS;
-              after_q <= ST_END;
-              state_q <= ST_DLY;
-            end else if (!init_stop_q) begin
-              need_init_q <= 1'b0;
-              held_q <= 1'b0;
-              seq_step <= PGW_STEP_IDLE;
-              seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_OK;
-              own_dly_valid_q <= 1'b1;
-              own_dly_op_q <= PGW_DLY_DEFAULTS;
-              after_q <= ST_BRANCH;
-              state_q <= ST_DLY;
-            end else if (why_q == WHY_RESTART) begin
-              seq_step <= PGW_STEP_IDLE;
-              state_q  <= ST_END;
-            end else begin
-              seq_step <= PGW_STEP_IDLE;
-              run_fail_q <= 1'b1;
-              seq_failed <= 1'b1;
-              seq_aborted <= (why_q == WHY_SOFT);
-              seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG;
-              seq_fail_step <= PGW_STEP_DEVINIT;
-              seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_FAILED;
-              state_q <= ST_FAIL;
-            end
-          end
-        end
-
-        // One request to the delay registers, then continue
-        ST_DLY: begin
-          if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
-          if (!own_dly_valid_q && !dly_pend_q) state_q <= after_q;
-        end
-
-        // Choose the next part of the run
-        ST_BRANCH: begin
-          cur_rank_q <= 1'b0;
-          attempt_q  <= 4'd0;
-          if (restart_now) begin
-            state_q <= ST_END;
-          end else if (restart_pre && target_q && !held_q && (want_pre_zero || want_borrow)) begin
-            state_q <= ST_FAIL;
-          end else if (pre_op && target_q && !held_q && want_pre_zero) begin
-            // Train set point 0 first in a cold start that names set point 1
-            sp_q <= 1'b0;
-            pre_zero_q <= 1'b1;
-            pre_zero_done_q <= 1'b1;
-            cur_step_q <= PGW_STEP_CBT;
-            state_q <= ST_STEP_NEXT;
-          end else if (pre_op && target_q && !held_q && want_borrow) begin
-            sp_q <= 1'b1;
-            borrow_q <= 1'b1;
-            borrow_done_q <= 1'b1;
-            cur_step_q <= PGW_STEP_CBT;
-            state_q <= ST_STEP_OWN;
-          end else if (pre_op) begin
-            state_q <= ST_OP_ENTER;
-          end else if (held_q) begin
-            if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
-            run_fail_q <= 1'b1;
-            seq_failed <= 1'b1;
-            seq_err <= PGW_ERR_RESET_HELD;
-            state_q <= ST_END;
-          end else if (cbt_trained_q) begin
-            sp_q <= target_q;
-            cur_step_q <= PGW_STEP_CBT + 1'b1;
-            state_q <= ST_STEP_NEXT;
-          end else if (trained_q[target_q] && (!retrain_q || chg_q)) begin
-            // A change restores the codes before it retrains
-            sp_q <= target_q;
-            train_after_q <= retrain_q;
-            store_go_restore_q <= 1'b1;
-            store_write_q <= 1'b0;
-            store_stop_q <= 1'b0;
-            seq_step <= PGW_STEP_RESTORE;
-            wd_rem_q <= wdog_cleanup;
-            wd_on_q <= 1'b1;
-            state_q <= ST_STORE;
-          end else begin
-            sp_q <= target_q;
-            cur_step_q <= PGW_STEP_CBT;
-            state_q <= ST_STEP_NEXT;
-          end
-        end
-
-        ST_STEP_NEXT: begin
-          if (restart_now) begin
-            state_q <= ST_END;
-          end else if (restart_pre) begin
-            state_q <= ST_FAIL;
-          end else if (cur_step_q == STEP_END) begin
-            store_go_write_q <= 1'b1;
-            store_write_q <= 1'b1;
-            store_stop_q <= 1'b0;
-            state_q <= ST_STORE;
-          end else if (step_enabled) begin
-            state_q <= ST_STEP_OWN;
-          end else begin
-            cur_step_q <= cur_step_q + 1'b1;
-          end
-        end
-
-        // Hand the engines over and start the step
-        ST_STEP_OWN: begin
-          if (restart_now) begin
-            state_q <= ST_END;
-          end else if (restart_pre) begin
-            state_q <= ST_FAIL;
-          end else if (engines_idle) begin
-            seq_owner <= step_owner;
-            seq_step_start <= 1'b1;
-            seq_step_id <= cur_step_q;
-            seq_step_rank <= cur_rank_q;
-            seq_step <= cur_step_q;
             why_q <= WHY_NONE;
-            wd_rem_q <= wdog_step;
+            cur_step_q <= PGW_STEP_DEVINIT;
+            seq_step <= PGW_STEP_DEVINIT;
+            wd_rem_q <= wdog_init;
             wd_on_q <= 1'b1;
-            state_q <= ST_STEP_RUN;
+            state_q <= ST_INIT;
           end
-        end
 
-        ST_STEP_RUN: begin
-          if (step_done) begin
-            wd_on_q <= 1'b0;
-            done_ok_q <= step_ok;
-            done_err_q <= step_err;
-            state_q <= ST_STEP_RET;
-          end else if (restart_now || restart_pre || csr_abort || wd_expired) begin
-            seq_step_abort <= 1'b1;
-            why_q <= (restart_now || restart_pre) ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
-            seq_step <= PGW_STEP_CLEANUP;
-            wd_rem_q <= wdog_cleanup;
-            state_q <= ST_STEP_CLEAN;
+          // Run a short command program, then continue
+          // The hold starts once its RST_LO has gone out, which waits while the
+          // controller holds the initialization start
+          ST_PROG: begin
+            if (prog_idle && !init_go_q) begin
+              if (init_prog_q == PGW_PROG_HOLD) held_q <= 1'b1;
+              state_q <= after_q;
+            end
           end
-        end
 
-        // The step unit cleans up under the cleanup bound
-        ST_STEP_CLEAN: begin
-          if (step_done) begin
-            seq_step_abort <= 1'b0;
-            wd_on_q <= 1'b0;
-            done_ok_q <= 1'b0;
-            done_err_q <= step_err;
-            state_q <= ST_STEP_RET;
-          end else if (wd_expired) begin
-            seq_step_kill <= 1'b1;
-            wd_on_q <= 1'b0;
-            run_fail_q <= 1'b1;
-            seq_failed <= 1'b1;
-            seq_aborted <= (why_q == WHY_SOFT);
-            seq_err <= PGW_ERR_CLEANUP_TIMEOUT;
-            seq_fail_step <= stat_step;
-            seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
-            state_q <= ST_KILL;
+          // Write FSP-OP and FSP-WR and drop CKE for the operating switch
+          ST_OP_ENTER: begin
+            if (held_q) begin
+              state_q <= ST_OP_WAIT;
+            end else begin
+              init_go_q <= 1'b1;
+              init_prog_q <= PGW_PROG_OP_ENTER;
+              init_stop_q <= 1'b0;
+              // With CBT disabled the codes at hand are taken as the target's, so only an apply marks them
+              back_kind_q <= cbt_trained_q ? PGW_BACK_CA : PGW_BACK_APPLY;
+              back_rank_q <= 1'b0;
+              back_sent_q <= 1'b0;
+              after_q <= ST_OP_CODES;
+              state_q <= ST_PROG;
+            end
           end
-        end
 
-        // Take the engines back and judge the attempt
-        ST_STEP_RET: begin
-          if (dfi_cmd_idle && dly_clear) begin
-            seq_owner <= PGW_OWNER_SEQ;
-            seq_step  <= PGW_STEP_IDLE;
-            attempt_q <= 4'd0;
+          // Put the codes of the target back while CKE is low
+          ST_OP_CODES: begin
+            if (target_q && !cbt_trained_q && trained_q[1]) begin
+              state_q <= ST_OP_WAIT;
+            end else if (!back_sent_q) begin
+              // Send the request of the current kind, then advance once it is done
+              back_sent_q <= 1'b1;
+              own_dly_valid_q <= 1'b1;
+              after_q <= ST_OP_CODES;
+              state_q <= ST_DLY;
+              if (!target_q) own_dly_op_q <= PGW_DLY_DEFAULTS;
+              else if (back_kind_q == PGW_BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
+              else own_dly_op_q <= PGW_DLY_WRITE;
+            end else begin
+              back_sent_q <= 1'b0;
+              if (!target_q || back_kind_q == PGW_BACK_APPLY) begin
+                state_q <= ST_OP_WAIT;
+              end else if (back_kind_q != PGW_BACK_VREF) begin
+                back_kind_q <= back_kind_q + 1'b1;
+              end else if (back_rank_q == LAST_RANK) begin
+                back_kind_q <= PGW_BACK_APPLY;
+              end else begin
+                back_kind_q <= PGW_BACK_CA;
+                back_rank_q <= 1'b1;
+              end
+            end
+          end
+
+          ST_OP_WAIT: begin
+            seq_step <= PGW_STEP_CLK_WAIT;
+            if (clk_op_done && !clk_sw_busy) begin
+              seq_step <= PGW_STEP_IDLE;
+              state_q  <= ST_OP_EXIT;
+            end
+          end
+
+          // Raise CKE at the new clock
+          ST_OP_EXIT: begin
+            op_done_q <= 1'b1;
+            sp_q <= target_q;
+            after_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
+            if (held_q) begin
+              state_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
+            end else begin
+              init_go_q <= 1'b1;
+              init_prog_q <= PGW_PROG_OP_EXIT;
+              init_stop_q <= 1'b0;
+              state_q <= ST_PROG;
+            end
+          end
+
+          // Drive the devices into reset and keep them there
+          ST_HOLD: begin
+            init_go_q <= 1'b1;
+            init_prog_q <= PGW_PROG_HOLD;
+            init_stop_q <= 1'b0;
+            after_q <= hold_next_q ? ST_BRANCH : ST_END;
+            state_q <= ST_PROG;
+          end
+
+          // Device initialization, or the reset fallback without a watchdog
+          ST_INIT: begin
+            if (init_prog_q == PGW_PROG_COLD && !init_stop_q) begin
+              if (restart_now) begin
+                init_stop_q <= 1'b1;
+                why_q <= WHY_RESTART;
+              end else if (csr_abort) begin
+                init_stop_q <= 1'b1;
+                why_q <= WHY_SOFT;
+              end else if (wd_expired) begin
+                init_stop_q <= 1'b1;
+                why_q <= WHY_WDOG;
+              end
+            end
+            if (!init_busy) begin
+              wd_on_q <= 1'b0;
+              state_q <= ST_INIT_DRAIN;
+            end
+          end
+
+          ST_INIT_DRAIN: begin
+            if (cmds_clear) begin
+              if (init_prog_q == PGW_PROG_FALLBACK) begin
+                trained_q <= 2'b00;
+                need_init_q <= 1'b0;
+                held_q <= 1'b0;
+                own_dly_valid_q <= 1'b1;
+                own_dly_op_q <= PGW_DLY_DEFAULTS;
+                after_q <= ST_END;
+                state_q <= ST_DLY;
+              end else if (!init_stop_q) begin
+                need_init_q <= 1'b0;
+                held_q <= 1'b0;
+                seq_step <= PGW_STEP_IDLE;
+                seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_OK;
+                own_dly_valid_q <= 1'b1;
+                own_dly_op_q <= PGW_DLY_DEFAULTS;
+                after_q <= ST_BRANCH;
+                state_q <= ST_DLY;
+              end else if (why_q == WHY_RESTART) begin
+                seq_step <= PGW_STEP_IDLE;
+                state_q  <= ST_END;
+              end else begin
+                seq_step <= PGW_STEP_IDLE;
+                run_fail_q <= 1'b1;
+                seq_failed <= 1'b1;
+                seq_aborted <= (why_q == WHY_SOFT);
+                seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG;
+                seq_fail_step <= PGW_STEP_DEVINIT;
+                seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_FAILED;
+                state_q <= ST_FAIL;
+              end
+            end
+          end
+
+          // One request to the delay registers, then continue
+          ST_DLY: begin
+            if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
+            if (!own_dly_valid_q && !dly_pend_q) state_q <= after_q;
+          end
+
+          // Choose the next part of the run
+          ST_BRANCH: begin
+            cur_rank_q <= 1'b0;
+            attempt_q  <= 4'd0;
             if (restart_now) begin
               state_q <= ST_END;
-            end else if (done_ok_q && reacq_q) begin
-              if (step_last_rank) begin
-                state_q <= ST_END;
-              end else begin
-                cur_rank_q <= cur_rank_q + 1'b1;
-                state_q <= ST_STEP_OWN;
-              end
-            end else if (done_ok_q && borrow_q) begin
-              if (step_last_rank) begin
-                seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
-                borrow_q <= 1'b0;
-                cbt_trained_q <= 1'b1;
-                state_q <= ST_BRANCH;
-              end else begin
-                cur_rank_q <= cur_rank_q + 1'b1;
-                state_q <= ST_STEP_OWN;
-              end
-            end else if (done_ok_q) begin
-              if (step_last_rank) begin
-                seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
-                cur_step_q <= cur_step_q + 1'b1;
-                cur_rank_q <= 1'b0;
-              end else begin
-                cur_rank_q <= cur_rank_q + 1'b1;
-              end
+            end else if (pre_op && target_q && !held_q && want_pre_zero) begin
+              // Train set point 0 first in a cold start that names set point 1
+              sp_q <= 1'b0;
+              pre_zero_q <= 1'b1;
+              pre_zero_done_q <= 1'b1;
+              cur_step_q <= PGW_STEP_CBT;
               state_q <= ST_STEP_NEXT;
-            end else if (why_q != WHY_SOFT && why_q != WHY_RESTART && attempt_q < retry_limit_q &&
-                         !borrow_q) begin
-              attempt_q <= attempt_q + 1'b1;
-              seq_retries <= retries_next;
+            end else if (pre_op && target_q && !held_q && want_borrow) begin
+              sp_q <= 1'b1;
+              borrow_q <= 1'b1;
+              borrow_done_q <= 1'b1;
+              cur_step_q <= PGW_STEP_CBT;
+              state_q <= ST_STEP_OWN;
+            end else if (pre_op) begin
+              state_q <= ST_OP_ENTER;
+            end else if (held_q) begin
+              if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
+              run_fail_q <= 1'b1;
+              seq_failed <= 1'b1;
+              seq_err <= PGW_ERR_RESET_HELD;
+              state_q <= ST_END;
+            end else if (cbt_trained_q) begin
+              sp_q <= target_q;
+              cur_step_q <= PGW_STEP_CBT + 1'b1;
+              state_q <= ST_STEP_NEXT;
+            end else if (trained_q[target_q] && (!retrain_q || chg_q)) begin
+              // A change restores the codes before it retrains
+              sp_q <= target_q;
+              train_after_q <= retrain_q;
+              store_go_restore_q <= 1'b1;
+              store_write_q <= 1'b0;
+              store_stop_q <= 1'b0;
+              seq_step <= PGW_STEP_RESTORE;
+              wd_rem_q <= wdog_cleanup;
+              wd_on_q <= 1'b1;
+              state_q <= ST_STORE;
+            end else begin
+              sp_q <= target_q;
+              cur_step_q <= PGW_STEP_CBT;
+              state_q <= ST_STEP_NEXT;
+            end
+          end
+
+          ST_STEP_NEXT: begin
+            if (restart_now) begin
+              state_q <= ST_END;
+            end else if (cur_step_q == STEP_END) begin
+              store_go_write_q <= 1'b1;
+              store_write_q <= 1'b1;
+              store_stop_q <= 1'b0;
+              state_q <= ST_STORE;
+            end else if (step_enabled) begin
               state_q <= ST_STEP_OWN;
             end else begin
+              cur_step_q <= cur_step_q + 1'b1;
+            end
+          end
+
+          // Hand the engines over and start the step
+          ST_STEP_OWN: begin
+            if (restart_now) begin
+              state_q <= ST_END;
+            end else if (engines_idle) begin
+              seq_owner <= step_owner;
+              seq_step_start <= 1'b1;
+              seq_step_id <= cur_step_q;
+              seq_step_rank <= cur_rank_q;
+              seq_step <= cur_step_q;
+              why_q <= WHY_NONE;
+              wd_rem_q <= wdog_step;
+              wd_on_q <= 1'b1;
+              state_q <= ST_STEP_RUN;
+            end
+          end
+
+          ST_STEP_RUN: begin
+            if (step_done) begin
+              wd_on_q <= 1'b0;
+              done_ok_q <= step_ok;
+              done_err_q <= step_err;
+              state_q <= ST_STEP_RET;
+            end else if (restart_now || restart_pre || csr_abort || wd_expired) begin
+              seq_step_abort <= 1'b1;
+              why_q <= (restart_now || restart_pre) ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
+              seq_step <= PGW_STEP_CLEANUP;
+              wd_rem_q <= wdog_cleanup;
+              state_q <= ST_STEP_CLEAN;
+            end
+          end
+
+          // The step unit cleans up under the cleanup bound
+          ST_STEP_CLEAN: begin
+            if (step_done) begin
+              seq_step_abort <= 1'b0;
+              wd_on_q <= 1'b0;
+              done_ok_q <= 1'b0;
+              done_err_q <= step_err;
+              state_q <= ST_STEP_RET;
+            end else if (wd_expired) begin
+              seq_step_kill <= 1'b1;
+              wd_on_q <= 1'b0;
               run_fail_q <= 1'b1;
               seq_failed <= 1'b1;
               seq_aborted <= (why_q == WHY_SOFT);
-              seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED :
-                  ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
+              seq_err <= PGW_ERR_CLEANUP_TIMEOUT;
               seq_fail_step <= stat_step;
               seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
-              borrow_q <= 1'b0;
-              state_q <= reacq_q ? ST_END : ST_FAIL;
+              state_q <= ST_KILL;
             end
           end
-        end
 
-        // Reset the devices once the killed step unit has drained
-        ST_KILL: begin
-          seq_step_abort <= 1'b0;
-          if (!seq_step_kill && !step_busy && dfi_cmd_idle) begin
-            seq_owner <= PGW_OWNER_SEQ;
-            own_dly_valid_q <= 1'b1;
-            own_dly_op_q <= PGW_DLY_RESTORE;
-            after_q <= ST_FALLBACK;
-            state_q <= ST_DLY;
+          // Take the engines back and judge the attempt
+          ST_STEP_RET: begin
+            if (dfi_cmd_idle && dly_clear) begin
+              seq_owner <= PGW_OWNER_SEQ;
+              seq_step  <= PGW_STEP_IDLE;
+              attempt_q <= 4'd0;
+              if (restart_now) begin
+                state_q <= ST_END;
+              end else if (done_ok_q && reacq_q) begin
+                if (step_last_rank) begin
+                  state_q <= ST_END;
+                end else begin
+                  cur_rank_q <= cur_rank_q + 1'b1;
+                  state_q <= ST_STEP_OWN;
+                end
+              end else if (done_ok_q && borrow_q) begin
+                if (step_last_rank) begin
+                  seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
+                  borrow_q <= 1'b0;
+                  cbt_trained_q <= 1'b1;
+                  state_q <= ST_BRANCH;
+                end else begin
+                  cur_rank_q <= cur_rank_q + 1'b1;
+                  state_q <= ST_STEP_OWN;
+                end
+              end else if (done_ok_q) begin
+                if (step_last_rank) begin
+                  seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
+                  cur_step_q <= cur_step_q + 1'b1;
+                  cur_rank_q <= 1'b0;
+                end else begin
+                  cur_rank_q <= cur_rank_q + 1'b1;
+                end
+                state_q <= ST_STEP_NEXT;
+              end else if (why_q != WHY_SOFT && why_q != WHY_RESTART && attempt_q < retry_limit_q &&
+                           !borrow_q) begin
+                attempt_q <= attempt_q + 1'b1;
+                seq_retries <= retries_next;
+                state_q <= ST_STEP_OWN;
+              end else begin
+                run_fail_q <= 1'b1;
+                seq_failed <= 1'b1;
+                seq_aborted <= (why_q == WHY_SOFT);
+                seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED :
+                    ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
+                seq_fail_step <= stat_step;
+                seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
+                borrow_q <= 1'b0;
+                state_q <= reacq_q ? ST_END : ST_FAIL;
+              end
+            end
           end
-        end
 
-        // Initialize the devices again only at set point 0 outside a change
-        ST_FALLBACK: begin
-          borrow_q <= 1'b0;
-          if (chg_q || clk_sp) begin
-            trained_q <= 2'b00;
-            seq_err <= PGW_ERR_RESET_HELD;
-            hold_next_q <= pre_op;
-            state_q <= ST_HOLD;
-            // Take the defaults before the operating switch, as any failure there does
-            if (pre_op) begin
+          // Reset the devices once the killed step unit has drained
+          ST_KILL: begin
+            seq_step_abort <= 1'b0;
+            if (!seq_step_kill && !step_busy && dfi_cmd_idle) begin
+              seq_owner <= PGW_OWNER_SEQ;
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_RESTORE;
+              after_q <= ST_FALLBACK;
+              state_q <= ST_DLY;
+            end
+          end
+
+          // Initialize the devices again only at set point 0 outside a change
+          ST_FALLBACK: begin
+            borrow_q <= 1'b0;
+            if (chg_q || clk_sp) begin
+              trained_q <= 2'b00;
+              seq_err <= PGW_ERR_RESET_HELD;
+              hold_next_q <= pre_op;
+              state_q <= ST_HOLD;
+              // Take the defaults before the operating switch, as any failure there does
+              if (pre_op) begin
+                own_dly_valid_q <= 1'b1;
+                own_dly_op_q <= PGW_DLY_DEFAULTS;
+                after_q <= ST_HOLD;
+                state_q <= ST_DLY;
+              end
+            end else begin
+              held_q <= 1'b0;
+              init_go_q <= 1'b1;
+              init_prog_q <= PGW_PROG_FALLBACK;
+              init_stop_q <= 1'b0;
+              state_q <= ST_INIT;
+            end
+          end
+
+          // Write the result set or restore the stored one
+          ST_STORE: begin
+            if (!store_write_q && wd_expired) begin
+              store_stop_q <= 1'b1;
+              wd_on_q <= 1'b0;
+            end
+            if (!store_busy) begin
+              wd_on_q <= 1'b0;
+              state_q <= ST_STORE_DRAIN;
+            end
+          end
+
+          ST_STORE_DRAIN: begin
+            if (engines_idle) begin
+              seq_step <= PGW_STEP_IDLE;
+              if (store_write_q) begin
+                trained_q[sp_q] <= 1'b1;
+                pre_zero_q <= 1'b0;
+                state_q <= pre_zero_q ? ST_BRANCH : ST_END;
+              end else if (store_stop_q) begin
+                // Pay the owed refreshes first at the set point 1 clock, where the defaults close refresh
+                if (!clk_sp || ref_idle || !ref_codes_ok) begin
+                  if (!run_fail_q) begin
+                    run_fail_q <= 1'b1;
+                    seq_failed <= 1'b1;
+                    seq_err <= PGW_ERR_WATCHDOG;
+                    seq_fail_step <= PGW_STEP_RESTORE;
+                  end
+                  own_dly_valid_q <= 1'b1;
+                  own_dly_op_q <= PGW_DLY_DEFAULTS;
+                  after_q <= ST_END;
+                  state_q <= ST_DLY;
+                end
+              end else if (train_after_q && !run_fail_q) begin
+                train_after_q <= 1'b0;
+                cur_step_q <= PGW_STEP_CBT;
+                cur_rank_q <= 1'b0;
+                attempt_q <= 4'd0;
+                state_q <= ST_STEP_NEXT;
+              end else if (en_q[PGW_STEP_OSC] && !run_fail_q) begin
+                reacq_q <= 1'b1;
+                cur_step_q <= PGW_STEP_REACQ;
+                cur_rank_q <= 1'b0;
+                attempt_q <= 4'd0;
+                state_q <= ST_STEP_OWN;
+              end else begin
+                state_q <= ST_END;
+              end
+            end
+          end
+
+          // Fall back to the stored set or to the defaults
+          ST_FAIL: begin
+            if (restart_now) begin
+              state_q <= ST_END;
+            end else if (pre_op) begin
+              // A channel that cannot reach the target keeps its devices in reset
+              seq_err <= PGW_ERR_RESET_HELD;
+              pre_zero_q <= 1'b0;
+              hold_next_q <= 1'b1;
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_HOLD;
               state_q <= ST_DLY;
-            end
-          end else begin
-            held_q <= 1'b0;
-            init_go_q <= 1'b1;
-            init_prog_q <= PGW_PROG_FALLBACK;
-            init_stop_q <= 1'b0;
-            state_q <= ST_INIT;
-          end
-        end
-
-        // Write the result set or restore the stored one
-        ST_STORE: begin
-          if (!store_write_q && wd_expired) begin
-            store_stop_q <= 1'b1;
-            wd_on_q <= 1'b0;
-          end
-          if (!store_busy) begin
-            wd_on_q <= 1'b0;
-            state_q <= ST_STORE_DRAIN;
-          end
-        end
-
-        ST_STORE_DRAIN: begin
-          if (engines_idle) begin
-            seq_step <= PGW_STEP_IDLE;
-            if (store_write_q) begin
-              trained_q[sp_q] <= 1'b1;
-              pre_zero_q <= 1'b0;
-              state_q <= pre_zero_q ? ST_BRANCH : ST_END;
-            end else if (store_stop_q) begin
-              if (!run_fail_q) begin
-                run_fail_q <= 1'b1;
-                seq_failed <= 1'b1;
-                seq_err <= PGW_ERR_WATCHDOG;
-                seq_fail_step <= PGW_STEP_RESTORE;
-              end
+            end else if (trained_q[sp_q]) begin
+              store_go_restore_q <= 1'b1;
+              store_write_q <= 1'b0;
+              store_stop_q <= 1'b0;
+              seq_step <= PGW_STEP_RESTORE;
+              wd_rem_q <= wdog_cleanup;
+              wd_on_q <= 1'b1;
+              state_q <= ST_STORE;
+            end else begin
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_END;
               state_q <= ST_DLY;
-            end else if (train_after_q && !run_fail_q) begin
-              train_after_q <= 1'b0;
-              cur_step_q <= PGW_STEP_CBT;
-              cur_rank_q <= 1'b0;
-              attempt_q <= 4'd0;
-              state_q <= ST_STEP_NEXT;
-            end else if (en_q[PGW_STEP_OSC] && !run_fail_q) begin
-              reacq_q <= 1'b1;
-              cur_step_q <= PGW_STEP_REACQ;
-              cur_rank_q <= 1'b0;
-              attempt_q <= 4'd0;
-              state_q <= ST_STEP_OWN;
+            end
+          end
+
+          // Complete the run once no refresh is owed or refresh is closed, or wait for the restarted request
+          ST_END:
+          if (restart_now || ref_idle || !ref_codes_ok) begin
+            wd_on_q  <= 1'b0;
+            busy_q   <= 1'b0;
+            seq_step <= PGW_STEP_IDLE;
+            state_q  <= ST_IDLE;
+            if (restart_now) begin
+              restart_q <= 1'b0;
             end else begin
-              state_q <= ST_END;
+              seq_init_done <= 1'b1;
+              seq_done <= 1'b1;
+              seq_evt_done <= !run_fail_q && !clk_err_q;
+              seq_evt_fail <= run_fail_q || clk_err_q;
+              if (clk_err_q) begin
+                seq_failed <= 1'b1;
+                seq_err <= PGW_ERR_CLOCK;
+                if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
+              end
             end
           end
-        end
 
-        // Fall back to the stored set or to the defaults
-        ST_FAIL: begin
-          if (restart_now) begin
-            state_q <= ST_END;
-          end else if (pre_op) begin
-            // A channel that cannot reach the target keeps its devices in reset
-            seq_err <= PGW_ERR_RESET_HELD;
-            pre_zero_q <= 1'b0;
-            hold_next_q <= 1'b1;
-            own_dly_valid_q <= 1'b1;
-            own_dly_op_q <= PGW_DLY_DEFAULTS;
-            after_q <= ST_HOLD;
-            state_q <= ST_DLY;
-          end else if (trained_q[sp_q]) begin
-            store_go_restore_q <= 1'b1;
-            store_write_q <= 1'b0;
-            store_stop_q <= 1'b0;
-            seq_step <= PGW_STEP_RESTORE;
-            wd_rem_q <= wdog_cleanup;
-            wd_on_q <= 1'b1;
-            state_q <= ST_STORE;
-          end else begin
-            own_dly_valid_q <= 1'b1;
-            own_dly_op_q <= PGW_DLY_DEFAULTS;
-            after_q <= ST_END;
-            state_q <= ST_DLY;
-          end
-        end
-
-        // Complete the run once no refresh is owed, or wait for the restarted request
-        ST_END:
-        if (restart_now || ref_idle) begin
-          wd_on_q  <= 1'b0;
-          busy_q   <= 1'b0;
-          seq_step <= PGW_STEP_IDLE;
-          state_q  <= ST_IDLE;
-          if (restart_now) begin
-            restart_q <= 1'b0;
-          end else begin
-            seq_init_done <= 1'b1;
-            seq_done <= 1'b1;
-            seq_evt_done <= !run_fail_q && !clk_err_q;
-            seq_evt_fail <= run_fail_q || clk_err_q;
-            if (clk_err_q) begin
-              seq_failed <= 1'b1;
-              seq_err <= PGW_ERR_CLOCK;
-              if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
-            end
-          end
-        end
-
-        default: state_q <= ST_IDLE;
-      endcase
+          default: state_q <= ST_IDLE;
+        endcase
+      end
 
       // Keep the record of each rank's last successful training
       record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) &&

@@ -279,12 +279,6 @@ figures come from fixed seeds, one run per row.
   checks the first of them from the command stream. The device model checks
   refresh only in the warm starts of the `dqt_refresh` rows, which arm the
   check, because the controller model sends no refresh of its own.
-- `restore_watchdog` (large, seed 141) passed before the refresh unit and
-  the DQ steps were added and now fails: in the restore of set point 1 with
-  a cleanup bound of 543 clocks, every channel sends a command at the set
-  point 1 clock while the set-point checker sees the rank's codes as
-  untrained. The small row passes. The cause was not analysed, and the row
-  is listed as a known failure.
 - Both top-level `regs` rows under Verilator are listed known failures. In
   the final check of this release the compiler was killed for lack of
   memory while it built the grown top-level testbench (two Verilator builds

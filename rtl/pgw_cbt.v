@@ -762,7 +762,7 @@ module pgw_cbt (
       end
       if (dly_valid_q && dly_req_ready) begin
         dly_valid_q <= 1'b0;
-        dly_own_q <= 1'b0;
+        dly_own_q   <= 1'b0;
       end
 
       // Drive the CBT mode lane

@@ -1134,7 +1134,12 @@ The way back raises ``cbt_ref_hold`` and works like this.
 4. Serve the probe request or end the VREF(CA) load, and go on.
 
 A search that goes on after a leave keeps its state, so CS centering keeps
-its reference and its pulse count across the leave.
+its reference and its pulse count across the leave. The first pulse after the
+way back is therefore compared with the feedback of the last pulse before the
+leave. When the device misses that pulse and its feedback lanes no longer
+hold the last captured value (in the testbench they read zero), the pulse
+passes if ``CS_PATTERN`` is 0x00 or 0x3F. Use another ``CS_PATTERN`` in a
+warm start.
 
 Results
 ~~~~~~~

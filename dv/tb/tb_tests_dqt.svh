@@ -1322,6 +1322,7 @@ task automatic test_dqt_refresh();
   integer returns;
   integer returns_start[MAX_CH][MAX_RANK];
   reg [31:0] step_en;
+  cbt2d_t m;
   dqt_config_values();
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
   step_en = dqt_test_steps() & ~32'h100;
@@ -1389,6 +1390,23 @@ task automatic test_dqt_refresh();
   end
   if ((step_en & 32'h2) != 0 && rate >= 5 && returns == 0)
     fail("command bus training never left CBT for refresh at four times the nominal rate");
+
+  // Replay each rank's warm CBT through the reference model, one session across its leaves
+  if ((step_en & 32'h2) != 0) begin
+    cbt2d_expect_from_pulses();
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        cbt2d_analyse(c, r, m);
+        if (m.sessions != 1)
+          fail($sformatf("ch%0d rank%0d: %0d CBT sessions in the model, expected 1", c, r,
+                         m.sessions));
+        if (m.mismatches != 0)
+          fail($sformatf("ch%0d rank%0d: %0d CBT pulses differ from the model", c, r,
+                         m.mismatches));
+        cbt2d_check_results(c, r, cfg_sp, m);
+      end
+    end
+  end
   dqt_ref_armed = 1'b0;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)

@@ -106,17 +106,19 @@ First review
    * - A retrain at 4x refresh stopped refresh for hundreds of microseconds.
      - Medium
      - A warm start issues REFab at the scaled ``tREFI`` between probes and
-       leaves write leveling to refresh when the owed count nears the
-       postponement limit. Leaving CBT for refresh is not built yet, so a
-       warm retrain with command bus training holds refresh off for the
-       whole step (a listed known issue).
+       leaves write leveling and CBT to refresh when the owed count nears the
+       postponement limit. CBT also leaves while its eye job waits. On the
+       way back it enters CBT again and writes every CS and CA code that the
+       step has written with its last value.
      - ``dqt_refresh``, both builds: a warm retrain of the DQ steps with
        MR4 at four times the nominal rate at each set point, the owed count
        of every rank checked by the testbench and the device model in every
        clock, and the ``wl_leave`` rows, in which write leveling must leave
        its mode to refresh. The ``cbt`` rows retrain with command bus
-       training as well and fail, with 9 refreshes owed against the limit
-       of 8, because CBT does not leave its mode.
+       training as well, which leaves CBT about 40 times per rank and is
+       replayed through the reference model as one session per rank. Some
+       ranks owe 8 refreshes, the limit, so that case passes with no
+       margin.
    * - A late phyupd acknowledge held the stagger grant with no bound, and a
        ctrlupd window could leave a phyupd request behind.
      - Medium

@@ -111,7 +111,9 @@ Test                      What it shows
 ``cleanup_timeout``       cleanup exceeds its bound: device reset and trained
                           flags cleared. At set point 0 the run is a retrain at
                           the set point 0 clock and the devices are initialized
-                          again. At set point 1 the run is a cold start whose
+                          again, and the refresh owed after that initialization
+                          must go out although the killed step left a probe
+                          unanswered. At set point 1 the run is a cold start whose
                           borrowed CBT times out, and the devices stay in reset
                           with the reset held code. Both set points then train
                           again in cold starts
@@ -123,7 +125,10 @@ Test                      What it shows
 ``restore_watchdog``      a restore stopped by the cleanup bound ``WDOG[9]`` fails
                           with the watchdog code and step 10, takes the defaults
                           and leaves the stored set and the trained flag alone,
-                          so the next start restores every code again
+                          so the next start restores every code again. In the
+                          large build a refresh falls due inside the restore at
+                          set point 1, and no command may go out at that clock
+                          once the codes are the defaults
 ``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
                           READ as the last command before an initialization
 ``edge_unit``             ``pgw_edge`` alone against the reference model on random
@@ -362,6 +367,15 @@ end. The replay starts every attempt at the borrowed clock from
 inside the same CBT entry, and checks each attempt's row-store writes and eye
 job on their own.
 
+A warm start can leave CBT for refresh in the middle of a step. The replay
+counts a CBT entry as the continuation of the rank's session when, in the
+same initialization, the rank has left CBT since the session started and a
+REFab of the channel has gone out since that exit. Every other entry opens a
+new session. An eye job that ends while its rank is out of CBT belongs to the
+session that asked for it. The model compares every code of every pulse, so
+a code that the way back leaves at another value than before the leave is a
+mismatch, also on a lane whose search has ended.
+
 ======================  ============================================================
 Test                    What it shows
 ======================  ============================================================
@@ -585,8 +599,10 @@ Test                    What it shows
                         gate alone with a postponement limit of 2, so write
                         leveling must leave its mode to refresh, and no REFab may
                         reach a device in write leveling. ``cbt`` retrains with
-                        command bus training, which must leave CBT to refresh.
-                        Its rows fail (a listed known issue)
+                        command bus training as well, which must leave CBT to
+                        refresh at least once, and replays each rank's CBT as one
+                        session across its leaves, with the result slots equal
+                        to the model's
 ======================  ============================================================
 
 The accuracy rows gave these counts of eyes within target at set point 1,

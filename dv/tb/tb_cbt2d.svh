@@ -616,6 +616,9 @@ endtask
 task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t res);
   integer idx[$];
   integer tix[$];
+  integer rix[$];
+  integer rp;
+  bit returned;
   integer i;
   integer k;
   integer n;
@@ -656,6 +659,11 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
          idx.size(),
          tix.size()
          ));
+  for (i = 0; i < cbt_return_log.size(); i = i + 1) begin
+    if (integer'(cbt_return_log[i] >> 32) == c * MAX_RANK + r)
+      rix.push_back(integer'(cbt_return_log[i][31:0]));
+  end
+  rp = 0;
   n = (idx.size() < tix.size()) ? idx.size() : tix.size();
   if (n > 0 && idx[n-1] >= pulse_fb.size()) begin
     fail($sformatf("ch%0d rank%0d: the feedback of the last pulses was not taken", c, r));
@@ -670,6 +678,13 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     pl = pulses[idx[k]];
     trial = tb_pkg::cbt_trials[tix[k]];
     vref = trial.vref;
+
+    // Mark the first pulse after a return to CBT that continued the session
+    returned = 1'b0;
+    while (rp < rix.size() && rix[rp] <= integer'(pl.cyc)) begin
+      returned = 1'b1;
+      rp = rp + 1;
+    end
 
     // Start the model at every CBT entry
     if (integer'(pl.session) != session_now) begin
@@ -688,6 +703,21 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
         $display(
             "cbt2d: ch%0d rank%0d session %0d attempt %0d starts inside the entry at cycle %0d", c,
             r, session_now, res.attempts + 1, integer'(pl.cyc));
+        res.attempts = res.attempts + 1;
+        attempt_from = integer'(pl.cyc);
+        cbt2d_model_start(c, r, pl, vref, noted);
+      end
+    end else if (returned) begin
+      // Replay an entry after a REFab as a new session when the model's attempt had already
+      // failed, because that entry is the retry that follows a cleanup and not a way back
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE)
+        cbt2d_model_eye(c, r, session_now);
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_FAILED) begin
+        cbt2d_end_session(c, r, session_now, attempt_from, integer'(pl.cyc), res);
+        $display(
+            "cbt2d: ch%0d rank%0d: the entry before cycle %0d follows a failed attempt, replayed as a retry",
+            c, r, integer'(pl.cyc));
+        res.sessions = res.sessions + 1;
         res.attempts = res.attempts + 1;
         attempt_from = integer'(pl.cyc);
         cbt2d_model_start(c, r, pl, vref, noted);

@@ -629,6 +629,7 @@ task automatic clear_monitor(input bit drop_pending);
   pulses.delete();
   pulse_fb.delete();
   fb_ptr = 0;
+  cbt_return_log.delete();
   tb_pkg::cbt_trials.delete();
 endtask
 

@@ -577,6 +577,8 @@ module tb_top #(
   reg left_cbt_r[MAX_CH][MAX_RANK];
   reg ref_since_left_r[MAX_CH][MAX_RANK];
   integer cbt_returns[MAX_CH][MAX_RANK];
+  // Rank (c * MAX_RANK + r, upper word) and cycle (lower word) of every continued session
+  longint cbt_return_log[$];
   integer monitor_errors;
   integer code_errors;
 
@@ -637,6 +639,7 @@ module tb_top #(
         if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0) begin
           if (left_cbt_r[c][r] && ref_since_left_r[c][r]) begin
             cbt_returns[c][r] = cbt_returns[c][r] + 1;
+            cbt_return_log.push_back((longint'(c * MAX_RANK + r) << 32) | longint'(cyc));
             $display("cbt monitor: ch%0d rank%0d back in CBT after a refresh at cycle %0d, session %0d goes on",
                      c, r, cyc, session[c][r]);
           end else begin

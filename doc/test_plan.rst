@@ -371,7 +371,9 @@ A warm start can leave CBT for refresh in the middle of a step. The replay
 counts a CBT entry as the continuation of the rank's session when, in the
 same initialization, the rank has left CBT since the session started and a
 REFab of the channel has gone out since that exit. Every other entry opens a
-new session. An eye job that ends while its rank is out of CBT belongs to the
+new session. A retry after a cleanup can also follow a REFab, so the replay
+takes such an entry as the start of a new session when the model's attempt
+had already failed before it. An eye job that ends while its rank is out of CBT belongs to the
 session that asked for it. The model compares every code of every pulse, so
 a code that the way back leaves at another value than before the leave is a
 mismatch, also on a lane whose search has ended.

@@ -75,7 +75,7 @@ The current release contains:
   Every trained code and VREF is stored and restored,
 - refresh during warm starts: an owed count per rank at the table's tREFI
   scaled by the MR4 refresh rate, REFab between probes through an arbiter in
-  front of the command port, write-leveling mode left for refresh
+  front of the command port, write-leveling and CBT mode left for refresh
   when the count nears the postponement limit, and nothing owed at
   `dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
@@ -125,7 +125,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 792 of 792, write 792 of 792, host read VREF 28 of 28, VREF(DQ) 44 of 44 seeded eyes (elliptical and mixed shapes) with 30 taps of skew and 5% edge noise, and write DQS and gate 88 of 88 each in the same runs, all at set point 1. At set point 0 with command bus training: read 360 of 360, write 360 of 360, host read VREF 12 of 12, VREF(DQ) 20 of 20, write DQS 39 of 40, gate 40 of 40, CA and CS 140 of 140, VREF(CA) 20 of 20 | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed` and `dqt_accuracy_cbt_sp0` rows |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,460,770 DFI clocks (large), 757,080 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 for steps 2 to 7 (limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh` rows |
+| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 for steps 2 to 7 (limit 8). With command bus training as well, at set point 1, at most 7 (large) and 8 (small), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0, 188,559 to 291,716 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
@@ -284,14 +284,16 @@ figures come from fixed seeds, one run per row.
   memory while it built the grown top-level testbench (two Verilator builds
   ran beside six simulations), so neither row ran. The unit and model rows
   under Verilator pass.
-- Command bus training does not leave CBT mode for refresh in a warm start.
-  It holds refresh off for its whole step, so a warm retrain with
-  `STEP_EN[1]` set owes more than `REF_POSTPONE` refreshes at four times the
-  nominal rate (the `dqt_refresh_4x_cbt` rows, listed known failures, see 9
-  owed against a limit of 8). A leave was written, but its way back left the
-  codes of the CA bits whose search had ended at their step-start values, so
-  the reference model's replay of `sp_sweep` (large, seed 641) saw other
-  codes than it expects, and the leave was taken out again.
+- A warm retrain with command bus training at four times the nominal
+  refresh rate meets the postponement limit with no margin in the small
+  build. In the small `dqt_refresh_4x_cbt` row a rank owes 8 refreshes
+  (limit 8), and the device model counts up to 8.02 owed by its finer count,
+  because a leave of CBT mode itself takes a few hundred clocks.
+- The CBT replay cannot tell a retry after a cleanup from a way back after a
+  refresh by the commands alone, because both follow an exit and a REFab. It
+  takes such an entry as a retry when the reference model's attempt had
+  already failed, so a design that retries while the model expects the
+  attempt to go on shows as a replay mismatch.
 - The VREF(CA) and VREF(DQ) sweeps start at `START`, which must equal the
   boot value of the initial mode-register list (77 in the default test
   table), and their codes must stay within 7 bits, so the DQ tests sweep 51

@@ -630,8 +630,10 @@ and CS 140 of 140 and VREF(CA) 20 of 20 within target. ``dqt_budget`` took
 warm retrains at four times the nominal refresh rate no rank owed more than 6
 refreshes at set point 1 or 7 at set point 0, against a limit of 8, and none
 was owed at ``mc_dfi_init_complete``. With command bus training in the warm
-retrain (``dqt_refresh_4x_cbt``) a rank owes 9, over the limit, because CBT does
-not leave its mode for refresh.
+retrain (``dqt_refresh_4x_cbt``) CBT left its mode 51 to 53 times per rank in
+the large build and 40 to 41 times in the small build. A rank owed at most 7
+refreshes in the large build and 8, the limit itself, in the small build, and
+the replay matched every pulse.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
 against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, the reset

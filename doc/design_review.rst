@@ -115,10 +115,10 @@ First review
        of every rank checked by the testbench and the device model in every
        clock, and the ``wl_leave`` rows, in which write leveling must leave
        its mode to refresh. The ``cbt`` rows retrain with command bus
-       training as well, which leaves CBT about 40 times per rank and is
-       replayed through the reference model as one session per rank. Some
-       ranks owe 8 refreshes, the limit, so that case passes with no
-       margin.
+       training as well, which leaves CBT 40 to 53 times per rank and is
+       replayed through the reference model as one session per rank. In
+       the small build a rank owes 8 refreshes, the limit, so that case
+       passes with no margin.
    * - A late phyupd acknowledge held the stagger grant with no bound, and a
        ctrlupd window could leave a phyupd request behind.
      - Medium

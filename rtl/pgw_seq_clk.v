@@ -72,6 +72,8 @@ module pgw_seq_clk (
   output wire [31:0] clk_count;
 
   localparam integer LIM_W = PGW_TBL_W + 2;
+  localparam integer LIM_LO_W = LIM_W / 2;
+  localparam integer LIM_HI_W = LIM_W - LIM_LO_W;
   localparam integer CNT_W = 16;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam integer GATHER_W = 4;
@@ -86,6 +88,9 @@ module pgw_seq_clk (
   reg late_q;
   reg [NUM_CH-1:0] gathered_q;
   reg [LIM_W-1:0] lim_base_q;
+  reg [LIM_LO_W:0] lim_lo_q;
+  reg [LIM_HI_W-1:0] lim_hi_base_q;
+  reg [LIM_HI_W-1:0] lim_hi_resp_q;
   reg [LIM_W-1:0] lim_q;
   reg [LIM_W-1:0] gather_rem_q;
   reg [PGW_TBL_W-1:0] sw_time_q;
@@ -144,16 +149,29 @@ module pgw_seq_clk (
     else clk_sp <= clk_sp_cur;
   end
 
-  // Sum the gather limit in three stages
+  // Sum the gather limit in four stages. Split the last sum into halves,
+  // because one 26-bit add was built as a ripple chain that missed the clock.
+  // The limit then trails clk_sp and the table by three clocks, fewer than a
+  // join takes after either of them changes.
+  wire [LIM_W-1:0] resp_wide = {2'b00, t_resp_q};
+  wire [LIM_HI_W-1:0] lim_carry = {{(LIM_HI_W - 1) {1'b0}}, lim_lo_q[LIM_LO_W]};
+  wire [LIM_HI_W-1:0] lim_hi_sum = lim_hi_base_q + lim_hi_resp_q + lim_carry;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t_resp_q <= {PGW_TBL_W{1'b0}};
       lim_base_q <= {LIM_W{1'b0}};
+      lim_lo_q <= {(LIM_LO_W + 1) {1'b0}};
+      lim_hi_base_q <= {LIM_HI_W{1'b0}};
+      lim_hi_resp_q <= {LIM_HI_W{1'b0}};
       lim_q <= {LIM_W{1'b0}};
     end else begin
       t_resp_q <= clk_sp ? t_resp1 : t_resp0;
       lim_base_q <= {2'b00, t_skew} + {{(LIM_W - 8) {1'b0}}, csr_blackout_limit};
-      lim_q <= lim_base_q + {2'b00, t_resp_q};
+      lim_lo_q <= {1'b0, lim_base_q[LIM_LO_W-1:0]} + {1'b0, resp_wide[LIM_LO_W-1:0]};
+      lim_hi_base_q <= lim_base_q[LIM_W-1:LIM_LO_W];
+      lim_hi_resp_q <= resp_wide[LIM_W-1:LIM_LO_W];
+      lim_q <= {lim_hi_sum, lim_lo_q[LIM_LO_W-1:0]};
     end
   end
 

@@ -279,6 +279,14 @@ figures come from fixed seeds, one run per row.
   checks the first of them from the command stream. The device model checks
   refresh only in the warm starts of the `dqt_refresh` rows, which arm the
   check, because the controller model sends no refresh of its own.
+- A restore stopped by its bound at the set point 1 clock leaves the
+  defaults in `pgw_dly` and the trained flag of set point 1 set. A later warm
+  start that names set point 1 with `RETRAIN` set then trains without a
+  restore first, so its command bus training sends commands at the set point
+  1 clock with the defaults, and refresh stays closed until every rank's
+  command bus training has succeeded. A CBT leave for refresh in that run
+  would wait for a refresh that cannot go out. This was found by reading the
+  design, and no test makes this sequence.
 - Both top-level `regs` rows under Verilator are listed known failures. In
   the final check of this release the compiler was killed for lack of
   memory while it built the grown top-level testbench (two Verilator builds

@@ -297,6 +297,11 @@ figures come from fixed seeds, one run per row.
   build. In the small `dqt_refresh_4x_cbt` row a rank owes 8 refreshes
   (limit 8), and the device model counts up to 8.02 owed by its finer count,
   because a leave of CBT mode itself takes a few hundred clocks.
+- CS centering keeps its reference across a leave of CBT for refresh, so the
+  first pulse after the way back is compared with the feedback of the last
+  pulse before the leave. When the device misses that pulse and its feedback
+  lanes read zero, as in the testbench, the pulse passes if `CS_PATTERN` is
+  0x00 or 0x3F. No test draws those patterns in a warm start with a leave.
 - The CBT replay cannot tell a retry after a cleanup from a way back after a
   refresh by the commands alone, because both follow an exit and a REFab. It
   takes such an entry as a retry when the reference model's attempt had

@@ -1319,7 +1319,10 @@ task automatic test_dqt_refresh();
   integer weight;
   integer limit;
   integer refs;
+  integer returns;
+  integer returns_start[MAX_CH][MAX_RANK];
   reg [31:0] step_en;
+  cbt2d_t m;
   dqt_config_values();
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
   step_en = dqt_test_steps() & ~32'h100;
@@ -1354,6 +1357,8 @@ task automatic test_dqt_refresh();
   dqt_warm = 1'b1;
   $display("dqt_refresh: warm retrain with MR4 refresh rate %0d, interval %0d clocks, postponement limit %0d",
            rate, 4 * q / weight, limit);
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1) returns_start[c][r] = cbt_returns[c][r];
   request_init_all(cfg_sp);
   while (mc_dfi_init_start[0] !== 1'b1) @(negedge clk);
   while (mc_dfi_init_start[0] !== 1'b0) @(negedge clk);
@@ -1371,6 +1376,35 @@ task automatic test_dqt_refresh();
                dqt_ref_owed(c, r, dqt_ref_last[c][r]), tb_dq_pkg::dq_get(c, r).ref_count,
                tb_dq_pkg::dq_get(c, r).ref_owed_max);
       if (refs == 0) fail($sformatf("ch%0d rank%0d got no REFab in the warm retrain", c, r));
+    end
+  end
+
+  // Count the returns to CBT after a refresh, which an owed count past the limit needs
+  returns = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      $display("dqt_refresh: ch%0d rank%0d left CBT for refresh %0d times", c, r,
+               cbt_returns[c][r] - returns_start[c][r]);
+      returns = returns + cbt_returns[c][r] - returns_start[c][r];
+    end
+  end
+  if ((step_en & 32'h2) != 0 && rate >= 5 && returns == 0)
+    fail("command bus training never left CBT for refresh at four times the nominal rate");
+
+  // Replay each rank's warm CBT through the reference model, one session across its leaves
+  if ((step_en & 32'h2) != 0) begin
+    cbt2d_expect_from_pulses();
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        cbt2d_analyse(c, r, m);
+        if (m.sessions != 1)
+          fail($sformatf("ch%0d rank%0d: %0d CBT sessions in the model, expected 1", c, r,
+                         m.sessions));
+        if (m.mismatches != 0)
+          fail($sformatf("ch%0d rank%0d: %0d CBT pulses differ from the model", c, r,
+                         m.mismatches));
+        cbt2d_check_results(c, r, cfg_sp, m);
+      end
     end
   end
   dqt_ref_armed = 1'b0;

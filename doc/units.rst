@@ -1455,6 +1455,13 @@ and drives ``phy_train_dqs`` from ``wlvl_dqs`` then. The unit follows the
 ``pgw_cbt`` handshake. It starts on ``seq_step_start`` with step 2 or 3, is
 busy from the next clock and ends with one ``wlvl_done`` pulse.
 
+The unit is built from three modules. ``pgw_wlvl`` holds the step sequence,
+the sampled configuration and the ports. ``pgw_wlvl_probe`` runs one probe at
+a time, with its code writes, trials and sample counts. ``pgw_wlvl_codes``
+keeps the coarse scan, judges each search and forms the final codes of both
+steps. The division does not show at the ports, and everything below
+describes the unit as a whole.
+
 Rising-edge search
 ~~~~~~~~~~~~~~~~~~
 

@@ -21,6 +21,7 @@ rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
 rtl/pgw_wlvl_probe.v
+rtl/pgw_wlvl_codes.v
 rtl/pgw_wlvl.v
 rtl/pgw_dqt_probe.v
 rtl/pgw_dqt_sweep.v

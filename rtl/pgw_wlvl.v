@@ -71,8 +71,6 @@ module pgw_wlvl (
   localparam integer FIELD_W = 8;
   localparam integer PEND_W = 4;
   localparam integer WAIT_W = 8;
-  localparam integer SCAN_W = 6;
-  localparam integer POS_W = 10;
   localparam integer FB_LANES_W = PGW_BYTES * PGW_LANE_IDX_W;
   localparam integer BYTE_CNT_W = PGW_BYTES * PGW_CNT_W;
   localparam integer BYTE_COARSE_W = PGW_BYTES * PGW_COARSE_W;
@@ -83,12 +81,6 @@ module pgw_wlvl (
   localparam integer WRLEV_DESC_LSB = IDX_WRLEV_DESC * PGW_TBL_W;
   localparam integer IDX_WRLEV_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_WRLEV};
   localparam integer IDX_WRLEV_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_WRLEV};
-  localparam integer IDX_TAPS0 = PGW_TBL_TIMING_SP0 + {27'd0, PGW_T_TAPS_PER_CK};
-  localparam integer IDX_TAPS1 = PGW_TBL_TIMING_SP1 + {27'd0, PGW_T_TAPS_PER_CK};
-  localparam [SCAN_W-1:0] SCAN_LAST = 6'd63;
-  localparam [PGW_COARSE_W-1:0] COARSE_MAX = 4'd15;
-  localparam signed [POS_W-1:0] POS_ZERO = 10'sd0;
-  localparam signed [POS_W-1:0] CODE_TOP = 10'sd127;
   localparam [PGW_LANES-1:0] BYTE_LANES = {{(PGW_LANES - PGW_BYTES) {1'b0}}, {PGW_BYTES{1'b1}}};
 
   input wire clk;
@@ -208,8 +200,6 @@ module pgw_wlvl (
     end
   endfunction
 
-  integer y;
-
   // Sampled configuration
   reg rank_q;
   reg gate_q;
@@ -217,10 +207,8 @@ module pgw_wlvl (
   reg [3:0] coarse_q;
   reg [2:0] hyst_q;
   reg [7:0] bound_q;
-  reg [7:0] taps_q;
   reg [WAIT_W-1:0] wlmrd_q;
   reg [WAIT_W-1:0] wlo_q;
-  reg [PGW_TAP_W-1:0] offset_q;
   reg [6:0] rd_operand_q;
   reg [FB_LANES_W-1:0] fb_lanes_q;
   reg [PGW_FD_MA_W-1:0] wrlev_ma_q;
@@ -254,22 +242,30 @@ module pgw_wlvl (
   reg [PGW_GRP_W-1:0] dly_group_q;
   reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
 
-  // Coarse scan
-  reg [SCAN_W-1:0] scan_q;
-  reg [PGW_BYTES-1:0] scanning_q;
-  reg [PGW_BYTES*SCAN_W-1:0] scan_hit_q;
+  // Coarse scan request
   reg scan_req_q;
 
-  // Searched lanes, seeds, edges and placement per byte
+  // Searched lanes and seeds per byte
   reg [PGW_BYTES-1:0] lanes_q;
   reg [BYTE_CODES_W-1:0] seeds_q;
   reg again_q;
-  reg [PGW_TAP_W:0] skip_q;
-  reg [BYTE_CODES_W-1:0] rise_q;
-  reg [BYTE_COARSE_W-1:0] base_coarse_q;
-  reg [PGW_BYTES*POS_W-1:0] place_fine_q;
-  reg [BYTE_COARSE_W-1:0] place_coarse_q;
-  reg [PGW_BYTES-1:0] placed_q;
+
+  // Scan, search judgement and final codes
+  wire [PGW_BYTES-1:0] scan_mask;
+  wire [BYTE_COARSE_W-1:0] scan_coarse;
+  wire [BYTE_CODES_W-1:0] scan_codes;
+  wire scan_end;
+  wire scan_fail;
+  wire search_no_pass;
+  wire search_bound;
+  wire [PGW_BYTES-1:0] search_low;
+  wire [BYTE_CODES_W-1:0] next_seed;
+  wire placed_all;
+  wire [PGW_LANE_CODES_W-1:0] wdqs_lanes;
+  wire [PGW_LANE_CODES_W-1:0] base_coarse_lanes;
+  wire [PGW_LANE_CODES_W-1:0] coarse_lanes;
+  wire [PGW_LANE_CODES_W-1:0] gate_lanes;
+  wire [PGW_LANE_CODES_W-1:0] sampler_lanes;
 
   // Probe engine
   wire probe_busy;
@@ -313,12 +309,6 @@ module pgw_wlvl (
   wire [PGW_FD_WID_W-1:0] wrlev_width = csr_table[WRLEV_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
   wire [FIELD_W-1:0] wrlev_base_sp0 = csr_table[IDX_WRLEV_BASE0*PGW_TBL_W+:FIELD_W];
   wire [FIELD_W-1:0] wrlev_base_sp1 = csr_table[IDX_WRLEV_BASE1*PGW_TBL_W+:FIELD_W];
-  wire [7:0] taps_sp0 = csr_table[IDX_TAPS0*PGW_TBL_W+:8];
-  wire [7:0] taps_sp1 = csr_table[IDX_TAPS1*PGW_TBL_W+:8];
-
-  // Step from the top of a high run to the middle of the next one
-  wire [7:0] skip_sp0 = taps_sp0 - {1'b0, taps_sp0[7:1]} + {2'b00, taps_sp0[7:2]};
-  wire [7:0] skip_sp1 = taps_sp1 - {1'b0, taps_sp1[7:1]} + {2'b00, taps_sp1[7:2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,11 +318,8 @@ module pgw_wlvl (
       coarse_q <= 4'd0;
       hyst_q <= 3'd0;
       bound_q <= 8'd0;
-      taps_q <= 8'd0;
-      skip_q <= {(PGW_TAP_W + 1) {1'b0}};
       wlmrd_q <= {WAIT_W{1'b0}};
       wlo_q <= {WAIT_W{1'b0}};
-      offset_q <= {PGW_TAP_W{1'b0}};
       rd_operand_q <= 7'd0;
       fb_lanes_q <= {FB_LANES_W{1'b0}};
       wrlev_ma_q <= {PGW_FD_MA_W{1'b0}};
@@ -346,11 +333,8 @@ module pgw_wlvl (
       coarse_q <= csr_coarse;
       hyst_q <= csr_hyst;
       bound_q <= csr_bound;
-      taps_q <= seq_step_sp ? taps_sp1 : taps_sp0;
-      skip_q <= seq_step_sp ? skip_sp1 : skip_sp0;
       wlmrd_q <= csr_table[PGW_TBL_WLMRD*PGW_TBL_W+:WAIT_W];
       wlo_q <= csr_table[PGW_TBL_WLO*PGW_TBL_W+:WAIT_W];
-      offset_q <= csr_table[PGW_TBL_GATE_OFFSET*PGW_TBL_W+:PGW_TAP_W];
       rd_operand_q <= csr_table[PGW_TBL_MPC_RD_DQCAL*PGW_TBL_W+:7];
       fb_lanes_q <= {
         csr_table[PGW_TBL_LANE_WLFB1*PGW_TBL_W+:PGW_LANE_IDX_W],
@@ -371,133 +355,53 @@ module pgw_wlvl (
       wrlev_lowest_q, wrlev_width_q, wrlev_base_q, {FIELD_W{1'b0}}
   );
 
-  // Form the coarse scan position, a quarter CK per index
-  wire [PGW_TAP_W-1:0] quarter = {1'b0, taps_q[7:2]};
-  wire [PGW_TAP_W-1:0] half = {taps_q[7:2], 1'b0};
-  wire [PGW_TAP_W-1:0] three_quarter = quarter + half;
-  reg [PGW_TAP_W-1:0] scan_fine;
-  always @(*) begin
-    case (scan_q[1:0])
-      2'd0: scan_fine = {PGW_TAP_W{1'b0}};
-      2'd1: scan_fine = quarter;
-      2'd2: scan_fine = half;
-      default: scan_fine = three_quarter;
-    endcase
-  end
-
   // Judge a byte by the majority of its samples, so that edge noise
   // leaves the edge where the level is as often high as low
   wire [PGW_CNT_W-1:0] majority = {1'b0, trials_q[PGW_CNT_W-1:1]} + 1'b1;
 
-  // Find the bytes that read high and their coarse fields two quarters back
-  reg [PGW_BYTES-1:0] scan_high;
-  reg [BYTE_COARSE_W-1:0] scan_base;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SCAN_W-1:0] scan_back;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      scan_high[y] = scanning_q[y] && (probe_rsp_high[y*PGW_CNT_W+:PGW_CNT_W] >= majority);
-      scan_back = scan_hit_q[y*SCAN_W+:SCAN_W] - 6'd2;
-      scan_base[y*PGW_COARSE_W+:PGW_COARSE_W] = (scan_hit_q[y*SCAN_W+:SCAN_W] < 6'd2) ?
-          {PGW_COARSE_W{1'b0}} : scan_back[SCAN_W-1:2];
-    end
-  end
+  // Update the scan and the placement in their states
+  wire step_run = !kill_now && !abort_now;
+  wire scan_clear = step_run && (state_q == S_SNAP) && act_q && dly_idle;
+  wire scan_take = step_run && in_scan && act_q && probe_rsp_valid;
+  wire scan_base_load = step_run && (state_q == S_SCAN_END);
+  wire place_load = step_run && (state_q == S_CHECK);
+  wire place_step = step_run && (state_q == S_PLACE);
 
-  // Judge the searched lanes. A run of high samples that reaches code 0 has
-  // its rising edge below the range, and a run narrower than the hysteresis
-  // there ends with no pass. Write leveling then searches again from the
-  // middle of the next high run, and read gate training fails.
-  reg search_no_pass;
-  reg search_bound;
-  reg [PGW_BYTES-1:0] search_low;
-  reg [BYTE_CODES_W-1:0] next_seed;
-  reg [PGW_TAP_W+1:0] next_sum;
-  always @(*) begin
-    search_no_pass = 1'b0;
-    search_bound = 1'b0;
-    search_low = {PGW_BYTES{1'b0}};
-    next_seed = {BYTE_CODES_W{1'b0}};
-    for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      if (edge_status[y*PGW_STAT_W+PGW_EST_NO_PASS]) begin
-        next_sum = {1'b0, skip_q};
-      end else begin
-        next_sum = {2'b00, edge_right[y*PGW_TAP_W+:PGW_TAP_W]} + {1'b0, skip_q} + 1'b1;
-      end
-      next_seed[y*PGW_TAP_W+:PGW_TAP_W] = (next_sum > {2'b00, PGW_TAP_MAX[PGW_TAP_W-1:0]}) ?
-          PGW_TAP_MAX[PGW_TAP_W-1:0] : next_sum[PGW_TAP_W-1:0];
-      if (lanes_q[y]) begin
-        search_low[y] = edge_status[y*PGW_STAT_W+PGW_EST_CLIP_LO] ||
-            edge_status[y*PGW_STAT_W+PGW_EST_NO_PASS];
-        if (edge_status[y*PGW_STAT_W+PGW_EST_BOUND]) begin
-          search_bound = 1'b1;
-        end
-      end
-    end
-    if ((search_low != {PGW_BYTES{1'b0}}) && (gate_q || again_q)) begin
-      search_no_pass = 1'b1;
-    end
-  end
-
-  // Step the placement of each byte by one CK toward its range
-  wire signed [POS_W-1:0] taps_wide = $signed({{(POS_W - 8) {1'b0}}, taps_q});
-  wire signed [POS_W-1:0] offset_wide = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, offset_q});
-  reg [PGW_BYTES*POS_W-1:0] place_fine_next;
-  reg [BYTE_COARSE_W-1:0] place_coarse_next;
-  reg [PGW_BYTES-1:0] placed_next;
-  reg signed [POS_W-1:0] fine_now;
-  reg [PGW_COARSE_W-1:0] coarse_now;
-  always @(*) begin
-    place_fine_next = place_fine_q;
-    place_coarse_next = place_coarse_q;
-    placed_next = placed_q;
-    for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      fine_now   = $signed(place_fine_q[y*POS_W+:POS_W]);
-      coarse_now = place_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W];
-      if (!placed_q[y]) begin
-        if ((fine_now < POS_ZERO) && (coarse_now != {PGW_COARSE_W{1'b0}})) begin
-          place_fine_next[y*POS_W+:POS_W] = fine_now + taps_wide;
-          place_coarse_next[y*PGW_COARSE_W+:PGW_COARSE_W] = coarse_now - 1'b1;
-        end else if ((fine_now >= taps_wide) && (coarse_now != COARSE_MAX)) begin
-          place_fine_next[y*POS_W+:POS_W] = fine_now - taps_wide;
-          place_coarse_next[y*PGW_COARSE_W+:PGW_COARSE_W] = coarse_now + 1'b1;
-        end else begin
-          placed_next[y] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Gather the final codes of every byte
-  reg [PGW_LANE_CODES_W-1:0] wdqs_lanes;
-  reg [PGW_LANE_CODES_W-1:0] coarse_lanes;
-  reg [PGW_LANE_CODES_W-1:0] gate_lanes;
-  reg [PGW_LANE_CODES_W-1:0] sampler_lanes;
-  reg [PGW_LANE_CODES_W-1:0] base_coarse_lanes;
-  reg signed [POS_W-1:0] fine_final;
-  reg signed [POS_W-1:0] sampler_sum;
-  always @(*) begin
-    wdqs_lanes = {PGW_LANE_CODES_W{1'b0}};
-    coarse_lanes = {PGW_LANE_CODES_W{1'b0}};
-    gate_lanes = {PGW_LANE_CODES_W{1'b0}};
-    sampler_lanes = {PGW_LANE_CODES_W{1'b0}};
-    base_coarse_lanes = {PGW_LANE_CODES_W{1'b0}};
-    for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      fine_final = $signed(place_fine_q[y*POS_W+:POS_W]);
-      sampler_sum = fine_final + offset_wide;
-      wdqs_lanes[y*PGW_TAP_W+:PGW_TAP_W] = rise_q[y*PGW_TAP_W+:PGW_TAP_W];
-      coarse_lanes[y*PGW_TAP_W+:PGW_TAP_W] = {
-        {(PGW_TAP_W - PGW_COARSE_W) {1'b0}}, place_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W]
-      };
-      base_coarse_lanes[y*PGW_TAP_W+:PGW_TAP_W] = {
-        {(PGW_TAP_W - PGW_COARSE_W) {1'b0}}, base_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W]
-      };
-      gate_lanes[y*PGW_TAP_W+:PGW_TAP_W] = (fine_final < POS_ZERO) ? {PGW_TAP_W{1'b0}} :
-          fine_final[PGW_TAP_W-1:0];
-      sampler_lanes[y*PGW_TAP_W+:PGW_TAP_W] = (sampler_sum > CODE_TOP) ? {PGW_TAP_W{1'b1}} :
-          sampler_sum[PGW_TAP_W-1:0];
-    end
-  end
+  pgw_wlvl_codes u_codes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(csr_table),
+      .step_start(step_start),
+      .step_sp(seq_step_sp),
+      .cfg_gate(gate_q),
+      .cfg_majority(majority),
+      .lanes(lanes_q),
+      .again(again_q),
+      .scan_clear(scan_clear),
+      .scan_take(scan_take),
+      .scan_base_load(scan_base_load),
+      .place_load(place_load),
+      .place_step(place_step),
+      .probe_rsp_high(probe_rsp_high),
+      .scan_mask(scan_mask),
+      .scan_coarse(scan_coarse),
+      .scan_codes(scan_codes),
+      .scan_end(scan_end),
+      .scan_fail(scan_fail),
+      .edge_left(edge_left),
+      .edge_right(edge_right),
+      .edge_status(edge_status),
+      .search_no_pass(search_no_pass),
+      .search_bound(search_bound),
+      .search_low(search_low),
+      .next_seed(next_seed),
+      .placed_all(placed_all),
+      .wdqs_lanes(wdqs_lanes),
+      .base_coarse_lanes(base_coarse_lanes),
+      .coarse_lanes(coarse_lanes),
+      .gate_lanes(gate_lanes),
+      .sampler_lanes(sampler_lanes)
+  );
 
   // Count responses in flight
   always @(posedge clk or negedge rst_n) begin
@@ -550,18 +454,10 @@ module pgw_wlvl (
       dly_op_q <= PGW_DLY_SNAPSHOT;
       dly_group_q <= PGW_GRP_WDQS;
       dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
-      scan_q <= {SCAN_W{1'b0}};
-      scanning_q <= {PGW_BYTES{1'b0}};
-      scan_hit_q <= {PGW_BYTES * SCAN_W{1'b0}};
       scan_req_q <= 1'b0;
       lanes_q <= {PGW_BYTES{1'b0}};
       seeds_q <= {BYTE_CODES_W{1'b0}};
       again_q <= 1'b0;
-      rise_q <= {BYTE_CODES_W{1'b0}};
-      base_coarse_q <= {BYTE_COARSE_W{1'b0}};
-      place_fine_q <= {PGW_BYTES * POS_W{1'b0}};
-      place_coarse_q <= {BYTE_COARSE_W{1'b0}};
-      placed_q <= {PGW_BYTES{1'b0}};
     end else begin
       done_q <= 1'b0;
       edge_start_q <= 1'b0;
@@ -607,9 +503,7 @@ module pgw_wlvl (
               dly_op_q <= PGW_DLY_SNAPSHOT;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              act_q <= 1'b0;
-              scan_q <= {SCAN_W{1'b0}};
-              scanning_q <= {PGW_BYTES{1'b1}};
+              act_q   <= 1'b0;
               lanes_q <= {PGW_BYTES{1'b1}};
               seeds_q <= {BYTE_CODES_W{1'b0}};
               again_q <= 1'b0;
@@ -670,18 +564,8 @@ module pgw_wlvl (
             end
           end
 
+          // Keep the edges and judge them
           S_CHECK: begin
-            for (y = 0; y < PGW_BYTES; y = y + 1) begin
-              if (lanes_q[y]) begin
-                rise_q[y*PGW_TAP_W+:PGW_TAP_W] <= edge_left[y*PGW_TAP_W+:PGW_TAP_W];
-              end
-              place_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W] <=
-                  base_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W];
-              place_fine_q[y*POS_W+:POS_W] <= {
-                {(POS_W - PGW_TAP_W) {1'b0}}, edge_left[y*PGW_TAP_W+:PGW_TAP_W]
-              } - {{(POS_W - PGW_TAP_W) {1'b0}}, offset_q};
-            end
-            placed_q <= {PGW_BYTES{1'b0}};
             if (search_no_pass || search_bound) begin
               err_q <= search_no_pass ? PGW_ERR_NO_PASS : PGW_ERR_BOUND;
               cleanup_q <= 1'b1;
@@ -742,14 +626,7 @@ module pgw_wlvl (
               act_q <= 1'b1;
             end else if (probe_rsp_valid) begin
               act_q <= 1'b0;
-              scanning_q <= scanning_q & ~scan_high;
-              for (y = 0; y < PGW_BYTES; y = y + 1) begin
-                if (scan_high[y]) begin
-                  scan_hit_q[y*SCAN_W+:SCAN_W] <= scan_q;
-                end
-              end
-              scan_q <= scan_q + 1'b1;
-              if ((scan_q == SCAN_LAST) || ((scanning_q & ~scan_high) == {PGW_BYTES{1'b0}})) begin
+              if (scan_end) begin
                 state_q <= S_SCAN_END;
               end
             end
@@ -757,14 +634,12 @@ module pgw_wlvl (
 
           // Fail a byte that never read high or read high at position 0
           S_SCAN_END: begin
-            state_q <= S_COARSE_WRITE;
-            for (y = 0; y < PGW_BYTES; y = y + 1) begin
-              base_coarse_q[y*PGW_COARSE_W+:PGW_COARSE_W] <= scan_base[y*PGW_COARSE_W+:PGW_COARSE_W];
-              if (scanning_q[y] || (scan_hit_q[y*SCAN_W+:SCAN_W] == {SCAN_W{1'b0}})) begin
-                err_q <= PGW_ERR_NO_PASS;
-                cleanup_q <= 1'b1;
-                state_q <= S_DRAIN;
-              end
+            if (scan_fail) begin
+              err_q <= PGW_ERR_NO_PASS;
+              cleanup_q <= 1'b1;
+              state_q <= S_DRAIN;
+            end else begin
+              state_q <= S_COARSE_WRITE;
             end
           end
 
@@ -796,10 +671,7 @@ module pgw_wlvl (
 
           // Split the gate position into its coarse and fine fields
           S_PLACE: begin
-            place_fine_q <= place_fine_next;
-            place_coarse_q <= place_coarse_next;
-            placed_q <= placed_next;
-            if (placed_q == {PGW_BYTES{1'b1}}) begin
+            if (placed_all) begin
               state_q <= S_GATE_COARSE;
             end
           end
@@ -898,9 +770,7 @@ module pgw_wlvl (
 
   // Route the probe requests of the scan and of the search
   wire req_valid = in_scan ? scan_req_q : (search_take && prb_req_valid);
-  wire [PGW_BYTES-1:0] req_mask = in_scan ? scanning_q : prb_req_mask[PGW_BYTES-1:0];
-  wire [BYTE_COARSE_W-1:0] scan_coarse = {PGW_BYTES{scan_q[SCAN_W-1:2]}};
-  wire [BYTE_CODES_W-1:0] scan_codes = {PGW_BYTES{scan_fine}};
+  wire [PGW_BYTES-1:0] req_mask = in_scan ? scan_mask : prb_req_mask[PGW_BYTES-1:0];
   wire [BYTE_CODES_W-1:0] req_fine = in_scan ? scan_codes : prb_req_codes[BYTE_CODES_W-1:0];
 
   pgw_wlvl_probe u_probe (

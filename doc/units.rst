@@ -348,7 +348,12 @@ it low.
 
 Apply, restore and defaults wait while the channel is in MC or RESET, so an
 active code can change only in INIT or UPD. The unit accepts one request at a
-time and answers each with one response. Reset loads the shadow, active and
+time and answers each with one response. A request that is taken is registered
+and changes the codes at the end of the next clock, or, for apply, apply with
+step limit, restore and defaults, at the end of the first later clock in which
+the window is open. The answer comes in the clock after the change. An owner
+keeps the window open until its answer, so every request is answered two
+clocks after it is taken. Reset loads the shadow, active and
 snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
 zero for the coarse fields and zero for the three VREF slots. An apply right
 after reset therefore changes no code, and the read port reads zero while the

@@ -202,7 +202,20 @@ module pgw_dly (
     end
   endfunction
 
-  reg dly_busy_q;
+  reg dly_go_q;
+  reg dly_waits_q;
+  reg dly_write_q;
+  reg dly_apply_q;
+  reg dly_limit_q;
+  reg dly_snapshot_q;
+  reg dly_restore_q;
+  reg dly_defaults_q;
+  reg dly_track_q;
+  reg dly_mark_q;
+  reg dly_rank_q;
+  reg [PGW_GRP_W-1:0] dly_group_q;
+  reg [PGW_LANES-1:0] dly_mask_q;
+  reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
   reg dly_rsp_valid_q;
   reg dly_sat_q;
   reg [PGW_TAP_W-1:0] dly_rd_data_q;
@@ -212,6 +225,7 @@ module pgw_dly (
   wire op_waits;
   wire req_fire;
   wire rank_ok;
+  wire dly_act;
   wire do_write;
   wire do_apply;
   wire do_limit;
@@ -225,30 +239,7 @@ module pgw_dly (
   wire [NUM_RANK*PGW_BYTES*PGW_COARSE_W-1:0] move_coarse;
   wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_gate;
   wire [NUM_RANK*PGW_BYTES*PGW_TAP_W-1:0] move_sampler;
-  // Take a track request into registers and act on it in the next clock, so
-  // that the byte moves do not share a clock with the request's path
-  reg track_go_q;
-  reg track_rank_q;
-  reg [PGW_LANES-1:0] track_mask_q;
-  reg [OFFSET_W+PGW_BYTES*MOVE_W-1:0] track_codes_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_go_q <= 1'b0;
-      track_rank_q <= 1'b0;
-      track_mask_q <= {PGW_LANES{1'b0}};
-      track_codes_q <= {(OFFSET_W + PGW_BYTES * MOVE_W) {1'b0}};
-    end else begin
-      track_go_q <= do_track;
-      if (do_track) begin
-        track_rank_q  <= dly_req_rank;
-        track_mask_q  <= dly_req_mask;
-        track_codes_q <= dly_req_codes[OFFSET_W+PGW_BYTES*MOVE_W-1:0];
-      end
-    end
-  end
-
-  wire [OFFSET_W-1:0] track_offset = track_codes_q[OFFSET_W-1:0];
+  wire [OFFSET_W-1:0] track_offset = dly_codes_q[OFFSET_W-1:0];
   wire signed [POS_W-1:0] offset_wide = $signed(
       {{(POS_W - OFFSET_W) {track_offset[OFFSET_W-1]}}, track_offset}
   );
@@ -257,21 +248,72 @@ module pgw_dly (
   // Accept one request at a time, and hold code changes until the window opens
   assign op_waits = (dly_req_op == PGW_DLY_APPLY) || (dly_req_op == PGW_DLY_APPLY_LIMIT) ||
       (dly_req_op == PGW_DLY_RESTORE) || (dly_req_op == PGW_DLY_DEFAULTS);
-  assign dly_req_ready = !dly_busy_q && !dly_rsp_valid_q && (!op_waits || dfi_window_open);
+  assign dly_req_ready = !dly_go_q && !dly_rsp_valid_q && (!op_waits || dfi_window_open);
   assign req_fire = dly_req_valid && dly_req_ready;
 
   // Ignore requests for a rank the build does not have
   assign rank_ok = (NUM_RANK > 1) || !dly_req_rank;
 
-  // Decode the operation
-  assign do_write = req_fire && rank_ok && (dly_req_op == PGW_DLY_WRITE);
-  assign do_apply = req_fire && rank_ok && (dly_req_op == PGW_DLY_APPLY);
-  assign do_limit = req_fire && rank_ok && (dly_req_op == PGW_DLY_APPLY_LIMIT);
-  assign do_snapshot = req_fire && rank_ok && (dly_req_op == PGW_DLY_SNAPSHOT);
-  assign do_restore = req_fire && rank_ok && (dly_req_op == PGW_DLY_RESTORE);
-  assign do_defaults = req_fire && rank_ok && (dly_req_op == PGW_DLY_DEFAULTS);
-  assign do_track = req_fire && rank_ok && (dly_req_op == PGW_DLY_TRACK);
-  assign do_mark = req_fire && rank_ok && (dly_req_op == PGW_DLY_MARK);
+  // Register the request and its decoded operation, and act on it in the next
+  // clock, so that the owner select in front of the port does not share a
+  // clock with the fan-out to every code register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_go_q <= 1'b0;
+      dly_waits_q <= 1'b0;
+      dly_write_q <= 1'b0;
+      dly_apply_q <= 1'b0;
+      dly_limit_q <= 1'b0;
+      dly_snapshot_q <= 1'b0;
+      dly_restore_q <= 1'b0;
+      dly_defaults_q <= 1'b0;
+      dly_track_q <= 1'b0;
+      dly_mark_q <= 1'b0;
+    end else if (req_fire) begin
+      dly_go_q <= 1'b1;
+      dly_waits_q <= op_waits;
+      dly_write_q <= rank_ok && (dly_req_op == PGW_DLY_WRITE);
+      dly_apply_q <= rank_ok && (dly_req_op == PGW_DLY_APPLY);
+      dly_limit_q <= rank_ok && (dly_req_op == PGW_DLY_APPLY_LIMIT);
+      dly_snapshot_q <= rank_ok && (dly_req_op == PGW_DLY_SNAPSHOT);
+      dly_restore_q <= rank_ok && (dly_req_op == PGW_DLY_RESTORE);
+      dly_defaults_q <= rank_ok && (dly_req_op == PGW_DLY_DEFAULTS);
+      dly_track_q <= rank_ok && (dly_req_op == PGW_DLY_TRACK);
+      dly_mark_q <= rank_ok && (dly_req_op == PGW_DLY_MARK);
+    end else if (dly_act) begin
+      dly_go_q <= 1'b0;
+    end
+  end
+
+  // Take the request fields in every clock with nothing taken, so that the
+  // wide fields do not wait for the ready decode
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_rank_q <= 1'b0;
+      dly_group_q <= {PGW_GRP_W{1'b0}};
+      dly_mask_q <= {PGW_LANES{1'b0}};
+      dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
+    end else if (!dly_go_q) begin
+      dly_rank_q <= dly_req_rank;
+      dly_group_q <= dly_req_group;
+      dly_mask_q <= dly_req_mask;
+      dly_codes_q <= dly_req_codes;
+    end
+  end
+
+  // Act on the registered request. An owner keeps the window open until its
+  // answer, but a request that changes active codes still waits here for an
+  // open window, so that no active code changes in MC or RESET.
+  assign dly_act = dly_go_q && (!dly_waits_q || dfi_window_open);
+
+  assign do_write = dly_act && dly_write_q;
+  assign do_apply = dly_act && dly_apply_q;
+  assign do_limit = dly_act && dly_limit_q;
+  assign do_snapshot = dly_act && dly_snapshot_q;
+  assign do_restore = dly_act && dly_restore_q;
+  assign do_defaults = dly_act && dly_defaults_q;
+  assign do_track = dly_act && dly_track_q;
+  assign do_mark = dly_act && dly_mark_q;
 
   // Code registers
   genvar r;
@@ -312,9 +354,9 @@ module pgw_dly (
         end
 
         // Match the write to this slot
-        assign write_hit = do_write && (dly_req_rank == r) && (dly_req_group == GROUP) &&
-            dly_req_mask[LANE];
-        assign write_code = dly_req_codes[LANE*PGW_TAP_W+:WIDTH];
+        assign write_hit = do_write && (dly_rank_q == r) && (dly_group_q == GROUP) &&
+            dly_mask_q[LANE];
+        assign write_code = dly_codes_q[LANE*PGW_TAP_W+:WIDTH];
 
         // Step the write DQ codes toward the shadow by at most the limit. Other
         // codes take the shadow at once, so a gate carry lands in one apply.
@@ -336,7 +378,7 @@ module pgw_dly (
           wire signed [POS_W-1:0] trained_wide = $signed({{(POS_W - PGW_TAP_W) {1'b0}}, trained_q});
           wire signed [POS_W-1:0] target_sum = trained_wide + offset_wide;
 
-          assign track_hit = track_go_q && (track_rank_q == r) && track_mask_q[LANE];
+          assign track_hit = do_track && (dly_rank_q == r) && dly_mask_q[LANE];
           assign track_code = (target_sum < POS_ZERO) ? {WIDTH{1'b0}} :
               ((target_sum > POS_MAX) ? {WIDTH{1'b1}} : target_sum[WIDTH-1:0]);
           assign target_sat[r*PGW_LANES+LANE] = track_hit && ((target_sum < POS_ZERO) ||
@@ -346,18 +388,18 @@ module pgw_dly (
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               trained_q <= RESET_CODE;
-            end else if (do_mark && (dly_req_rank == r) && dly_req_mask[LANE]) begin
+            end else if (do_mark && (dly_rank_q == r) && dly_mask_q[LANE]) begin
               trained_q <= active_q;
             end
           end
         end else if (GROUP == PGW_GRP_GATE) begin : g_track_gate
-          assign track_hit  = track_go_q && (track_rank_q == r);
+          assign track_hit  = do_track && (dly_rank_q == r);
           assign track_code = move_gate[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
         end else if (GROUP == PGW_GRP_GATE_COARSE) begin : g_track_coarse
-          assign track_hit  = track_go_q && (track_rank_q == r);
+          assign track_hit  = do_track && (dly_rank_q == r);
           assign track_code = move_coarse[(r*PGW_BYTES+LANE)*PGW_COARSE_W+:PGW_COARSE_W];
         end else if (GROUP == PGW_GRP_TRK) begin : g_track_sampler
-          assign track_hit  = track_go_q && (track_rank_q == r);
+          assign track_hit  = do_track && (dly_rank_q == r);
           assign track_code = move_sampler[(r*PGW_BYTES+LANE)*PGW_TAP_W+:PGW_TAP_W];
         end else begin : g_track_none
           assign track_hit  = 1'b0;
@@ -443,10 +485,10 @@ module pgw_dly (
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE_COARSE+y)*PGW_TAP_W+:PGW_COARSE_W],
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_GATE+y)*PGW_TAP_W+:PGW_TAP_W],
             dly_shadow_flat[(r*SLOTS+PGW_SLOT_TRK+y)*PGW_TAP_W+:PGW_TAP_W],
-            track_codes_q[OFFSET_W+y*MOVE_W+:MOVE_W],
+            dly_codes_q[OFFSET_W+y*MOVE_W+:MOVE_W],
             dly_taps_per_ck
         );
-        assign move_sat[BYTE] = track_go_q && (track_rank_q == r) && result[MOVE_RES_W-1];
+        assign move_sat[BYTE] = do_track && (dly_rank_q == r) && result[MOVE_RES_W-1];
         assign move_coarse[BYTE*PGW_COARSE_W+:PGW_COARSE_W] = result[2*PGW_TAP_W+:PGW_COARSE_W];
         assign move_gate[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[PGW_TAP_W+:PGW_TAP_W];
         assign move_sampler[BYTE*PGW_TAP_W+:PGW_TAP_W] = result[0+:PGW_TAP_W];
@@ -454,20 +496,16 @@ module pgw_dly (
     end
   endgenerate
 
-  // Respond one clock after the change. A track request changes the shadows a
-  // clock later than the others, so the arrival of every code is compared in
-  // the response's own clock.
+  // Respond in the clock after the change
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dly_busy_q <= 1'b0;
       dly_rsp_valid_q <= 1'b0;
       dly_sat_q <= 1'b0;
     end else begin
-      dly_busy_q <= req_fire;
-      dly_rsp_valid_q <= dly_busy_q;
+      dly_rsp_valid_q <= dly_act;
       if (req_fire) begin
         dly_sat_q <= 1'b0;
-      end else if (track_go_q) begin
+      end else if (do_track) begin
         dly_sat_q <= |target_sat || |move_sat;
       end
     end

@@ -81,6 +81,7 @@ module pgw_edge (
   reg [PGW_LANES-1:0] edge_pass_q;
   reg [PGW_LANES-1:0] edge_mask_q;
   reg edge_req_valid_q;
+  reg edge_issue_q;
   reg edge_done_q;
 
   wire [PGW_LANES-1:0] lane_en_built;
@@ -101,6 +102,18 @@ module pgw_edge (
   assign any_busy = |lane_busy;
   assign any_probe = |lane_probe;
   assign hyst_eff = (edge_hyst == {RUN_W{1'b0}}) ? {{(RUN_W - 1) {1'b0}}, 1'b1} : edge_hyst;
+
+  // Count a probe in the lanes a clock after it is taken, so that the ready
+  // from the owner select does not reach every lane's bound count. The lanes
+  // stay in their probe states until the answer is evaluated, which is at
+  // least two clocks after the issue.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_issue_q <= 1'b0;
+    end else begin
+      edge_issue_q <= edge_issue;
+    end
+  end
 
   // Compare every count with the threshold
   genvar l;
@@ -208,7 +221,7 @@ module pgw_edge (
             .cfg_hyst(edge_hyst_q),
             .cfg_hyst_m1(edge_hyst_m1_q),
             .cfg_bound(edge_bound_q),
-            .lane_issue(edge_issue),
+            .lane_issue(edge_issue_q),
             .lane_eval(edge_eval),
             .lane_pass(edge_pass_q[l]),
             .lane_probe(lane_probe[l]),

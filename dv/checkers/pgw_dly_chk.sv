@@ -66,18 +66,30 @@ module pgw_dly_chk #(
     dly_vref_dq
   };
 
-  // Track the request in flight
+  // Track the request in flight and keep its operation for the response
   reg req_open;
+  reg [2:0] pend_op;
+  reg pend_built;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_open <= 1'b0;
+      pend_op <= 3'd0;
+      pend_built <= 1'b0;
     end else if (req_fire) begin
       req_open <= 1'b1;
+      pend_op <= dly_req_op;
+      pend_built <= rank_built;
     end else if (dly_rsp_valid) begin
       req_open <= 1'b0;
     end
   end
+
+  // A request changes the codes in the clock before its response
+  wire rsp_apply = dly_rsp_valid && pend_built && (pend_op == DLY_APPLY);
+  wire rsp_limit = dly_rsp_valid && pend_built && (pend_op == DLY_APPLY_LIMIT);
+  wire rsp_track = dly_rsp_valid && (pend_op == DLY_TRACK);
+  wire rsp_mark = dly_rsp_valid && (pend_op == DLY_MARK);
 
   // Change codes only inside a window
   a_active_in_window :
@@ -133,11 +145,16 @@ module pgw_dly_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dly_req_valid |-> rank_built)
   else $error("pgw_dly: request for rank 1 in a build with one rank");
 
+  // Change codes only in the clock before a response
+  a_change_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!$stable(dly_active_flat) || !$stable(dly_shadow_flat)) |-> dly_rsp_valid)
+  else $error("pgw_dly: codes changed with no response in the same clock");
+
   // Bring every code to its shadow on apply
   a_apply_arrives :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (req_fire && rank_built && (dly_req_op == DLY_APPLY)) |=>
-      (dly_active_flat == dly_shadow_flat))
+      rsp_apply |-> (dly_active_flat == dly_shadow_flat))
   else $error("pgw_dly: active codes differ from shadow after apply");
 
   a_at_target :
@@ -147,16 +164,13 @@ module pgw_dly_chk #(
 
   // Leave the active codes alone on track and mark
   a_track_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (req_fire && ((dly_req_op == DLY_TRACK) || (dly_req_op == DLY_MARK))) |=>
-      $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_track || rsp_mark) |-> $stable(
       dly_active_flat
   ))
   else $error("pgw_dly: track or mark changed an active code");
 
   a_mark_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (req_fire && (dly_req_op == DLY_MARK)) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_mark |-> $stable(
       dly_shadow_flat
   ))
   else $error("pgw_dly: mark changed a shadow code");
@@ -171,7 +185,6 @@ module pgw_dly_chk #(
       localparam bit TRACKED = LIMITED || ((SLOT >= SLOT_GATE) && (SLOT < SLOT_TRK + BYTES));
       wire [TAP_W-1:0] active = dly_active_flat[i*TAP_W+:TAP_W];
       wire [TAP_W-1:0] shadow = dly_shadow_flat[i*TAP_W+:TAP_W];
-      reg limit_q;
       reg [TAP_W-1:0] active_q;
       reg [TAP_W-1:0] shadow_q;
       reg [TAP_W:0] step_q;
@@ -180,12 +193,10 @@ module pgw_dly_chk #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          limit_q  <= 1'b0;
           active_q <= '0;
           shadow_q <= '0;
           step_q   <= '0;
         end else begin
-          limit_q  <= req_fire && rank_built && (dly_req_op == DLY_APPLY_LIMIT);
           active_q <= active;
           shadow_q <= shadow;
           step_q   <= {{(TAP_W - 3) {1'b0}}, csr_step_limit};
@@ -193,18 +204,18 @@ module pgw_dly_chk #(
       end
 
       a_limit_full :
-      assert property (@(posedge clk) disable iff (!rst_n) (limit_q && !LIMITED) |-> (active == shadow_q))
+      assert property (@(posedge clk) disable iff (!rst_n) (rsp_limit && !LIMITED) |-> (active == shadow_q))
       else $error("pgw_dly: code %0d did not take its shadow on a limited apply", i);
 
       // Change only the tracked groups on a track request
       a_track_groups :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (req_fire && (dly_req_op == DLY_TRACK) && !TRACKED) |=> (shadow == shadow_q))
+          (rsp_track && !TRACKED) |-> (shadow == shadow_q))
       else $error("pgw_dly: track changed the shadow of code %0d", i);
 
       a_limit_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (limit_q && LIMITED) |-> (((distance <= step_q) && (active == shadow_q)) ||
+          (rsp_limit && LIMITED) |-> (((distance <= step_q) && (active == shadow_q)) ||
           ((distance > step_q) && (moved == step_q) &&
           ((step_q == '0) || ((shadow_q > active_q) == (active > active_q))))))
       else

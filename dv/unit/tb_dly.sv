@@ -567,6 +567,12 @@ module tb_dly #(
     active   = post_active;
     snapshot = post_snapshot;
     pending  = 0;
+
+    // Time a request offered behind this one from the answer, because a
+    // waiting request holds the port until the window opens again
+    if (offered != 0) begin
+      offer_edge = edges;
+    end
   endtask
 
   // Account for the edge just passed and check the outputs after it

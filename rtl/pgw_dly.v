@@ -289,14 +289,14 @@ module pgw_dly (
   // wide fields do not wait for the ready decode
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dly_rank_q <= 1'b0;
+      dly_rank_q  <= 1'b0;
       dly_group_q <= {PGW_GRP_W{1'b0}};
-      dly_mask_q <= {PGW_LANES{1'b0}};
+      dly_mask_q  <= {PGW_LANES{1'b0}};
       dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
     end else if (!dly_go_q) begin
-      dly_rank_q <= dly_req_rank;
+      dly_rank_q  <= dly_req_rank;
       dly_group_q <= dly_req_group;
-      dly_mask_q <= dly_req_mask;
+      dly_mask_q  <= dly_req_mask;
       dly_codes_q <= dly_req_codes;
     end
   end

@@ -147,8 +147,11 @@ module pgw_dly_chk #(
 
   // Change codes only in the clock before a response
   a_change_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!$stable(dly_active_flat) || !$stable(dly_shadow_flat)) |-> dly_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (!$stable(
+      dly_active_flat
+  ) || !$stable(
+      dly_shadow_flat
+  )) |-> dly_rsp_valid)
   else $error("pgw_dly: codes changed with no response in the same clock");
 
   // Bring every code to its shadow on apply
@@ -170,9 +173,7 @@ module pgw_dly_chk #(
   else $error("pgw_dly: track or mark changed an active code");
 
   a_mark_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_mark |-> $stable(
-      dly_shadow_flat
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_mark |-> $stable(dly_shadow_flat))
   else $error("pgw_dly: mark changed a shadow code");
 
   // Step each write DQ code toward its shadow by at most the limit, and bring
@@ -185,11 +186,11 @@ module pgw_dly_chk #(
       localparam bit TRACKED = LIMITED || ((SLOT >= SLOT_GATE) && (SLOT < SLOT_TRK + BYTES));
       wire [TAP_W-1:0] active = dly_active_flat[i*TAP_W+:TAP_W];
       wire [TAP_W-1:0] shadow = dly_shadow_flat[i*TAP_W+:TAP_W];
-      reg [TAP_W-1:0] active_q;
-      reg [TAP_W-1:0] shadow_q;
-      reg [TAP_W:0] step_q;
-      wire [TAP_W:0] distance = (shadow_q > active_q) ? shadow_q - active_q : active_q - shadow_q;
-      wire [TAP_W:0] moved = (active > active_q) ? active - active_q : active_q - active;
+      reg  [TAP_W-1:0] active_q;
+      reg  [TAP_W-1:0] shadow_q;
+      reg  [  TAP_W:0] step_q;
+      wire [  TAP_W:0] distance = (shadow_q > active_q) ? shadow_q - active_q : active_q - shadow_q;
+      wire [  TAP_W:0] moved = (active > active_q) ? active - active_q : active_q - active;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

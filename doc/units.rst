@@ -348,7 +348,12 @@ it low.
 
 Apply, restore and defaults wait while the channel is in MC or RESET, so an
 active code can change only in INIT or UPD. The unit accepts one request at a
-time and answers each with one response. Reset loads the shadow, active and
+time and answers each with one response. A request that is taken is registered
+and changes the codes at the end of the next clock, or, for apply, apply with
+step limit, restore and defaults, at the end of the first later clock in which
+the window is open. The answer comes in the clock after the change. An owner
+keeps the window open until its answer, so every request is answered two
+clocks after it is taken. Reset loads the shadow, active and
 snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
 zero for the coarse fields and zero for the three VREF slots. An apply right
 after reset therefore changes no code, and the read port reads zero while the
@@ -1518,6 +1523,13 @@ Port                       Dir    Width        Description
 and drives ``phy_train_dqs`` from ``wlvl_dqs`` then. The unit follows the
 ``pgw_cbt`` handshake. It starts on ``seq_step_start`` with step 2 or 3, is
 busy from the next clock and ends with one ``wlvl_done`` pulse.
+
+The unit is built from three modules. ``pgw_wlvl`` holds the step sequence,
+the sampled configuration and the ports. ``pgw_wlvl_probe`` runs one probe at
+a time, with its code writes, trials and sample counts. ``pgw_wlvl_codes``
+keeps the coarse scan, judges each search and forms the final codes of both
+steps. The division does not show at the ports, and everything below
+describes the unit as a whole.
 
 Rising-edge search
 ~~~~~~~~~~~~~~~~~~

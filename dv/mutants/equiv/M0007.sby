@@ -21,4 +21,4 @@ prep -top tb_m0007_miter
 M0007_miter.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/pgw_edge_lane.v
-../../../build/equiv/M0007/plant/rtl/pgw_edge_lane_mut.v
+$PGW_EQUIV_PLANT/rtl/pgw_edge_lane_mut.v

@@ -41,4 +41,4 @@ valid_ram_free: setundef -zero -init
 M0011_miter.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/pgw_pat.v
-../../../build/equiv/M0011/plant/rtl/pgw_pat_mut.v
+$PGW_EQUIV_PLANT/rtl/pgw_pat_mut.v

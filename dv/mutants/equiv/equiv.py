@@ -19,6 +19,7 @@ def main():
     parser = argparse.ArgumentParser(description="Plant one fault and prove its module equal to the original.")
     parser.add_argument("mutant", help="mutant id, e.g. M0025")
     parser.add_argument("--build", default=prove.BUILD, help="folder for planted copies; default build/equiv")
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE set on both copies, may repeat")
     args = parser.parse_args()
 
     if shutil.which("yosys") is None:
@@ -49,11 +50,16 @@ def main():
 
     # Match both modules, then prove the unmatched points by induction
     script = os.path.join(folder, "equiv.ys")
+    params = ""
+    for setting in args.param:
+        key, _, value = setting.partition("=")
+        params += f"chparam -set {key} {value} {name} {name}_mut\n"
     with open(script, "w", encoding="utf-8") as handle:
         handle.write(
             "".join(f"read_verilog -sv -I {include} {path}\n" for path in siblings)
             + f"read_verilog -sv -I {include} {faulty}\n"
-            "hierarchy\n"
+            + params
+            + "hierarchy\n"
             "proc -norom\n"
             "flatten\n"
             "opt_clean\n"
@@ -67,6 +73,8 @@ def main():
             "equiv_status -assert\n"
         )
     log = os.path.join(folder, "equiv.log")
+    if args.param:
+        print(f"equiv: {args.mutant} with {' '.join(args.param)}", flush=True)
     print(f"equiv: {args.mutant} {name} running, log {os.path.relpath(log, prove.REPO)}", flush=True)
     start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:

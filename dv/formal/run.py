@@ -19,6 +19,7 @@ TOOLS = ("sby", "yosys")
 DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 PRINT_LOCK = threading.Lock()
 SUMMARY_LINE = re.compile(r"summary: (successful proof by [\w-]+|engine_\d+ \(.*\) returned \w+.*)")
+FAILED_LINE = re.compile(r"summary:\s+failed assertion (\S+)")
 
 
 class Proof:
@@ -97,7 +98,10 @@ def run_proof(proof, out_dir):
         proof.verdict = "pass"
     else:
         proof.verdict = "fail"
+        failed = sorted(set(FAILED_LINE.findall(text)))
         proof.detail = f"sby says {done[-1][0]} (exit {code}); {proof.detail}"
+        if failed:
+            proof.detail += f"; failed: {', '.join(failed)}"
     return proof
 
 

@@ -2,6 +2,7 @@ dv/checkers/pgw_dly_chk.sv
 dv/checkers/pgw_edge_chk.sv
 dv/checkers/pgw_pat_chk.sv
 dv/checkers/pgw_dfi_chk.sv
+dv/checkers/pgw_dfi_mux_chk.sv
 dv/checkers/pgw_seq_chk.sv
 dv/checkers/pgw_seq_arb_chk.sv
 dv/checkers/pgw_seq_clk_chk.sv

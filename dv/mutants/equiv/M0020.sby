@@ -1,23 +1,27 @@
 [tasks]
-pdr
-pdr_rank1
+scorr
+scorr_rank1
 
 [options]
 mode prove
+timeout 300
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_verilog -I . pgw_seq_res.v
 read_verilog -I . pgw_seq_res_mut.v
-read_verilog -I . -formal M0020_miter.sv
-pdr: hierarchy -top tb_m0020_miter
-pdr_rank1: hierarchy -top tb_m0020_miter -chparam NUM_RANK 1
-prep -top tb_m0020_miter
+scorr_rank1: chparam -set NUM_RANK 1 pgw_seq_res pgw_seq_res_mut
+proc
+opt_clean
+miter -equiv -flatten -make_assert pgw_seq_res pgw_seq_res_mut tb_m0020_miter
+hierarchy -top tb_m0020_miter
+techmap t:$shiftx
+setundef -anyseq
+setundef -zero -init
 
 [files]
-M0020_miter.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
 ../../../rtl/pgw_seq_res.v

@@ -3,20 +3,27 @@ scorr
 
 [options]
 mode prove
+timeout 900
 
 [engines]
 abc scorr; pdr
 
 [script]
+read_verilog -I . pgw_cbt_probe.v
+read_verilog -I . pgw_cbt_sweep.v
 read_verilog -I . pgw_cbt.v
 read_verilog -I . pgw_cbt_mut.v
-read_verilog -I . -formal cbt_miter.sv
-prep -top tb_cbt_miter
+proc
+opt_clean
+miter -equiv -flatten -make_assert pgw_cbt pgw_cbt_mut tb_m0028_miter
+hierarchy -top tb_m0028_miter
+setundef -anyseq
 setundef -zero -init
 
 [files]
-cbt_miter.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
+../../../rtl/pgw_cbt_probe.v
+../../../rtl/pgw_cbt_sweep.v
 ../../../rtl/pgw_cbt.v
 $PGW_EQUIV_PLANT/rtl/pgw_cbt_mut.v

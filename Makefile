@@ -17,7 +17,7 @@ endif
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: help lint lint-waivers test test-model elab synth mutants mutants-ci versions clean
+.PHONY: help lint lint-waivers test test-model elab synth mutants mutants-ci coverage formal versions clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 help:
@@ -28,8 +28,10 @@ help:
 	@echo "  test        simulation tests of dv/tests/tests.txt (JOBS=$(JOBS))"
 	@echo "  mutants     every planted fault of dv/mutants/mutants.tsv"
 	@echo "  mutants-ci  the planted faults of the units in dv/mutants/units_ci.txt"
+	@echo "  coverage    line, branch and cover point coverage of the rows in dv/tests/coverage.txt"
+	@echo "  formal      SymbiYosys proofs of dv/formal/proofs.txt at small sizes"
 	@echo "  versions    versions of the tools"
-	@echo "  clean       remove build/lint, build/elab, build/synth, build/test and build/mutants"
+	@echo "  clean       remove build/lint, build/elab, build/synth, build/test, build/mutants and build/coverage"
 
 lint: lint-waivers $(addprefix lint-,$(BUILDS))
 
@@ -67,8 +69,14 @@ mutants:
 mutants-ci:
 	python3 dv/mutants/run.py -j $(JOBS) --units dv/mutants/units_ci.txt
 
+coverage:
+	python3 dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
+
+formal:
+	python3 dv/formal/run.py -j 2 --out $(BUILD_DIR)/formal
+
 versions:
 	$(call flow_versions)
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/mutants
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/mutants $(BUILD_DIR)/coverage

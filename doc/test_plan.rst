@@ -646,6 +646,40 @@ Cover points
 * REFab in a warm retrain at four times the nominal rate, none in a cold
   start, and a write-leveling leave for refresh.
 
+Coverage
+--------
+
+Line and branch coverage is measured by Verilator, because the simulator
+counts none. ``make coverage`` runs the rows named in
+``dv/tests/coverage.txt`` under Verilator with line and cover point counting,
+merges their counts with ``verilator_coverage`` and writes
+``build/coverage/report.txt``. Only files under ``rtl/`` are counted. The
+testbench, the device models and the checkers are left out, except for the
+checkers' cover points.
+
+The target is 90% of the RTL's lines and 90% of its branches, summed over
+every module. A branch is one arm of an ``if``, an ``else``, a ``case`` item or
+a conditional operator. A source line is covered when any block that contains
+it ran. Points of the same source line are summed over every instance and both
+builds.
+
+The report holds three tables. The first gives covered and total lines and
+branches per module and in total. The second lists every ``cover property`` of
+the checkers (labels ``c_*``) with its hit count. The third lists every branch
+that was never taken, by file and line, which is where you look first when the
+figure falls.
+
+The run fails when a row fails or writes no counts, when a line of the merged
+file cannot be parsed, when the total of lines or branches is below 90%, and
+when a cover point has no hit. A shortfall listed in
+``dv/tests/coverage_known.txt`` with its reason is printed as a known issue
+instead, in the same way as a ``known`` row of the test list.
+
+Exclusions are kept in ``dv/tests/coverage_exclude.txt``, one a line, as a
+file, a line list and the reason. The report applies them, and no RTL line
+carries a coverage pragma. An exclusion that matches no point fails the run,
+so a stale entry is noticed when the RTL moves.
+
 Planned with the remaining units
 --------------------------------
 

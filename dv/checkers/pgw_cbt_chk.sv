@@ -527,6 +527,39 @@ module pgw_cbt_chk #(
       cbt_retry |-> chk_borrowed && (chk_retries < chk_retry_limit))
   else $error("pgw_cbt: retry %0d of limit %0d", chk_retries + 1, chk_retry_limit);
 
+
+  // Cover the step's ends, retries and resets
+  c_cbt_sp0 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_start && !seq_step_sp);
+
+  c_cbt_sp1 :
+  cover property (@(posedge clk) disable iff (!rst_n) step_start && seq_step_sp);
+
+  c_cbt_done :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_done);
+
+  c_cbt_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cbt_busy);
+
+  c_cbt_edge_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_edge_abort);
+
+  c_cbt_eye_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_eye_cancel);
+
+  c_cbt_sweep_done :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_done);
+
+  c_cbt_borrowed_done :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_done && chk_borrowed);
+
+  c_cbt_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_retry);
+
+  // Sample the reset itself, so leave out the disable
+  c_cbt_reset :
+  cover property (@(posedge clk) cbt_busy ##1 !rst_n);
+
 endmodule
 
 bind pgw_cbt pgw_cbt_chk #(

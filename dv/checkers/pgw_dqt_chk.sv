@@ -203,6 +203,23 @@ module pgw_dqt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_step_start |-> !dqt_busy)
   else $error("pgw_dqt: step started while the unit was busy");
 
+
+  // Cover the DQ steps' ends, kills and refresh leaves
+  c_dqt_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) dqt_done && dqt_ok);
+
+  c_dqt_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) dqt_done && !dqt_ok);
+
+  c_dqt_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && dqt_busy);
+
+  c_dqt_kill_vref_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && vref_moved_q);
+
+  c_dqt_ref_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_hold && dqt_busy);
+
 endmodule
 
 bind pgw_dqt pgw_dqt_chk #(

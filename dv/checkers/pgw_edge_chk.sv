@@ -144,6 +144,13 @@ module pgw_edge_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) edge_start |-> !edge_busy)
   else $error("pgw_edge: edge_start while a search is running");
 
+  // Outcomes seen by the enabled lanes
+  wire [LANES-1:0] lane_ok;
+  wire [LANES-1:0] lane_no_pass;
+  wire [LANES-1:0] lane_clip_lo;
+  wire [LANES-1:0] lane_clip_hi;
+  wire [LANES-1:0] lane_bound;
+
   // Check each lane's result when the search is done
   genvar l;
   generate
@@ -186,8 +193,37 @@ module pgw_edge_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (edge_done && !lane_en_seen[l]) |-> (status == '0))
       else $error("pgw_edge: disabled lane %0d reports status %h", l, status);
+
+      assign lane_ok[l] = lane_en_seen[l] && (status == '0);
+      assign lane_no_pass[l] = lane_en_seen[l] && status[EST_NO_PASS];
+      assign lane_clip_lo[l] = lane_en_seen[l] && status[EST_CLIP_LO];
+      assign lane_clip_hi[l] = lane_en_seen[l] && status[EST_CLIP_HI];
+      assign lane_bound[l] = lane_en_seen[l] && status[EST_BOUND];
     end
   endgenerate
+
+  // Cover every search outcome
+  c_edge_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_ok));
+
+  c_edge_no_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_no_pass));
+
+  c_edge_clip_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_clip_lo));
+
+  c_edge_clip_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_clip_hi));
+
+  c_edge_both_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      edge_done && (|(lane_clip_lo & lane_clip_hi)));
+
+  c_edge_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_bound));
+
+  c_edge_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_abort && edge_busy);
 
 endmodule
 

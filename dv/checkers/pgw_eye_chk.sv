@@ -221,6 +221,26 @@ module pgw_eye_chk #(
     end
   endgenerate
 
+
+  // Cover job results, queueing and cancels
+  wire [NUM_CH-1:0] running_mask = job_run ? (NUM_CH'(1) << job_chan) : '0;
+
+  c_eye_found :
+  cover property (@(posedge clk) disable iff (!rst_n) (|eye_done) && !eye_res_no_eye);
+
+  c_eye_no_eye :
+  cover property (@(posedge clk) disable iff (!rst_n) (|eye_done) && eye_res_no_eye);
+
+  c_eye_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) job_run && (|(eye_row_lock & ~running_mask)));
+
+  c_eye_cancel_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(chan_eye_cancel & eye_row_lock & ~running_mask));
+
+  c_eye_cancel_running :
+  cover property (@(posedge clk) disable iff (!rst_n) |(chan_eye_cancel & running_mask));
+
 endmodule
 
 bind pgw_eye pgw_eye_chk #(

@@ -287,6 +287,72 @@ module pgw_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_res_valid |-> seq_res_addr[7] < NUM_RANK);
 
+
+  // Keep the id of the running step for the cover points
+  reg [3:0] cover_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cover_step <= 4'd15;
+    else if (seq_step_start) cover_step <= seq_step_id;
+  end
+
+  // Cover initialization results and retries
+  c_init_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_init_done && seq_evt_done);
+
+  c_init_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_init_done && seq_evt_fail);
+
+  c_step_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) step_done && !step_ok);
+
+  c_cbt_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) cbt_retry);
+
+  // Cover an abort of each training step
+  c_abort_cbt :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd1);
+
+  c_abort_wlvl :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd2);
+
+  c_abort_gate :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd3);
+
+  c_abort_rdq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd4);
+
+  c_abort_rvref :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd5);
+
+  c_abort_wdq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd6);
+
+  c_abort_wvref :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(seq_step_abort) && cover_step == 4'd7);
+
+  // Cover a kill after the cleanup bound in each training step
+  c_kill_cbt :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd1);
+
+  c_kill_wlvl :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd2);
+
+  c_kill_gate :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd3);
+
+  c_kill_rdq :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd4);
+
+  c_kill_rvref :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd5);
+
+  c_kill_wdq :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd6);
+
+  c_kill_wvref :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && cover_step == 4'd7);
+
 endmodule
 
 bind pgw_seq pgw_seq_chk #(

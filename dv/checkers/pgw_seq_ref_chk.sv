@@ -108,6 +108,15 @@ module pgw_seq_ref_chk #(
       (!ref_rsp_owed && !ref_busy) |-> (own_rsp_valid == eng_rsp_valid))
   else $error("pgw_seq_ref: owner response lost while the port is free");
 
+
+  // Cover refreshes in warm retrains
+  c_refab_warm :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ref_cmd_valid && (ref_cmd_op == OP_REFAB) && seq_warm);
+
+  c_ref_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) own_ref_hold);
+
 endmodule
 
 bind pgw_seq_ref pgw_seq_ref_chk #(

@@ -269,6 +269,17 @@ module pgw_trk_chk #(
     end
   endgenerate
 
+
+  // Cover updates, a late acknowledge and an init start during tracking
+  c_upd_go :
+  cover property (@(posedge clk) disable iff (!rst_n) dfi_upd_go);
+
+  c_upd_held_off :
+  cover property (@(posedge clk) disable iff (!rst_n) (trk_upd_due && !dfi_upd_go) [* 64]);
+
+  c_trk_init_start :
+  cover property (@(posedge clk) disable iff (!rst_n) mc_dfi_init_start && trk_busy);
+
 endmodule
 
 bind pgw_trk pgw_trk_chk #(

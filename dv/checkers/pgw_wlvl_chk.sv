@@ -145,6 +145,20 @@ module pgw_wlvl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_step_start |-> !wlvl_busy)
   else $error("pgw_wlvl: step started while the unit was busy");
 
+
+  // Cover both steps' ends and kills
+  c_wlvl_done :
+  cover property (@(posedge clk) disable iff (!rst_n) wlvl_done && !gate_q);
+
+  c_gate_done :
+  cover property (@(posedge clk) disable iff (!rst_n) wlvl_done && gate_q);
+
+  c_wlvl_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && wlvl_busy && !gate_q);
+
+  c_gate_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_step_kill && wlvl_busy && gate_q);
+
 endmodule
 
 bind pgw_wlvl pgw_wlvl_chk #(

@@ -103,10 +103,15 @@ module pgw_dfi_mux_chk #(
       $past(blk_rd_busy) |-> (mc_dfi_rddata_valid == '0))
   else $error("pgw_dfi_mux: a block read returned to the controller");
 
-  // Keep the PHY bus idle in reset
+  // Keep the PHY bus idle in reset. Start one edge into the reset, because a
+  // reset that is low from the first clock gives the flops no edge before it.
+  logic reset_held = 1'b0;
+
+  always_ff @(posedge clk) reset_held <= !rst_n;
+
   a_stage_reset :
   assert property (@(posedge clk)
-      !rst_n |-> ((phy_dfi_cs == '0) && (phy_dfi_cke == '0) && !phy_dfi_reset_n &&
+      !rst_n && reset_held |-> ((phy_dfi_cs == '0) && (phy_dfi_cke == '0) && !phy_dfi_reset_n &&
       (phy_dfi_wrdata_en == '0) && (phy_dfi_rddata_en == '0) && (mc_dfi_rddata_valid == '0)))
   else $error("pgw_dfi_mux: PHY bus not idle in reset");
 

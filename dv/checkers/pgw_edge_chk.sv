@@ -15,6 +15,7 @@ module pgw_edge_chk #(
     input wire edge_abort,
     input wire [LANES-1:0] edge_lane_en,
     input wire [LANES*TAP_W-1:0] edge_seed,
+    input wire [7:0] edge_bound,
     input wire edge_busy,
     input wire prb_req_valid,
     input wire prb_req_ready,
@@ -139,6 +140,35 @@ module pgw_edge_chk #(
       edge_abort |=> (!edge_busy && !prb_req_valid && !edge_done))
   else $error("pgw_edge: still busy after edge_abort");
 
+  // Count the probes of each lane in the current search
+  reg [7:0] bound_seen;
+  reg [8:0] probes_seen[LANES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_seen <= '0;
+      for (int k = 0; k < LANES; k++) probes_seen[k] <= '0;
+    end else if (start_taken) begin
+      bound_seen <= edge_bound;
+      for (int k = 0; k < LANES; k++) probes_seen[k] <= '0;
+    end else if (probe_issue) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (prb_req_mask[k] && (probes_seen[k] != '1)) probes_seen[k] <= probes_seen[k] + 1'b1;
+      end
+    end
+  end
+
+  // Probe no lane more often than the bound
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_bound
+      a_lane_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (probe_issue && prb_req_mask[b]) |-> (probes_seen[b] < {1'b0, bound_seen}))
+      else $error("pgw_edge: lane %0d probed more than %0d times", b, bound_seen);
+    end
+  endgenerate
+
   // Start a search only while idle
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) edge_start |-> !edge_busy)
@@ -242,6 +272,7 @@ bind pgw_edge pgw_edge_chk #(
     .edge_abort(edge_abort),
     .edge_lane_en(edge_lane_en),
     .edge_seed(edge_seed),
+    .edge_bound(edge_bound),
     .edge_busy(edge_busy),
     .prb_req_valid(prb_req_valid),
     .prb_req_ready(prb_req_ready),

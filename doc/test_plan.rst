@@ -680,6 +680,142 @@ file, a line list and the reason. The report applies them, and no RTL line
 carries a coverage pragma. An exclusion that matches no point fails the run,
 so a stale entry is noticed when the RTL moves.
 
+Formal proofs
+-------------
+
+``make formal`` proves a few properties of single units with SymbiYosys, at
+the sizes of the small build. Each proof has a task file in ``dv/formal`` and
+a wrapper module that instantiates the unit, drives its inputs freely within
+the assumptions below and holds the assertions as one-expression immediate
+assertions, with helper registers for the previous clock. Past values, owners
+and counts in a wrapper are tracked from the unit's ports only. The proofs
+start in reset, and reset stays a free input afterwards, so a reset at any
+time is covered.
+
+``dv/formal/run.py`` runs the proofs listed in ``dv/formal/proofs.txt``, two
+at a time, prints each one as it starts and ends, and writes the task folders
+and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
+pass. A failed assertion, an undecided result, a time-out, a missing tool or
+a task that does not build fails the run. A proof listed as ``known`` is run
+and reported without failing the run, and a ``known`` proof that passes fails
+the run until its row is changed. No proof is listed as ``known`` now.
+
+Every proof in the table is complete. PDR found an invariant, or k-induction
+closed at the depth given, so each property holds for every input sequence of
+any length that keeps to the assumptions. Run times are wall-clock on a shared
+eight-core machine with two proofs at a time. The whole run took 80 seconds.
+
+==================  ===============  ===============================================  ==========  ==================  ========
+Proof               Unit             Property                                         Size        Engine              Run time
+==================  ===============  ===============================================  ==========  ==================  ========
+``dfi_mux_stage``   ``pgw_dfi_mux``  The PHY bus is the controller's bus of the        one rank    k-induction, 20     9 s
+                                     previous clock in MC and the engine's bus of
+                                     the previous clock otherwise, read data passes
+                                     in one clock, a block read never returns to
+                                     the controller, and the bus is idle in reset
+``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
+                                     in the previous clock
+``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 12-18 s
+                                     by at most ``STEP_LIMIT``
+``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
+                                     without an accepted request
+``seq_arb_small``   ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
+                                     held while asked for, none new during a          channels
+                                     change, a grant whenever one is asked for and
+                                     none is blocked, and no waiting channel passed
+                                     over ``NUM_CH`` times
+``seq_arb_large``   ``pgw_seq_arb``  As ``seq_arb_small``                             four        PDR                 2 s
+                                                                                      channels
+``edge_bound``      ``pgw_edge``     No lane is probed more than ``B`` times in a     two lanes   k-induction, 8      3 s
+                                     search, a search issues at most ``B`` probes,
+                                     and every probe holds only enabled lanes of a
+                                     running search
+``csr_apb``         ``pgw_csr``      ``pready`` only in an access phase, so one       two         PDR                 4 s
+                                     response per transfer, ``pslverr`` only with     channels,
+                                     ``pready``, a write with no wait state, a        one rank
+                                     register read with exactly one, a row-store
+                                     read with exactly two, a results read with at
+                                     least two and a map read with at least three
+==================  ===============  ===============================================  ==========  ==================  ========
+
+The six ``dly_limit`` proofs take the write DQ lanes 0, 7, 8 and 15 and the
+DBI lanes 16 and 17 one at a time, because one proof over all 18 lanes did not
+finish in 240 seconds. The other twelve lanes are built by the same generate
+loop but are not proved.
+
+The ``edge_bound`` proof adds helper assertions that name registers inside
+``pgw_edge`` and ``pgw_edge_lane``: the sampled bound, the engine state, each
+lane's probe count and its probe and busy flags. They are proved along with the
+properties and only let k-induction close. PDR on the same wrapper without
+them did not finish in 240 seconds. A proof of 18 lanes did not finish in 120
+seconds either.
+
+Assumptions
+~~~~~~~~~~~
+
+The assumptions are what the specification promises of each unit's inputs.
+
+================  =================================================================
+Unit              Assumptions
+================  =================================================================
+``pgw_dfi_mux``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_dly``       Reset is low in the first clock. A request is held with its
+                  payload until it is taken. Requests name rank 0 in the small
+                  build. ``STEP_LIMIT`` does not change while a request waits or
+                  is in flight, because the register refuses writes while a
+                  channel is busy.
+``pgw_seq_arb``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_edge``      Reset is low in the first clock. A start comes only while the
+                  engine is idle. A probe response comes only while a probe is
+                  outstanding, and not in the clock in which a probe is taken.
+``pgw_csr``       Reset is low in the first clock and ``psel`` is low in the
+                  clock after a reset. The master keeps to APB, so ``penable``
+                  comes only with ``psel``, a setup phase is followed by an access
+                  phase, an access phase comes only after a setup phase or an
+                  access phase without ``pready``, and the address, direction,
+                  data and strobes hold until ``pready``. ``eye_map_ack`` comes
+                  only while ``csr_eye_map_req`` is high, at least two clocks
+                  after the request rose or after the previous acknowledge.
+================  =================================================================
+
+The RAM of the results store is read from its simulation model in
+``rtl/model``. None of the asserted outputs depends on its contents.
+
+Concurrent forms and fault checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each property is also a concurrent assertion in a bound checker, so that
+simulation checks it in every test at the full size. The register stage has
+its own checker, ``pgw_dfi_mux_chk``. The probe bound is ``a_lane_bound`` in
+``pgw_edge_chk``. The delay, APB and arbiter properties were already in
+``pgw_dly_chk``, ``pgw_csr_chk`` and ``pgw_seq_arb_chk``. The rows
+``tb_cbt_2d_s11_small``, ``tb_passthrough_s22_small``,
+``tb_sp_phyupd_s651_small``, ``tb_trk_residual_up_s301_small`` and
+``tb_regs_s81_small`` pass with these checkers.
+
+Every proof was shown to fail on a faulty copy of its unit, made outside the
+repository. The faults were a controller ``CS`` taken outside MC
+(``dfi_mux_stage``), an apply that does not wait for the window
+(``dly_window``), a step one tap larger than the limit (``dly_limit_dq0`` and
+``dly_limit_dbi1``), a request taken while another is in flight
+(``dly_port``), a pointer that does not move past the winner
+(``seq_arb_small`` and ``seq_arb_large``), a lane bound one probe too high
+(``edge_bound``), and a read that completes without its wait state
+(``csr_apb``). The controller ``CS`` fault also fails
+``tb_cbt_2d_s11_small`` through ``pgw_dfi_mux_chk``.
+
+Not proved
+~~~~~~~~~~
+
+No proof covers the large build's sizes except ``seq_arb_large``, a whole
+channel, the top level, the progress of a training step within its watchdog
+bound, or the eye job queue. The number of clocks a results read waits is
+bounded in simulation by ``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its
+proof did not finish in 500 seconds, so it is not in the list. The
+register-stage proof treats ``blk_rd_busy`` as a free input, so it shows that
+the stage keeps block reads from the controller but not that the count of
+controller reads in flight is exact.
+
 Planned with the remaining units
 --------------------------------
 

@@ -19,6 +19,11 @@ def main():
     parser = argparse.ArgumentParser(description="Plant one fault and prove its module equal to the original.")
     parser.add_argument("mutant", help="mutant id, e.g. M0025")
     parser.add_argument("--build", default=prove.BUILD, help="folder for planted copies; default build/equiv")
+    parser.add_argument(
+        "--boxes",
+        action="store_true",
+        help="keep the submodules as black boxes, which equiv_make pairs by instance name",
+    )
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE set on both copies, may repeat")
     args = parser.parse_args()
 
@@ -54,27 +59,31 @@ def main():
     for setting in args.param:
         key, _, value = setting.partition("=")
         params += f"chparam -set {key} {value} {name} {name}_mut\n"
+    if args.boxes:
+        # Read the other modules as black boxes, so no RAM is mapped into flip-flops
+        others = [path for path in siblings if os.path.abspath(path) != os.path.abspath(original)]
+        reads = "".join(f"read_verilog -sv -lib -I {include} {path}\n" for path in others)
+        reads += f"read_verilog -sv -I {include} {original}\n"
+        steps = "hierarchy\nproc -norom\nopt_clean\nasync2sync\n"
+    else:
+        reads = "".join(f"read_verilog -sv -I {include} {path}\n" for path in siblings)
+        steps = "hierarchy\nproc -norom\nflatten\nopt_clean\nmemory_map\nopt -fast\nasync2sync\n"
     with open(script, "w", encoding="utf-8") as handle:
         handle.write(
-            "".join(f"read_verilog -sv -I {include} {path}\n" for path in siblings)
+            reads
             + f"read_verilog -sv -I {include} {faulty}\n"
             + params
-            + "hierarchy\n"
-            "proc -norom\n"
-            "flatten\n"
-            "opt_clean\n"
-            "memory_map\n"
-            "opt -fast\n"
-            "async2sync\n"
-            f"equiv_make {name} {name}_mut equiv\n"
+            + steps
+            + f"equiv_make {name} {name}_mut equiv\n"
             "hierarchy -top equiv\n"
             f"equiv_simple -seq {SEQ_DEPTH}\n"
             f"equiv_induct -seq {SEQ_DEPTH}\n"
             "equiv_status -assert\n"
         )
     log = os.path.join(folder, "equiv.log")
-    if args.param:
-        print(f"equiv: {args.mutant} with {' '.join(args.param)}", flush=True)
+    if args.boxes or args.param:
+        boxes = "submodules as black boxes " if args.boxes else ""
+        print(f"equiv: {args.mutant} with {boxes}{' '.join(args.param)}".rstrip(), flush=True)
     print(f"equiv: {args.mutant} {name} running, log {os.path.relpath(log, prove.REPO)}", flush=True)
     start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:

@@ -616,10 +616,13 @@ retrain (``dqt_refresh_4x_cbt``) a rank owes 9, over the limit, because CBT does
 not leave its mode for refresh.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
-against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, the reset
-value of a code register that is loaded before every use, and M0115, a clamp
-compare that gives the same value either way, survive. Both look equivalent,
-but no proof was run, so they are listed known.
+against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0115, a clamp
+compare that gives the same value either way, is proved equivalent by
+``dv/mutants/equiv/equiv.py``. M0110, the reset value of a code register that
+is loaded before every use, survives. The unit drives that register on its
+code output while no request is up, so a proof needs a miter that compares
+the codes only with a request, which was not written. M0110 stays listed
+known.
 
 Cover points
 ------------

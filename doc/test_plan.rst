@@ -706,7 +706,8 @@ the run until its row is changed. No proof is listed as ``known`` now.
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
 any length that keeps to the assumptions. Run times are wall-clock on a shared
-eight-core machine with two proofs at a time. The whole run took 80 seconds.
+eight-core machine with two proofs at a time. The whole run took 152
+seconds.
 
 ==================  ===============  ===============================================  ==========  ==================  ========
 Proof               Unit             Property                                         Size        Engine              Run time
@@ -718,7 +719,7 @@ Proof               Unit             Property                                   
                                      the controller, and the bus is idle in reset
 ``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
                                      in the previous clock
-``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 12-18 s
+``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 7-20 s
                                      by at most ``STEP_LIMIT``
 ``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
                                      without an accepted request
@@ -739,12 +740,16 @@ Proof               Unit             Property                                   
                                      register read with exactly one, a row-store
                                      read with exactly two, a results read with at
                                      least two and a map read with at least three
+``eye_queue``       ``pgw_eye``      A channel is locked exactly while its job is     two         k-induction, 6      3 s
+                                     queued or running, a done pulse ends only a      channels
+                                     job that was accepted and not cancelled, and
+                                     at most one done comes in a clock
 ==================  ===============  ===============================================  ==========  ==================  ========
 
-The six ``dly_limit`` proofs take the write DQ lanes 0, 7, 8 and 15 and the
-DBI lanes 16 and 17 one at a time, because one proof over all 18 lanes did not
-finish in 240 seconds. The other twelve lanes are built by the same generate
-loop but are not proved.
+There is one ``dly_limit`` proof for each of the 18 write DQ and DBI lanes,
+``dly_limit_dq0`` to ``dly_limit_dq15``, ``dly_limit_dbi0`` and
+``dly_limit_dbi1``, because one proof over all 18 lanes did not finish in 240
+seconds.
 
 The ``edge_bound`` proof adds helper assertions that name registers inside
 ``pgw_edge`` and ``pgw_edge_lane``: the sampled bound, the engine state, each
@@ -752,6 +757,11 @@ lane's probe count and its probe and busy flags. They are proved along with the
 properties and only let k-induction close. PDR on the same wrapper without
 them did not finish in 240 seconds. A proof of 18 lanes did not finish in 120
 seconds either.
+
+The ``eye_queue`` proof does the same with the queue, lock, state and running
+channel of ``pgw_eye``. Its map RAM is cut out, so every read of it returns a
+free value, which none of the asserted outputs depends on. PDR without the
+helper assertions did not finish in 240 seconds.
 
 Assumptions
 ~~~~~~~~~~~
@@ -779,6 +789,7 @@ Unit              Assumptions
                   data and strobes hold until ``pready``. ``eye_map_ack`` comes
                   only while ``csr_eye_map_req`` is high, at least two clocks
                   after the request rose or after the previous acknowledge.
+``pgw_eye``       Reset is low in the first clock. Nothing else is assumed.
 ================  =================================================================
 
 The RAM of the results store is read from its simulation model in
@@ -790,8 +801,9 @@ Concurrent forms and fault checks
 Each property is also a concurrent assertion in a bound checker, so that
 simulation checks it in every test at the full size. The register stage has
 its own checker, ``pgw_dfi_mux_chk``. The probe bound is ``a_lane_bound`` in
-``pgw_edge_chk``. The delay, APB and arbiter properties were already in
-``pgw_dly_chk``, ``pgw_csr_chk`` and ``pgw_seq_arb_chk``. The rows
+``pgw_edge_chk``. The delay, APB, arbiter and eye queue properties were
+already in ``pgw_dly_chk``, ``pgw_csr_chk``, ``pgw_seq_arb_chk`` and
+``pgw_eye_chk``. The rows
 ``tb_cbt_2d_s11_small``, ``tb_passthrough_s22_small``,
 ``tb_sp_phyupd_s651_small``, ``tb_trk_residual_up_s301_small`` and
 ``tb_regs_s81_small`` pass with these checkers.
@@ -803,18 +815,23 @@ repository. The faults were a controller ``CS`` taken outside MC
 ``dly_limit_dbi1``), a request taken while another is in flight
 (``dly_port``), a pointer that does not move past the winner
 (``seq_arb_small`` and ``seq_arb_large``), a lane bound one probe too high
-(``edge_bound``), and a read that completes without its wait state
-(``csr_apb``). The controller ``CS`` fault also fails
+(``edge_bound``), a read that completes without its wait state
+(``csr_apb``), and a lock that stays high after a cancel (``eye_queue``). A done
+pulse that follows a cancel in the finishing clock also makes ``eye_queue``
+fail, in its induction step, because no run from reset reaches the end of a
+job within six clocks. The controller ``CS`` fault also fails
 ``tb_cbt_2d_s11_small`` through ``pgw_dfi_mux_chk``.
 
 Not proved
 ~~~~~~~~~~
 
-No proof covers the large build's sizes except ``seq_arb_large``, a whole
-channel, the top level, the progress of a training step within its watchdog
-bound, or the eye job queue. The number of clocks a results read waits is
-bounded in simulation by ``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its
-proof did not finish in 500 seconds, so it is not in the list. The
+Only ``seq_arb_large`` runs at a size of the large build. No proof covers a
+whole channel, the top level or the progress of a training step within its
+watchdog bound, and none shows that an eye job ends, which takes 18,826
+clocks. The number of clocks a results read waits is bounded in simulation by
+``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its proof, the task
+``apb_wait`` of ``pgw_csr.sby``, did not finish in 500 seconds, so it is not in
+the list. The
 register-stage proof treats ``blk_rd_busy`` as a free input, so it shows that
 the stage keeps block reads from the controller but not that the count of
 controller reads in flight is exact.

@@ -134,7 +134,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, large build | -47.8 ps, 25 failing endpoints (synthesis estimate, ideal clocks): the DQ training probe's state to the delay registers' shadow codes, and the sequencer's state to the edge lanes' probe counts (known issue). The layout estimate of the same run reports 21 ps to spare | no negative slack | `make synth` |
 | Worst setup slack at 1876 ps, slow corner, small build | +62.3 ps, no failing endpoint (synthesis estimate, ideal clocks), 23 ps left in the layout estimate of the same run, worst path from the tracking unit's state to the command engine's wait flag | no negative slack | `make synth` |
 | Cells and registers, large build | about 335,000 and 71,000 | | `make synth` |
-| Planted faults in the table | 88: 61 killed, 11 proved equivalent, 2 waived, 14 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -206,22 +206,22 @@ figures come from fixed seeds, one run per row.
   device model's write DQ eye centres on the codes that training leaves. A
   re-acquire that finds the read DQS edge moved past its distance sets the
   retrain request instead of retraining the gate.
-- Fourteen planted faults survive their tests with no proof: M0110 and M0115
-  in DQ training (a reset value of a code register that is loaded before
-  every use, and a clamp compare that gives the same value either way, both
-  equivalent by inspection only), M0100 and M0102
-  in the set-point coordinator (reset values read as unobservable from the
-  design), M0033, M0034,
-  M0036, M0037, M0046 and M0047 in the eye engine (reset values and an
-  unreachable default, whose miter proofs timed out or were not run),
-  M0055 in command bus training, and M0091, M0094 and M0095 in tracking and
-  the update windows (a count capture outside a response, a timer reset value
-  and a read count saturation, each run against two tracking tests). They are listed as known survivors in
+- Eleven planted faults survive their tests with no proof: M0110 in DQ
+  training (a reset value of a code register that the unit also drives on
+  its code output while no request is up), M0102 in the set-point
+  coordinator (a reset value of the give-up pulses, which only idle
+  sequencers see), M0033, M0034, M0036, M0046 and M0047 in the eye engine
+  (reset values whose miter proofs timed out, failed at the unit or were not
+  run), M0055 in command bus training, and M0091, M0094 and M0095 in tracking
+  and the update windows (a count capture outside a response, a timer reset
+  value whose proof timed out, and a read count saturation, each run against
+  two tracking tests). They are listed as known survivors in
   `dv/mutants/mutants.tsv`, which `make mutants-ci` reports without failing.
   Two faults are waived with their reasons: M0017 (a sequencer reset value
   whose proof stayed undecided) and M0041 (a bit that is set only for a run
-  length of zero). The older proofs of M0007, M0011, M0017, M0020, M0024 and
-  M0028 were not run again after this release's changes to those units.
+  length of zero). M0037, M0100 and M0115 are proved equivalent. The proofs
+  of M0007, M0020, M0024 and M0028 were run again on this release's RTL and
+  pass, and M0011 is killed by a unit test.
 - The tracking residual and blackout figures come from one fixed seed per
   test. A gate or sampler move past the top of the combined range (coarse
   field 15) is checked only by the reference model's self-test, because no

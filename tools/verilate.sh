@@ -42,37 +42,51 @@ if ! command -v verilator >/dev/null 2>&1; then
   exit 3
 fi
 
-# Build the model once per build, top and file list, again when a source changes
-model_dir=$(dirname "$out")/verilator/${build}_${top}_$(echo "$filelist" | tr '/.' '__')
+# Build the model once per build, top and file list, again when a source changes.
+# COVERAGE=1 in the environment builds a separate model that counts lines,
+# branches and cover points and writes them to OUT/coverage.dat.
+coverage=${COVERAGE:-0}
+suffix=""
+coverage_opts=()
+coverage_args=()
+if [ "$coverage" = "1" ]; then
+  suffix=_coverage
+  coverage_opts=(--coverage-line --coverage-user)
+  coverage_args=("+verilator+coverage+file+$out/coverage.dat")
+  rm -f "$out/coverage.dat"
+fi
+model_dir=$(dirname "$out")/verilator/${build}_${top}_$(echo "$filelist" | tr '/.' '__')$suffix
 mkdir -p "$model_dir"
 binary=$model_dir/obj/V$top
 
-# Build the C++ at -O0. The test process of a testbench becomes one very
-# large coroutine, which GCC had not compiled after 20 minutes at -Os.
-# Turn Verilator's own optimizations off as well, because its conversion of
-# the top-level testbench ran past 35 minutes with them and takes about four
-# without.
+# Keep every testbench task out of line. Inlined, the test process of the
+# top-level testbench became one coroutine so large that the build took up to
+# 19 minutes at -O0 and ran out of memory beside other runs. Out of line, a task
+# reads the testbench's own signals, which Verilator flags as IMPURE but runs
+# correctly.
 build_cmd=(
   verilator
-  -O0
   --binary
   --timing
   --assert
   --timescale 1ns/1ps
   --x-assign unique
   --x-initial unique
+  "${coverage_opts[@]}"
   -Wno-fatal
   -Wno-lint
   -Wno-style
   -Wno-TIMESCALEMOD
+  -Wno-IMPURE
+  --output-split 20000
+  --output-split-cfuncs 5000
   -f "rtl/pgw_${build}.f"
   -f rtl/pgw_sim_models.f
   -f "$filelist"
   --top-module "$top"
   -Mdir "$model_dir/obj"
   -j 2
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-  -CFLAGS -O0
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 )
 
 (
@@ -107,6 +121,7 @@ run_cmd=(
   "$binary"
   +verilator+rand+reset+2
   "+verilator+seed+$((seed + 1))"
+  "${coverage_args[@]}"
   "$@"
 )
 

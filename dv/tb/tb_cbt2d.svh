@@ -149,6 +149,7 @@ integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
 // Expect every rank to start from the reset codes and the map's start code, as after a cold start
 task automatic cbt2d_expect_cold_start();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -163,6 +164,7 @@ endtask
 
 // Take each session's step-start codes and saved VREF(CA) from its priming pulse, unchecked
 task automatic cbt2d_expect_from_pulses();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -178,6 +180,7 @@ endtask
 // Expect borrowed steps: every attempt at the target's clock starts from DEFAULT_CODE and
 // VREF_CA_MAP.START, and a failed attempt is followed by the next one inside the same entry
 task automatic cbt2d_expect_borrowed();
+  /*verilator no_inline_task*/
   cbt2d_expect_cold_start();
   cbt2d_retry_in_entry = 1'b1;
 endtask
@@ -198,6 +201,7 @@ endfunction
 // Hand the test configuration to the model and start a run at the priming pulse
 task automatic cbt2d_model_start(input integer c, input integer r, input pulse_t pl,
                                  input integer vref, inout integer noted);
+  /*verilator no_inline_task*/
   integer id;
   integer entry;
   integer start[PGW_CA_W+1];
@@ -280,6 +284,7 @@ endfunction
 // Run the eye job on the model's row store with the eye registers of the test
 task automatic cbt2d_eye_job(input integer c, input integer r, output integer row,
                              output integer col, output integer max, output integer no_eye);
+  /*verilator no_inline_task*/
   integer id;
   integer i;
   id = cbt2d_id(c, r);
@@ -373,6 +378,7 @@ endfunction
 
 // Take the model's results of a finished session
 task automatic cbt2d_collect(input integer c, input integer r, inout cbt2d_t res);
+  /*verilator no_inline_task*/
   integer id;
   integer i;
   id = cbt2d_id(c, r);
@@ -400,6 +406,7 @@ endtask
 task automatic cbt2d_check_eye_traffic(input integer c, input integer r, input integer session_num,
                                        input integer from_cyc, input integer to_cyc,
                                        inout cbt2d_t res);
+  /*verilator no_inline_task*/
   integer  id;
   integer  i;
   integer  reached;
@@ -568,6 +575,7 @@ endtask
 
 // Run the eye job in the model and hand its result on
 task automatic cbt2d_model_eye(input integer c, input integer r, input integer session_num);
+  /*verilator no_inline_task*/
   integer row;
   integer col;
   integer max;
@@ -597,6 +605,7 @@ endfunction
 // phase.
 task automatic cbt2d_end_session(input integer c, input integer r, input integer session_num,
                                  input integer from_cyc, input integer to_cyc, inout cbt2d_t res);
+  /*verilator no_inline_task*/
   integer id;
   id = cbt2d_id(c, r);
   if (pgw_ref_cbt_expect(
@@ -614,6 +623,7 @@ endtask
 
 // Replay one rank's recorded run through the reference model
 task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t res);
+  /*verilator no_inline_task*/
   integer idx[$];
   integer tix[$];
   integer i;
@@ -816,6 +826,7 @@ endtask
 
 // Check the rank's PHY codes against the model's trained codes
 task automatic cbt2d_check_codes(input integer c, input integer r, input cbt2d_t res);
+  /*verilator no_inline_task*/
   integer i;
   integer k;
   if (!res.complete) begin
@@ -832,6 +843,7 @@ endtask
 // Check the results store slots that the 2-D CBT fills
 task automatic cbt2d_check_results(input integer c, input integer r, input integer sp,
                                    input cbt2d_t res);
+  /*verilator no_inline_task*/
   integer slot;
   reg [31:0] v;
   if (!res.complete) begin
@@ -847,6 +859,7 @@ endtask
 
 // Check the channel's row store window against the model's sweep of one rank
 task automatic cbt2d_check_rows(input integer c, input integer r);
+  /*verilator no_inline_task*/
   integer row;
   reg [31:0] v;
   if (cbt2d_rows[c][r][0] < 0) begin
@@ -862,6 +875,7 @@ endtask
 
 // Check the eye map window against the model's filtered map of one rank's last eye job
 task automatic cbt2d_check_map(input integer c, input integer r);
+  /*verilator no_inline_task*/
   integer i;
   integer bad;
   reg [31:0] v;
@@ -890,6 +904,7 @@ endtask
 // Check the eye map window against the model's map of the engine's last finished job, which
 // cbt2d_analyse of that job's channel and rank must have replayed
 task automatic cbt2d_check_last_map();
+  /*verilator no_inline_task*/
   integer i;
   integer c;
   integer r;
@@ -920,6 +935,7 @@ endtask
 
 // Check CH_EYE and CH_EDGE against the model's last run of one rank
 task automatic cbt2d_check_status(input integer c, input integer r, input cbt2d_t res);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
   if (res.no_eye)
@@ -934,6 +950,7 @@ endtask
 // Measure the trained codes against the device model's true centres and print every miss
 task automatic cbt2d_accuracy(input integer c, input integer r, input cbt2d_t res,
                               output integer hits, output integer total);
+  /*verilator no_inline_task*/
   tb_pkg::tb_dev_state dev;
   integer b;
   integer centre;

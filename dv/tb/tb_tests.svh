@@ -47,11 +47,13 @@ initial forbid_complete = '0;
 
 // Count a failed check
 task automatic fail(input string what);
+  /*verilator no_inline_task*/
   $display("ERROR %0s (cycle %0d, %0t)", what, cyc, $time);
   errors = errors + 1;
 endtask
 
 task automatic check_eq(input string what, input longint seen, input longint expected);
+  /*verilator no_inline_task*/
   if (seen != expected) fail($sformatf("%0s: seen 0x%0h, expected 0x%0h", what, seen, expected));
 endtask
 
@@ -68,6 +70,7 @@ end
 
 // Hold reset, release it between edges and return at the first edge after the release
 task automatic reset_to_first_edge(input integer clocks);
+  /*verilator no_inline_task*/
   rst_n = 1'b0;
   repeat (clocks) @(posedge clk);
   #(0.3);
@@ -76,6 +79,7 @@ task automatic reset_to_first_edge(input integer clocks);
 endtask
 
 task automatic do_reset(input integer clocks);
+  /*verilator no_inline_task*/
   integer c;
   reset_to_first_edge(clocks);
   repeat (3) @(posedge clk);
@@ -83,12 +87,14 @@ task automatic do_reset(input integer clocks);
 endtask
 
 task automatic reg_write(input [15:0] addr, input [31:0] data);
+  /*verilator no_inline_task*/
   bit err;
   apb.write(addr, data, err);
   if (err) fail($sformatf("APB write 0x%04h = 0x%08h refused", addr, data));
 endtask
 
 task automatic reg_read(input [15:0] addr, output [31:0] data);
+  /*verilator no_inline_task*/
   bit err;
   apb.read(addr, data, err);
   if (err) fail($sformatf("APB read 0x%04h refused", addr));
@@ -131,6 +137,7 @@ function automatic integer row_count();
 endfunction
 
 task automatic config_defaults();
+  /*verilator no_inline_task*/
   integer i;
   cfg_sp = 1;
   cfg_row_first = PGW_RST_CBT_CFG[5:0];
@@ -161,6 +168,7 @@ endtask
 
 // Draw a legal configuration around the reset values, with a few VREF(CA) rows
 task automatic config_random();
+  /*verilator no_inline_task*/
   config_defaults();
   cfg_pat_mode = $urandom_range(0, 3);
   cfg_pat_seed = $urandom_range(1, 32'h7F_FFFF);
@@ -180,6 +188,7 @@ task automatic config_random();
 endtask
 
 task automatic write_config();
+  /*verilator no_inline_task*/
   integer i;
   reg_write(PGW_REG_TRIAL_CFG, trial_cfg_value());
   reg_write(PGW_REG_PAT_CFG, pat_cfg_value());
@@ -204,6 +213,7 @@ task automatic write_config();
 endtask
 
 task automatic load_table();
+  /*verilator no_inline_task*/
   integer i;
   for (i = 0; i < PGW_TBL_ENTRIES; i = i + 1)
     reg_write(PGW_REG_TABLE_BASE + 16'(4 * i), 32'(table_entry(i)));
@@ -211,12 +221,14 @@ task automatic load_table();
 endtask
 
 task automatic set_table_valid();
+  /*verilator no_inline_task*/
   reg_write(PGW_REG_CTRL, 32'h1 << PGW_CTRL_TABLE_VALID);
 endtask
 
 // Device models
 
 task automatic phy_query();
+  /*verilator no_inline_task*/
   ->phy_query_ev;
   #(0.01);
 endtask
@@ -287,6 +299,7 @@ endgenerate
 task automatic add_eye(input integer c, input integer r, input integer b, input integer sp,
                        input integer centre, input integer width, input integer vref_centre,
                        input integer half_height);
+  /*verilator no_inline_task*/
   eye_t e;
   e.ch = 8'(c);
   e.rank = 8'(r);
@@ -307,17 +320,20 @@ endtask
 // Give an eye added before another shape or an island
 task automatic eye_shape(input integer c, input integer r, input integer b, input integer sp,
                          input integer shape, input integer band);
+  /*verilator no_inline_task*/
   x_shape[c][r][sp][b] = shape;
   x_band[c][r][sp][b]  = band;
 endtask
 
 task automatic eye_island(input integer c, input integer r, input integer b, input integer sp,
                           input integer start, input integer length);
+  /*verilator no_inline_task*/
   x_island_start[c][r][sp][b] = start;
   x_island_len[c][r][sp][b] = length;
 endtask
 
 task automatic apply_eyes();
+  /*verilator no_inline_task*/
   ->phy_setup_ev;
   #(0.01);
   ->dev_extra_ev;
@@ -326,6 +342,7 @@ task automatic apply_eyes();
 endtask
 
 task automatic query_true_rows();
+  /*verilator no_inline_task*/
   ->dev_row_query_ev;
   #(0.01);
 endtask
@@ -333,6 +350,7 @@ endtask
 // Read the composite opening of a rank at two VREF(CA) codes
 task automatic query_openings(input integer c, input integer r, input integer code0,
                               input integer code1, output real open0, output real open1);
+  /*verilator no_inline_task*/
   x_open_vref[c][r][0] = code0;
   x_open_vref[c][r][1] = code1;
   ->dev_open_query_ev;
@@ -349,6 +367,7 @@ endfunction
 // Put every CA eye within the skew around the default code and CS near it, at one VREF(CA) centre
 task automatic eyes_around(input integer vref_centre, input integer height_lo,
                            input integer height_hi);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -371,6 +390,7 @@ endtask
 
 // Keep the eyes wide open over every VREF(CA) code that the tests use
 task automatic eyes_normal();
+  /*verilator no_inline_task*/
   eyes_around(eye_vref_centre(), 100, 127);
 endtask
 
@@ -381,6 +401,7 @@ endfunction
 
 // Place every CA and CS eye just above the default code, so that codes below it are far outside
 task automatic eyes_high(input integer centre, input integer width);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -393,6 +414,7 @@ task automatic eyes_high(input integer centre, input integer width);
 endtask
 
 task automatic record_power_on_vref();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   phy_query();
@@ -576,17 +598,20 @@ endfunction
 // Controller requests
 
 task automatic request_init(input integer c, input integer sp);
+  /*verilator no_inline_task*/
   mc_freq[c] <= sp[0];
   @(posedge clk);
   mc_init_req[c*16+:16] = mc_init_req[c*16+:16] + 16'd1;
 endtask
 
 task automatic request_init_all(input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   for (c = 0; c < NUM_CH; c = c + 1) request_init(c, sp);
 endtask
 
 task automatic wait_inits();
+  /*verilator no_inline_task*/
   integer c;
   repeat (4) @(posedge clk);
   while (mc_init_busy != '0) @(posedge clk);
@@ -597,6 +622,7 @@ endtask
 
 // Wait for init_complete of every channel without the controller model's sequence
 task automatic wait_complete_all(input integer timeout);
+  /*verilator no_inline_task*/
   integer n;
   n = 0;
   while (mc_dfi_init_complete != {NUM_CH{1'b1}}) begin
@@ -610,6 +636,7 @@ task automatic wait_complete_all(input integer timeout);
 endtask
 
 task automatic print_times();
+  /*verilator no_inline_task*/
   integer c;
   reg [31:0] v;
   for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -620,6 +647,7 @@ endtask
 
 // Drop recorded pulses and device trials
 task automatic clear_monitor(input bit drop_pending);
+  /*verilator no_inline_task*/
   integer n;
   n = 0;
   while (!drop_pending && fb_ptr < pulses.size() && n < 1000) begin
@@ -634,6 +662,7 @@ endtask
 
 // Start every channel cold after a reset
 task automatic cold_start_all(input bit eyes);
+  /*verilator no_inline_task*/
   do_reset(8);
   record_power_on_vref();
   if (eyes) eyes_normal();
@@ -672,6 +701,7 @@ integer exp_ca[MAX_CH][MAX_RANK][PGW_CA_W];
 integer exp_cs[MAX_CH][MAX_RANK];
 
 task automatic expect_defaults();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   for (c = 0; c < MAX_CH; c = c + 1) for (r = 0; r < MAX_RANK; r = r + 1) exp_set[c][r] = 0;
@@ -679,6 +709,7 @@ endtask
 
 // Expect the codes of a stored result set
 task automatic expect_slots(input integer c, input integer r, input integer slot[64]);
+  /*verilator no_inline_task*/
   integer i;
   exp_set[c][r] = 1;
   for (i = 0; i < PGW_CA_W; i = i + 1) exp_ca[c][r][i] = slot[PGW_SLOT_CA+i];
@@ -687,6 +718,7 @@ endtask
 
 // Check every code of a channel against the expected CA and CS codes and the defaults
 task automatic check_phy_codes(input integer c);
+  /*verilator no_inline_task*/
   integer r;
   integer i;
   integer k;
@@ -723,6 +755,7 @@ endtask
 // Read one rank's result set
 task automatic read_results_set(input integer c, input integer r, input integer sp,
                                 output integer slot[64]);
+  /*verilator no_inline_task*/
   integer i;
   reg [31:0] v;
   for (i = 0; i < 64; i = i + 1) begin
@@ -741,6 +774,7 @@ endfunction
 task automatic check_rank_set(input integer c, input integer r, input integer sp,
                               input integer slot[64], input cbt2d_t m, input bit judge,
                               inout integer misses);
+  /*verilator no_inline_task*/
   integer i;
   integer row;
   integer offset;
@@ -808,6 +842,7 @@ endtask
 
 // Check the row store of a channel against the last rank's stored count
 task automatic check_row_store(input integer c, input integer slot[64]);
+  /*verilator no_inline_task*/
   integer row;
   integer full;
   reg [31:0] v;
@@ -847,6 +882,7 @@ localparam integer PLAN_CHANGE = 'h10000;
 // Check one channel and its devices after a successful training, accuracy misses counted
 task automatic check_trained_ch(input integer c, input integer sp, input bit cold,
                                 input bit judge, inout integer misses);
+  /*verilator no_inline_task*/
   integer r;
   integer slot[64];
   integer last_slot[64];
@@ -913,11 +949,13 @@ endtask
 
 // Check every channel and its devices after a successful training
 task automatic check_trained(input integer sp, input bit cold);
+  /*verilator no_inline_task*/
   check_trained_judged(sp, cold, 1'b1);
 endtask
 
 // Check every channel after a successful training, the accuracy against the true centres if judge
 task automatic check_trained_judged(input integer sp, input bit cold, input bit judge);
+  /*verilator no_inline_task*/
   integer c;
   integer misses;
   integer other;
@@ -936,6 +974,7 @@ endtask
 // Check the set point 0 result sets that a cold start naming set point 1 trained first at their
 // own clock, and leave only the pulses made at the clock of set point sp for the next checks
 task automatic check_sp_begin(input integer sp, input bit cold, output integer other);
+  /*verilator no_inline_task*/
   integer c;
   other = clk_pulses_at(1 - sp);
   if (other > 0 && sp == 0) fail($sformatf("%0d CBT pulses at the set point 1 clock", other));
@@ -953,6 +992,7 @@ endtask
 
 // Put every pulse back after check_sp_begin
 task automatic check_sp_end(input integer other);
+  /*verilator no_inline_task*/
   if (other > 0) clk_pulses_restore();
   clk_start_set = 1'b0;
 endtask
@@ -960,6 +1000,7 @@ endtask
 // Check one channel and its devices after a failed or aborted cold-start training
 task automatic check_failed_ch(input integer c, input integer sp, input integer err,
                                input integer retries, input bit aborted, input integer stop_phase);
+  /*verilator no_inline_task*/
   integer r;
   integer sessions;
   bit held;
@@ -1027,6 +1068,7 @@ endtask
 // Check every channel and its devices after a failed or aborted cold-start training
 task automatic check_failed(input integer sp, input integer err, input integer retries,
                             input bit aborted, input integer stop_phase);
+  /*verilator no_inline_task*/
   integer c;
 
   // A failure at the borrowed clock follows a complete set point 0 training of the same start
@@ -1050,6 +1092,7 @@ endtask
 
 // Take the set point, the rows and the skew from plusargs
 task automatic pick_sp();
+  /*verilator no_inline_task*/
   integer rows;
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
   if ($value$plusargs("rows=%d", rows)) cfg_row_last = cfg_row_first + rows - 1;
@@ -1058,6 +1101,7 @@ endtask
 
 // Train every rank of every channel over a few rows
 task automatic test_cbt_2d();
+  /*verilator no_inline_task*/
   config_random();
   pick_sp();
   cold_start_all(1'b1);
@@ -1066,6 +1110,7 @@ task automatic test_cbt_2d();
 endtask
 
 task automatic test_passthrough();
+  /*verilator no_inline_task*/
   integer c;
   integer cmds_before[MAX_CH];
   reg [RANK_CODES_W-1:0] trained_codes[MAX_CH];
@@ -1140,6 +1185,7 @@ task automatic test_passthrough();
 endtask
 
 task automatic test_reset_mid_cbt();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer n;
@@ -1204,6 +1250,7 @@ endtask
 
 // Check a transfer made in the first clock after reset
 task automatic first_clock_part(input bit write_first);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   reg [31:0] v;
@@ -1273,6 +1320,7 @@ task automatic first_clock_part(input bit write_first);
 endtask
 
 task automatic test_first_clock();
+  /*verilator no_inline_task*/
   integer c;
   config_random();
   pick_sp();
@@ -1289,6 +1337,7 @@ endtask
 
 // Check where each channel's last session stopped and that its cleanup loaded the saved VREF(CA)
 task automatic check_stop(input string phase, input integer far_limit, input [NUM_CH-1:0] mask);
+  /*verilator no_inline_task*/
   integer c;
   integer i;
   integer far;
@@ -1313,6 +1362,7 @@ endtask
 
 // Stop the step with a software abort while the bus is far outside the eye
 task automatic test_abort_worst();
+  /*verilator no_inline_task*/
   integer c;
   integer i;
   integer n;
@@ -1375,6 +1425,7 @@ endtask
 
 // Let the step watchdog expire in CS centering while the CS code is far below the eye
 task automatic test_watchdog_worst();
+  /*verilator no_inline_task*/
   integer entry;
   integer probe;
   integer sp;
@@ -1403,6 +1454,7 @@ endtask
 
 // Refuse configuration writes while the channels train
 task automatic test_cfg_refused();
+  /*verilator no_inline_task*/
   integer i;
   integer n;
   integer k;
@@ -1480,6 +1532,7 @@ endtask
 
 // Check reset values, access types, refusals and wait states
 task automatic test_regs();
+  /*verilator no_inline_task*/
   integer i;
   integer k;
   reg [15:0] addr;
@@ -1716,6 +1769,7 @@ endtask
 
 // Every CA bit centred far from the default code at set point 1, trained at the borrowed clock
 task automatic test_cbt_far_eye();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -1744,6 +1798,7 @@ integer expected_mr[2][64];
 
 // Name the set point of the next requests, which the clock unit, not the test, gives the models
 task automatic select_sp(input integer sp);
+  /*verilator no_inline_task*/
   cfg_sp = sp;
   eye_cmds.delete();
   ->phy_setup_ev;
@@ -1753,6 +1808,7 @@ endtask
 // Draw set point 1 as eyes_normal does and give set point 0 a wider eye a few taps away, so that
 // the codes trained at either set point still decode commands at the other
 task automatic eyes_two_sp();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -1779,6 +1835,7 @@ task automatic eyes_two_sp();
 endtask
 
 task automatic clear_irq();
+  /*verilator no_inline_task*/
   reg_write(PGW_REG_IRQ_STATUS, apb.group_mask());
 endtask
 
@@ -1799,6 +1856,7 @@ endfunction
 
 // Start the VREF maps at the values that the initial MRW list leaves in the devices
 task automatic config_list_vref(input integer sp);
+  /*verilator no_inline_task*/
   cfg_vca_start = init_list_field(sp, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT);
   cfg_vdq_start = init_list_field(sp, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
 endtask
@@ -1806,6 +1864,7 @@ endtask
 // Predict both FSP copies after a device reset and, with lists set, the device initialization,
 // which writes FSP-WR 1 and the list of set point 1, then FSP-WR 0 and the list of set point 0
 task automatic predict_init_mrs(input bit lists, input integer vref_ca_default);
+  /*verilator no_inline_task*/
   integer f;
   integer a;
   integer i;
@@ -1856,6 +1915,7 @@ endtask
 
 // Compare every mode register of both FSP copies with the prediction
 task automatic check_init_mrs(input bit lists);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer f;
@@ -1910,6 +1970,7 @@ endtask
 
 // Keep the stored result sets of a set point
 task automatic save_results(input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer slot;
@@ -1925,6 +1986,7 @@ task automatic save_results(input integer sp);
 endtask
 
 task automatic check_results_saved(input integer sp, input string when);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer slot;
@@ -1951,6 +2013,7 @@ endfunction
 // the borrowed clock of a cold start, where the fallback leaves the devices in reset. At set point 0
 // it happens in a retrain at the set point 0 clock, where the fallback initializes the devices.
 task automatic test_cleanup_timeout();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer k;
@@ -2165,6 +2228,7 @@ endtask
 
 // A retrain whose CS centering finds no pass restores the last complete set
 task automatic test_retrain_fail();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer i;
@@ -2285,6 +2349,7 @@ endtask
 
 // Return to a trained set point without RETRAIN
 task automatic test_restore();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer i;
@@ -2389,6 +2454,7 @@ endtask
 task automatic check_stored_code(input string what, input integer seen, input integer stored,
                                  input integer fallback, inout integer checked,
                                  inout integer distinct);
+  /*verilator no_inline_task*/
   check_eq(what, seen, stored);
   checked = checked + 1;
   if (stored != fallback) distinct = distinct + 1;
@@ -2398,6 +2464,7 @@ endtask
 task automatic check_codes_stored(input integer sp, input integer default_code,
                                   input integer hvref_start, input string when,
                                   output integer checked, output integer distinct);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer k;
@@ -2490,6 +2557,7 @@ end
 
 // Cold start a trained set point with new defaults and restore every code from the store
 task automatic test_restore_full();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer old_default;
@@ -2701,6 +2769,7 @@ endfunction
 
 // Check the block's first command against the class gaps of the controller's last commands
 task automatic tail_check_gaps(input integer c);
+  /*verilator no_inline_task*/
   integer kind;
   integer gap;
   integer need;
@@ -2724,6 +2793,7 @@ task automatic tail_check_gaps(input integer c);
 endtask
 
 task automatic tail_clear(input integer c);
+  /*verilator no_inline_task*/
   integer kind;
   tail_driven[c] = 0;
   tail_ctrl_enables[c] = 0;
@@ -2916,6 +2986,7 @@ endgenerate
 task automatic tail_put(input integer c, input integer k, input integer rank_mask,
                         input [5:0] first, input [5:0] second, input [5:0] third,
                         input [5:0] fourth, input bit two_parts);
+  /*verilator no_inline_task*/
   integer r;
   tail_address[c][k][0+:6] = first;
   tail_address[c][k][6+:6] = second;
@@ -2931,6 +3002,7 @@ endtask
 
 // Plan a row, several reads and the last command of one channel
 task automatic tail_plan(input integer c, input integer reads);
+  /*verilator no_inline_task*/
   integer k;
   integer j;
   integer p;
@@ -3014,6 +3086,7 @@ endtask
 
 // Train, pass traffic, then end it with reads in flight and start a warm retrain at once
 task automatic test_init_after_traffic();
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   integer cmds_before[MAX_CH];
@@ -3128,6 +3201,7 @@ endtask
 `include "tb_tests_clk.svh"
 
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   bit found;
   case (name)
     "cbt_2d": test_cbt_2d();
@@ -3157,6 +3231,7 @@ endtask
 
 // Sum every error source and end the run
 task automatic finish_test();
+  /*verilator no_inline_task*/
   integer c;
   integer total;
   repeat (10) @(posedge clk);

@@ -18,6 +18,7 @@ endfunction
 
 // Spread the six CA centres evenly over the skew in a shuffled bit order
 task automatic draw_skew(input integer skew, output integer offset[PGW_CA_W]);
+  /*verilator no_inline_task*/
   integer order[PGW_CA_W];
   integer i;
   integer j;
@@ -46,6 +47,7 @@ integer acc_offset_lo;
 integer acc_offset_hi;
 
 task automatic accuracy_settings();
+  /*verilator no_inline_task*/
   if (!$value$plusargs("shape=%s", acc_shape)) acc_shape = "mixed";
   if (!$value$plusargs("skew=%d", acc_skew)) acc_skew = 30;
   if (!$value$plusargs("width_lo=%d", acc_width_lo)) acc_width_lo = 56;
@@ -59,6 +61,7 @@ task automatic accuracy_settings();
 endtask
 
 task automatic print_eye_settings();
+  /*verilator no_inline_task*/
   $display(
       "eyes: %0s, %0d taps of CA skew, width %0d to %0d, half-height %0d to %0d rows, flat band %0d to %0d, elliptical centre %0d%% to %0d%% of the half-height above the start",
       acc_shape, acc_skew, acc_width_lo, acc_width_hi, acc_height_lo, acc_height_hi, acc_band_lo,
@@ -80,6 +83,7 @@ endfunction
 
 // Draw one seeded eye per rank above the start code, or around a given code
 task automatic eyes_seeded(input bit above_start, input integer vref_base);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -126,6 +130,7 @@ endtask
 // Judge one rank against the true centres and print a miss
 task automatic judge_rank(input integer c, input integer r, input integer slot[64],
                           inout integer hits, inout integer total, inout integer bit_misses);
+  /*verilator no_inline_task*/
   integer i;
   integer code;
   integer offset;
@@ -169,6 +174,7 @@ endtask
 
 // Train many seeded eyes, one cold start after another, and judge every rank
 task automatic test_cbt_accuracy();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer k;
@@ -264,6 +270,7 @@ endtask
 
 // Train 64 rows with the default table, every channel in lockstep, and time each rank
 task automatic test_cbt_budget();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer worst;
@@ -316,6 +323,7 @@ endtask
 
 // Give every bit an eye wider than the delay range
 task automatic test_cbt_wide_eye();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -359,6 +367,7 @@ endtask
 // +open_sp0 only set point 1's eyes close, so a cold start that names set point 1 trains set
 // point 0 and then fails every attempt of the borrowed step inside one CBT entry.
 task automatic test_cbt_no_eye();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer row;
@@ -424,6 +433,7 @@ endtask
 
 // Put a pass island beside every eye
 task automatic test_cbt_island();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -462,6 +472,7 @@ endtask
 
 // Wait until rank 0 of channel 0 reaches a phase
 task automatic wait_phase(input integer phase, input integer timeout);
+  /*verilator no_inline_task*/
   integer n;
   n = 0;
   while (watch_phase(
@@ -485,6 +496,7 @@ endtask
 
 // Reset the block in the sweep, the eye job or the re-centering, then start in the first clock
 task automatic test_cbt_reset_phase();
+  /*verilator no_inline_task*/
   integer c;
   integer k;
   integer phase;
@@ -534,6 +546,7 @@ endtask
 // point 1, from the pulses made at the set point 0 clock. The replay runs before any register
 // read, because the clock monitor tags pulses again once a clock passes with the pulses kept.
 task automatic check_sp0_sets_of(input [NUM_CH-1:0] mask);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer misses;
@@ -569,6 +582,7 @@ endtask
 // that names set point 1 trains set point 0 first, and both stops land in that training, whose
 // failure holds the channel's devices in reset.
 task automatic test_cbt_eye_stop();
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   integer run_at;
@@ -708,6 +722,7 @@ reg bw_prev_sp = 1'b0;
 
 task automatic bw_push(input integer kind, input integer c, input integer r, input integer value,
                        input integer data);
+  /*verilator no_inline_task*/
   bw_event_t ev;
   integer k;
   ev.kind = kind;
@@ -765,6 +780,7 @@ end
 
 // Start a new event log
 task automatic bw_start();
+  /*verilator no_inline_task*/
   bw_log.delete();
   bw_on = 1'b1;
 endtask
@@ -772,6 +788,7 @@ endtask
 // Check every channel's cleanup and exit order after a failed borrowed step of rank 0 whose
 // snapshot held the stored set point 0 codes
 task automatic bw_check_homing();
+  /*verilator no_inline_task*/
   integer c;
   integer b;
   logic [48:0] codes;
@@ -795,6 +812,7 @@ endfunction
 // chosen row, which ends its eye job, and the arrival at the second barrier
 task automatic bw_times(output integer job_end[MAX_CH], output integer arrive[MAX_CH],
                         output integer switch_at);
+  /*verilator no_inline_task*/
   integer i;
   integer c;
   integer first;
@@ -825,6 +843,7 @@ endtask
 
 // Draw CA and CS eyes around the default code, wider ones at set point 1 for every channel but f
 task automatic bw_eyes(input integer f);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -849,6 +868,7 @@ endtask
 // Train set point 0 cold after a reset, then start the borrowed training of set point 1 with a
 // cold-start request
 task automatic bw_run(input integer wdog);
+  /*verilator no_inline_task*/
   integer c;
   do_reset(8);
   record_power_on_vref();
@@ -876,6 +896,7 @@ endtask
 
 // Check the order of the stopped channel's cleanup at the borrowed clock and its exit at home
 task automatic bw_check_order(input integer x, input integer saved_vref, input [48:0] saved_codes);
+  /*verilator no_inline_task*/
   integer i;
   integer last_pulse;
   integer load;
@@ -996,6 +1017,7 @@ endfunction
 // Let one channel's borrowed CBT step expire in its eye job, queued behind the other channels'
 // jobs, while the others train on
 task automatic test_cbt_borrow_watchdog();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer f;
@@ -1090,6 +1112,7 @@ endtask
 
 // Stop a restore with the cleanup bound, then restore again
 task automatic test_restore_watchdog();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer shortest;
@@ -1191,6 +1214,7 @@ endtask
 
 // Run a test of this file, found is clear when the name is not one of them
 task automatic run_test_cbt2d(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "cbt_accuracy": test_cbt_accuracy();

@@ -59,6 +59,7 @@ end
 
 // Clear the switch, CBT and completion logs
 task automatic clk_log_clear();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   clk_sw_req_at.delete();
@@ -220,6 +221,7 @@ end
 
 // Wait for the feedback of every pulse, then keep only the pulses made at the clock of a set point
 task automatic clk_pulses_keep(input integer sp);
+  /*verilator no_inline_task*/
   integer i;
   integer c;
   integer r;
@@ -263,6 +265,7 @@ endtask
 
 // Put every pulse back
 task automatic clk_pulses_restore();
+  /*verilator no_inline_task*/
   pulses = clk_all_pulses;
   pulse_fb = clk_all_fb;
   tb_pkg::cbt_trials = clk_all_trials;
@@ -289,6 +292,7 @@ endfunction
 
 // Check FSP-OP, FSP-WR, CKE and CBT mode of every device that is out of reset
 task automatic clk_check_devices(input integer sp, input [NUM_CH-1:0] in_reset);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   tb_pkg::tb_dev_state st;
@@ -314,6 +318,7 @@ endtask
 
 // Check that every CBT entry and exit happened at the set point 0 clock
 task automatic clk_check_cbt_at_sp0(input integer c, input integer r, input integer sessions);
+  /*verilator no_inline_task*/
   integer i;
   check_eq($sformatf("ch%0d rank%0d CBT entries", c, r), clk_cbt_enter[c][r].size(), sessions);
   check_eq($sformatf("ch%0d rank%0d CBT exits", c, r), clk_cbt_leave[c][r].size(), sessions);
@@ -329,6 +334,7 @@ endtask
 
 // Print the switch log and check that it alternates and ends at a set point
 task automatic clk_check_switches(input integer expected, input integer final_sp);
+  /*verilator no_inline_task*/
   integer i;
   for (i = 0; i < clk_sw_req_at.size(); i = i + 1)
     $display(
@@ -351,6 +357,7 @@ endtask
 // Check that no channel completed before the last switch and that CKE stayed low at a borrowed
 // clock
 task automatic clk_check_after_switch(input [NUM_CH-1:0] mask);
+  /*verilator no_inline_task*/
   integer c;
   integer i;
   integer k;
@@ -390,6 +397,7 @@ endtask
 // Ask the reference model for the plan of an initialization, trained holding one bit per set point
 task automatic clk_expect(input bit cold, input integer clock_sp, input integer target,
                           input integer trained, input bit retrain, output integer plan);
+  /*verilator no_inline_task*/
   plan = pgw_ref_clk_plan(cold, clock_sp, target, trained & 1, (trained >> 1) & 1, retrain, 1,
                           NUM_RANK);
   if (plan < 0) fail("the reference model refused the arguments of a plan");
@@ -411,6 +419,7 @@ endfunction
 // Check CLK_STATE and the switch count of CLK_COUNT after a run, the change fields only when a
 // change ran, with every channel gathered
 task automatic clk_check_status(input integer plan);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg [31:0] expected;
   reg [31:0] mask;
@@ -430,6 +439,7 @@ endtask
 
 // Check the switch log and the clock status against a plan
 task automatic clk_check_plan(input integer plan);
+  /*verilator no_inline_task*/
   clk_check_status(plan);
   clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
   if (!(plan & PLAN_TRAIN_SP0) && clk_pulses_at(0) != 0)
@@ -448,6 +458,7 @@ endtask
 task automatic clk_check_state(input integer c, input bit failed, input bit aborted,
                                input integer err, input integer fail_step, input integer trained,
                                input integer sp);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg [31:0] irq_status;
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
@@ -461,6 +472,7 @@ endtask
 
 // Check that no step of a refused or abandoned run ran
 task automatic clk_check_not_run(input integer c);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
   check_eq($sformatf("ch%0d CH_STEP_STATUS of a run without a command", c), v, step_status_value(
@@ -469,6 +481,7 @@ endtask
 
 // Check the result set of set point 0 after a cold start that named set point 1
 task automatic clk_check_sp0_sets(input bit judge);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -520,6 +533,7 @@ endtask
 // Expect every attempt of the borrowed set point 1 training to start from the default codes and
 // VREF_CA_MAP.START, whatever set point 0 trained in the same start
 task automatic clk_expect_start_sp1();
+  /*verilator no_inline_task*/
   clk_start_set = 1'b1;
   cbt2d_expect_borrowed();
 endtask
@@ -527,6 +541,7 @@ endtask
 // Check a cold start that named set point 1 from the set point 0 clock on every channel in mask,
 // with trained holding the trained flags before it
 task automatic clk_check_cold_sp1(input [NUM_CH-1:0] mask, input integer trained);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer misses;
@@ -563,6 +578,7 @@ endtask
 
 // Start every channel cold at set point 1 with a long controller time-out
 task automatic clk_cold_start_sp1();
+  /*verilator no_inline_task*/
   mc_init_timeout = 32'd3000000;
   cfg_sp = 1;
   clk_log_clear();
@@ -574,6 +590,7 @@ endtask
 
 // Give set point 0 eyes around the default code and set point 1 eyes drawn within an offset of it
 task automatic clk_eyes(input integer offset_lo, input integer offset_hi);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
@@ -602,6 +619,7 @@ endtask
 
 // A cold start that names set point 1 trains both set points and ends at FSP-OP 1
 task automatic test_sp_cold();
+  /*verilator no_inline_task*/
   config_random();
   cfg_sp = 1;
   clk_eyes(0, 12);
@@ -611,6 +629,7 @@ endtask
 
 // Move between trained set points with restore, 1 to 0 and back
 task automatic clk_change(input integer sp, input integer skew);
+  /*verilator no_inline_task*/
   integer c;
   integer at[MAX_CH];
   integer first;
@@ -642,6 +661,7 @@ endtask
 
 // First and last fall of init_start in the log, and the skew between them
 task automatic clk_fall_range(output integer first, output integer last);
+  /*verilator no_inline_task*/
   integer c;
   first = -1;
   last  = -1;
@@ -653,6 +673,7 @@ task automatic clk_fall_range(output integer first, output integer last);
 endtask
 
 task automatic clk_print_skew();
+  /*verilator no_inline_task*/
   integer first;
   integer last;
   clk_fall_range(first, last);
@@ -662,6 +683,7 @@ endtask
 
 // Check a change between trained set points that restored every channel
 task automatic clk_check_restored(input integer sp, input string when);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer i;
@@ -698,6 +720,7 @@ endtask
 
 // Changes 1 to 0 and 0 to 1 between trained set points, init starts skewed within the limit
 task automatic test_sp_change();
+  /*verilator no_inline_task*/
   integer skew;
   integer first;
   integer last;
@@ -723,6 +746,7 @@ endtask
 
 // Init starts skewed past the limit: the change is abandoned with the clock error
 task automatic test_sp_skew_past();
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   integer late;
@@ -779,6 +803,7 @@ endtask
 
 // An initialization naming untrained set point 1 outside a cold start fails at once
 task automatic test_sp_untrained();
+  /*verilator no_inline_task*/
   integer c;
   integer plan;
   integer r;
@@ -861,6 +886,7 @@ endtask
 // A switch that takes longer than T_SW_MAX fails the change with the clock code once the clock
 // arrives
 task automatic test_sp_switch_late();
+  /*verilator no_inline_task*/
   integer c;
   integer extra;
   integer plan;
@@ -899,6 +925,7 @@ endtask
 
 // A change to set point 0 requested while channel 0 retrains set point 1 in its CA sweep
 task automatic test_sp_sweep();
+  /*verilator no_inline_task*/
   integer c;
   integer plan;
   integer r;
@@ -968,6 +995,7 @@ endtask
 
 // A change that starts while one channel is inside a phyupd window
 task automatic test_sp_phyupd();
+  /*verilator no_inline_task*/
   integer c;
   integer plan;
   integer n;
@@ -1032,6 +1060,7 @@ endtask
 
 // Stop one channel at the borrowed clock while the others train set point 1
 task automatic test_sp_stop();
+  /*verilator no_inline_task*/
   integer c;
   integer plan;
   integer r;
@@ -1129,6 +1158,7 @@ endtask
 
 // Reset the block at the borrowed clock, then access APB and raise init_start in the first clock
 task automatic clk_reset_at_sp1();
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   reg [31:0] v;
@@ -1185,6 +1215,7 @@ endtask
 // A second init_start on one channel after the operating switch of a change to set point 0. The
 // new initialization waits until the change has ended and then restores without a switch.
 task automatic test_sp_restart();
+  /*verilator no_inline_task*/
   integer c;
   integer target;
   integer delay;
@@ -1243,6 +1274,7 @@ endtask
 
 // Run a test of this file by name
 task automatic run_clk_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "sp_cold": test_sp_cold();

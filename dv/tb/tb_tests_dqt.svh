@@ -149,6 +149,7 @@ end
 
 // Start counting REFab with one interval in clocks and the postponement limit
 task automatic dqt_ref_arm(input integer interval, input integer limit);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   dqt_ref_start = cyc;
@@ -193,6 +194,7 @@ end
 // Configuration and starts
 
 task automatic dqt_config_values();
+  /*verilator no_inline_task*/
   config_defaults();
 
   // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
@@ -232,6 +234,7 @@ function automatic [31:0] dqt_steps_upto(input integer step);
 endfunction
 
 task automatic dqt_write_config(input [31:0] step_en);
+  /*verilator no_inline_task*/
   write_config();
   reg_write(PGW_REG_RDQ_CFG, 32'(dqt_rdq_cfg));
   reg_write(PGW_REG_RVREF_CFG, 32'(dqt_rv_first | (dqt_rv_last << 8) | (dqt_rv_seed << 16)));
@@ -246,6 +249,7 @@ endtask
 
 // Reset, configure and start every channel cold
 task automatic dqt_cold_start(input [31:0] step_en);
+  /*verilator no_inline_task*/
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
@@ -266,6 +270,7 @@ endtask
 // Judge one value against its truth and count a miss
 task automatic dqt_judge(input integer q, input string who, input real found, input real truth,
                          input real tolerance);
+  /*verilator no_inline_task*/
   dqt_eyes[q] = dqt_eyes[q] + 1;
   if (found - truth > tolerance || truth - found > tolerance) begin
     dqt_misses[q] = dqt_misses[q] + 1;
@@ -275,6 +280,7 @@ endtask
 
 // Check the stored codes of one rank against the PHY and the devices
 task automatic dqt_check_slots(input integer c, input integer r, input integer sp);
+  /*verilator no_inline_task*/
   integer l;
   reg [31:0] v;
   string who;
@@ -306,6 +312,7 @@ endfunction
 
 // Check one channel after a run that the model passed
 task automatic dqt_check_trained_ch(input integer c, input integer sp, input bit judge);
+  /*verilator no_inline_task*/
   integer r;
   integer s;
   reg [31:0] v;
@@ -328,6 +335,7 @@ endtask
 
 // Print the accuracy of every judged quantity and hold it to the target
 task automatic dqt_report_accuracy(input integer first, input integer last);
+  /*verilator no_inline_task*/
   integer q;
   for (q = first; q <= last; q = q + 1) begin
     $display("dqt accuracy: %0s %0d of %0d eyes within target", dqt_quantity_name(q),
@@ -341,6 +349,7 @@ task automatic dqt_report_accuracy(input integer first, input integer last);
 endtask
 
 task automatic dqt_clear_accuracy();
+  /*verilator no_inline_task*/
   integer q;
   for (q = 0; q < DQT_QUANTITIES; q = q + 1) begin
     dqt_eyes[q]   = 0;
@@ -361,6 +370,7 @@ integer dqt_half_hi;
 string dqt_shape;
 
 task automatic dqt_eye_settings();
+  /*verilator no_inline_task*/
   if (!$value$plusargs("dq_skew=%d", dqt_skew)) dqt_skew = 30;
   if (!$value$plusargs("dq_width_lo=%d", dqt_width_lo)) dqt_width_lo = 40;
   if (!$value$plusargs("dq_width_hi=%d", dqt_width_hi)) dqt_width_hi = 56;
@@ -377,6 +387,7 @@ endtask
 
 // Draw new read and write eyes of every rank at both set points
 task automatic dqt_draw_eyes();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer s;
@@ -407,6 +418,7 @@ endfunction
 
 // Make every eye of a group wider than the delay range
 task automatic dqt_eyes_wide(input integer g);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer s;
@@ -421,6 +433,7 @@ endtask
 
 // Close every eye of a group at every VREF code
 task automatic dqt_eyes_closed(input integer g);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer s;
@@ -433,6 +446,7 @@ endtask
 
 // Put an isolated pass island of 1 to 3 codes beside every eye of a group
 task automatic dqt_eyes_island(input integer g);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer s;
@@ -458,6 +472,7 @@ endtask
 
 // Judge every trained DQ code and VREF of one rank against the true centres
 task automatic dqt_judge_rank(input integer c, input integer r, input integer sp);
+  /*verilator no_inline_task*/
   integer l;
   integer row;
   integer code;
@@ -491,6 +506,7 @@ endtask
 
 // Judge the CA, CS and VREF(CA) codes that command bus training stored for one rank
 task automatic dqt_judge_cbt(input integer c, input integer r, input integer sp);
+  /*verilator no_inline_task*/
   integer b;
   reg [31:0] v;
   for (b = 0; b <= PGW_CA_W; b = b + 1) begin
@@ -608,6 +624,7 @@ function automatic integer dqm_group_of_kind(input integer kind);
 endfunction
 
 task automatic dqm_fail(input integer c, input string what);
+  /*verilator no_inline_task*/
   if (dqm_prints[c] < DQM_PRINT_LIMIT) fail(what);
   else errors = errors + 1;
   dqm_prints[c] = dqm_prints[c] + 1;
@@ -615,6 +632,7 @@ endtask
 
 // Lay out the runs that STEP_EN asks for, each step for rank 0 and then rank 1
 task automatic dqm_plan(input integer c);
+  /*verilator no_inline_task*/
   integer s;
   integer r;
   dqm_plan_len[c] = 0;
@@ -630,6 +648,7 @@ endtask
 
 // Restart the channel's plan at a set point, every group at the codes of a reset
 task automatic dqm_restart(input integer c, input integer sp);
+  /*verilator no_inline_task*/
   integer r;
   integer g;
   integer l;
@@ -661,6 +680,7 @@ endfunction
 
 // Configure and start the model for one run of the plan
 task automatic dqm_start_run(input integer c, input integer pos);
+  /*verilator no_inline_task*/
   integer id;
   integer step;
   integer r;
@@ -710,6 +730,7 @@ endtask
 
 // Take the model's outcome when a run has ended
 task automatic dqm_end_run(input integer c);
+  /*verilator no_inline_task*/
   integer id;
   integer step;
   integer r;
@@ -758,6 +779,7 @@ endfunction
 
 // Feed one trial record to the model
 task automatic dqm_feed(input tb_dq_pkg::dq_trial_t t);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer g;
@@ -834,6 +856,7 @@ end
 
 // Arm the model and the trial records for one initialization
 task automatic dqt_model_arm();
+  /*verilator no_inline_task*/
   integer c;
   dqt_warm = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
@@ -846,12 +869,14 @@ task automatic dqt_model_arm();
 endtask
 
 task automatic dqt_model_drain();
+  /*verilator no_inline_task*/
   repeat (4) @(negedge clk);
   while (tb_dq_pkg::dq_trials.size() > 0) dqm_feed(tb_dq_pkg::dq_trials.pop_front());
 endtask
 
 // Rank and group of a channel's last sweep in the plan, the rank negative when there is none
 task automatic dqm_last_sweep(output integer r, output integer g);
+  /*verilator no_inline_task*/
   r = -1;
   g = tb_dq_pkg::GROUP_READ;
   if (dqt_step_en[PGW_STEP_WVREF]) begin
@@ -865,6 +890,7 @@ endtask
 // Check CH_EYE, the row-store window and the map of the engine's last job against the model's
 // last sweep of each channel
 task automatic dqt_check_eye_windows();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer g;
@@ -911,6 +937,7 @@ endtask
 
 // Check one rank's codes at the PHY and in the devices against the model's runs
 task automatic dqt_model_check_rank(input integer c, input integer r, input integer sp);
+  /*verilator no_inline_task*/
   integer s;
   integer l;
   integer g;
@@ -956,6 +983,7 @@ endfunction
 
 // Check every channel of a passing run, the accuracy as well when judge is set
 task automatic dqt_check_run(input integer sp, input bit judge);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   dqt_model_drain();
@@ -981,6 +1009,7 @@ endtask
 
 // Fold the leveling model's accuracy counts into this test's
 task automatic dqt_take_wl_accuracy();
+  /*verilator no_inline_task*/
   dqt_eyes[DQT_Q_WDQS] = wl_eyes[0];
   dqt_misses[DQT_Q_WDQS] = wl_misses[0];
   dqt_eyes[DQT_Q_GATE] = wl_eyes[1];
@@ -990,6 +1019,7 @@ endtask
 // Train the DQ steps on freshly drawn eyes, one cold start per run, the model comparing every
 // trial, and with +judge hold every trained code and VREF to the accuracy target
 task automatic test_dqt_train();
+  /*verilator no_inline_task*/
   integer runs;
   integer run;
   bit judge;
@@ -1021,6 +1051,7 @@ endtask
 
 // Measure a cold start that trains both set points with every step on every channel
 task automatic test_dqt_budget();
+  /*verilator no_inline_task*/
   integer c;
   integer start;
   integer last;
@@ -1061,6 +1092,7 @@ endtask
 // Check a channel whose run failed in a DQ step, with every code back at its default
 task automatic dqt_check_failed_ch(input integer c, input integer step, input integer err,
                                    input integer retries, input bit aborted);
+  /*verilator no_inline_task*/
   integer r;
   integer f;
   reg [31:0] v;
@@ -1095,6 +1127,7 @@ endtask
 // Corner cases of one DQ step (+step=N): eyes wider than the range (+case=wide), no pass at any
 // VREF (+case=no_pass) and a pass island beside every eye (+case=island)
 task automatic test_dqt_corner();
+  /*verilator no_inline_task*/
   string kind;
   integer c;
   integer r;
@@ -1169,6 +1202,7 @@ endtask
 // Wait until every channel runs a DQ step on a rank with at least a number of model trials in it
 task automatic dqt_wait_in_step(input integer step, input integer rank, input integer trials,
                                 output reg [NUM_CH-1:0] reached);
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   reached = '0;
@@ -1187,6 +1221,7 @@ endtask
 // Stop a DQ step (+step=N) of rank 0 by a software abort (+mode=abort) or its watchdog
 // (+mode=watchdog, +wdog=N clocks), and check that it leaves the devices and codes as they were
 task automatic test_dqt_stop();
+  /*verilator no_inline_task*/
   string mode;
   integer c;
   integer n;
@@ -1243,6 +1278,7 @@ endtask
 // Reset the block during a DQ step (+step=N), with an APB access and init_start in the first
 // clock after the reset, then reload the table and train to the end
 task automatic test_dqt_reset();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer f;
@@ -1312,6 +1348,7 @@ endtask
 // Train cold, then retrain warm with every rank at four times the nominal refresh rate (+rate=N
 // for another MR4 value), checking the REFab of every rank against the owed count
 task automatic test_dqt_refresh();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer rate;
@@ -1383,6 +1420,7 @@ endtask
 
 // Train both set points cold, then restore each and compare every DQ code and VREF with its slot
 task automatic test_dqt_restore();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer l;
@@ -1432,6 +1470,7 @@ task automatic test_dqt_restore();
 endtask
 
 task automatic run_dqt_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "dqt_train": test_dqt_train();
     "dqt_budget": test_dqt_budget();

@@ -200,6 +200,7 @@ endfunction
 
 task automatic trk_cmd(input integer c, input integer r, input integer index, input integer kind,
                        input real value);
+  /*verilator no_inline_task*/
   trk_cmd_t t;
   t.ch = c;
   t.rank = r;
@@ -210,18 +211,21 @@ task automatic trk_cmd(input integer c, input integer r, input integer index, in
 endtask
 
 task automatic trk_apply();
+  /*verilator no_inline_task*/
   ->trk_setup_ev;
   #(0.01);
   trk_cmds.delete();
 endtask
 
 task automatic trk_query();
+  /*verilator no_inline_task*/
   ->trk_query_ev;
   #(0.01);
 endtask
 
 // Set one drift rate on both bytes of every rank of a channel
 task automatic drift_channel(input integer c, input real rate);
+  /*verilator no_inline_task*/
   integer r;
   integer y;
   for (r = 0; r < NUM_RANK; r = r + 1)
@@ -231,6 +235,7 @@ endtask
 
 // Step the drift of both bytes of every rank of a channel
 task automatic step_channel(input integer c, input real taps);
+  /*verilator no_inline_task*/
   integer r;
   integer y;
   for (r = 0; r < NUM_RANK; r = r + 1)
@@ -239,6 +244,7 @@ task automatic step_channel(input integer c, input real taps);
 endtask
 
 task automatic set_ref_rate_all(input integer c, input integer value);
+  /*verilator no_inline_task*/
   integer r;
   for (r = 0; r < NUM_RANK; r = r + 1) trk_cmd(c, r, 0, TRK_CMD_REF_RATE, real'(value));
   trk_apply();
@@ -247,6 +253,7 @@ endtask
 // Configuration
 
 task automatic trk_config_defaults();
+  /*verilator no_inline_task*/
   trk_bursts = PGW_RST_TRK_CTRL[5:4];
   trk_bound = PGW_RST_TRK_CTRL[15:8];
   trk_dist = PGW_RST_TRK_CTRL[23:16];
@@ -261,6 +268,7 @@ task automatic trk_config_defaults();
 endtask
 
 task automatic trk_write_config();
+  /*verilator no_inline_task*/
   reg [31:0] steps;
 
   // Train device initialization and the baseline only, unless +trk_cbt asks for
@@ -287,12 +295,14 @@ endtask
 
 // Start every channel cold with tracking configured
 task automatic trk_cold_start(input integer sp);
+  /*verilator no_inline_task*/
   trk_cold_start_begin(sp);
   wait_inits();
 endtask
 
 // Configure, then ask every channel for a cold start without waiting for it
 task automatic trk_cold_start_begin(input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   do_reset(8);
@@ -328,12 +338,14 @@ endtask
 
 // Start one initialization of every channel and wait for it
 task automatic trk_init_all(input integer sp, input integer kind);
+  /*verilator no_inline_task*/
   trk_init_all_begin(sp, kind);
   wait_inits();
 endtask
 
 // Start one initialization of every channel and return once every channel accepted it
 task automatic trk_init_all_begin(input integer sp, input integer kind);
+  /*verilator no_inline_task*/
   integer c;
   integer n;
   reg [NUM_CH-1:0] moved;
@@ -728,6 +740,7 @@ end
 // Reports
 
 task automatic trk_report();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   reg [31:0] v;
@@ -803,6 +816,7 @@ endtask
 
 // Run for a time with progress every 100 us
 task automatic trk_run_us(input integer us);
+  /*verilator no_inline_task*/
   integer done;
   integer c;
   done = 0;
@@ -817,6 +831,7 @@ endtask
 
 // Require tracking windows on every channel in the residual check
 task automatic trk_require_windows(input integer minimum);
+  /*verilator no_inline_task*/
   integer c;
   for (c = 0; c < NUM_CH; c = c + 1)
     if (trk_residual_on[c] && trk_windows_full[c] < minimum)
@@ -826,6 +841,7 @@ endtask
 
 // Residual target: every rank drifts at the maximum rate for at least 1 ms
 task automatic test_trk_residual();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -868,6 +884,7 @@ endtask
 
 // Late acknowledge on channel 0 while the others track
 task automatic test_trk_late_ack();
+  /*verilator no_inline_task*/
   integer c;
   integer delay;
   integer us;
@@ -914,6 +931,7 @@ endtask
 
 // Windows right after a REFab, WRITE or READ of the controller
 task automatic test_trk_pre_ack();
+  /*verilator no_inline_task*/
   integer c;
   integer kind;
   string which;
@@ -955,6 +973,7 @@ endtask
 
 // Windows offered by the controller with ctrlupd
 task automatic test_trk_ctrlupd();
+  /*verilator no_inline_task*/
   integer c;
   reg [31:0] u;
   config_defaults();
@@ -987,6 +1006,7 @@ endtask
 
 // Every channel due at once, the controller slow to acknowledge
 task automatic test_trk_all_due();
+  /*verilator no_inline_task*/
   integer c;
   integer lo;
   integer hi;
@@ -1017,6 +1037,7 @@ endtask
 
 // A drift step that then holds still for 200 us
 task automatic test_trk_step_hold();
+  /*verilator no_inline_task*/
   integer c;
   real taps;
   config_defaults();
@@ -1037,6 +1058,7 @@ endtask
 
 // A change larger than the step limit, finished in remainder windows
 task automatic test_trk_step_limit();
+  /*verilator no_inline_task*/
   integer c;
   real taps;
   reg [31:0] v;
@@ -1060,6 +1082,7 @@ endtask
 
 // A stay of 320 us at the other set point, checked from the first clock of traffic back
 task automatic test_trk_other_sp();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer l;
@@ -1141,6 +1164,7 @@ endtask
 
 // A gate and sampler drifting past fine tap 127 and back
 task automatic test_trk_gate_carry();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -1171,6 +1195,7 @@ endtask
 
 // MR4 crossing each threshold, and held at each threshold
 task automatic mr4_expect(input integer value, input bit retrain);
+  /*verilator no_inline_task*/
   integer c;
   reg [31:0] v;
   reg [31:0] irq;
@@ -1201,11 +1226,13 @@ endtask
 
 // Clear the retrain status with a restore, which the reference model follows at init_complete
 task automatic mr4_clear();
+  /*verilator no_inline_task*/
   trk_init_all(1, INIT_RESTORE);
   reg_write(PGW_REG_IRQ_STATUS, 32'hFFFF_FFFF);
 endtask
 
 task automatic test_trk_mr4();
+  /*verilator no_inline_task*/
   config_defaults();
   trk_config_defaults();
   trk_cold_start(1);
@@ -1222,6 +1249,7 @@ endtask
 
 // Wait for a window of a channel to open, then a few clocks into it
 task automatic wait_window(input integer c, input integer into);
+  /*verilator no_inline_task*/
   integer n;
   n = 0;
   while (!window_open(
@@ -1236,6 +1264,7 @@ endtask
 
 // Reset, software abort and init_start in the middle of a window
 task automatic test_trk_mid_window();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -1315,6 +1344,7 @@ endtask
 
 // Write offsets past the code range with an oversized gain, held at 0 or 127 and flagged
 task automatic test_trk_saturate();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer l;
@@ -1347,6 +1377,7 @@ endtask
 
 // Run a tracking test by name, known low when the name is not one
 task automatic run_trk_test(input string name, output bit known);
+  /*verilator no_inline_task*/
   known = 1'b1;
   void'($value$plusargs("trk_verbose=%d", trk_verbose));
   case (name)

@@ -10,6 +10,7 @@ localparam integer CH_STATE_TRAINED_LSB = 24;
 // Poll a channel's running step until it shows, every few clocks
 task automatic trk_wait_step(input integer c, input integer step, input integer every,
                              input integer timeout);
+  /*verilator no_inline_task*/
   integer n;
   reg [31:0] v;
   n = 0;
@@ -29,6 +30,7 @@ endtask
 // Stop the running step with a software abort or an init start, then follow with an
 // APB read and an init start in the first clock after the stop
 task automatic trk_stop_step(input integer c, input string how);
+  /*verilator no_inline_task*/
   integer hold;
   reg [31:0] v;
   bit err;
@@ -58,6 +60,7 @@ endtask
 
 // Check that a channel's last initialization passed at a set point
 task automatic trk_check_passed(input integer c, input integer sp);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   $display("trk: ch%0d CH_STATE 0x%08h", c, v);
@@ -71,6 +74,7 @@ endtask
 // Check a channel left with its devices in reset after a failed or refused initialization
 task automatic trk_check_held(input integer c, input integer err, input integer step,
                               input string when);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   $display("trk: ch%0d %0s, CH_STATE 0x%08h, reset_n %b", c, when, v, phy_dfi_reset_n[c]);
@@ -85,6 +89,7 @@ endtask
 // Recover every channel with a cold start that names set point 0 and then one that names
 // set point 1. The retrain mark makes each of them train, so every channel reads a baseline.
 task automatic trk_recover_cold();
+  /*verilator no_inline_task*/
   $display("trk: recovery with a cold start that names set point 0 at cycle %0d", cyc);
   reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_COLD_START) |
                               (1 << PGW_CTRL_RETRAIN)));
@@ -97,6 +102,7 @@ endtask
 
 // Wait for a channel's init_complete to rise
 task automatic trk_wait_complete(input integer c, input integer timeout);
+  /*verilator no_inline_task*/
   integer n;
   n = 0;
   while (mc_dfi_init_complete[c] !== 1'b1 || mc_dfi_init_start[c] !== 1'b0) begin
@@ -113,6 +119,7 @@ endtask
 // baseline is set point 0's, inside the change that a cold start naming set point 1 makes,
 // so the fallback leaves the devices in reset and the run ends with the reset held code.
 task automatic trk_kill_baseline(input integer target);
+  /*verilator no_inline_task*/
   integer c;
   integer hold;
   reg [31:0] v;
@@ -153,6 +160,7 @@ endtask
 
 // Software abort, init_start or kill in the baseline step, or abort or init_start in the re-acquire
 task automatic test_trk_stop();
+  /*verilator no_inline_task*/
   integer c;
   integer target;
   integer into;
@@ -219,6 +227,7 @@ endtask
 
 // A gate and sampler carried into the coarse field at set point 0, then borrowed back
 task automatic test_trk_borrow();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -266,6 +275,7 @@ endtask
 
 // A gate and sampler driven below combined tap 0, held there with CH_TRK.SAT
 task automatic test_trk_edge_sat();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -297,6 +307,7 @@ endtask
 
 // Run a test of this file by name, known low when the name is not one
 task automatic run_trk2_test(input string name, output bit known);
+  /*verilator no_inline_task*/
   known = 1'b1;
   case (name)
     "trk_stop": test_trk_stop();

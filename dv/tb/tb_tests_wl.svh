@@ -136,6 +136,7 @@ endfunction
 // Reference model feed
 
 task automatic wl_model_fail(input string what);
+  /*verilator no_inline_task*/
   if (wl_mismatch_prints < WL_MISMATCH_PRINTS) fail(what);
   else errors = errors + 1;
   wl_mismatch_prints = wl_mismatch_prints + 1;
@@ -144,6 +145,7 @@ endtask
 // Start a step of the model at the set point that the devices run at, counting the attempts
 // of the rank at that set point, because an initialization may train at the boot set point first
 task automatic wl_model_start(input integer c, input integer r, input integer step);
+  /*verilator no_inline_task*/
   integer kind;
   integer sp;
   kind = wl_kind(step);
@@ -165,6 +167,7 @@ task automatic wl_model_start(input integer c, input integer r, input integer st
 endtask
 
 task automatic wl_model_end(input integer c, input integer r, input integer kind);
+  /*verilator no_inline_task*/
   integer id;
   id = kind == 0 ? wl_id(c, r) : wl_id(c, r) + 8;
   wl_last_state[c][r][kind] = pgw_ref_wl_state(id);
@@ -176,6 +179,7 @@ endtask
 
 // Feed the device samples of write leveling
 task automatic wl_feed_leveling();
+  /*verilator no_inline_task*/
   tb_wl_pkg::wl_sample_t s;
   integer id;
   integer expected;
@@ -215,6 +219,7 @@ endtask
 
 // Feed the gate samples of the read calibration bursts, two bytes a burst
 task automatic wl_feed_gate();
+  /*verilator no_inline_task*/
   tb_wl_pkg::gate_sample_t s0;
   tb_wl_pkg::gate_sample_t s1;
   integer id;
@@ -257,6 +262,7 @@ end
 
 // Arm the model and the sample records for one initialization
 task automatic wl_model_arm(input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer k;
@@ -283,6 +289,7 @@ endtask
 // Configuration and starts
 
 task automatic wl_config_values();
+  /*verilator no_inline_task*/
   config_defaults();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
   void'($value$plusargs("retry=%d", cfg_retry));
@@ -294,6 +301,7 @@ task automatic wl_config_values();
 endtask
 
 task automatic wl_config(input [31:0] step_en);
+  /*verilator no_inline_task*/
   write_config();
   reg_write(PGW_REG_STEP_EN, step_en);
   $display("wl config: set point %0d, STEP_EN 0x%03h, T_TAPS_PER_CK %0d, GATE_OFFSET %0d", cfg_sp,
@@ -302,6 +310,7 @@ endtask
 
 // Reset, configure and start every channel cold, with the configuration values already chosen
 task automatic wl_cold_start(input [31:0] step_en);
+  /*verilator no_inline_task*/
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
@@ -317,6 +326,7 @@ endtask
 
 // Draw the write DQS skews and the read DQS edges of every rank for a run
 task automatic wl_draw(input integer run, input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -347,6 +357,7 @@ endtask
 // Compare the PHY codes and result slots of one rank with the model and count the accuracy
 task automatic wl_check_rank(input integer c, input integer r, input integer sp,
                              input bit count_accuracy);
+  /*verilator no_inline_task*/
   integer y;
   integer id;
   integer gid;
@@ -411,6 +422,7 @@ endtask
 
 // Check that no device is left in write leveling or drives a feedback lane
 task automatic wl_check_devices(input integer c);
+  /*verilator no_inline_task*/
   integer r;
   integer f;
   for (r = 0; r < NUM_RANK; r = r + 1) begin
@@ -427,6 +439,7 @@ endtask
 
 // Wait until the model has taken every sample of the run
 task automatic wl_model_drain();
+  /*verilator no_inline_task*/
   repeat (4) @(negedge clk);
   wl_feed_leveling();
   wl_feed_gate();
@@ -434,6 +447,7 @@ endtask
 
 // Check one channel after an initialization in which the model ran both steps
 task automatic wl_check_trained_ch(input integer c, input integer sp, input bit count_accuracy);
+  /*verilator no_inline_task*/
   integer r;
   integer k;
   integer fail_step;
@@ -517,6 +531,7 @@ endtask
 
 // Print the accuracy and hold it to the target
 task automatic wl_report_accuracy();
+  /*verilator no_inline_task*/
   integer k;
   for (k = 0; k < 2; k = k + 1) begin
     $display("wl accuracy: %0s %0d of %0d eyes within %0d taps", k == 0 ? "write DQS" : "gate",
@@ -534,6 +549,7 @@ endtask
 
 // Train both steps on freshly drawn skews and edges, one cold start per run
 task automatic test_wl_accuracy();
+  /*verilator no_inline_task*/
   integer runs;
   integer run;
   integer c;
@@ -579,6 +595,7 @@ endfunction
 task automatic wl_check_failed_ch(input integer c, input integer step, input integer err,
                                   input integer retries, input bit aborted,
                                   input integer fail_sp);
+  /*verilator no_inline_task*/
   reg [31:0] v;
   reg [31:0] irq_status;
   integer r;
@@ -610,6 +627,7 @@ endtask
 // Abort every channel in write leveling (+step=2) or read gate training (+step=3) of rank 0,
 // in the step that runs at the set point +abort_sp names (0 when not given)
 task automatic test_wl_abort();
+  /*verilator no_inline_task*/
   integer step;
   integer c;
   integer n;
@@ -676,6 +694,7 @@ endtask
 // Let the watchdog of write leveling (+step=2) or read gate training (+step=3) expire mid-search,
 // and with +cleanup_wdog=N let the cleanup run out of its bound too, which resets the devices
 task automatic test_wl_watchdog();
+  /*verilator no_inline_task*/
   integer step;
   integer c;
   integer bound;
@@ -708,6 +727,7 @@ endtask
 
 // Train with the model judging every outcome: no feedback (+wl_mute), a gate out of reach
 task automatic test_wl_model();
+  /*verilator no_inline_task*/
   integer c;
   reg [31:0] v;
   wl_config_values();
@@ -726,6 +746,7 @@ endtask
 
 // Store both set points, then restore each and compare the codes with the stored slots
 task automatic test_wl_restore();
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer y;
@@ -795,6 +816,7 @@ task automatic test_wl_restore();
 endtask
 
 task automatic run_wl_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "wl_accuracy": test_wl_accuracy();
     "wl_abort": test_wl_abort();

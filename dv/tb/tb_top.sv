@@ -866,6 +866,7 @@ module tb_top #(
 
   // Print the longest window of every channel and fail above the target
   task automatic report_blackout();
+    /*verilator no_inline_task*/
     integer c;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       $display("blackout: ch%0d max %0d clocks over %0d windows", c, win_max[c], win_count[c]);

@@ -636,10 +636,13 @@ refreshes in the large build and 8, the limit itself, in the small build, and
 the replay matched every pulse.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
-against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0110, the reset
-value of a code register that is loaded before every use, and M0115, a clamp
-compare that gives the same value either way, survive. Both look equivalent,
-but no proof was run, so they are listed known.
+against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0115, a clamp
+compare that gives the same value either way, is proved equivalent by
+``dv/mutants/equiv/equiv.py``. M0110, the reset value of a code register that
+is loaded before every use, survives. The unit drives that register on its
+code output while no request is up, so a proof needs a miter that compares
+the codes only with a request, which was not written. M0110 stays listed
+known.
 
 Cover points
 ------------
@@ -665,6 +668,193 @@ Cover points
   a reset in each step, and the re-centering of rank 1 at rank 0's host VREF.
 * REFab in a warm retrain at four times the nominal rate, none in a cold
   start, and a write-leveling leave for refresh.
+
+Coverage
+--------
+
+Line and branch coverage is measured by Verilator, because the simulator
+counts none. ``make coverage`` runs the rows named in
+``dv/tests/coverage.txt`` under Verilator with line and cover point counting,
+merges their counts with ``verilator_coverage`` and writes
+``build/coverage/report.txt``. Only files under ``rtl/`` are counted. The
+testbench, the device models and the checkers are left out, except for the
+checkers' cover points.
+
+The target is 90% of the RTL's lines and 90% of its branches, summed over
+every module. A branch is one arm of an ``if``, an ``else``, a ``case`` item or
+a conditional operator. A source line is covered when any block that contains
+it ran. Points of the same source line are summed over every instance and both
+builds.
+
+The report holds three tables. The first gives covered and total lines and
+branches per module and in total. The second lists every ``cover property`` of
+the checkers (labels ``c_*``) with its hit count. The third lists every branch
+that was never taken, by file and line, which is where you look first when the
+figure falls.
+
+The run fails when a row fails or writes no counts, when a line of the merged
+file cannot be parsed, when the total of lines or branches is below 90%, and
+when a cover point has no hit. A shortfall listed in
+``dv/tests/coverage_known.txt`` with its reason is printed as a known issue
+instead, in the same way as a ``known`` row of the test list.
+
+Exclusions are kept in ``dv/tests/coverage_exclude.txt``, one a line, as a
+file, a line list and the reason. The report applies them, and no RTL line
+carries a coverage pragma. An exclusion that matches no point fails the run,
+so a stale entry is noticed when the RTL moves.
+
+Formal proofs
+-------------
+
+``make formal`` proves a few properties of single units with SymbiYosys, at
+the sizes of the small build. Each proof has a task file in ``dv/formal`` and
+a wrapper module that instantiates the unit, drives its inputs freely within
+the assumptions below and holds the assertions as one-expression immediate
+assertions, with helper registers for the previous clock. Past values, owners
+and counts in a wrapper are tracked from the unit's ports only. The proofs
+start in reset, and reset stays a free input afterwards, so a reset at any
+time is covered.
+
+``dv/formal/run.py`` runs the proofs listed in ``dv/formal/proofs.txt``, two
+at a time, prints each one as it starts and ends, and writes the task folders
+and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
+pass. A failed assertion, an undecided result, a time-out, a missing tool or
+a task that does not build fails the run. A proof listed as ``known`` is run
+and reported without failing the run, and a ``known`` proof that passes fails
+the run until its row is changed. No proof is listed as ``known`` now.
+
+Every proof in the table is complete. PDR found an invariant, or k-induction
+closed at the depth given, so each property holds for every input sequence of
+any length that keeps to the assumptions. Run times are wall-clock on a shared
+eight-core machine with two proofs at a time. The whole run took 152
+seconds.
+
+==================  ===============  ===============================================  ==========  ==================  ========
+Proof               Unit             Property                                         Size        Engine              Run time
+==================  ===============  ===============================================  ==========  ==================  ========
+``dfi_mux_stage``   ``pgw_dfi_mux``  The PHY bus is the controller's bus of the        one rank    k-induction, 20     9 s
+                                     previous clock in MC and the engine's bus of
+                                     the previous clock otherwise, read data passes
+                                     in one clock, a block read never returns to
+                                     the controller, and the bus is idle in reset
+``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
+                                     in the previous clock
+``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 7-20 s
+                                     by at most ``STEP_LIMIT``
+``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
+                                     without an accepted request
+``seq_arb_small``   ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
+                                     held while asked for, none new during a          channels
+                                     change, a grant whenever one is asked for and
+                                     none is blocked, and no waiting channel passed
+                                     over ``NUM_CH`` times
+``seq_arb_large``   ``pgw_seq_arb``  As ``seq_arb_small``                             four        PDR                 2 s
+                                                                                      channels
+``edge_bound``      ``pgw_edge``     No lane is probed more than ``B`` times in a     two lanes   k-induction, 8      3 s
+                                     search, a search issues at most ``B`` probes,
+                                     and every probe holds only enabled lanes of a
+                                     running search
+``csr_apb``         ``pgw_csr``      ``pready`` only in an access phase, so one       two         PDR                 4 s
+                                     response per transfer, ``pslverr`` only with     channels,
+                                     ``pready``, a write with no wait state, a        one rank
+                                     register read with exactly one, a row-store
+                                     read with exactly two, a results read with at
+                                     least two and a map read with at least three
+``eye_queue``       ``pgw_eye``      A channel is locked exactly while its job is     two         k-induction, 6      3 s
+                                     queued or running, a done pulse ends only a      channels
+                                     job that was accepted and not cancelled, and
+                                     at most one done comes in a clock
+==================  ===============  ===============================================  ==========  ==================  ========
+
+There is one ``dly_limit`` proof for each of the 18 write DQ and DBI lanes,
+``dly_limit_dq0`` to ``dly_limit_dq15``, ``dly_limit_dbi0`` and
+``dly_limit_dbi1``, because one proof over all 18 lanes did not finish in 240
+seconds.
+
+The ``edge_bound`` proof adds helper assertions that name registers inside
+``pgw_edge`` and ``pgw_edge_lane``: the sampled bound, the engine state, each
+lane's probe count and its probe and busy flags. They are proved along with the
+properties and only let k-induction close. PDR on the same wrapper without
+them did not finish in 240 seconds. A proof of 18 lanes did not finish in 120
+seconds either.
+
+The ``eye_queue`` proof does the same with the queue, lock, state and running
+channel of ``pgw_eye``. Its map RAM is cut out, so every read of it returns a
+free value, which none of the asserted outputs depends on. PDR without the
+helper assertions did not finish in 240 seconds.
+
+Assumptions
+~~~~~~~~~~~
+
+The assumptions are what the specification promises of each unit's inputs.
+
+================  =================================================================
+Unit              Assumptions
+================  =================================================================
+``pgw_dfi_mux``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_dly``       Reset is low in the first clock. A request is held with its
+                  payload until it is taken. Requests name rank 0 in the small
+                  build. ``STEP_LIMIT`` does not change while a request waits or
+                  is in flight, because the register refuses writes while a
+                  channel is busy.
+``pgw_seq_arb``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_edge``      Reset is low in the first clock. A start comes only while the
+                  engine is idle. A probe response comes only while a probe is
+                  outstanding, and not in the clock in which a probe is taken.
+``pgw_csr``       Reset is low in the first clock and ``psel`` is low in the
+                  clock after a reset. The master keeps to APB, so ``penable``
+                  comes only with ``psel``, a setup phase is followed by an access
+                  phase, an access phase comes only after a setup phase or an
+                  access phase without ``pready``, and the address, direction,
+                  data and strobes hold until ``pready``. ``eye_map_ack`` comes
+                  only while ``csr_eye_map_req`` is high, at least two clocks
+                  after the request rose or after the previous acknowledge.
+``pgw_eye``       Reset is low in the first clock. Nothing else is assumed.
+================  =================================================================
+
+The RAM of the results store is read from its simulation model in
+``rtl/model``. None of the asserted outputs depends on its contents.
+
+Concurrent forms and fault checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each property is also a concurrent assertion in a bound checker, so that
+simulation checks it in every test at the full size. The register stage has
+its own checker, ``pgw_dfi_mux_chk``. The probe bound is ``a_lane_bound`` in
+``pgw_edge_chk``. The delay, APB, arbiter and eye queue properties were
+already in ``pgw_dly_chk``, ``pgw_csr_chk``, ``pgw_seq_arb_chk`` and
+``pgw_eye_chk``. The rows
+``tb_cbt_2d_s11_small``, ``tb_passthrough_s22_small``,
+``tb_sp_phyupd_s651_small``, ``tb_trk_residual_up_s301_small`` and
+``tb_regs_s81_small`` pass with these checkers.
+
+Every proof was shown to fail on a faulty copy of its unit, made outside the
+repository. The faults were a controller ``CS`` taken outside MC
+(``dfi_mux_stage``), an apply that does not wait for the window
+(``dly_window``), a step one tap larger than the limit (``dly_limit_dq0`` and
+``dly_limit_dbi1``), a request taken while another is in flight
+(``dly_port``), a pointer that does not move past the winner
+(``seq_arb_small`` and ``seq_arb_large``), a lane bound one probe too high
+(``edge_bound``), a read that completes without its wait state
+(``csr_apb``), and a lock that stays high after a cancel (``eye_queue``). A done
+pulse that follows a cancel in the finishing clock also makes ``eye_queue``
+fail, in its induction step, because no run from reset reaches the end of a
+job within six clocks. The controller ``CS`` fault also fails
+``tb_cbt_2d_s11_small`` through ``pgw_dfi_mux_chk``.
+
+Not proved
+~~~~~~~~~~
+
+Only ``seq_arb_large`` runs at a size of the large build. No proof covers a
+whole channel, the top level or the progress of a training step within its
+watchdog bound, and none shows that an eye job ends, which takes 18,826
+clocks. The number of clocks a results read waits is bounded in simulation by
+``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its proof, the task
+``apb_wait`` of ``pgw_csr.sby``, did not finish in 500 seconds, so it is not in
+the list. The
+register-stage proof treats ``blk_rd_busy`` as a free input, so it shows that
+the stage keeps block reads from the controller but not that the count of
+controller reads in flight is exact.
 
 Planned with the remaining units
 --------------------------------

@@ -15,6 +15,7 @@ module pgw_edge_chk #(
     input wire edge_abort,
     input wire [LANES-1:0] edge_lane_en,
     input wire [LANES*TAP_W-1:0] edge_seed,
+    input wire [7:0] edge_bound,
     input wire edge_busy,
     input wire prb_req_valid,
     input wire prb_req_ready,
@@ -139,10 +140,46 @@ module pgw_edge_chk #(
       edge_abort |=> (!edge_busy && !prb_req_valid && !edge_done))
   else $error("pgw_edge: still busy after edge_abort");
 
+  // Count the probes of each lane in the current search
+  reg [7:0] bound_seen;
+  reg [8:0] probes_seen[LANES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_seen <= '0;
+      for (int k = 0; k < LANES; k++) probes_seen[k] <= '0;
+    end else if (start_taken) begin
+      bound_seen <= edge_bound;
+      for (int k = 0; k < LANES; k++) probes_seen[k] <= '0;
+    end else if (probe_issue) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (prb_req_mask[k] && (probes_seen[k] != '1)) probes_seen[k] <= probes_seen[k] + 1'b1;
+      end
+    end
+  end
+
+  // Probe no lane more often than the bound
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_bound
+      a_lane_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (probe_issue && prb_req_mask[b]) |-> (probes_seen[b] < {1'b0, bound_seen}))
+      else $error("pgw_edge: lane %0d probed more than %0d times", b, bound_seen);
+    end
+  endgenerate
+
   // Start a search only while idle
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) edge_start |-> !edge_busy)
   else $error("pgw_edge: edge_start while a search is running");
+
+  // Outcomes seen by the enabled lanes
+  wire [LANES-1:0] lane_ok;
+  wire [LANES-1:0] lane_no_pass;
+  wire [LANES-1:0] lane_clip_lo;
+  wire [LANES-1:0] lane_clip_hi;
+  wire [LANES-1:0] lane_bound;
 
   // Check each lane's result when the search is done
   genvar l;
@@ -186,8 +223,37 @@ module pgw_edge_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (edge_done && !lane_en_seen[l]) |-> (status == '0))
       else $error("pgw_edge: disabled lane %0d reports status %h", l, status);
+
+      assign lane_ok[l] = lane_en_seen[l] && (status == '0);
+      assign lane_no_pass[l] = lane_en_seen[l] && status[EST_NO_PASS];
+      assign lane_clip_lo[l] = lane_en_seen[l] && status[EST_CLIP_LO];
+      assign lane_clip_hi[l] = lane_en_seen[l] && status[EST_CLIP_HI];
+      assign lane_bound[l] = lane_en_seen[l] && status[EST_BOUND];
     end
   endgenerate
+
+  // Cover every search outcome
+  c_edge_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_ok));
+
+  c_edge_no_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_no_pass));
+
+  c_edge_clip_lo :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_clip_lo));
+
+  c_edge_clip_hi :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_clip_hi));
+
+  c_edge_both_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      edge_done && (|(lane_clip_lo & lane_clip_hi)));
+
+  c_edge_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_done && (|lane_bound));
+
+  c_edge_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) edge_abort && edge_busy);
 
 endmodule
 
@@ -206,6 +272,7 @@ bind pgw_edge pgw_edge_chk #(
     .edge_abort(edge_abort),
     .edge_lane_en(edge_lane_en),
     .edge_seed(edge_seed),
+    .edge_bound(edge_bound),
     .edge_busy(edge_busy),
     .prb_req_valid(prb_req_valid),
     .prb_req_ready(prb_req_ready),

@@ -1,2 +1,3 @@
 +incdir+dv/unit
 dv/unit/tb_dly.sv
+dv/checkers/pgw_dly_chk.sv

@@ -1,3 +1,4 @@
 +incdir+dv/unit
 dv/unit/tb_edge.sv
+dv/checkers/pgw_edge_chk.sv
 dv/model/pgw_ref.c

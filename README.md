@@ -253,7 +253,9 @@ figures come from fixed seeds, one run per row.
   `pgw_seq_clk`, which synthesis builds as a ripple adder of 25 bits because
   its layout estimate says it fits. The same endpoint showed -36.3 ps before
   the delay register requests were registered, and -0.4 ps in one run of the
-  large build. The slack of both builds moves by tens of picoseconds with
+  large build. With that sum split over two stages (one more clock from a set
+  point or table change to the limit), the small build met with +103.8 ps and
+  the large build with +20.2 ps, no failing endpoint in either. The slack of both builds moves by tens of picoseconds with
   small changes anywhere in the design, because synthesis sizes every path to
   its layout estimate (0 to 5 ps to spare), and the check with ideal clocks
   then finds a few paths with high-fanout nets or long chains below zero.

@@ -706,8 +706,8 @@ the run until its row is changed. No proof is listed as ``known`` now.
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
 any length that keeps to the assumptions. Run times are wall-clock on a shared
-eight-core machine with two proofs at a time. The whole run took 152
-seconds.
+eight-core machine with two proofs at a time. The whole run of 27 proofs took
+146 seconds.
 
 ==================  ===============  ===============================================  ==========  ==================  ========
 Proof               Unit             Property                                         Size        Engine              Run time
@@ -717,6 +717,11 @@ Proof               Unit             Property                                   
                                      the previous clock otherwise, read data passes
                                      in one clock, a block read never returns to
                                      the controller, and the bus is idle in reset
+``dfi_mux_reads``   ``pgw_dfi_mux``  While the controller has read phases in flight   one rank    k-induction, 6      3 s
+                                     and no block read is out, every PHY return
+                                     reaches the controller in the next clock,
+                                     outside MC with none in flight nothing does,
+                                     and no valid phase is invented
 ``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
                                      in the previous clock
 ``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 7-20 s
@@ -758,6 +763,9 @@ properties and only let k-induction close. PDR on the same wrapper without
 them did not finish in 240 seconds. A proof of 18 lanes did not finish in 120
 seconds either.
 
+The ``dfi_mux_reads`` proof adds helper assertions on the stage's own count
+of controller reads, its zero flag and its issue flag.
+
 The ``eye_queue`` proof does the same with the queue, lock, state and running
 channel of ``pgw_eye``. Its map RAM is cut out, so every read of it returns a
 free value, which none of the asserted outputs depends on. PDR without the
@@ -771,7 +779,10 @@ The assumptions are what the specification promises of each unit's inputs.
 ================  =================================================================
 Unit              Assumptions
 ================  =================================================================
-``pgw_dfi_mux``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_dfi_mux``   Reset is low in the first clock. For ``dfi_mux_reads`` only,
+                  the PHY returns no more valid phases than the controller has in
+                  flight while ``blk_rd_busy`` is low, and the controller starts no
+                  read while it has more than 247 phases in flight.
 ``pgw_dly``       Reset is low in the first clock. A request is held with its
                   payload until it is taken. Requests name rank 0 in the small
                   build. ``STEP_LIMIT`` does not change while a request waits or
@@ -803,7 +814,7 @@ simulation checks it in every test at the full size. The register stage has
 its own checker, ``pgw_dfi_mux_chk``. The probe bound is ``a_lane_bound`` in
 ``pgw_edge_chk``. The delay, APB, arbiter and eye queue properties were
 already in ``pgw_dly_chk``, ``pgw_csr_chk``, ``pgw_seq_arb_chk`` and
-``pgw_eye_chk``. The rows
+``pgw_eye_chk``, and the read return properties in ``pgw_dfi_chk``. The rows
 ``tb_cbt_2d_s11_small``, ``tb_passthrough_s22_small``,
 ``tb_sp_phyupd_s651_small``, ``tb_trk_residual_up_s301_small`` and
 ``tb_regs_s81_small`` pass with these checkers.
@@ -816,7 +827,8 @@ repository. The faults were a controller ``CS`` taken outside MC
 (``dly_port``), a pointer that does not move past the winner
 (``seq_arb_small`` and ``seq_arb_large``), a lane bound one probe too high
 (``edge_bound``), a read that completes without its wait state
-(``csr_apb``), and a lock that stays high after a cancel (``eye_queue``). A done
+(``csr_apb``), returns dropped once the channel leaves MC
+(``dfi_mux_reads``), and a lock that stays high after a cancel (``eye_queue``). A done
 pulse that follows a cancel in the finishing clock also makes ``eye_queue``
 fail, in its induction step, because no run from reset reaches the end of a
 job within six clocks. The controller ``CS`` fault also fails
@@ -831,10 +843,9 @@ watchdog bound, and none shows that an eye job ends, which takes 18,826
 clocks. The number of clocks a results read waits is bounded in simulation by
 ``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its proof, the task
 ``apb_wait`` of ``pgw_csr.sby``, did not finish in 500 seconds, so it is not in
-the list. The
-register-stage proof treats ``blk_rd_busy`` as a free input, so it shows that
-the stage keeps block reads from the controller but not that the count of
-controller reads in flight is exact.
+the list. Both register-stage proofs take ``blk_rd_busy`` as a free input, so
+they do not show that the command engine raises it exactly while its own reads
+are in flight.
 
 Planned with the remaining units
 --------------------------------

@@ -176,6 +176,61 @@ module pgw_dfi_mux_fv (
     end
   end
 
+  // Count the controller's read phases that the PHY has not returned
+  localparam integer CTRL_W = 9;
+  localparam [CTRL_W-1:0] CTRL_MAX = 9'd255;
+
+  function automatic [2:0] phases;
+    input [PGW_PHASES-1:0] bits;
+    phases = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+  endfunction
+
+  reg [CTRL_W-1:0] ctrl_owed;
+  reg past_ctrl_open;
+
+  wire [CTRL_W-1:0] ctrl_issued = (past_valid && past_rst_n && past_mc) ?
+      {6'd0, phases(phy_dfi_rddata_en)} : '0;
+  wire [CTRL_W-1:0] ctrl_open = ctrl_owed + ctrl_issued;
+  wire [CTRL_W-1:0] ctrl_returned = blk_rd_busy ? '0 : {6'd0, phases(phy_dfi_rddata_valid)};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_owed <= '0;
+    end else begin
+      ctrl_owed <= ctrl_open - ctrl_returned;
+    end
+  end
+
+  always @(posedge clk) begin
+    past_ctrl_open <= (ctrl_open != '0);
+  end
+
+`ifdef PGW_FV_READS
+  // Return only reads in flight, and keep the count small
+  always @(*) begin
+    if (rst_n) assume (ctrl_returned <= ctrl_open);
+    if (ctrl_open > CTRL_MAX - 9'd8) assume (mc_dfi_rddata_en == '0);
+  end
+
+  // Give the controller each of its returns once and nothing else
+  always @(posedge clk) begin
+    if (checked) begin
+      a_rd_owed : assert (!past_ctrl_open || past_blk_rd_busy || (mc_dfi_rddata_valid == past_phy_valid));
+      a_rd_not_owed : assert (past_mc || past_ctrl_open || (mc_dfi_rddata_valid == '0));
+      a_rd_none_extra : assert ((mc_dfi_rddata_valid & ~past_phy_valid) == '0);
+    end
+  end
+
+  // Relate the stage's own count to the tracked one
+  always @(posedge clk) begin
+    if (checked) begin
+      l_issue_flag : assert (u_dut.rd_en_mc_q == past_mc);
+      l_count : assert ({3'd0, u_dut.ctrl_rd_q} == {3'd0, ctrl_owed} + {12'd0, u_dut.rd_ret_q});
+      l_zero : assert (u_dut.ctrl_rd_zero_q == (ctrl_open == '0));
+    end
+  end
+`endif
+
   // Check the reset values at the PHY
   always @(*) begin
     if (!rst_n) begin

@@ -78,29 +78,48 @@ module pgw_dfi_mux_chk #(
 
   // Give the PHY bus to one owner through one register stage
   a_stage_mc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $past(own_mc) |-> (phy_bus == $past(mc_bus)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      own_mc
+  ) |-> (phy_bus == $past(
+      mc_bus
+  )))
   else $error("pgw_dfi_mux: PHY bus is not the controller's previous clock in MC");
 
   a_stage_eng :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$past(own_mc) |-> (phy_bus == $past(eng_bus)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      own_mc
+  ) |-> (phy_bus == $past(
+      eng_bus
+  )))
   else $error("pgw_dfi_mux: PHY bus is not the engine's previous clock outside MC");
 
   // Return reads through one register stage to their owner
   a_stage_rd_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> ({mc_dfi_rddata, mc_dfi_rddata_dbi} == $past({phy_dfi_rddata, phy_dfi_rddata_dbi})))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ({mc_dfi_rddata, mc_dfi_rddata_dbi} == $past(
+      {phy_dfi_rddata, phy_dfi_rddata_dbi}
+  )))
   else $error("pgw_dfi_mux: read data is not the PHY's previous clock");
 
   a_stage_rd_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $past(own_mc && !blk_rd_busy) |-> (mc_dfi_rddata_valid == $past(phy_dfi_rddata_valid)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      own_mc && !blk_rd_busy
+  ) |-> (mc_dfi_rddata_valid == $past(
+      phy_dfi_rddata_valid
+  )))
   else $error("pgw_dfi_mux: controller read valid lost in MC");
 
   a_stage_rd_blk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(blk_rd_busy) |-> (mc_dfi_rddata_valid == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      blk_rd_busy
+  ) |-> (mc_dfi_rddata_valid == '0))
   else $error("pgw_dfi_mux: a block read returned to the controller");
 
   // Keep the PHY bus idle in reset. Start one edge into the reset, because a
@@ -119,11 +138,11 @@ endmodule
 
 bind pgw_dfi_mux pgw_dfi_mux_chk #(
     .NUM_RANK(NUM_RANK),
-    .PHASES(PGW_PHASES),
-    .ADDR_W(PGW_ADDR_W),
-    .DATA_W(PGW_DATA_W),
-    .MASK_W(PGW_MASK_W),
-    .OWN_MC(PGW_OWN_MC)
+    .PHASES  (PGW_PHASES),
+    .ADDR_W  (PGW_ADDR_W),
+    .DATA_W  (PGW_DATA_W),
+    .MASK_W  (PGW_MASK_W),
+    .OWN_MC  (PGW_OWN_MC)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),

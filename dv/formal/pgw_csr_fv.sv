@@ -163,7 +163,7 @@ module pgw_csr_fv (
   wire [7:0] csr_trk_mr4_high;
 
   pgw_csr #(
-      .NUM_CH(NUM_CH),
+      .NUM_CH  (NUM_CH),
       .NUM_RANK(NUM_RANK)
   ) u_dut (
       .clk(clk),
@@ -295,14 +295,14 @@ module pgw_csr_fv (
   reg [ACCESS_W-1:0] access_count;
 
   always @(posedge clk) begin
-    past_valid <= 1'b1;
-    past_rst_n <= rst_n;
-    past_setup <= setup;
+    past_valid   <= 1'b1;
+    past_rst_n   <= rst_n;
+    past_setup   <= setup;
     past_waiting <= access && !pready;
-    past_paddr <= paddr;
-    past_pwrite <= pwrite;
-    past_pwdata <= pwdata;
-    past_pstrb <= pstrb;
+    past_paddr   <= paddr;
+    past_pwrite  <= pwrite;
+    past_pwdata  <= pwdata;
+    past_pstrb   <= pstrb;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -349,8 +349,7 @@ module pgw_csr_fv (
       a_error_with_ready : assert (!pslverr || pready);
       a_write_no_wait : assert (!(access && pwrite && (access_count == 0)) || pready);
       a_register_read_wait :
-      assert (!(access && !pwrite && !in_window) ||
-          (pready == (access_count == 1)));
+      assert (!(access && !pwrite && !in_window) || (pready == (access_count == 1)));
       a_rows_read_waits :
       assert (!(access && !pwrite && in_rows) || (pready == (access_count == 2)));
       a_results_read_waits :

@@ -119,12 +119,7 @@ module pgw_dfi_mux_fv (
     eng_address, eng_cs, eng_cke, eng_reset_n, eng_wrdata_en, eng_rddata_en
   };
   wire [CMD_W-1:0] phy_cmd = {
-    phy_dfi_address,
-    phy_dfi_cs,
-    phy_dfi_cke,
-    phy_dfi_reset_n,
-    phy_dfi_wrdata_en,
-    phy_dfi_rddata_en
+    phy_dfi_address, phy_dfi_cs, phy_dfi_cke, phy_dfi_reset_n, phy_dfi_wrdata_en, phy_dfi_rddata_en
   };
   wire [WR_W-1:0] mc_wr = {mc_dfi_wrdata, mc_dfi_wrdata_mask};
   wire [WR_W-1:0] eng_wr = {eng_wrdata, eng_wrdata_mask};
@@ -188,8 +183,9 @@ module pgw_dfi_mux_fv (
   reg [CTRL_W-1:0] ctrl_owed;
   reg past_ctrl_open;
 
-  wire [CTRL_W-1:0] ctrl_issued = (past_valid && past_rst_n && past_mc) ?
-      {6'd0, phases(phy_dfi_rddata_en)} : '0;
+  wire [CTRL_W-1:0] ctrl_issued = (past_valid && past_rst_n && past_mc) ? {6'd0, phases(
+      phy_dfi_rddata_en
+  )} : '0;
   wire [CTRL_W-1:0] ctrl_open = ctrl_owed + ctrl_issued;
   wire [CTRL_W-1:0] ctrl_returned = blk_rd_busy ? '0 : {6'd0, phases(phy_dfi_rddata_valid)};
 
@@ -215,7 +211,8 @@ module pgw_dfi_mux_fv (
   // Give the controller each of its returns once and nothing else
   always @(posedge clk) begin
     if (checked) begin
-      a_rd_owed : assert (!past_ctrl_open || past_blk_rd_busy || (mc_dfi_rddata_valid == past_phy_valid));
+      a_rd_owed :
+      assert (!past_ctrl_open || past_blk_rd_busy || (mc_dfi_rddata_valid == past_phy_valid));
       a_rd_not_owed : assert (past_mc || past_ctrl_open || (mc_dfi_rddata_valid == '0));
       a_rd_none_extra : assert ((mc_dfi_rddata_valid & ~past_phy_valid) == '0);
     end

@@ -150,10 +150,10 @@ module pgw_dly_fv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_open <= 1'b0;
-      open_op <= 3'd0;
+      open_op  <= 3'd0;
     end else if (req_fire) begin
       req_open <= 1'b1;
-      open_op <= dly_req_op;
+      open_op  <= dly_req_op;
     end else if (dly_rsp_valid) begin
       req_open <= 1'b0;
     end

@@ -100,10 +100,10 @@ module pgw_edge_fv (
       for (l = 0; l < NUM_LANES; l = l + 1) lane_probes_q[l] <= '0;
     end else begin
       if (start_taken) begin
-        run_open <= 1'b1;
-        bound_q <= edge_bound;
+        run_open  <= 1'b1;
+        bound_q   <= edge_bound;
         lane_en_q <= edge_lane_en;
-        probes_q <= '0;
+        probes_q  <= '0;
         for (l = 0; l < NUM_LANES; l = l + 1) lane_probes_q[l] <= '0;
       end else begin
         if (edge_abort || edge_done) run_open <= 1'b0;

@@ -37,7 +37,7 @@ module pgw_seq_arb_fv (
   always @(posedge clk) begin
     past_valid <= 1'b1;
     past_rst_n <= rst_n;
-    past_req <= arb_req;
+    past_req   <= arb_req;
     past_grant <= arb_grant;
   end
 

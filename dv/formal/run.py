@@ -71,8 +71,10 @@ def run_proof(proof, out_dir):
         print(f"formal: start {proof.name} ({proof.sby_file} {proof.task}), "
               f"limit {proof.limit_s} s", flush=True)
     with open(log_path, "w", encoding="utf-8") as log:
+        # ABC can hang under a long temporary folder name
+        env = dict(os.environ, TMPDIR="/tmp")
         process = subprocess.Popen(command, cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=env)
         try:
             code = process.wait(timeout=proof.limit_s)
         except subprocess.TimeoutExpired:

@@ -724,8 +724,9 @@ Proof               Unit             Property                                   
                                      and no valid phase is invented
 ``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
                                      in the previous clock
-``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 7-20 s
-                                     by at most ``STEP_LIMIT``
+``dly_limit_*``     ``pgw_dly``      While an apply with step limit is in flight,     one rank    PDR                 7-20 s
+                                     and in the clock after its answer, a write DQ
+                                     code moves by at most ``STEP_LIMIT`` in a clock
 ``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
                                      without an accepted request
 ``seq_arb_small``   ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
@@ -754,7 +755,8 @@ Proof               Unit             Property                                   
 There is one ``dly_limit`` proof for each of the 18 write DQ and DBI lanes,
 ``dly_limit_dq0`` to ``dly_limit_dq15``, ``dly_limit_dbi0`` and
 ``dly_limit_dbi1``, because one proof over all 18 lanes did not finish in 240
-seconds.
+seconds. A limited apply that moved a code twice in one request, each time
+within the limit, would pass these proofs.
 
 The ``edge_bound`` proof adds helper assertions that name registers inside
 ``pgw_edge`` and ``pgw_edge_lane``: the sampled bound, the engine state, each

@@ -654,11 +654,14 @@ Coverage
 
 Line and branch coverage is measured by Verilator, because the simulator
 counts none. ``make coverage`` runs the rows named in
-``dv/tests/coverage.txt`` under Verilator with line and cover point counting,
+``dv/tests/coverage.txt`` under Verilator with line and cover point counting.
+These are one small-build row of each top-level test, leaving out the long
+accuracy and budget rows, and two rows of each unit testbench. The run
 merges their counts with ``verilator_coverage`` and writes
 ``build/coverage/report.txt``. Only files under ``rtl/`` are counted. The
-testbench, the device models and the checkers are left out, except for the
-checkers' cover points.
+simulation models of the RAM macros in ``rtl/model``, the testbench, the
+device models and the checkers are left out, except for the checkers' cover
+points.
 
 The target is 90% of the RTL's lines and 90% of its branches, summed over
 every module. A branch is one arm of an ``if``, an ``else``, a ``case`` item or

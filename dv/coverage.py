@@ -17,6 +17,7 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
 RTL_PREFIX = "rtl/"
+MODEL_PREFIX = "rtl/model/"
 CHECKER_PREFIX = "dv/checkers/"
 
 
@@ -219,7 +220,12 @@ def main():
             folded[key].count += point.count
         else:
             folded[key] = point
-    rtl = [p for p in folded.values() if p.file.startswith(RTL_PREFIX) and p.kind in ("line", "branch")]
+    # Leave out the RAM macros' simulation models, which are not taped out
+    rtl = [
+        p
+        for p in folded.values()
+        if p.file.startswith(RTL_PREFIX) and not p.file.startswith(MODEL_PREFIX) and p.kind in ("line", "branch")
+    ]
     covers = [p for p in folded.values() if p.file.startswith(CHECKER_PREFIX) and p.kind == "user"]
     if not rtl:
         print("ERROR: the merged file holds no RTL line or branch point", flush=True)

@@ -18,6 +18,8 @@ limit_dq14
 limit_dq15
 limit_dbi0
 limit_dbi1
+total_dq0
+total_dbi1
 port
 
 [options]
@@ -46,6 +48,8 @@ limit_dq14: read_slang -DPGW_FV_LIMIT -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly
 limit_dq15: read_slang -DPGW_FV_LIMIT -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv -G LIMIT_LANE=15
 limit_dbi0: read_slang -DPGW_FV_LIMIT -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv -G LIMIT_LANE=16
 limit_dbi1: read_slang -DPGW_FV_LIMIT -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv -G LIMIT_LANE=17
+total_dq0: read_slang -DPGW_FV_LIMIT_TOTAL -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv -G LIMIT_LANE=0
+total_dbi1: read_slang -DPGW_FV_LIMIT_TOTAL -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv -G LIMIT_LANE=17
 port: read_slang -DPGW_FV_PORT -I . pgw_dly.v pgw_dly_fv.sv --top pgw_dly_fv
 prep -top pgw_dly_fv
 

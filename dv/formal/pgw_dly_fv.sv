@@ -130,6 +130,7 @@ module pgw_dly_fv (
   reg [3:0] past_step_limit;
   reg [CODES_W-1:0] past_codes;
   reg [WDQ_W-1:0] past_wdq;
+  reg [WDQ_W-1:0] start_wdq;
   reg req_open;
   reg [2:0] open_op;
   reg limit_in_flight_q;
@@ -145,6 +146,7 @@ module pgw_dly_fv (
     past_wdq <= dly_wdq_code;
     limit_in_flight_q <= (req_fire && (dly_req_op == PGW_DLY_APPLY_LIMIT)) ||
         (req_open && (open_op == PGW_DLY_APPLY_LIMIT));
+    if (req_fire && (dly_req_op == PGW_DLY_APPLY_LIMIT)) start_wdq <= dly_wdq_code;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -169,16 +171,30 @@ module pgw_dly_fv (
     if (checked && (req_open || past_wait)) assume (csr_step_limit == past_step_limit);
   end
 
-  // Find each write DQ lane that moved further than the limit
-  reg [NUM_RANK*PGW_LANES-1:0] lane_overstep;
+  // Find each write DQ lane that moved further than the limit in a clock
+  reg [NUM_RANK*PGW_LANES-1:0] lane_overstep_clock;
   integer l;
+  integer m;
 
   always @(*) begin
     for (l = 0; l < NUM_RANK * PGW_LANES; l = l + 1) begin
-      lane_overstep[l] = (dly_wdq_code[l*PGW_TAP_W+:PGW_TAP_W] > past_wdq[l*PGW_TAP_W+:PGW_TAP_W]) ?
+      lane_overstep_clock[l] = (dly_wdq_code[l*PGW_TAP_W+:PGW_TAP_W] > past_wdq[l*PGW_TAP_W+:PGW_TAP_W]) ?
           (dly_wdq_code[l*PGW_TAP_W+:PGW_TAP_W] - past_wdq[l*PGW_TAP_W+:PGW_TAP_W] >
           {3'd0, past_step_limit}) :
           (past_wdq[l*PGW_TAP_W+:PGW_TAP_W] - dly_wdq_code[l*PGW_TAP_W+:PGW_TAP_W] >
+          {3'd0, past_step_limit});
+    end
+  end
+
+  // Find each write DQ lane that moved further than the limit since the request
+  reg [NUM_RANK*PGW_LANES-1:0] lane_overstep_total;
+
+  always @(*) begin
+    for (m = 0; m < NUM_RANK * PGW_LANES; m = m + 1) begin
+      lane_overstep_total[m] = (dly_wdq_code[m*PGW_TAP_W+:PGW_TAP_W] > start_wdq[m*PGW_TAP_W+:PGW_TAP_W]) ?
+          (dly_wdq_code[m*PGW_TAP_W+:PGW_TAP_W] - start_wdq[m*PGW_TAP_W+:PGW_TAP_W] >
+          {3'd0, past_step_limit}) :
+          (start_wdq[m*PGW_TAP_W+:PGW_TAP_W] - dly_wdq_code[m*PGW_TAP_W+:PGW_TAP_W] >
           {3'd0, past_step_limit});
     end
   end
@@ -189,7 +205,10 @@ module pgw_dly_fv (
       a_codes_in_window : assert (past_window || (phy_codes == past_codes));
 `endif
 `ifdef PGW_FV_LIMIT
-      a_limit_step : assert (!limit_in_flight_q || !lane_overstep[LIMIT_LANE]);
+      a_limit_step : assert (!limit_in_flight_q || !lane_overstep_clock[LIMIT_LANE]);
+`endif
+`ifdef PGW_FV_LIMIT_TOTAL
+      a_limit_total : assert (!limit_in_flight_q || !lane_overstep_total[LIMIT_LANE]);
 `endif
 `ifdef PGW_FV_PORT
       a_one_in_flight : assert (!(req_fire && req_open));

@@ -35,7 +35,9 @@ class Point:
 
     @property
     def module(self):
-        return self.page.split("/", 1)[1] if "/" in self.page else self.page
+        # Fold the parameterized copies (NAME__N1 and so on) into one module
+        name = self.page.split("/", 1)[1] if "/" in self.page else self.page
+        return name.split("__", 1)[0]
 
 
 def read_list(path, min_fields):

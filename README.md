@@ -106,9 +106,10 @@ The current release contains:
 ## Use
 
 Run `make lint test elab` from the repository root. The tests print a closing
-line `N passed, N failed`. `bash .ci/run` runs the same checks as CI, and
-`make mutants-ci` runs the planted faults. The tools behind each target and
-their versions are listed in `tools/README.rst`.
+line `N passed, N failed`. `bash .ci/run` runs the same checks as CI.
+`make mutants-ci` runs the planted faults, and `make coverage` measures line,
+branch and cover point coverage under Verilator. The tools behind each target
+and their versions are listed in `tools/README.rst`.
 
 The specification is in `doc/interface.rst` (ports, registers, table, results)
 and `doc/units.rst` (unit behaviour). The tests are described in

@@ -136,6 +136,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, small build | +62.3 ps, no failing endpoint (synthesis estimate, ideal clocks), 23 ps left in the layout estimate of the same run, worst path from the tracking unit's state to the command engine's wait flag | no negative slack | `make synth` |
 | Cells and registers, large build | about 335,000 and 71,000 | | `make synth` |
 | Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Line and branch coverage of the RTL under Verilator, merged over 54 small-build top-level rows and the edge, pattern and delay unit rows | lines 94.9% (5,752 of 6,062), branches 93.2% (2,724 of 2,922). 46 of 54 cover points hit, the other 8 (kills of the DQ steps, a lane ended at the probe bound, a queued eye job cancelled) listed as known issues. The eye, DQ probe and refresh unit rows were not run | 90% of lines and of branches, every cover point hit | `make coverage` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI

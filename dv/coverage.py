@@ -4,6 +4,7 @@
 import argparse
 import fnmatch
 import os
+import signal
 import subprocess
 import sys
 import threading
@@ -111,11 +112,14 @@ def run_row(test, args, env, counter, lock, total):
         print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed})", flush=True)
     start = time.monotonic()
     with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as log:
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True
+        )
         try:
-            code = subprocess.run(
-                command, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=args.timeout
-            ).returncode
+            code = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     seconds = time.monotonic() - start
     reason = run_tests.judge_log(os.path.join(out, "sim.log"))

@@ -201,6 +201,15 @@ def main():
         print("ERROR: coverage not computed", flush=True)
         return 1
 
+    # Check that every row's file parses, because the merge drops lines it does not understand
+    for _, _, data in results:
+        try:
+            parse_coverage(data)
+        except (OSError, ValueError) as error:
+            print(f"ERROR: {error}", flush=True)
+            print("ERROR: coverage not computed", flush=True)
+            return 1
+
     # Merge the rows
     merged = os.path.join(args.out, "merged.dat")
     command = ["verilator_coverage", "--write", merged] + [data for _, _, data in results]

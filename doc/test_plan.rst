@@ -674,11 +674,14 @@ Coverage
 
 Line and branch coverage is measured by Verilator, because the simulator
 counts none. ``make coverage`` runs the rows named in
-``dv/tests/coverage.txt`` under Verilator with line and cover point counting,
+``dv/tests/coverage.txt`` under Verilator with line and cover point counting.
+These are one small-build row of each top-level test, leaving out the long
+accuracy and budget rows, and two rows of each unit testbench. The run
 merges their counts with ``verilator_coverage`` and writes
 ``build/coverage/report.txt``. Only files under ``rtl/`` are counted. The
-testbench, the device models and the checkers are left out, except for the
-checkers' cover points.
+simulation models of the RAM macros in ``rtl/model``, the testbench, the
+device models and the checkers are left out, except for the checkers' cover
+points.
 
 The target is 90% of the RTL's lines and 90% of its branches, summed over
 every module. A branch is one arm of an ``if``, an ``else``, a ``case`` item or
@@ -726,8 +729,8 @@ the run until its row is changed. No proof is listed as ``known`` now.
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
 any length that keeps to the assumptions. Run times are wall-clock on a shared
-eight-core machine with two proofs at a time. The whole run took 152
-seconds.
+eight-core machine with two proofs at a time. The whole run of 29 proofs took
+222 seconds.
 
 ==================  ===============  ===============================================  ==========  ==================  ========
 Proof               Unit             Property                                         Size        Engine              Run time
@@ -737,10 +740,18 @@ Proof               Unit             Property                                   
                                      the previous clock otherwise, read data passes
                                      in one clock, a block read never returns to
                                      the controller, and the bus is idle in reset
+``dfi_mux_reads``   ``pgw_dfi_mux``  While the controller has read phases in flight   one rank    k-induction, 6      3 s
+                                     and no block read is out, every PHY return
+                                     reaches the controller in the next clock,
+                                     outside MC with none in flight nothing does,
+                                     and no valid phase is invented
 ``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
                                      in the previous clock
-``dly_limit_*``     ``pgw_dly``      An apply with step limit moves a write DQ code   one rank    PDR                 7-20 s
-                                     by at most ``STEP_LIMIT``
+``dly_limit_*``     ``pgw_dly``      While an apply with step limit is in flight,     one rank    PDR                 7-20 s
+                                     and in the clock after its answer, a write DQ
+                                     code moves by at most ``STEP_LIMIT`` in a clock
+``dly_total_*``     ``pgw_dly``      The same for the whole move since the request    one rank    PDR                 36 s
+                                     was taken
 ``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
                                      without an accepted request
 ``seq_arb_small``   ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
@@ -769,7 +780,10 @@ Proof               Unit             Property                                   
 There is one ``dly_limit`` proof for each of the 18 write DQ and DBI lanes,
 ``dly_limit_dq0`` to ``dly_limit_dq15``, ``dly_limit_dbi0`` and
 ``dly_limit_dbi1``, because one proof over all 18 lanes did not finish in 240
-seconds.
+seconds. A limited apply that moved a code twice in one request, each time
+within the limit, would pass these proofs. ``dly_total_dq0`` and
+``dly_total_dbi1`` close that gap for lanes 0 and 17 only, because each takes
+about twice as long.
 
 The ``edge_bound`` proof adds helper assertions that name registers inside
 ``pgw_edge`` and ``pgw_edge_lane``: the sampled bound, the engine state, each
@@ -777,6 +791,9 @@ lane's probe count and its probe and busy flags. They are proved along with the
 properties and only let k-induction close. PDR on the same wrapper without
 them did not finish in 240 seconds. A proof of 18 lanes did not finish in 120
 seconds either.
+
+The ``dfi_mux_reads`` proof adds helper assertions on the stage's own count
+of controller reads, its zero flag and its issue flag.
 
 The ``eye_queue`` proof does the same with the queue, lock, state and running
 channel of ``pgw_eye``. Its map RAM is cut out, so every read of it returns a
@@ -791,7 +808,10 @@ The assumptions are what the specification promises of each unit's inputs.
 ================  =================================================================
 Unit              Assumptions
 ================  =================================================================
-``pgw_dfi_mux``   Reset is low in the first clock. Nothing else is assumed.
+``pgw_dfi_mux``   Reset is low in the first clock. For ``dfi_mux_reads`` only,
+                  the PHY returns no more valid phases than the controller has in
+                  flight while ``blk_rd_busy`` is low, and the controller starts no
+                  read while it has more than 247 phases in flight.
 ``pgw_dly``       Reset is low in the first clock. A request is held with its
                   payload until it is taken. Requests name rank 0 in the small
                   build. ``STEP_LIMIT`` does not change while a request waits or
@@ -823,7 +843,7 @@ simulation checks it in every test at the full size. The register stage has
 its own checker, ``pgw_dfi_mux_chk``. The probe bound is ``a_lane_bound`` in
 ``pgw_edge_chk``. The delay, APB, arbiter and eye queue properties were
 already in ``pgw_dly_chk``, ``pgw_csr_chk``, ``pgw_seq_arb_chk`` and
-``pgw_eye_chk``. The rows
+``pgw_eye_chk``, and the read return properties in ``pgw_dfi_chk``. The rows
 ``tb_cbt_2d_s11_small``, ``tb_passthrough_s22_small``,
 ``tb_sp_phyupd_s651_small``, ``tb_trk_residual_up_s301_small`` and
 ``tb_regs_s81_small`` pass with these checkers.
@@ -831,12 +851,13 @@ already in ``pgw_dly_chk``, ``pgw_csr_chk``, ``pgw_seq_arb_chk`` and
 Every proof was shown to fail on a faulty copy of its unit, made outside the
 repository. The faults were a controller ``CS`` taken outside MC
 (``dfi_mux_stage``), an apply that does not wait for the window
-(``dly_window``), a step one tap larger than the limit (``dly_limit_dq0`` and
-``dly_limit_dbi1``), a request taken while another is in flight
+(``dly_window``), a step one tap larger than the limit (``dly_limit_dq0``,
+``dly_limit_dbi1`` and ``dly_total_dq0``), a request taken while another is in flight
 (``dly_port``), a pointer that does not move past the winner
 (``seq_arb_small`` and ``seq_arb_large``), a lane bound one probe too high
 (``edge_bound``), a read that completes without its wait state
-(``csr_apb``), and a lock that stays high after a cancel (``eye_queue``). A done
+(``csr_apb``), returns dropped once the channel leaves MC
+(``dfi_mux_reads``), and a lock that stays high after a cancel (``eye_queue``). A done
 pulse that follows a cancel in the finishing clock also makes ``eye_queue``
 fail, in its induction step, because no run from reset reaches the end of a
 job within six clocks. The controller ``CS`` fault also fails
@@ -851,10 +872,9 @@ watchdog bound, and none shows that an eye job ends, which takes 18,826
 clocks. The number of clocks a results read waits is bounded in simulation by
 ``a_apb_wait_bound`` of ``pgw_csr_chk`` only. Its proof, the task
 ``apb_wait`` of ``pgw_csr.sby``, did not finish in 500 seconds, so it is not in
-the list. The
-register-stage proof treats ``blk_rd_busy`` as a free input, so it shows that
-the stage keeps block reads from the controller but not that the count of
-controller reads in flight is exact.
+the list. Both register-stage proofs take ``blk_rd_busy`` as a free input, so
+they do not show that the command engine raises it exactly while its own reads
+are in flight.
 
 Planned with the remaining units
 --------------------------------

@@ -4,6 +4,7 @@
 import argparse
 import fnmatch
 import os
+import signal
 import subprocess
 import sys
 import threading
@@ -17,6 +18,7 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET_PERCENT = 90.0
 BRANCH_KINDS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
 RTL_PREFIX = "rtl/"
+MODEL_PREFIX = "rtl/model/"
 CHECKER_PREFIX = "dv/checkers/"
 
 
@@ -34,7 +36,9 @@ class Point:
 
     @property
     def module(self):
-        return self.page.split("/", 1)[1] if "/" in self.page else self.page
+        # Fold the parameterized copies (NAME__N1 and so on) into one module
+        name = self.page.split("/", 1)[1] if "/" in self.page else self.page
+        return name.split("__", 1)[0]
 
 
 def read_list(path, min_fields):
@@ -108,11 +112,14 @@ def run_row(test, args, env, counter, lock, total):
         print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed})", flush=True)
     start = time.monotonic()
     with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as log:
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True
+        )
         try:
-            code = subprocess.run(
-                command, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=args.timeout
-            ).returncode
+            code = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     seconds = time.monotonic() - start
     reason = run_tests.judge_log(os.path.join(out, "sim.log"))
@@ -194,6 +201,15 @@ def main():
         print("ERROR: coverage not computed", flush=True)
         return 1
 
+    # Check that every row's file parses, because the merge drops lines it does not understand
+    for _, _, data in results:
+        try:
+            parse_coverage(data)
+        except (OSError, ValueError) as error:
+            print(f"ERROR: {error}", flush=True)
+            print("ERROR: coverage not computed", flush=True)
+            return 1
+
     # Merge the rows
     merged = os.path.join(args.out, "merged.dat")
     command = ["verilator_coverage", "--write", merged] + [data for _, _, data in results]
@@ -219,7 +235,12 @@ def main():
             folded[key].count += point.count
         else:
             folded[key] = point
-    rtl = [p for p in folded.values() if p.file.startswith(RTL_PREFIX) and p.kind in ("line", "branch")]
+    # Leave out the RAM macros' simulation models, which are not taped out
+    rtl = [
+        p
+        for p in folded.values()
+        if p.file.startswith(RTL_PREFIX) and not p.file.startswith(MODEL_PREFIX) and p.kind in ("line", "branch")
+    ]
     covers = [p for p in folded.values() if p.file.startswith(CHECKER_PREFIX) and p.kind == "user"]
     if not rtl:
         print("ERROR: the merged file holds no RTL line or branch point", flush=True)

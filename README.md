@@ -106,9 +106,10 @@ The current release contains:
 ## Use
 
 Run `make lint test elab` from the repository root. The tests print a closing
-line `N passed, N failed`. `bash .ci/run` runs the same checks as CI, and
-`make mutants-ci` runs the planted faults. The tools behind each target and
-their versions are listed in `tools/README.rst`.
+line `N passed, N failed`. `bash .ci/run` runs the same checks as CI.
+`make mutants-ci` runs the planted faults, and `make coverage` measures line,
+branch and cover point coverage under Verilator. The tools behind each target
+and their versions are listed in `tools/README.rst`.
 
 The specification is in `doc/interface.rst` (ports, registers, table, results)
 and `doc/units.rst` (unit behaviour). The tests are described in
@@ -135,6 +136,7 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, small build | -11.3 ps, 1 failing endpoint (synthesis estimate, ideal clocks), the gather limit sum of the set-point coordinator (known issue), 4 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
 | Cells and registers, large build | about 336,000 and 71,400 (small build about 167,500 and 36,700) | | `make synth-large`, `make synth-small` |
 | Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
+| Line and branch coverage of the RTL under Verilator, merged over 54 small-build top-level rows and the edge, pattern and delay unit rows | lines 94.9% (5,752 of 6,062), branches 93.2% (2,724 of 2,922). 46 of 54 cover points hit, the other 8 (kills of the DQ steps, a lane ended at the probe bound, a queued eye job cancelled) listed as known issues. The eye, DQ probe and refresh unit rows were not run | 90% of lines and of branches, every cover point hit | `make coverage` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI

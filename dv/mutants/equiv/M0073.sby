@@ -10,6 +10,7 @@ abc scorr; pdr
 
 [script]
 read_verilog -I . pgw_wlvl_probe.v
+read_verilog -I . pgw_wlvl_codes.v
 read_verilog -I . pgw_wlvl.v
 read_verilog -I . pgw_wlvl_mut.v
 proc
@@ -26,5 +27,6 @@ setundef -zero -init
 ../../../rtl/include/pgw_table.vh
 ../../../rtl/include/pgw_regs.vh
 ../../../rtl/pgw_wlvl_probe.v
+../../../rtl/pgw_wlvl_codes.v
 ../../../rtl/pgw_wlvl.v
 $PGW_EQUIV_PLANT/rtl/pgw_wlvl_mut.v

@@ -9,12 +9,11 @@ timeout 600
 abc scorr; pdr
 
 [script]
-read_verilog -I . pgw_wlvl_probe.v
-read_verilog -I . pgw_wlvl.v
-read_verilog -I . pgw_wlvl_mut.v
+read_verilog -I . pgw_wlvl_codes.v
+read_verilog -I . pgw_wlvl_codes_mut.v
 proc
 opt_clean
-miter -equiv -flatten -make_assert pgw_wlvl pgw_wlvl_mut tb_m0077_miter
+miter -equiv -flatten -make_assert pgw_wlvl_codes pgw_wlvl_codes_mut tb_m0077_miter
 hierarchy -top tb_m0077_miter
 setundef -anyseq
 setundef -zero -init
@@ -23,6 +22,5 @@ setundef -zero -init
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
 ../../../rtl/include/pgw_regs.vh
-../../../rtl/pgw_wlvl_probe.v
-../../../rtl/pgw_wlvl.v
-$PGW_EQUIV_PLANT/rtl/pgw_wlvl_mut.v
+../../../rtl/pgw_wlvl_codes.v
+$PGW_EQUIV_PLANT/rtl/pgw_wlvl_codes_mut.v

@@ -190,7 +190,7 @@ figures come from fixed seeds, one run per row.
   hold the same baseline and the test cannot tell which set point's kept
   baseline a re-acquire uses. A retrain of set point 0 from set point 1 takes
   longer than the stay with CBT enabled and is not part of the test.
-- `pgw_seq.v` (about 1,190 lines) and `pgw_cbt.v` (about 1,430 lines) are
+- `pgw_seq.v` (about 1,230 lines) and `pgw_cbt.v` (about 1,430 lines) are
   past the size at which the house style splits a module.
 - An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
   chosen 2 to 3 rows high (13 of 64 eyes within target in

@@ -73,7 +73,7 @@ coverage:
 	python3 dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 formal:
-	python3 dv/formal/run.py -j 2 --out $(BUILD_DIR)/formal
+	python3 dv/formal/run.py -j $(JOBS) --out $(BUILD_DIR)/formal
 
 versions:
 	$(call flow_versions)

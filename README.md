@@ -262,16 +262,16 @@ figures come from fixed seeds, one run per row.
   check of the netlist have not been run.
 - Coverage and formal proofs of the block's properties are not part of CI
   yet. `make test` runs two top-level tests, two eye unit tests and the clock
-  unit model's test under Verilator as well, and each Verilator build of the
-  top-level testbench takes about nine minutes with Verilator's
-  optimizations off (its conversion ran past 35 minutes with them on).
+  unit model's test under Verilator as well. With every testbench task kept
+  out of line, a Verilator build of the top-level testbench took about 6
+  minutes of processor time for the large build and 3 for the small one, in
+  at most 1.4 GB. On the shared machine at a load of about 50 that was 26
+  and 12 minutes. The eye unit testbench's tasks are still inlined, and its
+  build at the same optimization level used over 9 minutes of processor time
+  without finishing.
   Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
-  monitors start at the first reset. The small `regs` row passes with that
-  change. The large row stays listed as a known failure, because its build
-  after the change was killed when the compiler ran out of memory on the
-  shared machine, and it was not run again in time. Neither row was run with Verilator's optimizations on
-  against this release.
+  monitors start at the first reset.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,
   tRFCab and the controller-to-block gaps) were typed in without a copy of the
   JEDEC standard at hand and are not checked against it.
@@ -295,11 +295,6 @@ figures come from fixed seeds, one run per row.
   point 1 clock while the set-point checker sees the rank's codes as
   untrained. The small row passes. The cause was not analysed, and the row
   is listed as a known failure.
-- Both top-level `regs` rows under Verilator are listed known failures. In
-  the final check of this release the compiler was killed for lack of
-  memory while it built the grown top-level testbench (two Verilator builds
-  ran beside six simulations), so neither row ran. The unit and model rows
-  under Verilator pass.
 - Command bus training does not leave CBT mode for refresh in a warm start.
   It holds refresh off for its whole step, so a warm retrain with
   `STEP_EN[1]` set owes more than `REF_POSTPONE` refreshes at four times the

@@ -224,6 +224,7 @@ module tb_eye #(
   `include "tb_unit_rng.svh"
 
   task automatic fail(input string what);
+    /*verilator no_inline_task*/
     errors = errors + 1;
     if (errors <= MAX_PRINTED_ERRORS) begin
       $display("ERROR %0s (seed %0d, cycle %0d, time %0t, %0s)", what, seed, cycles, $time,
@@ -249,6 +250,7 @@ module tb_eye #(
 
   // Clear every wanted input
   task automatic clear_wants();
+    /*verilator no_inline_task*/
     int c;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       want_req[c] = 1'b0;
@@ -271,6 +273,7 @@ module tb_eye #(
 
   // Check one job's result against the model
   task automatic check_done(input int c);
+    /*verilator no_inline_task*/
     int row;
     int col;
     int max;
@@ -351,6 +354,7 @@ module tb_eye #(
 
   // Observe the outputs of the clock that has just begun
   task automatic observe();
+    /*verilator no_inline_task*/
     int c;
     bit any_done;
 
@@ -463,6 +467,7 @@ module tb_eye #(
 
   // Pick the next job in round-robin order among jobs accepted before this clock
   task automatic pick_job();
+    /*verilator no_inline_task*/
     int c;
     int first;
     int pick;
@@ -487,6 +492,7 @@ module tb_eye #(
 
   // Drive the wanted inputs for one clock and observe the next
   task automatic next_clock();
+    /*verilator no_inline_task*/
     int c;
     int rs_channel;
 
@@ -562,6 +568,7 @@ module tb_eye #(
 
   // Open one map read, checked when the map is known
   task automatic start_map_read(input int index);
+    /*verilator no_inline_task*/
     map_open = 1'b1;
     map_taken = 1'b0;
     map_index = index;
@@ -577,6 +584,7 @@ module tb_eye #(
 
   // Read every map window and compare it with the model
   task automatic check_map(input string why, input int required);
+    /*verilator no_inline_task*/
     int index;
     int source;
     int errors_before;
@@ -625,6 +633,7 @@ module tb_eye #(
 
   // Reset the engine and the expected state
   task automatic reset_engine(input int low_clocks);
+    /*verilator no_inline_task*/
     int c;
     rst_n = 1'b0;
     clear_wants();
@@ -661,6 +670,7 @@ module tb_eye #(
 
   // Run clocks until every job has ended
   task automatic wait_idle();
+    /*verilator no_inline_task*/
     while (any_queued()) begin
       next_clock();
       if (cycles - last_progress > STALL_CYCLES) begin
@@ -672,6 +682,7 @@ module tb_eye #(
 
   // Run clocks until the engine runs a job of the given channel
   task automatic wait_running(input int c);
+    /*verilator no_inline_task*/
     longint since;
     since = cycles;
     while (running != c && queued[c] && cycles - since < STALL_CYCLES) begin
@@ -681,6 +692,7 @@ module tb_eye #(
 
   // Choose the filter taps and the argmax settings
   task automatic pick_settings();
+    /*verilator no_inline_task*/
     int k;
     int kind;
     kind = below(10);
@@ -757,6 +769,7 @@ module tb_eye #(
 
   // Make the 64 row entries of one map shape
   task automatic make_rows(output int rows_out[ROWS], output string kind_name);
+    /*verilator no_inline_task*/
     int  kind;
     int  r;
     int  centre_row;
@@ -861,6 +874,7 @@ module tb_eye #(
 
   // Write the rows of several channels, one entry per channel and clock
   task automatic load_maps(input bit channels[NUM_CH]);
+    /*verilator no_inline_task*/
     int rows_of[NUM_CH][ROWS];
     int one[ROWS];
     string kind_name;
@@ -895,6 +909,7 @@ module tb_eye #(
 
   // Try writes, clears and requests on locked channels
   task automatic poke_locked(input int clocks);
+    /*verilator no_inline_task*/
     int c;
     repeat (clocks) begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -927,6 +942,7 @@ module tb_eye #(
 
   // One job of one channel, with its map checked
   task automatic round_single(input int round);
+    /*verilator no_inline_task*/
     bit channels[NUM_CH];
     int c;
     int chosen;
@@ -948,6 +964,7 @@ module tb_eye #(
 
   // Jobs of every channel, asked together or staggered
   task automatic round_burst(input int round, input int cancels);
+    /*verilator no_inline_task*/
     bit channels[NUM_CH];
     int c;
     int gap;
@@ -1065,6 +1082,7 @@ module tb_eye #(
 
   // Reset in the middle of a job and check the state that follows
   task automatic round_reset(input int round);
+    /*verilator no_inline_task*/
     bit channels[NUM_CH];
     int c;
     for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -1087,6 +1105,7 @@ module tb_eye #(
 
   // Ask for every job during the clear after reset
   task automatic round_during_clear(input int round);
+    /*verilator no_inline_task*/
     int c;
     round_name = $sformatf("round %0d jobs during the clear", round);
     $display("tb_eye: %0s", round_name);

@@ -132,9 +132,9 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +12.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 2 ps left in the layout estimate of the same run, worst path from `mc_dfi_init_start` to the update handshake timer of `pgw_dfi` | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | -11.3 ps, 1 failing endpoint (synthesis estimate, ideal clocks), the gather limit sum of the set-point coordinator (known issue), 4 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
-| Cells and registers, large build | about 336,000 and 71,400 (small build about 167,500 and 36,700) | | `make synth-large`, `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | +4.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 10 ps left in the layout estimate of the same run, worst path from the sequencer's owner select to the gate fine codes of `pgw_wlvl_codes` | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +91.9 ps, no failing endpoint (synthesis estimate, ideal clocks), 19 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
+| Cells and registers, large build | about 339,400 and 72,000 (small build about 169,200 and 37,000) | | `make synth-large`, `make synth-small` |
 | Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over 54 small-build top-level rows and the edge, pattern and delay unit rows | lines 94.9% (5,752 of 6,062), branches 93.2% (2,724 of 2,922). 46 of 54 cover points hit, the other 8 (kills of the DQ steps, a lane ended at the probe bound, a queued eye job cancelled) listed as known issues. The eye, DQ probe and refresh unit rows were not run | 90% of lines and of branches, every cover point hit | `make coverage` |
 
@@ -250,23 +250,15 @@ figures come from fixed seeds, one run per row.
   set point, so a run without CBT can write one set point's record into the
   other set point's result set. After a stopped restore the devices keep any
   VREF field already written while the mirrors take the defaults.
-- The small build misses setup at 1876 ps in synthesis by -11.3 ps on one
-  endpoint, the gather limit sum of the set-point coordinator in
-  `pgw_seq_clk`, which synthesis builds as a ripple adder of 25 bits because
-  its layout estimate says it fits. The same endpoint showed -36.3 ps before
-  the delay register requests were registered, and -0.4 ps in one run of the
-  large build. With that sum split over two stages (one more clock from a set
-  point or table change to the limit), the small build met with +103.8 ps and
-  the large build with +20.2 ps, no failing endpoint in either. The slack of both builds moves by tens of picoseconds with
-  small changes anywhere in the design, because synthesis sizes every path to
-  its layout estimate (0 to 5 ps to spare), and the check with ideal clocks
-  then finds a few paths with high-fanout nets or long chains below zero.
-  Runs during this release also showed the write-leveling unit's state to
-  its probe's fine codes and CBT's state to its probe's codes at -15 to -99
-  ps. The delay register requests and the edge search's probe issue are
-  registered, so the paths from the owners through the channel's owner
-  select into `pgw_dly` and into the edge lanes' counts have 96 ps and more to
-  spare.
+- Both builds meet setup in synthesis, but with little margin in the large
+  build (+4.2 ps). Synthesis sizes every path to its layout estimate (0 to
+  20 ps to spare), and the check with ideal clocks then finds a few paths
+  with high-fanout nets or long chains near zero. Which paths these are moves
+  with small changes anywhere in the design: runs during this release showed
+  the write-leveling unit's state to its probe's fine codes, CBT's state to
+  its probe's codes and an input-port path from `mc_dfi_init_start` to the
+  update handshake timer of `pgw_dfi` at -15 to -99 ps in some runs and
+  met in others. The figures above come from one run of the released RTL.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.

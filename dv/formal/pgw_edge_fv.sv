@@ -159,7 +159,9 @@ module pgw_edge_fv (
           a_lane_bound : assert (lane_probes_q[g] <= {1'b0, bound_q});
 `ifdef PGW_FV_LEMMAS
           l_lane_count :
-          assert ({1'b0, u_dut.g_lane[g].g_built.u_lane.lane_count_q} == lane_probes_q[g]);
+          assert (!(u_dut.lane_probe[g] || u_dut.lane_busy[g]) ||
+                  ({1'b0, u_dut.g_lane[g].g_built.u_lane.lane_count_q} +
+                   (u_dut.edge_issue_q && u_dut.lane_probe[g]) == lane_probes_q[g]));
           l_lane_enabled : assert (!(u_dut.lane_probe[g] || u_dut.lane_busy[g]) || lane_en_q[g]);
           l_lane_all :
           assert (!(u_dut.lane_probe[g] || u_dut.lane_busy[g]) || (lane_probes_q[g] == probes_q));

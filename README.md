@@ -107,8 +107,9 @@ The current release contains:
 
 Run `make lint test elab` from the repository root. The tests print a closing
 line `N passed, N failed`. `bash .ci/run` runs the same checks as CI.
-`make mutants-ci` runs the planted faults, and `make coverage` measures line,
-branch and cover point coverage under Verilator. The tools behind each target
+`make mutants-ci` runs the planted faults, `make coverage` measures line,
+branch and cover point coverage under Verilator, and `make formal` runs the
+proofs. The tools behind each target
 and their versions are listed in `tools/README.rst`.
 
 The specification is in `doc/interface.rst` (ports, registers, table, results)
@@ -136,7 +137,8 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 | Worst setup slack at 1876 ps, slow corner, small build | +91.9 ps, no failing endpoint (synthesis estimate, ideal clocks), 19 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
 | Cells and registers, large build | about 339,400 and 72,000 (small build about 169,200 and 37,000) | | `make synth-large`, `make synth-small` |
 | Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over 54 small-build top-level rows and the edge, pattern and delay unit rows | lines 94.9% (5,752 of 6,062), branches 93.2% (2,724 of 2,922). 46 of 54 cover points hit, the other 8 (kills of the DQ steps, a lane ended at the probe bound, a queued eye job cancelled) listed as known issues. The eye, DQ probe and refresh unit rows were not run | 90% of lines and of branches, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` (one small-build row of each top-level test and the unit rows) | lines 95.0% (5,925 of 6,238), branches 93.4% (2,796 of 2,993). 48 of 54 cover points hit; the other 6, a kill of each DQ step's cleanup past its bound, are listed as known issues | 90% of lines and of branches, every cover point hit | `make coverage` |
+| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue | 29 of 29 proved, each by k-induction or PDR, none bounded | every proof complete | `make formal` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -262,15 +264,12 @@ figures come from fixed seeds, one run per row.
 - Hold at the fast corner is not met before layout (about -48 ps on input
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.
-- Coverage and formal proofs of the block's properties are not part of CI
-  yet. `make test` runs two top-level tests, two eye unit tests and the clock
-  unit model's test under Verilator as well. With every testbench task kept
-  out of line, a Verilator build of the top-level testbench took about 6
-  minutes of processor time for the large build and 3 for the small one, in
-  at most 1.4 GB. On the shared machine at a load of about 50 that was 26
-  and 12 minutes. The eye unit testbench's tasks are still inlined, and its
-  build at the same optimization level used over 9 minutes of processor time
-  without finishing.
+- A CI run (`bash .ci/run`: lint, test, elab, the planted faults, coverage and
+  the proofs) took 53 minutes on an 8-core machine, above the half-hour aim.
+  The test step takes about 40 of them. The Verilator build of the
+  top-level testbench, with every testbench task kept out of line, takes
+  about 6 minutes of processor time for the large build and 3 for the small
+  one, in at most 1.4 GB.
   Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.

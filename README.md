@@ -265,7 +265,7 @@ figures come from fixed seeds, one run per row.
   paths with ideal clocks). Layout, which repairs hold, and the equivalence
   check of the netlist have not been run.
 - A CI run (`bash .ci/run`: lint, test, elab, the planted faults, coverage and
-  the proofs) took 53 minutes on an 8-core machine, above the half-hour aim.
+  the proofs) took 46 to 53 minutes on an 8-core machine, above the half-hour aim.
   The test step takes about 40 of them. The Verilator build of the
   top-level testbench, with every testbench task kept out of line, takes
   about 6 minutes of processor time for the large build and 3 for the small

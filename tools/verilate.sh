@@ -5,8 +5,8 @@
 # Same arguments and exit codes as tools/sim.sh: runs from ROOT, writes
 # OUT/sim.log, exits 0 when the model ran and passed its own checks, 1 when it
 # ran and failed, 3 when it did not build. The model of one BUILD, TOP and
-# FILELIST is built once into OUT/../verilator/BUILD_TOP and reused by later
-# tests of the same results folder.
+# FILELIST is built once into VERILATOR_MODELS/BUILD_TOP (by default
+# OUT/../verilator) and reused by every later test that names the same folder.
 
 set -u
 
@@ -55,7 +55,8 @@ if [ "$coverage" = "1" ]; then
   coverage_args=("+verilator+coverage+file+$out/coverage.dat")
   rm -f "$out/coverage.dat"
 fi
-model_dir=$(dirname "$out")/verilator/${build}_${top}_$(echo "$filelist" | tr '/.' '__')$suffix
+models=${VERILATOR_MODELS:-$(dirname "$out")/verilator}
+model_dir=$models/${build}_${top}_$(echo "$filelist" | tr '/.' '__')$suffix
 mkdir -p "$model_dir"
 binary=$model_dir/obj/V$top
 

@@ -17,7 +17,7 @@ endif
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: help lint lint-waivers test test-model elab synth mutants mutants-ci coverage formal versions clean
+.PHONY: help lint lint-waivers test regress test-model elab synth mutants mutants-ci coverage formal versions clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 help:
@@ -25,13 +25,15 @@ help:
 	@echo "  lint        Verilator -Wall and slang on the large and small builds"
 	@echo "  elab        synthesis lint of the whole design, both builds"
 	@echo "  synth       synthesis and timing of the large and small builds (synth-BUILD for one)"
-	@echo "  test        simulation tests of dv/tests/tests.txt (JOBS=$(JOBS))"
+	@echo "  test        the CI set of dv/tests/tests.txt, every row not marked regress (JOBS=$(JOBS))"
+	@echo "  regress     every row of dv/tests/tests.txt, the regression-only rows included"
 	@echo "  mutants     every planted fault of dv/mutants/mutants.tsv"
 	@echo "  mutants-ci  the planted faults of the units in dv/mutants/units_ci.txt"
 	@echo "  coverage    line, branch and cover point coverage of the rows in dv/tests/coverage.txt"
 	@echo "  formal      SymbiYosys proofs of dv/formal/proofs.txt at small sizes"
 	@echo "  versions    versions of the tools"
-	@echo "  clean       remove build/lint, build/elab, build/synth, build/test, build/mutants and build/coverage"
+	@echo "  clean       remove build/lint, build/elab, build/synth, build/test, build/regress, build/mutants,"
+	@echo "              build/coverage and build/verilator"
 
 lint: lint-waivers $(addprefix lint-,$(BUILDS))
 
@@ -51,8 +53,14 @@ synth: $(addprefix synth-,$(BUILDS))
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call flow_synth,$*)
 
+# Start the longest rows first, by the times of the last run when there is one
+TEST_TIMES = $(wildcard $(BUILD_DIR)/test/results.tsv $(BUILD_DIR)/regress/results.tsv)
+
 test: test-model
-	python3 dv/run_tests.py -j $(JOBS)
+	python3 dv/run_tests.py -j $(JOBS) --out $(BUILD_DIR)/test $(addprefix --times ,$(TEST_TIMES))
+
+regress: test-model
+	python3 dv/run_tests.py -j $(JOBS) --regress --out $(BUILD_DIR)/regress $(addprefix --times ,$(TEST_TIMES))
 
 test-model:
 	@mkdir -p $(BUILD_DIR)/model
@@ -67,7 +75,8 @@ mutants:
 	python3 dv/mutants/run.py -j $(JOBS)
 
 mutants-ci:
-	python3 dv/mutants/run.py -j $(JOBS) --units dv/mutants/units_ci.txt
+	python3 dv/mutants/run.py -j $(JOBS) --units dv/mutants/units_ci.txt --skip-accepted \
+	  --baseline $(BUILD_DIR)/test
 
 coverage:
 	python3 dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
@@ -79,4 +88,5 @@ versions:
 	$(call flow_versions)
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/mutants $(BUILD_DIR)/coverage
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/regress \
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/coverage $(BUILD_DIR)/verilator

@@ -183,6 +183,7 @@ def main():
     results = []
     if not args.report_only:
         env = dict(os.environ, COVERAGE="1")
+        env.setdefault("VERILATOR_MODELS", os.path.join(REPO, "build", "verilator"))
         print(f"coverage: running {len(chosen)} rows, {args.jobs} at once", flush=True)
         lock = threading.Lock()
         counter = [0]

@@ -2,7 +2,10 @@
 # Simulation test runner
 
 import argparse
+import csv
+import hashlib
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -16,12 +19,14 @@ BUILDS = ("large", "small")
 STATUSES = ("pass", "known")
 DEFAULT_TIMEOUT_S = 900
 DEFAULT_VERILATOR_TIMEOUT_S = 3600
+REGRESS_WORD = "regress"
 VERILATOR_WORD = "verilator"
+SEED_WORD = re.compile(r"^s?[0-9]+$")
 SCRIPTS = {"simulator": "sim.sh", "verilator": "verilate.sh"}
 
 
 class Test:
-    def __init__(self, name, build, top, filelist, seed, status, plusargs, where, runner):
+    def __init__(self, name, build, top, filelist, seed, status, plusargs, where, runner, regress=False):
         self.name = name
         self.build = build
         self.top = top
@@ -31,6 +36,7 @@ class Test:
         self.plusargs = plusargs
         self.where = where
         self.runner = runner
+        self.regress = regress
         self.result = "notrun"
         self.reason = ""
         self.seconds = 0.0
@@ -52,6 +58,10 @@ def parse_tests(path):
                 continue
             name, build, top, filelist, seed, status = fields[:6]
             plusargs = fields[6:]
+            regress = False
+            if plusargs and plusargs[0] == REGRESS_WORD:
+                regress = True
+                plusargs = plusargs[1:]
             runner = "simulator"
             if plusargs and plusargs[0] == VERILATOR_WORD:
                 runner = "verilator"
@@ -68,8 +78,21 @@ def parse_tests(path):
                 if not plusarg.startswith("+"):
                     errors.append(f"{where}: extra field {plusarg!r} is not a plusarg")
             names.add(name)
-            tests.append(Test(name, build, top, filelist, seed, status, plusargs, where, runner))
+            tests.append(Test(name, build, top, filelist, seed, status, plusargs, where, runner, regress))
+
+    # Keep every test in the CI set by at least one row
+    kept = {test_name(test.name) for test in tests if not test.regress}
+    for test in tests:
+        if test.regress and test_name(test.name) not in kept:
+            errors.append(f"{test.where}: every row of test {test_name(test.name)} is marked {REGRESS_WORD}")
+            kept.add(test_name(test.name))
     return tests, errors
+
+
+def test_name(row_name):
+    """Return a row's test name, the row name without its seed and build."""
+    words = row_name.split("_")
+    return "_".join(word for word in words if word not in BUILDS and not SEED_WORD.match(word))
 
 
 def judge_log(log_path):
@@ -85,6 +108,19 @@ def judge_log(log_path):
     if not any(line.strip() == "TEST PASSED" for line in lines):
         return "no TEST PASSED line"
     return ""
+
+
+def runner_env(test, root):
+    """Return the environment of a row's run.
+
+    A Verilator row builds the coverage model into build/verilator, so that
+    make coverage finds it built and does not build the same model again.
+    """
+    env = dict(os.environ)
+    if test.runner == "verilator":
+        env["COVERAGE"] = "1"
+        env.setdefault("VERILATOR_MODELS", os.path.join(root, "build", "verilator"))
+    return env
 
 
 def run_one(test, args, counter, lock, total):
@@ -107,7 +143,9 @@ def run_one(test, args, counter, lock, total):
         print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed}{under})", flush=True)
     start = time.monotonic()
     with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log:
-        process = subprocess.Popen(command, stdout=runner_log, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(
+            command, stdout=runner_log, stderr=subprocess.STDOUT, env=runner_env(test, args.root), start_new_session=True
+        )
         timeout = args.verilator_timeout if test.runner == "verilator" else args.timeout
         try:
             code = process.wait(timeout=timeout)
@@ -162,6 +200,45 @@ def print_table(tests):
     print()
 
 
+def source_stamp(root):
+    """Return a digest of every file under rtl/ and dv/ of root."""
+    digest = hashlib.md5()
+    for folder in ("rtl", "dv"):
+        for base, dirs, files in os.walk(os.path.join(root, folder), followlinks=True):
+            dirs[:] = sorted(name for name in dirs if name != "__pycache__")
+            for name in sorted(files):
+                path = os.path.join(base, name)
+                digest.update(os.path.relpath(path, root).encode())
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def read_times(path):
+    """Return the seconds of each passed row of an earlier results.tsv."""
+    times = {}
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for row in csv.DictReader(handle, delimiter="\t"):
+                if row.get("result") == "pass":
+                    times[row["name"]] = float(row["seconds"])
+    except (OSError, KeyError, ValueError):
+        return {}
+    return times
+
+
+def rough_seconds(test):
+    """Guess a row's length from its kind when no earlier time is known."""
+    seconds = 10.0
+    if test.top == "tb_top":
+        seconds = 120.0 if test.build == "large" else 30.0
+        if any(plusarg.startswith("+max_cycles=") for plusarg in test.plusargs):
+            seconds *= 3
+    if test.runner == "verilator":
+        seconds += 600.0 if test.top == "tb_top" else 120.0
+    return seconds
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the simulation tests listed in a test list.")
     parser.add_argument("--tests", default=os.path.join(REPO, "dv", "tests", "tests.txt"), help="test list")
@@ -179,6 +256,10 @@ def main():
         type=float,
         default=float(os.environ.get("VERILATOR_TIMEOUT", DEFAULT_VERILATOR_TIMEOUT_S)),
         help="wall-clock seconds a Verilator test, its model build included",
+    )
+    parser.add_argument("--regress", action="store_true", help=f"also run the rows marked {REGRESS_WORD}")
+    parser.add_argument(
+        "--times", action="append", default=[], help="results.tsv of an earlier run, to start the longest rows first"
     )
     parser.add_argument("--only", nargs="*", default=None, help="run these tests alone")
     args = parser.parse_args()
@@ -198,29 +279,52 @@ def main():
         if missing:
             return 1
         tests = [test for test in tests if test.name in args.only]
+        chosen = "named"
+    elif args.regress:
+        chosen = "whole list"
+    else:
+        left_out = sum(1 for test in tests if test.regress)
+        tests = [test for test in tests if not test.regress]
+        chosen = f"CI set, {left_out} regression-only rows left out"
     if not tests:
         print("ERROR: no test to run", flush=True)
         print("0 passed, 0 failed")
         return 1
+
+    # Start the longest rows first
+    times = {}
+    for path in args.times:
+        times.update(read_times(path))
+    order = sorted(tests, key=lambda test: -times.get(test.name, rough_seconds(test)))
 
     # Run in parallel
     jobs = max(1, min(args.jobs, len(tests)))
     limits = f"{args.timeout:.0f} s limit each"
     if any(test.runner == "verilator" for test in tests):
         limits += f", {args.verilator_timeout:.0f} s under Verilator"
-    print(f"running {len(tests)} tests, {jobs} at once, {limits}", flush=True)
+    print(f"running {len(tests)} tests ({chosen}), {jobs} at once, {limits}", flush=True)
     os.makedirs(args.out, exist_ok=True)
+    stamp_path = os.path.join(args.out, "sources.md5")
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
+    stamp = source_stamp(args.root)
+    started = time.monotonic()
     lock = threading.Lock()
     counter = [0]
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, test, args, counter, lock, len(tests)) for test in tests]
+        futures = [pool.submit(run_one, test, args, counter, lock, len(tests)) for test in order]
         for future in futures:
             future.result()
 
     # Report
     write_results(tests, os.path.join(args.out, "results.tsv"))
+    if source_stamp(args.root) == stamp:
+        with open(stamp_path, "w", encoding="utf-8") as handle:
+            handle.write(stamp + "\n")
     print_table(tests)
     print(f"logs: {os.path.relpath(args.out)}/NAME/sim.log")
+    print(f"wall time: {time.monotonic() - started:.0f} s, sum of the row times: "
+          f"{sum(test.seconds for test in tests):.0f} s")
     required = [test for test in tests if test.status == "pass"]
     known = [test for test in tests if test.status == "known"]
     passed = sum(1 for test in required if test.result == "pass")

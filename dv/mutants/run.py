@@ -15,6 +15,9 @@ REPO = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, HERE)
 import draw  # noqa: E402
 
+sys.path.insert(0, os.path.join(REPO, "dv"))
+import run_tests  # noqa: E402
+
 RUNNER = os.path.join(REPO, "dv", "run_tests.py")
 TESTS = os.path.join(REPO, "dv", "tests", "tests.txt")
 MIN_TIMEOUT_S = 60
@@ -28,8 +31,8 @@ def read_units(path):
     return [word for word in words if word]
 
 
-def run_runner(root, out, test, timeout):
-    """Run one test through the runner; return (result, seconds, reason)."""
+def run_runner(root, out, tests, timeout, jobs=1):
+    """Run tests through the runner; return {name: (result, seconds, reason)}."""
     command = [
         sys.executable,
         RUNNER,
@@ -39,23 +42,45 @@ def run_runner(root, out, test, timeout):
         root,
         "--out",
         out,
-        "--only",
-        test,
         "-j",
-        "1",
+        str(jobs),
         "--timeout",
         str(timeout),
-    ]
+        "--only",
+    ] + list(tests)
     with open(os.path.join(os.path.dirname(out), "runner.out"), "w", encoding="utf-8") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-    results = os.path.join(out, "results.tsv")
-    if not os.path.exists(results):
-        return "error", 0.0, "the runner wrote no results"
-    with open(results, encoding="utf-8") as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
-    if len(rows) != 1:
-        return "error", 0.0, f"the runner gave {len(rows)} results"
-    return rows[0]["result"], float(rows[0]["seconds"]), rows[0]["reason"]
+    return read_results(os.path.join(out, "results.tsv"))
+
+
+def read_results(path):
+    results = {}
+    if not os.path.exists(path):
+        return results
+    with open(path, encoding="utf-8") as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            results[row["name"]] = (row["result"], float(row["seconds"]), row["reason"])
+    return results
+
+
+def run_one(root, out, test, timeout):
+    """Run one test through the runner; return (result, seconds, reason)."""
+    results = run_runner(root, out, [test], timeout)
+    if test not in results:
+        return "error", 0.0, "the runner wrote no result"
+    return results[test]
+
+
+def clean_results(folder):
+    """Return the results of an earlier run of the test list on these very sources, or {}."""
+    try:
+        with open(os.path.join(folder, "sources.md5"), encoding="utf-8") as handle:
+            stamp = handle.read().strip()
+    except OSError:
+        return {}
+    if stamp != run_tests.source_stamp(REPO):
+        return {}
+    return read_results(os.path.join(folder, "results.tsv"))
 
 
 def plant(row, folder):
@@ -91,6 +116,14 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
     parser.add_argument("--out", default=os.path.join(REPO, "build", "mutants"), help="results folder")
+    parser.add_argument(
+        "--baseline", help="results folder of a test run on the same sources, whose passes stand for the clean runs"
+    )
+    parser.add_argument(
+        "--skip-accepted",
+        action="store_true",
+        help="plant the waived and proved-equivalent faults without running their tests",
+    )
     args = parser.parse_args()
 
     rows = draw.read_table()
@@ -113,23 +146,32 @@ def main():
     out_root = os.path.abspath(args.out)
     os.makedirs(out_root, exist_ok=True)
 
-    # Run each named test on the clean RTL first
-    tests = sorted({row["test"] for row in rows})
+    # Run each named test on the clean RTL first, unless the test step just ran it
+    skipped = {row["id"] for row in rows if args.skip_accepted and accepted(row["status"])}
+    tests = sorted({row["test"] for row in rows if row["id"] not in skipped})
     baseline = {}
-    print(f"mutants: {len(rows)} faults, baseline of {len(tests)} tests", flush=True)
+    earlier = clean_results(os.path.abspath(args.baseline)) if args.baseline else {}
     for test in tests:
-        folder = os.path.join(out_root, "baseline", test)
+        if test in earlier and earlier[test][0] == "pass":
+            baseline[test] = earlier[test][:2]
+            print(f"mutants: baseline {test}: pass in {earlier[test][1]:.1f} s, taken from the test run", flush=True)
+    missing = [test for test in tests if test not in baseline]
+    print(f"mutants: {len(rows)} faults, baseline of {len(tests)} tests, {len(missing)} to run", flush=True)
+    if missing:
+        folder = os.path.join(out_root, "baseline")
         shutil.rmtree(folder, ignore_errors=True)
         os.makedirs(folder)
-        result, seconds, reason = run_runner(REPO, os.path.join(folder, "test"), test, mutant_timeout(None))
-        baseline[test] = (result, seconds)
-        print(f"mutants: baseline {test}: {result} in {seconds:.1f} s {reason}".rstrip(), flush=True)
+        results = run_runner(REPO, os.path.join(folder, "test"), missing, mutant_timeout(None), args.jobs)
+        for test in missing:
+            result, seconds, reason = results.get(test, ("error", 0.0, "the runner wrote no result"))
+            baseline[test] = (result, seconds)
+            print(f"mutants: baseline {test}: {result} in {seconds:.1f} s {reason}".rstrip(), flush=True)
 
     lock = threading.Lock()
     done = [0]
 
     def run_row(row):
-        base_result, base_seconds = baseline[row["test"]]
+        base_result, base_seconds = baseline.get(row["test"], ("pass", 0.0))
         folder = os.path.join(out_root, row["id"])
         if base_result != "pass":
             row["result"], row["reason"] = "baseline-fail", f"{row['test']} fails without the fault"
@@ -137,16 +179,21 @@ def main():
             error = plant(row, folder)
             if error:
                 row["result"], row["reason"] = "stale", error
+            elif row["id"] in skipped:
+                row["result"], row["reason"] = "notrun", "planted but not run, " + row["status"].split(":", 1)[0]
+                shutil.rmtree(folder, ignore_errors=True)
             else:
-                result, _, reason = run_runner(folder, os.path.join(folder, "test"), row["test"], mutant_timeout(base_seconds))
+                result, _, reason = run_one(folder, os.path.join(folder, "test"), row["test"], mutant_timeout(base_seconds))
                 row["result"] = {"pass": "survived", "fail": "killed"}.get(result, result)
                 row["reason"] = reason
         with lock:
             done[0] += 1
             print(f"[{done[0]}/{len(rows)}] {row['id']} {row['file']}:{row['line']} {row['result']} {row['reason']}".rstrip(), flush=True)
 
+    # Start the faults of the longest tests first
+    order = sorted(rows, key=lambda row: -baseline.get(row["test"], ("", 0.0))[1])
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(run_row, rows))
+        list(pool.map(run_row, order))
 
     # Report and judge
     print()

@@ -40,6 +40,7 @@ class Test:
         self.result = "notrun"
         self.reason = ""
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
 
 
 def parse_tests(path):
@@ -123,6 +124,21 @@ def runner_env(test, root):
     return env
 
 
+def wait_with_usage(process, deadline):
+    """Wait for a run; return its exit code, or None past the deadline, and its processor seconds."""
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run_one(test, args, counter, lock, total):
     out = os.path.join(args.out, test.name)
     shutil.rmtree(out, ignore_errors=True)
@@ -147,12 +163,7 @@ def run_one(test, args, counter, lock, total):
             command, stdout=runner_log, stderr=subprocess.STDOUT, env=runner_env(test, args.root), start_new_session=True
         )
         timeout = args.verilator_timeout if test.runner == "verilator" else args.timeout
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, test.cpu_seconds = wait_with_usage(process, start + timeout)
     test.seconds = time.monotonic() - start
 
     # Judge the run
@@ -175,16 +186,20 @@ def run_one(test, args, counter, lock, total):
     with lock:
         tag = "PASS" if test.result == "pass" else test.result.upper()
         known = " (known issue)" if test.status == "known" else ""
-        print(f"[{index}/{total}] {tag} {test.name}{known} {test.seconds:.1f} s {test.reason}".rstrip(), flush=True)
+        print(
+            f"[{index}/{total}] {tag} {test.name}{known} {test.seconds:.1f} s ({test.cpu_seconds:.1f} s cpu) "
+            f"{test.reason}".rstrip(),
+            flush=True,
+        )
 
 
 def write_results(tests, path):
     with open(path, "w", encoding="utf-8") as handle:
-        handle.write("name\tbuild\tseed\tstatus\tresult\tseconds\treason\n")
+        handle.write("name\tbuild\tseed\tstatus\tresult\tseconds\tcpu_seconds\treason\n")
         for test in tests:
             handle.write(
                 f"{test.name}\t{test.build}\t{test.seed}\t{test.status}\t{test.result}\t"
-                f"{test.seconds:.1f}\t{test.reason}\n"
+                f"{test.seconds:.1f}\t{test.cpu_seconds:.1f}\t{test.reason}\n"
             )
 
 
@@ -221,7 +236,7 @@ def read_times(path):
         with open(path, encoding="utf-8") as handle:
             for row in csv.DictReader(handle, delimiter="\t"):
                 if row.get("result") == "pass":
-                    times[row["name"]] = float(row["seconds"])
+                    times[row["name"]] = float(row.get("cpu_seconds") or row["seconds"])
     except (OSError, KeyError, ValueError):
         return {}
     return times
@@ -323,8 +338,8 @@ def main():
             handle.write(stamp + "\n")
     print_table(tests)
     print(f"logs: {os.path.relpath(args.out)}/NAME/sim.log")
-    print(f"wall time: {time.monotonic() - started:.0f} s, sum of the row times: "
-          f"{sum(test.seconds for test in tests):.0f} s")
+    print(f"wall time: {time.monotonic() - started:.0f} s, processor time of the rows: "
+          f"{sum(test.cpu_seconds for test in tests):.0f} s")
     required = [test for test in tests if test.status == "pass"]
     known = [test for test in tests if test.status == "known"]
     passed = sum(1 for test in required if test.result == "pass")

@@ -79,7 +79,7 @@ mutants-ci:
 	  --baseline $(BUILD_DIR)/test
 
 coverage:
-	python3 dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
+	python3 dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage --reuse $(BUILD_DIR)/test
 
 formal:
 	python3 dv/formal/run.py -j $(JOBS) --out $(BUILD_DIR)/formal

@@ -11,8 +11,9 @@ bound checkers in ``dv/checkers`` carry the unit and block invariants and are
 active in every test.
 
 Every test runs on both builds with fixed seeds, from a random initial state
-of the design. ``make test`` runs the list in ``dv/tests/tests.txt`` and ends
-with a line ``N passed, N failed``.
+of the design. ``make test`` runs the CI set of ``dv/tests/tests.txt`` and
+``make regress`` the whole list (see `CI set and regression`_). Both end with
+a line ``N passed, N failed``.
 
 The rows ``tb_regs_s81_large_verilator`` and ``tb_regs_s81_small_verilator``
 run the register test under Verilator, one per build, and
@@ -643,6 +644,71 @@ is loaded before every use, survives. The unit drives that register on its
 code output while no request is up, so a proof needs a miter that compares
 the codes only with a request, which was not written. M0110 stays listed
 known.
+
+CI set and regression
+---------------------
+
+``make test`` runs the CI set, which is every row of ``dv/tests/tests.txt``
+without the word ``regress`` after its status, and CI runs it. ``make
+regress`` runs every row, the regression-only rows and the known issues
+included, and writes its results to ``build/regress``. Both print the same
+closing lines, ``known issues: N ran, N failed`` and ``N passed, N failed``,
+and both fail when a row with status ``pass`` fails. You run ``make regress``
+before a change to the RTL or the testbench is merged. A row is in the CI set
+unless it carries the mark, so a new row lands in CI.
+
+A test is the row name without its seed and build, so
+``tb_cbt_2d_s11_large`` and ``tb_cbt_2d_s12_small`` are rows of
+``tb_cbt_2d``, and the Verilator rows form tests of their own
+(``tb_regs_verilator``). The split follows these rules.
+
+* Every test keeps at least one row in the CI set. The runner refuses a list
+  in which every row of a test is marked.
+* A row leaves the CI set only as a further seed of a test or as the second
+  build of a test whose other build stays.
+* Every row behind a figure of the measured results in the README stays:
+  the ``cbt_accuracy``, ``cbt_accuracy_ellipse60``, ``cbt_skew30``,
+  ``cbt_accuracy_edge``, ``cbt_budget``, ``wl_accuracy`` (without
+  ``cfg_sp0``), ``dqt_accuracy``, ``dqt_budget``, ``dqt_refresh_4x`` and
+  ``trk_residual`` rows of both builds, and every ``eye_unit`` row.
+* Each group of corner cases and resets in the table below keeps at least
+  one row of each build. The target rows above are kept whole.
+* Where a test keeps one row, it is the row that a planted fault names,
+  otherwise the small build, which runs in about a quarter of the time of
+  the large one. The unit testbenches run in seconds and keep every row.
+
+==========================  ================================================  ==================================
+Group                       Tests                                             Large row in the CI set
+==========================  ================================================  ==================================
+CBT corner cases            ``cbt_wide_eye``, ``cbt_no_pass``,                ``tb_cbt_island_s431_large``
+                            ``cbt_no_eye_min``, ``cbt_no_pass_sp1``,
+                            ``cbt_island``, ``cbt_far_eye``
+CBT resets                  ``reset_mid_cbt``, ``cbt_reset_sweep``,           ``tb_reset_mid_cbt_s31_large``
+                            ``cbt_reset_eye``, ``cbt_reset_recentre``
+CBT stops                   ``abort_worst``, ``watchdog_worst_r0``            ``tb_abort_worst_s51_large``,
+                                                                              ``tb_watchdog_worst_r0_s64_large``
+Set-point resets            ``sp_stop_reset``                                 ``tb_sp_stop_reset_s664_large``
+Tracking corner cases       ``trk_saturate``, ``trk_edge_sat``,               ``tb_trk_saturate_s411_large``
+                            ``trk_gate_carry``, ``trk_borrow``,
+                            ``trk_step_limit``
+Tracking resets             ``trk_mid_window``                                ``tb_trk_mid_window_s401_large``
+Leveling corner cases       ``wl_gate_far``, ``wl_gate_early``,               ``tb_wl_gate_far_s433_large``
+                            ``wl_bound``, ``wl_no_feedback_r1``,
+                            ``wl_retry_pass``
+DQ corner cases             ``dqt_wide``, ``dqt_no_pass`` and ``dqt_island``  ``tb_dqt_island_step4_s542_large``
+                            of steps 4 to 7
+DQ resets                   ``dqt_reset`` of steps 4 to 7                     ``tb_dqt_reset_step4_s584_large``
+==========================  ================================================  ==================================
+
+The small rows of these groups stay as well, one for each test. With these
+rules the CI set holds 246 of the 445 rows. The large build of a test that is
+not a target then runs only in ``make regress``, and so do the further seeds,
+the large Verilator build of the register test and the ``cfg_sp0`` leveling
+accuracy rows.
+
+The runner starts the longest rows first. It reads the processor time of each
+row from the last ``make test`` and ``make regress`` when their results are in
+``build``, and otherwise guesses it from the build and the row's kind.
 
 Cover points
 ------------

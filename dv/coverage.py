@@ -2,8 +2,10 @@
 # Line, branch and cover point coverage
 
 import argparse
+import csv
 import fnmatch
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -136,6 +138,33 @@ def run_row(test, args, env, counter, lock, total):
     return test.name, reason, data
 
 
+def earlier_counts(chosen, tests, folder):
+    """Map each chosen row to a passed Verilator row of the test run in folder that ran it alike."""
+    try:
+        with open(os.path.join(folder, "sources.md5"), encoding="utf-8") as handle:
+            if handle.read().strip() != run_tests.source_stamp(REPO):
+                return {}
+        with open(os.path.join(folder, "results.tsv"), encoding="utf-8") as handle:
+            passed = {row["name"] for row in csv.DictReader(handle, delimiter="\t") if row["result"] == "pass"}
+    except (OSError, KeyError):
+        return {}
+    found = {}
+    for test in chosen:
+        for other in tests:
+            alike = (other.build, other.top, other.filelist, other.seed, other.plusargs) == (
+                test.build,
+                test.top,
+                test.filelist,
+                test.seed,
+                test.plusargs,
+            )
+            data = os.path.join(folder, other.name, "coverage.dat")
+            if other.runner == "verilator" and alike and other.name in passed and os.path.isfile(data):
+                found[test.name] = (other.name, data)
+                break
+    return found
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -151,6 +180,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2, help="rows at once")
     parser.add_argument("--timeout", type=float, default=3600.0, help="wall-clock seconds a row")
     parser.add_argument("--report-only", action="store_true", help="merge and report the last run")
+    parser.add_argument("--reuse", help="results folder of a test run whose Verilator rows count where alike")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
     os.makedirs(args.out, exist_ok=True)
@@ -179,17 +209,28 @@ def main():
         print("ERROR: coverage not computed", flush=True)
         return 1
 
-    # Run every row under Verilator with coverage
+    # Run every row under Verilator with coverage, unless the test step ran the same row so
     results = []
     if not args.report_only:
+        reused = {}
+        if args.reuse:
+            reused = earlier_counts(chosen, tests, os.path.abspath(args.reuse))
+        for test in chosen:
+            if test.name in reused:
+                print(f"coverage: {test.name} taken from the test run of {reused[test.name][0]}", flush=True)
+                data = os.path.join(args.out, "rows", test.name, "coverage.dat")
+                os.makedirs(os.path.dirname(data), exist_ok=True)
+                shutil.copyfile(reused[test.name][1], data)
+                results.append((test.name, "", data))
+        to_run = [test for test in chosen if test.name not in reused]
         env = dict(os.environ, COVERAGE="1")
         env.setdefault("VERILATOR_MODELS", os.path.join(REPO, "build", "verilator"))
-        print(f"coverage: running {len(chosen)} rows, {args.jobs} at once", flush=True)
+        print(f"coverage: running {len(to_run)} rows, {args.jobs} at once", flush=True)
         lock = threading.Lock()
         counter = [0]
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [pool.submit(run_row, test, args, env, counter, lock, len(chosen)) for test in chosen]
-            results = [future.result() for future in futures]
+            futures = [pool.submit(run_row, test, args, env, counter, lock, len(to_run)) for test in to_run]
+            results += [future.result() for future in futures]
     else:
         for test in chosen:
             data = os.path.join(args.out, "rows", test.name, "coverage.dat")

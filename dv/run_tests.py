@@ -111,17 +111,34 @@ def judge_log(log_path):
     return ""
 
 
-def runner_env(test, root):
+def runner_env(test, args):
     """Return the environment of a row's run.
 
-    A Verilator row builds the coverage model into build/verilator, so that
-    make coverage finds it built and does not build the same model again.
+    A Verilator row whose model the coverage run also builds takes the
+    coverage build, so that make coverage finds that model built.
     """
     env = dict(os.environ)
     if test.runner == "verilator":
-        env["COVERAGE"] = "1"
-        env.setdefault("VERILATOR_MODELS", os.path.join(root, "build", "verilator"))
+        env.setdefault("VERILATOR_MODELS", os.path.join(args.root, "build", "verilator"))
+        if (test.build, test.top, test.filelist) in args.coverage_models:
+            env["COVERAGE"] = "1"
     return env
+
+
+def coverage_models(path, tests):
+    """Return the build, top and file list of every row named in the coverage list."""
+    by_name = {test.name: test for test in tests}
+    models = set()
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                name = raw.split("#", 1)[0].strip()
+                if name in by_name:
+                    test = by_name[name]
+                    models.add((test.build, test.top, test.filelist))
+    except OSError:
+        pass
+    return models
 
 
 def wait_with_usage(process, deadline):
@@ -160,7 +177,7 @@ def run_one(test, args, counter, lock, total):
     start = time.monotonic()
     with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log:
         process = subprocess.Popen(
-            command, stdout=runner_log, stderr=subprocess.STDOUT, env=runner_env(test, args.root), start_new_session=True
+            command, stdout=runner_log, stderr=subprocess.STDOUT, env=runner_env(test, args), start_new_session=True
         )
         timeout = args.verilator_timeout if test.runner == "verilator" else args.timeout
         code, test.cpu_seconds = wait_with_usage(process, start + timeout)
@@ -277,6 +294,11 @@ def main():
         "--times", action="append", default=[], help="results.tsv of an earlier run, to start the longest rows first"
     )
     parser.add_argument("--only", nargs="*", default=None, help="run these tests alone")
+    parser.add_argument(
+        "--coverage-rows",
+        default=os.path.join(REPO, "dv", "tests", "coverage.txt"),
+        help="coverage list, whose models the Verilator rows build with coverage",
+    )
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
     args.out = os.path.abspath(args.out)
@@ -287,6 +309,7 @@ def main():
         print(f"ERROR: {error}", flush=True)
     if errors:
         return 1
+    args.coverage_models = coverage_models(args.coverage_rows, tests)
     if args.only is not None:
         missing = sorted(set(args.only) - {test.name for test in tests})
         for name in missing:

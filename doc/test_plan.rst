@@ -710,9 +710,9 @@ The runner starts the longest rows first. It reads the processor time of each
 row from the last ``make test`` and ``make regress`` when their results are in
 ``build``, and otherwise guesses it from the build and the row's kind.
 
-Each planted fault runs against the shortest test that was run with the
-fault in place and failed, which is the test that ``dv/mutants/mutants.tsv``
-names. ``make mutants-ci`` takes each test's clean run from ``build/test``
+Each planted fault runs against the test that ``dv/mutants/mutants.tsv``
+names, the shortest of the tests that were run with the fault in place and
+failed. Only a few shorter tests were tried for each fault. ``make mutants-ci`` takes each test's clean run from ``build/test``
 when the sources have not changed since, and plants the faults proved
 equivalent or waived without running their tests.
 

@@ -259,12 +259,19 @@ def read_times(path):
     return times
 
 
+LONG_PLUSARGS = ("+max_cycles=", "+runs=", "+iterations=")
+LONG_TESTS = ("accuracy", "budget", "residual", "refresh")
+
+
 def rough_seconds(test):
     """Guess a row's length from its kind when no earlier time is known."""
     seconds = 10.0
     if test.top == "tb_top":
         seconds = 120.0 if test.build == "large" else 30.0
-        if any(plusarg.startswith("+max_cycles=") for plusarg in test.plusargs):
+        named = [plusarg for plusarg in test.plusargs if plusarg.startswith("+test=")]
+        if any(plusarg.startswith(LONG_PLUSARGS) for plusarg in test.plusargs) or any(
+            word in plusarg for plusarg in named for word in LONG_TESTS
+        ):
             seconds *= 3
     if test.runner == "verilator":
         seconds += 600.0 if test.top == "tb_top" else 120.0

@@ -714,7 +714,7 @@ always @(negedge clk) begin : trk_residual_monitor
           err = real'(sampler_position(c, r, y)) - q_rdqs_edge[c][r][y];
           if (err < 0.0) err = -err;
           if (err > trk_read_max[c][r]) trk_read_max[c][r] = err;
-          if (err > real'(RESIDUAL_TARGET) + 0.5 && trk_residual_errors < 8) begin
+          if (err > real'(RESIDUAL_TARGET) && trk_residual_errors < 8) begin
             $display(
                 "ERROR residual: ch%0d rank%0d byte %0d sampler at %0d, read DQS edge %0.2f (cycle %0d, %0t)",
                 c, r, y, sampler_position(c, r, y), q_rdqs_edge[c][r][y], cyc, $time);

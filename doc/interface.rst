@@ -748,7 +748,7 @@ Offset      Name                Access  Reset           Fields
                                                         [16+C-1:16] retrain request,
                                                         [24+C-1:24] protocol error
 0x0014      ``IRQ_MASK``        RW      0               same bits, 1 enables the interrupt
-0x0018      ``STEP_EN``         RW      0x103           [8:0] one enable per training step
+0x0018      ``STEP_EN``         RW      0x1FF           [8:0] one enable per training step
 0x001C      ``TRIAL_CFG``       RW      0x00403888      [3:0] ``TRIALS`` (N), [7:4] ``THRESH`` (T),
                                                         [11:8] ``COARSE`` (S), [14:12] ``HYST`` (k),
                                                         [23:16] ``BOUND`` (B)
@@ -760,9 +760,10 @@ Offset      Name                Access  Reset           Fields
                                                         centering and deskew),
                                                         [29:24] ``CS_PATTERN`` (static CA
                                                         pattern of CS centering)
-0x002C      ``VREF_CA_MAP``     RW      0x00000100      [6:0] ``START`` code, [9:8] ``STEP``
-0x0030      ``VREF_DQ_MAP``     RW      0x00000100      as ``VREF_CA_MAP``
-0x0034      ``HVREF_MAP``       RW      0x00000100      as ``VREF_CA_MAP``
+0x002C      ``VREF_CA_MAP``     RW      0x004D0100      [6:0] ``START`` code, [9:8] ``STEP``,
+                                                        [22:16] ``BOOT`` code
+0x0030      ``VREF_DQ_MAP``     RW      0x004D0100      as ``VREF_CA_MAP``
+0x0034      ``HVREF_MAP``       RW      0x004D0100      as ``VREF_CA_MAP``
 0x0038      ``DEFAULT_CODE``    RW      0x40            [6:0] default for every delay code
 0x003C      ``BLACKOUT_LIMIT``  RW      0x40            [7:0] longest allowed window in clocks
 0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
@@ -829,11 +830,10 @@ Writing 1 to ``CTRL.COLD_START`` or ``CTRL.RETRAIN`` marks the request for
 every channel, and each channel consumes its mark when it accepts its next
 initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
-software clears it. Every bit of ``STEP_EN`` is writable. Bits 2 to 7 (write
-leveling, read gate training and the DQ steps) reset to zero, so a system that
-was set up for command bus training alone trains as before after an update.
-Set them to run those steps. The register therefore resets to 0x103 and reads
-0x1FF after a write of 0x1FF. Read DQ training (steps 4 and 5) needs a trained
+software clears it. Every bit of ``STEP_EN`` is writable, and every built
+step is enabled after reset, so a start after reset runs the full sequence.
+To train fewer steps, clear their bits before the first start. In a build
+that leaves out a step, its bit reads as zero. Read DQ training (steps 4 and 5) needs a trained
 read gate, and write DQ training (steps 6 and 7) needs trained read DQ codes,
 because the read-FIFO bursts are captured with them. A step that is disabled
 leaves the codes that the rank had before it.
@@ -847,11 +847,22 @@ counts.
 
 The pattern modes are 0 for PRBS7, 1 for PRBS15, 2 for PRBS23 and 3 for the
 walking one. A VREF row ``v`` maps to the code ``START + v*STEP``, which must
-stay within 7 bits. ``STEP`` = 0 holds every row at ``START``. The block takes
-``START`` as the devices' VREF value after initialization, so it must equal the
-VREF(CA) and VREF(DQ) values that the initial MRW list writes (or the device
-default when the list writes none). A cleanup restores the VREF value that the
-block last wrote or, before any write, ``START``.
+stay within 7 bits. ``STEP`` = 0 holds every row at ``START``.
+
+``BOOT`` is the VREF value that holds after every device initialization and
+is independent of the sweep. Write it with the VREF(CA) and VREF(DQ) values
+that the initial MRW list writes (or the device default when the list writes
+none), and with the host read VREF code that the PHY should use before
+training. The reset value 0x4D is the LPDDR4 default of MR12 and MR14. Place
+``START``, ``STEP`` and the swept rows so that they bracket the expected eye
+on both sides. The first swept row may lie below ``BOOT``.
+
+The block keeps a committed VREF(CA) and VREF(DQ) value per rank and FSP copy.
+Every device initialization sets both copies to ``BOOT``. Only a committed
+value changes them afterwards: the initial MRW list, a restore and the row
+that a sweep chooses. A sweep row never does. When a step fails or is
+aborted, its cleanup drives the VREF values that the step's FSP copy held
+when the step started, and the host read VREF code that the PHY had then.
 
 ``CH_STATE`` fields:
 
@@ -1197,9 +1208,17 @@ Slot     Contents                          Format
 63       valid mark                        0xA5C3 when the set is complete
 =======  ================================  ===========================================
 
-A channel writes its result set when its training completes and writes the
-valid mark last. On a failed run it writes nothing, so an earlier complete set
-stays valid. Setting ``CTRL.RETRAIN`` erases nothing. It only makes the next
+A channel writes its result set when its training completes, rank 0 first,
+and writes the valid mark of each rank last. On a failed run it writes
+nothing, so an earlier complete set stays valid.
+
+Once a channel has started to write its result set, the write runs to the
+last rank's valid mark, and the set point is then marked trained. A software
+abort, a watchdog expiry or a rise of ``mc_dfi_init_start`` during the write
+takes effect only after that. The abort is ignored, as an abort with no
+running step is, and no watchdog runs during the write. A new
+initialization is handled as if it had come in the clock after the set point
+was marked trained. A stored set is therefore never a mix of two trainings. Setting ``CTRL.RETRAIN`` erases nothing. It only makes the next
 start train instead of restore.
 
 The edge search status flags are bit 0 no pass, bit 1 clipped low, bit 2
@@ -1210,7 +1229,12 @@ placed, or the codes that the rank had before when these steps are disabled.
 Slots 15 to 50, 52 and 53 hold the codes that the DQ steps (4 to 7) placed,
 with the same rule. The host VREF code is one per channel. It is slot 53 of
 rank 0, and slot 53 of rank 1 is not used.
-Slots 54 to 62 record the rank's last command bus training. The row and
+Slots 54 to 62 record the rank's last command bus training at the set point
+of the set. The block keeps this record per rank and set point. Reset clears
+it, a successful command bus training step at a set point replaces that set
+point's record, and a restore of a set point reloads it from the store. A run
+with command bus training disabled therefore writes the record that its own
+set point already had, and leaves the other set point's record unchanged. The row and
 column are the eye job's choice, the eye maximum is its filtered value there,
 and the row count covers the rows of the sweep whose row store entry was not
 empty. A stored set always has the no eye bit clear, because a run with no
@@ -1275,6 +1299,10 @@ Software abort during an update window         Ignored. The window runs to its r
 Software abort in the same clock as the        The step's completion wins and the abort is
 step's completion                              ignored. An abort with no running step is
                                                ignored
+Software abort or ``mc_dfi_init_start``       The write runs to the last valid mark first.
+while a channel writes its result set          The abort is ignored, and the initialization
+                                               is handled after the set point is marked
+                                               trained
 Software abort while the channel's eye job     The channel cancels the job and no done pulse
 is queued or running                           follows. The engine goes on with the next
                                                queued job
@@ -1300,7 +1328,10 @@ The testbench checks these at all times.
   an update window.
 * Every step ends within its watchdog bound plus the cleanup bound.
 * Every abort or reset path leaves the devices out of CBT with VREF(CA) at
-  the value saved before the step, or at the device default after a reset.
+  the committed value of the step's FSP copy from before the step, or at the
+  device default after a reset.
+* A result set read back from the store holds the values of exactly one
+  training run of its rank and set point.
 * A command goes out at a set point's clock only while the rank's CA and CS
   codes are trained for that set point, or while the clock runs at set point
   0.

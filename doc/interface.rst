@@ -1287,7 +1287,7 @@ is pending                                     request falls, with no protocol e
 ``mc_dfi_init_start`` during an update         Tracking stops at once. The window's commands
 window                                         in flight finish, the window ends, then INIT
                                                starts
-``mc_dfi_init_start`` naming a set point      The initialization waits until the change
+``mc_dfi_init_start`` naming a set point       The initialization waits until the change
 other than a running change's target           has ended, then starts
 An initialization naming the target, accepted  It waits until the change has ended, then
 after the change has gathered                  runs without a switch

@@ -1299,7 +1299,7 @@ Software abort during an update window         Ignored. The window runs to its r
 Software abort in the same clock as the        The step's completion wins and the abort is
 step's completion                              ignored. An abort with no running step is
                                                ignored
-Software abort or ``mc_dfi_init_start``      The write runs to the last valid mark first.
+Software abort or ``mc_dfi_init_start``        The write runs to the last valid mark first.
 while a channel writes its result set          The abort is ignored, and the initialization
                                                is handled after the set point is marked
                                                trained

@@ -1421,6 +1421,12 @@ stores can be read at any time, locked or not.
 Configuration and status (pgw_csr)
 ----------------------------------
 
+The unit is split into the APB decode (``pgw_csr_dec``), the table and
+watchdog flops (``pgw_csr_table``), the interrupt and channel status words
+(``pgw_csr_stat``), the update window and tracking registers
+(``pgw_csr_trk``) and the results store (``pgw_csr_res``). ``pgw_csr`` itself
+holds the access stages, the configuration registers and the read mux.
+
 The table sits in flops and is broadcast to every channel. The results store is
 a 1024 by 16-bit logical memory held in one 256 by 64-bit single-port RAM.
 Word ``a`` is bits ``[16*a[1:0] +: 16]`` of RAM word ``a[9:2]``. A write reads

@@ -112,6 +112,7 @@ module pgw_csr (
   `include "pgw_table.vh"
   `include "pgw_regs.vh"
   `include "pgw_eye.vh"
+  `include "pgw_csr_sel.vh"
 
   input wire clk;
   input wire rst_n;
@@ -235,61 +236,9 @@ module pgw_csr (
   input wire [31:0] clk_count;
 
   // Local sizes
-  localparam integer SEL_W = 6;
   localparam integer IDX_W = PGW_RES_ADDR_W;
-  localparam integer IRQ_W = 32;
   localparam integer WORD_W = 16;
-  localparam integer CH_NUM_W = 2;
 
-  // Address fields
-  localparam integer WORD_LSB = 2;
-  localparam integer WDOG_BLOCK_LSB = 6;
-  localparam integer CH_BLOCK_LSB = 8;
-  localparam integer CH_STRIDE_LSB = 5;
-  localparam integer WINDOW_LSB = 12;
-  localparam integer RS_WINDOW_LSB = 10;
-
-  // Register selects
-  localparam [SEL_W-1:0] SEL_NONE = 6'd0;
-  localparam [SEL_W-1:0] SEL_ID = 6'd1;
-  localparam [SEL_W-1:0] SEL_BUILD = 6'd2;
-  localparam [SEL_W-1:0] SEL_CTRL = 6'd3;
-  localparam [SEL_W-1:0] SEL_ABORT = 6'd4;
-  localparam [SEL_W-1:0] SEL_IRQ_STATUS = 6'd5;
-  localparam [SEL_W-1:0] SEL_IRQ_MASK = 6'd6;
-  localparam [SEL_W-1:0] SEL_STEP_EN = 6'd7;
-  localparam [SEL_W-1:0] SEL_TRIAL_CFG = 6'd8;
-  localparam [SEL_W-1:0] SEL_PAT_CFG = 6'd9;
-  localparam [SEL_W-1:0] SEL_RETRY_CFG = 6'd10;
-  localparam [SEL_W-1:0] SEL_CBT_CFG = 6'd11;
-  localparam [SEL_W-1:0] SEL_VREF_CA_MAP = 6'd12;
-  localparam [SEL_W-1:0] SEL_VREF_DQ_MAP = 6'd13;
-  localparam [SEL_W-1:0] SEL_HVREF_MAP = 6'd14;
-  localparam [SEL_W-1:0] SEL_DEFAULT_CODE = 6'd15;
-  localparam [SEL_W-1:0] SEL_BLACKOUT_LIMIT = 6'd16;
-  localparam [SEL_W-1:0] SEL_STEP_LIMIT = 6'd17;
-  localparam [SEL_W-1:0] SEL_WDOG = 6'd18;
-  localparam [SEL_W-1:0] SEL_CH_STATE = 6'd19;
-  localparam [SEL_W-1:0] SEL_CH_STEP_STATUS = 6'd20;
-  localparam [SEL_W-1:0] SEL_CH_BLACKOUT = 6'd21;
-  localparam [SEL_W-1:0] SEL_CH_TIME = 6'd22;
-  localparam [SEL_W-1:0] SEL_CH_EDGE = 6'd23;
-  localparam [SEL_W-1:0] SEL_TABLE = 6'd24;
-  localparam [SEL_W-1:0] SEL_RESULTS = 6'd25;
-  localparam [SEL_W-1:0] SEL_EYE_ROW_LO = 6'd26;
-  localparam [SEL_W-1:0] SEL_EYE_ROW_HI = 6'd27;
-  localparam [SEL_W-1:0] SEL_EYE_COL_LO = 6'd28;
-  localparam [SEL_W-1:0] SEL_EYE_COL_HI = 6'd29;
-  localparam [SEL_W-1:0] SEL_EYE_CFG = 6'd30;
-  localparam [SEL_W-1:0] SEL_CH_EYE = 6'd31;
-  localparam [SEL_W-1:0] SEL_EYE_MAP = 6'd32;
-  localparam [SEL_W-1:0] SEL_EYE_ROWS = 6'd33;
-  localparam [SEL_W-1:0] SEL_TRK = 6'd34;
-  localparam [SEL_W-1:0] SEL_CLK_STATE = 6'd35;
-  localparam [SEL_W-1:0] SEL_CLK_COUNT = 6'd36;
-  localparam [SEL_W-1:0] SEL_RDQ_CFG = 6'd37;
-  localparam [SEL_W-1:0] SEL_RVREF_CFG = 6'd38;
-  localparam [SEL_W-1:0] SEL_WVREF_CFG = 6'd39;
   localparam integer SEL_COUNT = 40;
   localparam [SEL_COUNT-1:0] SEL_ONE = 1;
 
@@ -298,35 +247,19 @@ module pgw_csr (
   localparam [3:0] BUILD_RANKS = NUM_RANK[3:0];
   localparam [3:0] BUILD_CHANNELS = NUM_CH[3:0];
   localparam [31:0] BUILD_VALUE = {16'd0, BUILD_ENTRIES, BUILD_RANKS, BUILD_CHANNELS};
-  localparam [2:0] CH_LIMIT = NUM_CH[2:0];
-  localparam [IDX_W-1:0] TBL_LIMIT = PGW_TBL_ENTRIES[IDX_W-1:0];
-  localparam [3:0] WDOG_LIMIT = PGW_NUM_WDOG[3:0];
   localparam [PGW_NUM_STEPS-1:0] STEP_EN_RESET =
       PGW_RST_STEP_EN[PGW_NUM_STEPS-1:0] & PGW_STEPS_BUILT;
-  localparam [31:0] CH_EDGE_MASK = 32'h0F7F_7F7F;
   localparam [PGW_VC_W-1:0] DQV_MASK = 23'h7F_3F3F;
-
-  // Read arrays padded to a power of two so that every index reads a defined value
-  localparam integer WDOG_SLOTS = 16;
-  localparam integer TBL_SLOTS = 1 << PGW_TBL_IDX_W;
 
   // APB phases
   wire apb_setup = psel & ~penable;
   wire apb_access = psel & penable;
   wire any_busy = |ch_busy;
 
-  // Ignore the byte offset and the protection attributes
-  wire unused_apb = &{1'b0, paddr[WORD_LSB-1:0], pprot};
-
   // Address decode in the setup cycle
-  reg [SEL_W-1:0] dec_sel;
-  reg [IDX_W-1:0] dec_idx;
-  reg dec_unit_bad;
-  reg dec_read_only;
-  reg dec_guarded;
-  reg dec_trial_bad;
-  reg dec_cbt_bad;
-  reg dec_dqv_bad;
+  wire [SEL_W-1:0] dec_sel;
+  wire [IDX_W-1:0] dec_idx;
+  wire dec_guarded;
   wire dec_err;
   wire trk_dec_hit;
   wire [IDX_W-1:0] trk_dec_idx;
@@ -335,137 +268,25 @@ module pgw_csr (
   wire trk_dec_guarded;
   wire [PGW_APB_DATA_W-1:0] trk_rd_data;
 
-  wire [2:0] dec_chan = paddr[CH_BLOCK_LSB-1:CH_STRIDE_LSB];
-  wire [4:0] dec_chan_ofs = {paddr[CH_STRIDE_LSB-1:WORD_LSB], 2'b00};
-  wire [3:0] dec_wdog = paddr[WDOG_BLOCK_LSB-1:WORD_LSB];
-  wire [IDX_W-1:0] dec_word = paddr[WINDOW_LSB-1:WORD_LSB];
-  wire [PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB] addr_wdog_block = paddr[PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB];
-  wire [PGW_APB_ADDR_W-1:CH_BLOCK_LSB] addr_page = paddr[PGW_APB_ADDR_W-1:CH_BLOCK_LSB];
-  wire [PGW_APB_ADDR_W-1:WINDOW_LSB] addr_window = paddr[PGW_APB_ADDR_W-1:WINDOW_LSB];
-  wire in_wdog_block = addr_wdog_block == PGW_REG_WDOG_BASE[PGW_APB_ADDR_W-1:WDOG_BLOCK_LSB];
-  wire in_chan_block = addr_page == PGW_REG_CH_BASE[PGW_APB_ADDR_W-1:CH_BLOCK_LSB];
-  wire in_table_window = addr_window == PGW_REG_TABLE_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
-  wire in_results_window = addr_window == PGW_REG_RESULTS_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
-  wire in_map_window = addr_window == PGW_REG_EYE_MAP_BASE[PGW_APB_ADDR_W-1:WINDOW_LSB];
-  wire in_rows_window = paddr[PGW_APB_ADDR_W-1:RS_WINDOW_LSB] ==
-      PGW_REG_EYE_ROWS_BASE[PGW_APB_ADDR_W-1:RS_WINDOW_LSB];
-  wire [1:0] dec_rows_chan = paddr[RS_WINDOW_LSB-1-:2];
-
-  always @(*) begin
-    dec_sel = SEL_NONE;
-    dec_idx = {IDX_W{1'b0}};
-    dec_unit_bad = 1'b0;
-
-    if (in_wdog_block) begin
-      if (dec_wdog < WDOG_LIMIT) begin
-        dec_sel = SEL_WDOG;
-        dec_idx = {{(IDX_W - 4) {1'b0}}, dec_wdog};
-      end
-    end else if (in_chan_block) begin
-      dec_idx = {{(IDX_W - 3) {1'b0}}, dec_chan};
-      dec_unit_bad = dec_chan >= CH_LIMIT;
-      case (dec_chan_ofs)
-        PGW_REG_CH_STATE[4:0]: dec_sel = SEL_CH_STATE;
-        PGW_REG_CH_STEP_STATUS[4:0]: dec_sel = SEL_CH_STEP_STATUS;
-        PGW_REG_CH_BLACKOUT[4:0]: dec_sel = SEL_CH_BLACKOUT;
-        PGW_REG_CH_TIME[4:0]: dec_sel = SEL_CH_TIME;
-        PGW_REG_CH_EDGE[4:0]: dec_sel = SEL_CH_EDGE;
-        PGW_REG_CH_EYE[4:0]: dec_sel = SEL_CH_EYE;
-        default: dec_sel = SEL_NONE;
-      endcase
-    end else if (in_table_window) begin
-      if (dec_word < TBL_LIMIT) begin
-        dec_sel = SEL_TABLE;
-        dec_idx = dec_word;
-      end
-    end else if (in_results_window) begin
-      dec_sel = SEL_RESULTS;
-      dec_idx = dec_word;
-      dec_unit_bad = ({1'b0, dec_word[IDX_W-1-:CH_NUM_W]} >= CH_LIMIT) ||
-          (NUM_RANK == 1 && dec_word[PGW_SLOT_W+1]);
-    end else if (in_map_window) begin
-      dec_sel = SEL_EYE_MAP;
-      dec_idx = dec_word;
-    end else if (in_rows_window) begin
-      dec_sel = SEL_EYE_ROWS;
-      dec_idx = dec_word;
-      dec_unit_bad = {1'b0, dec_rows_chan} >= CH_LIMIT;
-    end else begin
-      case ({
-        paddr[PGW_APB_ADDR_W-1:WORD_LSB], 2'b00
-      })
-        PGW_REG_ID: dec_sel = SEL_ID;
-        PGW_REG_BUILD: dec_sel = SEL_BUILD;
-        PGW_REG_CTRL: dec_sel = SEL_CTRL;
-        PGW_REG_ABORT: dec_sel = SEL_ABORT;
-        PGW_REG_IRQ_STATUS: dec_sel = SEL_IRQ_STATUS;
-        PGW_REG_IRQ_MASK: dec_sel = SEL_IRQ_MASK;
-        PGW_REG_STEP_EN: dec_sel = SEL_STEP_EN;
-        PGW_REG_TRIAL_CFG: dec_sel = SEL_TRIAL_CFG;
-        PGW_REG_PAT_CFG: dec_sel = SEL_PAT_CFG;
-        PGW_REG_RETRY_CFG: dec_sel = SEL_RETRY_CFG;
-        PGW_REG_CBT_CFG: dec_sel = SEL_CBT_CFG;
-        PGW_REG_VREF_CA_MAP: dec_sel = SEL_VREF_CA_MAP;
-        PGW_REG_VREF_DQ_MAP: dec_sel = SEL_VREF_DQ_MAP;
-        PGW_REG_HVREF_MAP: dec_sel = SEL_HVREF_MAP;
-        PGW_REG_DEFAULT_CODE: dec_sel = SEL_DEFAULT_CODE;
-        PGW_REG_BLACKOUT_LIMIT: dec_sel = SEL_BLACKOUT_LIMIT;
-        PGW_REG_STEP_LIMIT: dec_sel = SEL_STEP_LIMIT;
-        PGW_REG_EYE_ROW_LO: dec_sel = SEL_EYE_ROW_LO;
-        PGW_REG_EYE_ROW_HI: dec_sel = SEL_EYE_ROW_HI;
-        PGW_REG_EYE_COL_LO: dec_sel = SEL_EYE_COL_LO;
-        PGW_REG_EYE_COL_HI: dec_sel = SEL_EYE_COL_HI;
-        PGW_REG_EYE_CFG: dec_sel = SEL_EYE_CFG;
-        PGW_REG_CLK_STATE: dec_sel = SEL_CLK_STATE;
-        PGW_REG_CLK_COUNT: dec_sel = SEL_CLK_COUNT;
-        PGW_REG_RDQ_CFG: dec_sel = SEL_RDQ_CFG;
-        PGW_REG_RVREF_CFG: dec_sel = SEL_RVREF_CFG;
-        PGW_REG_WVREF_CFG: dec_sel = SEL_WVREF_CFG;
-        default: dec_sel = SEL_NONE;
-      endcase
-    end
-
-    // Take the update window and tracking registers from their block
-    if (trk_dec_hit) begin
-      dec_sel = SEL_TRK;
-      dec_idx = trk_dec_idx;
-      dec_unit_bad = trk_dec_unit_bad;
-    end
-  end
-
-  // Classify the access
-  always @(*) begin
-    dec_read_only = 1'b0;
-    dec_guarded   = 1'b0;
-    case (dec_sel)
-      SEL_ID, SEL_BUILD, SEL_RESULTS, SEL_EYE_MAP, SEL_EYE_ROWS: dec_read_only = 1'b1;
-      SEL_CH_STATE, SEL_CH_STEP_STATUS, SEL_CH_BLACKOUT, SEL_CH_TIME, SEL_CH_EDGE, SEL_CH_EYE:
-      dec_read_only = 1'b1;
-      SEL_CLK_STATE, SEL_CLK_COUNT: dec_read_only = 1'b1;
-      SEL_CTRL, SEL_STEP_EN, SEL_TRIAL_CFG, SEL_PAT_CFG, SEL_RETRY_CFG, SEL_CBT_CFG:
-      dec_guarded = 1'b1;
-      SEL_VREF_CA_MAP, SEL_VREF_DQ_MAP, SEL_HVREF_MAP, SEL_DEFAULT_CODE: dec_guarded = 1'b1;
-      SEL_BLACKOUT_LIMIT, SEL_STEP_LIMIT, SEL_WDOG, SEL_TABLE: dec_guarded = 1'b1;
-      SEL_EYE_ROW_LO, SEL_EYE_ROW_HI, SEL_EYE_COL_LO, SEL_EYE_COL_HI, SEL_EYE_CFG:
-      dec_guarded = 1'b1;
-      SEL_RDQ_CFG, SEL_RVREF_CFG, SEL_WVREF_CFG: dec_guarded = 1'b1;
-      SEL_TRK: begin
-        dec_read_only = trk_dec_read_only;
-        dec_guarded   = trk_dec_guarded;
-      end
-      default: dec_guarded = 1'b0;
-    endcase
-    dec_trial_bad = (dec_sel == SEL_TRIAL_CFG) &&
-        ((pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W] == {PGW_CNT_W{1'b0}}) ||
-         (pwdata[PGW_TC_THRESH_LSB+:PGW_CNT_W] > pwdata[PGW_TC_TRIALS_LSB+:PGW_CNT_W]));
-    dec_cbt_bad = (dec_sel == SEL_CBT_CFG) &&
-        (pwdata[PGW_CC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_CC_ROW_LAST_LSB+:PGW_VROW_W]);
-    dec_dqv_bad = ((dec_sel == SEL_RVREF_CFG) || (dec_sel == SEL_WVREF_CFG)) &&
-        (pwdata[PGW_VC_ROW_FIRST_LSB+:PGW_VROW_W] > pwdata[PGW_VC_ROW_LAST_LSB+:PGW_VROW_W]);
-  end
-
-  assign dec_err = (dec_sel == SEL_NONE) || dec_unit_bad ||
-      (pwrite && (dec_read_only || (pstrb != 4'hF) || dec_trial_bad || dec_cbt_bad || dec_dqv_bad));
+  pgw_csr_dec #(
+      .NUM_CH  (NUM_CH),
+      .NUM_RANK(NUM_RANK)
+  ) u_dec (
+      .paddr(paddr),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .trk_dec_hit(trk_dec_hit),
+      .trk_dec_idx(trk_dec_idx),
+      .trk_dec_unit_bad(trk_dec_unit_bad),
+      .trk_dec_read_only(trk_dec_read_only),
+      .trk_dec_guarded(trk_dec_guarded),
+      .dec_sel(dec_sel),
+      .dec_idx(dec_idx),
+      .dec_guarded(dec_guarded),
+      .dec_err(dec_err)
+  );
 
   // Setup stage registers
   reg [SEL_W-1:0] apb_sel_q;
@@ -716,154 +537,78 @@ module pgw_csr (
     end
   end
 
-  // Watchdog bounds
-  wire [PGW_TIME_W-1:0] wdog_entry[0:WDOG_SLOTS-1];
+  // Table and watchdog bounds
+  wire [ PGW_TBL_W-1:0] table_rd;
+  wire [PGW_TIME_W-1:0] wdog_rd;
 
-  genvar gw;
-  generate
-    for (gw = 0; gw < PGW_NUM_WDOG; gw = gw + 1) begin : g_wdog
-      reg [PGW_TIME_W-1:0] wdog_q;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wdog_q <= PGW_RST_WDOG[PGW_TIME_W-1:0];
-        end else if (wr_en[SEL_WDOG] && apb_idx_q == gw) begin
-          wdog_q <= apb_wdata_q[PGW_TIME_W-1:0];
-        end
-      end
-      assign wdog_entry[gw] = wdog_q;
-      assign csr_wdog[gw*PGW_TIME_W+:PGW_TIME_W] = wdog_q;
-    end
+  pgw_csr_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_wr(wr_en[SEL_TABLE]),
+      .wdog_wr(wr_en[SEL_WDOG]),
+      .apb_idx(apb_idx_q),
+      .apb_wdata(apb_wdata_q[PGW_TBL_W-1:0]),
+      .table_rd(table_rd),
+      .wdog_rd(wdog_rd),
+      .csr_table(csr_table),
+      .csr_wdog(csr_wdog)
+  );
 
-    for (gw = PGW_NUM_WDOG; gw < WDOG_SLOTS; gw = gw + 1) begin : g_wdog_pad
-      assign wdog_entry[gw] = {PGW_TIME_W{1'b0}};
-    end
-  endgenerate
+  // Interrupt and channel status
+  wire [PGW_APB_DATA_W-1:0] irq_status;
+  wire [PGW_APB_DATA_W-1:0] irq_mask;
+  wire [31:0] chan_state_rd;
+  wire [31:0] chan_step_rd;
+  wire [31:0] chan_blackout_rd;
+  wire [31:0] chan_time_rd;
+  wire [31:0] chan_edge_rd;
+  wire [31:0] chan_eye_rd;
 
-  // Timing and mode-register table
-  wire [PGW_TBL_W-1:0] table_entry[0:TBL_SLOTS-1];
-
-  genvar gt;
-  generate
-    for (gt = 0; gt < PGW_TBL_ENTRIES; gt = gt + 1) begin : g_table
-      reg [PGW_TBL_W-1:0] entry_q;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          entry_q <= {PGW_TBL_W{1'b0}};
-        end else if (wr_en[SEL_TABLE] && apb_idx_q == gt) begin
-          entry_q <= apb_wdata_q[PGW_TBL_W-1:0];
-        end
-      end
-      assign table_entry[gt] = entry_q;
-      assign csr_table[gt*PGW_TBL_W+:PGW_TBL_W] = entry_q;
-    end
-
-    for (gt = PGW_TBL_ENTRIES; gt < TBL_SLOTS; gt = gt + 1) begin : g_table_pad
-      assign table_entry[gt] = {PGW_TBL_W{1'b0}};
-    end
-  endgenerate
-
-  // Interrupt status and mask
-  reg [IRQ_W-1:0] irq_status_q;
-  reg [IRQ_W-1:0] irq_mask_q;
-  reg irq_q;
-  reg [IRQ_W-1:0] irq_event;
-  reg [IRQ_W-1:0] irq_bits;
-  integer ie;
-
-  always @(*) begin
-    irq_event = {IRQ_W{1'b0}};
-    irq_bits  = {IRQ_W{1'b0}};
-    for (ie = 0; ie < NUM_CH; ie = ie + 1) begin
-      irq_event[PGW_IRQ_DONE_LSB+ie] = ch_evt_done[ie];
-      irq_event[PGW_IRQ_FAIL_LSB+ie] = ch_evt_fail[ie];
-      irq_event[PGW_IRQ_RETRAIN_LSB+ie] = ch_evt_retrain[ie];
-      irq_event[PGW_IRQ_PROTO_LSB+ie] = ch_evt_proto[ie];
-      irq_bits[PGW_IRQ_DONE_LSB+ie] = 1'b1;
-      irq_bits[PGW_IRQ_FAIL_LSB+ie] = 1'b1;
-      irq_bits[PGW_IRQ_RETRAIN_LSB+ie] = 1'b1;
-      irq_bits[PGW_IRQ_PROTO_LSB+ie] = 1'b1;
-    end
-  end
-
-  wire [IRQ_W-1:0] irq_clear = wr_en[SEL_IRQ_STATUS] ? apb_wdata_q : {IRQ_W{1'b0}};
-  wire [IRQ_W-1:0] irq_status_d = ((irq_status_q & ~irq_clear) | irq_event) & irq_bits;
-  wire [IRQ_W-1:0] irq_mask_d = wr_en[SEL_IRQ_MASK] ? (apb_wdata_q & irq_bits) : irq_mask_q;
-
-  // Drive the interrupt from the next status so it never lags the register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= {IRQ_W{1'b0}};
-      irq_mask_q <= {IRQ_W{1'b0}};
-      irq_q <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_mask_q <= irq_mask_d;
-      irq_q <= |(irq_status_d & irq_mask_d);
-    end
-  end
-
-  assign irq = irq_q;
-
-  // Last eye result of each channel
-  reg [NUM_CH*32-1:0] chan_eye_q;
-  integer ie_ch;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chan_eye_q <= {(NUM_CH * 32) {1'b0}};
-    end else begin
-      for (ie_ch = 0; ie_ch < NUM_CH; ie_ch = ie_ch + 1) begin
-        if (eye_done[ie_ch]) begin
-          chan_eye_q[ie_ch*32+:32] <= 32'd0;
-          chan_eye_q[ie_ch*32+PGW_CE_ROW_LSB+:PGW_EYE_ROW_W] <= eye_res_row;
-          chan_eye_q[ie_ch*32+PGW_CE_COL_LSB+:PGW_EYE_COL_W] <= eye_res_col;
-          chan_eye_q[ie_ch*32+PGW_CE_MAX_LSB+:PGW_EYE_CELL_W] <= eye_res_max;
-          chan_eye_q[ie_ch*32+PGW_CE_NO_EYE] <= eye_res_no_eye;
-          chan_eye_q[ie_ch*32+PGW_CE_VALID] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Channel status words
-  reg [31:0] chan_state_rd;
-  reg [31:0] chan_step_rd;
-  reg [31:0] chan_blackout_rd;
-  reg [31:0] chan_time_rd;
-  reg [31:0] chan_edge_rd;
-  reg [31:0] chan_eye_rd;
-  integer ic;
-
-  always @(*) begin
-    chan_state_rd = 32'd0;
-    chan_step_rd = 32'd0;
-    chan_blackout_rd = 32'd0;
-    chan_time_rd = 32'd0;
-    chan_edge_rd = 32'd0;
-    chan_eye_rd = 32'd0;
-    for (ic = 0; ic < NUM_CH; ic = ic + 1) begin
-      if (apb_idx_q[2:0] == ic[2:0]) begin
-        chan_state_rd[1:0] = ch_own[ic*2+:2];
-        chan_state_rd[7:4] = ch_step[ic*PGW_STEP_W+:PGW_STEP_W];
-        chan_state_rd[8] = ch_busy[ic];
-        chan_state_rd[9] = ch_done[ic];
-        chan_state_rd[10] = ch_failed[ic];
-        chan_state_rd[11] = ch_aborted[ic];
-        chan_state_rd[15:12] = ch_retries[ic*4+:4];
-        chan_state_rd[19:16] = ch_err[ic*PGW_ERR_W+:PGW_ERR_W];
-        chan_state_rd[23:20] = ch_fail_step[ic*PGW_STEP_W+:PGW_STEP_W];
-        chan_state_rd[25:24] = ch_trained[ic*2+:2];
-        chan_state_rd[26] = ch_sp[ic];
-        chan_step_rd[2*PGW_NUM_STEPS-1:0] = ch_step_status[ic*2*PGW_NUM_STEPS+:2*PGW_NUM_STEPS];
-        chan_blackout_rd[7:0] = ch_blk_max[ic*8+:8];
-        chan_blackout_rd[8] = ch_blk_over[ic];
-        chan_blackout_rd[31:16] = ch_blk_count[ic*16+:16];
-        chan_time_rd = ch_time[ic*32+:32];
-        chan_edge_rd = ch_edge[ic*32+:32] & CH_EDGE_MASK;
-        chan_eye_rd = chan_eye_q[ic*32+:32];
-      end
-    end
-  end
+  pgw_csr_stat #(
+      .NUM_CH(NUM_CH)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .irq_status_wr(wr_en[SEL_IRQ_STATUS]),
+      .irq_mask_wr(wr_en[SEL_IRQ_MASK]),
+      .apb_idx(apb_idx_q[2:0]),
+      .apb_wdata(apb_wdata_q),
+      .irq(irq),
+      .irq_status(irq_status),
+      .irq_mask(irq_mask),
+      .ch_own(ch_own),
+      .ch_busy(ch_busy),
+      .ch_step(ch_step),
+      .ch_done(ch_done),
+      .ch_failed(ch_failed),
+      .ch_aborted(ch_aborted),
+      .ch_retries(ch_retries),
+      .ch_err(ch_err),
+      .ch_fail_step(ch_fail_step),
+      .ch_trained(ch_trained),
+      .ch_sp(ch_sp),
+      .ch_step_status(ch_step_status),
+      .ch_time(ch_time),
+      .ch_blk_max(ch_blk_max),
+      .ch_blk_over(ch_blk_over),
+      .ch_blk_count(ch_blk_count),
+      .ch_edge(ch_edge),
+      .ch_evt_done(ch_evt_done),
+      .ch_evt_fail(ch_evt_fail),
+      .ch_evt_retrain(ch_evt_retrain),
+      .ch_evt_proto(ch_evt_proto),
+      .eye_done(eye_done),
+      .eye_res_row(eye_res_row),
+      .eye_res_col(eye_res_col),
+      .eye_res_max(eye_res_max),
+      .eye_res_no_eye(eye_res_no_eye),
+      .chan_state_rd(chan_state_rd),
+      .chan_step_rd(chan_step_rd),
+      .chan_blackout_rd(chan_blackout_rd),
+      .chan_time_rd(chan_time_rd),
+      .chan_edge_rd(chan_edge_rd),
+      .chan_eye_rd(chan_eye_rd)
+  );
 
   // Read mux from the registered select
   reg [PGW_APB_DATA_W-1:0] rd_mux;
@@ -878,8 +623,8 @@ module pgw_csr (
         rd_mux[PGW_CTRL_COLD_START] = |cold_mark_q;
         rd_mux[PGW_CTRL_RETRAIN] = |retrain_mark_q;
       end
-      SEL_IRQ_STATUS: rd_mux = irq_status_q;
-      SEL_IRQ_MASK: rd_mux = irq_mask_q;
+      SEL_IRQ_STATUS: rd_mux = irq_status;
+      SEL_IRQ_MASK: rd_mux = irq_mask;
       SEL_STEP_EN: rd_mux[PGW_NUM_STEPS-1:0] = step_en_q;
       SEL_TRIAL_CFG: begin
         rd_mux[PGW_TC_TRIALS_LSB+:PGW_CNT_W] = trials_q;
@@ -923,14 +668,14 @@ module pgw_csr (
       SEL_DEFAULT_CODE: rd_mux[PGW_TAP_W-1:0] = default_code_q;
       SEL_BLACKOUT_LIMIT: rd_mux[7:0] = blackout_limit_q;
       SEL_STEP_LIMIT: rd_mux[3:0] = step_limit_q;
-      SEL_WDOG: rd_mux[PGW_TIME_W-1:0] = wdog_entry[apb_idx_q[3:0]];
+      SEL_WDOG: rd_mux[PGW_TIME_W-1:0] = wdog_rd;
       SEL_CH_STATE: rd_mux = chan_state_rd;
       SEL_CH_STEP_STATUS: rd_mux = chan_step_rd;
       SEL_CH_BLACKOUT: rd_mux = chan_blackout_rd;
       SEL_CH_TIME: rd_mux = chan_time_rd;
       SEL_CH_EDGE: rd_mux = chan_edge_rd;
       SEL_CH_EYE: rd_mux = chan_eye_rd;
-      SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_entry[apb_idx_q[PGW_TBL_IDX_W-1:0]];
+      SEL_TABLE: rd_mux[PGW_TBL_W-1:0] = table_rd;
       SEL_TRK: rd_mux = trk_rd_data;
       SEL_CLK_STATE: rd_mux = clk_status;
       SEL_CLK_COUNT: rd_mux = clk_count;

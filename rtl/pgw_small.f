@@ -35,6 +35,9 @@ rtl/pgw_trk_cmd.v
 rtl/pgw_trk.v
 rtl/pgw_csr_res.v
 rtl/pgw_csr_trk.v
+rtl/pgw_csr_dec.v
+rtl/pgw_csr_table.v
+rtl/pgw_csr_stat.v
 rtl/pgw_csr.v
 rtl/pgw_chan.v
 rtl/pgw_top.v

@@ -139,7 +139,7 @@ localparam integer PGW_VM_STEP_LSB = 8;
 localparam integer PGW_VM_STEP_W = 2;
 
 // Reset values
-localparam [31:0] PGW_RST_STEP_EN = 32'h0000_0103;
+localparam [31:0] PGW_RST_STEP_EN = 32'h0000_01FF;
 localparam [31:0] PGW_RST_TRIAL_CFG = 32'h0040_3888;
 localparam [31:0] PGW_RST_PAT_CFG = 32'h0000_5A02;
 localparam [31:0] PGW_RST_RETRY_CFG = 32'h0000_0002;

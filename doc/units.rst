@@ -480,10 +480,12 @@ until the next device initialization starts, and
 ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
 ownership state.
 
-The training record of each rank holds slots 54 to 62. Reset clears it, a
-successful command bus training step replaces it, and a restore reloads it.
-A later result set therefore carries the last record of the rank even when
-command bus training is disabled in the run that writes it.
+The training record of each rank and set point holds slots 54 to 62. Reset
+clears it, a successful command bus training step replaces the record of the
+step's set point, and a restore of a set point reloads that set point's
+record. A later result set therefore carries the last record of its rank and
+set point even when command bus training is disabled in the run that writes
+it, and never the record of the other set point.
 
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
 ``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the

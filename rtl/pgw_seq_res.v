@@ -61,7 +61,7 @@ module pgw_seq_res (
   input wire store_sp;
   input wire store_stop;
 
-  // Training record of slots 54 to 62
+  // Training record of slots 54 to 62, for the set point of store_sp
   input wire record_we;
   input wire record_rank;
   input wire [RECORD_W-1:0] record_data;
@@ -237,8 +237,10 @@ module pgw_seq_res (
   wire [7:0] vref_ca_data = field_data(lowest_ca, width_ca, base_ca, vref_ca_q);
   wire [7:0] vref_dq_data = field_data(lowest_dq, width_dq, base_dq, vref_dq_q);
 
-  // Keep each rank's training record
-  reg [RECORD_W-1:0] record_q[0:NUM_RANK-1];
+  // Keep each rank's training record per set point
+  localparam integer RECORDS = 2 * NUM_RANK;
+
+  reg [RECORD_W-1:0] record_q[0:RECORDS-1];
   wire [PGW_SLOT_W-1:0] record_index = slot_q - SLOT_RECORD;
   wire record_rank_ok = (NUM_RANK > 1) || !record_rank;
   wire store_rank_ok = (NUM_RANK > 1) || !rank_q;
@@ -246,31 +248,33 @@ module pgw_seq_res (
   integer r;
   integer w;
 
+  // Select the record of a rank and set point
+  function automatic integer record_at;
+    input rank;
+    input sp;
+    begin
+      record_at = (NUM_RANK > 1) ? {30'd0, rank, sp} : {31'd0, sp};
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (r = 0; r < RECORDS; r = r + 1) begin
         record_q[r] <= {RECORD_W{1'b0}};
       end
     end else if (record_we && record_rank_ok) begin
-      record_q[record_rank] <= record_data;
+      record_q[record_at(record_rank, store_sp)] <= record_data;
     end else if (record_restore && store_rank_ok) begin
       for (w = 0; w < RECORD_SLOTS; w = w + 1) begin
         if (record_index == w[PGW_SLOT_W-1:0]) begin
-          record_q[rank_q][w*16+:16] <= res_rdata;
+          record_q[record_at(rank_q, sp_q)][w*16+:16] <= res_rdata;
         end
       end
     end
   end
 
   // Select the result word of the slot
-  wire [RECORD_W-1:0] record_now;
-  generate
-    if (NUM_RANK > 1) begin : g_record_rank
-      assign record_now = record_q[rank_q];
-    end else begin : g_record_one
-      assign record_now = record_q[0];
-    end
-  endgenerate
+  wire [RECORD_W-1:0] record_now = record_q[record_at(rank_q, sp_q)];
   reg [15:0] record_word;
   always @* begin
     record_word = 16'h0000;

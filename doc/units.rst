@@ -297,7 +297,29 @@ For each rank the unit holds 54 codes in the order of the results slots 0 to
 53, each in a shadow, an active and a snapshot register. The gate coarse
 fields are 4 bits and the others 7 bits. The active registers drive the PHY
 code outputs. The host VREF code output is slot 53 of rank 0. Slots 51 and 52
-mirror the VREF(CA) and VREF(DQ) codes that the devices hold.
+hold the VREF(CA) and VREF(DQ) codes of the set point whose codes the unit
+holds, which the result set stores.
+
+Each rank also has a committed VREF(CA) and VREF(DQ) mirror for each FSP copy
+of its devices, with a snapshot of its own. ``dly_vref_ca`` and
+``dly_vref_dq`` show the mirrors of the copy that ``dly_fsp`` names, which
+``pgw_chan`` drives from ``seq_step_sp``. A step unit takes them as the values
+to restore at its cleanup. The mirrors follow these rules:
+
+* ``defaults`` sets both copies of every rank to the ``BOOT`` fields of
+  ``VREF_CA_MAP`` and ``VREF_DQ_MAP``, because the sequencer takes it after
+  every device initialization.
+* A ``write`` of the VREF(CA) or VREF(DQ) group with lane 0 in the mask marks
+  that slot of the rank written. The next ``apply`` or ``apply with step
+  limit`` copies every written slot's shadow into the mirror of the copy that
+  ``dly_fsp`` named when that apply was taken, and clears the marks. The
+  committed values reach the unit in this way: the restore, the chosen row of
+  a sweep and the codes of a borrowed step at the operating switch.
+* ``snapshot`` copies the mirrors into their snapshot, and ``restore`` copies
+  the snapshot back and clears the marks.
+
+An owner must send the VREF value of a sweep row to the devices without a
+write of the VREF groups here, so that a row never changes a mirror.
 
 ========================  ==================================================
 Request                   Effect
@@ -316,7 +338,7 @@ snapshot                  snapshot takes active for every code of every rank
 restore                   shadow and active take the snapshot
 defaults                  shadow and active take ``DEFAULT_CODE`` for every
                           delay, zero for the coarse fields, and the map's
-                          ``START`` codes for the three VREF slots
+                          ``BOOT`` codes for the three VREF slots
 read                      one active code by rank and slot, a clock later
 ========================  ==================================================
 
@@ -355,7 +377,8 @@ the window is open. The answer comes in the clock after the change. An owner
 keeps the window open until its answer, so every request is answered two
 clocks after it is taken. Reset loads the shadow, active and
 snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
-zero for the coarse fields and zero for the three VREF slots. An apply right
+zero for the coarse fields and zero for the three VREF slots and every
+mirror. An apply right
 after reset therefore changes no code, and the read port reads zero while the
 unit is in reset.
 

@@ -147,7 +147,10 @@ module pgw_chan (
     csr_rvref_cfg,
     csr_wvref_cfg,
     csr_vref_dq_step,
-    csr_hvref_step
+    csr_hvref_step,
+    csr_vref_ca_boot,
+    csr_vref_dq_boot,
+    csr_hvref_boot
 );
 
   parameter integer NUM_RANK = 2;
@@ -329,6 +332,11 @@ module pgw_chan (
   input wire [PGW_VC_W-1:0] csr_wvref_cfg;
   input wire [1:0] csr_vref_dq_step;
   input wire [1:0] csr_hvref_step;
+
+  // Boot VREF values
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  input wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
 
   // Engine port wires
   wire dfi_init_req;
@@ -1408,9 +1416,10 @@ module pgw_chan (
       .dfi_window_open(dfi_window_open),
       .csr_default_code(csr_default_code),
       .csr_step_limit(csr_step_limit),
-      .csr_vref_ca_start(csr_vref_ca_start),
-      .csr_vref_dq_start(csr_vref_dq_start),
-      .csr_hvref_start(csr_hvref_start),
+      .csr_vref_ca_boot(csr_vref_ca_boot),
+      .csr_vref_dq_boot(csr_vref_dq_boot),
+      .csr_hvref_boot(csr_hvref_boot),
+      .dly_fsp(seq_step_sp),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),

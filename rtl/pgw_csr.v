@@ -44,6 +44,9 @@ module pgw_csr (
     csr_vref_dq_step,
     csr_hvref_start,
     csr_hvref_step,
+    csr_vref_ca_boot,
+    csr_vref_dq_boot,
+    csr_hvref_boot,
     csr_rdq_cfg,
     csr_rvref_cfg,
     csr_wvref_cfg,
@@ -156,6 +159,9 @@ module pgw_csr (
   output wire [1:0] csr_vref_dq_step;
   output wire [PGW_VCODE_W-1:0] csr_hvref_start;
   output wire [1:0] csr_hvref_step;
+  output wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  output wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  output wire [PGW_VCODE_W-1:0] csr_hvref_boot;
   output wire [PGW_APB_DATA_W-1:0] csr_rdq_cfg;
   output wire [PGW_VC_W-1:0] csr_rvref_cfg;
   output wire [PGW_VC_W-1:0] csr_wvref_cfg;
@@ -402,6 +408,9 @@ module pgw_csr (
   reg [PGW_VM_STEP_W-1:0] vref_dq_step_q;
   reg [PGW_VCODE_W-1:0] hvref_start_q;
   reg [PGW_VM_STEP_W-1:0] hvref_step_q;
+  reg [PGW_VCODE_W-1:0] vref_ca_boot_q;
+  reg [PGW_VCODE_W-1:0] vref_dq_boot_q;
+  reg [PGW_VCODE_W-1:0] hvref_boot_q;
   reg [PGW_TAP_W-1:0] default_code_q;
   reg [7:0] blackout_limit_q;
   reg [3:0] step_limit_q;
@@ -436,6 +445,9 @@ module pgw_csr (
       vref_dq_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
       hvref_start_q <= PGW_RST_VREF_MAP[PGW_VM_START_LSB+:PGW_VCODE_W];
       hvref_step_q <= PGW_RST_VREF_MAP[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+      vref_ca_boot_q <= PGW_RST_VREF_MAP[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
+      vref_dq_boot_q <= PGW_RST_VREF_MAP[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
+      hvref_boot_q <= PGW_RST_VREF_MAP[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
       default_code_q <= PGW_RST_DEFAULT_CODE[PGW_TAP_W-1:0];
       blackout_limit_q <= PGW_RST_BLACKOUT_LIMIT[7:0];
       step_limit_q <= PGW_RST_STEP_LIMIT[3:0];
@@ -489,14 +501,17 @@ module pgw_csr (
       if (wr_en[SEL_VREF_CA_MAP]) begin
         vref_ca_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
         vref_ca_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+        vref_ca_boot_q  <= apb_wdata_q[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
       end
       if (wr_en[SEL_VREF_DQ_MAP]) begin
         vref_dq_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
         vref_dq_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+        vref_dq_boot_q  <= apb_wdata_q[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
       end
       if (wr_en[SEL_HVREF_MAP]) begin
         hvref_start_q <= apb_wdata_q[PGW_VM_START_LSB+:PGW_VCODE_W];
         hvref_step_q  <= apb_wdata_q[PGW_VM_STEP_LSB+:PGW_VM_STEP_W];
+        hvref_boot_q  <= apb_wdata_q[PGW_VM_BOOT_LSB+:PGW_VCODE_W];
       end
       if (wr_en[SEL_DEFAULT_CODE]) begin
         default_code_q <= apb_wdata_q[PGW_TAP_W-1:0];
@@ -656,14 +671,17 @@ module pgw_csr (
       SEL_VREF_CA_MAP: begin
         rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = vref_ca_start_q;
         rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = vref_ca_step_q;
+        rd_mux[PGW_VM_BOOT_LSB+:PGW_VCODE_W]   = vref_ca_boot_q;
       end
       SEL_VREF_DQ_MAP: begin
         rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = vref_dq_start_q;
         rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = vref_dq_step_q;
+        rd_mux[PGW_VM_BOOT_LSB+:PGW_VCODE_W]   = vref_dq_boot_q;
       end
       SEL_HVREF_MAP: begin
         rd_mux[PGW_VM_START_LSB+:PGW_VCODE_W]  = hvref_start_q;
         rd_mux[PGW_VM_STEP_LSB+:PGW_VM_STEP_W] = hvref_step_q;
+        rd_mux[PGW_VM_BOOT_LSB+:PGW_VCODE_W]   = hvref_boot_q;
       end
       SEL_DEFAULT_CODE: rd_mux[PGW_TAP_W-1:0] = default_code_q;
       SEL_BLACKOUT_LIMIT: rd_mux[7:0] = blackout_limit_q;
@@ -737,6 +755,9 @@ module pgw_csr (
   assign csr_vref_dq_step = vref_dq_step_q;
   assign csr_hvref_start = hvref_start_q;
   assign csr_hvref_step = hvref_step_q;
+  assign csr_vref_ca_boot = vref_ca_boot_q;
+  assign csr_vref_dq_boot = vref_dq_boot_q;
+  assign csr_hvref_boot = hvref_boot_q;
   assign csr_rdq_cfg = rdq_cfg_q;
   assign csr_rvref_cfg = rvref_cfg_q;
   assign csr_wvref_cfg = wvref_cfg_q;

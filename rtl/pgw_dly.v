@@ -6,9 +6,10 @@ module pgw_dly (
     dfi_window_open,
     csr_default_code,
     csr_step_limit,
-    csr_vref_ca_start,
-    csr_vref_dq_start,
-    csr_hvref_start,
+    csr_vref_ca_boot,
+    csr_vref_dq_boot,
+    csr_hvref_boot,
+    dly_fsp,
     dly_req_valid,
     dly_req_ready,
     dly_req_op,
@@ -48,9 +49,12 @@ module pgw_dly (
   input wire dfi_window_open;
   input wire [PGW_TAP_W-1:0] csr_default_code;
   input wire [3:0] csr_step_limit;
-  input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
-  input wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
-  input wire [PGW_VCODE_W-1:0] csr_hvref_start;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  input wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
+
+  // FSP copy that the requests commit to
+  input wire dly_fsp;
 
   // Request port
   input wire dly_req_valid;
@@ -213,6 +217,7 @@ module pgw_dly (
   reg dly_track_q;
   reg dly_mark_q;
   reg dly_rank_q;
+  reg dly_fsp_q;
   reg [PGW_GRP_W-1:0] dly_group_q;
   reg [PGW_LANES-1:0] dly_mask_q;
   reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
@@ -290,11 +295,13 @@ module pgw_dly (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dly_rank_q  <= 1'b0;
+      dly_fsp_q   <= 1'b0;
       dly_group_q <= {PGW_GRP_W{1'b0}};
       dly_mask_q  <= {PGW_LANES{1'b0}};
       dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
     end else if (!dly_go_q) begin
       dly_rank_q  <= dly_req_rank;
+      dly_fsp_q   <= dly_fsp;
       dly_group_q <= dly_req_group;
       dly_mask_q  <= dly_req_mask;
       dly_codes_q <= dly_req_codes;
@@ -342,11 +349,11 @@ module pgw_dly (
 
         // Select the defaults value
         if (KIND == KIND_VREF_CA) begin : g_default_vref_ca
-          assign default_code = csr_vref_ca_start;
+          assign default_code = csr_vref_ca_boot;
         end else if (KIND == KIND_VREF_DQ) begin : g_default_vref_dq
-          assign default_code = csr_vref_dq_start;
+          assign default_code = csr_vref_dq_boot;
         end else if (KIND == KIND_HVREF) begin : g_default_hvref
-          assign default_code = csr_hvref_start;
+          assign default_code = csr_hvref_boot;
         end else if (KIND == KIND_COARSE) begin : g_default_coarse
           assign default_code = {WIDTH{1'b0}};
         end else begin : g_default_delay
@@ -455,11 +462,7 @@ module pgw_dly (
           assign dly_rdq_code[(r*PGW_LANES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
         end else if (GROUP == PGW_GRP_WDQ) begin : g_wdq
           assign dly_wdq_code[(r*PGW_LANES+LANE)*PGW_TAP_W+:PGW_TAP_W] = active_q;
-        end else if (GROUP == PGW_GRP_VREF_CA) begin : g_vref_ca
-          assign dly_vref_ca[r*PGW_VCODE_W+:PGW_VCODE_W] = active_q;
-        end else if (GROUP == PGW_GRP_VREF_DQ) begin : g_vref_dq
-          assign dly_vref_dq[r*PGW_VCODE_W+:PGW_VCODE_W] = active_q;
-        end else if (r == 0) begin : g_hvref
+        end else if (GROUP == PGW_GRP_HVREF && r == 0) begin : g_hvref
           assign dly_hvref_code = active_q;
         end
 
@@ -470,6 +473,81 @@ module pgw_dly (
           {(PGW_TAP_W - WIDTH) {1'b0}}, shadow_q
         };
       end
+    end
+  endgenerate
+
+  // Keep the committed VREF(CA) and VREF(DQ) of each rank and FSP copy. Only
+  // an apply of a written VREF slot commits, so a sweep row that its owner
+  // sends to the devices without a write here never reaches a mirror.
+  localparam integer COPIES = 2;
+  localparam integer MIRROR_W = 2 * PGW_VCODE_W;
+
+  // Every mirror of every rank, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_RANK*COPIES*MIRROR_W-1:0] dly_mirror_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (r = 0; r < NUM_RANK; r = r + 1) begin : g_mirror
+      wire [PGW_VCODE_W-1:0] shadow_ca =
+          dly_shadow_flat[(r*SLOTS+PGW_SLOT_VREF_CA)*PGW_TAP_W+:PGW_VCODE_W];
+      wire [PGW_VCODE_W-1:0] shadow_dq =
+          dly_shadow_flat[(r*SLOTS+PGW_SLOT_VREF_DQ)*PGW_TAP_W+:PGW_VCODE_W];
+      wire write_ca = do_write && (dly_rank_q == r) && (dly_group_q == PGW_GRP_VREF_CA) &&
+          dly_mask_q[0];
+      wire write_dq = do_write && (dly_rank_q == r) && (dly_group_q == PGW_GRP_VREF_DQ) &&
+          dly_mask_q[0];
+      wire commit = do_apply || do_limit;
+      reg written_ca_q;
+      reg written_dq_q;
+      reg [MIRROR_W-1:0] mirror_q[0:COPIES-1];
+      reg [MIRROR_W-1:0] mirror_snap_q[0:COPIES-1];
+      integer f;
+
+      // Mark a VREF slot written until the next apply
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_ca_q <= 1'b0;
+          written_dq_q <= 1'b0;
+        end else if (commit || do_restore || do_defaults) begin
+          written_ca_q <= 1'b0;
+          written_dq_q <= 1'b0;
+        end else begin
+          if (write_ca) written_ca_q <= 1'b1;
+          if (write_dq) written_dq_q <= 1'b1;
+        end
+      end
+
+      // Commit, snapshot, restore and boot values of both copies
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (f = 0; f < COPIES; f = f + 1) begin
+            mirror_q[f] <= {MIRROR_W{1'b0}};
+            mirror_snap_q[f] <= {MIRROR_W{1'b0}};
+          end
+        end else begin
+          for (f = 0; f < COPIES; f = f + 1) begin
+            if (do_defaults) begin
+              mirror_q[f] <= {csr_vref_dq_boot, csr_vref_ca_boot};
+            end else if (do_restore) begin
+              mirror_q[f] <= mirror_snap_q[f];
+            end else if (commit && (dly_fsp_q == f[0])) begin
+              if (written_ca_q) mirror_q[f][0+:PGW_VCODE_W] <= shadow_ca;
+              if (written_dq_q) mirror_q[f][PGW_VCODE_W+:PGW_VCODE_W] <= shadow_dq;
+            end
+            if (do_snapshot) begin
+              mirror_snap_q[f] <= mirror_q[f];
+            end
+          end
+        end
+      end
+
+      assign dly_mirror_flat[r*COPIES*MIRROR_W+:COPIES*MIRROR_W] = {mirror_q[1], mirror_q[0]};
+
+      // Present the copy that the owner writes
+      wire [MIRROR_W-1:0] mirror_now = dly_fsp ? mirror_q[1] : mirror_q[0];
+      assign dly_vref_ca[r*PGW_VCODE_W+:PGW_VCODE_W] = mirror_now[0+:PGW_VCODE_W];
+      assign dly_vref_dq[r*PGW_VCODE_W+:PGW_VCODE_W] = mirror_now[PGW_VCODE_W+:PGW_VCODE_W];
     end
   endgenerate
 

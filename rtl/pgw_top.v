@@ -182,6 +182,9 @@ module pgw_top (
   wire [1:0] csr_vref_dq_step;
   wire [PGW_VCODE_W-1:0] csr_hvref_start;
   wire [1:0] csr_hvref_step;
+  wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  wire [PGW_VCODE_W-1:0] csr_hvref_boot;
   wire [PGW_APB_DATA_W-1:0] csr_rdq_cfg;
   wire [PGW_VC_W-1:0] csr_rvref_cfg;
   wire [PGW_VC_W-1:0] csr_wvref_cfg;
@@ -332,6 +335,9 @@ module pgw_top (
       .csr_vref_dq_step(csr_vref_dq_step),
       .csr_hvref_start(csr_hvref_start),
       .csr_hvref_step(csr_hvref_step),
+      .csr_vref_ca_boot(csr_vref_ca_boot),
+      .csr_vref_dq_boot(csr_vref_dq_boot),
+      .csr_hvref_boot(csr_hvref_boot),
       .csr_rdq_cfg(csr_rdq_cfg),
       .csr_rvref_cfg(csr_rvref_cfg),
       .csr_wvref_cfg(csr_wvref_cfg),
@@ -615,7 +621,10 @@ module pgw_top (
           .csr_rvref_cfg(csr_rvref_cfg),
           .csr_wvref_cfg(csr_wvref_cfg),
           .csr_vref_dq_step(csr_vref_dq_step),
-          .csr_hvref_step(csr_hvref_step)
+          .csr_hvref_step(csr_hvref_step),
+          .csr_vref_ca_boot(csr_vref_ca_boot),
+          .csr_vref_dq_boot(csr_vref_dq_boot),
+          .csr_hvref_boot(csr_hvref_boot)
       );
     end
   endgenerate

@@ -137,6 +137,7 @@ localparam integer PGW_CE_VALID = 31;
 localparam integer PGW_VM_START_LSB = 0;
 localparam integer PGW_VM_STEP_LSB = 8;
 localparam integer PGW_VM_STEP_W = 2;
+localparam integer PGW_VM_BOOT_LSB = 16;
 
 // Reset values
 localparam [31:0] PGW_RST_STEP_EN = 32'h0000_01FF;
@@ -147,7 +148,7 @@ localparam [31:0] PGW_RST_CBT_CFG = 32'h2A40_3F00;
 localparam [31:0] PGW_RST_EYE_TAPS_LO = 32'h1018_1004;
 localparam [31:0] PGW_RST_EYE_TAPS_HI = 32'h0000_0004;
 localparam [31:0] PGW_RST_EYE_CFG = 32'h0004_0401;
-localparam [31:0] PGW_RST_VREF_MAP = 32'h0000_0100;
+localparam [31:0] PGW_RST_VREF_MAP = 32'h004D_0100;
 localparam [31:0] PGW_RST_DEFAULT_CODE = 32'h0000_0040;
 localparam [31:0] PGW_RST_BLACKOUT_LIMIT = 32'h0000_0040;
 localparam [31:0] PGW_RST_STEP_LIMIT = 32'h0000_0001;

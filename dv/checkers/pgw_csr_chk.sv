@@ -53,7 +53,7 @@ module pgw_csr_chk #(
   localparam int TRIAL_W = 2 * PGW_CNT_W + 4 + 3 + 8;
   localparam int CBT_W = 2 * PGW_VROW_W + PGW_TAP_W + PGW_CC_CS_PATTERN_W;
   localparam int EYE_W = 2 * PGW_EYE_TAPS_W + PGW_EYE_VMARGIN_W + PGW_EYE_RMARGIN_W + PGW_EYE_CELL_W;
-  localparam int MAPS_W = 3 * (PGW_VCODE_W + 2);
+  localparam int MAPS_W = 3 * (2 * PGW_VCODE_W + 2);
   localparam int WDOG_W = PGW_NUM_WDOG * PGW_TIME_W;
   localparam int CONFIG_W = PGW_NUM_STEPS + 4 + WDOG_W + TRIAL_W + 2 + 23 + CBT_W + MAPS_W +
       PGW_TAP_W + 8 + 4 + EYE_W;
@@ -477,6 +477,9 @@ bind pgw_csr pgw_csr_chk #(
       csr_vref_dq_step,
       csr_hvref_start,
       csr_hvref_step,
+      csr_vref_ca_boot,
+      csr_vref_dq_boot,
+      csr_hvref_boot,
       csr_default_code,
       csr_blackout_limit,
       csr_step_limit,

@@ -42,9 +42,8 @@ module pgw_dly_chk #(
     input wire [NUM_RANK*LANES*TAP_W-1:0] dly_rdq_code,
     input wire [NUM_RANK*LANES*TAP_W-1:0] dly_wdq_code,
     input wire [VCODE_W-1:0] dly_hvref_code,
-    input wire [NUM_RANK*VCODE_W-1:0] dly_vref_ca,
-    input wire [NUM_RANK*VCODE_W-1:0] dly_vref_dq,
     input wire [NUM_RANK*SLOTS*TAP_W-1:0] dly_active_flat,
+    input wire [NUM_RANK*4*VCODE_W-1:0] dly_mirror_flat,
     input wire [NUM_RANK*SLOTS*TAP_W-1:0] dly_shadow_flat
 );
 
@@ -52,7 +51,7 @@ module pgw_dly_chk #(
   wire op_waits = (dly_req_op == DLY_APPLY) || (dly_req_op == DLY_APPLY_LIMIT) ||
       (dly_req_op == DLY_RESTORE) || (dly_req_op == DLY_DEFAULTS);
   wire rank_built = (NUM_RANK > 1) || !dly_req_rank;
-  wire [NUM_RANK*(CA_W+1+3*BYTES+2*LANES+2)*TAP_W+NUM_RANK*BYTES*COARSE_W+VCODE_W-1:0] phy_codes = {
+  wire [NUM_RANK*(CA_W+1+3*BYTES+2*LANES)*TAP_W+NUM_RANK*BYTES*COARSE_W+VCODE_W-1:0] phy_codes = {
     dly_ca_code,
     dly_cs_code,
     dly_wdqs_code,
@@ -61,9 +60,7 @@ module pgw_dly_chk #(
     dly_trk_code,
     dly_rdq_code,
     dly_wdq_code,
-    dly_hvref_code,
-    dly_vref_ca,
-    dly_vref_dq
+    dly_hvref_code
   };
 
   // Track the request in flight and keep its operation for the response
@@ -153,6 +150,14 @@ module pgw_dly_chk #(
       dly_shadow_flat
   )) |-> dly_rsp_valid)
   else $error("pgw_dly: codes changed with no response in the same clock");
+
+  // Change the committed VREF mirrors only by apply, restore or defaults
+  wire rsp_commit = dly_rsp_valid && pend_built && ((pend_op == DLY_APPLY) ||
+      (pend_op == DLY_APPLY_LIMIT) || (pend_op == DLY_RESTORE) || (pend_op == DLY_DEFAULTS));
+
+  a_mirror_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(dly_mirror_flat) |-> rsp_commit)
+  else $error("pgw_dly: a VREF mirror changed outside an apply, restore or defaults");
 
   // Bring every code to its shadow on apply
   a_apply_arrives :
@@ -275,8 +280,7 @@ bind pgw_dly pgw_dly_chk #(
     .dly_rdq_code(dly_rdq_code),
     .dly_wdq_code(dly_wdq_code),
     .dly_hvref_code(dly_hvref_code),
-    .dly_vref_ca(dly_vref_ca),
-    .dly_vref_dq(dly_vref_dq),
     .dly_active_flat(dly_active_flat),
+    .dly_mirror_flat(dly_mirror_flat),
     .dly_shadow_flat(dly_shadow_flat)
 );

@@ -6,9 +6,10 @@ module pgw_dly_fv (
     dfi_window_open,
     csr_default_code,
     csr_step_limit,
-    csr_vref_ca_start,
-    csr_vref_dq_start,
-    csr_hvref_start,
+    csr_vref_ca_boot,
+    csr_vref_dq_boot,
+    csr_hvref_boot,
+    dly_fsp,
     dly_req_valid,
     dly_req_op,
     dly_req_rank,
@@ -25,7 +26,7 @@ module pgw_dly_fv (
 
   `include "pgw_defs.vh"
 
-  localparam integer CODES_W = NUM_RANK * (PGW_CA_W + 1 + 3 * PGW_BYTES + 2 * PGW_LANES + 2) *
+  localparam integer CODES_W = NUM_RANK * (PGW_CA_W + 1 + 3 * PGW_BYTES + 2 * PGW_LANES) *
       PGW_TAP_W + NUM_RANK * PGW_BYTES * PGW_COARSE_W + PGW_VCODE_W;
   localparam integer WDQ_W = NUM_RANK * PGW_LANES * PGW_TAP_W;
   localparam integer DLY_REQ_W = 3 + 1 + PGW_GRP_W + PGW_LANES + PGW_LANE_CODES_W;
@@ -35,9 +36,10 @@ module pgw_dly_fv (
   input wire dfi_window_open;
   input wire [PGW_TAP_W-1:0] csr_default_code;
   input wire [3:0] csr_step_limit;
-  input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
-  input wire [PGW_VCODE_W-1:0] csr_vref_dq_start;
-  input wire [PGW_VCODE_W-1:0] csr_hvref_start;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  input wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
+  input wire dly_fsp;
   input wire dly_req_valid;
   input wire [2:0] dly_req_op;
   input wire dly_req_rank;
@@ -73,9 +75,10 @@ module pgw_dly_fv (
       .dfi_window_open(dfi_window_open),
       .csr_default_code(csr_default_code),
       .csr_step_limit(csr_step_limit),
-      .csr_vref_ca_start(csr_vref_ca_start),
-      .csr_vref_dq_start(csr_vref_dq_start),
-      .csr_hvref_start(csr_hvref_start),
+      .csr_vref_ca_boot(csr_vref_ca_boot),
+      .csr_vref_dq_boot(csr_vref_dq_boot),
+      .csr_hvref_boot(csr_hvref_boot),
+      .dly_fsp(dly_fsp),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),
@@ -112,9 +115,7 @@ module pgw_dly_fv (
     dly_trk_code,
     dly_rdq_code,
     dly_wdq_code,
-    dly_hvref_code,
-    dly_vref_ca,
-    dly_vref_dq
+    dly_hvref_code
   };
   wire req_fire = dly_req_valid && dly_req_ready;
   wire [DLY_REQ_W-1:0] req_payload = {

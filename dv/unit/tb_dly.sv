@@ -27,9 +27,10 @@ module tb_dly #(
   reg dfi_window_open;
   reg [PGW_TAP_W-1:0] csr_default_code;
   reg [3:0] csr_step_limit;
-  reg [PGW_VCODE_W-1:0] csr_vref_ca_start;
-  reg [PGW_VCODE_W-1:0] csr_vref_dq_start;
-  reg [PGW_VCODE_W-1:0] csr_hvref_start;
+  reg [PGW_VCODE_W-1:0] csr_vref_ca_boot;
+  reg [PGW_VCODE_W-1:0] csr_vref_dq_boot;
+  reg [PGW_VCODE_W-1:0] csr_hvref_boot;
+  reg dly_fsp;
   reg dly_req_valid;
   wire dly_req_ready;
   reg [2:0] dly_req_op;
@@ -64,9 +65,10 @@ module tb_dly #(
       .dfi_window_open  (dfi_window_open),
       .csr_default_code (csr_default_code),
       .csr_step_limit   (csr_step_limit),
-      .csr_vref_ca_start(csr_vref_ca_start),
-      .csr_vref_dq_start(csr_vref_dq_start),
-      .csr_hvref_start  (csr_hvref_start),
+      .csr_vref_ca_boot (csr_vref_ca_boot),
+      .csr_vref_dq_boot (csr_vref_dq_boot),
+      .csr_hvref_boot   (csr_hvref_boot),
+      .dly_fsp          (dly_fsp),
       .dly_req_valid    (dly_req_valid),
       .dly_req_ready    (dly_req_ready),
       .dly_req_op       (dly_req_op),
@@ -95,6 +97,8 @@ module tb_dly #(
   );
 
   typedef int codes_t[RANKS][SLOTS];
+  typedef int mirror_t[RANKS][2][2];
+  typedef int written_t[RANKS][2];
   typedef int trained_t[RANKS][PGW_LANES];
 
   // Run state
@@ -116,6 +120,16 @@ module tb_dly #(
   trained_t trained;
   trained_t post_trained;
   codes_t seen;
+
+  // Committed VREF(CA) and VREF(DQ) per rank and FSP copy
+  mirror_t mirror;
+  mirror_t mirror_snap;
+  mirror_t post_mirror;
+  mirror_t post_mirror_snap;
+  written_t written;
+  written_t post_written;
+  int mirror_checks;
+  int mirror_commits;
   codes_t last_seen;
   codes_t shown;
   codes_t shown_other;
@@ -154,9 +168,10 @@ module tb_dly #(
   reg [PGW_SLOT_W-1:0] pre_rd_slot;
   reg [3:0] pre_step_limit;
   reg [PGW_TAP_W-1:0] pre_default_code;
-  reg [PGW_VCODE_W-1:0] pre_vref_ca_start;
-  reg [PGW_VCODE_W-1:0] pre_vref_dq_start;
-  reg [PGW_VCODE_W-1:0] pre_hvref_start;
+  reg [PGW_VCODE_W-1:0] pre_vref_ca_boot;
+  reg [PGW_VCODE_W-1:0] pre_vref_dq_boot;
+  reg [PGW_VCODE_W-1:0] pre_hvref_boot;
+  reg pre_fsp;
   reg [7:0] pre_taps_per_ck;
 
   // Totals
@@ -268,8 +283,16 @@ module tb_dly #(
       for (slot = 0; slot < PGW_LANES; slot = slot + 1) begin
         trained[rank][slot] = RESET_DELAY;
       end
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        mirror[rank][slot] = '{0, 0};
+        mirror_snap[rank][slot] = '{0, 0};
+        written[rank][slot] = 0;
+      end
     end
-    shown   = active;
+    post_mirror = mirror;
+    post_mirror_snap = mirror_snap;
+    post_written = written;
+    shown = active;
     pending = 0;
     offered = 0;
   endtask
@@ -312,12 +335,85 @@ module tb_dly #(
     end
   endtask
 
+  // Work out the mirrors after one request. Only an apply of a written VREF
+  // slot commits it, into the copy named with the request.
+  task automatic model_mirrors(input int op, input int rank, input int group,
+                               input reg [PGW_LANES-1:0] mask, input int vref_ca, input int vref_dq,
+                               input int fsp);
+    int r;
+    int k;
+    post_mirror = mirror;
+    post_mirror_snap = mirror_snap;
+    post_written = written;
+    case (op)
+      PGW_DLY_WRITE: begin
+        if (rank < NUM_RANK && mask[0] && group == int'(PGW_GRP_VREF_CA)) post_written[rank][0] = 1;
+        if (rank < NUM_RANK && mask[0] && group == int'(PGW_GRP_VREF_DQ)) post_written[rank][1] = 1;
+      end
+      PGW_DLY_APPLY, PGW_DLY_APPLY_LIMIT: begin
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          for (k = 0; k < 2; k = k + 1) begin
+            if (written[r][k] != 0) begin
+              post_mirror[r][fsp][k] = shadow[r][k==0?PGW_SLOT_VREF_CA : PGW_SLOT_VREF_DQ];
+              mirror_commits = mirror_commits + 1;
+            end
+            post_written[r][k] = 0;
+          end
+        end
+      end
+      PGW_DLY_SNAPSHOT: post_mirror_snap = mirror;
+      PGW_DLY_RESTORE: begin
+        post_mirror = mirror_snap;
+        for (r = 0; r < RANKS; r = r + 1) post_written[r] = '{0, 0};
+      end
+      PGW_DLY_DEFAULTS: begin
+        for (r = 0; r < RANKS; r = r + 1) begin
+          for (k = 0; k < 2; k = k + 1) post_mirror[r][k] = '{vref_ca, vref_dq};
+          post_written[r] = '{0, 0};
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // Check the mirror outputs of the copy named now against the model
+  task automatic check_mirrors();
+    int r;
+    int k;
+    int got;
+    int copy;
+    copy = dly_fsp ? 1 : 0;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        got = k == 0 ? int'(dly_vref_ca[r*PGW_VCODE_W+:PGW_VCODE_W]) :
+            int'(dly_vref_dq[r*PGW_VCODE_W+:PGW_VCODE_W]);
+        if ((k == 0 ? $isunknown(
+                dly_vref_ca
+            ) : $isunknown(
+                dly_vref_dq
+            )) || (got != mirror[r][copy][k] &&
+                   (pending == 0 || got != post_mirror[r][copy][k]))) begin
+          fail($sformatf(
+               "rank %0d %0s mirror of FSP copy %0d: %0d, expected %0d",
+               r,
+               k == 0 ? "VREF(CA)" : "VREF(DQ)",
+               copy,
+               got,
+               mirror[r][copy][k]
+               ));
+        end
+        mirror_checks = mirror_checks + 1;
+      end
+    end
+  endtask
+
   // Work out the effect of one request from the values it was taken with
   task automatic model_request(
       input int op, input int rank, input int group, input reg [PGW_LANES-1:0] mask,
       input reg [PGW_LANE_CODES_W-1:0] codes, input int limit, input int default_code,
-      input int vref_ca, input int vref_dq, input int hvref, input int taps, output int at_target,
-      output int sat);
+      input int vref_ca, input int vref_dq, input int hvref, input int taps, input int fsp,
+      output int at_target, output int sat);
     int r;
     int slot;
     int lane;
@@ -334,6 +430,7 @@ module tb_dly #(
     post_trained = trained;
     at_target = 1;
     sat = 0;
+    model_mirrors(op, rank, group, mask, vref_ca, vref_dq, fsp);
     case (op)
       PGW_DLY_WRITE: begin
         for (lane = 0; lane < group_lanes(group); lane = lane + 1) begin
@@ -451,9 +548,12 @@ module tb_dly #(
         seen[r][PGW_SLOT_RDQ+i] = int'(dly_rdq_code[(r*PGW_LANES+i)*PGW_TAP_W+:PGW_TAP_W]);
         seen[r][PGW_SLOT_WDQ+i] = int'(dly_wdq_code[(r*PGW_LANES+i)*PGW_TAP_W+:PGW_TAP_W]);
       end
-      seen[r][PGW_SLOT_VREF_CA] = int'(dly_vref_ca[r*PGW_VCODE_W+:PGW_VCODE_W]);
-      seen[r][PGW_SLOT_VREF_DQ] = int'(dly_vref_dq[r*PGW_VCODE_W+:PGW_VCODE_W]);
-      seen[r][PGW_SLOT_HVREF]   = r == 0 ? int'(dly_hvref_code) : 0;
+      // The VREF outputs show the mirrors, so read the active VREF slots inside
+      seen[r][PGW_SLOT_VREF_CA] =
+          int'(dut.dly_active_flat[(r*SLOTS+PGW_SLOT_VREF_CA)*PGW_TAP_W+:PGW_TAP_W]);
+      seen[r][PGW_SLOT_VREF_DQ] =
+          int'(dut.dly_active_flat[(r*SLOTS+PGW_SLOT_VREF_DQ)*PGW_TAP_W+:PGW_TAP_W]);
+      seen[r][PGW_SLOT_HVREF] = r == 0 ? int'(dly_hvref_code) : 0;
     end
 
     // Unknown bits read as -1
@@ -468,8 +568,7 @@ module tb_dly #(
               dly_rdq_code,
               dly_wdq_code,
               dly_hvref_code,
-              dly_vref_ca,
-              dly_vref_dq
+              dut.dly_active_flat
             }
         )) begin
       seen[0][0] = -1;
@@ -562,11 +661,14 @@ module tb_dly #(
            ));
     end
     sat_seen = sat_seen + pend_sat;
-    trained  = post_trained;
-    shadow   = post_shadow;
-    active   = post_active;
+    trained = post_trained;
+    shadow = post_shadow;
+    active = post_active;
     snapshot = post_snapshot;
-    pending  = 0;
+    mirror = post_mirror;
+    mirror_snap = post_mirror_snap;
+    written = post_written;
+    pending = 0;
 
     // Time a request offered behind this one from the answer, because a
     // waiting request holds the port until the window opens again
@@ -619,9 +721,9 @@ module tb_dly #(
         end
       end
       model_request(int'(pre_op), int'(pre_rank), int'(pre_group), pre_mask, pre_codes,
-                    int'(pre_step_limit), int'(pre_default_code), int'(pre_vref_ca_start),
-                    int'(pre_vref_dq_start), int'(pre_hvref_start), int'(pre_taps_per_ck),
-                    at_target, sat);
+                    int'(pre_step_limit), int'(pre_default_code), int'(pre_vref_ca_boot),
+                    int'(pre_vref_dq_boot), int'(pre_hvref_boot), int'(pre_taps_per_ck),
+                    int'(pre_fsp), at_target, sat);
       pending = 1;
       pend_op = int'(pre_op);
       pend_index = offer_index;
@@ -648,6 +750,7 @@ module tb_dly #(
 
     // Check every code against the model
     read_outputs();
+    check_mirrors();
     matched = active;
     if (pending != 0 && pend_changes != 0) begin
       count = visible_diff(post_active, rank, slot);
@@ -715,9 +818,10 @@ module tb_dly #(
     pre_rd_slot = dly_rd_slot;
     pre_step_limit = csr_step_limit;
     pre_default_code = csr_default_code;
-    pre_vref_ca_start = csr_vref_ca_start;
-    pre_vref_dq_start = csr_vref_dq_start;
-    pre_hvref_start = csr_hvref_start;
+    pre_vref_ca_boot = csr_vref_ca_boot;
+    pre_vref_dq_boot = csr_vref_dq_boot;
+    pre_hvref_boot = csr_hvref_boot;
+    pre_fsp = dly_fsp;
     pre_taps_per_ck = dly_taps_per_ck;
     if (pre_valid && $isunknown(pre_ready)) begin
       fail("req_ready unknown");
@@ -729,6 +833,7 @@ module tb_dly #(
 
   // Drive the read port at random
   task automatic drive_read();
+    if (below(16) == 0) dly_fsp = ~dly_fsp;
     dly_rd_rank = NUM_RANK == 2 ? 1'(below(2)) : 1'b0;
     dly_rd_slot = PGW_SLOT_W'(below(SLOTS));
   endtask
@@ -807,11 +912,11 @@ module tb_dly #(
   // Change the configuration inputs while nothing is offered or in flight
   task automatic scramble_config();
     csr_default_code = PGW_TAP_W'(draw());
-    csr_step_limit = below(3) == 0 ? 4'(draw()) : 4'(below(4));
-    csr_vref_ca_start = PGW_VCODE_W'(draw());
-    csr_vref_dq_start = PGW_VCODE_W'(draw());
-    csr_hvref_start = PGW_VCODE_W'(draw());
-    dly_taps_per_ck = below(4) == 0 ? 8'(draw()) : 8'(between(1, 80));
+    csr_step_limit   = below(3) == 0 ? 4'(draw()) : 4'(below(4));
+    csr_vref_ca_boot = PGW_VCODE_W'(draw());
+    csr_vref_dq_boot = PGW_VCODE_W'(draw());
+    csr_hvref_boot   = PGW_VCODE_W'(draw());
+    dly_taps_per_ck  = below(4) == 0 ? 8'(draw()) : 8'(between(1, 80));
   endtask
 
   // Check that requests are taken and answered in time
@@ -874,8 +979,8 @@ module tb_dly #(
     if (csr_default_code == PGW_TAP_W'(RESET_DELAY)) begin
       csr_default_code = PGW_TAP_W'(RESET_DELAY + 1);
     end
-    csr_vref_ca_start = csr_vref_ca_start | 7'h01;
-    csr_hvref_start = csr_hvref_start | 7'h02;
+    csr_vref_ca_boot = csr_vref_ca_boot | 7'h01;
+    csr_hvref_boot = csr_hvref_boot | 7'h02;
     resets_done = resets_done + 1;
     repeat (clocks) begin
       drive_read();
@@ -940,6 +1045,9 @@ module tb_dly #(
     resets_done = 0;
     sat_seen = 0;
     carries_seen = 0;
+    mirror_checks = 0;
+    mirror_commits = 0;
+    dly_fsp = 1'b0;
     for (op = 0; op < OPS; op = op + 1) begin
       op_count[op] = 0;
     end
@@ -1053,6 +1161,8 @@ module tb_dly #(
         at_target_seen[1], at_target_seen[0], closed_waits, back_to_back);
     $display("tb_dly: %0d reads checked, %0d code changes, %0d resets", reads_checked,
              code_changes, resets_done);
+    $display("tb_dly: %0d mirror checks, %0d mirror commits", mirror_checks, mirror_commits);
+    if (mirror_commits == 0) fail("no VREF mirror was committed");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -510,6 +510,19 @@ record. A later result set therefore carries the last record of its rank and
 set point even when command bus training is disabled in the run that writes
 it, and never the record of the other set point.
 
+The sequencer writes the result sets and runs the restores through its result
+store unit ``pgw_seq_res``, which takes one request at a time:
+``store_go_write`` alone writes the result set of ``store_sp``,
+``store_go_restore`` alone restores it, and both in one clock write the
+stored VREF fields of ``store_sp`` into that FSP copy of every rank. For each
+rank, the last request reads slots 51 and 52 of the set and sends four MRW
+commands: ``F_FSP_WR`` = ``store_sp`` with the set point 0 base, the VREF(CA)
+and VREF(DQ) field writes with the base of ``store_sp``, and ``F_FSP_WR`` = 0
+with the set point 0 base. It then writes both values to the rank's VREF
+groups in ``pgw_dly`` and applies them, so that they reach the mirrors of the
+copy that ``dly_fsp`` names at that apply. ``store_busy`` stays high until
+the last answer.
+
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
 ``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the
 sequencer asks the step unit to abort, and the step unit runs its cleanup under

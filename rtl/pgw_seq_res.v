@@ -98,20 +98,32 @@ module pgw_seq_res (
   input wire [15:0] res_rdata;
 
   // Store states
-  localparam integer ST_W = 4;
-  localparam [ST_W-1:0] ST_IDLE = 4'd0;
-  localparam [ST_W-1:0] ST_W_READ = 4'd1;
-  localparam [ST_W-1:0] ST_W_LOAD = 4'd2;
-  localparam [ST_W-1:0] ST_W_SEND = 4'd3;
-  localparam [ST_W-1:0] ST_R_NEXT = 4'd4;
-  localparam [ST_W-1:0] ST_R_READ = 4'd5;
-  localparam [ST_W-1:0] ST_R_RDATA = 4'd6;
-  localparam [ST_W-1:0] ST_R_WRITE = 4'd7;
-  localparam [ST_W-1:0] ST_R_WRSP = 4'd8;
-  localparam [ST_W-1:0] ST_R_APPLY = 4'd9;
-  localparam [ST_W-1:0] ST_R_ARSP = 4'd10;
-  localparam [ST_W-1:0] ST_R_MRW_CA = 4'd11;
-  localparam [ST_W-1:0] ST_R_MRW_DQ = 4'd12;
+  localparam integer ST_W = 5;
+  localparam [ST_W-1:0] ST_IDLE = 5'd0;
+  localparam [ST_W-1:0] ST_W_READ = 5'd1;
+  localparam [ST_W-1:0] ST_W_LOAD = 5'd2;
+  localparam [ST_W-1:0] ST_W_SEND = 5'd3;
+  localparam [ST_W-1:0] ST_R_NEXT = 5'd4;
+  localparam [ST_W-1:0] ST_R_READ = 5'd5;
+  localparam [ST_W-1:0] ST_R_RDATA = 5'd6;
+  localparam [ST_W-1:0] ST_R_WRITE = 5'd7;
+  localparam [ST_W-1:0] ST_R_WRSP = 5'd8;
+  localparam [ST_W-1:0] ST_R_APPLY = 5'd9;
+  localparam [ST_W-1:0] ST_R_ARSP = 5'd10;
+  localparam [ST_W-1:0] ST_R_MRW_CA = 5'd11;
+  localparam [ST_W-1:0] ST_R_MRW_DQ = 5'd12;
+  localparam [ST_W-1:0] ST_V_NEXT = 5'd13;
+  localparam [ST_W-1:0] ST_V_READ = 5'd14;
+  localparam [ST_W-1:0] ST_V_RDATA = 5'd15;
+  localparam [ST_W-1:0] ST_V_MRW_FSP = 5'd16;
+  localparam [ST_W-1:0] ST_V_MRW_CA = 5'd17;
+  localparam [ST_W-1:0] ST_V_MRW_DQ = 5'd18;
+  localparam [ST_W-1:0] ST_V_MRW_BACK = 5'd19;
+  localparam [ST_W-1:0] ST_V_GAP = 5'd20;
+  localparam [ST_W-1:0] ST_V_WRITE = 5'd21;
+  localparam [ST_W-1:0] ST_V_WRSP = 5'd22;
+  localparam [ST_W-1:0] ST_V_APPLY = 5'd23;
+  localparam [ST_W-1:0] ST_V_ARSP = 5'd24;
 
   localparam integer LAST_CODE_I = PGW_NUM_DLY_SLOTS - 1;
   localparam integer LAST_RANK_I = NUM_RANK - 1;
@@ -234,6 +246,19 @@ module pgw_seq_res (
   wire [7:0] base_dq_sp1 = csr_table[BASE_DQ_SP1*PGW_TBL_W+:8];
   wire [7:0] base_ca = sp_q ? base_ca_sp1 : base_ca_sp0;
   wire [7:0] base_dq = sp_q ? base_dq_sp1 : base_dq_sp0;
+  // FSP-WR field, written with the base of set point 0, whose clock runs then
+  localparam integer FIELD_FSP = {28'd0, PGW_F_FSP_WR};
+  localparam integer DESC_FSP = PGW_TBL_FIELD + FIELD_FSP;
+  localparam integer BASE_FSP_SP0 = PGW_TBL_FIELD_BASE_SP0 + FIELD_FSP;
+
+  wire [PGW_FD_MA_W-1:0] ma_fsp = csr_table[DESC_FSP*PGW_TBL_W+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] lowest_fsp = csr_table[DESC_FSP*PGW_TBL_W+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_WID_W-1:0] width_fsp = csr_table[DESC_FSP*PGW_TBL_W+PGW_FD_WID_LSB+:PGW_FD_WID_W];
+  wire [7:0] base_fsp = csr_table[BASE_FSP_SP0*PGW_TBL_W+:8];
+  wire [PGW_VCODE_W-1:0] fsp_target = {{(PGW_VCODE_W - 1) {1'b0}}, sp_q};
+  wire [7:0] fsp_to_target = field_data(lowest_fsp, width_fsp, base_fsp, fsp_target);
+  wire [7:0] fsp_to_zero = field_data(lowest_fsp, width_fsp, base_fsp, {PGW_VCODE_W{1'b0}});
+
   wire [7:0] vref_ca_data = field_data(lowest_ca, width_ca, base_ca, vref_ca_q);
   wire [7:0] vref_dq_data = field_data(lowest_dq, width_dq, base_dq, vref_dq_q);
 
@@ -323,8 +348,15 @@ module pgw_seq_res (
           rank_q <= 1'b0;
           slot_q <= {PGW_SLOT_W{1'b0}};
           sp_q   <= store_sp;
-          if (store_go_write) state_q <= ST_W_READ;
-          else if (store_go_restore) state_q <= ST_R_NEXT;
+          // Both requests together ask for the VREF write into the copy of store_sp
+          if (store_go_write && store_go_restore) begin
+            slot_q  <= SLOT_VREF_CA;
+            state_q <= ST_V_NEXT;
+          end else if (store_go_write) begin
+            state_q <= ST_W_READ;
+          end else if (store_go_restore) begin
+            state_q <= ST_R_NEXT;
+          end
         end
 
         // Write one slot per pass, the valid mark last
@@ -423,6 +455,108 @@ module pgw_seq_res (
             slot_q <= {PGW_SLOT_W{1'b0}};
             rank_q <= rank_q + 1'b1;
             state_q <= last_rank ? ST_IDLE : ST_R_NEXT;
+          end
+        end
+
+        // Read the stored VREF(CA) and VREF(DQ) slots of the rank
+        ST_V_NEXT: begin
+          if (store_stop) begin
+            state_q <= ST_IDLE;
+          end else begin
+            seq_res_valid <= 1'b1;
+            seq_res_we <= 1'b0;
+            state_q <= ST_V_READ;
+          end
+        end
+        ST_V_READ: begin
+          if (res_ready) begin
+            seq_res_valid <= 1'b0;
+            state_q <= ST_V_RDATA;
+          end
+        end
+        ST_V_RDATA: begin
+          if (res_rvalid) begin
+            if (slot_q == SLOT_VREF_CA) begin
+              vref_ca_q <= res_rdata[PGW_VCODE_W-1:0];
+              slot_q <= SLOT_VREF_DQ;
+              state_q <= ST_V_NEXT;
+            end else begin
+              vref_dq_q <= res_rdata[PGW_VCODE_W-1:0];
+              store_cmd_valid <= 1'b1;
+              store_cmd_addr <= ma_fsp;
+              store_cmd_data <= fsp_to_target;
+              state_q <= ST_V_MRW_FSP;
+            end
+          end
+        end
+
+        // Write both fields into the copy, then name copy 0 again
+        ST_V_MRW_FSP: begin
+          if (cmd_ready) begin
+            store_cmd_addr <= ma_ca;
+            store_cmd_data <= vref_ca_data;
+            state_q <= ST_V_MRW_CA;
+          end
+        end
+        ST_V_MRW_CA: begin
+          if (cmd_ready) begin
+            store_cmd_addr <= ma_dq;
+            store_cmd_data <= vref_dq_data;
+            state_q <= ST_V_MRW_DQ;
+          end
+        end
+        ST_V_MRW_DQ: begin
+          if (cmd_ready) begin
+            store_cmd_addr <= ma_fsp;
+            store_cmd_data <= fsp_to_zero;
+            state_q <= ST_V_MRW_BACK;
+          end
+        end
+        ST_V_MRW_BACK: begin
+          if (cmd_ready) begin
+            store_cmd_valid <= 1'b0;
+            slot_q <= SLOT_VREF_CA;
+            code_q <= vref_ca_q;
+            state_q <= ST_V_GAP;
+          end
+        end
+
+        // Commit both values to the mirror of the copy, one write each and an apply
+        ST_V_GAP: begin
+          store_dly_valid <= 1'b1;
+          store_dly_op <= PGW_DLY_WRITE;
+          state_q <= ST_V_WRITE;
+        end
+        ST_V_WRITE: begin
+          if (dly_req_ready) begin
+            store_dly_valid <= 1'b0;
+            state_q <= ST_V_WRSP;
+          end
+        end
+        ST_V_WRSP: begin
+          if (dly_rsp_valid) begin
+            if (slot_q == SLOT_VREF_CA) begin
+              slot_q  <= SLOT_VREF_DQ;
+              code_q  <= vref_dq_q;
+              state_q <= ST_V_GAP;
+            end else begin
+              store_dly_valid <= 1'b1;
+              store_dly_op <= PGW_DLY_APPLY;
+              state_q <= ST_V_APPLY;
+            end
+          end
+        end
+        ST_V_APPLY: begin
+          if (dly_req_ready) begin
+            store_dly_valid <= 1'b0;
+            state_q <= ST_V_ARSP;
+          end
+        end
+        ST_V_ARSP: begin
+          if (dly_rsp_valid) begin
+            slot_q  <= SLOT_VREF_CA;
+            rank_q  <= rank_q + 1'b1;
+            state_q <= last_rank ? ST_IDLE : ST_V_NEXT;
           end
         end
 

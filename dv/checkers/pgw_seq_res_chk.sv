@@ -10,6 +10,7 @@ module pgw_seq_res_chk #(
     input wire rst_n,
     input wire [STATE_W-1:0] state_q,
     input wire store_go_write,
+    input wire store_go_restore,
     input wire store_sp,
     input wire seq_res_valid,
     input wire res_ready,
@@ -23,7 +24,7 @@ module pgw_seq_res_chk #(
   localparam integer WORDS = SLOTS * NUM_RANK;
 
   wire word_fire = seq_res_valid && res_ready && seq_res_we;
-  wire write_go = (state_q == ST_IDLE) && store_go_write;
+  wire write_go = (state_q == ST_IDLE) && store_go_write && !store_go_restore;
 
   // Count the words of the write in progress
   reg writing_q;
@@ -82,6 +83,7 @@ bind pgw_seq_res pgw_seq_res_chk #(
     .rst_n(rst_n),
     .state_q(state_q),
     .store_go_write(store_go_write),
+    .store_go_restore(store_go_restore),
     .store_sp(store_sp),
     .seq_res_valid(seq_res_valid),
     .res_ready(res_ready),

@@ -1,0 +1,375 @@
+// Result store sequencer unit test
+
+`timescale 1ns / 1ps
+
+module tb_seq_res #(
+    parameter integer NUM_CH   = 4,
+    parameter integer NUM_RANK = 2
+);
+
+  `include "pgw_defs.vh"
+  `include "pgw_table.vh"
+
+  localparam integer ROUNDS = 12;
+  localparam integer RECORD_W = 9 * 16;
+  localparam integer MAX_PRINTED_ERRORS = 30;
+  localparam integer WAIT_LIMIT = 20000;
+
+  reg clk;
+  reg rst_n;
+  int errors;
+  longint cyc;
+  int unsigned rng_state;
+
+  `include "tb_unit_rng.svh"
+
+  // Stimulus of the unit
+  reg [PGW_TBL_BUS_W-1:0] table_bus;
+  reg go_write;
+  reg go_restore;
+  reg store_sp;
+  reg record_we;
+  reg record_rank;
+  reg [RECORD_W-1:0] record_data;
+  reg cmd_ready;
+  reg dly_ready;
+  reg dly_rsp;
+  reg [PGW_TAP_W-1:0] dly_rd_data;
+  reg res_ready;
+  reg res_rvalid;
+  reg [15:0] res_rdata;
+
+  // Outputs of the unit
+  wire busy;
+  wire cmd_valid;
+  wire [PGW_OP_W-1:0] cmd_op;
+  wire cmd_rank;
+  wire [5:0] cmd_addr;
+  wire [7:0] cmd_data;
+  wire dly_valid;
+  wire [PGW_DLY_OP_W-1:0] dly_op;
+  wire dly_rank;
+  wire [PGW_GRP_W-1:0] dly_group;
+  wire [PGW_LANES-1:0] dly_mask;
+  wire [PGW_LANE_CODES_W-1:0] dly_codes;
+  wire rd_rank;
+  wire [PGW_SLOT_W-1:0] rd_slot;
+  wire res_valid;
+  wire res_we;
+  wire [7:0] res_addr;
+  wire [15:0] res_wdata;
+
+  pgw_seq_res #(
+      .NUM_RANK(NUM_RANK)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_table(table_bus),
+      .store_go_write(go_write),
+      .store_go_restore(go_restore),
+      .store_sp(store_sp),
+      .store_stop(1'b0),
+      .record_we(record_we),
+      .record_rank(record_rank),
+      .record_data(record_data),
+      .store_busy(busy),
+      .store_cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .store_cmd_op(cmd_op),
+      .store_cmd_rank(cmd_rank),
+      .store_cmd_addr(cmd_addr),
+      .store_cmd_data(cmd_data),
+      .store_dly_valid(dly_valid),
+      .dly_req_ready(dly_ready),
+      .store_dly_op(dly_op),
+      .store_dly_rank(dly_rank),
+      .store_dly_group(dly_group),
+      .store_dly_mask(dly_mask),
+      .store_dly_codes(dly_codes),
+      .dly_rsp_valid(dly_rsp),
+      .seq_dly_rd_rank(rd_rank),
+      .seq_dly_rd_slot(rd_slot),
+      .dly_rd_data(dly_rd_data),
+      .seq_res_valid(res_valid),
+      .res_ready(res_ready),
+      .seq_res_we(res_we),
+      .seq_res_addr(res_addr),
+      .seq_res_wdata(res_wdata),
+      .res_rvalid(res_rvalid),
+      .res_rdata(res_rdata)
+  );
+
+  // Results memory and the logs of what the unit sent
+  reg [15:0] store[256];
+  int cmd_log_addr[$];
+  int cmd_log_data[$];
+  int cmd_log_rank[$];
+  int dly_log[$];
+  int rsp_wait;
+  int rd_wait;
+  int rd_addr;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    if (errors <= MAX_PRINTED_ERRORS) $display("ERROR %0s (cycle %0d)", what, cyc);
+  endtask
+
+  // Code that the delay registers return for a rank and slot
+  function automatic int code_of(input int rank, input int slot);
+    return (rank * 37 + slot * 11 + 5) % 128;
+  endfunction
+
+  // Field write as the table describes it
+  function automatic int field_write(input int field, input int sp, input int value);
+    int entry;
+    int lowest;
+    int width;
+    int base;
+    int mask;
+    entry = int'(table_bus[(PGW_TBL_FIELD+field)*PGW_TBL_W+:PGW_TBL_W]);
+    lowest = (entry >> PGW_FD_OFS_LSB) & 7;
+    width = ((entry >> PGW_FD_WID_LSB) & 7) + 1;
+    base = int'(table_bus[((sp != 0 ? PGW_TBL_FIELD_BASE_SP1 : PGW_TBL_FIELD_BASE_SP0) + field) *
+                          PGW_TBL_W+:8]);
+    mask = (((1 << width) - 1) << lowest) & 8'hFF;
+    return (base & ~mask & 8'hFF) | ((value << lowest) & mask);
+  endfunction
+
+  function automatic int field_addr(input int field);
+    return int'(table_bus[(PGW_TBL_FIELD+field)*PGW_TBL_W+:PGW_FD_MA_W]);
+  endfunction
+
+  // Answer the ports with random delays
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+      res_rvalid <= 1'b0;
+      dly_rsp <= 1'b0;
+      rsp_wait <= 0;
+      rd_wait <= 0;
+    end else begin
+      cyc <= cyc + 1;
+      res_rvalid <= 1'b0;
+      dly_rsp <= 1'b0;
+      dly_rd_data <= PGW_TAP_W'(code_of(int'(rd_rank), int'(rd_slot)));
+      if (cmd_valid && cmd_ready) begin
+        if (cmd_op != PGW_OP_MRW) fail($sformatf("command op %0d is not MRW", cmd_op));
+        cmd_log_addr.push_back(int'(cmd_addr));
+        cmd_log_data.push_back(int'(cmd_data));
+        cmd_log_rank.push_back(int'(cmd_rank));
+      end
+      if (dly_valid && dly_ready) begin
+        dly_log.push_back((int'(dly_op) << 24) | (int'(dly_rank) << 20) | (int'(dly_group) << 16) |
+                          (int'(dly_mask[0]) << 8) | int'(dly_codes[PGW_TAP_W-1:0]));
+        rsp_wait <= between(1, 3);
+      end else if (rsp_wait > 0) begin
+        rsp_wait <= rsp_wait - 1;
+        if (rsp_wait == 1) dly_rsp <= 1'b1;
+      end
+      if (res_valid && res_ready) begin
+        if (res_we) begin
+          store[res_addr] <= res_wdata;
+        end else begin
+          rd_addr <= int'(res_addr);
+          rd_wait <= between(1, 3);
+        end
+      end else if (rd_wait > 0) begin
+        rd_wait <= rd_wait - 1;
+        if (rd_wait == 1) begin
+          res_rvalid <= 1'b1;
+          res_rdata  <= store[rd_addr];
+        end
+      end
+      cmd_ready <= below(3) != 0;
+      dly_ready <= below(3) != 0;
+      res_ready <= below(3) != 0;
+    end
+  end
+
+  // Draw field descriptors and base entries for the three fields used
+  task automatic draw_table();
+    int field;
+    int lowest;
+    int width;
+    for (int i = 0; i < PGW_TBL_BUS_W; i = i + 1) table_bus[i] = 1'(below(2));
+    for (field = 0; field < PGW_FIELD_ENTRIES; field = field + 1) begin
+      width = between(1, 7);
+      lowest = below(9 - width);
+      table_bus[(PGW_TBL_FIELD+field)*PGW_TBL_W+:PGW_TBL_W] =
+          PGW_TBL_W'(below(64) | (lowest << PGW_FD_OFS_LSB) | ((width - 1) << PGW_FD_WID_LSB));
+    end
+  endtask
+
+  task automatic wait_idle(input string what);
+    int n;
+    n = 0;
+    @(posedge clk);
+    while (busy && n < WAIT_LIMIT) begin
+      @(posedge clk);
+      n = n + 1;
+    end
+    if (busy) fail($sformatf("%0s did not end", what));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic pulse(input bit write, input bit restore, input int sp);
+    @(negedge clk);
+    store_sp = 1'(sp);
+    go_write = write;
+    go_restore = restore;
+    @(negedge clk);
+    go_write = 1'b0;
+    go_restore = 1'b0;
+  endtask
+
+  // Write the stored VREF fields of a set point into its FSP copy
+  task automatic check_vref_copy(input int sp);
+    int r;
+    int ca;
+    int dq;
+    int k;
+    cmd_log_addr.delete();
+    cmd_log_data.delete();
+    cmd_log_rank.delete();
+    dly_log.delete();
+    for (r = 0; r < 2; r = r + 1) begin
+      store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] = 16'(below(128) | (below(512) << 7));
+      store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] = 16'(below(128) | (below(512) << 7));
+    end
+    pulse(1'b1, 1'b1, sp);
+    wait_idle("VREF copy write");
+    if (cmd_log_addr.size() != 4 * NUM_RANK || dly_log.size() != 3 * NUM_RANK) begin
+      fail($sformatf("set point %0d: %0d MRW and %0d delay requests, expected %0d and %0d", sp,
+                     cmd_log_addr.size(), dly_log.size(), 4 * NUM_RANK, 3 * NUM_RANK));
+      return;
+    end
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      ca = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F;
+      dq = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F;
+      k = 4 * r;
+      if (cmd_log_addr[k] != field_addr(PGW_F_FSP_WR) ||
+          cmd_log_data[k] != field_write(PGW_F_FSP_WR, 0, sp))
+        fail($sformatf("rank %0d: first MRW %0d:%02h, expected FSP-WR %0d:%02h", r,
+                       cmd_log_addr[k], cmd_log_data[k], field_addr(PGW_F_FSP_WR),
+                       field_write(PGW_F_FSP_WR, 0, sp)));
+      if (cmd_log_addr[k+1] != field_addr(PGW_F_VREF_CA) ||
+          cmd_log_data[k+1] != field_write(PGW_F_VREF_CA, sp, ca))
+        fail($sformatf("rank %0d: VREF(CA) MRW %0d:%02h, expected %0d:%02h", r,
+                       cmd_log_addr[k+1], cmd_log_data[k+1], field_addr(PGW_F_VREF_CA),
+                       field_write(PGW_F_VREF_CA, sp, ca)));
+      if (cmd_log_addr[k+2] != field_addr(PGW_F_VREF_DQ) ||
+          cmd_log_data[k+2] != field_write(PGW_F_VREF_DQ, sp, dq))
+        fail($sformatf("rank %0d: VREF(DQ) MRW %0d:%02h, expected %0d:%02h", r,
+                       cmd_log_addr[k+2], cmd_log_data[k+2], field_addr(PGW_F_VREF_DQ),
+                       field_write(PGW_F_VREF_DQ, sp, dq)));
+      if (cmd_log_addr[k+3] != field_addr(PGW_F_FSP_WR) ||
+          cmd_log_data[k+3] != field_write(PGW_F_FSP_WR, 0, 0))
+        fail($sformatf("rank %0d: last MRW %0d:%02h, expected FSP-WR 0 %0d:%02h", r,
+                       cmd_log_addr[k+3], cmd_log_data[k+3], field_addr(PGW_F_FSP_WR),
+                       field_write(PGW_F_FSP_WR, 0, 0)));
+      for (int m = 0; m < 4; m = m + 1)
+        if (cmd_log_rank[k+m] != r) fail($sformatf("rank %0d: MRW %0d sent to rank %0d", r, m,
+                                                   cmd_log_rank[k+m]));
+      if (dly_log[3*r] != ((int'(PGW_DLY_WRITE) << 24) | (r << 20) |
+                           (int'(PGW_GRP_VREF_CA) << 16) | (1 << 8) | ca))
+        fail($sformatf("rank %0d: first delay request %08h", r, dly_log[3*r]));
+      if (dly_log[3*r+1] != ((int'(PGW_DLY_WRITE) << 24) | (r << 20) |
+                             (int'(PGW_GRP_VREF_DQ) << 16) | (1 << 8) | dq))
+        fail($sformatf("rank %0d: second delay request %08h", r, dly_log[3*r+1]));
+      if ((dly_log[3*r+2] >> 24) != int'(PGW_DLY_APPLY))
+        fail($sformatf("rank %0d: third delay request %08h is not an apply", r, dly_log[3*r+2]));
+    end
+    $display("tb_seq_res: VREF copy write of set point %0d checked, %0d MRW", sp,
+             cmd_log_addr.size());
+  endtask
+
+  // Write a result set and compare every slot
+  task automatic check_write(input int sp, input reg [RECORD_W-1:0] record[2][2]);
+    int r;
+    int slot;
+    int expected;
+    pulse(1'b1, 1'b0, sp);
+    wait_idle("result set write");
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (slot = 0; slot < 64; slot = slot + 1) begin
+        if (slot < PGW_NUM_DLY_SLOTS) expected = code_of(r, slot);
+        else if (slot < 63) expected = int'(record[r][sp][(slot-PGW_NUM_DLY_SLOTS)*16+:16]);
+        else expected = int'(PGW_SLOT_VALID_MARK);
+        if (int'(store[{1'(r), 1'(sp), 6'(slot)}]) != expected)
+          fail($sformatf("set point %0d rank %0d slot %0d: %04h, expected %04h", sp, r, slot,
+                         store[{1'(r), 1'(sp), 6'(slot)}], expected));
+      end
+    end
+    $display("tb_seq_res: result set of set point %0d checked", sp);
+  endtask
+
+  initial begin
+    int seed;
+    int round;
+    int sp;
+    int r;
+    reg [RECORD_W-1:0] record[2][2];
+    errors = 0;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'h9E3779B9 ^ (seed * 32'h01000193);
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_seq_res: seed %0d, NUM_RANK=%0d", seed, NUM_RANK);
+    foreach (store[i]) store[i] = 16'(draw());
+    draw_table();
+    rst_n = 1'b0;
+    go_write = 1'b0;
+    go_restore = 1'b0;
+    store_sp = 1'b0;
+    record_we = 1'b0;
+    record_rank = 1'b0;
+    record_data = '0;
+    cmd_ready = 1'b0;
+    dly_ready = 1'b0;
+    res_ready = 1'b0;
+    dly_rd_data = '0;
+    for (r = 0; r < 2; r = r + 1) begin
+      record[r][0] = '0;
+      record[r][1] = '0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    for (round = 0; round < ROUNDS; round = round + 1) begin
+      sp = below(2);
+
+      // Replace the record of one rank at one set point, as a finished training does
+      r = below(NUM_RANK);
+      @(negedge clk);
+      store_sp = 1'(sp);
+      record_rank = 1'(r);
+      for (int w = 0; w < RECORD_W / 16; w = w + 1) record_data[w*16+:16] = 16'(draw());
+      record_we = 1'b1;
+      record[r][sp] = record_data;
+      @(negedge clk);
+      record_we = 1'b0;
+      $display("tb_seq_res: round %0d, record of rank %0d at set point %0d replaced", round, r, sp);
+
+      // The other set point's set must keep its own record
+      check_write(below(2), record);
+      check_vref_copy(below(2));
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("tb_seq_res: %0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

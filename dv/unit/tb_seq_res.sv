@@ -105,6 +105,10 @@ module tb_seq_res #(
   int cmd_log_data[$];
   int cmd_log_rank[$];
   int dly_log[$];
+  int dly_mask_log[$];
+
+  // Training record that the unit should hold, per rank and set point
+  reg [RECORD_W-1:0] record[2][2];
   int rsp_wait;
   int rd_wait;
   int rd_addr;
@@ -164,8 +168,10 @@ module tb_seq_res #(
         cmd_log_rank.push_back(int'(cmd_rank));
       end
       if (dly_valid && dly_ready) begin
-        dly_log.push_back((int'(dly_op) << 24) | (int'(dly_rank) << 20) | (int'(dly_group) << 16) |
+        dly_log.push_back(
+            (int'(dly_op) << 24) | (int'(dly_rank) << 20) | (int'(dly_group) << 16) |
                           (int'(dly_mask[0]) << 8) | int'(dly_codes[PGW_TAP_W-1:0]));
+        dly_mask_log.push_back(int'(dly_mask));
         rsp_wait <= between(1, 3);
       end else if (rsp_wait > 0) begin
         rsp_wait <= rsp_wait - 1;
@@ -219,11 +225,11 @@ module tb_seq_res #(
 
   task automatic pulse(input bit write, input bit restore, input int sp);
     @(negedge clk);
-    store_sp = 1'(sp);
-    go_write = write;
+    store_sp   = 1'(sp);
+    go_write   = write;
     go_restore = restore;
     @(negedge clk);
-    go_write = 1'b0;
+    go_write   = 1'b0;
     go_restore = 1'b0;
   endtask
 
@@ -244,37 +250,91 @@ module tb_seq_res #(
     pulse(1'b1, 1'b1, sp);
     wait_idle("VREF copy write");
     if (cmd_log_addr.size() != 4 * NUM_RANK || dly_log.size() != 3 * NUM_RANK) begin
-      fail($sformatf("set point %0d: %0d MRW and %0d delay requests, expected %0d and %0d", sp,
-                     cmd_log_addr.size(), dly_log.size(), 4 * NUM_RANK, 3 * NUM_RANK));
+      fail($sformatf(
+           "set point %0d: %0d MRW and %0d delay requests, expected %0d and %0d",
+           sp,
+           cmd_log_addr.size(),
+           dly_log.size(),
+           4 * NUM_RANK,
+           3 * NUM_RANK
+           ));
       return;
     end
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       ca = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F;
       dq = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F;
-      k = 4 * r;
-      if (cmd_log_addr[k] != field_addr(PGW_F_FSP_WR) ||
-          cmd_log_data[k] != field_write(PGW_F_FSP_WR, 0, sp))
-        fail($sformatf("rank %0d: first MRW %0d:%02h, expected FSP-WR %0d:%02h", r,
-                       cmd_log_addr[k], cmd_log_data[k], field_addr(PGW_F_FSP_WR),
-                       field_write(PGW_F_FSP_WR, 0, sp)));
-      if (cmd_log_addr[k+1] != field_addr(PGW_F_VREF_CA) ||
-          cmd_log_data[k+1] != field_write(PGW_F_VREF_CA, sp, ca))
-        fail($sformatf("rank %0d: VREF(CA) MRW %0d:%02h, expected %0d:%02h", r,
-                       cmd_log_addr[k+1], cmd_log_data[k+1], field_addr(PGW_F_VREF_CA),
-                       field_write(PGW_F_VREF_CA, sp, ca)));
-      if (cmd_log_addr[k+2] != field_addr(PGW_F_VREF_DQ) ||
-          cmd_log_data[k+2] != field_write(PGW_F_VREF_DQ, sp, dq))
-        fail($sformatf("rank %0d: VREF(DQ) MRW %0d:%02h, expected %0d:%02h", r,
-                       cmd_log_addr[k+2], cmd_log_data[k+2], field_addr(PGW_F_VREF_DQ),
-                       field_write(PGW_F_VREF_DQ, sp, dq)));
-      if (cmd_log_addr[k+3] != field_addr(PGW_F_FSP_WR) ||
-          cmd_log_data[k+3] != field_write(PGW_F_FSP_WR, 0, 0))
-        fail($sformatf("rank %0d: last MRW %0d:%02h, expected FSP-WR 0 %0d:%02h", r,
-                       cmd_log_addr[k+3], cmd_log_data[k+3], field_addr(PGW_F_FSP_WR),
-                       field_write(PGW_F_FSP_WR, 0, 0)));
+      k  = 4 * r;
+      if (cmd_log_addr[k] != field_addr(
+              PGW_F_FSP_WR
+          ) || cmd_log_data[k] != field_write(
+              PGW_F_FSP_WR, 0, sp
+          ))
+        fail($sformatf(
+             "rank %0d: first MRW %0d:%02h, expected FSP-WR %0d:%02h",
+             r,
+             cmd_log_addr[k],
+             cmd_log_data[k],
+             field_addr(
+                 PGW_F_FSP_WR
+             ),
+             field_write(
+                 PGW_F_FSP_WR, 0, sp
+             )
+             ));
+      if (cmd_log_addr[k+1] != field_addr(
+              PGW_F_VREF_CA
+          ) || cmd_log_data[k+1] != field_write(
+              PGW_F_VREF_CA, sp, ca
+          ))
+        fail($sformatf(
+             "rank %0d: VREF(CA) MRW %0d:%02h, expected %0d:%02h",
+             r,
+             cmd_log_addr[k+1],
+             cmd_log_data[k+1],
+             field_addr(
+                 PGW_F_VREF_CA
+             ),
+             field_write(
+                 PGW_F_VREF_CA, sp, ca
+             )
+             ));
+      if (cmd_log_addr[k+2] != field_addr(
+              PGW_F_VREF_DQ
+          ) || cmd_log_data[k+2] != field_write(
+              PGW_F_VREF_DQ, sp, dq
+          ))
+        fail($sformatf(
+             "rank %0d: VREF(DQ) MRW %0d:%02h, expected %0d:%02h",
+             r,
+             cmd_log_addr[k+2],
+             cmd_log_data[k+2],
+             field_addr(
+                 PGW_F_VREF_DQ
+             ),
+             field_write(
+                 PGW_F_VREF_DQ, sp, dq
+             )
+             ));
+      if (cmd_log_addr[k+3] != field_addr(
+              PGW_F_FSP_WR
+          ) || cmd_log_data[k+3] != field_write(
+              PGW_F_FSP_WR, 0, 0
+          ))
+        fail($sformatf(
+             "rank %0d: last MRW %0d:%02h, expected FSP-WR 0 %0d:%02h",
+             r,
+             cmd_log_addr[k+3],
+             cmd_log_data[k+3],
+             field_addr(
+                 PGW_F_FSP_WR
+             ),
+             field_write(
+                 PGW_F_FSP_WR, 0, 0
+             )
+             ));
       for (int m = 0; m < 4; m = m + 1)
-        if (cmd_log_rank[k+m] != r) fail($sformatf("rank %0d: MRW %0d sent to rank %0d", r, m,
-                                                   cmd_log_rank[k+m]));
+      if (cmd_log_rank[k+m] != r)
+        fail($sformatf("rank %0d: MRW %0d sent to rank %0d", r, m, cmd_log_rank[k+m]));
       if (dly_log[3*r] != ((int'(PGW_DLY_WRITE) << 24) | (r << 20) |
                            (int'(PGW_GRP_VREF_CA) << 16) | (1 << 8) | ca))
         fail($sformatf("rank %0d: first delay request %08h", r, dly_log[3*r]));
@@ -288,8 +348,110 @@ module tb_seq_res #(
              cmd_log_addr.size());
   endtask
 
+  // Group and lane of a delay slot
+  function automatic int slot_group(input int slot, output int lane);
+    int bases[11] = '{
+        PGW_SLOT_CA,
+        PGW_SLOT_CS,
+        PGW_SLOT_WDQS,
+        PGW_SLOT_GATE,
+        PGW_SLOT_GATE_COARSE,
+        PGW_SLOT_TRK,
+        PGW_SLOT_RDQ,
+        PGW_SLOT_WDQ,
+        PGW_SLOT_VREF_CA,
+        PGW_SLOT_VREF_DQ,
+        PGW_SLOT_HVREF
+    };
+    int groups[11] = '{
+        PGW_GRP_CA,
+        PGW_GRP_CS,
+        PGW_GRP_WDQS,
+        PGW_GRP_GATE,
+        PGW_GRP_GATE_COARSE,
+        PGW_GRP_TRK,
+        PGW_GRP_RDQ,
+        PGW_GRP_WDQ,
+        PGW_GRP_VREF_CA,
+        PGW_GRP_VREF_DQ,
+        PGW_GRP_HVREF
+    };
+    for (int g = 10; g >= 0; g = g - 1) begin
+      if (slot >= bases[g]) begin
+        lane = slot - bases[g];
+        return groups[g];
+      end
+    end
+    lane = 0;
+    return -1;
+  endfunction
+
+  // Restore a stored set and compare every code write and the VREF field writes
+  task automatic check_restore(input int sp);
+    int r;
+    int slot;
+    int lane;
+    int group;
+    int k;
+    int code;
+    cmd_log_addr.delete();
+    cmd_log_data.delete();
+    cmd_log_rank.delete();
+    dly_log.delete();
+    dly_mask_log.delete();
+    pulse(1'b0, 1'b1, sp);
+    wait_idle("restore");
+    if (dly_log.size() != (PGW_NUM_DLY_SLOTS + 1) * NUM_RANK || cmd_log_addr.size() != 2 * NUM_RANK)
+    begin
+      fail($sformatf(
+           "restore of set point %0d: %0d delay requests and %0d MRW",
+           sp,
+           dly_log.size(),
+           cmd_log_addr.size()
+           ));
+      return;
+    end
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (slot = 0; slot < PGW_NUM_DLY_SLOTS; slot = slot + 1) begin
+        k = r * (PGW_NUM_DLY_SLOTS + 1) + slot;
+        group = slot_group(slot, lane);
+        code = store[{1'(r), 1'(sp), 6'(slot)}] & 16'h7F;
+        if (dly_log[k] != ((int'(PGW_DLY_WRITE) << 24) | (r << 20) | (group << 16) |
+                           ((lane == 0 ? 1 : 0) << 8) | code) || dly_mask_log[k] != (1 << lane))
+          fail($sformatf(
+               "restore rank %0d slot %0d: request %08h mask %05h, expected group %0d lane %0d code %0d",
+               r,
+               slot,
+               dly_log[k],
+               dly_mask_log[k],
+               group,
+               lane,
+               code
+               ));
+      end
+      if ((dly_log[r*(PGW_NUM_DLY_SLOTS+1)+PGW_NUM_DLY_SLOTS] >> 24) != int'(PGW_DLY_APPLY))
+        fail($sformatf("restore rank %0d: no apply after the codes", r));
+      if (cmd_log_data[2*r] != field_write(
+              PGW_F_VREF_CA, sp, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F
+          ) || cmd_log_data[2*r+1] != field_write(
+              PGW_F_VREF_DQ, sp, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F
+          ))
+        fail($sformatf(
+             "restore rank %0d: VREF field writes %02h %02h",
+             r,
+             cmd_log_data[2*r],
+             cmd_log_data[2*r+1]
+             ));
+
+      // A restore reloads the record of the set point from the store
+      for (slot = PGW_NUM_DLY_SLOTS; slot < 63; slot = slot + 1)
+      record[r][sp][(slot-PGW_NUM_DLY_SLOTS)*16+:16] = store[{1'(r), 1'(sp), 6'(slot)}];
+    end
+    $display("tb_seq_res: restore of set point %0d checked, %0d code writes", sp, dly_log.size());
+  endtask
+
   // Write a result set and compare every slot
-  task automatic check_write(input int sp, input reg [RECORD_W-1:0] record[2][2]);
+  task automatic check_write(input int sp);
     int r;
     int slot;
     int expected;
@@ -301,8 +463,16 @@ module tb_seq_res #(
         else if (slot < 63) expected = int'(record[r][sp][(slot-PGW_NUM_DLY_SLOTS)*16+:16]);
         else expected = int'(PGW_SLOT_VALID_MARK);
         if (int'(store[{1'(r), 1'(sp), 6'(slot)}]) != expected)
-          fail($sformatf("set point %0d rank %0d slot %0d: %04h, expected %04h", sp, r, slot,
-                         store[{1'(r), 1'(sp), 6'(slot)}], expected));
+          fail($sformatf(
+               "set point %0d rank %0d slot %0d: %04h, expected %04h",
+               sp,
+               r,
+               slot,
+               store[{
+                 1'(r), 1'(sp), 6'(slot)
+               }],
+               expected
+               ));
       end
     end
     $display("tb_seq_res: result set of set point %0d checked", sp);
@@ -313,9 +483,8 @@ module tb_seq_res #(
     int round;
     int sp;
     int r;
-    reg [RECORD_W-1:0] record[2][2];
     errors = 0;
-    seed = 1;
+    seed   = 1;
     void'($value$plusargs("seed=%d", seed));
     rng_state = 32'h9E3779B9 ^ (seed * 32'h01000193);
     if (rng_state == 0) rng_state = 1;
@@ -346,7 +515,7 @@ module tb_seq_res #(
       sp = below(2);
 
       // Replace the record of one rank at one set point, as a finished training does
-      r = below(NUM_RANK);
+      r  = below(NUM_RANK);
       @(negedge clk);
       store_sp = 1'(sp);
       record_rank = 1'(r);
@@ -358,8 +527,9 @@ module tb_seq_res #(
       $display("tb_seq_res: round %0d, record of rank %0d at set point %0d replaced", round, r, sp);
 
       // The other set point's set must keep its own record
-      check_write(below(2), record);
+      check_write(below(2));
       check_vref_copy(below(2));
+      check_restore(below(2));
     end
 
     if (errors == 0) begin

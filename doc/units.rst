@@ -307,8 +307,11 @@ of its devices, with a snapshot of its own. ``dly_vref_ca`` and
 to restore at its cleanup. The mirrors follow these rules:
 
 * ``defaults`` sets both copies of every rank to the ``BOOT`` fields of
-  ``VREF_CA_MAP`` and ``VREF_DQ_MAP``, because the sequencer takes it after
-  every device initialization.
+  ``VREF_CA_MAP`` and ``VREF_DQ_MAP`` when ``phy_dfi_reset_n`` has been low
+  since the last ``defaults`` (or since reset), which is the case after
+  every device initialization, because the sequencer takes it there. Any
+  other ``defaults`` leaves the mirrors unchanged, because the devices keep
+  their mode registers.
 * A ``write`` of the VREF(CA) or VREF(DQ) group with lane 0 in the mask marks
   that slot of the rank written. The next ``apply`` or ``apply with step
   limit`` copies every written slot's shadow into the mirror of the copy that

@@ -1420,6 +1420,7 @@ module pgw_chan (
       .csr_vref_dq_boot(csr_vref_dq_boot),
       .csr_hvref_boot(csr_hvref_boot),
       .dly_fsp(seq_step_sp),
+      .dly_dev_reset(!phy_dfi_reset_n),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),

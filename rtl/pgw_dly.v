@@ -10,6 +10,7 @@ module pgw_dly (
     csr_vref_dq_boot,
     csr_hvref_boot,
     dly_fsp,
+    dly_dev_reset,
     dly_req_valid,
     dly_req_ready,
     dly_req_op,
@@ -53,8 +54,9 @@ module pgw_dly (
   input wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
   input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
 
-  // FSP copy that the requests commit to
+  // FSP copy that the requests commit to, and the devices held in reset
   input wire dly_fsp;
+  input wire dly_dev_reset;
 
   // Request port
   input wire dly_req_valid;
@@ -487,6 +489,21 @@ module pgw_dly (
   wire [NUM_RANK*COPIES*MIRROR_W-1:0] dly_mirror_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Note a device reset, after which the next defaults loads the boot values
+  reg boot_due_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_due_q <= 1'b1;
+    end else if (dly_dev_reset) begin
+      boot_due_q <= 1'b1;
+    end else if (do_defaults) begin
+      boot_due_q <= 1'b0;
+    end
+  end
+
+  wire boot_load = do_defaults && (boot_due_q || dly_dev_reset);
+
   generate
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_mirror
       wire [PGW_VCODE_W-1:0] shadow_ca =
@@ -527,7 +544,7 @@ module pgw_dly (
           end
         end else begin
           for (f = 0; f < COPIES; f = f + 1) begin
-            if (do_defaults) begin
+            if (boot_load) begin
               mirror_q[f] <= {csr_vref_dq_boot, csr_vref_ca_boot};
             end else if (do_restore) begin
               mirror_q[f] <= mirror_snap_q[f];

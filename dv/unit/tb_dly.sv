@@ -31,6 +31,7 @@ module tb_dly #(
   reg [PGW_VCODE_W-1:0] csr_vref_dq_boot;
   reg [PGW_VCODE_W-1:0] csr_hvref_boot;
   reg dly_fsp;
+  reg dly_dev_reset;
   reg dly_req_valid;
   wire dly_req_ready;
   reg [2:0] dly_req_op;
@@ -69,6 +70,7 @@ module tb_dly #(
       .csr_vref_dq_boot (csr_vref_dq_boot),
       .csr_hvref_boot   (csr_hvref_boot),
       .dly_fsp          (dly_fsp),
+      .dly_dev_reset    (dly_dev_reset),
       .dly_req_valid    (dly_req_valid),
       .dly_req_ready    (dly_req_ready),
       .dly_req_op       (dly_req_op),
@@ -128,6 +130,9 @@ module tb_dly #(
   mirror_t post_mirror_snap;
   written_t written;
   written_t post_written;
+  int boot_due;
+  int post_boot_due;
+  int boot_loads;
   int mirror_checks;
   int mirror_commits;
   codes_t last_seen;
@@ -172,6 +177,7 @@ module tb_dly #(
   reg [PGW_VCODE_W-1:0] pre_vref_dq_boot;
   reg [PGW_VCODE_W-1:0] pre_hvref_boot;
   reg pre_fsp;
+  reg pre_dev_reset;
   reg [7:0] pre_taps_per_ck;
 
   // Totals
@@ -289,9 +295,11 @@ module tb_dly #(
         written[rank][slot] = 0;
       end
     end
+    boot_due = 1;
     post_mirror = mirror;
     post_mirror_snap = mirror_snap;
     post_written = written;
+    post_boot_due = boot_due;
     shown = active;
     pending = 0;
     offered = 0;
@@ -345,6 +353,7 @@ module tb_dly #(
     post_mirror = mirror;
     post_mirror_snap = mirror_snap;
     post_written = written;
+    post_boot_due = boot_due;
     case (op)
       PGW_DLY_WRITE: begin
         if (rank < NUM_RANK && mask[0] && group == int'(PGW_GRP_VREF_CA)) post_written[rank][0] = 1;
@@ -367,10 +376,15 @@ module tb_dly #(
         for (r = 0; r < RANKS; r = r + 1) post_written[r] = '{0, 0};
       end
       PGW_DLY_DEFAULTS: begin
-        for (r = 0; r < RANKS; r = r + 1) begin
-          for (k = 0; k < 2; k = k + 1) post_mirror[r][k] = '{vref_ca, vref_dq};
-          post_written[r] = '{0, 0};
+        // The boot values load only after a device reset, which the testbench holds steady
+        if (boot_due != 0 || dly_dev_reset) begin
+          for (r = 0; r < RANKS; r = r + 1) begin
+            for (k = 0; k < 2; k = k + 1) post_mirror[r][k] = '{vref_ca, vref_dq};
+          end
+          boot_loads = boot_loads + 1;
         end
+        for (r = 0; r < RANKS; r = r + 1) post_written[r] = '{0, 0};
+        post_boot_due = dly_dev_reset ? 1 : 0;
       end
       default: begin
       end
@@ -668,6 +682,7 @@ module tb_dly #(
     mirror = post_mirror;
     mirror_snap = post_mirror_snap;
     written = post_written;
+    boot_due = post_boot_due;
     pending = 0;
 
     // Time a request offered behind this one from the answer, because a
@@ -703,6 +718,12 @@ module tb_dly #(
       last_seen  = seen;
       seen_valid = 1;
       return;
+    end
+
+    // Note a device reset held over the edge
+    if (pre_dev_reset) begin
+      boot_due = 1;
+      if (pending == 0) post_boot_due = 1;
     end
 
     // Take a request
@@ -822,6 +843,7 @@ module tb_dly #(
     pre_vref_dq_boot = csr_vref_dq_boot;
     pre_hvref_boot = csr_hvref_boot;
     pre_fsp = dly_fsp;
+    pre_dev_reset = dly_dev_reset;
     pre_taps_per_ck = dly_taps_per_ck;
     if (pre_valid && $isunknown(pre_ready)) begin
       fail("req_ready unknown");
@@ -912,11 +934,12 @@ module tb_dly #(
   // Change the configuration inputs while nothing is offered or in flight
   task automatic scramble_config();
     csr_default_code = PGW_TAP_W'(draw());
-    csr_step_limit   = below(3) == 0 ? 4'(draw()) : 4'(below(4));
+    csr_step_limit = below(3) == 0 ? 4'(draw()) : 4'(below(4));
     csr_vref_ca_boot = PGW_VCODE_W'(draw());
     csr_vref_dq_boot = PGW_VCODE_W'(draw());
-    csr_hvref_boot   = PGW_VCODE_W'(draw());
-    dly_taps_per_ck  = below(4) == 0 ? 8'(draw()) : 8'(between(1, 80));
+    csr_hvref_boot = PGW_VCODE_W'(draw());
+    dly_taps_per_ck = below(4) == 0 ? 8'(draw()) : 8'(between(1, 80));
+    dly_dev_reset = below(4) == 0;
   endtask
 
   // Check that requests are taken and answered in time
@@ -1047,7 +1070,9 @@ module tb_dly #(
     carries_seen = 0;
     mirror_checks = 0;
     mirror_commits = 0;
+    boot_loads = 0;
     dly_fsp = 1'b0;
+    dly_dev_reset = 1'b0;
     for (op = 0; op < OPS; op = op + 1) begin
       op_count[op] = 0;
     end
@@ -1161,7 +1186,9 @@ module tb_dly #(
         at_target_seen[1], at_target_seen[0], closed_waits, back_to_back);
     $display("tb_dly: %0d reads checked, %0d code changes, %0d resets", reads_checked,
              code_changes, resets_done);
-    $display("tb_dly: %0d mirror checks, %0d mirror commits", mirror_checks, mirror_commits);
+    $display("tb_dly: %0d mirror checks, %0d mirror commits, %0d boot loads", mirror_checks,
+             mirror_commits, boot_loads);
+    if (boot_loads == 0) fail("no defaults loaded the boot values");
     if (mirror_commits == 0) fail("no VREF mirror was committed");
     if (errors == 0) begin
       $display("TEST PASSED");

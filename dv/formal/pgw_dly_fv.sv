@@ -10,6 +10,7 @@ module pgw_dly_fv (
     csr_vref_dq_boot,
     csr_hvref_boot,
     dly_fsp,
+    dly_dev_reset,
     dly_req_valid,
     dly_req_op,
     dly_req_rank,
@@ -40,6 +41,7 @@ module pgw_dly_fv (
   input wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;
   input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
   input wire dly_fsp;
+  input wire dly_dev_reset;
   input wire dly_req_valid;
   input wire [2:0] dly_req_op;
   input wire dly_req_rank;
@@ -79,6 +81,7 @@ module pgw_dly_fv (
       .csr_vref_dq_boot(csr_vref_dq_boot),
       .csr_hvref_boot(csr_hvref_boot),
       .dly_fsp(dly_fsp),
+      .dly_dev_reset(dly_dev_reset),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),

@@ -317,7 +317,8 @@ to restore at its cleanup. The mirrors follow these rules:
   limit`` copies every written slot's shadow into the mirror of the copy that
   ``dly_fsp`` named when that apply was taken, and clears the marks. The
   committed values reach the unit in this way: the restore, the chosen row of
-  a sweep and the codes of a borrowed step at the operating switch.
+  a sweep, the codes of a borrowed step at the operating switch and the
+  write of a set point's stored VREF fields into its FSP copy.
 * ``snapshot`` copies the mirrors into their snapshot, and ``restore`` copies
   the snapshot back and clears the marks.
 

@@ -95,6 +95,7 @@ module pgw_seq (
 
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
+  `include "pgw_seq_states.vh"
 
   input wire clk;
   input wire rst_n;
@@ -121,13 +122,13 @@ module pgw_seq (
   input wire dfi_cmd_idle;
 
   // Engine ownership and step control
-  output reg [PGW_OWNER_W-1:0] seq_owner;
-  output reg seq_step_start;
-  output reg [PGW_STEP_W-1:0] seq_step_id;
-  output reg seq_step_rank;
+  output wire [PGW_OWNER_W-1:0] seq_owner;
+  output wire seq_step_start;
+  output wire [PGW_STEP_W-1:0] seq_step_id;
+  output wire seq_step_rank;
   output wire seq_step_sp;
-  output reg seq_step_abort;
-  output reg seq_step_kill;
+  output wire seq_step_abort;
+  output wire seq_step_kill;
   input wire step_busy;
   input wire step_done;
   input wire step_ok;
@@ -177,12 +178,12 @@ module pgw_seq (
   output reg seq_done;
   output reg seq_failed;
   output reg seq_aborted;
-  output reg [3:0] seq_retries;
+  output wire [3:0] seq_retries;
   output reg [PGW_ERR_W-1:0] seq_err;
   output reg [PGW_STEP_W-1:0] seq_fail_step;
   output wire [1:0] seq_trained;
   output reg seq_sp;
-  output reg [2*PGW_NUM_STEPS-1:0] seq_step_status;
+  output wire [2*PGW_NUM_STEPS-1:0] seq_step_status;
   output reg [31:0] seq_time;
   output reg seq_evt_done;
   output reg seq_evt_fail;
@@ -219,45 +220,6 @@ module pgw_seq (
   output wire seq_ref_open;
   input wire ref_idle;
 
-  // Sequencer states
-  localparam integer ST_W = 5;
-  localparam [ST_W-1:0] ST_IDLE = 5'd0;
-  localparam [ST_W-1:0] ST_INIT = 5'd1;
-  localparam [ST_W-1:0] ST_INIT_DRAIN = 5'd2;
-  localparam [ST_W-1:0] ST_DLY = 5'd3;
-  localparam [ST_W-1:0] ST_BRANCH = 5'd4;
-  localparam [ST_W-1:0] ST_STEP_NEXT = 5'd5;
-  localparam [ST_W-1:0] ST_STEP_OWN = 5'd6;
-  localparam [ST_W-1:0] ST_STEP_RUN = 5'd7;
-  localparam [ST_W-1:0] ST_STEP_CLEAN = 5'd8;
-  localparam [ST_W-1:0] ST_STEP_RET = 5'd9;
-  localparam [ST_W-1:0] ST_KILL = 5'd10;
-  localparam [ST_W-1:0] ST_FALLBACK = 5'd11;
-  localparam [ST_W-1:0] ST_STORE = 5'd12;
-  localparam [ST_W-1:0] ST_STORE_DRAIN = 5'd13;
-  localparam [ST_W-1:0] ST_FAIL = 5'd14;
-  localparam [ST_W-1:0] ST_END = 5'd15;
-  localparam [ST_W-1:0] ST_JOIN = 5'd16;
-  localparam [ST_W-1:0] ST_OP_ENTER = 5'd17;
-  localparam [ST_W-1:0] ST_OP_WAIT = 5'd18;
-  localparam [ST_W-1:0] ST_OP_EXIT = 5'd19;
-  localparam [ST_W-1:0] ST_HOLD = 5'd20;
-  localparam [ST_W-1:0] ST_COLD = 5'd21;
-  localparam [ST_W-1:0] ST_PROG = 5'd22;
-  localparam [ST_W-1:0] ST_OP_CODES = 5'd23;
-
-  // Abort causes
-  localparam integer WHY_W = 2;
-  localparam [WHY_W-1:0] WHY_NONE = 2'd0;
-  localparam [WHY_W-1:0] WHY_WDOG = 2'd1;
-  localparam [WHY_W-1:0] WHY_SOFT = 2'd2;
-  localparam [WHY_W-1:0] WHY_RESTART = 2'd3;
-
-  localparam integer OUT_W = 3;
-  localparam integer WDOG_SEL_W = 16 * PGW_TIME_W;
-  localparam integer LAST_RANK_I = NUM_RANK - 1;
-  localparam [0:0] LAST_RANK = LAST_RANK_I[0:0];
-  localparam [PGW_STEP_W-1:0] STEP_END = PGW_NUM_STEPS[PGW_STEP_W-1:0];
 
   reg [ST_W-1:0] state_q;
   reg [ST_W-1:0] after_q;
@@ -290,26 +252,12 @@ module pgw_seq (
   reg clk_err_q;
   reg train_after_q;
   reg hold_next_q;
-  reg [PGW_BACK_W-1:0] back_kind_q;
-  reg back_sent_q;
-  reg back_rank_q;
 
   // Step progress
-  reg [PGW_STEP_W-1:0] cur_step_q;
-  reg cur_rank_q;
-  reg [3:0] attempt_q;
   reg [WHY_W-1:0] why_q;
-  reg done_ok_q;
-  reg [PGW_ERR_W-1:0] done_err_q;
   reg record_we_q;
 
-  // Watchdog
-  reg wd_on_q;
-  reg [PGW_TIME_W-1:0] wd_rem_q;
-
-  // Engine bookkeeping
-  reg [OUT_W-1:0] out_cnt_q;
-  reg dly_pend_q;
+  // Own delay register request
   reg own_dly_valid_q;
   reg [PGW_DLY_OP_W-1:0] own_dly_op_q;
 
@@ -352,10 +300,14 @@ module pgw_seq (
   assign seq_cmd_ca = {PGW_CA_W{1'b0}};
   assign seq_cmd_wait_idx = store_cmd_valid ? PGW_T_NONE : init_cmd_wait_idx;
 
+  wire back_req;
+  wire [PGW_DLY_OP_W-1:0] back_op;
+  wire back_done;
+  wire back_rank;
   wire [PGW_LANE_CODES_W-1:0] back_codes;
   wire [PGW_LANES-1:0] back_mask;
   wire [PGW_GRP_W-1:0] back_group;
-  wire back_rank = (NUM_RANK > 1) && back_rank_q;
+  wire keep_sp1_all;
 
   wire own_write = (own_dly_op_q == PGW_DLY_WRITE);
 
@@ -370,49 +322,27 @@ module pgw_seq (
   assign seq_dly_req_codes = store_dly_valid ? store_dly_codes :
       (own_write ? back_codes : {PGW_LANE_CODES_W{1'b0}});
 
-  wire cmd_fire = seq_cmd_valid && cmd_ready;
-  wire dly_fire = seq_dly_req_valid && dly_req_ready;
-
-  // Count only the responses of own requests, never those of a step unit
-  wire own_engines = (seq_owner == PGW_OWNER_SEQ);
-  wire own_rsp = rsp_valid && own_engines;
-  wire own_dly_rsp = dly_rsp_valid && own_engines;
-
-  // Count own commands whose response is due
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_cnt_q  <= {OUT_W{1'b0}};
-      dly_pend_q <= 1'b0;
-    end else begin
-      if (cmd_fire && !(own_rsp && out_cnt_q != 0)) out_cnt_q <= out_cnt_q + 1'b1;
-      else if (!cmd_fire && own_rsp && out_cnt_q != 0) out_cnt_q <= out_cnt_q - 1'b1;
-      if (dly_fire) dly_pend_q <= 1'b1;
-      else if (own_dly_rsp) dly_pend_q <= 1'b0;
-    end
-  end
-
-  wire cmds_clear = (out_cnt_q == 0) && !seq_cmd_valid && dfi_cmd_idle;
-  wire dly_clear = !dly_pend_q && !seq_dly_req_valid;
-  wire engines_idle = cmds_clear && dly_clear;
-
-  // Select the watchdog bounds
-  wire [WDOG_SEL_W-1:0] wdog_wide = {{(WDOG_SEL_W - PGW_NUM_WDOG * PGW_TIME_W) {1'b0}}, csr_wdog};
-  // Time and report the re-acquire as the oscillator baseline step
-  wire [PGW_STEP_W-1:0] stat_step = reacq_q ? PGW_STEP_OSC : cur_step_q;
-  wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[stat_step*PGW_TIME_W+:PGW_TIME_W];
-  wire [PGW_TIME_W-1:0] wdog_init = csr_wdog[PGW_STEP_DEVINIT*PGW_TIME_W+:PGW_TIME_W];
-  wire [PGW_TIME_W-1:0] wdog_cleanup = csr_wdog[PGW_STEP_CLEANUP*PGW_TIME_W+:PGW_TIME_W];
-  wire wd_expired = wd_on_q && (wd_rem_q[PGW_TIME_W-1:1] == 0);
-
-  // Look up the current step
-  wire [15:0] en_wide = {{(16 - PGW_NUM_STEPS) {1'b0}}, en_q};
-  wire step_enabled = en_wide[cur_step_q];
-  wire step_last_rank = (cur_rank_q == LAST_RANK);
-  wire step_is_wlvl = (cur_step_q == PGW_STEP_WLVL) || (cur_step_q == PGW_STEP_GATE);
-  wire step_is_dqt = (cur_step_q >= PGW_STEP_RDQ) && (cur_step_q <= PGW_STEP_WVREF);
-  wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT :
-      ((cur_step_q == PGW_STEP_OSC || reacq_q) ? PGW_OWNER_TRK :
-      (step_is_wlvl ? PGW_OWNER_WLVL : (step_is_dqt ? PGW_OWNER_DQT : PGW_OWNER_SEQ)));
+  // Step runner
+  wire [ST_W-1:0] run_state;
+  wire [PGW_STEP_W-1:0] run_step;
+  wire [PGW_STEP_W-1:0] run_stat_step;
+  wire run_rank;
+  wire run_stop;
+  wire run_start;
+  wire run_abort;
+  wire [WHY_W-1:0] run_why;
+  wire run_kill;
+  wire run_back;
+  wire run_list_end;
+  wire run_borrow_end;
+  wire run_failed;
+  wire run_killed;
+  wire run_soft;
+  wire [PGW_ERR_W-1:0] run_err;
+  wire wd_expired;
+  wire cmds_clear;
+  wire dly_pend;
+  wire engines_idle;
 
   // Accept a request once tracking has given the engines back
   wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;
@@ -427,19 +357,49 @@ module pgw_seq (
   wire pre_op = chg_q && !op_done_q;
   wire want_pre_zero = cold_q && !trained_q[0] && !pre_zero_done_q;
   wire want_borrow = cold_q && en_q[PGW_STEP_CBT] && (!trained_q[1] || retrain_q) && !borrow_done_q;
-  wire restart_stop = restart_pre && ((state_q == ST_STEP_NEXT) || (state_q == ST_STEP_OWN) ||
-      ((state_q == ST_BRANCH) && target_q && !held_q && (want_pre_zero || want_borrow)));
+  wire restart_stop = run_stop || (restart_pre && (state_q == ST_BRANCH) && target_q && !held_q &&
+      (want_pre_zero || want_borrow));
   wire prog_idle = !init_busy && cmds_clear;
-  wire [3:0] retries_next = (seq_retries == 4'hF) ? seq_retries : seq_retries + 1'b1;
 
-  reg [2*PGW_NUM_STEPS-1:0] status_init;
-  integer s;
+  // Close refresh at the set point 1 clock from a defaults request on, because
+  // no command may go out there with untrained codes
+  wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
+  wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend);
 
-  always @* begin
-    for (s = 0; s < PGW_NUM_STEPS; s = s + 1) begin
-      status_init[2*s+:2] = en_run[s] ? PGW_SST_NOT_RUN : PGW_SST_DISABLED;
-    end
-  end
+  // Allow refresh in a warm run outside the operating switch and the reset fallback
+  wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
+      (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
+  assign seq_warm = busy_q && !cold_q;
+  assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
+
+  // Choose the next part of the run
+  wire branch_go = (state_q == ST_BRANCH) && !restart_stop && !restart_now;
+  wire branch_zero = pre_op && target_q && !held_q && want_pre_zero;
+  wire branch_borrow = pre_op && target_q && !held_q && !want_pre_zero && want_borrow;
+  wire branch_rest = !pre_op && !held_q && cbt_trained_q;
+  wire branch_restore = !pre_op && !held_q && !cbt_trained_q && trained_q[target_q] &&
+      (!retrain_q || chg_q);
+  wire branch_train = !pre_op && !held_q && !cbt_trained_q && !branch_restore;
+  wire drain_go = (state_q == ST_STORE_DRAIN) && engines_idle && !store_write_q && !store_stop_q &&
+      !run_fail_q;
+  wire drain_train = drain_go && train_after_q;
+  wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC];
+  wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
+  wire end_now = restart_now || ref_idle || !ref_codes_ok;
+
+  // Set up the step runner
+  wire run_clear = ((state_q == ST_BRANCH) && !restart_stop) || drain_train || drain_reacq;
+  wire run_load = (state_q == ST_COLD) || (branch_go && (branch_zero || branch_borrow || branch_rest ||
+      branch_train)) || drain_train || drain_reacq;
+  wire [PGW_STEP_W-1:0] run_load_step = (state_q == ST_COLD) ? PGW_STEP_DEVINIT :
+      (drain_reacq ? PGW_STEP_REACQ : (branch_rest ? PGW_STEP_CBT + 1'b1 : PGW_STEP_CBT));
+  wire wd_init = (state_q == ST_COLD);
+  wire wd_clean = (branch_go && branch_restore) || fail_restore;
+  wire wd_off = ((state_q == ST_INIT) && !init_busy) || ((state_q == ST_STORE) &&
+      ((!store_write_q && wd_expired) || !store_busy)) || ((state_q == ST_END) && end_now);
+  wire init_drain_end = (state_q == ST_INIT_DRAIN) && cmds_clear && (init_prog_q != PGW_PROG_FALLBACK);
+  wire stat_init_ok = init_drain_end && !init_stop_q;
+  wire stat_init_fail = init_drain_end && init_stop_q && (why_q != WHY_RESTART);
 
   assign seq_init_accept = (state_q == ST_IDLE) && start_req;
   assign seq_busy = busy_q || seq_init_accept;
@@ -449,28 +409,6 @@ module pgw_seq (
   assign seq_join_sp = target_q;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
   assign seq_held = held_q;
-
-  // Find the ranks whose codes are trained for set point 1
-  reg sp1_codes;
-  integer r;
-
-  always @* begin
-    sp1_codes = 1'b1;
-    for (r = 0; r < NUM_RANK; r = r + 1) begin
-      sp1_codes = sp1_codes && seq_ca_trained[2*r+1];
-    end
-  end
-
-  // Close refresh at the set point 1 clock from a defaults request on, because
-  // no command may go out there with untrained codes
-  wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
-  wire ref_codes_ok = !clk_sp || (sp1_codes && !dflt_pend);
-
-  // Allow refresh in a warm run outside the operating switch and the reset fallback
-  wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
-      (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
-  assign seq_warm = busy_q && !cold_q;
-  assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
 
   // Main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -502,18 +440,8 @@ module pgw_seq (
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
-      back_kind_q <= PGW_BACK_CA;
-      back_rank_q <= 1'b0;
-      back_sent_q <= 1'b0;
-      cur_step_q <= PGW_STEP_IDLE;
-      cur_rank_q <= 1'b0;
-      attempt_q <= 4'd0;
       why_q <= WHY_NONE;
-      done_ok_q <= 1'b0;
-      done_err_q <= PGW_ERR_NONE;
       record_we_q <= 1'b0;
-      wd_on_q <= 1'b0;
-      wd_rem_q <= {PGW_TIME_W{1'b0}};
       own_dly_valid_q <= 1'b0;
       own_dly_op_q <= PGW_DLY_DEFAULTS;
       init_go_q <= 1'b0;
@@ -523,22 +451,14 @@ module pgw_seq (
       store_go_restore_q <= 1'b0;
       store_write_q <= 1'b0;
       store_stop_q <= 1'b0;
-      seq_owner <= PGW_OWNER_SEQ;
-      seq_step_start <= 1'b0;
-      seq_step_id <= PGW_STEP_IDLE;
-      seq_step_rank <= 1'b0;
-      seq_step_abort <= 1'b0;
-      seq_step_kill <= 1'b0;
       seq_init_done <= 1'b0;
       seq_step <= PGW_STEP_IDLE;
       seq_done <= 1'b0;
       seq_failed <= 1'b0;
       seq_aborted <= 1'b0;
-      seq_retries <= 4'd0;
       seq_err <= PGW_ERR_NONE;
       seq_fail_step <= PGW_STEP_DEVINIT;
       seq_sp <= 1'b0;
-      seq_step_status <= {2 * PGW_NUM_STEPS{1'b0}};
       seq_time <= 32'd0;
       seq_evt_done <= 1'b0;
       seq_evt_fail <= 1'b0;
@@ -547,21 +467,11 @@ module pgw_seq (
       init_go_q <= 1'b0;
       store_go_write_q <= 1'b0;
       store_go_restore_q <= 1'b0;
-      seq_step_start <= 1'b0;
-      seq_step_kill <= 1'b0;
       seq_init_done <= 1'b0;
       seq_evt_done <= 1'b0;
       seq_evt_fail <= 1'b0;
 
-      // Run the watchdog and the run timer
-      if (wd_on_q && wd_rem_q != 0) wd_rem_q <= wd_rem_q - 1'b1;
-
-      // Hold the step bound while the step waits for a switch or retries
-      if (state_q == ST_STEP_RUN && (cbt_sw_wait || cbt_retry)) wd_rem_q <= wdog_step;
-      if (state_q == ST_STEP_CLEAN && cbt_sw_wait) wd_rem_q <= wdog_cleanup;
-      if (state_q == ST_STEP_RUN && cbt_retry) seq_retries <= retries_next;
-
-      // Remember a switch that overran its bound
+      // Remember a switch that overran its bound, and run the run timer
       if (busy_q && clk_fail && state_q != ST_JOIN) clk_err_q <= 1'b1;
       if (busy_q) seq_time <= seq_time + 1'b1;
 
@@ -599,10 +509,8 @@ module pgw_seq (
               seq_done <= 1'b0;
               seq_failed <= 1'b0;
               seq_aborted <= 1'b0;
-              seq_retries <= 4'd0;
               seq_err <= PGW_ERR_NONE;
               seq_fail_step <= PGW_STEP_DEVINIT;
-              seq_step_status <= status_init;
               // A cold start stays due until a device initialization completes
               need_init_q <= cold_run;
               target_q <= start_sp;
@@ -665,10 +573,7 @@ module pgw_seq (
             init_prog_q <= PGW_PROG_COLD;
             init_stop_q <= 1'b0;
             why_q <= WHY_NONE;
-            cur_step_q <= PGW_STEP_DEVINIT;
             seq_step <= PGW_STEP_DEVINIT;
-            wd_rem_q <= wdog_init;
-            wd_on_q <= 1'b1;
             state_q <= ST_INIT;
           end
 
@@ -690,10 +595,6 @@ module pgw_seq (
               init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_OP_ENTER;
               init_stop_q <= 1'b0;
-              // With CBT disabled the codes at hand are taken as the target's, so only an apply marks them
-              back_kind_q <= cbt_trained_q ? PGW_BACK_CA : PGW_BACK_APPLY;
-              back_rank_q <= 1'b0;
-              back_sent_q <= 1'b0;
               after_q <= ST_OP_CODES;
               state_q <= ST_PROG;
             end
@@ -701,29 +602,13 @@ module pgw_seq (
 
           // Put the codes of the target back while CKE is low
           ST_OP_CODES: begin
-            if (target_q && !cbt_trained_q && trained_q[1]) begin
+            if (back_done) begin
               state_q <= ST_OP_WAIT;
-            end else if (!back_sent_q) begin
-              // Send the request of the current kind, then advance once it is done
-              back_sent_q <= 1'b1;
+            end else if (back_req) begin
               own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= back_op;
               after_q <= ST_OP_CODES;
               state_q <= ST_DLY;
-              if (!target_q) own_dly_op_q <= PGW_DLY_DEFAULTS;
-              else if (back_kind_q == PGW_BACK_APPLY) own_dly_op_q <= PGW_DLY_APPLY;
-              else own_dly_op_q <= PGW_DLY_WRITE;
-            end else begin
-              back_sent_q <= 1'b0;
-              if (!target_q || back_kind_q == PGW_BACK_APPLY) begin
-                state_q <= ST_OP_WAIT;
-              end else if (back_kind_q != PGW_BACK_VREF) begin
-                back_kind_q <= back_kind_q + 1'b1;
-              end else if (back_rank_q == LAST_RANK) begin
-                back_kind_q <= PGW_BACK_APPLY;
-              end else begin
-                back_kind_q <= PGW_BACK_CA;
-                back_rank_q <= 1'b1;
-              end
             end
           end
 
@@ -773,10 +658,7 @@ module pgw_seq (
                 why_q <= WHY_WDOG;
               end
             end
-            if (!init_busy) begin
-              wd_on_q <= 1'b0;
-              state_q <= ST_INIT_DRAIN;
-            end
+            if (!init_busy) state_q <= ST_INIT_DRAIN;
           end
 
           ST_INIT_DRAIN: begin
@@ -793,7 +675,6 @@ module pgw_seq (
                 need_init_q <= 1'b0;
                 held_q <= 1'b0;
                 seq_step <= PGW_STEP_IDLE;
-                seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_OK;
                 own_dly_valid_q <= 1'b1;
                 own_dly_op_q <= PGW_DLY_DEFAULTS;
                 after_q <= ST_BRANCH;
@@ -808,7 +689,6 @@ module pgw_seq (
                 seq_aborted <= (why_q == WHY_SOFT);
                 seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG;
                 seq_fail_step <= PGW_STEP_DEVINIT;
-                seq_step_status[2*PGW_STEP_DEVINIT+:2] <= PGW_SST_FAILED;
                 state_q <= ST_FAIL;
               end
             end
@@ -817,13 +697,11 @@ module pgw_seq (
           // One request to the delay registers, then continue
           ST_DLY: begin
             if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
-            if (!own_dly_valid_q && !dly_pend_q) state_q <= after_q;
+            if (!own_dly_valid_q && !dly_pend) state_q <= after_q;
           end
 
           // Choose the next part of the run
           ST_BRANCH: begin
-            cur_rank_q <= 1'b0;
-            attempt_q  <= 4'd0;
             if (restart_now) begin
               state_q <= ST_END;
             end else if (pre_op && target_q && !held_q && want_pre_zero) begin
@@ -831,13 +709,11 @@ module pgw_seq (
               sp_q <= 1'b0;
               pre_zero_q <= 1'b1;
               pre_zero_done_q <= 1'b1;
-              cur_step_q <= PGW_STEP_CBT;
               state_q <= ST_STEP_NEXT;
             end else if (pre_op && target_q && !held_q && want_borrow) begin
               sp_q <= 1'b1;
               borrow_q <= 1'b1;
               borrow_done_q <= 1'b1;
-              cur_step_q <= PGW_STEP_CBT;
               state_q <= ST_STEP_OWN;
             end else if (pre_op) begin
               state_q <= ST_OP_ENTER;
@@ -849,7 +725,6 @@ module pgw_seq (
               state_q <= ST_END;
             end else if (cbt_trained_q) begin
               sp_q <= target_q;
-              cur_step_q <= PGW_STEP_CBT + 1'b1;
               state_q <= ST_STEP_NEXT;
             end else if (trained_q[target_q] && (!retrain_q || chg_q)) begin
               // A change restores the codes before it retrains
@@ -859,146 +734,52 @@ module pgw_seq (
               store_write_q <= 1'b0;
               store_stop_q <= 1'b0;
               seq_step <= PGW_STEP_RESTORE;
-              wd_rem_q <= wdog_cleanup;
-              wd_on_q <= 1'b1;
               state_q <= ST_STORE;
             end else begin
               sp_q <= target_q;
-              cur_step_q <= PGW_STEP_CBT;
               state_q <= ST_STEP_NEXT;
             end
           end
 
-          ST_STEP_NEXT: begin
-            if (restart_now) begin
-              state_q <= ST_END;
-            end else if (cur_step_q == STEP_END) begin
+          // Follow the step runner
+          ST_STEP_NEXT, ST_STEP_OWN, ST_STEP_RUN, ST_STEP_CLEAN, ST_STEP_RET, ST_KILL: begin
+            state_q <= run_state;
+            if (run_start) begin
+              seq_step <= run_step;
+              why_q <= WHY_NONE;
+            end
+            if (run_abort) begin
+              seq_step <= PGW_STEP_CLEANUP;
+              why_q <= run_why;
+            end
+            if (run_back) seq_step <= PGW_STEP_IDLE;
+            if (run_borrow_end) begin
+              borrow_q <= 1'b0;
+              cbt_trained_q <= 1'b1;
+            end
+
+            // Write the result set after the last step
+            if (run_list_end) begin
               store_go_write_q <= 1'b1;
               store_write_q <= 1'b1;
               store_stop_q <= 1'b0;
-              state_q <= ST_STORE;
-            end else if (step_enabled) begin
-              state_q <= ST_STEP_OWN;
-            end else begin
-              cur_step_q <= cur_step_q + 1'b1;
             end
-          end
 
-          // Hand the engines over and start the step
-          ST_STEP_OWN: begin
-            if (restart_now) begin
-              state_q <= ST_END;
-            end else if (engines_idle) begin
-              seq_owner <= step_owner;
-              seq_step_start <= 1'b1;
-              seq_step_id <= cur_step_q;
-              seq_step_rank <= cur_rank_q;
-              seq_step <= cur_step_q;
-              why_q <= WHY_NONE;
-              wd_rem_q <= wdog_step;
-              wd_on_q <= 1'b1;
-              state_q <= ST_STEP_RUN;
-            end
-          end
-
-          ST_STEP_RUN: begin
-            if (step_done) begin
-              wd_on_q <= 1'b0;
-              done_ok_q <= step_ok;
-              done_err_q <= step_err;
-              state_q <= ST_STEP_RET;
-            end else if (restart_now || restart_pre || csr_abort || wd_expired) begin
-              seq_step_abort <= 1'b1;
-              why_q <= (restart_now || restart_pre) ? WHY_RESTART : (csr_abort ? WHY_SOFT : WHY_WDOG);
-              seq_step <= PGW_STEP_CLEANUP;
-              wd_rem_q <= wdog_cleanup;
-              state_q <= ST_STEP_CLEAN;
-            end
-          end
-
-          // The step unit cleans up under the cleanup bound
-          ST_STEP_CLEAN: begin
-            if (step_done) begin
-              seq_step_abort <= 1'b0;
-              wd_on_q <= 1'b0;
-              done_ok_q <= 1'b0;
-              done_err_q <= step_err;
-              state_q <= ST_STEP_RET;
-            end else if (wd_expired) begin
-              seq_step_kill <= 1'b1;
-              wd_on_q <= 1'b0;
+            // Fail the run on a failed or killed step
+            if (run_failed || run_kill) begin
               run_fail_q <= 1'b1;
               seq_failed <= 1'b1;
-              seq_aborted <= (why_q == WHY_SOFT);
-              seq_err <= PGW_ERR_CLEANUP_TIMEOUT;
-              seq_fail_step <= stat_step;
-              seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
-              state_q <= ST_KILL;
+              seq_aborted <= run_soft;
+              seq_err <= run_kill ? PGW_ERR_CLEANUP_TIMEOUT : run_err;
+              seq_fail_step <= run_stat_step;
             end
-          end
+            if (run_failed) borrow_q <= 1'b0;
 
-          // Take the engines back and judge the attempt
-          ST_STEP_RET: begin
-            if (dfi_cmd_idle && dly_clear) begin
-              seq_owner <= PGW_OWNER_SEQ;
-              seq_step  <= PGW_STEP_IDLE;
-              attempt_q <= 4'd0;
-              if (restart_now) begin
-                state_q <= ST_END;
-              end else if (done_ok_q && reacq_q) begin
-                if (step_last_rank) begin
-                  state_q <= ST_END;
-                end else begin
-                  cur_rank_q <= cur_rank_q + 1'b1;
-                  state_q <= ST_STEP_OWN;
-                end
-              end else if (done_ok_q && borrow_q) begin
-                if (step_last_rank) begin
-                  seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
-                  borrow_q <= 1'b0;
-                  cbt_trained_q <= 1'b1;
-                  state_q <= ST_BRANCH;
-                end else begin
-                  cur_rank_q <= cur_rank_q + 1'b1;
-                  state_q <= ST_STEP_OWN;
-                end
-              end else if (done_ok_q) begin
-                if (step_last_rank) begin
-                  seq_step_status[2*cur_step_q+:2] <= PGW_SST_OK;
-                  cur_step_q <= cur_step_q + 1'b1;
-                  cur_rank_q <= 1'b0;
-                end else begin
-                  cur_rank_q <= cur_rank_q + 1'b1;
-                end
-                state_q <= ST_STEP_NEXT;
-              end else if (why_q != WHY_SOFT && why_q != WHY_RESTART && attempt_q < retry_limit_q &&
-                           !borrow_q) begin
-                attempt_q <= attempt_q + 1'b1;
-                seq_retries <= retries_next;
-                state_q <= ST_STEP_OWN;
-              end else begin
-                run_fail_q <= 1'b1;
-                seq_failed <= 1'b1;
-                seq_aborted <= (why_q == WHY_SOFT);
-                seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED :
-                    ((why_q == WHY_WDOG) ? PGW_ERR_WATCHDOG : done_err_q);
-                seq_fail_step <= stat_step;
-                seq_step_status[2*stat_step+:2] <= PGW_SST_FAILED;
-                borrow_q <= 1'b0;
-                state_q <= reacq_q ? ST_END : ST_FAIL;
-              end
-            end
-          end
-
-          // Reset the devices once the killed step unit has drained
-          ST_KILL: begin
-            seq_step_abort <= 1'b0;
-            if (!seq_step_kill && !step_busy && dfi_cmd_idle) begin
-              seq_owner <= PGW_OWNER_SEQ;
+            // Restore the snapshot once the killed step unit has drained
+            if (run_killed) begin
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_RESTORE;
               after_q <= ST_FALLBACK;
-              state_q <= ST_DLY;
             end
           end
 
@@ -1028,14 +809,8 @@ module pgw_seq (
 
           // Write the result set or restore the stored one
           ST_STORE: begin
-            if (!store_write_q && wd_expired) begin
-              store_stop_q <= 1'b1;
-              wd_on_q <= 1'b0;
-            end
-            if (!store_busy) begin
-              wd_on_q <= 1'b0;
-              state_q <= ST_STORE_DRAIN;
-            end
+            if (!store_write_q && wd_expired) store_stop_q <= 1'b1;
+            if (!store_busy) state_q <= ST_STORE_DRAIN;
           end
 
           ST_STORE_DRAIN: begin
@@ -1059,17 +834,11 @@ module pgw_seq (
                   after_q <= ST_END;
                   state_q <= ST_DLY;
                 end
-              end else if (train_after_q && !run_fail_q) begin
+              end else if (drain_train) begin
                 train_after_q <= 1'b0;
-                cur_step_q <= PGW_STEP_CBT;
-                cur_rank_q <= 1'b0;
-                attempt_q <= 4'd0;
                 state_q <= ST_STEP_NEXT;
-              end else if (en_q[PGW_STEP_OSC] && !run_fail_q) begin
+              end else if (drain_reacq) begin
                 reacq_q <= 1'b1;
-                cur_step_q <= PGW_STEP_REACQ;
-                cur_rank_q <= 1'b0;
-                attempt_q <= 4'd0;
                 state_q <= ST_STEP_OWN;
               end else begin
                 state_q <= ST_END;
@@ -1095,8 +864,6 @@ module pgw_seq (
               store_write_q <= 1'b0;
               store_stop_q <= 1'b0;
               seq_step <= PGW_STEP_RESTORE;
-              wd_rem_q <= wdog_cleanup;
-              wd_on_q <= 1'b1;
               state_q <= ST_STORE;
             end else begin
               own_dly_valid_q <= 1'b1;
@@ -1108,8 +875,7 @@ module pgw_seq (
 
           // Complete the run once no refresh is owed or refresh is closed, or wait for the restarted request
           ST_END:
-          if (restart_now || ref_idle || !ref_codes_ok) begin
-            wd_on_q  <= 1'b0;
+          if (end_now) begin
             busy_q   <= 1'b0;
             seq_step <= PGW_STEP_IDLE;
             state_q  <= ST_IDLE;
@@ -1133,8 +899,7 @@ module pgw_seq (
       end
 
       // Keep the record of each rank's last successful training
-      record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) &&
-          (cur_step_q == PGW_STEP_CBT);
+      record_we_q <= step_done && step_ok && (state_q == ST_STEP_RUN) && (run_step == PGW_STEP_CBT);
     end
   end
 
@@ -1143,16 +908,91 @@ module pgw_seq (
   wire defaults_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_DEFAULTS);
   wire back_apply_fire = own_dly_valid_q && dly_req_ready && (own_dly_op_q == PGW_DLY_APPLY);
 
+  pgw_seq_run #(
+      .NUM_RANK(NUM_RANK)
+  ) u_run (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_state(state_q),
+      .seq_why(why_q),
+      .run_clear(run_clear),
+      .run_load(run_load),
+      .run_load_step(run_load_step),
+      .run_en(en_q),
+      .run_retry_limit(retry_limit_q),
+      .run_reacq(reacq_q),
+      .run_borrow(borrow_q),
+      .restart_now(restart_now),
+      .restart_pre(restart_pre),
+      .csr_abort(csr_abort),
+      .csr_wdog(csr_wdog),
+      .wd_init(wd_init),
+      .wd_clean(wd_clean),
+      .wd_off(wd_off),
+      .stat_clear(seq_init_accept),
+      .stat_en(en_run),
+      .stat_init_ok(stat_init_ok),
+      .stat_init_fail(stat_init_fail),
+      .seq_cmd_valid(seq_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .rsp_valid(rsp_valid),
+      .seq_dly_req_valid(seq_dly_req_valid),
+      .dly_req_ready(dly_req_ready),
+      .dly_rsp_valid(dly_rsp_valid),
+      .dfi_cmd_idle(dfi_cmd_idle),
+      .seq_owner(seq_owner),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_rank(seq_step_rank),
+      .seq_step_abort(seq_step_abort),
+      .seq_step_kill(seq_step_kill),
+      .step_busy(step_busy),
+      .step_done(step_done),
+      .step_ok(step_ok),
+      .step_err(step_err),
+      .cbt_retry(cbt_retry),
+      .cbt_sw_wait(cbt_sw_wait),
+      .seq_retries(seq_retries),
+      .seq_step_status(seq_step_status),
+      .run_state(run_state),
+      .run_step(run_step),
+      .run_stat_step(run_stat_step),
+      .run_rank(run_rank),
+      .run_stop(run_stop),
+      .run_start(run_start),
+      .run_abort(run_abort),
+      .run_why(run_why),
+      .run_kill(run_kill),
+      .run_back(run_back),
+      .run_list_end(run_list_end),
+      .run_borrow_end(run_borrow_end),
+      .run_failed(run_failed),
+      .run_killed(run_killed),
+      .run_soft(run_soft),
+      .run_err(run_err),
+      .wd_expired(wd_expired),
+      .cmds_clear(cmds_clear),
+      .dly_pend(dly_pend),
+      .engines_idle(engines_idle)
+  );
+
   pgw_seq_keep #(
       .NUM_RANK(NUM_RANK)
   ) u_keep (
       .clk(clk),
       .rst_n(rst_n),
       .keep_we(keep_we),
-      .keep_rank(cur_rank_q),
+      .keep_rank(run_rank),
       .cbt_final_codes(cbt_final_codes),
-      .back_kind(back_kind_q),
-      .back_rank(back_rank_q),
+      .back_enter((state_q == ST_OP_ENTER) && !held_q),
+      .back_step(state_q == ST_OP_CODES),
+      .back_target(target_q),
+      .back_cbt(cbt_trained_q),
+      .back_skip(target_q && !cbt_trained_q && trained_q[1]),
+      .back_req(back_req),
+      .back_op(back_op),
+      .back_done(back_done),
+      .back_rank(back_rank),
       .back_codes(back_codes),
       .back_mask(back_mask),
       .back_group(back_group),
@@ -1160,9 +1000,10 @@ module pgw_seq (
       .flag_restore(store_go_restore_q),
       .flag_record(record_we_q && !borrow_q),
       .flag_apply(back_apply_fire),
-      .flag_rank(cur_rank_q),
+      .flag_rank(run_rank),
       .flag_sp(sp_q),
-      .seq_ca_trained(seq_ca_trained)
+      .seq_ca_trained(seq_ca_trained),
+      .keep_sp1_all(keep_sp1_all)
   );
 
   pgw_seq_init #(
@@ -1197,7 +1038,7 @@ module pgw_seq (
       .store_sp(sp_q),
       .store_stop(store_stop_q),
       .record_we(record_we_q),
-      .record_rank(cur_rank_q),
+      .record_rank(run_rank),
       .record_data(cbt_record),
       .store_busy(store_busy),
       .store_cmd_valid(store_cmd_valid),

@@ -392,7 +392,7 @@ bind pgw_seq pgw_seq_chk #(
     .seq_dly_req_group(seq_dly_req_group),
     .seq_dly_req_mask(seq_dly_req_mask),
     .seq_dly_req_codes(seq_dly_req_codes),
-    .dly_pend_q(dly_pend_q),
+    .dly_pend_q(dly_pend),
     .seq_res_valid(seq_res_valid),
     .res_ready(res_ready),
     .seq_res_we(seq_res_we),

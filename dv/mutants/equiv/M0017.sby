@@ -12,6 +12,7 @@ abc scorr; pdr
 read_verilog -I . pgw_seq_init.v
 read_verilog -I . pgw_seq_keep.v
 read_verilog -I . pgw_seq_res.v
+read_verilog -I . pgw_seq_run.v
 read_verilog -I . pgw_seq.v
 read_verilog -I . pgw_seq_mut.v
 proc
@@ -25,8 +26,10 @@ setundef -zero -init
 [files]
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
+../../../rtl/include/pgw_seq_states.vh
 ../../../rtl/pgw_seq_init.v
 ../../../rtl/pgw_seq_keep.v
 ../../../rtl/pgw_seq_res.v
+../../../rtl/pgw_seq_run.v
 ../../../rtl/pgw_seq.v
 $PGW_EQUIV_PLANT/rtl/pgw_seq_mut.v

@@ -766,6 +766,7 @@ Port                       Dir    Width        Description
 ``mc_dfi_init_start``      in     1            controller's initialization request
 ``seq_warm``               in     1            a warm run is in progress
 ``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
+``seq_own_eng``            in     1            the sequencer holds the engines itself
 ``own_ref_hold``           in     1            the owner holds refresh off
 ``own_cmd_valid``          in     1            owner's command, after the owner multiplexer
 ``own_cmd_op``             in     4            operation
@@ -805,7 +806,10 @@ start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
 outside the operating switch, a kill and the reset fallback, and while the
 codes fit the clock. The codes fit at the set point 0 clock, and at the set
 point 1 clock while ``seq_ca_trained`` marks every rank trained for set point
-1 and no defaults request of the sequencer is pending. ``pgw_chan``
+1 and no defaults request of the sequencer is pending. ``pgw_seq_ref`` forgets
+a probe in flight while ``seq_own_eng`` is high, that is, while the sequencer
+holds the engines itself, because a step unit that was aborted in the middle
+of a probe need not answer it. ``pgw_chan``
 drives ``own_ref_hold`` from ``cbt_ref_hold`` while ``pgw_cbt`` owns the
 engines, from ``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
 ``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of

@@ -794,6 +794,7 @@ module pgw_chan (
       .mc_dfi_init_start(mc_dfi_init_start),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
+      .seq_own_eng(seq_owner == PGW_OWNER_SEQ),
       .own_ref_hold(own_ref_hold),
       .own_cmd_valid(cmd_valid),
       .own_cmd_op(cmd_op),

@@ -9,6 +9,7 @@ module pgw_seq_ref (
     mc_dfi_init_start,
     seq_warm,
     seq_ref_open,
+    seq_own_eng,
     own_ref_hold,
     own_cmd_valid,
     own_cmd_op,
@@ -58,6 +59,7 @@ module pgw_seq_ref (
   // Sequencer state
   input wire seq_warm;
   input wire seq_ref_open;
+  input wire seq_own_eng;
   input wire own_ref_hold;
 
   // Owner's command, after the owner multiplexer
@@ -234,8 +236,9 @@ module pgw_seq_ref (
       endcase
 
       // Track the probe between pgw_edge and the owner. Forget it while the
-      // port is closed, because a killed step unit never answers its probe.
-      if (!seq_ref_open) prb_flight_q <= 1'b0;
+      // port is closed, because a killed step unit never answers its probe, and
+      // once the sequencer holds the engines, because an aborted one may not.
+      if (!seq_ref_open || seq_own_eng) prb_flight_q <= 1'b0;
       else if (prb_take) prb_flight_q <= 1'b1;
       else if (prb_rsp_valid) prb_flight_q <= 1'b0;
     end

@@ -74,6 +74,7 @@ module tb_seq_ref #(
       .mc_dfi_init_start(mc_init_start),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
+      .seq_own_eng(1'b0),
       .own_ref_hold(own_hold),
       .own_cmd_valid(own_valid),
       .own_cmd_op(own_op),

@@ -413,16 +413,23 @@ Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run
 at once with the untrained code, without a command. Every other request raises
 ``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
-shows 12 meanwhile. A ``clk_fail`` pulse while it waits completes the run at
-once with the clock code.
+shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start.
+A ``clk_fail`` pulse while it waits completes the run at once with the clock
+code.
 
-On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. A cold
-start that names set point 1 while ``clk_sp`` is 1 is refused with the clock
-code. On ``clk_go`` with ``clk_chg`` high, the run is a change to the named
-set point ``s``.
+On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. On
+``clk_go`` with ``clk_chg`` high, the run is a change to the named set point
+``s``. A cold start that names set point 1 while ``clk_sp`` is 1 is a change
+to set point 1 as well, because the device initialization needs the set point
+0 clock.
 
 A change to set point 1 runs these parts.
 
+0. When ``clk_sp`` is 1 at ``clk_go`` (a cold start), the channel drives its
+   devices into reset with ``RST_LO``, which also drives every CKE low, and
+   raises ``seq_sw_zero`` until ``clk_sp`` is 0 and ``clk_sw_busy`` is low.
+   ``seq_held`` is high from the end of that ``RST_LO`` until the device
+   initialization of part 1 starts.
 1. On a cold start, the device initialization at the set point 0 clock. When
    set point 0 is untrained, the training of set point 0 (steps 1 to 8 and the
    result set), with every step at set point 0.
@@ -549,6 +556,10 @@ operating switch is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_re
 fall in the clock in which ``clk_sp`` equals ``chan_sw_sp``, so a barrier that
 has just been passed never looks like a new request.
 
+Inside the channel, ``chan_sw_ask`` is also high, with ``chan_sw_sp`` 0,
+while the sequencer raises ``seq_sw_zero``, and that wait counts as ready.
+``chan_join_cold`` is the sequencer's ``seq_join_cold``.
+
 The coordinator switches the clock to a borrowed set point ``X`` when every
 gathered channel is ready and at least one asks for ``X``, with ``X``
 different from ``clk_sp``. It makes the operating switch when every gathered
@@ -563,6 +574,7 @@ Signal              Dir    Width  Meaning
 ``chan_join``       out    1      the sequencer holds an accepted request and
                                   waits for ``clk_go``
 ``chan_join_sp``    out    1      set point that the request names
+``chan_join_cold``  out    1      the request is a cold start
 ``clk_go``          in     1      one-clock pulse, the run may start
 ``clk_fail``        in     1      one-clock pulse, the change gave up or a switch
                                   exceeded ``T_SW_MAX``
@@ -583,8 +595,12 @@ while ``clk_sw_busy`` is low.
 
 With no change running, a channel that joins naming ``clk_sp`` gets
 ``clk_go`` at once with ``clk_chg`` low, unless another channel joins naming
-the other set point in the same clock. A join naming the other set point
-starts a change to it and records the target. Channel joins that name a set
+the other set point, or a cold start naming set point 1 while ``clk_sp`` is
+1, in the same clock. A join naming the other set point starts a change to it
+and records the target. A cold join naming set point 1 while ``clk_sp`` is 1
+starts a change to set point 1 through set point 0. In such a change only a
+cold join counts as gathered, so a channel in ``MC`` or in a warm
+initialization keeps the gather waiting until it gives up. Channel joins that name a set
 point other than the target, and every join while a change runs, wait until
 the change has ended.
 

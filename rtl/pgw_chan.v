@@ -142,6 +142,7 @@ module pgw_chan (
     clk_op_done,
     chan_join,
     chan_join_sp,
+    chan_join_cold,
     chan_ca_trained,
     csr_rdq_cfg,
     csr_rvref_cfg,
@@ -321,6 +322,7 @@ module pgw_chan (
   input wire clk_op_done;
   output wire chan_join;
   output wire chan_join_sp;
+  output wire chan_join_cold;
   output wire [2*NUM_RANK-1:0] chan_ca_trained;
 
   // DQ training configuration
@@ -350,6 +352,7 @@ module pgw_chan (
   wire cbt_sw_wait;
   wire [7*PGW_TAP_W+PGW_VCODE_W-1:0] cbt_final_codes;
   wire seq_sw_op;
+  wire seq_sw_zero;
   wire seq_held;
   wire dfi_window_open;
 
@@ -754,9 +757,9 @@ module pgw_chan (
   assign chan_own = dfi_own_state;
 
   // Meet the coordinator at barriers
-  assign chan_sw_ready = dfi_sw_safe & (cbt_sw_ask | seq_sw_op);
-  assign chan_sw_ask = cbt_sw_ask;
-  assign chan_sw_sp = cbt_sw_sp;
+  assign chan_sw_ready = dfi_sw_safe & (cbt_sw_ask | seq_sw_op | seq_sw_zero);
+  assign chan_sw_ask = cbt_sw_ask | seq_sw_zero;
+  assign chan_sw_sp = cbt_sw_sp & !seq_sw_zero;
   assign chan_sw_op = seq_sw_op;
   assign chan_edge = cbt_edge_info;
 
@@ -988,7 +991,9 @@ module pgw_chan (
       .clk_op_done(clk_op_done),
       .seq_join(chan_join),
       .seq_join_sp(chan_join_sp),
+      .seq_join_cold(chan_join_cold),
       .seq_sw_op(seq_sw_op),
+      .seq_sw_zero(seq_sw_zero),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .seq_ca_trained(chan_ca_trained),

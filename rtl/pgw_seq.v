@@ -80,7 +80,9 @@ module pgw_seq (
     clk_op_done,
     seq_join,
     seq_join_sp,
+    seq_join_cold,
     seq_sw_op,
+    seq_sw_zero,
     cbt_retry,
     cbt_sw_wait,
     seq_ca_trained,
@@ -200,7 +202,9 @@ module pgw_seq (
   input wire clk_op_done;
   output wire seq_join;
   output wire seq_join_sp;
+  output wire seq_join_cold;
   output wire seq_sw_op;
+  output wire seq_sw_zero;
 
   // Command bus training at a borrowed clock
   input wire cbt_retry;
@@ -407,7 +411,9 @@ module pgw_seq (
   assign seq_trained = trained_q;
   assign seq_join = (state_q == ST_JOIN);
   assign seq_join_sp = target_q;
+  assign seq_join_cold = cold_q;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
+  assign seq_sw_zero = (state_q == ST_ZERO_WAIT) && clk_sp;
   assign seq_held = held_q;
 
   // Main sequence
@@ -550,12 +556,8 @@ module pgw_seq (
             end else if (clk_go) begin
               chg_q <= clk_chg;
               seq_step <= PGW_STEP_IDLE;
-              if (!clk_chg && cold_q && target_q && clk_sp) begin
-                run_fail_q <= 1'b1;
-                seq_failed <= 1'b1;
-                seq_err <= PGW_ERR_CLOCK;
-                seq_fail_step <= PGW_STEP_CLK_WAIT;
-                state_q <= ST_END;
+              if (clk_chg && cold_q && target_q && clk_sp) begin
+                state_q <= ST_ZERO;
               end else if (clk_chg && !target_q) begin
                 state_q <= ST_OP_ENTER;
               end else if (cold_q) begin
@@ -563,6 +565,23 @@ module pgw_seq (
               end else begin
                 state_q <= ST_BRANCH;
               end
+            end
+          end
+
+          // Hold the devices in reset and move the clock to set point 0 for the device init
+          ST_ZERO: begin
+            init_go_q <= 1'b1;
+            init_prog_q <= PGW_PROG_HOLD;
+            init_stop_q <= 1'b0;
+            after_q <= ST_ZERO_WAIT;
+            state_q <= ST_PROG;
+          end
+
+          ST_ZERO_WAIT: begin
+            seq_step <= PGW_STEP_CLK_WAIT;
+            if (!clk_sp && !clk_sw_busy) begin
+              seq_step <= PGW_STEP_IDLE;
+              state_q  <= ST_COLD;
             end
           end
 

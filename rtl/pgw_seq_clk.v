@@ -17,6 +17,7 @@ module pgw_seq_clk (
     clk_fail,
     chan_join,
     chan_join_sp,
+    chan_join_cold,
     chan_own,
     chan_busy,
     chan_sw_ready,
@@ -60,6 +61,7 @@ module pgw_seq_clk (
   // Channel state
   input wire [NUM_CH-1:0] chan_join;
   input wire [NUM_CH-1:0] chan_join_sp;
+  input wire [NUM_CH-1:0] chan_join_cold;
   input wire [NUM_CH*2-1:0] chan_own;
   input wire [NUM_CH-1:0] chan_busy;
   input wire [NUM_CH-1:0] chan_sw_ready;
@@ -83,6 +85,7 @@ module pgw_seq_clk (
 
   reg [PGW_CK_PHASE_W-1:0] phase_q;
   reg target_q;
+  reg via_zero_q;
   reg op_switch_q;
   reg err_q;
   reg late_q;
@@ -118,7 +121,10 @@ module pgw_seq_clk (
   wire [NUM_CH-1:0] join_live = chan_join & ~clk_go & ~clk_fail;
   wire [NUM_CH-1:0] join_cur = join_live & ~(chan_join_sp ^{NUM_CH{clk_sp}});
   wire [NUM_CH-1:0] join_other = join_live & (chan_join_sp ^ {NUM_CH{clk_sp}});
-  wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^{NUM_CH{target_q}});
+  // A cold start that names set point 1 at its clock needs the set point 0 clock for the device init
+  wire [NUM_CH-1:0] join_reset = join_live & chan_join_cold & chan_join_sp & {NUM_CH{clk_sp}};
+  wire [NUM_CH-1:0] join_target = chan_join & ~(chan_join_sp ^{NUM_CH{target_q}}) &
+      (chan_join_cold | {NUM_CH{!via_zero_q}});
   wire [NUM_CH-1:0] gather_ok = join_target | (in_reset & ~chan_join & ~chan_busy);
   // A gathered channel that waits to join again has ended its run of the change
   wire [NUM_CH-1:0] part = gathered_q & chan_busy & ~join_live;
@@ -197,6 +203,7 @@ module pgw_seq_clk (
     if (!rst_n) begin
       phase_q <= PGW_CK_PHASE_IDLE;
       target_q <= 1'b0;
+      via_zero_q <= 1'b0;
       op_switch_q <= 1'b0;
       err_q <= 1'b0;
       late_q <= 1'b0;
@@ -216,8 +223,9 @@ module pgw_seq_clk (
         // Start runs at the clock's set point, or a change to the other one
         PGW_CK_PHASE_IDLE: begin
           if (!clk_sw_busy) begin
-            if (|join_other) begin
-              target_q <= ~clk_sp;
+            if ((|join_other) || (|join_reset)) begin
+              target_q <= (|join_other) ? ~clk_sp : clk_sp;
+              via_zero_q <= ~|join_other;
               err_q <= 1'b0;
               late_q <= 1'b0;
               gathered_q <= {NUM_CH{1'b0}};

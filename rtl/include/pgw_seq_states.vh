@@ -25,6 +25,8 @@ localparam [ST_W-1:0] ST_HOLD = 5'd20;
 localparam [ST_W-1:0] ST_COLD = 5'd21;
 localparam [ST_W-1:0] ST_PROG = 5'd22;
 localparam [ST_W-1:0] ST_OP_CODES = 5'd23;
+localparam [ST_W-1:0] ST_ZERO = 5'd24;
+localparam [ST_W-1:0] ST_ZERO_WAIT = 5'd25;
 
 // Causes of an abort
 localparam integer WHY_W = 2;

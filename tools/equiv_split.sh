@@ -74,6 +74,27 @@ if [ "$rc" -ne 0 ] || [ ! -s "$out/in/net.v" ]; then
   exit 1
 fi
 
+# Give registers that moved into a new instance their old names again, so
+# that the checker pairs them by name. EQUIV_RENAME holds FROM=TO pairs, each
+# applied to the start of the netlist's escaped names only.
+net=in/net.v
+if [ -n "${EQUIV_RENAME:-}" ]; then
+  net=in/net_renamed.v
+  sed_args=()
+  for pair in $EQUIV_RENAME; do
+    from=${pair%%=*}
+    to=${pair#*=}
+    if [ "$from" = "$pair" ] || [ -z "$from" ]; then
+      echo "ERROR: EQUIV_RENAME entry $pair is not FROM=TO"
+      exit 2
+    fi
+    from_re=$(printf '%s' "$from" | sed 's/[.[\*^$/]/\\&/g')
+    sed_args+=(-e "s/\\\\$from_re/\\\\$to/g")
+  done
+  sed "${sed_args[@]}" "$out/in/net.v" >"$out/$net"
+  echo "equiv_split.sh: renamed in a copy of the netlist: $EQUIV_RENAME"
+fi
+
 # Stop on findings that need a rule of their own
 if grep -E -q '^(z|undriven|full_case|parallel_case|stop)\b' "$out/in/ref.findings"; then
   echo "ERROR: the reference has findings that the job does not handle:"
@@ -93,7 +114,7 @@ fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "  - ['$net', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   printf "liberty_files: ["

@@ -388,7 +388,11 @@ the codes of a borrowed step and writes them back at the operating switch.
    then re-acquires the set point as step 11 for rank 0 and then rank 1, under
    the watchdog ``WDOG[8]`` and with the same retries as a training step. Then
    go to step 5. A re-acquire that still fails ends the run as failed with the
-   failed step 8 and keeps the codes that its cleanup left.
+   failed step 8 and keeps the codes that its cleanup left. At the set point 1
+   clock, a run with ``RETRAIN`` set also restores first when
+   ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
+   a stopped restore, for example), and then trains as in step 3, so that no
+   command goes out at that clock with codes that were not trained for it.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
    then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
    ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that
@@ -520,9 +524,10 @@ The sequencer does not retry a restore, and the stored set and the trained
 flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
 it ended, while the mirrors in ``pgw_dly`` take the defaults. At the set point
-1 clock of a warm run, the sequencer waits for ``ref_idle`` before it takes
-the defaults, because no command may go out there once the codes are no
-longer trained for set point 1.
+1 clock, refresh is closed from the start of a restore until it has ended,
+because the codes in ``pgw_dly`` are those of set point 1 only once the
+restore has applied them. A stopped restore therefore takes the defaults at
+once, and its run ends without waiting for ``ref_idle``.
 
 Set-point switches
 ------------------
@@ -822,7 +827,8 @@ start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
 outside the operating switch, a kill and the reset fallback, and while the
 codes fit the clock. The codes fit at the set point 0 clock, and at the set
 point 1 clock while ``seq_ca_trained`` marks every rank trained for set point
-1 and no defaults request of the sequencer is pending. ``pgw_seq_ref`` forgets
+1, no defaults request of the sequencer is pending and no restore runs.
+``pgw_seq_ref`` forgets
 a probe in flight while ``seq_own_eng`` is high, that is, while the sequencer
 holds the engines itself, because a step unit that was aborted in the middle
 of a probe need not answer it. ``pgw_chan``

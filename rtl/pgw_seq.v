@@ -368,7 +368,8 @@ module pgw_seq (
   // Close refresh at the set point 1 clock from a defaults request on, because
   // no command may go out there with untrained codes
   wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
-  wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend);
+  wire restoring = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q;
+  wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend && !restoring);
 
   // Allow refresh in a warm run outside the operating switch and the reset fallback
   wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
@@ -381,8 +382,9 @@ module pgw_seq (
   wire branch_zero = pre_op && target_q && !held_q && want_pre_zero;
   wire branch_borrow = pre_op && target_q && !held_q && !want_pre_zero && want_borrow;
   wire branch_rest = !pre_op && !held_q && cbt_trained_q;
+  // Restore before a retrain when the codes at hand do not fit the set point 1 clock
   wire branch_restore = !pre_op && !held_q && !cbt_trained_q && trained_q[target_q] &&
-      (!retrain_q || chg_q);
+      (!retrain_q || chg_q || (clk_sp && !keep_sp1_all));
   wire branch_train = !pre_op && !held_q && !cbt_trained_q && !branch_restore;
   wire drain_go = (state_q == ST_STORE_DRAIN) && engines_idle && !store_write_q && !store_stop_q &&
       !run_fail_q;

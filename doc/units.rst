@@ -462,8 +462,14 @@ A change to set point 1 runs these parts.
    ``seq_held`` is high from the end of that ``RST_LO`` until the device
    initialization of part 1 starts.
 1. On a cold start, the device initialization at the set point 0 clock. When
-   set point 0 is untrained, the training of set point 0 (steps 1 to 8 and the
-   result set), with every step at set point 0.
+   set point 1 is trained and FSP copy 1 holds boot values (see below), the
+   stored VREF fields of set point 1 are then written into FSP copy 1. The
+   sequencer raises ``store_go_write`` and ``store_go_restore`` of
+   ``pgw_seq_res`` in the same clock with set point 1, which
+   ``seq_step_sp`` also names until the store unit and the engines are idle.
+   This write does not change ``ch_ca_trained``. When set point 0 is
+   untrained, the training of set point 0 (steps 1 to 8 and the result set)
+   follows, with every step at set point 0.
 2. On a cold start with CBT enabled and set point 1 untrained or the retrain
    mark set, the command bus training of set point 1 for rank 0 and then rank
    1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
@@ -513,6 +519,14 @@ The device initialization writes, for each rank, ``F_FSP_WR`` = 1 and the
 list of set point 1, then ``F_FSP_WR`` = 0 and the list of set point 0, then
 the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
 set point that the clock runs at, which is set point 0.
+
+Reset and every device initialization, the one of the reset fallback
+included, mark FSP copy 1 as holding boot values. The VREF write of part 1
+clears the mark, and so does the operating switch to set point 1. The write
+comes before any switch into set point 1, so a command bus training of part 2
+then replaces the VREF(CA) field that it trains. Copy 0 needs no such write,
+because the commands of set point 0 decode at the boot values and a restore
+of set point 0 writes its VREF fields at its own clock.
 
 The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
 step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In

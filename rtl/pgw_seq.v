@@ -252,6 +252,7 @@ module pgw_seq (
   reg borrow_done_q;
   reg cbt_trained_q;
   reg held_q;
+  reg fsp1_boot_q;
   reg op_done_q;
   reg clk_err_q;
   reg train_after_q;
@@ -373,14 +374,19 @@ module pgw_seq (
 
   // Allow refresh in a warm run outside the operating switch and the reset fallback
   wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
+      (state_q == ST_FSP_VREF) ||
       (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
   assign seq_warm = busy_q && !cold_q;
   assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
 
   // Choose the next part of the run
   wire branch_go = (state_q == ST_BRANCH) && !restart_stop && !restart_now;
-  wire branch_zero = pre_op && target_q && !held_q && want_pre_zero;
-  wire branch_borrow = pre_op && target_q && !held_q && !want_pre_zero && want_borrow;
+  // Write the stored VREF fields of set point 1 into its FSP copy before any
+  // switch into it, when a device init has left that copy at its boot values
+  wire branch_vref = pre_op && target_q && !held_q && trained_q[1] && fsp1_boot_q;
+  wire branch_zero = pre_op && target_q && !held_q && !branch_vref && want_pre_zero;
+  wire branch_borrow = pre_op && target_q && !held_q && !branch_vref && !want_pre_zero &&
+      want_borrow;
   wire branch_rest = !pre_op && !held_q && cbt_trained_q;
   // Restore before a retrain when the codes at hand do not fit the set point 1 clock
   wire branch_restore = !pre_op && !held_q && !cbt_trained_q && trained_q[target_q] &&
@@ -416,6 +422,8 @@ module pgw_seq (
   assign seq_join_cold = cold_q;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
   assign seq_sw_zero = (state_q == ST_ZERO_WAIT) && clk_sp;
+
+
   assign seq_held = held_q;
 
   // Main sequence
@@ -444,6 +452,7 @@ module pgw_seq (
       borrow_done_q <= 1'b0;
       cbt_trained_q <= 1'b0;
       held_q <= 1'b0;
+      fsp1_boot_q <= 1'b1;
       op_done_q <= 1'b0;
       clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
@@ -621,6 +630,13 @@ module pgw_seq (
             end
           end
 
+          ST_FSP_VREF: begin
+            if (!store_busy && engines_idle) begin
+              fsp1_boot_q <= 1'b0;
+              state_q <= ST_BRANCH;
+            end
+          end
+
           // Put the codes of the target back while CKE is low
           ST_OP_CODES: begin
             if (back_done) begin
@@ -644,6 +660,7 @@ module pgw_seq (
           // Raise CKE at the new clock
           ST_OP_EXIT: begin
             op_done_q <= 1'b1;
+            if (target_q) fsp1_boot_q <= 1'b0;
             sp_q <= target_q;
             after_q <= (cold_q && !target_q) ? ST_COLD : ST_BRANCH;
             if (held_q) begin
@@ -688,6 +705,7 @@ module pgw_seq (
                 trained_q <= 2'b00;
                 need_init_q <= 1'b0;
                 held_q <= 1'b0;
+                fsp1_boot_q <= 1'b1;
                 own_dly_valid_q <= 1'b1;
                 own_dly_op_q <= PGW_DLY_DEFAULTS;
                 after_q <= ST_END;
@@ -695,6 +713,7 @@ module pgw_seq (
               end else if (!init_stop_q) begin
                 need_init_q <= 1'b0;
                 held_q <= 1'b0;
+                fsp1_boot_q <= 1'b1;
                 seq_step <= PGW_STEP_IDLE;
                 own_dly_valid_q <= 1'b1;
                 own_dly_op_q <= PGW_DLY_DEFAULTS;
@@ -725,6 +744,12 @@ module pgw_seq (
           ST_BRANCH: begin
             if (restart_now) begin
               state_q <= ST_END;
+            end else if (branch_vref) begin
+              sp_q <= 1'b1;
+              store_go_write_q <= 1'b1;
+              store_go_restore_q <= 1'b1;
+              store_stop_q <= 1'b0;
+              state_q <= ST_FSP_VREF;
             end else if (pre_op && target_q && !held_q && want_pre_zero) begin
               // Train set point 0 first in a cold start that names set point 1
               sp_q <= 1'b0;
@@ -1018,7 +1043,7 @@ module pgw_seq (
       .back_mask(back_mask),
       .back_group(back_group),
       .flag_defaults(defaults_fire),
-      .flag_restore(store_go_restore_q),
+      .flag_restore(store_go_restore_q && !store_go_write_q),
       .flag_record(record_we_q && !borrow_q),
       .flag_apply(back_apply_fire),
       .flag_rank(run_rank),

@@ -867,19 +867,16 @@ module pgw_seq (
                 pre_zero_q <= 1'b0;
                 state_q <= pre_zero_q ? ST_BRANCH : ST_END;
               end else if (store_stop_q) begin
-                // Pay the owed refreshes first at the set point 1 clock, where the defaults close refresh
-                if (!clk_sp || ref_idle || !ref_codes_ok) begin
-                  if (!run_fail_q) begin
-                    run_fail_q <= 1'b1;
-                    seq_failed <= 1'b1;
-                    seq_err <= PGW_ERR_WATCHDOG;
-                    seq_fail_step <= PGW_STEP_RESTORE;
-                  end
-                  own_dly_valid_q <= 1'b1;
-                  own_dly_op_q <= PGW_DLY_DEFAULTS;
-                  after_q <= ST_END;
-                  state_q <= ST_DLY;
+                if (!run_fail_q) begin
+                  run_fail_q <= 1'b1;
+                  seq_failed <= 1'b1;
+                  seq_err <= PGW_ERR_WATCHDOG;
+                  seq_fail_step <= PGW_STEP_RESTORE;
                 end
+                own_dly_valid_q <= 1'b1;
+                own_dly_op_q <= PGW_DLY_DEFAULTS;
+                after_q <= ST_END;
+                state_q <= ST_DLY;
               end else if (drain_train) begin
                 train_after_q <= 1'b0;
                 state_q <= ST_STEP_NEXT;

@@ -140,7 +140,7 @@ module pgw_seq_clk (
   wire in_work = (phase_q == PGW_CK_PHASE_WORK);
 
   wire gather_expired = in_gather && (gather_rem_q == 0);
-  wire gather_done = in_gather && (&gather_ok) && (|join_target);
+  wire gather_done = in_gather && !clk_sw_busy && (&gather_ok) && (|join_target);
   wire sw_arrived = in_switch && (clk_sp == clk_sp_req);
   wire sw_overdue = in_switch && !sw_arrived && !late_q && (sw_time_q == t_sw_max);
 

@@ -393,6 +393,14 @@ The sequencer starts when ``pgw_dfi`` reports an accepted initialization whose
 ``mc_dfi_init_start`` has fallen and ``pgw_trk`` no longer holds the engines.
 It samples the configuration, records the set point and takes these steps.
 
+The sequencer is built from five units. ``pgw_seq`` runs the start, the
+device initialization, the set-point change and the end of a run. Its step
+runner ``pgw_seq_run`` steps through the enabled steps, hands the engines to
+the step unit and takes them back, counts retries, runs the cycle watchdog and
+keeps the step status. ``pgw_seq_init`` sends the short command programs,
+``pgw_seq_res`` writes and restores the result sets, and ``pgw_seq_keep`` keeps
+the codes of a borrowed step and writes them back at the operating switch.
+
 1. Device initialization, on a cold start only: ``RST_LO``, wait ``T_INIT1``,
    ``RST_HI``, wait ``T_INIT3``, ``CKE_HI`` on every rank, wait ``T_INIT5``. Then
    for each rank in turn, every valid entry of the set point's initial MRW list
@@ -407,7 +415,11 @@ It samples the configuration, records the set point and takes these steps.
    then re-acquires the set point as step 11 for rank 0 and then rank 1, under
    the watchdog ``WDOG[8]`` and with the same retries as a training step. Then
    go to step 5. A re-acquire that still fails ends the run as failed with the
-   failed step 8 and keeps the codes that its cleanup left.
+   failed step 8 and keeps the codes that its cleanup left. At the set point 1
+   clock, a run with ``RETRAIN`` set also restores first when
+   ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
+   a stopped restore, for example), and then trains as in step 3, so that no
+   command goes out at that clock with codes that were not trained for it.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
    then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
    ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that
@@ -432,19 +444,32 @@ Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run
 at once with the untrained code, without a command. Every other request raises
 ``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
-shows 12 meanwhile. A ``clk_fail`` pulse while it waits completes the run at
-once with the clock code.
+shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start.
+A ``clk_fail`` pulse while it waits completes the run at once with the clock
+code.
 
-On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. A cold
-start that names set point 1 while ``clk_sp`` is 1 is refused with the clock
-code. On ``clk_go`` with ``clk_chg`` high, the run is a change to the named
-set point ``s``.
+On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. On
+``clk_go`` with ``clk_chg`` high, the run is a change to the named set point
+``s``. A cold start that names set point 1 while ``clk_sp`` is 1 is a change
+to set point 1 as well, because the device initialization needs the set point
+0 clock.
 
 A change to set point 1 runs these parts.
 
+0. When ``clk_sp`` is 1 at ``clk_go`` (a cold start), the channel drives its
+   devices into reset with ``RST_LO``, which also drives every CKE low, and
+   raises ``seq_sw_zero`` until ``clk_sp`` is 0 and ``clk_sw_busy`` is low.
+   ``seq_held`` is high from the end of that ``RST_LO`` until the device
+   initialization of part 1 starts.
 1. On a cold start, the device initialization at the set point 0 clock. When
-   set point 0 is untrained, the training of set point 0 (steps 1 to 8 and the
-   result set), with every step at set point 0.
+   set point 1 is trained and FSP copy 1 holds boot values (see below), the
+   stored VREF fields of set point 1 are then written into FSP copy 1. The
+   sequencer raises ``store_go_write`` and ``store_go_restore`` of
+   ``pgw_seq_res`` in the same clock with set point 1, which
+   ``seq_step_sp`` also names until the store unit and the engines are idle.
+   This write does not change ``ch_ca_trained``. When set point 0 is
+   untrained, the training of set point 0 (steps 1 to 8 and the result set)
+   follows, with every step at set point 0.
 2. On a cold start with CBT enabled and set point 1 untrained or the retrain
    mark set, the command bus training of set point 1 for rank 0 and then rank
    1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
@@ -494,6 +519,14 @@ The device initialization writes, for each rank, ``F_FSP_WR`` = 1 and the
 list of set point 1, then ``F_FSP_WR`` = 0 and the list of set point 0, then
 the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
 set point that the clock runs at, which is set point 0.
+
+Reset and every device initialization, the one of the reset fallback
+included, mark FSP copy 1 as holding boot values. The VREF write of part 1
+clears the mark, and so does the operating switch to set point 1. The write
+comes before any switch into set point 1, so a command bus training of part 2
+then replaces the VREF(CA) field that it trains. Copy 0 needs no such write,
+because the commands of set point 0 decode at the boot values and a restore
+of set point 0 writes its VREF fields at its own clock.
 
 The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
 step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In
@@ -547,9 +580,10 @@ The sequencer does not retry a restore, and the stored set and the trained
 flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
 it ended, while the mirrors in ``pgw_dly`` take the defaults. At the set point
-1 clock of a warm run, the sequencer waits for ``ref_idle`` before it takes
-the defaults, because no command may go out there once the codes are no
-longer trained for set point 1.
+1 clock, refresh is closed from the start of a restore until it has ended,
+because the codes in ``pgw_dly`` are those of set point 1 only once the
+restore has applied them. A stopped restore therefore takes the defaults at
+once, and its run ends without waiting for ``ref_idle``.
 
 Set-point switches
 ------------------
@@ -583,6 +617,10 @@ operating switch is ready and asks for nothing. ``chan_sw_ask`` and ``chan_sw_re
 fall in the clock in which ``clk_sp`` equals ``chan_sw_sp``, so a barrier that
 has just been passed never looks like a new request.
 
+Inside the channel, ``chan_sw_ask`` is also high, with ``chan_sw_sp`` 0,
+while the sequencer raises ``seq_sw_zero``, and that wait counts as ready.
+``chan_join_cold`` is the sequencer's ``seq_join_cold``.
+
 The coordinator switches the clock to a borrowed set point ``X`` when every
 gathered channel is ready and at least one asks for ``X``, with ``X``
 different from ``clk_sp``. It makes the operating switch when every gathered
@@ -597,6 +635,7 @@ Signal              Dir    Width  Meaning
 ``chan_join``       out    1      the sequencer holds an accepted request and
                                   waits for ``clk_go``
 ``chan_join_sp``    out    1      set point that the request names
+``chan_join_cold``  out    1      the request is a cold start
 ``clk_go``          in     1      one-clock pulse, the run may start
 ``clk_fail``        in     1      one-clock pulse, the change gave up or a switch
                                   exceeded ``T_SW_MAX``
@@ -617,8 +656,12 @@ while ``clk_sw_busy`` is low.
 
 With no change running, a channel that joins naming ``clk_sp`` gets
 ``clk_go`` at once with ``clk_chg`` low, unless another channel joins naming
-the other set point in the same clock. A join naming the other set point
-starts a change to it and records the target. Channel joins that name a set
+the other set point, or a cold start naming set point 1 while ``clk_sp`` is
+1, in the same clock. A join naming the other set point starts a change to it
+and records the target. A cold join naming set point 1 while ``clk_sp`` is 1
+starts a change to set point 1 through set point 0. In such a change only a
+cold join counts as gathered, so a channel in ``MC`` or in a warm
+initialization keeps the gather waiting until it gives up. Channel joins that name a set
 point other than the target, and every join while a change runs, wait until
 the change has ended.
 
@@ -800,6 +843,7 @@ Port                       Dir    Width        Description
 ``mc_dfi_init_start``      in     1            controller's initialization request
 ``seq_warm``               in     1            a warm run is in progress
 ``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
+``seq_own_eng``            in     1            the sequencer holds the engines itself
 ``own_ref_hold``           in     1            the owner holds refresh off
 ``own_cmd_valid``          in     1            owner's command, after the owner multiplexer
 ``own_cmd_op``             in     4            operation
@@ -839,7 +883,11 @@ start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
 outside the operating switch, a kill and the reset fallback, and while the
 codes fit the clock. The codes fit at the set point 0 clock, and at the set
 point 1 clock while ``seq_ca_trained`` marks every rank trained for set point
-1 and no defaults request of the sequencer is pending. ``pgw_chan``
+1, no defaults request of the sequencer is pending and no restore runs.
+``pgw_seq_ref`` forgets
+a probe in flight while ``seq_own_eng`` is high, that is, while the sequencer
+holds the engines itself, because a step unit that was aborted in the middle
+of a probe need not answer it. ``pgw_chan``
 drives ``own_ref_hold`` from ``cbt_ref_hold`` while ``pgw_cbt`` owns the
 engines, from ``wlvl_ref_hold`` while ``pgw_wlvl`` does and from the inverse of
 ``dqt_probe_gap`` while ``pgw_dqt`` does. It drives the ``ref_hold`` input of

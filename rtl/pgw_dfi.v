@@ -379,7 +379,9 @@ module pgw_dfi (
       else if (init_accept || phyupd_expire || upd_close) phyupd_req_q <= 1'b0;
       if (init_accept || upd_close) upd_end_q <= 1'b0;
       else if (upd_end || phy_no_fit) upd_end_q <= 1'b1;
-      if (phyupd_raise) begin
+      // Load the timer in every clock without a request, so that the raise,
+      // which depends on the other channels' grants, stays off its inputs
+      if (!phyupd_req_q) begin
         phyupd_timer_q <= phyupd_timer_load;
         phyupd_timer_zero_q <= ~|phyupd_timer_load;
       end else begin

@@ -359,13 +359,15 @@ module pgw_wlvl (
   // leaves the edge where the level is as often high as low
   wire [PGW_CNT_W-1:0] majority = {1'b0, trials_q[PGW_CNT_W-1:1]} + 1'b1;
 
-  // Update the scan and the placement in their states
-  wire step_run = !kill_now && !abort_now;
-  wire scan_clear = step_run && (state_q == S_SNAP) && act_q && dly_idle;
-  wire scan_take = step_run && in_scan && act_q && probe_rsp_valid;
-  wire scan_base_load = step_run && (state_q == S_SCAN_END);
-  wire place_load = step_run && (state_q == S_CHECK);
-  wire place_step = step_run && (state_q == S_PLACE);
+  // Update the scan and the placement in their states. Kill and abort are
+  // left out to keep them off the placement adders. A value taken in their
+  // clock is never read, because every step clears the scan and loads the
+  // placement again before it uses them.
+  wire scan_clear = (state_q == S_SNAP) && act_q && dly_idle;
+  wire scan_take = in_scan && act_q && probe_rsp_valid;
+  wire scan_base_load = (state_q == S_SCAN_END);
+  wire place_load = (state_q == S_CHECK);
+  wire place_step = (state_q == S_PLACE);
 
   pgw_wlvl_codes u_codes (
       .clk(clk),

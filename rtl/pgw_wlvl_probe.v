@@ -210,6 +210,12 @@ module pgw_wlvl_probe (
         dly_valid_q <= 1'b0;
       end
 
+      // Follow the request while idle, so that a stop stays off the code path
+      if (state_q == P_IDLE) begin
+        mask_q <= req_mask;
+        fine_q <= req_fine;
+      end
+
       if (probe_stop) begin
         // Start nothing new. A presented burst or code write stays up until
         // it is taken, because the port may already be serving it.
@@ -220,8 +226,6 @@ module pgw_wlvl_probe (
           // Take the request and write the coarse fields first
           P_IDLE: begin
             if (req_hs) begin
-              mask_q <= req_mask;
-              fine_q <= req_fine;
               if (req_coarse_en) begin
                 dly_valid_q <= 1'b1;
                 dly_op_q <= PGW_DLY_WRITE;

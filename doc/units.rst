@@ -1445,8 +1445,8 @@ bytes of the rank together, byte ``y`` on ``pgw_edge`` lane ``y``, and both use
 the rising-edge search below.
 
 The unit samples ``TRIAL_CFG`` and the table at the step start. Below, ``N``,
-``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``M = floor(N/2) + 1``
-is the majority of ``N`` samples, ``P`` is
+``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``M = floor((N+1)/2)``
+is half of ``N`` samples rounded up, ``P`` is
 ``T_TAPS_PER_CK`` of the step's set point, ``H = floor(P/2)`` and
 ``Q = floor(P/4)``. ``D_WLMRD``, ``D_WLO`` and ``OFFSET`` are bits [7:0],
 [7:0] and [6:0] of table entries 0xA6, 0xA7 and 0xAF. Field writes use the
@@ -1540,9 +1540,14 @@ byte ``y`` that read high, so the region that ``pgw_edge`` finds is a run of
 high samples and its left edge is the rising edge. The search uses the lanes
 of the bytes being searched (both at first), ``S``, ``k`` and ``B`` come from
 ``TRIAL_CFG`` and the threshold is ``M`` in place of ``TRIAL_CFG.THRESH``. A
-probe therefore passes when most of its samples read high, and edge noise
-leaves the edge where the level reads high as often as low. The first search
-seeds every lane at 0.
+probe therefore passes when at least half of its samples read high. The first
+search seeds every lane at 0.
+
+The threshold is placed at half rather than at a strict majority because the
+search lands late under edge noise. Its linear phase ends at the first run of
+``k`` passing probes, so a noisy fail just above the edge moves the result up,
+and with an even ``N`` a strict majority moves the point at which a probe
+passes above the edge as well. With half, the two effects partly cancel.
 
 A lane ends in one of these ways.
 

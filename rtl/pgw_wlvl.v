@@ -355,9 +355,9 @@ module pgw_wlvl (
       wrlev_lowest_q, wrlev_width_q, wrlev_base_q, {FIELD_W{1'b0}}
   );
 
-  // Judge a byte by the majority of its samples, so that edge noise
-  // leaves the edge where the level is as often high as low
-  wire [PGW_CNT_W-1:0] majority = {1'b0, trials_q[PGW_CNT_W-1:1]} + 1'b1;
+  // Pass a byte when at least half of its samples read high
+  wire [PGW_CNT_W-1:0] half_high = {1'b0, trials_q[PGW_CNT_W-1:1]} +
+      {{(PGW_CNT_W - 1) {1'b0}}, trials_q[0]};
 
   // Update the scan and the placement in their states. Kill and abort are
   // left out to keep them off the placement adders. A value taken in their
@@ -376,7 +376,7 @@ module pgw_wlvl (
       .step_start(step_start),
       .step_sp(seq_step_sp),
       .cfg_gate(gate_q),
-      .cfg_majority(majority),
+      .cfg_half(half_high),
       .lanes(lanes_q),
       .again(again_q),
       .scan_clear(scan_clear),
@@ -841,7 +841,7 @@ module pgw_wlvl (
   assign wlvl_edge_seed = {{(PGW_LANE_CODES_W - BYTE_CODES_W) {1'b0}}, seeds_q};
   assign wlvl_edge_coarse = coarse_q;
   assign wlvl_edge_hyst = hyst_q;
-  assign wlvl_edge_thresh = majority;
+  assign wlvl_edge_thresh = half_high;
   assign wlvl_edge_bound = bound_q;
   assign wlvl_prb_req_ready = search_take && probe_req_ready;
   assign wlvl_prb_rsp_valid = in_search && probe_rsp_valid;

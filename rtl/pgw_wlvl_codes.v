@@ -7,7 +7,7 @@ module pgw_wlvl_codes (
     step_start,
     step_sp,
     cfg_gate,
-    cfg_majority,
+    cfg_half,
     lanes,
     again,
     scan_clear,
@@ -61,7 +61,7 @@ module pgw_wlvl_codes (
   input wire step_start;
   input wire step_sp;
   input wire cfg_gate;
-  input wire [PGW_CNT_W-1:0] cfg_majority;
+  input wire [PGW_CNT_W-1:0] cfg_half;
   input wire [PGW_BYTES-1:0] lanes;
   input wire again;
 
@@ -157,7 +157,7 @@ module pgw_wlvl_codes (
   /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     for (y = 0; y < PGW_BYTES; y = y + 1) begin
-      scan_high[y] = scanning_q[y] && (probe_rsp_high[y*PGW_CNT_W+:PGW_CNT_W] >= cfg_majority);
+      scan_high[y] = scanning_q[y] && (probe_rsp_high[y*PGW_CNT_W+:PGW_CNT_W] >= cfg_half);
       scan_back = scan_hit_q[y*SCAN_W+:SCAN_W] - 6'd2;
       scan_base[y*PGW_COARSE_W+:PGW_COARSE_W] = (scan_hit_q[y*SCAN_W+:SCAN_W] < 6'd2) ?
           {PGW_COARSE_W{1'b0}} : scan_back[SCAN_W-1:2];

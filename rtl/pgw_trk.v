@@ -846,6 +846,37 @@ module pgw_trk (
     end
   end
 
+  // Register the engine hold with the state, so that the owner select of the
+  // engine ports starts at a flop. Every state other than ST_IDLE holds them.
+  reg eng_q;
+  reg eng_next;
+
+  always @* begin
+    case (state_q)
+      ST_IDLE: begin
+        if (start_base || start_reacq) eng_next = !(start_reacq && !tracked_q[seq_step_sp]);
+        else eng_next = go_take;
+      end
+      ST_FINISH, ST_FAIL, ST_ABORTED, ST_WIN_END: eng_next = 1'b0;
+      ST_DRAIN: eng_next = !(cmd_idle && dly_idle);
+      ST_DLY: eng_next = !(dly_idle && (after_q == ST_IDLE));
+      ST_CMD: eng_next = !(cmd_idle && (after_q == ST_IDLE));
+      ST_KEEP, ST_OSC, ST_OSC_DONE, ST_PROBE, ST_DECIDE, ST_PROBE_APPLY,
+          ST_PROBE_NEXT, ST_ACQ_END, ST_OFFSET, ST_OFFSET_APPLY, ST_RUN, ST_CLEAN, ST_WINDOW:
+      eng_next = 1'b1;
+      default: eng_next = 1'b0;
+    endcase
+    if (kill_step || abort_step || stop_window) eng_next = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_q <= 1'b0;
+    end else begin
+      eng_q <= eng_next;
+    end
+  end
+
   // Register the taps per CK for the moves in the delay registers
   reg [7:0] taps_q;
 
@@ -944,7 +975,7 @@ module pgw_trk (
 
   // Outputs
   assign trk_busy = step_q;
-  assign trk_eng = (state_q != ST_IDLE);
+  assign trk_eng = eng_q;
   assign trk_upd_due = due_q;
   assign trk_upd_len = len_q;
   assign trk_dly_req_valid = dly_valid_q;

@@ -29,6 +29,7 @@ module pgw_trk_chk #(
     input wire trk_done,
     input wire trk_busy,
     input wire trk_eng,
+    input wire state_busy,
     input wire step_q,
     input wire window_q,
     input wire full_q,
@@ -207,6 +208,11 @@ module pgw_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) window_q |-> trk_eng)
   else $error("pgw_trk: window flag set while the engines are released");
 
+  // Keep the registered engine hold equal to a state other than idle
+  a_eng_state :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_eng == state_busy)
+  else $error("pgw_trk: engine hold differs from the state");
+
   a_step_eng :
   assert property (@(posedge clk) disable iff (!rst_n) step_q |-> trk_eng)
   else $error("pgw_trk: step flag set while the engines are released");
@@ -311,6 +317,7 @@ bind pgw_trk pgw_trk_chk #(
     .trk_done(trk_done),
     .trk_busy(trk_busy),
     .trk_eng(trk_eng),
+    .state_busy(state_q != ST_IDLE),
     .step_q(step_q),
     .window_q(window_q),
     .full_q(full_q),

@@ -2178,6 +2178,15 @@ sampler code). Reset clears the tracked flags. A step other than 8 and 11
 that the sequencer starts at a set point clears that set point's flag, because
 training changes the codes. Step 8 sets it when it passes on the last rank.
 
+A rank's kept position at a set point is valid from the first time it is
+taken after reset (at the end of a step 8 or 11 of the rank that passes, or
+of a full window) until the next reset. Training does not clear it, so a
+later baseline can start from it.
+
+For each set point and rank the unit also notes whether read gate training
+(step 3) of the rank has started at that set point since the last
+``mc_dfi_init_start``.
+
 The unit also keeps one run flag per rank, which says that the rank's DQS
 oscillator was started after the last ``mc_dfi_init_start``. Step 8 and the
 re-acquire set it when they start the rank's run at their end.
@@ -2318,16 +2327,27 @@ Oscillator baseline (step 8)
 For rank ``r`` at set point ``s`` the step runs as follows.
 
 1. Snapshot the codes.
-2. MPC with the oscillator start operand, ``WAIT`` with index 30
+2. If read gate training of rank ``r`` at ``s`` has not started since the
+   last ``mc_dfi_init_start`` and the rank's kept position at ``s`` is
+   valid, write that position into the gate, coarse and sampler shadows and
+   apply it, as the re-acquire does. The search then starts from the edge
+   where tracking last left it, not from the codes that a device
+   initialization set.
+3. MPC with the oscillator start operand, ``WAIT`` with index 30
    (``T_OSC_RUN``), then MRR of ``F_OSC_LSB`` and ``F_OSC_MSB``. The count is
    the rank's baseline.
-3. Acquire the rank's edge. The gate keeps its distance from the sampler,
+4. Acquire the rank's edge. The gate keeps its distance from the sampler,
    which is its trained offset.
-4. ``MARK`` request for the rank, so the active write DQ codes become the
+5. ``MARK`` request for the rank, so the active write DQ codes become the
    trained codes.
-5. MPC with the oscillator start operand, and set the rank's run flag.
-6. Take the rank's active codes as its kept position. On the last rank, mark
+6. MPC with the oscillator start operand, and set the rank's run flag.
+7. Take the rank's active codes as its kept position. On the last rank, mark
    ``s`` tracked.
+
+After a reset no kept position is valid, so a baseline that runs without
+read gate training before it starts from the codes that the device
+initialization set (``DEFAULT_CODE``) and finds the edge only within
+``TRK_CTRL.BOUND`` probes of them.
 
 An acquisition that ends at the bound fails the step with error 6 (bound), and
 the sequencer retries it as any failed step.
@@ -2342,7 +2362,7 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 1. Snapshot the codes.
 2. Write the rank's kept position into the gate, coarse and sampler shadows
    and apply it.
-3. Run the oscillator as in step 8 item 2, and compute the offset from that
+3. Run the oscillator as in step 8 item 3, and compute the offset from that
    count and the kept baseline.
 4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
    moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its

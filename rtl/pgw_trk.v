@@ -266,6 +266,8 @@ module pgw_trk (
   reg [1:0] tracked_q;
   reg [2*RANK_SLOTS*COUNT_W-1:0] baseline_q;
   reg [2*RANK_SLOTS*RANK_KEEP_W-1:0] keep_q;
+  reg [2*RANK_SLOTS-1:0] keep_valid_q;
+  reg [2*RANK_SLOTS-1:0] gate_trained_q;
   reg [RANK_SLOTS-1:0] run_q;
   reg [PGW_TBL_W-1:0] run_age_q;
   reg [PERIOD_W-1:0] timer_q;
@@ -329,11 +331,17 @@ module pgw_trk (
   wire start_base = seq_step_start && (seq_step_id == PGW_STEP_OSC) && (state_q == ST_IDLE);
   wire start_reacq = seq_step_start && (seq_step_id == PGW_STEP_REACQ) && (state_q == ST_IDLE);
   wire start_other = seq_step_start && (seq_step_id != PGW_STEP_REACQ);
+  wire start_gate = seq_step_start && (seq_step_id == PGW_STEP_GATE);
   wire step_rank = (NUM_RANK > 1) && seq_step_rank;
+  wire [1:0] step_sp_rank = {seq_step_sp, step_rank};
+
+  // Start a baseline from the kept position unless read gate training placed the edge
+  wire base_from_keep = keep_valid_q[step_sp_rank] && !gate_trained_q[step_sp_rank];
 
   // Judge tracking and the due windows
   wire own_live = (dfi_own_state == PGW_OWN_MC) || (dfi_own_state == PGW_OWN_UPD);
   localparam [RANK_SLOTS-1:0] RANK_ABSENT = (NUM_RANK > 1) ? 2'b00 : 2'b10;
+  localparam [RANK_SLOTS-1:0] RANK_BUILT = ~RANK_ABSENT;
   wire runs_all = &(run_q | RANK_ABSENT);
   wire active = csr_trk_en && tracked_q[sp_q] && runs_all && own_live && !mc_dfi_init_start;
   wire full_due = active && (timer_q >= period) && (run_age_q >= t_osc_run);
@@ -481,6 +489,8 @@ module pgw_trk (
       tracked_q <= 2'b00;
       baseline_q <= {2 * RANK_SLOTS * COUNT_W{1'b0}};
       keep_q <= {2 * RANK_SLOTS * RANK_KEEP_W{1'b0}};
+      keep_valid_q <= {2 * RANK_SLOTS{1'b0}};
+      gate_trained_q <= {2 * RANK_SLOTS{1'b0}};
       run_q <= {RANK_SLOTS{1'b0}};
       rem_q <= 1'b0;
       due_q <= 1'b0;
@@ -539,6 +549,13 @@ module pgw_trk (
         tracked_q[seq_step_sp] <= 1'b0;
       end
 
+      // Note read gate training of each rank since the initialization start
+      if (mc_dfi_init_start) begin
+        gate_trained_q <= {2 * RANK_SLOTS{1'b0}};
+      end else if (start_gate) begin
+        gate_trained_q[step_sp_rank] <= 1'b1;
+      end
+
       // Raise the window request with its kind and length
       if (due_rise) begin
         due_q <= 1'b1;
@@ -591,7 +608,7 @@ module pgw_trk (
             end else begin
               request(PGW_DLY_SNAPSHOT, PGW_GRP_CA, NO_LANES, NO_CODES);
               keep_step_q <= 2'd0;
-              after_q <= start_reacq ? ST_KEEP : ST_OSC;
+              after_q <= (start_reacq || base_from_keep) ? ST_KEEP : ST_OSC;
               state_q <= ST_DLY;
             end
           end else if (go_take) begin
@@ -737,6 +754,7 @@ module pgw_trk (
 
         ST_FINISH: begin
           keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W] <= codes_keep[rank_q*RANK_KEEP_W+:RANK_KEEP_W];
+          keep_valid_q[sp_rank] <= 1'b1;
           run_q[rank_q] <= 1'b1;
           if (!reacq_q && rank_q == LAST_RANK) tracked_q[sp_q] <= 1'b1;
           trk_done <= 1'b1;
@@ -814,6 +832,7 @@ module pgw_trk (
           window_q <= 1'b0;
           if (full_q) begin
             keep_q[sp_q*RANK_SLOTS*RANK_KEEP_W+:RANK_SLOTS*RANK_KEEP_W] <= codes_keep;
+            keep_valid_q[sp_q*RANK_SLOTS+:RANK_SLOTS] <= RANK_BUILT;
             temp_rank_q <= (NUM_RANK > 1) && !temp_rank_q;
             if (~&trk_full_count) trk_full_count <= trk_full_count + 1'b1;
           end else begin

@@ -163,10 +163,10 @@ Clock switches
 ~~~~~~~~~~~~~~
 
 The engine accepts nothing, ``WAIT`` included, while ``clk_sw_busy`` is high,
-and for ``T_SW_CKEH`` clocks after it falls. The wait is the value that the
-table holds in the last clock of the switch, so a table write after the switch
-(as after reset, before ``TABLE_VALID`` is set) applies from the next switch
-on. Every command after a switch,
+and for ``T_SW_CKEH`` clocks after it falls (0 acts as 1). The wait is the
+value that the table holds in the last clock of the switch, so a table write
+after the switch (as after reset, before ``TABLE_VALID`` is set) applies from
+the next switch on. Every command after a switch,
 whether a ``CKE_HI``, a CBT pulse or the ``WAIT`` in front of a VREF(CA)
 strobe, therefore issues at least ``T_SW_CKEH`` clocks after the clock runs at
 its new set point. Because ``clk_sw_busy`` is high after reset until the clock

@@ -2144,6 +2144,8 @@ Port                       Dir    Width        Description
 ``trk_full_count``         out    8            ``CH_TRK.FULL_WINS``
 ``trk_rem_count``          out    8            ``CH_TRK.REM_WINS``
 ``trk_evt_retrain``        out    1            pulse that sets the retrain request interrupt
+``trk_reacq_far``          out    R            per rank, the last re-acquire found the read DQS
+                                               edge too far (step 11 item 4)
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command and ``pgw_dly`` ports to ``pgw_trk`` while
@@ -2366,8 +2368,7 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
    count and the kept baseline.
 4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
    moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its
-   interrupt. The step still passes. The read gate training that would follow
-   is not built in this release.
+   interrupt and bit ``r`` of ``trk_reacq_far``. The step still passes.
 5. ``MARK`` request for the rank (the restore has loaded the trained codes),
    a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
    a plain apply, so the full offset takes effect at once.
@@ -2376,3 +2377,9 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 
 Traffic therefore never resumes with the drift correction of the time the set
 point was left.
+
+Bit ``r`` of ``trk_reacq_far`` is cleared when a re-acquire of rank ``r``
+starts and while ``mc_dfi_init_start`` is high. It is therefore valid from
+the ``trk_done`` of the rank's re-acquire until the next one or the next
+initialization start, so that the sequencer can retrain the rank's read gate
+after the restore.

@@ -441,6 +441,7 @@ module pgw_chan (
   wire [7:0] trk_full_count;
   wire [7:0] trk_rem_count;
   wire trk_evt_retrain;
+  wire [NUM_RANK-1:0] trk_reacq_far;
 
   // Command bus training wires
   wire cbt_done;
@@ -1503,7 +1504,8 @@ module pgw_chan (
       .trk_mr4(trk_mr4),
       .trk_full_count(trk_full_count),
       .trk_rem_count(trk_rem_count),
-      .trk_evt_retrain(trk_evt_retrain)
+      .trk_evt_retrain(trk_evt_retrain),
+      .trk_reacq_far(trk_reacq_far)
   );
 
 endmodule

@@ -63,7 +63,8 @@ module pgw_trk (
     trk_mr4,
     trk_full_count,
     trk_rem_count,
-    trk_evt_retrain
+    trk_evt_retrain,
+    trk_reacq_far
 );
 
   parameter integer NUM_RANK = 2;
@@ -213,6 +214,7 @@ module pgw_trk (
   output reg [WIN_W-1:0] trk_full_count;
   output reg [WIN_W-1:0] trk_rem_count;
   output reg trk_evt_retrain;
+  output wire [NUM_RANK-1:0] trk_reacq_far;
 
   integer i;
   genvar g;
@@ -293,6 +295,10 @@ module pgw_trk (
   reg [PGW_BYTES*PROBE_W-1:0] moves_q;
   reg [PROBE_W-1:0] probes_q;
   reg acq_bound_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The build with one rank leaves the second slot unread
+  reg [RANK_SLOTS-1:0] reacq_far_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [1:0] keep_step_q;
 
   // Command list
@@ -507,6 +513,7 @@ module pgw_trk (
       moves_q <= {PGW_BYTES * PROBE_W{1'b0}};
       probes_q <= {PROBE_W{1'b0}};
       acq_bound_q <= 1'b0;
+      reacq_far_q <= {RANK_SLOTS{1'b0}};
       keep_step_q <= 2'd0;
       dly_valid_q <= 1'b0;
       dly_wait_q <= 1'b0;
@@ -542,6 +549,11 @@ module pgw_trk (
       if (mc_dfi_init_start) begin
         run_q <= {RANK_SLOTS{1'b0}};
         rem_q <= 1'b0;
+      end
+
+      // Forget a rank's far edge when its next re-acquire starts
+      if (start_reacq) begin
+        reacq_far_q[step_rank] <= 1'b0;
       end
 
       // Training at a set point invalidates its tracking state
@@ -722,6 +734,7 @@ module pgw_trk (
             if (reacq_q && (acq_bound_q || |over_dist)) begin
               trk_retrain <= 1'b1;
               trk_evt_retrain <= !trk_retrain;
+              reacq_far_q[rank_q] <= 1'b1;
             end
             request(PGW_DLY_MARK, PGW_GRP_WDQ, ALL_LANES, NO_CODES);
             after_q <= reacq_q ? ST_OFFSET : ST_RUN;
@@ -860,8 +873,9 @@ module pgw_trk (
         state_q <= ST_CLEAN;
       end
 
-      // Drop a window request on an initialization start
+      // Drop a window request and the far edges on an initialization start
       if (mc_dfi_init_start && state_q == ST_IDLE) due_q <= 1'b0;
+      if (mc_dfi_init_start) reacq_far_q <= {RANK_SLOTS{1'b0}};
     end
   end
 
@@ -1000,5 +1014,6 @@ module pgw_trk (
   assign trk_dly_req_valid = dly_valid_q;
   assign trk_tracked = active;
   assign trk_rem_due = rem_q;
+  assign trk_reacq_far = reacq_far_q[NUM_RANK-1:0];
 
 endmodule

@@ -194,7 +194,8 @@ module pgw_dfi (
   wire [TIMING_BUS_W-1:0] tbl_sp1 = csr_table[PGW_TBL_TIMING_SP1*PGW_TBL_W+:TIMING_BUS_W];
   wire [TIMING_BUS_W-1:0] tbl_cur = clk_sp ? tbl_sp1 : tbl_sp0;
   wire [PGW_TBL_W-1:0] sw_ckel = csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W];
-  wire [PGW_TBL_W-1:0] sw_ckeh = csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] sw_ckeh_entry = csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] sw_ckeh = (|sw_ckeh_entry) ? sw_ckeh_entry : {{(PGW_TBL_W - 1) {1'b0}}, 1'b1};
   wire [PGW_TBL_W-1:0] phyupd_resp = tbl_cur[PGW_T_PHYUPD_RESP*PGW_TBL_W+:PGW_TBL_W];
 
   // Ownership state

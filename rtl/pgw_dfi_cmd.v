@@ -270,14 +270,40 @@ module pgw_dfi_cmd (
     end
   end
 
-  // Compare the wait with the age of the previous issue. The first clock of a
-  // command compares its table entry directly, because the wait index arrives
-  // late from the engine owner. A WAIT withdrawn before it was taken leaves no
-  // wait behind, so the next command starts as if it had never been shown.
+  // Compare every timing entry with the age of the next clock, one clock
+  // ahead. The wait index arrives late from the engine owner, so in the first
+  // clock of a command it only selects one of these bits. The entries are
+  // those of the previous clock, which equal the current ones whenever the
+  // engine can accept, because a change of clk_sp holds the engine for at
+  // least one more clock and the table cannot be written while a channel is
+  // busy.
+  reg [PGW_TBL_W-1:0] age_step_q;
+  reg [PGW_TIMING_ENTRIES-1:0] wait_met_step_q;
+  reg [PGW_TIMING_ENTRIES-1:0] wait_met_issue_q;
+  reg issued_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_met_step_q <= {PGW_TIMING_ENTRIES{1'b1}};
+      wait_met_issue_q <= {PGW_TIMING_ENTRIES{1'b0}};
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= cmd_go;
+      for (i = 0; i < PGW_TIMING_ENTRIES; i = i + 1) begin
+        wait_met_step_q[i]  <= (tbl_cur[i*PGW_TBL_W+:PGW_TBL_W] <= age_step_q);
+        wait_met_issue_q[i] <= (tbl_cur[i*PGW_TBL_W+:PGW_TBL_W] <= AGE_AT_ISSUE);
+      end
+    end
+  end
+
+  // Compare the wait with the age of the previous issue. A WAIT withdrawn
+  // before it was taken leaves no wait behind, so the next command starts as
+  // if it had never been shown.
+  wire [PGW_TIMING_ENTRIES-1:0] wait_met_now = issued_q ? wait_met_issue_q : wait_met_step_q;
   wire wait_none = (cmd_wait_idx == PGW_T_NONE);
   wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[cmd_wait_idx*PGW_TBL_W+:PGW_TBL_W];
   wire [PGW_TBL_W-1:0] wait_need = wait_none ? {PGW_TBL_W{1'b0}} : wait_entry;
-  wire wait_new_met = wait_none | (wait_entry <= issue_age_q);
+  wire wait_new_met = wait_none | wait_met_now[cmd_wait_idx];
   wire wait_held_met = (wait_need_q <= issue_age_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,7 +319,8 @@ module pgw_dfi_cmd (
     end
   end
 
-  // Count the age of the previous issue
+  // Count the age of the previous issue, and beside it the age of the next
+  // clock when nothing issues, so that no adder feeds the wait comparisons
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_age_q <= {PGW_TBL_W{1'b1}};
@@ -301,6 +328,16 @@ module pgw_dfi_cmd (
       issue_age_q <= AGE_AT_ISSUE;
     end else if (~&issue_age_q) begin
       issue_age_q <= issue_age_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_step_q <= {PGW_TBL_W{1'b1}};
+    end else if (cmd_go) begin
+      age_step_q <= AGE_AT_ISSUE + 1'b1;
+    end else if (~&age_step_q) begin
+      age_step_q <= age_step_q + 1'b1;
     end
   end
 

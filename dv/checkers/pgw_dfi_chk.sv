@@ -68,7 +68,9 @@ module pgw_dfi_chk (
     seq_held,
     cmd_wrdata,
     dfi_rd_trial_valid,
-    dfi_rd_trial_data
+    dfi_rd_trial_data,
+    cmd_issue_age,
+    cmd_age_step
 );
 
   parameter integer NUM_RANK = 2;
@@ -144,6 +146,8 @@ module pgw_dfi_chk (
   input wire [2*PGW_BEATS*PGW_LANES-1:0] cmd_wrdata;
   input wire dfi_rd_trial_valid;
   input wire [PGW_BEATS*PGW_LANES-1:0] dfi_rd_trial_data;
+  input wire [PGW_TBL_W-1:0] cmd_issue_age;
+  input wire [PGW_TBL_W-1:0] cmd_age_step;
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
@@ -1136,6 +1140,12 @@ module pgw_dfi_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !trial_bad_q)
   else $error("pgw_dfi_chk: burst read word to the pattern unit missing, early or wrong");
 
+  // Keep the engine's next-clock age one above its issue age, held at the top
+  a_age_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_age_step == ((&cmd_issue_age) ? cmd_issue_age : cmd_issue_age + 1'b1))
+  else $error("pgw_dfi_chk: next-clock age %0d beside issue age %0d", cmd_age_step, cmd_issue_age);
+
 endmodule
 
 bind pgw_dfi pgw_dfi_chk #(
@@ -1208,5 +1218,7 @@ bind pgw_dfi pgw_dfi_chk #(
     .seq_held(seq_held),
     .cmd_wrdata(cmd_wrdata),
     .dfi_rd_trial_valid(dfi_rd_trial_valid),
-    .dfi_rd_trial_data(dfi_rd_trial_data)
+    .dfi_rd_trial_data(dfi_rd_trial_data),
+    .cmd_issue_age(u_cmd.issue_age_q),
+    .cmd_age_step(u_cmd.age_step_q)
 );

@@ -768,13 +768,16 @@ module pgw_dfi_cmd (
     end else begin
       for (i = 0; i < RSP_DEPTH; i = i + 1) begin
 
-        // Retire, fill or count down
+        // Retire, fill or count down. A retired slot clears its data, so a
+        // command that responds with zero data at its issue writes none and
+        // the issue stays off the data registers.
         if (rsp_valid && rsp_head_q == i[RSP_PTR_W-1:0]) begin
           slot_done_q[i] <= 1'b0;
-          slot_cbt_q[i]  <= 1'b0;
-          slot_mrr_q[i]  <= 1'b0;
-          slot_wr_q[i]   <= 1'b0;
-          slot_due_q[i]  <= 1'b0;
+          slot_cbt_q[i] <= 1'b0;
+          slot_mrr_q[i] <= 1'b0;
+          slot_wr_q[i] <= 1'b0;
+          slot_due_q[i] <= 1'b0;
+          slot_data_q[i*RSP_W+:RSP_W] <= {RSP_W{1'b0}};
         end else if (cbt_fill[i]) begin
           slot_done_q[i] <= 1'b1;
           slot_cbt_q[i] <= 1'b0;
@@ -813,7 +816,6 @@ module pgw_dfi_cmd (
             slot_wr_q[i] <= 1'b1;
           end else begin
             slot_done_q[i] <= 1'b1;
-            slot_data_q[i*RSP_W+:RSP_W] <= {RSP_W{1'b0}};
           end
         end
       end

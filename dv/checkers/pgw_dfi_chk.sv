@@ -70,13 +70,19 @@ module pgw_dfi_chk (
     dfi_rd_trial_valid,
     dfi_rd_trial_data,
     cmd_issue_age,
-    cmd_age_step
+    cmd_age_step,
+    cmd_slot_busy,
+    cmd_slot_data
 );
 
   parameter integer NUM_RANK = 2;
 
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
+
+  // Response queue of the command engine
+  localparam integer RSP_SLOTS = 8;
+  localparam integer RSP_W = 16;
 
   input wire clk;
   input wire rst_n;
@@ -148,6 +154,8 @@ module pgw_dfi_chk (
   input wire [PGW_BEATS*PGW_LANES-1:0] dfi_rd_trial_data;
   input wire [PGW_TBL_W-1:0] cmd_issue_age;
   input wire [PGW_TBL_W-1:0] cmd_age_step;
+  input wire [RSP_SLOTS-1:0] cmd_slot_busy;
+  input wire [RSP_SLOTS*RSP_W-1:0] cmd_slot_data;
 
   localparam integer MAX_PENDING = 8;
   localparam integer FIT_FLOOR = 3;
@@ -1146,6 +1154,17 @@ module pgw_dfi_chk (
       cmd_age_step == ((&cmd_issue_age) ? cmd_issue_age : cmd_issue_age + 1'b1))
   else $error("pgw_dfi_chk: next-clock age %0d beside issue age %0d", cmd_age_step, cmd_issue_age);
 
+  // Keep the data of every free response slot at zero
+  genvar slot;
+  generate
+    for (slot = 0; slot < RSP_SLOTS; slot = slot + 1) begin : g_slot
+      a_free_slot_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !cmd_slot_busy[slot] |-> (cmd_slot_data[slot*RSP_W+:RSP_W] == {RSP_W{1'b0}}))
+      else $error("pgw_dfi_chk: free response slot %0d holds data", slot);
+    end
+  endgenerate
+
 endmodule
 
 bind pgw_dfi pgw_dfi_chk #(
@@ -1220,5 +1239,7 @@ bind pgw_dfi pgw_dfi_chk #(
     .dfi_rd_trial_valid(dfi_rd_trial_valid),
     .dfi_rd_trial_data(dfi_rd_trial_data),
     .cmd_issue_age(u_cmd.issue_age_q),
-    .cmd_age_step(u_cmd.age_step_q)
+    .cmd_age_step(u_cmd.age_step_q),
+    .cmd_slot_busy(u_cmd.slot_done_q | u_cmd.slot_cbt_q | u_cmd.slot_mrr_q | u_cmd.slot_wr_q),
+    .cmd_slot_data(u_cmd.slot_data_q)
 );

@@ -163,10 +163,10 @@ Clock switches
 ~~~~~~~~~~~~~~
 
 The engine accepts nothing, ``WAIT`` included, while ``clk_sw_busy`` is high,
-and for ``T_SW_CKEH`` clocks after it falls. The wait is the value that the
-table holds in the last clock of the switch, so a table write after the switch
-(as after reset, before ``TABLE_VALID`` is set) applies from the next switch
-on. Every command after a switch,
+and for ``T_SW_CKEH`` clocks after it falls (0 acts as 1). The wait is the
+value that the table holds in the last clock of the switch, so a table write
+after the switch (as after reset, before ``TABLE_VALID`` is set) applies from
+the next switch on. Every command after a switch,
 whether a ``CKE_HI``, a CBT pulse or the ``WAIT`` in front of a VREF(CA)
 strobe, therefore issues at least ``T_SW_CKEH`` clocks after the clock runs at
 its new set point. Because ``clk_sw_busy`` is high after reset until the clock
@@ -1541,8 +1541,8 @@ bytes of the rank together, byte ``y`` on ``pgw_edge`` lane ``y``, and both use
 the rising-edge search below.
 
 The unit samples ``TRIAL_CFG`` and the table at the step start. Below, ``N``,
-``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``M = floor(N/2) + 1``
-is the majority of ``N`` samples, ``P`` is
+``S``, ``k`` and ``B`` are the fields of ``TRIAL_CFG``, ``M = floor((N+1)/2)``
+is half of ``N`` samples rounded up, ``P`` is
 ``T_TAPS_PER_CK`` of the step's set point, ``H = floor(P/2)`` and
 ``Q = floor(P/4)``. ``D_WLMRD``, ``D_WLO`` and ``OFFSET`` are bits [7:0],
 [7:0] and [6:0] of table entries 0xA6, 0xA7 and 0xAF. Field writes use the
@@ -1636,9 +1636,14 @@ byte ``y`` that read high, so the region that ``pgw_edge`` finds is a run of
 high samples and its left edge is the rising edge. The search uses the lanes
 of the bytes being searched (both at first), ``S``, ``k`` and ``B`` come from
 ``TRIAL_CFG`` and the threshold is ``M`` in place of ``TRIAL_CFG.THRESH``. A
-probe therefore passes when most of its samples read high, and edge noise
-leaves the edge where the level reads high as often as low. The first search
-seeds every lane at 0.
+probe therefore passes when at least half of its samples read high. The first
+search seeds every lane at 0.
+
+The threshold is placed at half rather than at a strict majority because the
+search lands late under edge noise. Its linear phase ends at the first run of
+``k`` passing probes, so a noisy fail just above the edge moves the result up,
+and with an even ``N`` a strict majority moves the point at which a probe
+passes above the edge as well. With half, the two effects partly cancel.
 
 A lane ends in one of these ways.
 
@@ -2235,6 +2240,8 @@ Port                       Dir    Width        Description
 ``trk_full_count``         out    8            ``CH_TRK.FULL_WINS``
 ``trk_rem_count``          out    8            ``CH_TRK.REM_WINS``
 ``trk_evt_retrain``        out    1            pulse that sets the retrain request interrupt
+``trk_reacq_far``          out    R            per rank, the last re-acquire found the read DQS
+                                               edge too far (step 11 item 4)
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command and ``pgw_dly`` ports to ``pgw_trk`` while
@@ -2268,6 +2275,15 @@ and each rank's and byte's kept position (gate coarse field, gate fine code and
 sampler code). Reset clears the tracked flags. A step other than 8 and 11
 that the sequencer starts at a set point clears that set point's flag, because
 training changes the codes. Step 8 sets it when it passes on the last rank.
+
+A rank's kept position at a set point is valid from the first time it is
+taken after reset (at the end of a step 8 or 11 of the rank that passes, or
+of a full window) until the next reset. Training does not clear it, so a
+later baseline can start from it.
+
+For each set point and rank the unit also notes whether read gate training
+(step 3) of the rank has started at that set point since the last
+``mc_dfi_init_start``.
 
 The unit also keeps one run flag per rank, which says that the rank's DQS
 oscillator was started after the last ``mc_dfi_init_start``. Step 8 and the
@@ -2409,16 +2425,27 @@ Oscillator baseline (step 8)
 For rank ``r`` at set point ``s`` the step runs as follows.
 
 1. Snapshot the codes.
-2. MPC with the oscillator start operand, ``WAIT`` with index 30
+2. If read gate training of rank ``r`` at ``s`` has not started since the
+   last ``mc_dfi_init_start`` and the rank's kept position at ``s`` is
+   valid, write that position into the gate, coarse and sampler shadows and
+   apply it, as the re-acquire does. The search then starts from the edge
+   where tracking last left it, not from the codes that a device
+   initialization set.
+3. MPC with the oscillator start operand, ``WAIT`` with index 30
    (``T_OSC_RUN``), then MRR of ``F_OSC_LSB`` and ``F_OSC_MSB``. The count is
    the rank's baseline.
-3. Acquire the rank's edge. The gate keeps its distance from the sampler,
+4. Acquire the rank's edge. The gate keeps its distance from the sampler,
    which is its trained offset.
-4. ``MARK`` request for the rank, so the active write DQ codes become the
+5. ``MARK`` request for the rank, so the active write DQ codes become the
    trained codes.
-5. MPC with the oscillator start operand, and set the rank's run flag.
-6. Take the rank's active codes as its kept position. On the last rank, mark
+6. MPC with the oscillator start operand, and set the rank's run flag.
+7. Take the rank's active codes as its kept position. On the last rank, mark
    ``s`` tracked.
+
+After a reset no kept position is valid, so a baseline that runs without
+read gate training before it starts from the codes that the device
+initialization set (``DEFAULT_CODE``) and finds the edge only within
+``TRK_CTRL.BOUND`` probes of them.
 
 An acquisition that ends at the bound fails the step with error 6 (bound), and
 the sequencer retries it as any failed step.
@@ -2433,12 +2460,11 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 1. Snapshot the codes.
 2. Write the rank's kept position into the gate, coarse and sampler shadows
    and apply it.
-3. Run the oscillator as in step 8 item 2, and compute the offset from that
+3. Run the oscillator as in step 8 item 3, and compute the offset from that
    count and the kept baseline.
 4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
    moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its
-   interrupt. The step still passes. The read gate training that would follow
-   is not built in this release.
+   interrupt and bit ``r`` of ``trk_reacq_far``. The step still passes.
 5. ``MARK`` request for the rank (the restore has loaded the trained codes),
    a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
    a plain apply, so the full offset takes effect at once.
@@ -2447,3 +2473,9 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 
 Traffic therefore never resumes with the drift correction of the time the set
 point was left.
+
+Bit ``r`` of ``trk_reacq_far`` is cleared when a re-acquire of rank ``r``
+starts and while ``mc_dfi_init_start`` is high. It is therefore valid from
+the ``trk_done`` of the rank's re-acquire until the next one or the next
+initialization start, so that the sequencer can retrain the rank's read gate
+after the restore.

@@ -194,7 +194,8 @@ module pgw_dfi (
   wire [TIMING_BUS_W-1:0] tbl_sp1 = csr_table[PGW_TBL_TIMING_SP1*PGW_TBL_W+:TIMING_BUS_W];
   wire [TIMING_BUS_W-1:0] tbl_cur = clk_sp ? tbl_sp1 : tbl_sp0;
   wire [PGW_TBL_W-1:0] sw_ckel = csr_table[PGW_TBL_T_SW_CKEL*PGW_TBL_W+:PGW_TBL_W];
-  wire [PGW_TBL_W-1:0] sw_ckeh = csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] sw_ckeh_entry = csr_table[PGW_TBL_T_SW_CKEH*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] sw_ckeh = (|sw_ckeh_entry) ? sw_ckeh_entry : {{(PGW_TBL_W - 1) {1'b0}}, 1'b1};
   wire [PGW_TBL_W-1:0] phyupd_resp = tbl_cur[PGW_T_PHYUPD_RESP*PGW_TBL_W+:PGW_TBL_W];
 
   // Ownership state
@@ -379,7 +380,9 @@ module pgw_dfi (
       else if (init_accept || phyupd_expire || upd_close) phyupd_req_q <= 1'b0;
       if (init_accept || upd_close) upd_end_q <= 1'b0;
       else if (upd_end || phy_no_fit) upd_end_q <= 1'b1;
-      if (phyupd_raise) begin
+      // Load the timer in every clock without a request, so that the raise,
+      // which depends on the other channels' grants, stays off its inputs
+      if (!phyupd_req_q) begin
         phyupd_timer_q <= phyupd_timer_load;
         phyupd_timer_zero_q <= ~|phyupd_timer_load;
       end else begin

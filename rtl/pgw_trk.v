@@ -63,7 +63,8 @@ module pgw_trk (
     trk_mr4,
     trk_full_count,
     trk_rem_count,
-    trk_evt_retrain
+    trk_evt_retrain,
+    trk_reacq_far
 );
 
   parameter integer NUM_RANK = 2;
@@ -213,6 +214,7 @@ module pgw_trk (
   output reg [WIN_W-1:0] trk_full_count;
   output reg [WIN_W-1:0] trk_rem_count;
   output reg trk_evt_retrain;
+  output wire [NUM_RANK-1:0] trk_reacq_far;
 
   integer i;
   genvar g;
@@ -266,6 +268,8 @@ module pgw_trk (
   reg [1:0] tracked_q;
   reg [2*RANK_SLOTS*COUNT_W-1:0] baseline_q;
   reg [2*RANK_SLOTS*RANK_KEEP_W-1:0] keep_q;
+  reg [2*RANK_SLOTS-1:0] keep_valid_q;
+  reg [2*RANK_SLOTS-1:0] gate_trained_q;
   reg [RANK_SLOTS-1:0] run_q;
   reg [PGW_TBL_W-1:0] run_age_q;
   reg [PERIOD_W-1:0] timer_q;
@@ -291,6 +295,10 @@ module pgw_trk (
   reg [PGW_BYTES*PROBE_W-1:0] moves_q;
   reg [PROBE_W-1:0] probes_q;
   reg acq_bound_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The build with one rank leaves the second slot unread
+  reg [RANK_SLOTS-1:0] reacq_far_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [1:0] keep_step_q;
 
   // Command list
@@ -329,11 +337,17 @@ module pgw_trk (
   wire start_base = seq_step_start && (seq_step_id == PGW_STEP_OSC) && (state_q == ST_IDLE);
   wire start_reacq = seq_step_start && (seq_step_id == PGW_STEP_REACQ) && (state_q == ST_IDLE);
   wire start_other = seq_step_start && (seq_step_id != PGW_STEP_REACQ);
+  wire start_gate = seq_step_start && (seq_step_id == PGW_STEP_GATE);
   wire step_rank = (NUM_RANK > 1) && seq_step_rank;
+  wire [1:0] step_sp_rank = {seq_step_sp, step_rank};
+
+  // Start a baseline from the kept position unless read gate training placed the edge
+  wire base_from_keep = keep_valid_q[step_sp_rank] && !gate_trained_q[step_sp_rank];
 
   // Judge tracking and the due windows
   wire own_live = (dfi_own_state == PGW_OWN_MC) || (dfi_own_state == PGW_OWN_UPD);
   localparam [RANK_SLOTS-1:0] RANK_ABSENT = (NUM_RANK > 1) ? 2'b00 : 2'b10;
+  localparam [RANK_SLOTS-1:0] RANK_BUILT = ~RANK_ABSENT;
   wire runs_all = &(run_q | RANK_ABSENT);
   wire active = csr_trk_en && tracked_q[sp_q] && runs_all && own_live && !mc_dfi_init_start;
   wire full_due = active && (timer_q >= period) && (run_age_q >= t_osc_run);
@@ -481,6 +495,8 @@ module pgw_trk (
       tracked_q <= 2'b00;
       baseline_q <= {2 * RANK_SLOTS * COUNT_W{1'b0}};
       keep_q <= {2 * RANK_SLOTS * RANK_KEEP_W{1'b0}};
+      keep_valid_q <= {2 * RANK_SLOTS{1'b0}};
+      gate_trained_q <= {2 * RANK_SLOTS{1'b0}};
       run_q <= {RANK_SLOTS{1'b0}};
       rem_q <= 1'b0;
       due_q <= 1'b0;
@@ -497,6 +513,7 @@ module pgw_trk (
       moves_q <= {PGW_BYTES * PROBE_W{1'b0}};
       probes_q <= {PROBE_W{1'b0}};
       acq_bound_q <= 1'b0;
+      reacq_far_q <= {RANK_SLOTS{1'b0}};
       keep_step_q <= 2'd0;
       dly_valid_q <= 1'b0;
       dly_wait_q <= 1'b0;
@@ -534,9 +551,21 @@ module pgw_trk (
         rem_q <= 1'b0;
       end
 
+      // Forget a rank's far edge when its next re-acquire starts
+      if (start_reacq) begin
+        reacq_far_q[step_rank] <= 1'b0;
+      end
+
       // Training at a set point invalidates its tracking state
       if (start_other) begin
         tracked_q[seq_step_sp] <= 1'b0;
+      end
+
+      // Note read gate training of each rank since the initialization start
+      if (mc_dfi_init_start) begin
+        gate_trained_q <= {2 * RANK_SLOTS{1'b0}};
+      end else if (start_gate) begin
+        gate_trained_q[step_sp_rank] <= 1'b1;
       end
 
       // Raise the window request with its kind and length
@@ -591,7 +620,7 @@ module pgw_trk (
             end else begin
               request(PGW_DLY_SNAPSHOT, PGW_GRP_CA, NO_LANES, NO_CODES);
               keep_step_q <= 2'd0;
-              after_q <= start_reacq ? ST_KEEP : ST_OSC;
+              after_q <= (start_reacq || base_from_keep) ? ST_KEEP : ST_OSC;
               state_q <= ST_DLY;
             end
           end else if (go_take) begin
@@ -705,6 +734,7 @@ module pgw_trk (
             if (reacq_q && (acq_bound_q || |over_dist)) begin
               trk_retrain <= 1'b1;
               trk_evt_retrain <= !trk_retrain;
+              reacq_far_q[rank_q] <= 1'b1;
             end
             request(PGW_DLY_MARK, PGW_GRP_WDQ, ALL_LANES, NO_CODES);
             after_q <= reacq_q ? ST_OFFSET : ST_RUN;
@@ -737,6 +767,7 @@ module pgw_trk (
 
         ST_FINISH: begin
           keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W] <= codes_keep[rank_q*RANK_KEEP_W+:RANK_KEEP_W];
+          keep_valid_q[sp_rank] <= 1'b1;
           run_q[rank_q] <= 1'b1;
           if (!reacq_q && rank_q == LAST_RANK) tracked_q[sp_q] <= 1'b1;
           trk_done <= 1'b1;
@@ -814,6 +845,7 @@ module pgw_trk (
           window_q <= 1'b0;
           if (full_q) begin
             keep_q[sp_q*RANK_SLOTS*RANK_KEEP_W+:RANK_SLOTS*RANK_KEEP_W] <= codes_keep;
+            keep_valid_q[sp_q*RANK_SLOTS+:RANK_SLOTS] <= RANK_BUILT;
             temp_rank_q <= (NUM_RANK > 1) && !temp_rank_q;
             if (~&trk_full_count) trk_full_count <= trk_full_count + 1'b1;
           end else begin
@@ -841,8 +873,40 @@ module pgw_trk (
         state_q <= ST_CLEAN;
       end
 
-      // Drop a window request on an initialization start
+      // Drop a window request and the far edges on an initialization start
       if (mc_dfi_init_start && state_q == ST_IDLE) due_q <= 1'b0;
+      if (mc_dfi_init_start) reacq_far_q <= {RANK_SLOTS{1'b0}};
+    end
+  end
+
+  // Register the engine hold with the state, so that the owner select of the
+  // engine ports starts at a flop. Every state other than ST_IDLE holds them.
+  reg eng_q;
+  reg eng_next;
+
+  always @* begin
+    case (state_q)
+      ST_IDLE: begin
+        if (start_base || start_reacq) eng_next = !(start_reacq && !tracked_q[seq_step_sp]);
+        else eng_next = go_take;
+      end
+      ST_FINISH, ST_FAIL, ST_ABORTED, ST_WIN_END: eng_next = 1'b0;
+      ST_DRAIN: eng_next = !(cmd_idle && dly_idle);
+      ST_DLY: eng_next = !(dly_idle && (after_q == ST_IDLE));
+      ST_CMD: eng_next = !(cmd_idle && (after_q == ST_IDLE));
+      ST_KEEP, ST_OSC, ST_OSC_DONE, ST_PROBE, ST_DECIDE, ST_PROBE_APPLY,
+          ST_PROBE_NEXT, ST_ACQ_END, ST_OFFSET, ST_OFFSET_APPLY, ST_RUN, ST_CLEAN, ST_WINDOW:
+      eng_next = 1'b1;
+      default: eng_next = 1'b0;
+    endcase
+    if (kill_step || abort_step || stop_window) eng_next = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_q <= 1'b0;
+    end else begin
+      eng_q <= eng_next;
     end
   end
 
@@ -944,11 +1008,12 @@ module pgw_trk (
 
   // Outputs
   assign trk_busy = step_q;
-  assign trk_eng = (state_q != ST_IDLE);
+  assign trk_eng = eng_q;
   assign trk_upd_due = due_q;
   assign trk_upd_len = len_q;
   assign trk_dly_req_valid = dly_valid_q;
   assign trk_tracked = active;
   assign trk_rem_due = rem_q;
+  assign trk_reacq_far = reacq_far_q[NUM_RANK-1:0];
 
 endmodule

@@ -355,17 +355,19 @@ module pgw_wlvl (
       wrlev_lowest_q, wrlev_width_q, wrlev_base_q, {FIELD_W{1'b0}}
   );
 
-  // Judge a byte by the majority of its samples, so that edge noise
-  // leaves the edge where the level is as often high as low
-  wire [PGW_CNT_W-1:0] majority = {1'b0, trials_q[PGW_CNT_W-1:1]} + 1'b1;
+  // Pass a byte when at least half of its samples read high
+  wire [PGW_CNT_W-1:0] half_high = {1'b0, trials_q[PGW_CNT_W-1:1]} +
+      {{(PGW_CNT_W - 1) {1'b0}}, trials_q[0]};
 
-  // Update the scan and the placement in their states
-  wire step_run = !kill_now && !abort_now;
-  wire scan_clear = step_run && (state_q == S_SNAP) && act_q && dly_idle;
-  wire scan_take = step_run && in_scan && act_q && probe_rsp_valid;
-  wire scan_base_load = step_run && (state_q == S_SCAN_END);
-  wire place_load = step_run && (state_q == S_CHECK);
-  wire place_step = step_run && (state_q == S_PLACE);
+  // Update the scan and the placement in their states. Kill and abort are
+  // left out to keep them off the placement adders. A value taken in their
+  // clock is never read, because every step clears the scan and loads the
+  // placement again before it uses them.
+  wire scan_clear = (state_q == S_SNAP) && act_q && dly_idle;
+  wire scan_take = in_scan && act_q && probe_rsp_valid;
+  wire scan_base_load = (state_q == S_SCAN_END);
+  wire place_load = (state_q == S_CHECK);
+  wire place_step = (state_q == S_PLACE);
 
   pgw_wlvl_codes u_codes (
       .clk(clk),
@@ -374,7 +376,7 @@ module pgw_wlvl (
       .step_start(step_start),
       .step_sp(seq_step_sp),
       .cfg_gate(gate_q),
-      .cfg_majority(majority),
+      .cfg_half(half_high),
       .lanes(lanes_q),
       .again(again_q),
       .scan_clear(scan_clear),
@@ -839,7 +841,7 @@ module pgw_wlvl (
   assign wlvl_edge_seed = {{(PGW_LANE_CODES_W - BYTE_CODES_W) {1'b0}}, seeds_q};
   assign wlvl_edge_coarse = coarse_q;
   assign wlvl_edge_hyst = hyst_q;
-  assign wlvl_edge_thresh = majority;
+  assign wlvl_edge_thresh = half_high;
   assign wlvl_edge_bound = bound_q;
   assign wlvl_prb_req_ready = search_take && probe_req_ready;
   assign wlvl_prb_rsp_valid = in_search && probe_rsp_valid;

@@ -1,14 +1,18 @@
 [tasks]
 scorr
 pdr
+pdr_long
 
 [options]
 mode prove
-timeout 600
+scorr: timeout 600
+pdr: timeout 600
+pdr_long: timeout 2400
 
 [engines]
 scorr: abc scorr; pdr
 pdr: abc pdr
+pdr_long: abc pdr
 
 [script]
 read_verilog -I . pgw_dfi_cmd.v

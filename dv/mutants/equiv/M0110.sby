@@ -1,0 +1,31 @@
+[tasks]
+scorr
+pdr
+
+[options]
+mode prove
+timeout 1800
+
+[engines]
+scorr: abc scorr; pdr
+pdr: abc pdr
+
+[script]
+read_verilog -I . pgw_dqt_sweep.v
+read_verilog -I . pgw_dqt.v
+read_verilog -I . pgw_dqt_mut.v
+read_verilog -I . -formal M0110_miter.sv
+prep -top tb_m0110_miter
+flatten
+techmap t:$shiftx
+setundef -anyseq
+setundef -zero -init
+
+[files]
+M0110_miter.sv
+../../../rtl/include/pgw_defs.vh
+../../../rtl/include/pgw_table.vh
+../../../rtl/include/pgw_regs.vh
+../../../rtl/pgw_dqt_sweep.v
+../../../rtl/pgw_dqt.v
+$PGW_EQUIV_PLANT/rtl/pgw_dqt_mut.v

@@ -345,7 +345,8 @@ task automatic clk_check_switches(input integer expected, input integer final_sp
         (i < clk_sw_done_at.size()) ? clk_sw_done_at[i] : -1,
         clk_sw_cbt[i]
     );
-  if (expected >= 0) check_eq("clock switches", clk_sw_req_at.size(), expected);
+  if (expected < 0) fail("the reference model gave no switch count");
+  else check_eq("clock switches", clk_sw_req_at.size(), expected);
   check_eq("completed clock switches", clk_sw_done_at.size(), clk_sw_req_at.size());
   for (i = 1; i < clk_sw_to.size(); i = i + 1)
     if (clk_sw_to[i] == clk_sw_to[i-1])

@@ -926,6 +926,11 @@ module tb_top #(
     /*verilator no_inline_task*/
     integer c;
     for (c = 0; c < NUM_CH; c = c + 1) begin
+      // Judge a window that is still open too, because a window that never closes is never measured
+      if (win_was_open[c] && win_len[c] > win_max[c]) begin
+        $display("blackout: ch%0d window open for %0d clocks at the end of the test", c, win_len[c]);
+        win_max[c] = win_len[c];
+      end
       $display("blackout: ch%0d max %0d clocks over %0d windows", c, win_max[c], win_count[c]);
       if (win_max[c] > BLACKOUT_TARGET) begin
         $display("ERROR blackout: ch%0d window of %0d clocks exceeds %0d", c, win_max[c],

@@ -129,6 +129,7 @@ module tb_eye #(
   longint cycles;
   int seed;
   int rounds;
+  int reset_rounds;
   int watchdog_cycles;
   string round_name;
 
@@ -1103,6 +1104,51 @@ module tb_eye #(
     check_map("cleared after reset", 1);
   endtask
 
+  // Reset at a random clock of a job or of the clear, then run jobs at once from the reset state
+  task automatic round_reset_job(input int round);
+    /*verilator no_inline_task*/
+    bit channels[NUM_CH];
+    int c;
+    int when;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      channels[c] = 1'b1;
+    end
+    round_name = $sformatf("round %0d reset and jobs", round);
+    pick_settings();
+    load_maps(channels);
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      want_req[c] = 1'b1;
+      want_trials[c] = pick_trials();
+    end
+    next_clock();
+
+    // Favour the first clocks of each phase, where the pipeline and the RAM port are busiest
+    case (below(4))
+      0: when = between(0, 300);
+      1: when = between(8190, 8500);
+      2: when = between(16440, 16800);
+      default: when = between(0, 19000);
+    endcase
+    repeat (when) next_clock();
+    $display("tb_eye: %0s, reset %0d clocks into the job of channel %0d", round_name, when, running);
+    reset_engine(between(1, 4));
+    if (below(4) == 0) begin
+      repeat (between(0, CLEAR_CLOCKS)) next_clock();
+      $display("tb_eye: reset again during the clear");
+      reset_engine(between(1, 4));
+    end
+
+    // Ask at once, so that the first pick follows the clear
+    load_maps(channels);
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      want_req[c] = 1'b1;
+      want_trials[c] = pick_trials();
+    end
+    next_clock();
+    wait_idle();
+    check_map("after the jobs that follow a reset", 1);
+  endtask
+
   // Ask for every job during the clear after reset
   task automatic round_during_clear(input int round);
     /*verilator no_inline_task*/
@@ -1140,11 +1186,14 @@ module tb_eye #(
     rounds = DEFAULT_ROUNDS;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("rounds=%d", rounds));
+    reset_rounds = 0;
+    void'($value$plusargs("resets=%d", reset_rounds));
     rng_state = 32'h9E3779B9 ^ (int'(seed) * 32'h01000193);
     if (rng_state == 0) begin
       rng_state = 1;
     end
     round_name = "reset";
+    if (reset_rounds > 0) rounds = reset_rounds + 1;
     $display("tb_eye: seed %0d, %0d rounds, NUM_CH=%0d", seed, rounds, NUM_CH);
 
     // Reset
@@ -1176,7 +1225,9 @@ module tb_eye #(
     for (round = 1; round <= rounds; round = round + 1) begin
       map_background_percent = below(2) == 0 ? 0 : between(1, 5);
       kind = below(10);
-      if (round == 1) begin
+      if (reset_rounds > 0 && round > 1) begin
+        round_reset_job(round);
+      end else if (round == 1) begin
         round_burst(round, 0);
       end else if (round == 2) begin
         round_burst(round, 1);

@@ -110,10 +110,38 @@ task automatic test_kill_dqt();
   check_init_mrs(!held);
 endtask
 
+// Track at set point 0 with a short read latency (+t_rdlat=N) and a long MRR gap (+t_mrr=N), so that
+// the read responses run out between the two oscillator count reads of a rank and the window still
+// fits the blackout limit
+task automatic test_kill_trk_mrr();
+  /*verilator no_inline_task*/
+  integer c;
+  integer us;
+  integer rdlat;
+  integer mrr;
+  config_defaults();
+  trk_config_defaults();
+  if (!$value$plusargs("run_us=%d", us)) us = 300;
+  if (!$value$plusargs("t_rdlat=%d", rdlat)) rdlat = 2;
+  if (!$value$plusargs("t_mrr=%d", mrr)) mrr = 8;
+  tb_pkg::tbl[PGW_TBL_TIMING_SP0+PGW_T_RDLAT] = rdlat;
+  tb_pkg::tbl[PGW_TBL_TIMING_SP0+PGW_T_MRR] = mrr;
+  $display("kill_trk_mrr: T_RDLAT %0d and T_MRR %0d at set point 0", rdlat, mrr);
+  trk_cold_start(0);
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
+  trk_residual_on = '1;
+  $display("kill_trk_mrr: drifting %0.4f taps per us on every rank for %0d us", DRIFT_MAX, us);
+  trk_run_us(us);
+  trk_require_windows(us / 10);
+  trk_report();
+endtask
+
 task automatic run_close_test(input string name);
   /*verilator no_inline_task*/
   case (name)
     "kill_dqt": test_kill_dqt();
+    "kill_trk_mrr": test_kill_trk_mrr();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

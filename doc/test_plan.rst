@@ -20,6 +20,34 @@ run the register test under Verilator, one per build, and
 for the eye engine's own testbench, so that the testbenches stay ready for line
 and branch coverage.
 
+Start state
+-----------
+
+The simulator starts every register and memory below the testbench's ``dut``
+instance from a value drawn from the row's seed (``tools/sim.sh``). Verilator
+rows start every variable of the model that has no initial value from a
+random value, in the testbench too (``tools/verilate.sh``). Every top-level row therefore meets its
+first reset with the whole of ``pgw_top`` in a random state, the map RAM and
+the results RAM included, and a register that reset does not set keeps its
+random value until the design writes it. A later reset in the same run starts
+from the state that the run left, not from a random one.
+
+These rows do not start the whole design under test from a random state.
+
+==============================  ==================================================
+Rows                            Why
+==============================  ==================================================
+``ram_sp_large``                Only the first of the three ``pgw_ram_sp``
+                                instances is named ``dut``. The other two do not
+                                start from random values.
+``dqt_probe_unit_*``            ``pgw_dqt_probe`` is ``dut`` and starts random.
+                                The ``pgw_pat``, ``pgw_dfi_cmd`` and
+                                ``pgw_dfi_mux`` around it serve as its
+                                environment and are not randomized.
+``clkunit_model_*``,            These test the testbench models alone, and no
+``dq_model_*``                  RTL takes part.
+==============================  ==================================================
+
 Tests in the current release
 ----------------------------
 
@@ -582,6 +610,17 @@ Test                    What it shows
                         devices' VREF(DQ) at its boot value in both FSP copies, no
                         device in write leveling or CBT, and every code and the
                         host VREF at its default
+``kill_dqt``            the step watchdog expiring in each of steps 4 to 7 at set
+                        point 0 with a cleanup bound (``WDOG[9]``) of 1 to 3
+                        clocks, so that the cleanup overruns it and the sequencer
+                        kills the step: the cleanup timeout code with no retry,
+                        the step failed, two device resets after the step start
+                        (the fallback's ``RST_LO`` and then the device
+                        initialization's), the first within the step's bound plus
+                        the cleanup bound, every mode register of both FSP copies
+                        back at the initial lists (VREF(DQ) included), no device
+                        in write leveling or CBT, CKE high, and every code and the
+                        host VREF at its default
 ``dqt_reset``           reset during each of steps 4 to 7 with an APB read and
                         ``dfi_init_start`` in the first clock after it: the devices
                         come back with their default VREF(DQ), every code at its
@@ -666,6 +705,8 @@ Cover points
 * DQ steps 4 to 7: a deskew and a sweep that pass, an eye wider than the
   range, no pass, a pass island, an abort, a watchdog expiry with a retry and
   a reset in each step, and the re-centering of rank 1 at rank 0's host VREF.
+* A kill of each DQ step after its cleanup bound, in steps 6 and 7 after a
+  VREF(DQ) probe (``kill_dqt``).
 * REFab in a warm retrain at four times the nominal rate, none in a cold
   start, and a write-leveling leave for refresh.
 
@@ -705,6 +746,51 @@ Exclusions are kept in ``dv/tests/coverage_exclude.txt``, one a line, as a
 file, a line list and the reason. The report applies them, and no RTL line
 carries a coverage pragma. An exclusion that matches no point fails the run,
 so a stale entry is noticed when the RTL moves.
+
+Planted faults
+--------------
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs.
+``dv/mutants/run.py`` plants each one in a copy of ``rtl/`` and runs the test
+that its row names. A fault is killed when that test fails, its cycle
+watchdog included. A fault that no test can see needs a proof of equivalence
+in ``dv/mutants/equiv``, and at most two faults may stay waived with a reason.
+A fault that a reset value carries is best found by a test that uses the
+value in the first clocks after reset, and every row starts from a random
+state (see above), so a register that reset does not set cannot hide it.
+
+Eleven faults had neither a killing test nor a proof. The table gives what
+was run against each of them in this release.
+
+=====  ================  ====================================================  =================
+Fault  Unit              Run                                                   Result
+=====  ================  ====================================================  =================
+M0033  ``pgw_eye_filt``  ``eye_unit_reset_8_small``, 30 resets inside jobs     survived, known
+                         and the clear with jobs straight after
+M0034  ``pgw_eye_filt``  ``prove.py M0034 qual``, every output compared, the   proved equivalent
+                         write address only with the write request
+M0036  ``pgw_eye_filt``  ``eye_unit_reset_8_small``                            survived, known
+M0046  ``pgw_eye``       ``eye_unit_reset_8_small``                            survived, known
+M0047  ``pgw_eye``       ``eye_unit_reset_8_small``                            survived, known
+M0055  ``pgw_cbt_sweep`` a miter of ``pgw_cbt`` with a delay unit that         no proof, known
+                         answers two clocks after each take, dropped because
+                         synthesis reads the planted reset branch as another
+                         circuit than the simulator does
+M0091  ``pgw_trk_cmd``   ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
+                         ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
+                         too long for the blackout limit
+M0094  ``pgw_dfi``       ``prove.py M0094 pdr_long``, PDR for 2,400 s          see the proof notes
+M0095  ``pgw_dfi_mux``   ``prove.py M0095``, with the controller's reads in    proved equivalent
+                         flight kept below 256 phases
+M0102  ``pgw_seq_clk``   ``prove.py M0102``, the coordinator and the           proved equivalent
+                         sequencer in two tasks
+M0110  ``pgw_dqt``       ``prove.py M0110``, every output compared, the codes  see the proof notes
+                         only with the request
+=====  ================  ====================================================  =================
+
+``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
+control that shows its miter can fail. The waived faults M0017 and M0041 keep
+their reasons.
 
 Formal proofs
 -------------

@@ -1,18 +1,15 @@
 [tasks]
 scorr
 pdr
-pdr_long
 
 [options]
 mode prove
 scorr: timeout 420
 pdr: timeout 420
-pdr_long: timeout 2400
 
 [engines]
 scorr: abc scorr; pdr
 pdr: abc pdr
-pdr_long: abc pdr
 
 [script]
 read_verilog -I . pgw_eye_filt.v

@@ -52,6 +52,7 @@ def main():
     parser.add_argument("--responder", action="append", default=[],
                         help="VALID:READY:RSP:N, assume RSP exactly N clocks after each take of the original's "
                         "VALID with READY, and READY low while a take waits for its answer")
+    parser.add_argument("--env", help="file of assumptions on the inputs, included in the miter's body")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE on both copies")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -127,6 +128,9 @@ def main():
         connections += [f"      .{n}({copy}_{n})" for n, _ in outputs]
         lines.append(",\n".join(connections))
         lines.append("  );")
+        lines.append("")
+    if args.env:
+        lines.append(f'  `include "{os.path.basename(args.env)}"')
         lines.append("")
     lines.append("  always @(*) begin")
     for n in args.first_low:

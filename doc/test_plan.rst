@@ -173,7 +173,11 @@ Test                      What it shows
                           every result and the whole filtered map compared, row
                           stores read every clock, locks, round-robin picks,
                           cancels queued, running and in the pick clock, reset
-                          mid-job, and the exact job length
+                          mid-job, and the exact job length. The ``reset`` rows
+                          (``+resets=30``) reset 30 times, in the first clocks of
+                          a phase or anywhere in a job and at times again during
+                          the clear, then check the cleared map and run every
+                          channel's job straight after
 ``dqt_probe_unit``        ``pgw_dqt_probe`` with ``pgw_pat`` and the command engine
                           against the bench's own device, PHY and ``pgw_dly``
                           models: random probes of all four kinds with random
@@ -272,6 +276,10 @@ Test                    What it shows
 ======================  ============================================================
 ``trk_residual``        1 ms of drift at one tap per 16 us, up or down, on every rank
                         of every channel with controller traffic: the residual target
+``kill_trk_mrr``        300 us of drift at set point 0 with ``T_RDLAT`` 2 and
+                        ``T_MRR`` 8, so that the read responses run out between
+                        the two oscillator count reads of a rank while the window
+                        still fits the blackout limit
 ``trk_late_ack``        channel 0 acknowledges after 240 or 300 clocks or never,
                         past ``T_PHYUPD_RESP`` with a late acknowledge, while the
                         other channels meet the residual target. Checks the
@@ -679,9 +687,9 @@ against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0115, a clamp
 compare that gives the same value either way, is proved equivalent by
 ``dv/mutants/equiv/equiv.py``. M0110, the reset value of a code register that
 is loaded before every use, survives. The unit drives that register on its
-code output while no request is up, so a proof needs a miter that compares
-the codes only with a request, which was not written. M0110 stays listed
-known.
+code output while no request is up, so its miter compares the codes only with
+a request. That proof did not finish (see Planted faults), so M0110 stays
+listed known.
 
 Cover points
 ------------

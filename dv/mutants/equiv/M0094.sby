@@ -7,7 +7,7 @@ pdr_long
 mode prove
 scorr: timeout 600
 pdr: timeout 600
-pdr_long: timeout 5400
+pdr_long: timeout 2400
 
 [engines]
 scorr: abc scorr; pdr

@@ -279,7 +279,8 @@ Test                    What it shows
 ``kill_trk_mrr``        300 us of drift at set point 0 with ``T_RDLAT`` 2 and
                         ``T_MRR`` 8, so that the read responses run out between
                         the two oscillator count reads of a rank while the window
-                        still fits the blackout limit
+                        still fits the blackout limit. It runs in the small build
+                        only, because the window of two ranks does not fit
 ``trk_late_ack``        channel 0 acknowledges after 240 or 300 clocks or never,
                         past ``T_PHYUPD_RESP`` with a late acknowledge, while the
                         other channels meet the residual target. Checks the

@@ -111,8 +111,8 @@ task automatic test_kill_dqt();
 endtask
 
 // Track at set point 0 with a short read latency (+t_rdlat=N) and a long MRR gap (+t_mrr=N), so that
-// the read responses run out between the two oscillator count reads of a rank and the window still
-// fits the blackout limit
+// the read responses run out between the two oscillator count reads of a rank. The window fits the
+// blackout limit with one rank only, so the test runs in the small build.
 task automatic test_kill_trk_mrr();
   /*verilator no_inline_task*/
   integer c;

@@ -132,6 +132,11 @@ module pgw_dqt_probe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !count_bad_q)
   else $error("pgw_dqt_probe: burst count of the probe differs from its kind and trials");
 
+  // Take a command response only while one is owed, because the count above skips it otherwise
+  a_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) dqt_probe_rsp_valid |-> pending > 0)
+  else $error("pgw_dqt_probe: command response with none owed");
+
   // Go idle only with nothing owed
   a_idle_settled :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,10 +26,10 @@ Start state
 The simulator starts every register and memory below the testbench's ``dut``
 instance from a value drawn from the row's seed (``tools/sim.sh``). Verilator
 rows start every variable of the model that has no initial value from a
-random value, in the testbench too (``tools/verilate.sh``). Every top-level row therefore meets its
-first reset with the whole of ``pgw_top`` in a random state, the map RAM and
-the results RAM included, and a register that reset does not set keeps its
-random value until the design writes it. A later reset in the same run starts
+random value, in the testbench too (``tools/verilate.sh``). Every top-level
+row therefore meets its first reset with the whole of ``pgw_top`` in a random
+state, the map RAM and the results RAM included, and a register that reset
+does not set keeps its random value until the design writes it. A later reset in the same run starts
 from the state that the run left, not from a random one.
 
 These rows do not start the whole design under test from a random state.
@@ -771,31 +771,31 @@ state (see above), so a register that reset does not set cannot hide it.
 Eleven faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
-=====  ================  ====================================================  =================
-Fault  Unit              Run                                                   Result
-=====  ================  ====================================================  =================
-M0033  ``pgw_eye_filt``  ``eye_unit_reset_8_small``, 30 resets inside jobs     survived, known
-                         and the clear with jobs straight after
-M0034  ``pgw_eye_filt``  ``prove.py M0034 qual``, every output compared, the   proved equivalent
-                         write address only with the write request
-M0036  ``pgw_eye_filt``  ``eye_unit_reset_8_small``                            survived, known
-M0046  ``pgw_eye``       ``eye_unit_reset_8_small``                            survived, known
-M0047  ``pgw_eye``       ``eye_unit_reset_8_small``                            survived, known
-M0055  ``pgw_cbt_sweep`` a miter of ``pgw_cbt`` with a delay unit that         no proof, known
-                         answers two clocks after each take, dropped because
-                         synthesis reads the planted reset branch as another
-                         circuit than the simulator does
-M0091  ``pgw_trk_cmd``   ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
-                         ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
-                         too long for the blackout limit
-M0094  ``pgw_dfi``       ``prove.py M0094 pdr_long``, PDR for 2,400 s          see the proof notes
-M0095  ``pgw_dfi_mux``   ``prove.py M0095``, with the controller's reads in    proved equivalent
-                         flight kept below 256 phases
-M0102  ``pgw_seq_clk``   ``prove.py M0102``, the coordinator and the           proved equivalent
-                         sequencer in two tasks
-M0110  ``pgw_dqt``       ``prove.py M0110``, every output compared, the codes  see the proof notes
-                         only with the request
-=====  ================  ====================================================  =================
+=====  =================  ====================================================  ===================
+Fault  Unit               Run                                                   Result
+=====  =================  ====================================================  ===================
+M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs     survived, known
+                          and the clear with jobs straight after
+M0034  ``pgw_eye_filt``   ``prove.py M0034 qual``, every output compared, the   proved equivalent
+                          write address only with the write request
+M0036  ``pgw_eye_filt``   ``eye_unit_reset_8_small``                            survived, known
+M0046  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
+M0047  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
+M0055  ``pgw_cbt_sweep``  a miter of ``pgw_cbt`` with a delay unit that         no proof, known
+                          answers two clocks after each take, dropped because
+                          synthesis reads the planted reset branch as another
+                          circuit than the simulator does
+M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
+                          ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
+                          too long for the blackout limit
+M0094  ``pgw_dfi``        ``prove.py M0094 pdr_long``, PDR for 2,400 s          see the proof notes
+M0095  ``pgw_dfi_mux``    ``prove.py M0095``, with the controller's reads in    proved equivalent
+                          flight kept below 256 phases
+M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           proved equivalent
+                          sequencer in two tasks
+M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  see the proof notes
+                          only with the request
+=====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
 control that shows its miter can fail. The waived faults M0017 and M0041 keep

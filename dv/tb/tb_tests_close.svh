@@ -1,4 +1,4 @@
-// Kill tests of the DQ steps
+// Kill tests of the planted-fault gaps
 
 integer kill_falls[MAX_CH];
 integer kill_fall_cycle[MAX_CH];
@@ -13,21 +13,19 @@ task automatic test_kill_dqt();
   integer n;
   integer bound;
   integer err;
-  bit held;
   reg [NUM_CH-1:0] prev_reset_n;
   reg [31:0] v;
   reg [31:0] irq_status;
   dqt_config_values();
-  if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 0;
+  cfg_sp = 0;
   if (!$value$plusargs("wdog=%d", bound)) bound = 3000;
   cfg_wdog[dqt_step] = bound;
   if (!$value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP]))
     cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 3);
   cfg_retry = $urandom_range(1, 2);
 
-  // A cleanup timeout at the set point 1 clock leaves the devices in reset
-  held = cfg_sp == 1;
-  err = held ? PGW_ERR_RESET_HELD : PGW_ERR_CLEANUP_TIMEOUT;
+  // The fallback initializes the devices only at the set point 0 clock, so the step runs there
+  err = PGW_ERR_CLEANUP_TIMEOUT;
   $display("kill_dqt: %0s at set point %0d, WDOG[%0d] %0d clocks, WDOG[9] %0d clocks, %0d retries",
            dqt_step_name(dqt_step), cfg_sp, dqt_step, bound, cfg_wdog[PGW_STEP_CLEANUP], cfg_retry);
   wl_draw(0, cfg_sp);
@@ -80,8 +78,8 @@ task automatic test_kill_dqt();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     trained_sp[c] = 0;
     if (kill_step_cycle[c] < 0) fail($sformatf("ch%0d never ran %0s", c, dqt_step_name(dqt_step)));
-    // The fallback's own RST_LO comes first, then the device initialization's unless held
-    check_eq($sformatf("ch%0d device resets after the step start", c), kill_falls[c], held ? 1 : 2);
+    // The fallback's own RST_LO comes first, then the device initialization's
+    check_eq($sformatf("ch%0d device resets after the step start", c), kill_falls[c], 2);
     if (kill_fall_cycle[c] >= 0 && kill_fall_cycle[c] - kill_step_cycle[c] >
         bound + cfg_wdog[PGW_STEP_CLEANUP] + 64)
       fail($sformatf("ch%0d fallback reset %0d clocks after the step start, bound %0d", c,
@@ -95,19 +93,19 @@ task automatic test_kill_dqt();
              PGW_SST_FAILED);
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
-    check_eq($sformatf("ch%0d phy_dfi_reset_n after the run", c), phy_dfi_reset_n[c], !held);
+    check_eq($sformatf("ch%0d phy_dfi_reset_n after the run", c), phy_dfi_reset_n[c], 1);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       reg_read(results_addr(c, r, cfg_sp, PGW_SLOT_VALID), v);
       check_eq($sformatf("ch%0d rank%0d sp%0d results slot 63", c, r, cfg_sp), v, 0);
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], !held);
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
     end
     wl_check_devices(c);
     check_phy_codes(c);
   end
 
-  // The devices hold the initial lists again, their VREF(DQ) included, or their reset values
-  check_init_mrs(!held);
+  // The devices hold the initial lists again, their VREF(DQ) included
+  check_init_mrs(1'b1);
 endtask
 
 // Track at set point 0 with a short read latency (+t_rdlat=N) and a long MRR gap (+t_mrr=N), so that

@@ -926,6 +926,11 @@ module tb_top #(
     /*verilator no_inline_task*/
     integer c;
     for (c = 0; c < NUM_CH; c = c + 1) begin
+      // Judge a window that is still open too, because a window that never closes is never measured
+      if (win_was_open[c] && win_len[c] > win_max[c]) begin
+        $display("blackout: ch%0d window open for %0d clocks at the end of the test", c, win_len[c]);
+        win_max[c] = win_len[c];
+      end
       $display("blackout: ch%0d max %0d clocks over %0d windows", c, win_max[c], win_count[c]);
       if (win_max[c] > BLACKOUT_TARGET) begin
         $display("ERROR blackout: ch%0d window of %0d clocks exceeds %0d", c, win_max[c],
@@ -947,6 +952,7 @@ module tb_top #(
   `include "tb_tests.svh"
   `include "tb_tests_wl.svh"
   `include "tb_tests_dqt.svh"
+  `include "tb_tests_close.svh"
 
   // Run the selected test
   initial begin : main
@@ -981,6 +987,7 @@ module tb_top #(
     #(0.1);
     if (test_name.len() > 3 && test_name.substr(0, 2) == "wl_") run_wl_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "dqt_") run_dqt_test(test_name);
+    else if (test_name.len() > 5 && test_name.substr(0, 4) == "kill_") run_close_test(test_name);
     else run_test(test_name);
     finish_test();
   end

@@ -297,7 +297,33 @@ For each rank the unit holds 54 codes in the order of the results slots 0 to
 53, each in a shadow, an active and a snapshot register. The gate coarse
 fields are 4 bits and the others 7 bits. The active registers drive the PHY
 code outputs. The host VREF code output is slot 53 of rank 0. Slots 51 and 52
-mirror the VREF(CA) and VREF(DQ) codes that the devices hold.
+hold the VREF(CA) and VREF(DQ) codes of the set point whose codes the unit
+holds, which the result set stores.
+
+Each rank also has a committed VREF(CA) and VREF(DQ) mirror for each FSP copy
+of its devices, with a snapshot of its own. ``dly_vref_ca`` and
+``dly_vref_dq`` show the mirrors of the copy that ``dly_fsp`` names, which
+``pgw_chan`` drives from ``seq_step_sp``. A step unit takes them as the values
+to restore at its cleanup. The mirrors follow these rules:
+
+* ``defaults`` sets both copies of every rank to the ``BOOT`` fields of
+  ``VREF_CA_MAP`` and ``VREF_DQ_MAP`` when ``phy_dfi_reset_n`` has been low
+  since the last ``defaults`` (or since reset), which is the case after
+  every device initialization, because the sequencer takes it there. Any
+  other ``defaults`` leaves the mirrors unchanged, because the devices keep
+  their mode registers.
+* A ``write`` of the VREF(CA) or VREF(DQ) group with lane 0 in the mask marks
+  that slot of the rank written. The next ``apply`` or ``apply with step
+  limit`` copies every written slot's shadow into the mirror of the copy that
+  ``dly_fsp`` named when that apply was taken, and clears the marks. The
+  committed values reach the unit in this way: the restore, the chosen row of
+  a sweep, the codes of a borrowed step at the operating switch and the
+  write of a set point's stored VREF fields into its FSP copy.
+* ``snapshot`` copies the mirrors into their snapshot, and ``restore`` copies
+  the snapshot back and clears the marks.
+
+An owner must send the VREF value of a sweep row to the devices without a
+write of the VREF groups here, so that a row never changes a mirror.
 
 ========================  ==================================================
 Request                   Effect
@@ -316,7 +342,7 @@ snapshot                  snapshot takes active for every code of every rank
 restore                   shadow and active take the snapshot
 defaults                  shadow and active take ``DEFAULT_CODE`` for every
                           delay, zero for the coarse fields, and the map's
-                          ``START`` codes for the three VREF slots
+                          ``BOOT`` codes for the three VREF slots
 read                      one active code by rank and slot, a clock later
 ========================  ==================================================
 
@@ -355,7 +381,8 @@ the window is open. The answer comes in the clock after the change. An owner
 keeps the window open until its answer, so every request is answered two
 clocks after it is taken. Reset loads the shadow, active and
 snapshot copies alike: ``DEFAULT_CODE``'s reset value (64) for every delay,
-zero for the coarse fields and zero for the three VREF slots. An apply right
+zero for the coarse fields and zero for the three VREF slots and every
+mirror. An apply right
 after reset therefore changes no code, and the read port reads zero while the
 unit is in reset.
 
@@ -488,10 +515,25 @@ until the next device initialization starts, and
 ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
 ownership state.
 
-The training record of each rank holds slots 54 to 62. Reset clears it, a
-successful command bus training step replaces it, and a restore reloads it.
-A later result set therefore carries the last record of the rank even when
-command bus training is disabled in the run that writes it.
+The training record of each rank and set point holds slots 54 to 62. Reset
+clears it, a successful command bus training step replaces the record of the
+step's set point, and a restore of a set point reloads that set point's
+record. A later result set therefore carries the last record of its rank and
+set point even when command bus training is disabled in the run that writes
+it, and never the record of the other set point.
+
+The sequencer writes the result sets and runs the restores through its result
+store unit ``pgw_seq_res``, which takes one request at a time:
+``store_go_write`` alone writes the result set of ``store_sp``,
+``store_go_restore`` alone restores it, and both in one clock write the
+stored VREF fields of ``store_sp`` into that FSP copy of every rank. For each
+rank, the last request reads slots 51 and 52 of the set and sends four MRW
+commands: ``F_FSP_WR`` = ``store_sp`` with the set point 0 base, the VREF(CA)
+and VREF(DQ) field writes with the base of ``store_sp``, and ``F_FSP_WR`` = 0
+with the set point 0 base. It then writes both values to the rank's VREF
+groups in ``pgw_dly`` and applies them, so that they reach the mirrors of the
+copy that ``dly_fsp`` names at that apply. ``store_busy`` stays high until
+the last answer.
 
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
 ``i`` is ``WDOG[i]``, counted from the step's start. When it expires, the
@@ -1432,6 +1474,12 @@ stores can be read at any time, locked or not.
 
 Configuration and status (pgw_csr)
 ----------------------------------
+
+The unit is split into the APB decode (``pgw_csr_dec``), the table and
+watchdog flops (``pgw_csr_table``), the interrupt and channel status words
+(``pgw_csr_stat``), the update window and tracking registers
+(``pgw_csr_trk``) and the results store (``pgw_csr_res``). ``pgw_csr`` itself
+holds the access stages, the configuration registers and the read mux.
 
 The table sits in flops and is broadcast to every channel. The results store is
 a 1024 by 16-bit logical memory held in one 256 by 64-bit single-port RAM.

@@ -17,3 +17,5 @@ dv/checkers/pgw_dqt_chk.sv
 dv/checkers/pgw_dqt_probe_chk.sv
 dv/checkers/pgw_seq_ref_chk.sv
 dv/checkers/pgw_seq_res_chk.sv
+dv/checkers/pgw_coord_chk.sv
+dv/checkers/pgw_step_bound_chk.sv

@@ -724,7 +724,8 @@ and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
 pass. A failed assertion, an undecided result, a time-out, a missing tool or
 a task that does not build fails the run. A proof listed as ``known`` is run
 and reported without failing the run, and a ``known`` proof that passes fails
-the run until its row is changed. No proof is listed as ``known`` now.
+the run until its row is changed. One proof, ``seq_clk_settle``, is listed as
+``known`` (see "Set-point change proofs").
 
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
@@ -862,6 +863,126 @@ pulse that follows a cancel in the finishing clock also makes ``eye_queue``
 fail, in its induction step, because no run from reset reaches the end of a
 job within six clocks. The controller ``CS`` fault also fails
 ``tb_cbt_2d_s11_small`` through ``pgw_dfi_mux_chk``.
+
+Set-point change proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule that every switch happens with CKE low on every rank that is not
+held in reset spans the coordinator and the channels, so it is proved in two
+parts. The coordinator is proved with the channel's ready rule as an
+assumption: a gathered channel that is ready and still in its run stays ready
+and in its run while ``clk_sw_busy`` is high. The command engine, where CKE is
+driven, is proved to report ``dfi_sw_safe`` only with every CKE low or
+``phy_dfi_reset_n`` low, and to raise no CKE in INIT while a switch is in
+flight. That ``chan_sw_ready`` is ``dfi_sw_safe`` and'ed with the barrier wait
+inside ``pgw_chan``, and that the sequencer ends no run during a switch, is
+checked only in simulation.
+
+The coordinator wrappers track the gathered channels from ``CLK_STATE``
+(``GATHERED``, ``CHANGE``, ``TARGET`` and ``PHASE``) and drop a gathered
+channel for the rest of the change once its ``chan_busy`` falls. Further
+assertions tie ``GATHERED`` to the ``clk_go`` pulses, so that a field that
+left out a channel would fail.
+
+==================  ===============  ===============================================  ==========  ==================  ========
+Proof               Unit             Property                                         Size        Engine              Run time
+==================  ===============  ===============================================  ==========  ==================  ========
+``seq_clk_order``   ``pgw_seq_clk``  ``clk_sp_req`` changes only in the barrier        two         PDR                 3 s
+                                     phase, with ``clk_sw_busy`` low and every        channels
+                                     gathered channel ready in the clock before,
+                                     every gathered channel stays ready while a
+                                     switch is in flight, the target holds through
+                                     a change, ``GATHERED`` grows only by
+                                     ``clk_go`` with ``clk_chg``, a start in a
+                                     change goes only to a join that names the
+                                     target and only from the gather phase, and
+                                     ``clk_op_done`` comes only at the target
+``seq_clk_bound``   ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  7 s
+                                     the larger ``T_PHYUPD_RESP`` plus                channels,
+                                     ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
+                                     switch phase at most ``T_SW_MAX`` plus 3         below 4
+                                     clocks
+``seq_clk_settle``  ``pgw_seq_clk``  ``clk_go`` only while ``clk_sw_busy`` was low,   two         PDR                 3 s
+                                     from any ``clk_sp_cur`` at reset (known          channels
+                                     failure)
+``dfi_switch_safe`` ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  23 s
+                                     ``phy_dfi_reset_n`` low
+``dfi_switch_busy`` ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 16 clocks  16 s
+                                     high for two clocks, once the channel has been
+                                     in INIT for three clocks and its devices are
+                                     out of reset
+==================  ===============  ===============================================  ==========  ==================  ========
+
+The bounded proofs hold only for runs of the stated length from reset, and
+they are not complete. ``seq_clk_bound`` did not close with PDR in 300
+seconds, because of the coordinator's 26-bit timers. At entries below 4 a run
+of 40 clocks reaches the end of every gather and switch phase that can start
+in it. ``dfi_switch_*`` failed induction at depth 12 and were not tried
+deeper within the time limit of ``make formal``.
+
+``seq_clk_settle`` fails in four clocks. When the clock runs at set point 1 at
+reset, ``clk_sp`` still reads 0 in the first clock after reset, so
+``clk_sw_busy`` is low, a join that names 1 starts a change, and ``clk_go``
+follows while ``clk_sw_busy`` is high. The specification gives ``clk_go``
+only while ``clk_sw_busy`` is low. A join that early may not be reachable at
+the top, because no request is accepted before ``TABLE_VALID`` is written,
+but that is not proved. ``seq_clk_order`` therefore assumes that the clock
+runs at set point 0 at reset.
+
+The step bound of the sequencer (every step ends within its watchdog bound
+plus the cleanup bound, and a barrier wait restarts the watchdog from its
+bound) has no proof. A bounded proof of ``pgw_seq_run`` with its inputs free
+failed at once on a start that names no step, because the states that
+``pgw_seq`` drives into the step runner are not given in the unit
+specification and could not be assumed. The bound is checked in simulation
+only, by ``pgw_step_bound_chk``.
+
+==================  =================================================================
+Unit              Assumptions
+==================  =================================================================
+``pgw_seq_clk``   Reset is low in the first clock. ``clk_sp_cur`` changes only
+                  to the value ``clk_sp_req`` had in the clock before, and is 0
+                  in reset except in ``seq_clk_settle``. A channel that joins is
+                  busy, a busy channel is in INIT, and a channel that got its
+                  ``clk_go`` does not join again while it is busy. The ready rule
+                  above. For ``seq_clk_bound`` only, the table is zero except the
+                  entries 0xA0 to 0xA5 and both ``T_PHYUPD_RESP``, which hold one
+                  value below 4 each, ``BLACKOUT_LIMIT`` is below 4, and the
+                  clock arrives within ``T_SW_MAX`` clocks of a request.
+``pgw_dfi``       Reset is low in the first clock. ``seq_held`` stays low, so
+                  the reset hold is not covered. Every other input is free.
+==================  =================================================================
+
+Each property is also a concurrent assertion, in ``pgw_coord_chk`` (bound to
+``pgw_seq_clk``) and ``pgw_step_bound_chk`` (bound to ``pgw_seq_run``). The
+switch bound of ``pgw_coord_chk`` is timed from the clock's arrival, at most 2
+clocks, because the ``sp_switch_late`` tests keep the clock late on purpose.
+The step bound counts from the step start, the last ``cbt_retry`` or the fall
+of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
+
+``pgw_coord_chk`` passes in the rows ``tb_sp_cold_s601_small``,
+``tb_sp_change_skew_s612_small``, ``tb_sp_stop_abort_s662_small``,
+``tb_sp_switch_late_s671_small``, ``tb_watchdog_worst_s61_small`` and
+``tb_watchdog_worst_r2_s63_small``, run on a design without the split step
+runner, where ``pgw_step_bound_chk`` finds no ``pgw_seq_run`` to bind to. With
+the split step runner, every one of the rows tried fails at the first command
+bus training pulse on a VREF(CA) mismatch with the reference model, with or
+without the new checkers, so ``pgw_step_bound_chk`` has not yet run through a
+whole test. A copy of it with a bound of 10 clocks fires in
+``tb_watchdog_worst_s61_small``, so it is bound and evaluated. A copy of
+``pgw_seq_clk`` whose barrier passes without every channel ready fails
+``tb_sp_cold_s601_small`` through ``a_coord_barrier``.
+
+Each proof was shown to fail on a faulty copy of its unit, made outside the
+repository: a barrier that passes without every channel ready
+(``seq_clk_order``, through the barrier and busy-ready assertions), a target
+that flips in the barrier phase (``seq_clk_order``, target assertion), a
+gather timer that never counts down and a switch phase that never ends
+(``seq_clk_bound``), a safe report that does not wait for CKE low
+(``dfi_switch_safe``) and an engine that takes commands during a switch
+(``dfi_switch_busy``). A start of the change with the target named as the
+current set point did not fail ``seq_clk_order``, because every property
+still holds for that target.
 
 Not proved
 ~~~~~~~~~~

@@ -897,7 +897,7 @@ Proof               Unit             Property                                   
                                      change goes only to a join that names the
                                      target and only from the gather phase, and
                                      ``clk_op_done`` comes only at the target
-``seq_clk_bound``   ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  7 s
+``seq_clk_bound``   ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  9 s
                                      the larger ``T_PHYUPD_RESP`` plus                channels,
                                      ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
                                      switch phase at most ``T_SW_MAX`` plus 3         below 4
@@ -905,9 +905,9 @@ Proof               Unit             Property                                   
 ``seq_clk_settle``  ``pgw_seq_clk``  ``clk_go`` only while ``clk_sw_busy`` was low,   two         PDR                 3 s
                                      from any ``clk_sp_cur`` at reset (known          channels
                                      failure)
-``dfi_switch_safe`` ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  23 s
+``dfi_switch_safe`` ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  15 s
                                      ``phy_dfi_reset_n`` low
-``dfi_switch_busy`` ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 16 clocks  16 s
+``dfi_switch_busy`` ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 24 clocks  17 s
                                      high for two clocks, once the channel has been
                                      in INIT for three clocks and its devices are
                                      out of reset
@@ -915,10 +915,12 @@ Proof               Unit             Property                                   
 
 The bounded proofs hold only for runs of the stated length from reset, and
 they are not complete. ``seq_clk_bound`` did not close with PDR in 300
-seconds, because of the coordinator's 26-bit timers. At entries below 4 a run
-of 40 clocks reaches the end of every gather and switch phase that can start
-in it. ``dfi_switch_*`` failed induction at depth 12 and were not tried
-deeper within the time limit of ``make formal``.
+seconds, because of the coordinator's 26-bit timers. At entries below 4 the gather
+bound is at most 11 clocks and the switch bound at most 6, so every gather or
+switch phase that starts in the first 28 clocks is followed past its bound.
+The faulty copies below fail at clock 10, so both phases are reached. Both ``dfi_switch`` properties failed
+k-induction at depth 12. ``dfi_switch_safe`` did not reach depth 24 in 110
+seconds, so it stays at 16.
 
 ``seq_clk_settle`` fails in four clocks. When the clock runs at set point 1 at
 reset, ``clk_sp`` still reads 0 in the first clock after reset, so

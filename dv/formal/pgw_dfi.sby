@@ -4,7 +4,8 @@ busy
 
 [options]
 mode bmc
-depth 16
+safe: depth 16
+busy: depth 24
 
 [engines]
 smtbmc yices

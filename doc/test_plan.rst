@@ -897,6 +897,8 @@ Proof               Unit             Property                                   
                                      change goes only to a join that names the
                                      target and only from the gather phase, and
                                      ``clk_op_done`` comes only at the target
+``seq_clk_order_``  ``pgw_seq_clk``  As ``seq_clk_order``                             four        PDR                 3 s
+``large``                                                                             channels
 ``seq_clk_bound``   ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  9 s
                                      the larger ``T_PHYUPD_RESP`` plus                channels,
                                      ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
@@ -977,14 +979,15 @@ whole test. A copy of it with a bound of 10 clocks fires in
 
 Each proof was shown to fail on a faulty copy of its unit, made outside the
 repository: a barrier that passes without every channel ready
-(``seq_clk_order``, through the barrier and busy-ready assertions), a target
-that flips in the barrier phase (``seq_clk_order``, target assertion), a
+(``seq_clk_order`` and ``seq_clk_order_large``, through the barrier and
+busy-ready assertions), a target that flips in the barrier phase
+(``seq_clk_order``, target assertion), a
 gather timer that never counts down and a switch phase that never ends
 (``seq_clk_bound``), a safe report that does not wait for CKE low
 (``dfi_switch_safe``) and an engine that takes commands during a switch
-(``dfi_switch_busy``). A start of the change with the target named as the
-current set point did not fail ``seq_clk_order``, because every property
-still holds for that target.
+(``dfi_switch_busy``). On the coordinator before its latest change, a
+change whose target is the current set point did not fail ``seq_clk_order``,
+because every property still holds for that target.
 
 Not proved
 ~~~~~~~~~~

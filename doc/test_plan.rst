@@ -873,7 +873,7 @@ parts. The coordinator is proved with the channel's ready rule as an
 assumption: a gathered channel that is ready and still in its run stays ready
 and in its run while ``clk_sw_busy`` is high. The command engine, where CKE is
 driven, is proved to report ``dfi_sw_safe`` only with every CKE low or
-``phy_dfi_reset_n`` low, and to raise no CKE in INIT while a switch is in
+``phy_dfi_reset_n`  ` low, and to raise no CKE in INIT while a switch is in
 flight. That ``chan_sw_ready`` is ``dfi_sw_safe`` and'ed with the barrier wait
 inside ``pgw_chan``, and that the sequencer ends no run during a switch, is
 checked only in simulation.
@@ -884,36 +884,37 @@ channel for the rest of the change once its ``chan_busy`` falls. Further
 assertions tie ``GATHERED`` to the ``clk_go`` pulses, so that a field that
 left out a channel would fail.
 
-==================  ===============  ===============================================  ==========  ==================  ========
-Proof               Unit             Property                                         Size        Engine              Run time
-==================  ===============  ===============================================  ==========  ==================  ========
-``seq_clk_order``   ``pgw_seq_clk``  ``clk_sp_req`` changes only in the barrier        two         PDR                 3 s
-                                     phase, with ``clk_sw_busy`` low and every        channels
-                                     gathered channel ready in the clock before,
-                                     every gathered channel stays ready while a
-                                     switch is in flight, the target holds through
-                                     a change, ``GATHERED`` grows only by
-                                     ``clk_go`` with ``clk_chg``, a start in a
-                                     change goes only to a join that names the
-                                     target and only from the gather phase, and
-                                     ``clk_op_done`` comes only at the target
-``seq_clk_order_``  ``pgw_seq_clk``  As ``seq_clk_order``                             four        PDR                 3 s
-``large``                                                                             channels
-``seq_clk_bound``   ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  9 s
-                                     the larger ``T_PHYUPD_RESP`` plus                channels,
-                                     ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
-                                     switch phase at most ``T_SW_MAX`` plus 3         below 4
-                                     clocks
-``seq_clk_settle``  ``pgw_seq_clk``  ``clk_go`` only while ``clk_sw_busy`` was low,   two         PDR                 3 s
-                                     from any ``clk_sp_cur`` at reset (known          channels
-                                     failure)
-``dfi_switch_safe`` ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  15 s
-                                     ``phy_dfi_reset_n`` low
-``dfi_switch_busy`` ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 24 clocks  17 s
-                                     high for two clocks, once the channel has been
-                                     in INIT for three clocks and its devices are
-                                     out of reset
-==================  ===============  ===============================================  ==========  ==================  ========
+====================  ===============  ===============================================  ==========  ==================  ========
+Proof                 Unit             Property                                         Size        Engine              Run time
+====================  ===============  ===============================================  ==========  ==================  ========
+``seq_clk_order``     ``pgw_seq_clk``  ``clk_sp_req`` changes only in the barrier       two         PDR                 3 s
+                                       phase, with ``clk_sw_busy`` low and every        channels
+                                       gathered channel ready in the clock before,
+                                       every gathered channel stays ready while a
+                                       switch is in flight, the target holds through
+                                       a change, ``GATHERED`` grows only by
+                                       ``clk_go`` with ``clk_chg``, a start in a
+                                       change goes only to a join that names the
+                                       target and only from the gather phase, and
+                                       ``clk_op_done`` comes only at the target
+``seq_clk_bound``     ``pgw_seq_clk``  The gather phase lasts at most ``T_SKEW`` plus   two         bounded, 40 clocks  9 s
+                                       the larger ``T_PHYUPD_RESP`` plus                channels,
+                                       ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
+                                       switch phase at most ``T_SW_MAX`` plus 3         below 4
+                                       clocks
+``seq_clk_settle``    ``pgw_seq_clk``  ``clk_go`` only while ``clk_sw_busy`` was low,   two         PDR                 3 s
+                                       from any ``clk_sp_cur`` at reset (known          channels
+                                       failure)
+``dfi_switch_safe``   ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  15 s
+                                       ``phy_dfi_reset_n`` low
+``dfi_switch_busy``   ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 24 clocks  17 s
+                                       high for two clocks, once the channel has been
+                                       in INIT for three clocks and its devices are
+                                       out of reset
+====================  ===============  ===============================================  ==========  ==================  ========
+
+``seq_clk_order_large`` proves the properties of ``seq_clk_order`` at four
+channels, with PDR in 2 seconds.
 
 The bounded proofs hold only for runs of the stated length from reset, and
 they are not complete. ``seq_clk_bound`` did not close with PDR in 300
@@ -941,9 +942,9 @@ failed at once on a start that names no step, because the states that
 specification and could not be assumed. The bound is checked in simulation
 only, by ``pgw_step_bound_chk``.
 
-==================  =================================================================
+================  =================================================================
 Unit              Assumptions
-==================  =================================================================
+================  =================================================================
 ``pgw_seq_clk``   Reset is low in the first clock. ``clk_sp_cur`` changes only
                   to the value ``clk_sp_req`` had in the clock before, and is 0
                   in reset except in ``seq_clk_settle``. A channel that joins is
@@ -955,7 +956,7 @@ Unit              Assumptions
                   clock arrives within ``T_SW_MAX`` clocks of a request.
 ``pgw_dfi``       Reset is low in the first clock. ``seq_held`` stays low, so
                   the reset hold is not covered. Every other input is free.
-==================  =================================================================
+================  =================================================================
 
 Each property is also a concurrent assertion, in ``pgw_coord_chk`` (bound to
 ``pgw_seq_clk``) and ``pgw_step_bound_chk`` (bound to ``pgw_seq_run``). The

@@ -8,7 +8,6 @@ module pgw_coord_chk #(
     input wire [192*24-1:0] csr_table,
     input wire [7:0] csr_blackout_limit,
     input wire clk_sp_req,
-    input wire clk_sp,
     input wire clk_sw_busy,
     input wire clk_chg,
     input wire [NUM_CH-1:0] clk_go,
@@ -52,31 +51,45 @@ module pgw_coord_chk #(
   ) |-> $past(
       phase == PHASE_BARRIER && !clk_sw_busy && all_ready
   ))
-  else $error("pgw_coord_chk: switch requested with channels %b not at the barrier", $past(member & ~chan_sw_ready));
+  else
+    $error(
+        "pgw_coord_chk: switch requested with channels %b not at the barrier",
+        $past(
+            member & ~chan_sw_ready
+        )
+    );
 
   // Keep every gathered channel ready while the switch is in flight
   a_coord_busy_ready :
   assert property (@(posedge clk) disable iff (!rst_n) clk_sw_busy && change |-> all_ready)
-  else $error("pgw_coord_chk: channels %b left the barrier during a switch", member & ~chan_sw_ready);
+  else
+    $error("pgw_coord_chk: channels %b left the barrier during a switch", member & ~chan_sw_ready);
 
   // Hold one target and start only the joins that name it
   a_coord_target_held :
   assert property (@(posedge clk) disable iff (!rst_n) change && $past(change) |-> $stable(target));
 
   a_coord_gathered_grow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      change && $past(change) |-> ($past(gathered) & ~gathered) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) change && $past(
+      change
+  ) |-> ($past(
+      gathered
+  ) & ~gathered) == '0);
 
   a_coord_gathered_by_go :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      change |-> (gathered & ~$past(gathered) & ~(clk_go & {NUM_CH{clk_chg}})) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) change |-> (gathered & ~$past(
+      gathered
+  ) & ~(clk_go &{NUM_CH{clk_chg}})) == '0);
 
   genvar c;
   generate
     for (c = 0; c < NUM_CH; c = c + 1) begin : g_chan
       a_coord_go_target :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          clk_go[c] && clk_chg |-> $past(chan_join_sp[c]) == target && $past(phase) == PHASE_GATHER);
+      assert property (@(posedge clk) disable iff (!rst_n) clk_go[c] && clk_chg |-> $past(
+          chan_join_sp[c]
+      ) == target && $past(
+          phase
+      ) == PHASE_GATHER);
     end
   endgenerate
 
@@ -106,11 +119,13 @@ module pgw_coord_chk #(
   // keeps it waiting by design.
   a_coord_gather_bound :
   assert property (@(posedge clk) disable iff (!rst_n) gather_clocks <= gather_bound)
-  else $error("pgw_coord_chk: gather phase lasted %0d clocks, bound %0d", gather_clocks, gather_bound);
+  else
+    $error("pgw_coord_chk: gather phase lasted %0d clocks, bound %0d", gather_clocks, gather_bound);
 
   a_coord_switch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) switch_clocks <= ARRIVED_BOUND)
-  else $error("pgw_coord_chk: switch phase lasted %0d clocks after the clock arrived", switch_clocks);
+  else
+    $error("pgw_coord_chk: switch phase lasted %0d clocks after the clock arrived", switch_clocks);
 
   // Show that the barrier and both bounds were reached
   c_coord_switch :
@@ -129,7 +144,6 @@ bind pgw_seq_clk pgw_coord_chk #(
     .csr_table(csr_table),
     .csr_blackout_limit(csr_blackout_limit),
     .clk_sp_req(clk_sp_req),
-    .clk_sp(clk_sp),
     .clk_sw_busy(clk_sw_busy),
     .clk_chg(clk_chg),
     .clk_go(clk_go),

@@ -30,12 +30,12 @@ module pgw_step_bound_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
-      since <= '0;
-      bound <= '0;
+      since   <= '0;
+      bound   <= '0;
     end else if (seq_step_start) begin
       running <= 1'b1;
-      since <= '0;
-      bound <= start_bound;
+      since   <= '0;
+      bound   <= start_bound;
     end else if (running) begin
       if (step_done || seq_step_kill) running <= 1'b0;
       since <= (cbt_sw_wait || cbt_retry) ? '0 : since + 1'b1;
@@ -45,7 +45,13 @@ module pgw_step_bound_chk (
   // End every step within its own bound plus the cleanup bound
   a_step_bound :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> since <= bound)
-  else $error("pgw_step_bound_chk: step %0d ran %0d clocks past its last restart, bound %0d", seq_step_id, since, bound);
+  else
+    $error(
+        "pgw_step_bound_chk: step %0d ran %0d clocks past its last restart, bound %0d",
+        seq_step_id,
+        since,
+        bound
+    );
 
   // Stop the count only at a barrier of a borrowed-clock step
   a_step_wait_cbt :

@@ -208,10 +208,10 @@ module pgw_dfi_fv (
   always @(posedge clk) begin
     past_valid <= 1'b1;
     past_rst_n <= rst_n;
-    past_busy <= clk_sw_busy;
-    past_own <= dfi_own_state;
-    past2_own <= past_own;
-    past_cke <= phy_dfi_cke;
+    past_busy  <= clk_sw_busy;
+    past_own   <= dfi_own_state;
+    past2_own  <= past_own;
+    past_cke   <= phy_dfi_cke;
   end
 
   wire checked = past_valid && past_rst_n && rst_n;
@@ -243,7 +243,8 @@ module pgw_dfi_fv (
 
   always @(posedge clk) begin
     if (checked) begin
-      a_busy_cke : assert (!clk_sw_busy || !past_busy || !settled_init || !phy_dfi_reset_n || ((phy_dfi_cke & ~past_cke) == '0));
+      a_busy_cke :
+      assert (!clk_sw_busy || !past_busy || !settled_init || !phy_dfi_reset_n || ((phy_dfi_cke & ~past_cke) == '0));
     end
   end
 `endif

@@ -214,7 +214,9 @@ module pgw_seq_clk_fv (
   always @(*) begin
     small_table = '0;
     for (i = 0; i < NUM_CLK_I; i = i + 1) begin
-      small_table[(FIRST_CLK_I+i)*ENTRY_W+:ENTRY_W] = {{(ENTRY_W - SMALL_W) {1'b0}}, clock_entry[i]};
+      small_table[(FIRST_CLK_I+i)*ENTRY_W+:ENTRY_W] = {
+        {(ENTRY_W - SMALL_W) {1'b0}}, clock_entry[i]
+      };
     end
     small_table[RESP0_I*ENTRY_W+:ENTRY_W] = {{(ENTRY_W - SMALL_W) {1'b0}}, resp0_entry};
     small_table[RESP1_I*ENTRY_W+:ENTRY_W] = {{(ENTRY_W - SMALL_W) {1'b0}}, resp1_entry};
@@ -236,9 +238,9 @@ module pgw_seq_clk_fv (
   wire [BOUND_W-1:0] switch_bound = sw_max + 3'd3;
 
   // Keep the clock unit within its switch time
-  reg [BOUND_W-1:0] unit_clocks;
-  reg [BOUND_W-1:0] gather_clocks;
-  reg [BOUND_W-1:0] switch_clocks;
+  reg  [BOUND_W-1:0] unit_clocks;
+  reg  [BOUND_W-1:0] gather_clocks;
+  reg  [BOUND_W-1:0] switch_clocks;
 
   always @(posedge clk) begin
     if (!rst_n || (clk_sp_cur == clk_sp_req)) unit_clocks <= '0;
@@ -285,7 +287,8 @@ module pgw_seq_clk_fv (
     if (checked) begin
       a_target_held : assert (!past_change || !change || (target == past_target));
       a_gathered_grow : assert (!past_change || !change || ((past_gathered & ~gathered) == '0));
-      a_gathered_by_go : assert (!change || ((gathered & ~past_gathered & ~(clk_go & {NUM_CH{clk_chg}})) == '0));
+      a_gathered_by_go :
+      assert (!change || ((gathered & ~past_gathered & ~(clk_go &{NUM_CH{clk_chg}})) == '0));
       a_go_gathered : assert (!clk_chg || ((clk_go & ~gathered) == '0));
       a_op_target : assert (!clk_op_done || (clk_sp == target));
     end

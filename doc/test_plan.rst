@@ -724,8 +724,7 @@ and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
 pass. A failed assertion, an undecided result, a time-out, a missing tool or
 a task that does not build fails the run. A proof listed as ``known`` is run
 and reported without failing the run, and a ``known`` proof that passes fails
-the run until its row is changed. One proof, ``seq_clk_settle``, is listed as
-``known`` (see "Set-point change proofs").
+the run until its row is changed. No proof is listed as ``known`` now.
 
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
@@ -902,9 +901,9 @@ Proof                 Unit             Property                                 
                                        ``BLACKOUT_LIMIT`` plus 2 clocks, and the        entries
                                        switch phase at most ``T_SW_MAX`` plus 3         below 4
                                        clocks
-``seq_clk_settle``    ``pgw_seq_clk``  ``clk_go`` only while ``clk_sw_busy`` was low,   two         PDR                 3 s
-                                       from any ``clk_sp_cur`` at reset (known          channels
-                                       failure)
+``seq_clk_settle``    ``pgw_seq_clk``  As ``seq_clk_order``, and ``clk_go`` only        two         PDR                 3 s
+                                       while ``clk_sw_busy`` was low, from any          channels
+                                       ``clk_sp_cur`` at reset
 ``dfi_switch_safe``   ``pgw_dfi``      ``dfi_sw_safe`` only with every CKE low or       two ranks   bounded, 16 clocks  15 s
                                        ``phy_dfi_reset_n`` low
 ``dfi_switch_busy``   ``pgw_dfi``      No CKE rises while ``clk_sw_busy`` has been      two ranks   bounded, 24 clocks  17 s
@@ -925,14 +924,13 @@ The faulty copies below fail at clock 10, so both phases are reached. Both ``dfi
 k-induction at depth 12. ``dfi_switch_safe`` did not reach depth 24 in 110
 seconds, so it stays at 16.
 
-``seq_clk_settle`` fails in four clocks. When the clock runs at set point 1 at
-reset, ``clk_sp`` still reads 0 in the first clock after reset, so
-``clk_sw_busy`` is low, a join that names 1 starts a change, and ``clk_go``
-follows while ``clk_sw_busy`` is high. The specification gives ``clk_go``
-only while ``clk_sw_busy`` is low. A join that early may not be reachable at
-the top, because no request is accepted before ``TABLE_VALID`` is written,
-but that is not proved. ``seq_clk_order`` therefore assumes that the clock
-runs at set point 0 at reset.
+``seq_clk_order`` assumes that the clock runs at set point 0 at reset, and
+``seq_clk_settle`` and ``seq_clk_bound`` drop that assumption. On the
+coordinator before its latest change, ``seq_clk_settle`` failed in four
+clocks: with the clock at set point 1 at reset, ``clk_sp`` still read 0 in
+the first clock after reset, a join that named 1 started a change, and
+``clk_go`` followed while ``clk_sw_busy`` was high. The coordinator now ends
+a gather only while no switch is in flight, and the proof passes.
 
 The step bound of the sequencer (every step ends within its watchdog bound
 plus the cleanup bound, and a barrier wait restarts the watchdog from its
@@ -947,7 +945,7 @@ Unit              Assumptions
 ================  =================================================================
 ``pgw_seq_clk``   Reset is low in the first clock. ``clk_sp_cur`` changes only
                   to the value ``clk_sp_req`` had in the clock before, and is 0
-                  in reset except in ``seq_clk_settle``. A channel that joins is
+                  in reset in ``seq_clk_order`` only. A channel that joins is
                   busy, a busy channel is in INIT, and a channel that got its
                   ``clk_go`` does not join again while it is busy. The ready rule
                   above. For ``seq_clk_bound`` only, the table is zero except the

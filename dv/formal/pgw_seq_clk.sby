@@ -21,7 +21,7 @@ bound: smtbmc yices
 order: read_slang -I . pgw_seq_clk.v pgw_seq_clk_fv.sv --top pgw_seq_clk_fv -G NUM_CH=2
 order_large: read_slang -I . pgw_seq_clk.v pgw_seq_clk_fv.sv --top pgw_seq_clk_fv -G NUM_CH=4
 settle: read_slang -DPGW_FV_ANY_START -I . pgw_seq_clk.v pgw_seq_clk_fv.sv --top pgw_seq_clk_fv -G NUM_CH=2
-bound: read_slang -DPGW_FV_BOUND -I . pgw_seq_clk.v pgw_seq_clk_fv.sv --top pgw_seq_clk_fv -G NUM_CH=2
+bound: read_slang -DPGW_FV_BOUND -DPGW_FV_ANY_START -I . pgw_seq_clk.v pgw_seq_clk_fv.sv --top pgw_seq_clk_fv -G NUM_CH=2
 prep -top pgw_seq_clk_fv
 
 [files]

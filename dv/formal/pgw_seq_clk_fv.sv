@@ -190,7 +190,6 @@ module pgw_seq_clk_fv (
   end
 `else
   // Leave reset with the clock at set point 0
-  // A start at the other set point is left to the settle task, which fails on it.
   always @(*) begin
     if (!rst_n) assume (!clk_sp_cur);
   end

@@ -966,15 +966,21 @@ of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
 ``pgw_coord_chk`` passes in the rows ``tb_sp_cold_s601_small``,
 ``tb_sp_change_skew_s612_small``, ``tb_sp_stop_abort_s662_small``,
 ``tb_sp_switch_late_s671_small``, ``tb_watchdog_worst_s61_small`` and
-``tb_watchdog_worst_r2_s63_small``, run on a design without the split step
-runner, where ``pgw_step_bound_chk`` finds no ``pgw_seq_run`` to bind to. With
-the split step runner, every one of the rows tried fails at the first command
-bus training pulse on a VREF(CA) mismatch with the reference model, with or
-without the new checkers, so ``pgw_step_bound_chk`` has not yet run through a
-whole test. A copy of it with a bound of 10 clocks fires in
-``tb_watchdog_worst_s61_small``, so it is bound and evaluated. A copy of
-``pgw_seq_clk`` whose barrier passes without every channel ready fails
-``tb_sp_cold_s601_small`` through ``a_coord_barrier``.
+``tb_watchdog_worst_r2_s63_small`` on a design without the split step runner.
+Both checkers pass in ``tb_sp_cold_s601_small``,
+``tb_sp_stop_abort_s662_small``, ``tb_watchdog_worst_s61_small`` and
+``tb_watchdog_worst_r2_s63_small`` on the design in which the step runner was
+first split out. On the current design every row tried fails at the first
+command bus training pulse, with or without the new checkers, because the
+testbench does not yet write the ``BOOT`` field of ``VREF_CA_MAP``.
+
+A copy of ``pgw_seq_clk`` whose barrier passes without every channel ready
+fails ``tb_sp_cold_s601_small`` through ``a_coord_barrier``. A copy of
+``pgw_step_bound_chk`` with a bound of 10 clocks fires in
+``tb_watchdog_worst_s61_small``. A copy of ``pgw_seq_run`` whose watchdog
+never expires fails that row on the testbench's status checks, but
+``a_step_bound`` does not fire, and the reason has not been found. Until it
+is, ``a_step_bound`` is not known to catch a missing watchdog.
 
 Each proof was shown to fail on a faulty copy of its unit, made outside the
 repository: a barrier that passes without every channel ready

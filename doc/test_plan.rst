@@ -978,9 +978,11 @@ A copy of ``pgw_seq_clk`` whose barrier passes without every channel ready
 fails ``tb_sp_cold_s601_small`` through ``a_coord_barrier``. A copy of
 ``pgw_step_bound_chk`` with a bound of 10 clocks fires in
 ``tb_watchdog_worst_s61_small``. A copy of ``pgw_seq_run`` whose watchdog
-never expires fails that row on the testbench's status checks, but
-``a_step_bound`` does not fire, and the reason has not been found. Until it
-is, ``a_step_bound`` is not known to catch a missing watchdog.
+never expires fails that row on the testbench's status checks, but not
+through ``a_step_bound``. The row leaves ``WDOG[9]`` at its reset value of
+1,048,576 clocks, and its steps end within 52,000 clocks even without the
+watchdog, so they keep within the bound. A row with a small ``WDOG[9]`` would
+be needed for ``a_step_bound`` to catch a missing watchdog.
 
 Each proof was shown to fail on a faulty copy of its unit, made outside the
 repository: a barrier that passes without every channel ready

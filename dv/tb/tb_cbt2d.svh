@@ -147,7 +147,7 @@ integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
 integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
-// Expect every rank to start from the reset codes and the map's start code, as after a cold start
+// Expect every rank to start from the reset codes and the boot VREF(CA), as after a cold start
 task automatic cbt2d_expect_cold_start();
   /*verilator no_inline_task*/
   integer c;
@@ -156,7 +156,7 @@ task automatic cbt2d_expect_cold_start();
   cbt2d_retry_in_entry = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     for (r = 0; r < MAX_RANK; r = r + 1) begin
-      cbt2d_entry_vref[c][r] = cfg_vca_start;
+      cbt2d_entry_vref[c][r] = vca_boot();
       for (b = 0; b <= PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = cfg_default_code;
     end
   end

@@ -17,6 +17,11 @@ integer cfg_vca_start;
 integer cfg_vca_step;
 integer cfg_vdq_start;
 integer cfg_hv_start;
+integer cfg_vca_boot;
+integer cfg_vdq_boot;
+integer cfg_hv_boot;
+bit cfg_boot_apart = 1'b0;
+bit cfg_keep_step_en = 1'b0;
 integer cfg_default_code;
 integer cfg_retry;
 integer cfg_skew;
@@ -132,6 +137,24 @@ function automatic integer row_code(input integer row);
   return (cfg_vca_start + row * cfg_vca_step) & 'h7F;
 endfunction
 
+// Boot VREF values, equal to the sweep starts unless a test sets them apart
+function automatic integer vca_boot();
+  return cfg_boot_apart ? cfg_vca_boot : cfg_vca_start;
+endfunction
+
+function automatic integer vdq_boot();
+  return cfg_boot_apart ? cfg_vdq_boot : cfg_vdq_start;
+endfunction
+
+function automatic integer hv_boot();
+  return cfg_boot_apart ? cfg_hv_boot : cfg_hv_start;
+endfunction
+
+function automatic [31:0] vref_map_value(input integer start, input integer step,
+                                         input integer boot);
+  return 32'((start & 'h7F) | ((step & 3) << 8) | ((boot & 'h7F) << 16));
+endfunction
+
 function automatic integer row_count();
   return cfg_row_last - cfg_row_first + 1;
 endfunction
@@ -193,9 +216,9 @@ task automatic write_config();
   reg_write(PGW_REG_TRIAL_CFG, trial_cfg_value());
   reg_write(PGW_REG_PAT_CFG, pat_cfg_value());
   reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
-  reg_write(PGW_REG_VREF_CA_MAP, 32'(cfg_vca_start | (cfg_vca_step << 8)));
-  reg_write(PGW_REG_VREF_DQ_MAP, 32'(cfg_vdq_start | (1 << 8)));
-  reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
+  reg_write(PGW_REG_VREF_CA_MAP, vref_map_value(cfg_vca_start, cfg_vca_step, vca_boot()));
+  reg_write(PGW_REG_VREF_DQ_MAP, vref_map_value(cfg_vdq_start, 1, vdq_boot()));
+  reg_write(PGW_REG_HVREF_MAP, vref_map_value(cfg_hv_start, 1, hv_boot()));
   reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
   reg_write(PGW_REG_RETRY_CFG, 32'(cfg_retry));
   for (i = 0; i < EYE_REGS; i = i + 1) reg_write(PGW_REG_EYE_ROW_LO + 16'(4 * i), 32'(cfg_eye[i]));
@@ -203,7 +226,7 @@ task automatic write_config();
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * i), 32'(cfg_wdog[i]));
 
   // Leave out the oscillator baseline and tracking, which the tracking tests turn on
-  reg_write(PGW_REG_STEP_EN, 32'h003);
+  if (!cfg_keep_step_en) reg_write(PGW_REG_STEP_EN, 32'h003);
   reg_write(PGW_REG_TRK_CTRL, PGW_RST_TRK_CTRL & ~32'h1);
   $display(
       "config: rows %0d to %0d (VREF(CA) codes %0d to %0d), seed code %0d, CS pattern 0x%02h, trials %0d thresh %0d coarse %0d hyst %0d bound %0d, pattern mode %0d seed 0x%0h, default code %0d, retries %0d",
@@ -748,7 +771,7 @@ task automatic check_phy_codes(input integer c);
                phy_wdq_code[(k*18+i)*7+:7], cfg_default_code);
     end
   end
-  check_eq($sformatf("ch%0d phy_hvref_code", c), phy_hvref_code[c*7+:7], cfg_hv_start);
+  check_eq($sformatf("ch%0d phy_hvref_code", c), phy_hvref_code[c*7+:7], hv_boot());
   check_eq($sformatf("ch%0d phy_train_dq_oe", c), phy_train_dq_oe[c*16+:16], 0);
   check_eq($sformatf("ch%0d phy_train_dqs", c), phy_train_dqs[c*2+:2], 0);
 endtask
@@ -803,8 +826,8 @@ task automatic check_rank_set(input integer c, input integer r, input integer sp
   for (i = PGW_SLOT_WDQS; i < PGW_SLOT_VREF_CA; i = i + 1)
   check_eq($sformatf("%0s slot %0d", who, i), slot[i],
            (i == PGW_SLOT_GATE_COARSE || i == PGW_SLOT_GATE_COARSE + 1) ? 0 : cfg_default_code);
-  check_eq({who, " VREF(DQ) slot"}, slot[PGW_SLOT_VREF_DQ], cfg_vdq_start);
-  check_eq({who, " host VREF slot"}, slot[PGW_SLOT_HVREF], cfg_hv_start);
+  check_eq({who, " VREF(DQ) slot"}, slot[PGW_SLOT_VREF_DQ], vdq_boot());
+  check_eq({who, " host VREF slot"}, slot[PGW_SLOT_HVREF], hv_boot());
 
   // The reference model, bit for bit
   for (i = 0; i < PGW_CA_W; i = i + 1)
@@ -1054,9 +1077,9 @@ task automatic check_failed_ch(input integer c, input integer sp, input integer 
   end
   if (held) check_eq($sformatf("ch%0d phy_dfi_reset_n of a held channel", c), phy_dfi_reset_n[c], 0);
 
-  // The saved VREF(CA) of a cold start is the map's start code, and a held device has its reset value
+  // The saved VREF(CA) of a cold start is the boot code, and a held device has its reset value
   check_eq($sformatf("ch%0d rank0 device VREF(CA)", c), q_vref_ca[c][0],
-           held ? vref_power_on[c][0] : cfg_vca_start);
+           held ? vref_power_on[c][0] : vca_boot());
 
   // A held channel takes the defaults or the stored set point 0 codes
   if (borrowed && phy_ca_code[c*NUM_RANK*42+:7] !== 7'(cfg_default_code)) begin
@@ -1205,7 +1228,7 @@ task automatic test_reset_mid_cbt();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (q_in_cbt[c][0] != 1)
       fail($sformatf("ch%0d rank0 device not in CBT when the reset comes", c));
-    else check_eq($sformatf("ch%0d rank0 device VREF(CA) in CBT", c), q_vref_ca[c][0], cfg_vca_start);
+    else check_eq($sformatf("ch%0d rank0 device VREF(CA) in CBT", c), q_vref_ca[c][0], vca_boot());
   end
 
   // Reset with init_start held high
@@ -1357,7 +1380,7 @@ task automatic check_stop(input string phase, input integer far_limit, input [NU
         fail($sformatf("ch%0d rank0: the step stopped with a CA code above %0d", c, far_limit));
     end
     check_eq($sformatf("ch%0d rank0 last VREF(CA) load of the cleanup", c), watch_vref[c][0],
-             clk_borrowed_failure ? clk_sp0_slot[c][0][PGW_SLOT_VREF_CA] : cfg_vca_start);
+             clk_borrowed_failure ? clk_sp0_slot[c][0][PGW_SLOT_VREF_CA] : vca_boot());
   end
 endtask
 
@@ -2591,7 +2614,7 @@ task automatic test_restore_full();
   $display("restore_full: DEFAULT_CODE %0d -> %0d, HVREF_MAP start %0d -> %0d", old_default,
            cfg_default_code, old_hv_start, cfg_hv_start);
   reg_write(PGW_REG_DEFAULT_CODE, 32'(cfg_default_code));
-  reg_write(PGW_REG_HVREF_MAP, 32'(cfg_hv_start | (1 << 8)));
+  reg_write(PGW_REG_HVREF_MAP, vref_map_value(cfg_hv_start, 1, hv_boot()));
 
   // Restore set point 0 first, because a cold start that names set point 1 starts at its clock
   $display("restore_full: restore set point 0");

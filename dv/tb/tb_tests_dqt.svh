@@ -239,7 +239,7 @@ task automatic dqt_write_config(input [31:0] step_en);
   reg_write(PGW_REG_RDQ_CFG, 32'(dqt_rdq_cfg));
   reg_write(PGW_REG_RVREF_CFG, 32'(dqt_rv_first | (dqt_rv_last << 8) | (dqt_rv_seed << 16)));
   reg_write(PGW_REG_WVREF_CFG, 32'(dqt_wv_first | (dqt_wv_last << 8) | (dqt_wv_seed << 16)));
-  reg_write(PGW_REG_STEP_EN, step_en);
+  if (!cfg_keep_step_en) reg_write(PGW_REG_STEP_EN, step_en);
   dqt_step_en = step_en;
   $display("dqt config: set point %0d, STEP_EN 0x%03h, RDQ_CFG 0x%08h, host VREF rows %0d to %0d (codes %0d to %0d), VREF(DQ) rows %0d to %0d (codes %0d to %0d), deskew seeds %0d and %0d",
            cfg_sp, step_en, dqt_rdq_cfg, dqt_rv_first, dqt_rv_last, dqt_hv_code(dqt_rv_first),
@@ -661,7 +661,7 @@ task automatic dqm_restart(input integer c, input integer sp);
   for (r = 0; r < MAX_RANK; r = r + 1) begin
     for (g = 0; g < 2; g = g + 1) begin
       for (l = 0; l < PGW_LANES; l = l + 1) dqm_codes[c][r][g][l] = cfg_default_code;
-      dqm_vref[c][r][g] = g == tb_dq_pkg::GROUP_READ ? cfg_hv_start : cfg_vdq_start;
+      dqm_vref[c][r][g] = g == tb_dq_pkg::GROUP_READ ? hv_boot() : vdq_boot();
       dqm_eye_row[c][r][g] = -1;
     end
     for (s = 0; s < PGW_NUM_STEPS; s = s + 1) begin
@@ -1117,7 +1117,7 @@ task automatic dqt_check_failed_ch(input integer c, input integer step, input in
     for (f = 0; f < 2; f = f + 1)
       check_eq($sformatf("ch%0d rank%0d VREF(DQ) of FSP copy %0d", c, r, f), dqt_dev_vdq(c, r, f),
                (f == cfg_sp && step == PGW_STEP_WVREF && dqt_step_en[PGW_STEP_WDQ]) ?
-               dqm_middle_code(tb_dq_pkg::GROUP_WRITE) : cfg_vdq_start);
+               dqm_middle_code(tb_dq_pkg::GROUP_WRITE) : vdq_boot());
     check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), tb_pkg::dev_get(c, r).cbt, 0);
   end
   wl_check_devices(c);

@@ -23,6 +23,7 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
 {
     int plan;
     int cbt_ranks;
+    int home_switch;
 
     if (!is_bit(cold) || !is_bit(clock_sp) || !is_bit(target) || !is_bit(trained0) ||
         !is_bit(trained1) || !is_bit(retrain) || !is_bit(cbt_en) || num_rank < 1 ||
@@ -36,13 +37,8 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
                PGW_REF_CLK_NO_COMMAND;
     }
 
-    /* Refuse a cold start that names set point 1 at the set point 1 clock */
-    if (cold && target == 1 && clock_sp == 1) {
-        return PGW_REF_CLK_ERR_CLOCK | PGW_REF_CLK_FINAL_SP | PGW_REF_CLK_NO_COMMAND;
-    }
-
-    /* Run alone at the clock's own set point */
-    if (target == clock_sp) {
+    /* Run alone at the clock's own set point, except a cold start naming 1 */
+    if (target == clock_sp && !(cold && target == 1)) {
         plan = work_at(target, trained0, trained1, retrain);
         if (cold) {
             plan |= PGW_REF_CLK_DEVICE_INIT;
@@ -67,8 +63,11 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
         return plan | (1 << PGW_REF_CLK_SWITCH_SHIFT);
     }
 
-    /* Cold start to set point 1: set point 0 first when untrained, then CBT at a borrowed clock */
+    /* Cold start to set point 1: set point 0 first when untrained, then CBT at a borrowed clock.
+       From the set point 1 clock the devices are held in reset and the clock first switches to
+       set point 0. */
     plan |= PGW_REF_CLK_DEVICE_INIT;
+    home_switch = clock_sp == 1 ? 1 : 0;
     if (!trained0) {
         plan |= PGW_REF_CLK_TRAIN_SP0;
     }
@@ -82,7 +81,7 @@ int pgw_ref_clk_plan(int cold, int clock_sp, int target, int trained0, int train
             cbt_ranks = num_rank;
         }
     }
-    return plan | ((2 * cbt_ranks + 1) << PGW_REF_CLK_SWITCH_SHIFT);
+    return plan | ((home_switch + 2 * cbt_ranks + 1) << PGW_REF_CLK_SWITCH_SHIFT);
 }
 
 int pgw_ref_clk_switches(int clock_sp, int target, int rounds, int rounds_back)

@@ -35,11 +35,6 @@ static void test_refusals(void)
     plan = pgw_ref_clk_plan(0, 0, 1, 1, 0, 1, 1, 2);
     expect("retrain mark does not lift the refusal", plan & PGW_REF_CLK_ERR_MASK,
            PGW_REF_CLK_ERR_UNTRAINED);
-    plan = pgw_ref_clk_plan(1, 1, 1, 1, 1, 0, 1, 2);
-    expect("cold start naming 1 at the 1 clock, error", plan & PGW_REF_CLK_ERR_MASK,
-           PGW_REF_CLK_ERR_CLOCK);
-    expect("cold start naming 1 at the 1 clock, stays at 1", plan & PGW_REF_CLK_FINAL_SP,
-           PGW_REF_CLK_FINAL_SP);
 }
 
 /* Check the starts that need no switch */
@@ -81,6 +76,17 @@ static void test_changes(void)
     expect("cold start naming untrained 1 without CBT", plan,
            PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | PGW_REF_CLK_DEVICE_INIT |
                PGW_REF_CLK_TRAIN_SP0 | PGW_REF_CLK_TRAIN_SP1 | (1 << PGW_REF_CLK_SWITCH_SHIFT));
+    plan = pgw_ref_clk_plan(1, 1, 1, 1, 1, 0, 1, 2);
+    expect("cold start naming trained 1 at the 1 clock", plan,
+           PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | PGW_REF_CLK_DEVICE_INIT |
+               (2 << PGW_REF_CLK_SWITCH_SHIFT));
+    plan = pgw_ref_clk_plan(1, 1, 1, 1, 1, 1, 1, 2);
+    expect("cold start naming 1 at the 1 clock with retrain", plan,
+           PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | PGW_REF_CLK_DEVICE_INIT |
+               PGW_REF_CLK_TRAIN_SP1 | PGW_REF_CLK_BORROWED | (6 << PGW_REF_CLK_SWITCH_SHIFT));
+    plan = pgw_ref_clk_plan(1, 1, 1, 1, 1, 1, 1, 1);
+    expect("cold start naming 1 at the 1 clock with retrain, one rank, switches", switches(plan),
+           4);
     plan = pgw_ref_clk_plan(0, 0, 1, 1, 1, 0, 1, 2);
     expect("change 0 to 1", plan,
            PGW_REF_CLK_CHANGE | PGW_REF_CLK_FINAL_SP | (1 << PGW_REF_CLK_SWITCH_SHIFT));

@@ -16,3 +16,4 @@ dv/checkers/pgw_wlvl_chk.sv
 dv/checkers/pgw_dqt_chk.sv
 dv/checkers/pgw_dqt_probe_chk.sv
 dv/checkers/pgw_seq_ref_chk.sv
+dv/checkers/pgw_owed_chk.sv

@@ -1,0 +1,186 @@
+// Refresh owed in warm starts
+
+module pgw_owed_chk #(
+    parameter integer NUM_CH = 4,
+    parameter integer NUM_RANK = 2,
+    parameter integer PHASES = 4,
+    parameter integer CA_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [NUM_CH-1:0] mc_dfi_init_start,
+    input wire [NUM_CH-1:0] mc_dfi_init_complete,
+    input wire [NUM_CH*PHASES*CA_W-1:0] phy_dfi_address,
+    input wire [NUM_CH*PHASES*NUM_RANK-1:0] phy_dfi_cs,
+    input wire [NUM_CH*PHASES*NUM_RANK-1:0] phy_dfi_cke,
+    input wire [NUM_CH-1:0] phy_dfi_reset_n,
+    input wire clk_sp_cur
+);
+
+  localparam integer CMD_W = PHASES * NUM_RANK;
+  localparam integer REF_POSTPONE_ENTRY = 'hB0;
+  localparam integer COUNT_MAX = 255;
+
+  // Refresh ahead of time is credited down to eight REFab, as the device allows
+  localparam integer COUNT_MIN = -32;
+
+  bit enabled;
+  initial enabled = $test$plusargs("owed_chk");
+
+  // State of one run per channel
+  bit running[NUM_CH];
+  bit start_seen[NUM_CH];
+  bit cold[NUM_CH];
+  integer quarter[NUM_CH];
+  integer run_start[NUM_CH];
+  integer count[NUM_CH][NUM_RANK];
+  integer owed_max[NUM_CH][NUM_RANK];
+  integer owed_max_cycle[NUM_CH][NUM_RANK];
+  integer refs[NUM_CH][NUM_RANK];
+  integer cycle;
+  integer warm_runs;
+  integer errors;
+
+  initial begin
+    cycle = 0;
+    warm_runs = 0;
+    errors = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      running[c] = 1'b0;
+      start_seen[c] = 1'b0;
+    end
+  end
+
+  function automatic integer weight_of(input integer f);
+    if (f >= 5) return 4;
+    if (f == 4) return 2;
+    return 1;
+  endfunction
+
+  function automatic integer owed_of(input integer value);
+    return (value < 0) ? 0 : value / 4;
+  endfunction
+
+  function automatic integer limit();
+    return integer'(tb_pkg::tbl[REF_POSTPONE_ENTRY] & 'hF);
+  endfunction
+
+  // Judge one run when it completes or starts over
+  task automatic close_run(input integer c, input bit complete);
+    /*verilator no_inline_task*/
+    integer end_owed;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      end_owed = owed_of(count[c][r]);
+      if (cold[c]) begin
+        if (refs[c][r] != 0) begin
+          $error("pgw_owed_chk: ch%0d rank%0d got %0d REFab in a cold start", c, r, refs[c][r]);
+          errors++;
+        end
+        continue;
+      end
+      $display(
+          "owed_chk: ch%0d rank%0d warm run %0s of %0d clocks, %0d REFab, at most %0d owed at cycle %0d (limit %0d), %0d owed at init_complete",
+          c, r, complete ? "completed" : "started over", cycle - run_start[c], refs[c][r], owed_max[c][r], owed_max_cycle[c][r], limit(),
+          end_owed);
+      if (owed_max[c][r] > limit()) begin
+        $error("pgw_owed_chk: ch%0d rank%0d owed %0d REFab at cycle %0d, limit %0d", c, r,
+               owed_max[c][r], owed_max_cycle[c][r], limit());
+        errors++;
+      end
+      if (complete && end_owed > 1) begin
+        $error("pgw_owed_chk: ch%0d rank%0d owed %0d REFab at init_complete", c, r, end_owed);
+        errors++;
+      end
+    end
+    if (!cold[c]) warm_runs++;
+  endtask
+
+  always @(posedge clk) begin : count_owed
+    integer q;
+    reg [CA_W-1:0] ca;
+    cycle++;
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        running[c] = 1'b0;
+        start_seen[c] = 1'b0;
+      end
+    end else if (enabled) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+
+        // Start a run in the first clock with init_start low after it was high
+        if (mc_dfi_init_start[c] === 1'b1) begin
+          if (running[c]) close_run(c, 1'b0);
+          start_seen[c] = 1'b1;
+          running[c] = 1'b0;
+        end else if (start_seen[c]) begin
+          start_seen[c] = 1'b0;
+          running[c] = 1'b1;
+          cold[c] = 1'b0;
+          quarter[c] = 0;
+          run_start[c] = cycle;
+          for (int r = 0; r < NUM_RANK; r++) begin
+            count[c][r] = 0;
+            owed_max[c][r] = 0;
+            owed_max_cycle[c][r] = cycle;
+            refs[c][r] = 0;
+          end
+          continue;
+        end
+        if (!running[c]) continue;
+
+        if (phy_dfi_reset_n[c] !== 1'b1) cold[c] = 1'b1;
+
+        // Advance the quarter timer of the clock's set point
+        q = tb_pkg::tbl_timing(clk_sp_cur ? 1 : 0, tb_pkg::T_REFI) / 4;
+        if (q == 0) q = 1;
+        quarter[c]++;
+        if (quarter[c] >= q) begin
+          quarter[c] = 0;
+          for (int r = 0; r < NUM_RANK; r++) begin
+            count[c][r] += weight_of(tb_pkg::dev_get(c, r).ref_rate);
+            if (count[c][r] > COUNT_MAX) count[c][r] = COUNT_MAX;
+          end
+        end
+
+        // Take every REFab that the PHY sends to a rank with CKE high
+        for (int r = 0; r < NUM_RANK; r++) begin
+          for (int p = 0; p < PHASES; p++) begin
+            ca = phy_dfi_address[(c*PHASES+p)*CA_W+:CA_W];
+            if (phy_dfi_cs[c*CMD_W+p*NUM_RANK+r] === 1'b1 &&
+                phy_dfi_cke[c*CMD_W+p*NUM_RANK+r] === 1'b1 && ca === 6'b101000) begin
+              refs[c][r]++;
+              count[c][r] -= 4;
+              if (count[c][r] < COUNT_MIN) count[c][r] = COUNT_MIN;
+            end
+          end
+          if (phy_dfi_reset_n[c] !== 1'b1) count[c][r] = 0;
+          if (owed_of(count[c][r]) > owed_max[c][r]) begin
+            owed_max[c][r] = owed_of(count[c][r]);
+            owed_max_cycle[c][r] = cycle;
+          end
+        end
+
+        if (mc_dfi_init_complete[c] === 1'b1) begin
+          running[c] = 1'b0;
+          close_run(c, 1'b1);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind pgw_top pgw_owed_chk #(
+    .NUM_CH(NUM_CH),
+    .NUM_RANK(NUM_RANK)
+) u_owed_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mc_dfi_init_start(mc_dfi_init_start),
+    .mc_dfi_init_complete(mc_dfi_init_complete),
+    .phy_dfi_address(phy_dfi_address),
+    .phy_dfi_cs(phy_dfi_cs),
+    .phy_dfi_cke(phy_dfi_cke),
+    .phy_dfi_reset_n(phy_dfi_reset_n),
+    .clk_sp_cur(clk_sp_cur)
+);

@@ -7,6 +7,8 @@ localparam integer CBT_CLOCK_LIMIT = 400000;
 localparam integer ISLAND_LEN_MAX = 3;
 
 integer eye_shape_of[MAX_CH][MAX_RANK];
+integer cs_hits = 0;
+integer cs_total = 0;
 
 function automatic string shape_label(input integer shape);
   case (shape)
@@ -107,8 +109,7 @@ task automatic eyes_seeded(input bit above_start, input integer vref_base);
       eye_shape_of[c][r] = shape;
       height = $urandom_range(acc_height_lo, acc_height_hi);
       band = (shape == tb_pkg::SHAPE_FLAT) ? $urandom_range(acc_band_lo, acc_band_hi) : 0;
-      if (above_start)
-        vref_centre = cfg_vca_start + cfg_vca_step * centre_offset(shape, height, band);
+      if (above_start) vref_centre = vca_boot() + cfg_vca_step * centre_offset(shape, height, band);
       else vref_centre = vref_base - 2 + $urandom_range(0, 4);
       base = cfg_default_code - 2 + $urandom_range(0, 4);
       draw_skew(acc_skew, offset);
@@ -142,6 +143,10 @@ task automatic judge_rank(input integer c, input integer r, input integer slot[6
   for (i = 0; i < EYE_BITS; i = i + 1) begin
     code   = (i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS];
     offset = code - q_true_centre[c][r][i];
+    if (i == EYE_CS) begin
+      cs_total = cs_total + 1;
+      if (offset <= ACCURACY_TAPS && offset >= -ACCURACY_TAPS) cs_hits = cs_hits + 1;
+    end
     if (offset > ACCURACY_TAPS || offset < -ACCURACY_TAPS) begin
       hit = 1'b0;
       bit_misses = bit_misses + 1;
@@ -188,6 +193,7 @@ task automatic test_cbt_accuracy();
   integer slot[64];
   integer shape_hits[3];
   integer shape_total[3];
+  integer below;
   reg [31:0] v;
   config_defaults();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
@@ -198,6 +204,19 @@ task automatic test_cbt_accuracy();
   cfg_row_first = 0;
   if (!$value$plusargs("rows=%d", cfg_row_last)) cfg_row_last = 32;
   cfg_row_last = cfg_row_last - 1;
+
+  // Start the sweep below the boot VREF(CA) so that the rows bracket eyes drawn near it
+  if ($value$plusargs("start_below=%d", below)) begin
+    cfg_boot_apart = 1'b1;
+    cfg_vca_boot = cfg_vca_start;
+    cfg_vdq_boot = cfg_vdq_start;
+    cfg_hv_boot = cfg_hv_start;
+    cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
+    $display("accuracy: boot VREF(CA) %0d, sweep from %0d over %0d rows", cfg_vca_boot,
+             cfg_vca_start, row_count());
+  end
+  cs_hits = 0;
+  cs_total = 0;
   cfg_seed_code = cfg_default_code;
   hits = 0;
   total = 0;
@@ -208,7 +227,8 @@ task automatic test_cbt_accuracy();
   end
   for (k = 0; k < iterations; k = k + 1) begin
     // Reset between eyes, because a cold start initializes the devices at the codes it finds
-    $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d", k + 1, iterations, cfg_vca_start);
+    $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d, boot %0d", k + 1, iterations,
+             cfg_vca_start, vca_boot());
     do_reset(8);
     eyes_seeded(1'b1, 0);
     write_config();
@@ -260,12 +280,15 @@ task automatic test_cbt_accuracy();
       );
   $display("accuracy: %0d of %0d trained codes outside %0d taps", bit_misses, EYE_BITS * total,
            ACCURACY_TAPS);
+  $display("accuracy: CS %0d of %0d within %0d taps at the chosen row", cs_hits, cs_total,
+           ACCURACY_TAPS);
   $display("accuracy: %0d of %0d eyes within target (%0d%%)", hits, total,
            (total > 0) ? (100 * hits) / total : 0);
   if (total == 0) fail("accuracy: no eye was judged");
   else if (100 * hits < ACCURACY_PERCENT * total)
     fail($sformatf(
          "accuracy: %0d of %0d eyes within target, below %0d%%", hits, total, ACCURACY_PERCENT));
+  cfg_boot_apart = 1'b0;
 endtask
 
 // Train 64 rows with the default table, every channel in lockstep, and time each rank

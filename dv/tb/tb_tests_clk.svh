@@ -861,26 +861,17 @@ task automatic test_sp_untrained();
   check_results_saved(0, "after the cold start that named set point 1");
   save_results(1);
 
-  // Another cold start that names set point 1 at its own clock is refused with the clock code
+  // Another cold start that names set point 1 at its own clock runs as a change through set
+  // point 0 and restores both set points
   $display("clock: cold start that names set point 1 at the set point 1 clock");
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
-  for (c = 0; c < NUM_CH; c = c + 1) cmds[c] = clk_cmd_clocks[c];
+  rel_clear_switch_watch();
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   request_init_all(1);
   wait_inits();
-  clk_expect(1'b1, 1, 1, 3, 1'b0, plan);
-  clk_check_plan(plan);
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    check_eq($sformatf("ch%0d clocks with a command during the refused cold start", c),
-             clk_cmd_clocks[c] - cmds[c], 0);
-    clk_check_state(c, 1, 0, plan & PLAN_ERR_MASK, PGW_STEP_CLK_WAIT, 3, 1);
-    clk_check_not_run(c);
-  end
-  clk_check_devices(1, '0);
-  check_results_saved(0, "after the refused cold start");
-  check_results_saved(1, "after the refused cold start");
+  rel_check_cold_again(1'b0);
 endtask
 
 // A switch that takes longer than T_SW_MAX fails the change with the clock code once the clock

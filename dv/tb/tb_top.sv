@@ -947,6 +947,7 @@ module tb_top #(
   `include "tb_tests.svh"
   `include "tb_tests_wl.svh"
   `include "tb_tests_dqt.svh"
+  `include "tb_tests_rel.svh"
 
   // Run the selected test
   initial begin : main
@@ -981,6 +982,7 @@ module tb_top #(
     #(0.1);
     if (test_name.len() > 3 && test_name.substr(0, 2) == "wl_") run_wl_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "dqt_") run_dqt_test(test_name);
+    else if (test_name.len() > 4 && test_name.substr(0, 3) == "rel_") run_rel_test(test_name);
     else run_test(test_name);
     finish_test();
   end

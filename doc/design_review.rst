@@ -318,3 +318,86 @@ it. The tests are listed in the test plan under set-point clock switching.
      - Every test of a cold start that names set point 1 checks the number
        of switches against the reference model. The full-training target is
        not measured, because the remaining training steps are not built.
+
+Review of the release changes
+-----------------------------
+
+A fourth review covered the changes of this release: the cold start that
+names set point 1 at its own clock, CS re-centred at the chosen VREF(CA), the
+boot VREF apart from the first swept row and the CBT record kept per set
+point. The tests are listed in the test plan under the release tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A warm retrain at set point 1 waits with its eye job queued behind
+       three others for about 80,000 clocks in CBT, with no row or probe
+       boundary, and refresh is lost.
+     - High
+     - A cold start waits in CBT during the eye job. A warm start leaves
+       CBT while its job waits.
+     - ``dqt_refresh`` with ``+cbt`` at four times the nominal rate, every
+       channel's eye job queued together, the device model checking the
+       refresh intervals, and ``rel_refresh_4x_cbt_owed`` with the owed
+       checker ``pgw_owed_chk`` built from the DFI command stream.
+   * - Every CS pulse carries one pattern. A coarse step moves CS out of its
+       window, the feedback lanes still hold the pattern and the probe
+       passes, so CS lands near the top of the range.
+     - High
+     - Each CS pulse carries a pattern that differs from what the lanes
+       hold before it (a pattern and its complement in turn).
+     - ``cbt_cs_range``, CS eyes drawn across codes 20 to 107, with the CS
+       accuracy printed. The device model keeps its feedback lanes at the
+       last captured value when it misses a pulse, and the replay matches
+       every pulse's pattern to the reference model.
+   * - After a device reset the FSP 1 copy holds the boot VREF values while
+       the stored codes of set point 1 are restored, and the restore's first
+       commands go out at set point 1 at an untrained VREF.
+     - High
+     - Device initialization marks both copies as holding initial values,
+       and before a switch into a marked set point each channel writes the
+       stored VREF fields into that copy at set point 0.
+     - ``rel_cold_again`` from the set point 1 clock and with ``+from0``
+       from the set point 0 clock: the FSP 1 VREF(CA) and VREF(DQ) fields of
+       every device at the operating switch must equal the stored set. A
+       change to set point 1 after the device-reset fallback is not tested.
+   * - A re-centering search leaves CBT for refresh in mid-search and drops
+       its pass state, runs to the end of the range and stores a code about
+       25 taps off. The rest of the row is measured at the exit VREF(CA).
+     - High
+     - The search keeps its state across the leave. The way back drives the
+       row's VREF(CA) and the probe codes again, sends one unscored pulse and
+       repeats the interrupted probe.
+     - ``dqt_refresh`` with ``+cbt`` at four times the nominal rate, with
+       ``CS_PATTERN`` drawn and set to 0x00 and 0x3F (``rel_refresh_cs00``,
+       ``rel_refresh_cs3f``): every pulse, the unscored one included, is
+       matched to the reference model, and the replay prints the phase of
+       every leave.
+   * - A watchdog expiry at a row outside the eye drives that row's VREF(CA)
+       in the cleanup, so the exit is not decoded, or a retrain at set point
+       1 restores set point 0's VREF(CA) into FSP 1.
+     - High
+     - A committed VREF mirror per rank and FSP copy, set to the boot value
+       at device initialization and changed only by committed values. The
+       cleanup restores the value of the copy that the step writes.
+     - ``rel_sweep_watchdog``: an expiry at the first and at the last row of
+       a sweep that brackets the eye, in a cold start at set point 0 and in
+       a warm retrain at set point 1. Every device must be out of CBT with
+       the committed VREF(CA) in the copy of the step, and the other copy
+       unchanged.
+   * - Software aborts while a retrain of set point 1 writes its result set,
+       after the new CA codes and before the VREF(CA) row slot, and every
+       later restore mixes new codes with the old row.
+     - Medium
+     - The write of a set completes before an abort, a watchdog expiry or a
+       new ``dfi_init_start`` takes effect.
+     - ``rel_store_abort``: aborts of every channel at clocks spread over
+       the end of a retrain, each followed by a restore. Every rank's stored
+       set must equal one whole set of the two eye placements, and the PHY
+       codes after the restore must equal it. A ``dfi_init_start`` in the
+       same window is not tested.

@@ -83,7 +83,16 @@ function automatic integer centre_offset(input integer shape, input integer heig
   endcase
 endfunction
 
-// Draw one seeded eye per rank above the start code, or around a given code
+// Draw the CS centre near the default code, or anywhere between +cs_lo and +cs_hi
+function automatic integer cs_centre_draw();
+  integer lo;
+  integer hi;
+  if ($value$plusargs("cs_lo=%d", lo) && $value$plusargs("cs_hi=%d", hi))
+    return $urandom_range(lo, hi);
+  return cfg_default_code - 2 + $urandom_range(0, 4);
+endfunction
+
+// Draw one seeded eye per rank above the boot code, or around a given code
 task automatic eyes_seeded(input bit above_start, input integer vref_base);
   /*verilator no_inline_task*/
   integer c;
@@ -115,9 +124,8 @@ task automatic eyes_seeded(input bit above_start, input integer vref_base);
       draw_skew(acc_skew, offset);
       for (b = 0; b < EYE_BITS; b = b + 1) begin
         width = $urandom_range(acc_width_lo, acc_width_hi);
-        add_eye(c, r, b, sp,
-                (b < PGW_CA_W) ? base + offset[b] : cfg_default_code - 2 + $urandom_range(0, 4),
-                width, vref_centre, height);
+        add_eye(c, r, b, sp, (b < PGW_CA_W) ? base + offset[b] : cs_centre_draw(), width,
+                vref_centre, height);
         eye_shape(c, r, b, sp, shape, band);
       end
       $display("ch%0d rank%0d: %0s eye, VREF(CA) centre %0d (row %0d), half-height %0d, band %0d",

@@ -871,7 +871,7 @@ task automatic test_sp_untrained();
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   request_init_all(1);
   wait_inits();
-  rel_check_cold_again(1'b0);
+  rel_check_cold_again(1, 1'b0);
 endtask
 
 // A switch that takes longer than T_SW_MAX fails the change with the clock code once the clock

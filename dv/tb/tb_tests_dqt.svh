@@ -206,6 +206,7 @@ task automatic dqt_config_values();
   void'($value$plusargs("coarse=%d", cfg_coarse));
   void'($value$plusargs("hyst=%d", cfg_hyst));
   void'($value$plusargs("bound=%d", cfg_bound));
+  void'($value$plusargs("cs_pattern=%d", cfg_cs_pattern));
   dqt_rdq_cfg = PGW_RST_RDQ_CFG;
   void'($value$plusargs("rdq_cfg=%h", dqt_rdq_cfg));
   dqt_rv_first = PGW_RST_DQ_VREF_CFG[5:0];

@@ -99,12 +99,34 @@ task automatic test_rel_step_en();
   wl_model_on = 1'b0;
 endtask
 
+// Retrain the clock's set point without CBT and check both set points' CBT records
+task automatic rel_retrain_without_cbt(input integer sp);
+  /*verilator no_inline_task*/
+  integer c;
+  reg [31:0] v;
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(sp);
+  wait_inits();
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses with CBT disabled", pulses.size()));
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("rel_cbt_record: ch%0d CH_STATE 0x%08h after the retrain of set point %0d", c, v, sp);
+    if (v[10]) fail($sformatf("ch%0d failed the retrain of set point %0d", c, sp));
+    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
+    check_eq($sformatf("ch%0d write leveling status in the retrain of set point %0d", c, sp),
+             (v >> (2 * PGW_STEP_WLVL)) & 3, PGW_SST_OK);
+  end
+  rel_check_record(0, $sformatf("after the retrain of set point %0d without CBT", sp));
+  rel_check_record(1, $sformatf("after the retrain of set point %0d without CBT", sp));
+  check_results_saved(1 - sp, $sformatf("after the retrain of set point %0d without CBT", sp));
+endtask
+
 // A run without command bus training keeps each set point's own CBT record
 task automatic test_rel_cbt_record();
   /*verilator no_inline_task*/
-  integer c;
   integer apart;
-  reg [31:0] v;
   config_random();
   cfg_sp = 1;
   clk_eyes(6, 14);
@@ -119,52 +141,31 @@ task automatic test_rel_cbt_record();
            NUM_CH * NUM_RANK);
   if (apart == 0) fail("the two set points hold the same CBT records, a swap would not show");
 
-  // Retrain set point 0 from the set point 1 clock with leveling alone, so that a set is written
-  $display("rel_cbt_record: retrain set point 0 with STEP_EN 0x00D");
+  // Change to set point 0, which restores it, then retrain it with leveling alone, so that a set
+  // is written by a run without command bus training
+  $display("rel_cbt_record: restore set point 0, then retrain it with STEP_EN 0x00D");
   reg_write(PGW_REG_STEP_EN, 32'h00D);
-  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
   select_sp(0);
   request_init_all(0);
   wait_inits();
-  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses with CBT disabled", pulses.size()));
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    $display("rel_cbt_record: ch%0d CH_STATE 0x%08h after the retrain of set point 0", c, v);
-    if (v[10]) fail($sformatf("ch%0d failed the retrain of set point 0", c));
-    reg_read(ch_reg(c, PGW_REG_CH_STEP_STATUS), v);
-    check_eq($sformatf("ch%0d write leveling status in the retrain of set point 0", c),
-             (v >> (2 * PGW_STEP_WLVL)) & 3, PGW_SST_OK);
-  end
-  rel_check_record(0, "after the retrain of set point 0 without CBT");
-  rel_check_record(1, "after the retrain of set point 0 without CBT");
-  check_results_saved(1, "after the retrain of set point 0 without CBT");
+  rel_retrain_without_cbt(0);
 
-  // Go back to set point 1, which restores it, then retrain it without CBT
-  save_results(0);
+  // Change back to set point 1, which restores it, then retrain it the same way
   $display("rel_cbt_record: restore set point 1, then retrain it with STEP_EN 0x00D");
+  save_results(0);
   clear_irq();
   clk_log_clear();
   select_sp(1);
   request_init_all(1);
   wait_inits();
-  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
-  clear_irq();
-  request_init_all(1);
-  wait_inits();
-  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses with CBT disabled", pulses.size()));
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    if (v[10]) fail($sformatf("ch%0d failed the retrain of set point 1 (CH_STATE 0x%08h)", c, v));
-  end
-  rel_check_record(0, "after the retrain of set point 1 without CBT");
-  rel_check_record(1, "after the retrain of set point 1 without CBT");
+  rel_retrain_without_cbt(1);
 endtask
 
-// Check a cold start that named set point 1 at the set point 1 clock with both set points stored
-task automatic rel_check_cold_again(input bit retrain);
+// Check a cold start that named set point 1 with both set points stored
+task automatic rel_check_cold_again(input integer clock_sp, input bit retrain);
   /*verilator no_inline_task*/
   integer c;
   integer r;
@@ -174,7 +175,7 @@ task automatic rel_check_cold_again(input bit retrain);
   integer checked;
   integer distinct;
   reg [31:0] v;
-  clk_expect(1'b1, 1, 1, 3, retrain, plan);
+  clk_expect(1'b1, clock_sp, 1, 3, retrain, plan);
   clk_check_plan(plan);
   clk_check_after_switch({NUM_CH{1'b1}});
   if (rel_sp1_requests == 0) fail("no request of the set point 1 clock in the cold start");
@@ -245,6 +246,15 @@ task automatic test_rel_cold_again();
   ctrl = (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START);
   if (retrain) ctrl = ctrl | (32'h1 << PGW_CTRL_RETRAIN);
 
+  // Move to set point 0 first when asked, which restores it
+  if ($test$plusargs("from0")) begin
+    $display("rel_cold_again: change to set point 0");
+    select_sp(0);
+    request_init_all(0);
+    wait_inits();
+    select_sp(1);
+  end
+
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
@@ -304,11 +314,11 @@ task automatic test_rel_cold_again();
     return;
   end
 
-  $display("rel_cold_again: cold start naming set point 1 at the set point 1 clock%0s",
-           retrain ? " with RETRAIN" : "");
+  $display("rel_cold_again: cold start naming set point 1 at the set point %0d clock%0s",
+           clk_sp_cur, retrain ? " with RETRAIN" : "");
   request_init_all(1);
   wait_inits();
-  rel_check_cold_again(retrain);
+  rel_check_cold_again($test$plusargs("from0") ? 0 : 1, retrain);
 endtask
 
 // A warm retrain of set point 1 after a restore stopped by its bound, at four times the nominal
@@ -550,6 +560,115 @@ task automatic test_rel_store_abort();
     fail("the aborts did not land on both sides of the store write");
 endtask
 
+// Wait for ch0 rank0 to show a VREF(CA) code in CBT and return the clocks since it entered CBT
+task automatic rel_time_row(input integer code, output integer clocks);
+  /*verilator no_inline_task*/
+  integer entry;
+  integer n;
+  n = 0;
+  while (!tb_pkg::dev_get(0, 0).cbt && n < 4000000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  entry = cyc;
+  while ((!tb_pkg::dev_get(0, 0).cbt || tb_pkg::dev_get(0, 0).vref_ca() != code) && n < 4000000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  clocks = cyc - entry;
+  if (n >= 4000000) fail($sformatf("VREF(CA) code %0d never reached in CBT", code));
+endtask
+
+// A watchdog expiry at the first or last row of a sweep that brackets the eye
+task automatic test_rel_sweep_watchdog();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer code;
+  integer clocks;
+  integer v;
+  string row;
+  reg [31:0] state;
+  config_random();
+  if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 0;
+  if (!$value$plusargs("row=%s", row)) row = "first";
+  cfg_retry = 0;
+  config_list_vref(cfg_sp);
+  cfg_boot_apart = 1'b1;
+  cfg_vca_boot = cfg_vca_start;
+  cfg_vdq_boot = cfg_vdq_start;
+  cfg_hv_boot = cfg_hv_start;
+  cfg_vca_step = 1;
+  cfg_vca_start = cfg_vca_boot - 10;
+  cfg_row_first = 0;
+  cfg_row_last = 19;
+  code = (row == "last") ? row_code(cfg_row_last) : row_code(cfg_row_first);
+  $display("rel_sweep_watchdog: boot VREF(CA) %0d, rows %0d to %0d, expiry at the %0s row (code %0d), set point %0d",
+           cfg_vca_boot, row_code(cfg_row_first), row_code(cfg_row_last), row, code, cfg_sp);
+
+  // Train cleanly once and time the row from the CBT entry of ch0 rank0
+  eyes_around(cfg_vca_boot, 6, 6);
+  if (cfg_sp == 0) begin
+    cold_start_all(1'b0);
+    rel_time_row(code, clocks);
+    wait_inits();
+  end else begin
+    clk_cold_start_sp1();
+    save_results(0);
+    save_results(1);
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+    clear_irq();
+    clear_monitor(1'b0);
+    request_init_all(1);
+    rel_time_row(code, clocks);
+    wait_inits();
+    save_results(0);
+    save_results(1);
+  end
+  $display("rel_sweep_watchdog: the %0s row's VREF(CA) holds %0d clocks after the CBT entry", row,
+           clocks);
+
+  // Run again with the CBT bound placed inside that row
+  cfg_wdog[PGW_STEP_CBT] = clocks + 120;
+  if (cfg_sp == 0) begin
+    do_reset(8);
+    record_power_on_vref();
+    write_config();
+    load_table();
+    reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+    set_table_valid();
+    clear_monitor(1'b1);
+    request_init_all(0);
+  end else begin
+    reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(cfg_wdog[PGW_STEP_CBT]));
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+    clear_irq();
+    clear_monitor(1'b0);
+    request_init_all(1);
+  end
+  rel_time_row(code, clocks);
+  wait_inits();
+
+  // The devices left CBT with the committed VREF(CA) of the copy that the step wrote
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), state);
+    $display("rel_sweep_watchdog: ch%0d CH_STATE 0x%08h", c, state);
+    check_eq($sformatf("ch%0d failed", c), state[10], 1);
+    check_eq($sformatf("ch%0d error", c), (state >> 16) & 'hF, PGW_ERR_WATCHDOG);
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      check_eq($sformatf("ch%0d rank%0d device in CBT after the expiry", c, r),
+               tb_pkg::dev_get(c, r).cbt, 0);
+      v = clk_dev_field(c, r, cfg_sp, tb_pkg::F_VREF_CA);
+      check_eq($sformatf("ch%0d rank%0d FSP %0d VREF(CA) after the expiry", c, r, cfg_sp), v,
+               (cfg_sp == 0) ? cfg_vca_boot : saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+      if (cfg_sp == 1)
+        check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(CA) after the expiry", c, r),
+                 clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA), saved_set[c][r][0][PGW_SLOT_VREF_CA]);
+    end
+  end
+  cfg_boot_apart = 1'b0;
+endtask
+
 task automatic run_rel_test(input string name);
   /*verilator no_inline_task*/
   case (name)
@@ -558,6 +677,7 @@ task automatic run_rel_test(input string name);
     "rel_cold_again": test_rel_cold_again();
     "rel_warm_stopped": test_rel_warm_stopped();
     "rel_store_abort": test_rel_store_abort();
+    "rel_sweep_watchdog": test_rel_sweep_watchdog();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

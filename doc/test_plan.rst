@@ -644,6 +644,88 @@ code output while no request is up, so a proof needs a miter that compares
 the codes only with a request, which was not written. M0110 stays listed
 known.
 
+Release tests
+-------------
+
+These tests cover the release changes and the findings of the fourth review.
+They are the tasks of ``dv/tb/tb_tests_rel.svh`` (``rel_`` rows) and further
+rows of the CBT, DQ and tracking tests. The rows that name ``+owed_chk`` turn
+on ``pgw_owed_chk``, which counts the refreshes owed to each rank from the
+fall of ``dfi_init_start`` to ``dfi_init_complete`` with the quarter
+interval of the clock's set point, the weight of each device's MR4 refresh
+rate and every REFab on the PHY side. A run in which ``phy_dfi_reset_n`` is
+low is cold and must send no REFab. In a warm run no rank may owe more than
+``REF_POSTPONE`` in any clock, nor more than one at ``dfi_init_complete``.
+The checker prints the largest count of every warm run.
+
+Where a test sets the boot VREF apart (``+start_below``), the VREF maps carry
+``BOOT`` at the initial mode-register list's value and ``START`` the given
+number of rows below it, and the seeded eyes are drawn from the boot value.
+
+========================  ========================================================
+Test                      What it shows
+========================  ========================================================
+``rel_step_en``           ``STEP_EN`` reads 0x1FF after reset, and a cold start
+                          that never writes it runs every step: each field of
+                          ``CH_STEP_STATUS`` reads ok and the DQ steps match the
+                          reference model
+``rel_cbt_record``        after a cold start that names set point 1, a restore
+                          and a retrain of each set point with command bus
+                          training off (write leveling on, so a set is written)
+                          leave slots 54 to 62 of both set points as they were,
+                          read over APB
+``rel_cold_again``        a second cold start that names set point 1 at its own
+                          clock runs as a change through set point 0 with the
+                          switches of the reference model's plan, restores both
+                          set points (or trains set point 1 again with
+                          ``+retrain``, matched to the reference model) and ends
+                          with every device at FSP-OP 1. The FSP 1 VREF(CA) and
+                          VREF(DQ) fields at the operating switch equal the
+                          stored set. ``+from0`` starts from the set point 0
+                          clock, ``+mc_ch`` leaves one channel in MC so that the
+                          gather gives up with the clock error, and
+                          ``+reset_mid`` resets the block at the set point 0
+                          clock with ``dfi_init_start`` held, after which the
+                          start trains both set points
+``rel_warm_stopped``      a restore at set point 1 stopped by ``WDOG[9]``, then a
+                          warm retrain at four times the nominal refresh rate.
+                          The CA eyes of set point 1 exclude the default codes,
+                          so a command with untrained codes fails the device
+                          model. Every CBT pulse is matched to the reference
+                          model and the owed checker must judge one warm run per
+                          channel
+``rel_sweep_watchdog``    the CBT bound placed inside the first or the last row of
+                          a sweep that brackets the eye (the rows of both ends
+                          are closed), timed from a clean run without edge
+                          noise. Every device must leave CBT with the committed
+                          VREF(CA) of the copy that the step writes, and at set
+                          point 1 the other copy must keep its value
+``rel_store_abort``       aborts of every channel spread over the last clocks of
+                          a retrain at set point 0, alternating between two eye
+                          placements, each followed by a restore. Every rank's
+                          stored set equals one whole set of a clean run, the
+                          PHY codes after the restore equal it, and the aborts
+                          must land on both sides of the write
+========================  ========================================================
+
+Rows of other tests:
+
+* ``cbt_accuracy_boot`` and ``cbt_accuracy_edge`` sweep rows that start 16
+  rows below the boot VREF(CA), so that the rows bracket every eye.
+* ``cbt_cs_narrow_skew30`` draws elliptical eyes with 30 taps of CA skew
+  whose centres sit 75% to 85% of the half-height above the boot VREF(CA),
+  so that the eye is narrow where CS centering runs.
+* ``cbt_cs_range`` draws the CS eyes anywhere between codes 20 and 107.
+  Every ``cbt_accuracy`` row prints the CS codes within 2 taps of the true
+  centre on their own line.
+* ``rel_refresh_4x_cbt_owed``, ``rel_refresh_cs00`` and ``rel_refresh_cs3f``
+  run ``dqt_refresh`` with command bus training at four times the nominal
+  rate with the owed checker, the last two with ``CS_PATTERN`` 0x00 and
+  0x3F.
+* ``rel_trk_residual_full`` runs ``trk_residual`` after a cold start that
+  keeps ``STEP_EN`` at its reset value, so that write DQ training runs before
+  the baseline.
+
 Cover points
 ------------
 

@@ -257,7 +257,7 @@ int pgw_ref_wl_start(int id, int step, int trials, int coarse, int hyst, int bou
     rank->used = 1;
     rank->step = step;
     rank->trials = (trials & 0xF) == 0 ? 1 : (trials & 0xF);
-    rank->thresh = rank->trials / 2 + 1;
+    rank->thresh = (rank->trials + 1) / 2;
     rank->coarse = coarse & 0xF;
     rank->hyst = hyst & 0x7;
     rank->bound = bound & 0xFF;

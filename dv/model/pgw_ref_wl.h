@@ -48,7 +48,7 @@ extern "C" {
  * with the combined gate position and level of both bytes. A sample returns
  * 0 while the step goes on, 1 when the step ended with it and -1 when its
  * position differs from the expected one or the byte takes no sample. Every
- * probe is judged by the majority of its samples, floor(N/2) + 1. After a
+ * probe passes when at least half of its samples read high, floor((N+1)/2). After a
  * mismatch the model goes on with its own positions and counts the mismatch.
  * Every call returns -1 for an id out of range or an instance never started.
  */

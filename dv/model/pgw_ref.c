@@ -615,6 +615,8 @@ int pgw_ref_edge_result(int id, int what)
         return lane->probes;
     case PGW_REF_EDGE_MISMATCHES:
         return lane->mismatches;
+    case PGW_REF_EDGE_STATE:
+        return (int)lane->state;
     default:
         return -1;
     }

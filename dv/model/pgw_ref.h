@@ -28,6 +28,18 @@ extern "C" {
 #define PGW_REF_EDGE_STATUS 3
 #define PGW_REF_EDGE_PROBES 4
 #define PGW_REF_EDGE_MISMATCHES 5
+#define PGW_REF_EDGE_STATE 6
+
+/* Search states that PGW_REF_EDGE_STATE returns */
+#define PGW_REF_EDGE_STATE_SEED 0
+#define PGW_REF_EDGE_STATE_SCAN 1
+#define PGW_REF_EDGE_STATE_RIGHT_COARSE 2
+#define PGW_REF_EDGE_STATE_RIGHT_BINARY 3
+#define PGW_REF_EDGE_STATE_RIGHT_LINEAR 4
+#define PGW_REF_EDGE_STATE_LEFT_COARSE 5
+#define PGW_REF_EDGE_STATE_LEFT_BINARY 6
+#define PGW_REF_EDGE_STATE_LEFT_LINEAR 7
+#define PGW_REF_EDGE_STATE_ENDED 8
 
 /* Pattern modes */
 #define PGW_REF_PAT_PRBS7 0
@@ -89,6 +101,7 @@ int pgw_ref_pat_count(int id, int lane);
 #define PGW_REF_CBT_PHASE_RECENTER 5
 #define PGW_REF_CBT_PHASE_DONE 6
 #define PGW_REF_CBT_PHASE_FAILED 7
+#define PGW_REF_CBT_PHASE_CS_RECENTER 8
 
 /* Failure codes, as CH_STATE.ERR */
 #define PGW_REF_CBT_ERR_NO_PASS 2
@@ -146,13 +159,17 @@ int pgw_ref_pat_count(int id, int lane);
  * CS at [42 +: 7], feedback CA bit i at bit i, and vref is the VREF(CA) code
  * in effect at the device or -1 when unknown. A pulse returns its mismatch
  * bits and events, and the model always goes on with its own codes. The slot
- * answer is -1 before the run has ended successfully.
+ * answer is -1 before the run has ended successfully. Call pgw_ref_cbt_way_back
+ * when the rank comes back to CBT after a leave for refresh: the next pulse is
+ * then the unscored one and the probe that was due is sent again from its
+ * first trial.
  */
 int pgw_ref_cbt_config(int id, int item, int value);
 int pgw_ref_cbt_start(int id);
 int pgw_ref_cbt_expect(int id, int what);
 int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedback);
 int pgw_ref_cbt_eye(int id, int row, int col, int max, int no_eye);
+int pgw_ref_cbt_way_back(int id);
 int pgw_ref_cbt_result(int id, int what, int index);
 int pgw_ref_cbt_slot(int id, int slot);
 

@@ -50,6 +50,11 @@ struct cbt_rank {
     int reference;
     int pulses;
     int mismatches;
+    int unscored;
+    int primed;
+    int ways_back;
+    int probe_code[MAX_TRIALS][LANES_PER_RANK];
+    int probe_pass[MAX_TRIALS][LANES_PER_RANK];
 
     /* Sweep */
     int row;
@@ -121,8 +126,12 @@ static void note_edge(struct cbt_rank *rank, int id, int lane)
 /* Remember the furthest phase that a run reached */
 static void note_reached(struct cbt_rank *rank)
 {
-    if (rank->phase < PGW_REF_CBT_PHASE_FAILED && rank->phase > rank->reached)
-        rank->reached = rank->phase;
+    int phase = rank->phase;
+
+    if (phase == PGW_REF_CBT_PHASE_CS_RECENTER)
+        phase = PGW_REF_CBT_PHASE_RECENTER;
+    if (phase < PGW_REF_CBT_PHASE_FAILED && phase > rank->reached)
+        rank->reached = phase;
 }
 
 static void fail_run(struct cbt_rank *rank, int error)
@@ -182,6 +191,9 @@ static void open_probe(struct cbt_rank *rank, int id)
     switch (rank->phase) {
     case PGW_REF_CBT_PHASE_CS:
         rank->codes[LANE_CS] = pgw_ref_edge_expected(edge_id(id, 0));
+        break;
+    case PGW_REF_CBT_PHASE_CS_RECENTER:
+        rank->codes[LANE_CS] = pgw_ref_edge_expected(edge_id(id, LANE_CS));
         break;
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_RECENTER:
@@ -372,6 +384,31 @@ static void advance(struct cbt_rank *rank, int id)
                 rank->final_status[lane] = pgw_ref_edge_result(eid, PGW_REF_EDGE_STATUS);
                 rank->codes[lane] = rank->final_codes[lane];
             }
+
+            /* Centre CS again at the chosen row, after a priming pulse */
+            rank->phase = PGW_REF_CBT_PHASE_CS_RECENTER;
+            rank->primed = 0;
+            rank->active = 0;
+            rank->pulse_in_phase = 0;
+            rank->trial_in_probe = 0;
+            return;
+        case PGW_REF_CBT_PHASE_CS_RECENTER:
+            if (!rank->primed)
+                return;
+            rank->cs_left = pgw_ref_edge_result(edge_id(id, LANE_CS), PGW_REF_EDGE_LEFT);
+            rank->cs_right = pgw_ref_edge_result(edge_id(id, LANE_CS), PGW_REF_EDGE_RIGHT);
+            rank->cs_centre = pgw_ref_edge_result(edge_id(id, LANE_CS), PGW_REF_EDGE_CENTRE);
+            rank->cs_status = pgw_ref_edge_result(edge_id(id, LANE_CS), PGW_REF_EDGE_STATUS);
+            note_edge(rank, id, LANE_CS);
+            if (rank->cs_status & PGW_REF_EST_NO_PASS) {
+                fail_run(rank, PGW_REF_CBT_ERR_NO_PASS);
+                return;
+            }
+            if (rank->cs_status & PGW_REF_EST_BOUND) {
+                fail_run(rank, PGW_REF_CBT_ERR_BOUND);
+                return;
+            }
+            rank->codes[LANE_CS] = rank->cs_centre;
             rank->phase = PGW_REF_CBT_PHASE_DONE;
             note_reached(rank);
             return;
@@ -435,11 +472,12 @@ static int expected_pattern(const struct cbt_rank *rank)
     switch (rank->phase) {
     case PGW_REF_CBT_PHASE_PRIME:
     case PGW_REF_CBT_PHASE_CS:
+    case PGW_REF_CBT_PHASE_CS_RECENTER:
         return (rank->pulse_in_phase & 1) ? rank->cs_pattern : (~rank->cs_pattern & 0x3F);
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
     case PGW_REF_CBT_PHASE_RECENTER:
-        return rank->patterns[rank->trial_in_probe];
+        return rank->patterns[rank->unscored ? 0 : rank->trial_in_probe];
     default:
         return -1;
     }
@@ -515,6 +553,29 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if (result)
         rank->mismatches++;
 
+    /* Set the feedback lanes with the unscored pulse of a way back */
+    if (rank->unscored) {
+        rank->unscored = 0;
+        if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER) {
+            rank->reference = feedback;
+            rank->pulse_in_phase++;
+        }
+        return result;
+    }
+
+    /* Take the priming pulse of the CS re-centering as its first reference */
+    if (rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER && !rank->primed) {
+        int seeds[LANES_PER_RANK] = {0};
+
+        rank->reference = feedback;
+        rank->primed = 1;
+        rank->pulse_in_phase = 1;
+        seeds[LANE_CS] = rank->codes[LANE_CS];
+        start_lanes(rank, id, 1 << LANE_CS, seeds);
+        advance(rank, id);
+        return result;
+    }
+
     /* Take the priming pulse's feedback as the first reference */
     if (rank->phase == PGW_REF_CBT_PHASE_PRIME) {
         int seeds[LANES_PER_RANK] = {0};
@@ -528,26 +589,29 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         return result | PGW_REF_CBT_EVENT_PHASE;
     }
 
-    /* Judge the trial of every searching lane with the model's own codes */
+    /* Judge the trial of every searching lane with the model's own codes, kept until the probe
+       closes so that a probe cut by a leave can be sent again */
     for (lane = 0; lane < LANES_PER_RANK; lane++) {
         if (!((rank->active >> lane) & 1))
             continue;
         switch (rank->phase) {
         case PGW_REF_CBT_PHASE_CS:
+        case PGW_REF_CBT_PHASE_CS_RECENTER:
             pass = feedback == (~rank->reference & 0x3F);
-            pgw_ref_edge_trial(edge_id(id, lane), rank->codes[LANE_CS], pass);
+            rank->probe_code[rank->trial_in_probe][lane] = rank->codes[LANE_CS];
             break;
         case PGW_REF_CBT_PHASE_SWEEP:
             pass = feedback == expected;
-            pgw_ref_edge_trial(edge_id(id, lane), pgw_ref_edge_expected(edge_id(id, lane)), pass);
+            rank->probe_code[rank->trial_in_probe][lane] = pgw_ref_edge_expected(edge_id(id, lane));
             break;
         default:
             pass = ((feedback ^ expected) >> lane & 1) == 0;
-            pgw_ref_edge_trial(edge_id(id, lane), rank->codes[lane], pass);
+            rank->probe_code[rank->trial_in_probe][lane] = rank->codes[lane];
             break;
         }
+        rank->probe_pass[rank->trial_in_probe][lane] = pass;
     }
-    if (rank->phase == PGW_REF_CBT_PHASE_CS)
+    if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER)
         rank->reference = feedback;
     rank->pulse_in_phase++;
     rank->trial_in_probe++;
@@ -556,7 +620,13 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if (rank->trial_in_probe >= rank->trials) {
         int phase = rank->phase;
         int row = rank->row;
+        int t;
 
+        for (t = 0; t < rank->trials; t++)
+            for (lane = 0; lane < LANES_PER_RANK; lane++)
+                if ((rank->active >> lane) & 1)
+                    pgw_ref_edge_trial(edge_id(id, lane), rank->probe_code[t][lane],
+                                       rank->probe_pass[t][lane]);
         rank->probes++;
         result |= PGW_REF_CBT_EVENT_PROBE;
         advance(rank, id);
@@ -564,6 +634,24 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
             result |= PGW_REF_CBT_EVENT_PHASE;
     }
     return result;
+}
+
+int pgw_ref_cbt_way_back(int id)
+{
+    struct cbt_rank *rank;
+
+    if (!cbt_valid(id) || !cbt_ranks[id].used)
+        return -1;
+    rank = &cbt_ranks[id];
+    if (rank->phase == PGW_REF_CBT_PHASE_DONE || rank->phase == PGW_REF_CBT_PHASE_FAILED)
+        return -1;
+
+    /* Drop the trials of a probe that the leave cut. Its pulses still count in the CS pattern
+       alternation, because they went out. */
+    rank->trial_in_probe = 0;
+    rank->unscored = 1;
+    rank->ways_back++;
+    return 0;
 }
 
 int pgw_ref_cbt_result(int id, int what, int index)

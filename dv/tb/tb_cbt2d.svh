@@ -19,6 +19,7 @@ typedef struct {
   int no_eye;
   int flags;
   int slot[64];
+  int returns;
 } cbt2d_t;
 
 // Reference model over DPI
@@ -47,6 +48,7 @@ import "DPI-C" function int pgw_ref_cbt_eye(
   input int max,
   input int no_eye
 );
+import "DPI-C" function int pgw_ref_cbt_way_back(input int id);
 import "DPI-C" function int pgw_ref_cbt_result(
   input int id,
   input int what,
@@ -108,6 +110,10 @@ localparam integer CBT2D_PHASE_EYE = 4;
 localparam integer CBT2D_PHASE_RECENTER = 5;
 localparam integer CBT2D_PHASE_DONE = 6;
 localparam integer CBT2D_PHASE_FAILED = 7;
+localparam integer CBT2D_PHASE_CS_RECENTER = 8;
+localparam integer CBT2D_EDGE_STATE = 6;
+localparam integer CBT2D_EDGE_ID_BASE = 256;
+localparam integer CBT2D_LANES_PER_RANK = 8;
 localparam integer CBT2D_MISS_CA = 'h1;
 localparam integer CBT2D_MISS_CS = 'h2;
 localparam integer CBT2D_MISS_PATTERN = 'h4;
@@ -255,9 +261,33 @@ function automatic string cbt2d_phase_name(input integer phase);
     CBT2D_PHASE_SWEEP: return "sweep";
     CBT2D_PHASE_EYE: return "eye job";
     CBT2D_PHASE_RECENTER: return "re-centering";
+    CBT2D_PHASE_CS_RECENTER: return "CS re-centering";
     CBT2D_PHASE_DONE: return "done";
     default: return "failed";
   endcase
+endfunction
+
+function automatic string cbt2d_search_name(input integer state);
+  case (state)
+    0: return "seed";
+    1: return "scan";
+    2, 5: return "coarse";
+    3, 6: return "binary";
+    4, 7: return "linear";
+    8: return "ended";
+    default: return "idle";
+  endcase
+endfunction
+
+// Name the search phase of the model's running lane 0, or of CS in the CS re-centering
+function automatic string cbt2d_leave_text(input integer id);
+  integer phase;
+  integer lane;
+  phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+  lane  = (phase == CBT2D_PHASE_CS_RECENTER) ? PGW_CA_W : 0;
+  return $sformatf("%0s, %0s search", cbt2d_phase_name(phase), cbt2d_search_name(
+                   pgw_ref_edge_result(CBT2D_EDGE_ID_BASE + id * CBT2D_LANES_PER_RANK + lane,
+                                       CBT2D_EDGE_STATE)));
 endfunction
 
 // Phase numbering of cbt2d_t
@@ -266,7 +296,7 @@ function automatic integer cbt2d_phase_index(input integer phase);
     CBT2D_PHASE_PRIME, CBT2D_PHASE_CS: return 0;
     CBT2D_PHASE_DESKEW: return 1;
     CBT2D_PHASE_SWEEP: return 2;
-    CBT2D_PHASE_RECENTER: return 3;
+    CBT2D_PHASE_RECENTER, CBT2D_PHASE_CS_RECENTER: return 3;
     default: return -1;
   endcase
 endfunction
@@ -779,6 +809,14 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     // Run the model's eye job once a pulse shows that the design's job has ended
     if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE)
       cbt2d_model_eye(c, r, session_now);
+
+    // Tell the model of a way back, whose first pulse is the unscored one
+    if (returned && integer'(pl.session) == session_now && attempt_from != integer'(pl.cyc)) begin
+      $display("cbt2d: ch%0d rank%0d back in CBT at cycle %0d in %0s", c, r, integer'(pl.cyc),
+               cbt2d_leave_text(id));
+      void'(pgw_ref_cbt_way_back(id));
+      res.returns = res.returns + 1;
+    end
 
     // Compare the pulse with the model's expectation and feed it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);

@@ -1,0 +1,224 @@
+/* CBT reference model self-test */
+
+#include "pgw_ref.h"
+#include "pgw_ref_eye.h"
+
+#include <stdio.h>
+
+#define CA_BITS 6
+#define LANE_CS 6
+
+static int failures;
+static int checks;
+static int recenter_pulses;
+
+static void expect(const char *what, int seen, int expected)
+{
+    checks++;
+    if (seen != expected) {
+        printf("FAIL %s: seen %d, expected %d\n", what, seen, expected);
+        failures++;
+    }
+}
+
+static void expect_near(const char *what, int seen, int expected, int taps)
+{
+    checks++;
+    if (seen < expected - taps || seen > expected + taps) {
+        printf("FAIL %s: seen %d, expected %d within %d\n", what, seen, expected, taps);
+        failures++;
+    }
+}
+
+/* A device with a CS window and one CA window that holds at every VREF(CA) row between two codes */
+struct device {
+    int cs_lo;
+    int cs_hi;
+    int ca_lo;
+    int ca_hi;
+    int vref_lo;
+    int vref_hi;
+    int lanes;
+};
+
+static int device_pulse(struct device *dev, long long codes, int pattern, int vref)
+{
+    int cs = (int)((codes >> (7 * LANE_CS)) & 0x7F);
+    int value = 0;
+    int bit;
+
+    /* A missed pulse leaves the lanes at their last value */
+    if (cs < dev->cs_lo || cs > dev->cs_hi)
+        return dev->lanes;
+    for (bit = 0; bit < CA_BITS; bit++) {
+        int code = (int)((codes >> (7 * bit)) & 0x7F);
+        int open = code >= dev->ca_lo && code <= dev->ca_hi && vref >= dev->vref_lo &&
+                   vref <= dev->vref_hi;
+        int sent = (pattern >> bit) & 1;
+
+        value |= (open ? sent : !sent) << bit;
+    }
+    dev->lanes = value;
+    return value;
+}
+
+static long long model_codes(int id)
+{
+    long long codes = 0;
+    int lane;
+
+    for (lane = 0; lane <= LANE_CS; lane++)
+        codes |= (long long)pgw_ref_cbt_expect(id, lane) << (7 * lane);
+    return codes;
+}
+
+/* Run one rank to its end, with a way back before the probe that follows each listed pulse */
+static int run_rank(int id, struct device *dev, const int *leave_after, int leaves, int *unscored)
+{
+    int pulses = 0;
+    int next_leave = 0;
+    int rows[64];
+    int regs[5] = {0x10181004, 0x4, 0x10181004, 0x4, 0x40401};
+    int guard;
+
+    *unscored = 0;
+    for (guard = 0; guard < 200000; guard++) {
+        int phase = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PHASE);
+        int vref = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_VREF);
+        int pattern;
+        int feedback;
+        long long codes;
+
+        if (phase == PGW_REF_CBT_PHASE_DONE || phase == PGW_REF_CBT_PHASE_FAILED)
+            return phase;
+        if (phase == PGW_REF_CBT_PHASE_EYE) {
+            int r;
+
+            for (r = 0; r < 64; r++)
+                rows[r] = pgw_ref_cbt_result(id, PGW_REF_CBT_RES_ROW_ENTRY, r);
+            pgw_ref_eye_job(id, rows, 8, regs);
+            pgw_ref_cbt_eye(id, pgw_ref_eye_result(id, 0), pgw_ref_eye_result(id, 1),
+                            pgw_ref_eye_result(id, 2), pgw_ref_eye_result(id, 3));
+            continue;
+        }
+
+        /* Leave at a probe boundary, then send the unscored pulse first */
+        if (next_leave < leaves && pulses >= leave_after[next_leave] &&
+            pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_TRIAL) == 0 && phase != PGW_REF_CBT_PHASE_PRIME) {
+            int probes = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PROBE);
+
+            next_leave++;
+            expect("way back accepted", pgw_ref_cbt_way_back(id), 0);
+            codes = model_codes(id);
+            pattern = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PATTERN);
+            feedback = device_pulse(dev, codes, pattern, vref);
+            expect("unscored pulse matches", pgw_ref_cbt_pulse(id, codes, pattern, vref, feedback) & 0xFF,
+                   0);
+            expect("unscored pulse closes no probe", pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PROBE),
+                   probes);
+            (*unscored)++;
+            continue;
+        }
+        if (phase == PGW_REF_CBT_PHASE_CS_RECENTER)
+            recenter_pulses++;
+        codes = model_codes(id);
+        pattern = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PATTERN);
+        feedback = device_pulse(dev, codes, pattern, vref);
+        if (pgw_ref_cbt_pulse(id, codes, pattern, vref, feedback) & 0xFF) {
+            printf("FAIL pulse %d differs from the model's own expectation\n", pulses);
+            failures++;
+            return -1;
+        }
+        pulses++;
+    }
+    return -1;
+}
+
+static void configure(int id, int cs_pattern)
+{
+    int lane;
+
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_TRIAL, 8 | (8 << 4) | (8 << 8) | (3 << 12) | (64 << 16));
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_PAT, 2 | (0x5A << 8));
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_CBT, 0 | (15 << 8) | (64 << 16) | (cs_pattern << 24));
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_VREF_MAP, 60 | (1 << 8));
+    for (lane = 0; lane < CA_BITS; lane++)
+        pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_START_CA0 + lane, 64);
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_START_CS, 64);
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_ENTRY_VREF, 68);
+}
+
+/* CS is centred again at the chosen row, and leaves give the same result */
+static void test_flow(int cs_pattern)
+{
+    struct device dev = {70, 110, 40, 90, 64, 72, 0};
+    int leaves[4] = {5, 40, 600, 1400};
+    int phase;
+    int unscored;
+    int final_cs;
+    int final_ca[CA_BITS];
+    int lane;
+    char what[96];
+
+    configure(0, cs_pattern);
+    pgw_ref_cbt_start(0);
+    recenter_pulses = 0;
+    phase = run_rank(0, &dev, leaves, 0, &unscored);
+    expect("flow ends done", phase, PGW_REF_CBT_PHASE_DONE);
+    if (recenter_pulses < 9) {
+        printf("FAIL %d pulses of CS re-centering, fewer than a priming pulse and a probe\n",
+               recenter_pulses);
+        failures++;
+    }
+    final_cs = pgw_ref_cbt_result(0, PGW_REF_CBT_RES_FINAL, LANE_CS);
+    expect_near("CS centred in its window", final_cs, 90, 2);
+    expect("CS slot is the re-centred code", pgw_ref_cbt_slot(0, PGW_REF_CBT_SLOT_CS), final_cs);
+    for (lane = 0; lane < CA_BITS; lane++) {
+        final_ca[lane] = pgw_ref_cbt_result(0, PGW_REF_CBT_RES_FINAL, lane);
+        expect_near("CA centred in its window", final_ca[lane], 65, 2);
+    }
+    expect_near("row inside the open rows", pgw_ref_cbt_result(0, PGW_REF_CBT_RES_EYE_ROW, 0), 8, 1);
+
+    /* The same rank with four leaves ends with the same codes */
+    dev.lanes = 0;
+    configure(1, cs_pattern);
+    pgw_ref_cbt_start(1);
+    phase = run_rank(1, &dev, leaves, 4, &unscored);
+    expect("flow with leaves ends done", phase, PGW_REF_CBT_PHASE_DONE);
+    expect("unscored pulses sent", unscored, 4);
+    snprintf(what, sizeof(what), "CS with leaves, pattern 0x%02x", cs_pattern);
+    expect(what, pgw_ref_cbt_result(1, PGW_REF_CBT_RES_FINAL, LANE_CS), final_cs);
+    for (lane = 0; lane < CA_BITS; lane++)
+        expect("CA with leaves", pgw_ref_cbt_result(1, PGW_REF_CBT_RES_FINAL, lane), final_ca[lane]);
+}
+
+/* A CS window that the seed misses still centres, because a missed pulse repeats the lanes */
+static void test_missed_pulses(void)
+{
+    struct device dev = {10, 40, 40, 90, 64, 72, 0};
+    int phase;
+    int unscored;
+
+    configure(2, 0x15);
+    pgw_ref_cbt_config(2, PGW_REF_CBT_CFG_START_CS, 25);
+    pgw_ref_cbt_start(2);
+    phase = run_rank(2, &dev, NULL, 0, &unscored);
+    expect("low CS window ends done", phase, PGW_REF_CBT_PHASE_DONE);
+    expect_near("low CS window centred", pgw_ref_cbt_result(2, PGW_REF_CBT_RES_FINAL, LANE_CS), 25,
+                2);
+}
+
+int main(void)
+{
+    test_flow(0x2A);
+    test_flow(0x00);
+    test_flow(0x3F);
+    test_missed_pulses();
+    printf("pgw_ref_cbt_selftest: %d checks, %d failures\n", checks, failures);
+    if (failures) {
+        printf("FAILED\n");
+        return 1;
+    }
+    printf("PASSED\n");
+    return 0;
+}

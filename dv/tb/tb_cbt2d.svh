@@ -290,6 +290,53 @@ function automatic string cbt2d_leave_text(input integer id);
                                        CBT2D_EDGE_STATE)));
 endfunction
 
+// Ways back counted by model phase and search state of the running lane
+integer cbt2d_leaves[9][9];
+
+initial begin : cbt2d_leaves_init
+  integer i;
+  integer j;
+  for (i = 0; i < 9; i = i + 1) for (j = 0; j < 9; j = j + 1) cbt2d_leaves[i][j] = 0;
+end
+
+function automatic integer cbt2d_leave_state(input integer id);
+  integer phase;
+  phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+  return pgw_ref_edge_result(
+      CBT2D_EDGE_ID_BASE + id * CBT2D_LANES_PER_RANK + ((phase == CBT2D_PHASE_CS_RECENTER) ? PGW_CA_W : 0),
+      CBT2D_EDGE_STATE);
+endfunction
+
+// Print the ways back by phase and search state, and fail when a CS or a CA search has not been
+// left in its coarse, binary and linear parts
+task automatic cbt2d_check_leave_cover();
+  /*verilator no_inline_task*/
+  integer phase;
+  integer part;
+  integer cs[3];
+  integer ca[3];
+  for (part = 0; part < 3; part = part + 1) begin
+    cs[part] = 0;
+    ca[part] = 0;
+  end
+  for (phase = 0; phase < 9; phase = phase + 1) begin
+    for (part = 2; part < 8; part = part + 1) begin
+      if (cbt2d_leaves[phase][part] == 0) continue;
+      $display("cbt2d: %0d ways back in %0s, %0s search", cbt2d_leaves[phase][part],
+               cbt2d_phase_name(phase), cbt2d_search_name(part));
+      if (phase == CBT2D_PHASE_CS || phase == CBT2D_PHASE_CS_RECENTER)
+        cs[(part - 2) % 3] = cs[(part - 2) % 3] + cbt2d_leaves[phase][part];
+      else ca[(part - 2) % 3] = ca[(part - 2) % 3] + cbt2d_leaves[phase][part];
+    end
+  end
+  for (part = 0; part < 3; part = part + 1) begin
+    if (cs[part] == 0) fail($sformatf("no way back inside the %0s part of a CS search",
+                                      cbt2d_search_name(part + 2)));
+    if (ca[part] == 0) fail($sformatf("no way back inside the %0s part of a CA search",
+                                      cbt2d_search_name(part + 2)));
+  end
+endtask
+
 // Phase numbering of cbt2d_t
 function automatic integer cbt2d_phase_index(input integer phase);
   case (phase)
@@ -814,6 +861,10 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     if (returned && integer'(pl.session) == session_now && attempt_from != integer'(pl.cyc)) begin
       $display("cbt2d: ch%0d rank%0d back in CBT at cycle %0d in %0s", c, r, integer'(pl.cyc),
                cbt2d_leave_text(id));
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) < 9 && cbt2d_leave_state(id) >= 0 &&
+          cbt2d_leave_state(id) < 9)
+        cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] =
+            cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] + 1;
       void'(pgw_ref_cbt_way_back(id));
       res.returns = res.returns + 1;
     end

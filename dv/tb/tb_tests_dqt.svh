@@ -1444,6 +1444,7 @@ task automatic test_dqt_refresh();
         cbt2d_check_results(c, r, cfg_sp, m);
       end
     end
+    if ($test$plusargs("leave_cover")) cbt2d_check_leave_cover();
   end
   dqt_ref_armed = 1'b0;
   for (c = 0; c < NUM_CH; c = c + 1)

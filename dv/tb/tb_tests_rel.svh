@@ -162,6 +162,15 @@ task automatic test_rel_cbt_record();
   request_init_all(1);
   wait_inits();
   rel_retrain_without_cbt(1);
+
+  // A cold start naming set point 0 that retrains it without CBT, with no restore before
+  $display("rel_cbt_record: cold start naming set point 0 with RETRAIN and STEP_EN 0x00D");
+  save_results(1);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  clear_irq();
+  clk_log_clear();
+  select_sp(0);
+  rel_retrain_without_cbt(0);
 endtask
 
 // Check a cold start that named set point 1 with both set points stored

@@ -322,7 +322,9 @@ task automatic trk_cold_start_begin(input integer sp);
     trk_init_kind[c] = INIT_TRAIN;
   end
   trk_apply();
+  cfg_keep_step_en = $test$plusargs("trk_full");
   write_config();
+  cfg_keep_step_en = 1'b0;
   load_table();
   trk_write_config();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());

@@ -51,6 +51,7 @@ struct cbt_rank {
     int pulses;
     int mismatches;
     int unscored;
+    int written[CODE_BITS];
     int primed;
     int ways_back;
     int probe_code[MAX_TRIALS][LANES_PER_RANK];
@@ -353,6 +354,7 @@ static void advance(struct cbt_rank *rank, int id)
                 return;
             }
             rank->codes[LANE_CS] = rank->cs_centre;
+            rank->written[LANE_CS] = rank->cs_centre;
             rank->phase = PGW_REF_CBT_PHASE_DESKEW;
             rank->pulse_in_phase = 0;
             for (lane = 0; lane < CA_BITS; lane++)
@@ -383,6 +385,7 @@ static void advance(struct cbt_rank *rank, int id)
                 rank->final_right[lane] = pgw_ref_edge_result(eid, PGW_REF_EDGE_RIGHT);
                 rank->final_status[lane] = pgw_ref_edge_result(eid, PGW_REF_EDGE_STATUS);
                 rank->codes[lane] = rank->final_codes[lane];
+                rank->written[lane] = rank->final_codes[lane];
             }
 
             /* Centre CS again at the chosen row, after a priming pulse */
@@ -409,6 +412,7 @@ static void advance(struct cbt_rank *rank, int id)
                 return;
             }
             rank->codes[LANE_CS] = rank->cs_centre;
+            rank->written[LANE_CS] = rank->cs_centre;
             rank->phase = PGW_REF_CBT_PHASE_DONE;
             note_reached(rank);
             return;
@@ -461,6 +465,7 @@ int pgw_ref_cbt_start(int id)
     for (lane = 0; lane < CA_BITS; lane++)
         rank->codes[lane] = cfg[PGW_REF_CBT_CFG_START_CA0 + lane] & 0x7F;
     rank->codes[LANE_CS] = cfg[PGW_REF_CBT_CFG_START_CS] & 0x7F;
+    memcpy(rank->written, rank->codes, sizeof(rank->written));
     rank->vref = cfg[PGW_REF_CBT_CFG_ENTRY_VREF] & 0x7F;
     rank->phase = PGW_REF_CBT_PHASE_PRIME;
     return 0;
@@ -469,15 +474,24 @@ int pgw_ref_cbt_start(int id)
 /* Pattern the next pulse must carry */
 static int expected_pattern(const struct cbt_rank *rank)
 {
+    int inverse = ~rank->cs_pattern & 0x3F;
+
+    /* Priming and unscored pulses carry the inverse, scored CS pulses differ from the lanes */
+    if (rank->unscored)
+        return inverse;
     switch (rank->phase) {
     case PGW_REF_CBT_PHASE_PRIME:
-    case PGW_REF_CBT_PHASE_CS:
+        return inverse;
     case PGW_REF_CBT_PHASE_CS_RECENTER:
-        return (rank->pulse_in_phase & 1) ? rank->cs_pattern : (~rank->cs_pattern & 0x3F);
+        if (!rank->primed)
+            return inverse;
+        return rank->reference == rank->cs_pattern ? inverse : rank->cs_pattern;
+    case PGW_REF_CBT_PHASE_CS:
+        return rank->reference == rank->cs_pattern ? inverse : rank->cs_pattern;
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
     case PGW_REF_CBT_PHASE_RECENTER:
-        return rank->patterns[rank->unscored ? 0 : rank->trial_in_probe];
+        return rank->patterns[rank->trial_in_probe];
     default:
         return -1;
     }
@@ -491,7 +505,7 @@ int pgw_ref_cbt_expect(int id, int what)
         return -1;
     rank = &cbt_ranks[id];
     if (what >= 0 && what < CODE_BITS)
-        return rank->codes[what];
+        return rank->unscored ? rank->written[what] : rank->codes[what];
     switch (what) {
     case PGW_REF_CBT_EXP_PATTERN:
         return expected_pattern(rank);
@@ -540,10 +554,10 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     /* Compare the codes, the pattern and the VREF(CA) in effect */
     for (lane = 0; lane < CA_BITS; lane++) {
         seen = (int)((codes >> (7 * lane)) & 0x7F);
-        if (seen != rank->codes[lane])
+        if (seen != pgw_ref_cbt_expect(id, lane))
             result |= PGW_REF_CBT_MISS_CA;
     }
-    if ((int)((codes >> (7 * LANE_CS)) & 0x7F) != rank->codes[LANE_CS])
+    if ((int)((codes >> (7 * LANE_CS)) & 0x7F) != pgw_ref_cbt_expect(id, LANE_CS))
         result |= PGW_REF_CBT_MISS_CS;
     expected = expected_pattern(rank);
     if (pattern != expected)
@@ -556,10 +570,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     /* Set the feedback lanes with the unscored pulse of a way back */
     if (rank->unscored) {
         rank->unscored = 0;
-        if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER) {
-            rank->reference = feedback;
-            rank->pulse_in_phase++;
-        }
+        rank->reference = feedback;
         return result;
     }
 
@@ -597,7 +608,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         switch (rank->phase) {
         case PGW_REF_CBT_PHASE_CS:
         case PGW_REF_CBT_PHASE_CS_RECENTER:
-            pass = feedback == (~rank->reference & 0x3F);
+            pass = feedback == expected;
             rank->probe_code[rank->trial_in_probe][lane] = rank->codes[LANE_CS];
             break;
         case PGW_REF_CBT_PHASE_SWEEP:
@@ -613,6 +624,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     }
     if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER)
         rank->reference = feedback;
+    memcpy(rank->written, rank->codes, sizeof(rank->written));
     rank->pulse_in_phase++;
     rank->trial_in_probe++;
 
@@ -646,9 +658,9 @@ int pgw_ref_cbt_way_back(int id)
     if (rank->phase == PGW_REF_CBT_PHASE_DONE || rank->phase == PGW_REF_CBT_PHASE_FAILED)
         return -1;
 
-    /* Drop the trials of a probe that the leave cut. Its pulses still count in the CS pattern
-       alternation, because they went out. */
-    rank->trial_in_probe = 0;
+    /* A leave never cuts a probe, so the waiting probe runs whole after the unscored pulse */
+    if (rank->trial_in_probe != 0)
+        return -1;
     rank->unscored = 1;
     rank->ways_back++;
     return 0;

@@ -82,6 +82,7 @@ static int run_rank(int id, struct device *dev, const int *leave_after, int leav
     int guard;
 
     *unscored = 0;
+    recenter_pulses = 0;
     for (guard = 0; guard < 200000; guard++) {
         int phase = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PHASE);
         int vref = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_VREF);
@@ -104,7 +105,8 @@ static int run_rank(int id, struct device *dev, const int *leave_after, int leav
 
         /* Leave at a probe boundary, then send the unscored pulse first */
         if (next_leave < leaves && pulses >= leave_after[next_leave] &&
-            pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_TRIAL) == 0 && phase != PGW_REF_CBT_PHASE_PRIME) {
+            pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_TRIAL) == 0 && phase != PGW_REF_CBT_PHASE_PRIME &&
+            !(phase == PGW_REF_CBT_PHASE_CS_RECENTER && recenter_pulses == 0)) {
             int probes = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PROBE);
 
             next_leave++;
@@ -162,7 +164,6 @@ static void test_flow(int cs_pattern)
 
     configure(0, cs_pattern);
     pgw_ref_cbt_start(0);
-    recenter_pulses = 0;
     phase = run_rank(0, &dev, leaves, 0, &unscored);
     expect("flow ends done", phase, PGW_REF_CBT_PHASE_DONE);
     if (recenter_pulses < 9) {

@@ -865,7 +865,11 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
           cbt2d_leave_state(id) < 9)
         cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] =
             cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] + 1;
-      void'(pgw_ref_cbt_way_back(id));
+      if (pgw_ref_cbt_way_back(id) != 0) begin
+        fail($sformatf("ch%0d rank%0d: way back at cycle %0d inside a probe or after the run ended",
+                       c, r, integer'(pl.cyc)));
+        res.mismatches = res.mismatches + 1;
+      end
       res.returns = res.returns + 1;
     end
 

@@ -376,7 +376,10 @@ takes such an entry as the start of a new session when the model's attempt
 had already failed before it. An eye job that ends while its rank is out of CBT belongs to the
 session that asked for it. The model compares every code of every pulse, so
 a code that the way back leaves at another value than before the leave is a
-mismatch, also on a lane whose search has ended.
+mismatch, also on a lane whose search has ended. The first pulse after a way
+back must be the unscored one, with ``~CS_PATTERN`` at the codes written last
+before the leave, and the probe that was due must then run whole. A way back
+that the model finds inside a probe fails the replay.
 
 ======================  ============================================================
 Test                    What it shows

@@ -459,6 +459,32 @@ task automatic rel_retrain(input integer abort_at, output integer length);
   length = cyc - fall;
 endtask
 
+// Keep the stored set of every rank as the set of a placement
+task automatic rel_keep_set(input integer which);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer i;
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (i = 0; i < 64; i = i + 1) rel_set[which][c][r][i] = saved_set[c][r][cfg_sp][i];
+endtask
+
+// Tell whether every rank's stored set equals the kept set of a placement
+function automatic bit rel_match_all(input integer which);
+  integer c;
+  integer r;
+  integer i;
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  for (i = 0; i < 64; i = i + 1) if (saved_set[c][r][cfg_sp][i] != rel_set[which][c][r][i]) begin
+    $display("rel_store_abort: ch%0d rank%0d slot %0d holds 0x%04h, kept 0x%04h", c, r, i,
+             saved_set[c][r][cfg_sp][i], rel_set[which][c][r][i]);
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
 // Tell which whole placement set a rank's stored set equals, -1 for none
 function automatic integer rel_set_match(input integer c, input integer r);
   integer k;
@@ -490,6 +516,7 @@ task automatic test_rel_store_abort();
   integer counts[3];
   integer checked;
   integer distinct;
+  bit settled;
   config_random();
   cfg_sp = 0;
   cfg_row_last = cfg_row_first + 1;
@@ -502,32 +529,33 @@ task automatic test_rel_store_abort();
     rel_centre[1][c][r][b] = rel_centre[0][c][r][b] + (($urandom_range(0, 1) == 0) ? -6 : 6);
   end
 
-  // Train placement 0 cold, then placement 1 and placement 0 warm without an abort
+  // Train placement 0 cold, then alternate warm retrains without an abort until a retrain of
+  // each placement stores the same set twice, because a retrain starts from the stored VREF(CA)
   rel_place_eyes(0);
   cold_start_all(1'b0);
   wait_inits();
   check_trained(cfg_sp, 1'b1);
   save_results(cfg_sp);
-  for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (i = 0; i < 64; i = i + 1) rel_set[0][c][r][i] = saved_set[c][r][cfg_sp][i];
-  rel_place_eyes(1);
-  rel_retrain(-1, length[1]);
-  save_results(cfg_sp);
-  for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1)
-  for (i = 0; i < 64; i = i + 1) rel_set[1][c][r][i] = saved_set[c][r][cfg_sp][i];
-  rel_place_eyes(0);
-  rel_retrain(-1, length[0]);
-  save_results(cfg_sp);
-  for (c = 0; c < NUM_CH; c = c + 1)
-  for (r = 0; r < NUM_RANK; r = r + 1) begin
-    if (rel_set_match(c, r) != 0)
-      fail($sformatf("ch%0d rank%0d: a clean retrain of placement 0 stored another set", c, r));
-    if (rel_set[0][c][r][PGW_SLOT_CA] == rel_set[1][c][r][PGW_SLOT_CA])
-      fail($sformatf("ch%0d rank%0d: both placements store CA0 %0d, a mix would not show", c, r,
-                     rel_set[0][c][r][PGW_SLOT_CA]));
+  rel_keep_set(0);
+  settled = 0;
+  for (k = 0; k < 4 && !settled; k = k + 1) begin
+    rel_place_eyes(1);
+    rel_retrain(-1, length[1]);
+    save_results(cfg_sp);
+    settled = (k > 0 && rel_match_all(1));
+    rel_keep_set(1);
+    rel_place_eyes(0);
+    rel_retrain(-1, length[0]);
+    save_results(cfg_sp);
+    settled = settled && rel_match_all(0);
+    rel_keep_set(0);
   end
+  if (!settled) fail("clean retrains of the two placements never stored the same set twice");
+  for (c = 0; c < NUM_CH; c = c + 1)
+  for (r = 0; r < NUM_RANK; r = r + 1)
+  if (rel_set[0][c][r][PGW_SLOT_CA] == rel_set[1][c][r][PGW_SLOT_CA])
+    fail($sformatf("ch%0d rank%0d: both placements store CA0 %0d, a mix would not show", c, r,
+                   rel_set[0][c][r][PGW_SLOT_CA]));
   $display("rel_store_abort: a retrain takes %0d clocks to placement 0 and %0d to placement 1",
            length[0], length[1]);
 

@@ -195,6 +195,7 @@ end
 
 task automatic dqt_config_values();
   /*verilator no_inline_task*/
+  integer below;
   config_defaults();
 
   // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
@@ -227,6 +228,22 @@ task automatic dqt_config_values();
   if (!$value$plusargs("wv_last=%d", dqt_wv_last))
     if (dqt_wv_last > PGW_TAP_MAX - cfg_vdq_start) dqt_wv_last = PGW_TAP_MAX - cfg_vdq_start;
   if (!$value$plusargs("step=%d", dqt_step)) dqt_step = PGW_STEP_WVREF;
+
+  // Start the VREF(CA) and VREF(DQ) sweeps below their boot values when asked
+  cfg_boot_apart = 1'b0;
+  if ($value$plusargs("boot_below=%d", below)) begin
+    cfg_boot_apart = 1'b1;
+    cfg_vca_boot = cfg_vca_start;
+    cfg_vdq_boot = cfg_vdq_start;
+    cfg_hv_boot = cfg_hv_start;
+    cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
+    cfg_vdq_start = cfg_vdq_boot - below;
+    if (cfg_row_last > PGW_TAP_MAX - cfg_vca_start) cfg_row_last = PGW_TAP_MAX - cfg_vca_start;
+    if (!$value$plusargs("wv_last=%d", dqt_wv_last))
+      dqt_wv_last = (PGW_TAP_MAX - cfg_vdq_start < 63) ? PGW_TAP_MAX - cfg_vdq_start : 63;
+    $display("dqt config: boot VREF(CA) %0d and VREF(DQ) %0d, sweeps from %0d and %0d",
+             cfg_vca_boot, cfg_vdq_boot, cfg_vca_start, cfg_vdq_start);
+  end
 endtask
 
 // Steps up to and including one DQ step

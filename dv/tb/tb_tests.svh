@@ -957,12 +957,12 @@ task automatic check_trained_ch(input integer c, input integer sp, input bit col
   end
   check_phy_codes(c);
 
-  // The last rank's re-centering of CA0 and its eye job
+  // The last rank's CS re-centering and its eye job
   reg_read(ch_reg(c, PGW_REG_CH_EDGE), v);
   check_eq($sformatf("ch%0d CH_EDGE", c), v,
-           (last_slot[56] & 'h7F) | (((last_slot[56] >> 8) & 'h7F) << 8) |
-               (edge_centre(last_slot[56]) << 16) | (((last_slot[56] >> 7) & 1) << 25) |
-               (((last_slot[56] >> 15) & 1) << 26));
+           (last_slot[62] & 'h7F) | (((last_slot[62] >> 8) & 'h7F) << 8) |
+               (edge_centre(last_slot[62]) << 16) | (((last_slot[62] >> 7) & 1) << 25) |
+               (((last_slot[62] >> 15) & 1) << 26));
   reg_read(ch_reg(c, PGW_REG_CH_EYE), v);
   check_eq($sformatf("ch%0d CH_EYE", c), v,
            (last_slot[54] & 'h3F) | (((last_slot[54] >> 8) & 'h7F) << 8) |

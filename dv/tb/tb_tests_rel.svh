@@ -439,7 +439,7 @@ task automatic rel_place_eyes(input integer which);
   apply_eyes();
 endtask
 
-// Retrain warm and return the clocks from the fall of init_start to the last init_complete,
+// Retrain warm and return the clocks from the fall of init_start to the rise of ch0's init_complete,
 // with an abort written abort_at clocks after the fall when abort_at is not negative
 task automatic rel_retrain(input integer abort_at, output integer length);
   /*verilator no_inline_task*/
@@ -451,12 +451,14 @@ task automatic rel_retrain(input integer abort_at, output integer length);
   while (mc_dfi_init_start[0] !== 1'b1) @(posedge clk);
   while (mc_dfi_init_start[0] !== 1'b0) @(posedge clk);
   fall = cyc;
-  if (abort_at >= 0) begin
-    while (cyc < fall + abort_at) @(posedge clk);
-    reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
+  while (mc_dfi_init_complete[0] !== 1'b1) begin
+    if (abort_at >= 0 && cyc >= fall + abort_at) begin
+      reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
+      abort_at = -1;
+    end else @(posedge clk);
   end
-  wait_inits();
   length = cyc - fall;
+  wait_inits();
 endtask
 
 // Keep the stored set of every rank as the set of a placement
@@ -520,8 +522,8 @@ task automatic test_rel_store_abort();
   config_random();
   cfg_sp = 0;
   cfg_row_last = cfg_row_first + 1;
-  if (!$value$plusargs("span=%d", span)) span = 160;
-  if (!$value$plusargs("stride=%d", stride)) stride = 10;
+  if (!$value$plusargs("span=%d", span)) span = 128 * NUM_CH * NUM_RANK + 100;
+  if (!$value$plusargs("stride=%d", stride)) stride = span / 16;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
   for (b = 0; b < EYE_BITS; b = b + 1) begin

@@ -444,6 +444,8 @@ endtask
 task automatic rel_retrain(input integer abort_at, output integer length);
   /*verilator no_inline_task*/
   integer fall;
+  integer c;
+  reg [31:0] state;
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   clear_irq();
   clear_monitor(1'b0);
@@ -451,13 +453,23 @@ task automatic rel_retrain(input integer abort_at, output integer length);
   while (mc_dfi_init_start[0] !== 1'b1) @(posedge clk);
   while (mc_dfi_init_start[0] !== 1'b0) @(posedge clk);
   fall = cyc;
-  while (mc_dfi_init_complete[0] !== 1'b1) begin
+  while (mc_dfi_init_complete[0] !== 1'b1 && cyc < fall + 500000) begin
     if (abort_at >= 0 && cyc >= fall + abort_at) begin
+      $display("rel_store_abort: abort at cycle %0d, %0d clocks after the fall of init_start", cyc,
+               cyc - fall);
       reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
       abort_at = -1;
     end else @(posedge clk);
   end
   length = cyc - fall;
+  if (mc_dfi_init_complete[0] !== 1'b1) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), state);
+      fail($sformatf("ch%0d has not completed 500000 clocks after the fall of init_start, CH_STATE 0x%08h",
+                     c, state));
+    end
+    finish_test();
+  end
   wait_inits();
 endtask
 

@@ -1379,8 +1379,9 @@ task automatic check_stop(input string phase, input integer far_limit, input [NU
       if (!far)
         fail($sformatf("ch%0d rank0: the step stopped with a CA code above %0d", c, far_limit));
     end
+    // A borrowed step writes FSP 1, whose committed VREF(CA) after a device init is the boot code
     check_eq($sformatf("ch%0d rank0 last VREF(CA) load of the cleanup", c), watch_vref[c][0],
-             clk_borrowed_failure ? clk_sp0_slot[c][0][PGW_SLOT_VREF_CA] : vca_boot());
+             vca_boot());
   end
 endtask
 

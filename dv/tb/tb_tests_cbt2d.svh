@@ -817,7 +817,8 @@ task automatic bw_start();
 endtask
 
 // Check every channel's cleanup and exit order after a failed borrowed step of rank 0 whose
-// snapshot held the stored set point 0 codes
+// snapshot held the stored set point 0 codes. The saved VREF(CA) is FSP 1's committed code,
+// which is the boot code after the cold start's device init.
 task automatic bw_check_homing();
   /*verilator no_inline_task*/
   integer c;
@@ -827,7 +828,7 @@ task automatic bw_check_homing();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     codes = 49'(clk_sp0_slot[c][0][PGW_SLOT_CS]) << 42;
     for (b = 0; b < PGW_CA_W; b = b + 1) codes[b*7+:7] = 7'(clk_sp0_slot[c][0][PGW_SLOT_CA+b]);
-    bw_check_order(c, clk_sp0_slot[c][0][PGW_SLOT_VREF_CA], codes);
+    bw_check_order(c, vca_boot(), codes);
   end
 endtask
 
@@ -1135,8 +1136,8 @@ task automatic test_cbt_borrow_watchdog();
   check_eq($sformatf("ch%0d eye job cancels", x), cancels, 1);
 
   // The step starts after the device initialization's defaults request, so its snapshot holds
-  // DEFAULT_CODE and its saved VREF(CA) is START
-  bw_check_order(x, cfg_vca_start, {7'(cfg_default_code), {PGW_CA_W{7'(cfg_default_code)}}});
+  // DEFAULT_CODE and its saved VREF(CA) is the boot code
+  bw_check_order(x, vca_boot(), {7'(cfg_default_code), {PGW_CA_W{7'(cfg_default_code)}}});
   clk_check_devices(1, NUM_CH'(1 << x));
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask

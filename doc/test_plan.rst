@@ -725,9 +725,13 @@ Rows of other tests:
   run ``dqt_refresh`` with command bus training at four times the nominal
   rate with the owed checker, the last two with ``CS_PATTERN`` 0x00 and
   0x3F.
-* ``rel_trk_residual_full`` runs ``trk_residual`` after a cold start that
-  keeps ``STEP_EN`` at its reset value, so that write DQ training runs before
-  the baseline.
+* ``rel_trk_residual_full`` runs ``trk_residual`` for 600 us after a cold
+  start that keeps ``STEP_EN`` at its reset value, so that write DQ training
+  runs before the baseline. As in the other tracking rows, the write eyes of
+  the tracking model are then centred on the codes that training left, so the
+  row measures tracking after the full sequence and not the write DQ
+  accuracy. A longer run would drift the trained write codes of the highest
+  lanes past code 127.
 
 Cover points
 ------------

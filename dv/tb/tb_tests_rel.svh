@@ -309,6 +309,14 @@ task automatic test_rel_cold_again();
     repeat (20) @(posedge clk);
     for (c = 0; c < MAX_CH; c = c + 1) trained_sp[c] = 0;
     check_eq("clk_sp_req after the reset", clk_sp_req, 0);
+
+    // Let a switch that was in flight at the reset end before the log starts again
+    n = 0;
+    while ((clk_sp_cur !== 1'b0 || n < 2 * clk_entry(PGW_TBL_T_SW_MAX)) && n < 200000) begin
+      @(posedge clk);
+      n = n + 1;
+    end
+    check_eq("clk_sp_cur after the reset", clk_sp_cur, 0);
     clear_monitor(1'b1);
     clk_log_clear();
     write_config();

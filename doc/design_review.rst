@@ -356,7 +356,10 @@ point. The tests are listed in the test plan under the release tests.
      - ``cbt_cs_range``, CS eyes drawn across codes 20 to 107, with the CS
        accuracy printed. The device model keeps its feedback lanes at the
        last captured value when it misses a pulse, and the replay matches
-       every pulse's pattern to the reference model.
+       every pulse's pattern to the reference model. The small row is a
+       listed known failure (15 of 16 eyes, one CS code 3 taps off), and
+       ``cbt_cs_narrow_skew30`` fails because CS centering at the boot
+       VREF(CA) passes no pulse while a default CA code misses its eye.
    * - After a device reset the FSP 1 copy holds the boot VREF values while
        the stored codes of set point 1 are restored, and the restore's first
        commands go out at set point 1 at an untrained VREF.
@@ -366,8 +369,10 @@ point. The tests are listed in the test plan under the release tests.
        stored VREF fields into that copy at set point 0.
      - ``rel_cold_again`` from the set point 1 clock and with ``+from0``
        from the set point 0 clock: the FSP 1 VREF(CA) and VREF(DQ) fields of
-       every device at the operating switch must equal the stored set. A
-       change to set point 1 after the device-reset fallback is not tested.
+       every device at the operating switch must equal the stored set. These
+       rows are listed known failures, because the release RTL leaves the
+       boot values in FSP 1. A change to set point 1 after the device-reset
+       fallback is not tested.
    * - A re-centering search leaves CBT for refresh in mid-search and drops
        its pass state, runs to the end of the range and stores a code about
        25 taps off. The rest of the row is measured at the exit VREF(CA).

@@ -51,6 +51,7 @@ struct cbt_rank {
     int pulses;
     int mismatches;
     int unscored;
+    int captured;
     int written[CODE_BITS];
     int primed;
     int ways_back;
@@ -476,7 +477,8 @@ static int expected_pattern(const struct cbt_rank *rank)
 {
     int inverse = ~rank->cs_pattern & 0x3F;
 
-    /* Priming and unscored pulses carry the inverse, scored CS pulses differ from the lanes */
+    /* Priming and unscored pulses carry the inverse, a scored CS pulse the inverse of the last
+   pattern that the device captured */
     if (rank->unscored)
         return inverse;
     switch (rank->phase) {
@@ -485,9 +487,9 @@ static int expected_pattern(const struct cbt_rank *rank)
     case PGW_REF_CBT_PHASE_CS_RECENTER:
         if (!rank->primed)
             return inverse;
-        return rank->reference == rank->cs_pattern ? inverse : rank->cs_pattern;
+        return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_CS:
-        return rank->reference == rank->cs_pattern ? inverse : rank->cs_pattern;
+        return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
     case PGW_REF_CBT_PHASE_RECENTER:
@@ -571,6 +573,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if (rank->unscored) {
         rank->unscored = 0;
         rank->reference = feedback;
+        rank->captured = ~rank->cs_pattern & 0x3F;
         return result;
     }
 
@@ -579,6 +582,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         int seeds[LANES_PER_RANK] = {0};
 
         rank->reference = feedback;
+        rank->captured = ~rank->cs_pattern & 0x3F;
         rank->primed = 1;
         rank->pulse_in_phase = 1;
         seeds[LANE_CS] = rank->codes[LANE_CS];
@@ -592,6 +596,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         int seeds[LANES_PER_RANK] = {0};
 
         rank->reference = feedback;
+        rank->captured = ~rank->cs_pattern & 0x3F;
         rank->phase = PGW_REF_CBT_PHASE_CS;
         rank->pulse_in_phase = 1;
         seeds[0] = rank->seed;
@@ -608,7 +613,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         switch (rank->phase) {
         case PGW_REF_CBT_PHASE_CS:
         case PGW_REF_CBT_PHASE_CS_RECENTER:
-            pass = feedback == expected;
+            pass = feedback == (~rank->reference & 0x3F);
             rank->probe_code[rank->trial_in_probe][lane] = rank->codes[LANE_CS];
             break;
         case PGW_REF_CBT_PHASE_SWEEP:
@@ -622,8 +627,11 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         }
         rank->probe_pass[rank->trial_in_probe][lane] = pass;
     }
-    if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER)
+    if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER) {
+        if (feedback != rank->reference)
+            rank->captured = expected;
         rank->reference = feedback;
+    }
     memcpy(rank->written, rank->codes, sizeof(rank->written));
     rank->pulse_in_phase++;
     rank->trial_in_probe++;

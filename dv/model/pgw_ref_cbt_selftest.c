@@ -150,7 +150,9 @@ static void configure(int id, int cs_pattern)
     pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_ENTRY_VREF, 68);
 }
 
-/* CS is centred again at the chosen row, and leaves give the same result */
+/* CS is centred again at the chosen row, and leaves give the same result. The priming pulse is
+   captured here: with CS_PATTERN 0x00 a missed priming pulse leaves the lanes at the pattern that
+   the scored pulses then carry, and no pulse can pass. */
 static void test_flow(int cs_pattern)
 {
     struct device dev = {70, 110, 40, 90, 64, 72, 0};
@@ -163,6 +165,7 @@ static void test_flow(int cs_pattern)
     char what[96];
 
     configure(0, cs_pattern);
+    pgw_ref_cbt_config(0, PGW_REF_CBT_CFG_START_CS, 80);
     pgw_ref_cbt_start(0);
     phase = run_rank(0, &dev, leaves, 0, &unscored);
     expect("flow ends done", phase, PGW_REF_CBT_PHASE_DONE);
@@ -183,6 +186,7 @@ static void test_flow(int cs_pattern)
     /* The same rank with four leaves ends with the same codes */
     dev.lanes = 0;
     configure(1, cs_pattern);
+    pgw_ref_cbt_config(1, PGW_REF_CBT_CFG_START_CS, 80);
     pgw_ref_cbt_start(1);
     phase = run_rank(1, &dev, leaves, 4, &unscored);
     expect("flow with leaves ends done", phase, PGW_REF_CBT_PHASE_DONE);

@@ -349,10 +349,10 @@ point. The tests are listed in the test plan under the release tests.
        window, the feedback lanes still hold the pattern and the probe
        passes, so CS lands near the top of the range.
      - High
-     - Each CS pulse carries ``CS_PATTERN`` or its complement, whichever
-       differs from what the feedback lanes hold before it, and passes only
-       when its feedback equals the pattern it carried. CS is centred again
-       at the chosen VREF(CA).
+     - Each scored CS pulse carries the complement of the last pattern that
+       the device captured, and passes only when every feedback bit differs
+       from what the lanes held before it, so a missed pulse fails. CS is
+       centred again at the chosen VREF(CA).
      - ``cbt_cs_range``, CS eyes drawn across codes 20 to 107, with the CS
        accuracy printed. The device model keeps its feedback lanes at the
        last captured value when it misses a pulse, and the replay matches

@@ -357,9 +357,10 @@ point. The tests are listed in the test plan under the release tests.
        accuracy printed. The device model keeps its feedback lanes at the
        last captured value when it misses a pulse, and the replay matches
        every pulse's pattern to the reference model. The small row is a
-       listed known failure (15 of 16 eyes, one CS code 3 taps off), and
-       ``cbt_cs_narrow_skew30`` fails because CS centering at the boot
-       VREF(CA) passes no pulse while a default CA code misses its eye.
+       listed known failure (15 of 16 eyes, one CS code 3 taps off), and in
+       ``cbt_cs_narrow_skew30`` (30 taps of CA skew, the eye narrow at the
+       boot VREF(CA)) the borrowed step still fails in 10 of 16 eyes, a
+       listed known failure whose cause is not isolated.
    * - After a device reset the FSP 1 copy holds the boot VREF values while
        the stored codes of set point 1 are restored, and the restore's first
        commands go out at set point 1 at an untrained VREF.

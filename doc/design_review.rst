@@ -370,10 +370,8 @@ point. The tests are listed in the test plan under the release tests.
        stored VREF fields into that copy at set point 0.
      - ``rel_cold_again`` from the set point 1 clock and with ``+from0``
        from the set point 0 clock: the FSP 1 VREF(CA) and VREF(DQ) fields of
-       every device at the operating switch must equal the stored set. These
-       rows are listed known failures, because the release RTL leaves the
-       boot values in FSP 1. A change to set point 1 after the device-reset
-       fallback is not tested.
+       every device at the operating switch must equal the stored set. A
+       change to set point 1 after the device-reset fallback is not tested.
    * - A re-centering search leaves CBT for refresh in mid-search and drops
        its pass state, runs to the end of the range and stores a code about
        25 taps off. The rest of the row is measured at the exit VREF(CA).

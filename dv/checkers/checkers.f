@@ -19,3 +19,4 @@ dv/checkers/pgw_seq_ref_chk.sv
 dv/checkers/pgw_seq_res_chk.sv
 dv/checkers/pgw_coord_chk.sv
 dv/checkers/pgw_step_bound_chk.sv
+dv/checkers/pgw_owed_chk.sv

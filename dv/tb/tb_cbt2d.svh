@@ -19,6 +19,7 @@ typedef struct {
   int no_eye;
   int flags;
   int slot[64];
+  int returns;
 } cbt2d_t;
 
 // Reference model over DPI
@@ -47,6 +48,7 @@ import "DPI-C" function int pgw_ref_cbt_eye(
   input int max,
   input int no_eye
 );
+import "DPI-C" function int pgw_ref_cbt_way_back(input int id);
 import "DPI-C" function int pgw_ref_cbt_result(
   input int id,
   input int what,
@@ -108,6 +110,10 @@ localparam integer CBT2D_PHASE_EYE = 4;
 localparam integer CBT2D_PHASE_RECENTER = 5;
 localparam integer CBT2D_PHASE_DONE = 6;
 localparam integer CBT2D_PHASE_FAILED = 7;
+localparam integer CBT2D_PHASE_CS_RECENTER = 8;
+localparam integer CBT2D_EDGE_STATE = 6;
+localparam integer CBT2D_EDGE_ID_BASE = 256;
+localparam integer CBT2D_LANES_PER_RANK = 8;
 localparam integer CBT2D_MISS_CA = 'h1;
 localparam integer CBT2D_MISS_CS = 'h2;
 localparam integer CBT2D_MISS_PATTERN = 'h4;
@@ -147,7 +153,7 @@ integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
 integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
-// Expect every rank to start from the reset codes and the map's start code, as after a cold start
+// Expect every rank to start from the reset codes and the boot VREF(CA), as after a cold start
 task automatic cbt2d_expect_cold_start();
   /*verilator no_inline_task*/
   integer c;
@@ -156,7 +162,7 @@ task automatic cbt2d_expect_cold_start();
   cbt2d_retry_in_entry = 1'b0;
   for (c = 0; c < MAX_CH; c = c + 1) begin
     for (r = 0; r < MAX_RANK; r = r + 1) begin
-      cbt2d_entry_vref[c][r] = cfg_vca_start;
+      cbt2d_entry_vref[c][r] = vca_boot();
       for (b = 0; b <= PGW_CA_W; b = b + 1) cbt2d_start_code[c][r][b] = cfg_default_code;
     end
   end
@@ -255,10 +261,81 @@ function automatic string cbt2d_phase_name(input integer phase);
     CBT2D_PHASE_SWEEP: return "sweep";
     CBT2D_PHASE_EYE: return "eye job";
     CBT2D_PHASE_RECENTER: return "re-centering";
+    CBT2D_PHASE_CS_RECENTER: return "CS re-centering";
     CBT2D_PHASE_DONE: return "done";
     default: return "failed";
   endcase
 endfunction
+
+function automatic string cbt2d_search_name(input integer state);
+  case (state)
+    0: return "seed";
+    1: return "scan";
+    2, 5: return "coarse";
+    3, 6: return "binary";
+    4, 7: return "linear";
+    8: return "ended";
+    default: return "idle";
+  endcase
+endfunction
+
+// Name the search phase of the model's running lane 0, or of CS in the CS re-centering
+function automatic string cbt2d_leave_text(input integer id);
+  integer phase;
+  integer lane;
+  phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+  lane  = (phase == CBT2D_PHASE_CS_RECENTER) ? PGW_CA_W : 0;
+  return $sformatf("%0s, %0s search", cbt2d_phase_name(phase), cbt2d_search_name(
+                   pgw_ref_edge_result(CBT2D_EDGE_ID_BASE + id * CBT2D_LANES_PER_RANK + lane,
+                                       CBT2D_EDGE_STATE)));
+endfunction
+
+// Ways back counted by model phase and search state of the running lane
+integer cbt2d_leaves[9][9];
+
+initial begin : cbt2d_leaves_init
+  integer i;
+  integer j;
+  for (i = 0; i < 9; i = i + 1) for (j = 0; j < 9; j = j + 1) cbt2d_leaves[i][j] = 0;
+end
+
+function automatic integer cbt2d_leave_state(input integer id);
+  integer phase;
+  phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+  return pgw_ref_edge_result(
+      CBT2D_EDGE_ID_BASE + id * CBT2D_LANES_PER_RANK + ((phase == CBT2D_PHASE_CS_RECENTER) ? PGW_CA_W : 0),
+      CBT2D_EDGE_STATE);
+endfunction
+
+// Print the ways back by phase and search state, and fail when a CS or a CA search has not been
+// left in its coarse, binary and linear parts
+task automatic cbt2d_check_leave_cover();
+  /*verilator no_inline_task*/
+  integer phase;
+  integer part;
+  integer cs[3];
+  integer ca[3];
+  for (part = 0; part < 3; part = part + 1) begin
+    cs[part] = 0;
+    ca[part] = 0;
+  end
+  for (phase = 0; phase < 9; phase = phase + 1) begin
+    for (part = 2; part < 8; part = part + 1) begin
+      if (cbt2d_leaves[phase][part] == 0) continue;
+      $display("cbt2d: %0d ways back in %0s, %0s search", cbt2d_leaves[phase][part],
+               cbt2d_phase_name(phase), cbt2d_search_name(part));
+      if (phase == CBT2D_PHASE_CS || phase == CBT2D_PHASE_CS_RECENTER)
+        cs[(part - 2) % 3] = cs[(part - 2) % 3] + cbt2d_leaves[phase][part];
+      else ca[(part - 2) % 3] = ca[(part - 2) % 3] + cbt2d_leaves[phase][part];
+    end
+  end
+  for (part = 0; part < 3; part = part + 1) begin
+    if (cs[part] == 0) fail($sformatf("no way back inside the %0s part of a CS search",
+                                      cbt2d_search_name(part + 2)));
+    if (ca[part] == 0) fail($sformatf("no way back inside the %0s part of a CA search",
+                                      cbt2d_search_name(part + 2)));
+  end
+endtask
 
 // Phase numbering of cbt2d_t
 function automatic integer cbt2d_phase_index(input integer phase);
@@ -266,7 +343,7 @@ function automatic integer cbt2d_phase_index(input integer phase);
     CBT2D_PHASE_PRIME, CBT2D_PHASE_CS: return 0;
     CBT2D_PHASE_DESKEW: return 1;
     CBT2D_PHASE_SWEEP: return 2;
-    CBT2D_PHASE_RECENTER: return 3;
+    CBT2D_PHASE_RECENTER, CBT2D_PHASE_CS_RECENTER: return 3;
     default: return -1;
   endcase
 endfunction
@@ -779,6 +856,22 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
     // Run the model's eye job once a pulse shows that the design's job has ended
     if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) == CBT2D_PHASE_EYE)
       cbt2d_model_eye(c, r, session_now);
+
+    // Tell the model of a way back, whose first pulse is the unscored one
+    if (returned && integer'(pl.session) == session_now && attempt_from != integer'(pl.cyc)) begin
+      $display("cbt2d: ch%0d rank%0d back in CBT at cycle %0d in %0s", c, r, integer'(pl.cyc),
+               cbt2d_leave_text(id));
+      if (pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE) < 9 && cbt2d_leave_state(id) >= 0 &&
+          cbt2d_leave_state(id) < 9)
+        cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] =
+            cbt2d_leaves[pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)][cbt2d_leave_state(id)] + 1;
+      if (pgw_ref_cbt_way_back(id) != 0) begin
+        fail($sformatf("ch%0d rank%0d: way back at cycle %0d inside a probe or after the run ended",
+                       c, r, integer'(pl.cyc)));
+        res.mismatches = res.mismatches + 1;
+      end
+      res.returns = res.returns + 1;
+    end
 
     // Compare the pulse with the model's expectation and feed it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);

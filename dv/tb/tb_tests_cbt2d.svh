@@ -7,6 +7,8 @@ localparam integer CBT_CLOCK_LIMIT = 400000;
 localparam integer ISLAND_LEN_MAX = 3;
 
 integer eye_shape_of[MAX_CH][MAX_RANK];
+integer cs_hits = 0;
+integer cs_total = 0;
 
 function automatic string shape_label(input integer shape);
   case (shape)
@@ -81,7 +83,16 @@ function automatic integer centre_offset(input integer shape, input integer heig
   endcase
 endfunction
 
-// Draw one seeded eye per rank above the start code, or around a given code
+// Draw the CS centre near the default code, or anywhere between +cs_lo and +cs_hi
+function automatic integer cs_centre_draw();
+  integer lo;
+  integer hi;
+  if ($value$plusargs("cs_lo=%d", lo) && $value$plusargs("cs_hi=%d", hi))
+    return $urandom_range(lo, hi);
+  return cfg_default_code - 2 + $urandom_range(0, 4);
+endfunction
+
+// Draw one seeded eye per rank above the boot code, or around a given code
 task automatic eyes_seeded(input bit above_start, input integer vref_base);
   /*verilator no_inline_task*/
   integer c;
@@ -107,16 +118,14 @@ task automatic eyes_seeded(input bit above_start, input integer vref_base);
       eye_shape_of[c][r] = shape;
       height = $urandom_range(acc_height_lo, acc_height_hi);
       band = (shape == tb_pkg::SHAPE_FLAT) ? $urandom_range(acc_band_lo, acc_band_hi) : 0;
-      if (above_start)
-        vref_centre = cfg_vca_start + cfg_vca_step * centre_offset(shape, height, band);
+      if (above_start) vref_centre = vca_boot() + cfg_vca_step * centre_offset(shape, height, band);
       else vref_centre = vref_base - 2 + $urandom_range(0, 4);
       base = cfg_default_code - 2 + $urandom_range(0, 4);
       draw_skew(acc_skew, offset);
       for (b = 0; b < EYE_BITS; b = b + 1) begin
         width = $urandom_range(acc_width_lo, acc_width_hi);
-        add_eye(c, r, b, sp,
-                (b < PGW_CA_W) ? base + offset[b] : cfg_default_code - 2 + $urandom_range(0, 4),
-                width, vref_centre, height);
+        add_eye(c, r, b, sp, (b < PGW_CA_W) ? base + offset[b] : cs_centre_draw(), width,
+                vref_centre, height);
         eye_shape(c, r, b, sp, shape, band);
       end
       $display("ch%0d rank%0d: %0s eye, VREF(CA) centre %0d (row %0d), half-height %0d, band %0d",
@@ -142,6 +151,10 @@ task automatic judge_rank(input integer c, input integer r, input integer slot[6
   for (i = 0; i < EYE_BITS; i = i + 1) begin
     code   = (i < PGW_CA_W) ? slot[PGW_SLOT_CA+i] : slot[PGW_SLOT_CS];
     offset = code - q_true_centre[c][r][i];
+    if (i == EYE_CS) begin
+      cs_total = cs_total + 1;
+      if (offset <= ACCURACY_TAPS && offset >= -ACCURACY_TAPS) cs_hits = cs_hits + 1;
+    end
     if (offset > ACCURACY_TAPS || offset < -ACCURACY_TAPS) begin
       hit = 1'b0;
       bit_misses = bit_misses + 1;
@@ -188,6 +201,7 @@ task automatic test_cbt_accuracy();
   integer slot[64];
   integer shape_hits[3];
   integer shape_total[3];
+  integer below;
   reg [31:0] v;
   config_defaults();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
@@ -198,6 +212,19 @@ task automatic test_cbt_accuracy();
   cfg_row_first = 0;
   if (!$value$plusargs("rows=%d", cfg_row_last)) cfg_row_last = 32;
   cfg_row_last = cfg_row_last - 1;
+
+  // Start the sweep below the boot VREF(CA) so that the rows bracket eyes drawn near it
+  if ($value$plusargs("start_below=%d", below)) begin
+    cfg_boot_apart = 1'b1;
+    cfg_vca_boot = cfg_vca_start;
+    cfg_vdq_boot = cfg_vdq_start;
+    cfg_hv_boot = cfg_hv_start;
+    cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
+    $display("accuracy: boot VREF(CA) %0d, sweep from %0d over %0d rows", cfg_vca_boot,
+             cfg_vca_start, row_count());
+  end
+  cs_hits = 0;
+  cs_total = 0;
   cfg_seed_code = cfg_default_code;
   hits = 0;
   total = 0;
@@ -208,7 +235,8 @@ task automatic test_cbt_accuracy();
   end
   for (k = 0; k < iterations; k = k + 1) begin
     // Reset between eyes, because a cold start initializes the devices at the codes it finds
-    $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d", k + 1, iterations, cfg_vca_start);
+    $display("accuracy: run %0d of %0d, VREF_CA_MAP start %0d, boot %0d", k + 1, iterations,
+             cfg_vca_start, vca_boot());
     do_reset(8);
     eyes_seeded(1'b1, 0);
     write_config();
@@ -260,12 +288,15 @@ task automatic test_cbt_accuracy();
       );
   $display("accuracy: %0d of %0d trained codes outside %0d taps", bit_misses, EYE_BITS * total,
            ACCURACY_TAPS);
+  $display("accuracy: CS %0d of %0d within %0d taps at the chosen row", cs_hits, cs_total,
+           ACCURACY_TAPS);
   $display("accuracy: %0d of %0d eyes within target (%0d%%)", hits, total,
            (total > 0) ? (100 * hits) / total : 0);
   if (total == 0) fail("accuracy: no eye was judged");
   else if (100 * hits < ACCURACY_PERCENT * total)
     fail($sformatf(
          "accuracy: %0d of %0d eyes within target, below %0d%%", hits, total, ACCURACY_PERCENT));
+  cfg_boot_apart = 1'b0;
 endtask
 
 // Train 64 rows with the default table, every channel in lockstep, and time each rank
@@ -786,7 +817,8 @@ task automatic bw_start();
 endtask
 
 // Check every channel's cleanup and exit order after a failed borrowed step of rank 0 whose
-// snapshot held the stored set point 0 codes
+// snapshot held the stored set point 0 codes. The saved VREF(CA) is FSP 1's committed code,
+// which is the boot code after the cold start's device init.
 task automatic bw_check_homing();
   /*verilator no_inline_task*/
   integer c;
@@ -796,7 +828,7 @@ task automatic bw_check_homing();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     codes = 49'(clk_sp0_slot[c][0][PGW_SLOT_CS]) << 42;
     for (b = 0; b < PGW_CA_W; b = b + 1) codes[b*7+:7] = 7'(clk_sp0_slot[c][0][PGW_SLOT_CA+b]);
-    bw_check_order(c, clk_sp0_slot[c][0][PGW_SLOT_VREF_CA], codes);
+    bw_check_order(c, vca_boot(), codes);
   end
 endtask
 
@@ -1104,8 +1136,8 @@ task automatic test_cbt_borrow_watchdog();
   check_eq($sformatf("ch%0d eye job cancels", x), cancels, 1);
 
   // The step starts after the device initialization's defaults request, so its snapshot holds
-  // DEFAULT_CODE and its saved VREF(CA) is START
-  bw_check_order(x, cfg_vca_start, {7'(cfg_default_code), {PGW_CA_W{7'(cfg_default_code)}}});
+  // DEFAULT_CODE and its saved VREF(CA) is the boot code
+  bw_check_order(x, vca_boot(), {7'(cfg_default_code), {PGW_CA_W{7'(cfg_default_code)}}});
   clk_check_devices(1, NUM_CH'(1 << x));
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask

@@ -195,6 +195,7 @@ end
 
 task automatic dqt_config_values();
   /*verilator no_inline_task*/
+  integer below;
   config_defaults();
 
   // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
@@ -206,6 +207,7 @@ task automatic dqt_config_values();
   void'($value$plusargs("coarse=%d", cfg_coarse));
   void'($value$plusargs("hyst=%d", cfg_hyst));
   void'($value$plusargs("bound=%d", cfg_bound));
+  void'($value$plusargs("cs_pattern=%d", cfg_cs_pattern));
   dqt_rdq_cfg = PGW_RST_RDQ_CFG;
   void'($value$plusargs("rdq_cfg=%h", dqt_rdq_cfg));
   dqt_rv_first = PGW_RST_DQ_VREF_CFG[5:0];
@@ -226,6 +228,22 @@ task automatic dqt_config_values();
   if (!$value$plusargs("wv_last=%d", dqt_wv_last))
     if (dqt_wv_last > PGW_TAP_MAX - cfg_vdq_start) dqt_wv_last = PGW_TAP_MAX - cfg_vdq_start;
   if (!$value$plusargs("step=%d", dqt_step)) dqt_step = PGW_STEP_WVREF;
+
+  // Start the VREF(CA) and VREF(DQ) sweeps below their boot values when asked
+  cfg_boot_apart = 1'b0;
+  if ($value$plusargs("boot_below=%d", below)) begin
+    cfg_boot_apart = 1'b1;
+    cfg_vca_boot = cfg_vca_start;
+    cfg_vdq_boot = cfg_vdq_start;
+    cfg_hv_boot = cfg_hv_start;
+    cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
+    cfg_vdq_start = cfg_vdq_boot - below;
+    if (cfg_row_last > PGW_TAP_MAX - cfg_vca_start) cfg_row_last = PGW_TAP_MAX - cfg_vca_start;
+    if (!$value$plusargs("wv_last=%d", dqt_wv_last))
+      dqt_wv_last = (PGW_TAP_MAX - cfg_vdq_start < 63) ? PGW_TAP_MAX - cfg_vdq_start : 63;
+    $display("dqt config: boot VREF(CA) %0d and VREF(DQ) %0d, sweeps from %0d and %0d",
+             cfg_vca_boot, cfg_vdq_boot, cfg_vca_start, cfg_vdq_start);
+  end
 endtask
 
 // Steps up to and including one DQ step
@@ -239,7 +257,7 @@ task automatic dqt_write_config(input [31:0] step_en);
   reg_write(PGW_REG_RDQ_CFG, 32'(dqt_rdq_cfg));
   reg_write(PGW_REG_RVREF_CFG, 32'(dqt_rv_first | (dqt_rv_last << 8) | (dqt_rv_seed << 16)));
   reg_write(PGW_REG_WVREF_CFG, 32'(dqt_wv_first | (dqt_wv_last << 8) | (dqt_wv_seed << 16)));
-  reg_write(PGW_REG_STEP_EN, step_en);
+  if (!cfg_keep_step_en) reg_write(PGW_REG_STEP_EN, step_en);
   dqt_step_en = step_en;
   $display("dqt config: set point %0d, STEP_EN 0x%03h, RDQ_CFG 0x%08h, host VREF rows %0d to %0d (codes %0d to %0d), VREF(DQ) rows %0d to %0d (codes %0d to %0d), deskew seeds %0d and %0d",
            cfg_sp, step_en, dqt_rdq_cfg, dqt_rv_first, dqt_rv_last, dqt_hv_code(dqt_rv_first),
@@ -661,7 +679,7 @@ task automatic dqm_restart(input integer c, input integer sp);
   for (r = 0; r < MAX_RANK; r = r + 1) begin
     for (g = 0; g < 2; g = g + 1) begin
       for (l = 0; l < PGW_LANES; l = l + 1) dqm_codes[c][r][g][l] = cfg_default_code;
-      dqm_vref[c][r][g] = g == tb_dq_pkg::GROUP_READ ? cfg_hv_start : cfg_vdq_start;
+      dqm_vref[c][r][g] = g == tb_dq_pkg::GROUP_READ ? hv_boot() : vdq_boot();
       dqm_eye_row[c][r][g] = -1;
     end
     for (s = 0; s < PGW_NUM_STEPS; s = s + 1) begin
@@ -1117,7 +1135,7 @@ task automatic dqt_check_failed_ch(input integer c, input integer step, input in
     for (f = 0; f < 2; f = f + 1)
       check_eq($sformatf("ch%0d rank%0d VREF(DQ) of FSP copy %0d", c, r, f), dqt_dev_vdq(c, r, f),
                (f == cfg_sp && step == PGW_STEP_WVREF && dqt_step_en[PGW_STEP_WDQ]) ?
-               dqm_middle_code(tb_dq_pkg::GROUP_WRITE) : cfg_vdq_start);
+               dqm_middle_code(tb_dq_pkg::GROUP_WRITE) : vdq_boot());
     check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), tb_pkg::dev_get(c, r).cbt, 0);
   end
   wl_check_devices(c);
@@ -1443,6 +1461,7 @@ task automatic test_dqt_refresh();
         cbt2d_check_results(c, r, cfg_sp, m);
       end
     end
+    if ($test$plusargs("leave_cover")) cbt2d_check_leave_cover();
   end
   dqt_ref_armed = 1'b0;
   for (c = 0; c < NUM_CH; c = c + 1)

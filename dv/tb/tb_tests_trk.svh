@@ -273,12 +273,16 @@ task automatic trk_write_config();
 
   // Train device initialization and the baseline only, unless +trk_cbt asks for
   // command bus training too, so that drift during a long CBT does not move the
-  // edges before the baseline. +trk_default_steps adds command bus training
-  // through a read-back of the register.
-  if ($test$plusargs("trk_default_steps")) begin
-    reg_write(PGW_REG_STEP_EN, 32'h103);
+  // edges before the baseline. +trk_default_steps writes back the reset value.
+  if ($test$plusargs("trk_full")) begin
+    // Keep STEP_EN at its reset value, which must run every step with write DQ training
     reg_read(PGW_REG_STEP_EN, steps);
-    check_eq("STEP_EN after writing 0x103", steps, 32'h103 & 32'(PGW_STEPS_BUILT));
+    check_eq("STEP_EN after reset, every step on", steps, 32'h1FF);
+    $display("tracking config: the full sequence, STEP_EN 0x%03h", steps);
+  end else if ($test$plusargs("trk_default_steps")) begin
+    reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
+    reg_read(PGW_REG_STEP_EN, steps);
+    check_eq("STEP_EN after writing its reset value", steps, PGW_RST_STEP_EN & 32'(PGW_STEPS_BUILT));
     $display("tracking config: default training steps, STEP_EN 0x%03h", steps);
   end else begin
     reg_write(PGW_REG_STEP_EN, $test$plusargs("trk_cbt") ? 32'h103 : 32'h101);
@@ -318,7 +322,9 @@ task automatic trk_cold_start_begin(input integer sp);
     trk_init_kind[c] = INIT_TRAIN;
   end
   trk_apply();
+  cfg_keep_step_en = $test$plusargs("trk_full");
   write_config();
+  cfg_keep_step_en = 1'b0;
   load_table();
   trk_write_config();
   reg_write(PGW_REG_IRQ_MASK, apb.group_mask());

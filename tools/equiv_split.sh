@@ -110,6 +110,8 @@ fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
+  echo "reset: {rst_n: 0}"
+  echo "reset_cycles: 1"
   echo "hints: ['in/st']"
   echo "budget_wall_s: $wall"
   echo "threads: $threads"

@@ -805,7 +805,8 @@ Offset      Name                Access  Reset           Fields
                                                         [31:16] window count (saturating)
 0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
 0x0110+32c  ``CH_EDGE[c]``      RO      0               lane 0 of the last finished CBT edge
-                                                        search (CS centering: CS, deskew and
+                                                        search (CS centering and
+                                                        re-centering: CS, deskew and
                                                         re-centering: CA0, sweep: the composite
                                                         lane of the last row, in columns):
                                                         [6:0] left, [14:8] right,
@@ -1193,7 +1194,7 @@ Slot     Contents                          Format
                                            [14:8] rows that were not empty
 56-61    CA bit 0 to 5 re-centering edges  [6:0] left, [7] clipped low,
                                            [14:8] right, [15] clipped high
-62       CS centering edges                as slots 56 to 61
+62       CS re-centering edges             as slots 56 to 61
 63       valid mark                        0xA5C3 when the set is complete
 =======  ================================  ===========================================
 

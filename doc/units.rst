@@ -811,7 +811,7 @@ The unit trains the CS delay, the six CA delays and VREF(CA) of one rank at
 one set point per step. It centres CS first, deskews the six CA bits against each
 other, sweeps VREF(CA) with the deskewed bits moving together, asks
 ``pgw_eye`` for the best point of that two-dimensional eye, and centres each CA
-bit again at the chosen VREF(CA). The sequencer runs the step for rank 0 and
+bit and then CS again at the chosen VREF(CA). The sequencer runs the step for rank 0 and
 then for rank 1, so a channel's rank 1 asks for its eye job only after rank
 0's job has ended.
 
@@ -839,7 +839,8 @@ Phase  Name                Work
 6      chosen VREF(CA)     VREF(CA) load of the chosen row
 7      re-centering        six lockstep lanes on the CA delays
 8      final codes         CA codes and the VREF(CA) mirror written and applied
-9      exit                CKE high, CBT mode off, ``F_VREF_CA`` written
+9      CS re-centering     one ``pgw_edge`` lane on the CS delay
+10     exit                CKE high, CBT mode off, ``F_VREF_CA`` written
 =====  ==================  ====================================================
 
 Entry
@@ -885,19 +886,32 @@ CS centering
 The search uses lane 0 alone, seeded at ``CBT_CFG.SEED``, and a probe's code
 of lane 0 is written as the CS delay. The CA delays keep their codes from the
 step start. Before its first probe the unit sends one priming pulse at the
-codes of the step start. Counting the priming pulse as pulse 0, pulse ``j``
-of the phase carries ``CS_PATTERN`` when ``j`` is odd and ``~CS_PATTERN`` when
-``j`` is even, across probe boundaries. The feedback of the priming pulse is
-the first reference. Each probe sends ``N`` pulses. A pulse passes when its six
-feedback bits are all the complement of the reference, and its feedback then
-becomes the reference whether it passed or not. A missed capture repeats the
-reference, so it never passes, whatever CA codes the device captures with.
-The lane's count is the number of passing pulses of the probe.
+codes of the step start, with ``~CS_PATTERN`` on the CA bus. It is not
+scored, and its feedback is the first reference.
+
+The reference always holds the feedback of the last CS pulse, which is what
+the feedback lanes hold before the next one. Each probe sends ``N`` scored
+pulses, and each pulse picks its pattern from the reference:
+
+* ``~CS_PATTERN`` when the reference equals ``CS_PATTERN``,
+* ``CS_PATTERN`` otherwise.
+
+A pulse therefore differs in every CA bit from what the lanes hold before it,
+and while the device captures every pulse, the pulses alternate between
+``CS_PATTERN`` and its complement. A pulse passes when its six feedback bits
+equal the pattern that it carried, and its feedback then becomes the
+reference whether it passed or not. A missed pulse leaves the lanes as they
+were, so it reads as a fail for every value of ``CS_PATTERN``. The lane's
+count is the number of passing pulses of the probe.
+
+The unit sends a CS pulse only after the feedback of the pulse before it has
+returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as
+``T_CACD``.
 
 When the lane ends with no pass, the step fails with the no pass code, and
 when it ends with the bound flag, with the bound code. Otherwise the unit
-writes and applies the lane's centre as the CS delay, which stays for the rest
-of the step. CS is not searched again at the chosen VREF(CA).
+writes and applies the lane's centre as the CS delay, which holds until the
+CS re-centering.
 
 Deskew
 ~~~~~~
@@ -975,6 +989,17 @@ lanes 0 to 5 as in the deskew, with lane ``i`` seeded at ``deskew_i + C - 64``
 held at 0 or 127. The failure rules of the deskew apply. Otherwise it writes
 the centre of lane ``i`` as the delay of CA bit ``i``, writes the code of row
 ``R`` into the rank's VREF(CA) mirror and applies both.
+
+CS re-centering
+~~~~~~~~~~~~~~~
+
+With VREF(CA) at row ``R`` and every CA bit at its final code, the unit
+searches lane 0 on the CS delay again, seeded at the centre of the CS
+centering. It runs exactly as the CS centering does, with its own priming
+pulse (at the CS centre and the final CA codes) and the same pattern and
+scoring rules. Its failure rules are those of the CS centering. Otherwise
+the unit writes and applies the lane's centre as the CS delay. This centre
+is the CS code of the result, and its edges are the CS edges of the record.
 
 Exit
 ~~~~
@@ -1152,8 +1177,8 @@ Results
 On success the unit hands the sequencer the record of the rank, which the
 sequencer writes into slots 54 to 62 of the result set (see the interface
 specification). ``CH_EDGE`` shows lane 0 of the last edge search that ended:
-CS for CS centering, CA bit 0 for the deskew and the re-centering, and the
-composite lane in columns for the sweep.
+CS for the CS centering and the CS re-centering, CA bit 0 for the deskew and
+the re-centering, and the composite lane in columns for the sweep.
 
 Clock budget
 ~~~~~~~~~~~~
@@ -1168,12 +1193,13 @@ about
 Part                                   DFI clocks
 =====================================  ============
 entry and exit                         about 700
-CS centering and deskew                about 5,000
+CS centering and deskew                about 5,500
 sweep of 64 rows                       about 160,000
 eye job alone                          about 20,000
 re-centering and final codes           about 2,500
+CS re-centering                        about 2,500
 three other channels' jobs ahead       about 60,000
-total with three jobs ahead            about 248,000
+total with three jobs ahead            about 251,000
 =====================================  ============
 
 The limit is 400,000 DFI clocks per rank and set point with every channel's

@@ -1153,23 +1153,27 @@ The way back raises ``cbt_ref_hold`` and works like this.
    goes high, and after ``T_CACKEL`` ``CKE_LO`` goes out, followed by the
    ``T_CAENT`` wait. The CA bus is at the codes of the step start and
    VREF(CA) at the saved code, so the entry write decodes.
-2. Load VREF(CA) with ``T_VREFCA_LONG``. The code is the one that the sweep
-   asked for when the leave came before a VREF(CA) load, and otherwise the
-   last code strobed before the leave.
+2. Load the row's VREF(CA) with ``T_VREFCA_LONG``. The code is the one that
+   the sweep asked for when the leave came before a VREF(CA) load, and
+   otherwise the last code strobed before the leave (the entry VREF(CA) in
+   the CS centering and the deskew, the row being searched in the sweep, and
+   row ``R`` in the re-centerings).
 3. Write the CS code and every CA code that the step has written since its
    start, each with the value written last, and apply them. The codes that
    the step has not written are still at their step-start values. Every CS
    and CA code of the rank is therefore back at the value it had before the
    leave, also for a lane whose search has already ended.
-4. Serve the probe request or end the VREF(CA) load, and go on.
+4. Send one unscored CBT pulse at these codes with ``~CS_PATTERN`` on the CA
+   bus, as the priming pulse of a CS search does. It sets the feedback lanes
+   again after the new entry, and its feedback becomes the CS reference.
+5. Serve the probe request or end the VREF(CA) load, and go on.
 
-A search that goes on after a leave keeps its state, so CS centering keeps
-its reference and its pulse count across the leave. The first pulse after the
-way back is therefore compared with the feedback of the last pulse before the
-leave. When the device misses that pulse and its feedback lanes no longer
-hold the last captured value (in the testbench they read zero), the pulse
-passes if ``CS_PATTERN`` is 0x00 or 0x3F. Use another ``CS_PATTERN`` in a
-warm start.
+Every search keeps its state across a leave: the edge search of each lane,
+the deskewed codes, the row, the seed column and the CS centre. The leave
+comes before the unit takes the next probe request, so no pulse of that
+probe has gone out. The probe runs whole after the way back, from its first
+pulse or trial, with its own code writes, and the counts of the probes
+before the leave stand.
 
 Results
 ~~~~~~~

@@ -818,8 +818,11 @@ then for rank 1, so a channel's rank 1 asks for its eye job only after rank
 The unit samples ``TRIAL_CFG``, ``PAT_CFG``, ``CBT_CFG``, ``VREF_CA_MAP`` and
 the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
 the fields of ``TRIAL_CFG``, a row ``v`` maps to the VREF(CA) code
-``START + v*STEP`` (7 bits, wrapping), and field writes use the set point's
-base entries.
+``START + v*STEP`` (7 bits, wrapping) of ``VREF_CA_MAP``, and field writes use
+the set point's base entries. ``VREF_CA_MAP.BOOT`` is the VREF(CA) that device
+initialization writes, and it is independent of the rows: ``START`` and
+``ROW_FIRST`` may place the first swept row below ``BOOT``, so that the rows
+bracket the eye on both sides.
 
 Phases
 ~~~~~~
@@ -1051,9 +1054,9 @@ target's CA eye, so the training at the target's clock starts from the codes
 that an untrained set point has. The defaults request sets every code of the
 channel to its default (see ``pgw_dly``), so the rank's CA and CS delays hold
 ``DEFAULT_CODE``. The entry VREF(CA) at the target's clock is
-``VREF_CA_MAP.START``, the value that the initial MRW list leaves in the
+``VREF_CA_MAP.BOOT``, the value that the initial MRW list leaves in the
 target's copy, and its load uses ``T_VREFCA_LONG``. The priming pulse, CS
-centering and the deskew therefore run from ``DEFAULT_CODE`` and ``START``,
+centering and the deskew therefore run from ``DEFAULT_CODE`` and ``BOOT``,
 exactly as in the first CBT step after a cold start at the home clock. The
 saved code, the snapshot and the ``F_VREF_CA`` writes keep their meaning
 above.
@@ -1071,10 +1074,10 @@ Each rank sees one entry and one exit per step, whatever happens between
 them. While fewer than ``RETRY_CFG`` retries have been used, a failed attempt
 (no pass, bound, no eye) is cleaned up at the target's clock with CKE low, as
 the cleanup below describes up to its VREF(CA) load, but with the defaults
-request in place of the restore and ``START`` in place of the saved code. The
+request in place of the restore and ``BOOT`` in place of the saved code. The
 unit then pulses ``cbt_retry`` and starts the next attempt at phase 2 without
 leaving CBT, so every attempt at the target's clock starts from
-``DEFAULT_CODE`` and ``START``. Only the last cleanup of the step (after
+``DEFAULT_CODE`` and ``BOOT``. Only the last cleanup of the step (after
 success, after the last failed attempt, an abort or a watchdog expiry)
 restores the snapshot and loads the saved code. A borrowed step's result is
 therefore final, and the sequencer does not retry it. An abort or a watchdog

@@ -117,6 +117,7 @@ module pgw_cbt (
 
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
+  `include "pgw_cbt.vh"
 
   localparam integer RECORD_W = 9 * 16;
   localparam integer FB_LANES_W = PGW_CA_W * PGW_LANE_IDX_W;
@@ -255,7 +256,6 @@ module pgw_cbt (
   output wire cbt_ref_hold;
 
   localparam integer FIELD_W = 8;
-  localparam integer PEND_W = 3;
   localparam [3:0] CA_BEATS = 4'd1;
   localparam [4:0] CA_LANES = PGW_CA_W[4:0];
   localparam integer FIELD_TOP_INT = FIELD_W - 1;
@@ -274,50 +274,7 @@ module pgw_cbt (
   localparam integer IDX_VREF_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_VREF_CA};
   localparam integer IDX_VREF_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_VREF_CA};
   localparam integer VREF_BITS = PGW_VCODE_W;
-
-  // Step states
-  localparam integer STATE_W = 5;
-  localparam [4:0] S_IDLE = 5'd0;
-  localparam [4:0] S_SNAP = 5'd1;
-  localparam [4:0] S_ENTRY_MRW = 5'd2;
-  localparam [4:0] S_CKE_LO = 5'd3;
-  localparam [4:0] S_CAENT = 5'd4;
-  localparam [4:0] S_VL_MARK = 5'd5;
-  localparam [4:0] S_VL_DS = 5'd6;
-  localparam [4:0] S_VL_DH = 5'd7;
-  localparam [4:0] S_VL_SETTLE = 5'd8;
-  localparam [4:0] S_SWEEP = 5'd9;
-  localparam [4:0] S_EXIT_CKE = 5'd10;
-  localparam [4:0] S_EXIT_MRW_CBT = 5'd11;
-  localparam [4:0] S_EXIT_MRW_VREF = 5'd12;
-  localparam [4:0] S_DRAIN = 5'd13;
-  localparam [4:0] S_CL_RESTORE = 5'd14;
-  localparam [4:0] S_CL_WAIT_DH = 5'd15;
-  localparam [4:0] S_CL_VREF_MRW = 5'd16;
-  localparam [4:0] S_CL_RESTORE_ALL = 5'd17;
-  localparam [4:0] S_FINISH = 5'd18;
-  localparam [4:0] S_KILL_DRAIN = 5'd19;
-  localparam [4:0] S_FSP_MRW = 5'd20;
-  localparam [4:0] S_PARK_LO = 5'd21;
-  localparam [4:0] S_SW_WAIT = 5'd22;
-  localparam [4:0] S_PARK_HI = 5'd23;
-  localparam [4:0] S_BORROW_DEF = 5'd24;
-  localparam [4:0] S_REF_DRAIN = 5'd25;
-  localparam [4:0] S_REF_HOLD = 5'd26;
-  localparam [4:0] S_REF_CS = 5'd27;
-  localparam [4:0] S_REF_CA = 5'd28;
-  localparam [4:0] S_REF_APPLY = 5'd29;
-
-  // Command tags for the mode flags
-  localparam [1:0] TAG_NONE = 2'd0;
-  localparam [1:0] TAG_ENTRY = 2'd1;
-  localparam [1:0] TAG_EXIT = 2'd2;
-  localparam [1:0] TAG_VREF_SAVED = 2'd3;
-
-  // Mode lane levels
-  localparam [1:0] MODE_OFF = 2'd0;
-  localparam [1:0] MODE_HIGH = 2'd1;
-  localparam [1:0] MODE_LOW = 2'd2;
+  localparam integer VREF_LANES_W = VREF_BITS * PGW_LANE_IDX_W;
 
   // Build the MRW data of a field write
   function automatic [FIELD_W-1:0] field_data;
@@ -351,7 +308,7 @@ module pgw_cbt (
   reg [22:0] pat_seed_q;
   reg [PGW_VCODE_W-1:0] saved_vref_q;
   reg [FB_LANES_W-1:0] fb_lanes_q;
-  reg [PGW_LANE_IDX_W-1:0] vref_lane_q[0:VREF_BITS-1];
+  reg [VREF_LANES_W-1:0] vref_lanes_q;
   reg [PGW_LANE_IDX_W-1:0] mode_lane_q;
   reg strobe_byte_q;
   reg [PGW_FD_MA_W-1:0] cbt_ma_q;
@@ -371,20 +328,17 @@ module pgw_cbt (
   reg [3:0] retry_limit_q;
 
   // Step state
-  reg [STATE_W-1:0] state_q;
+  reg [PGW_CBT_STATE_W-1:0] state_q;
   reg act_q;
   reg cleanup_q;
   reg swept_q;
-  reg entered_q;
-  reg cke_low_q;
-  reg vref_dirty_q;
   reg [PGW_VCODE_W-1:0] vref_value_q;
   reg [PGW_VCODE_W-1:0] strobed_q;
   reg vref_long_q;
   reg [1:0] mode_level_q;
   reg sweep_start_q;
   reg vload_done_q;
-  reg [STATE_W-1:0] sw_after_q;
+  reg [PGW_CBT_STATE_W-1:0] sw_after_q;
   reg sw_want_q;
   reg [3:0] attempt_q;
   reg retry_q;
@@ -398,35 +352,7 @@ module pgw_cbt (
   reg eye_wait_q;
   reg [PGW_VCODE_W-1:0] leave_code_q;
 
-  // Last CS and CA codes that the searches wrote
-  reg [PGW_TAP_W-1:0] last_cs_q;
-  reg cs_written_q;
-  reg [FINAL_CA_W-1:0] last_ca_q;
-  reg [PGW_CA_W-1:0] ca_written_q;
-
-  // Command port
-  reg cmd_valid_q;
-  reg [PGW_OP_W-1:0] cmd_op_q;
-  reg [5:0] cmd_addr_q;
-  reg [7:0] cmd_data_q;
-  reg [PGW_TIDX_W-1:0] cmd_wait_q;
-  reg [1:0] cmd_tag_q;
-  reg cmd_other_q;
-  reg [PEND_W-1:0] pending_q;
-
-  // Delay register port
-  reg dly_valid_q;
-  reg dly_wait_q;
-  reg [2:0] dly_op_q;
-  reg dly_own_q;
-  reg [PGW_GRP_W-1:0] dly_group_q;
-  reg [PGW_LANES-1:0] dly_mask_q;
-  reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
-
-  // Sideband and completion
-  reg [PGW_DQ_W-1:0] dq_oe_q;
-  reg [PGW_DQ_W-1:0] dq_q;
-  reg [PGW_BYTES-1:0] dqs_q;
+  // Completion
   reg done_q;
   reg ok_q;
   reg [PGW_ERR_W-1:0] err_q;
@@ -448,22 +374,23 @@ module pgw_cbt (
   wire [PGW_CA_W-1:0] sweep_cmp_ca;
   wire [FINAL_CA_W-1:0] sweep_final_ca;
   wire [PGW_TAP_W-1:0] sweep_cs_code;
+  wire sweep_cmd_ready;
+  wire sweep_dly_ready;
+
+  // Port and device state
+  wire cmd_idle;
+  wire dly_idle;
+  wire entered;
+  wire cke_low;
+  wire vref_dirty;
 
   wire retry_left;
   wire rearm;
-  wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == S_IDLE);
-  wire kill_now = seq_step_kill && (state_q != S_IDLE) && (state_q != S_KILL_DRAIN);
-  wire abort_now = seq_step_abort && !cleanup_q && (state_q != S_IDLE) && (state_q != S_FINISH) &&
-      (state_q != S_KILL_DRAIN);
+  wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == PGW_CBT_S_IDLE);
+  wire kill_now = seq_step_kill && (state_q != PGW_CBT_S_IDLE) && (state_q != PGW_CBT_S_KILL_DRAIN);
+  wire abort_now = seq_step_abort && !cleanup_q && (state_q != PGW_CBT_S_IDLE) && (state_q != PGW_CBT_S_FINISH) &&
+      (state_q != PGW_CBT_S_KILL_DRAIN);
   wire sweep_stop = kill_now || abort_now;
-  wire port_cmd_valid = cmd_valid_q || sweep_cmd_valid;
-  wire port_dly_valid = dly_valid_q || sweep_dly_valid;
-  wire cmd_hs = port_cmd_valid && cmd_ready;
-  wire ctl_cmd_hs = cmd_valid_q && cmd_ready;
-  wire dly_hs = port_dly_valid && dly_req_ready;
-  wire cmd_idle = !port_cmd_valid && (pending_q == {PEND_W{1'b0}});
-  wire dly_idle = !port_dly_valid && !dly_wait_q;
-  wire [PGW_OP_W-1:0] port_cmd_op = sweep_cmd_valid ? PGW_OP_CBT : cmd_op_q;
 
   // Retry a failed attempt, never an aborted one
   assign retry_left = (err_q != PGW_ERR_ABORTED) && (attempt_q < retry_limit_q);
@@ -543,9 +470,7 @@ module pgw_cbt (
       fsp_ma_q <= {PGW_FD_MA_W{1'b0}};
       fsp_data_q <= {FIELD_W{1'b0}};
       retry_limit_q <= 4'd0;
-      for (i = 0; i < VREF_BITS; i = i + 1) begin
-        vref_lane_q[i] <= {PGW_LANE_IDX_W{1'b0}};
-      end
+      vref_lanes_q <= {VREF_LANES_W{1'b0}};
     end else if (step_start) begin
       rank_q <= (NUM_RANK > 1) ? seq_step_rank : 1'b0;
       seed_q <= csr_cbt_seed;
@@ -584,7 +509,8 @@ module pgw_cbt (
             csr_table[(PGW_TBL_LANE_CAFB+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
       end
       for (i = 0; i < VREF_BITS; i = i + 1) begin
-        vref_lane_q[i] <= csr_table[(PGW_TBL_LANE_VREF+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
+        vref_lanes_q[i*PGW_LANE_IDX_W+:PGW_LANE_IDX_W] <=
+            csr_table[(PGW_TBL_LANE_VREF+i)*PGW_TBL_W+:PGW_LANE_IDX_W];
       end
     end
   end
@@ -610,7 +536,7 @@ module pgw_cbt (
 
   // Hold back the next probe request while CBT is left
   wire sweep_prb_ready;
-  wire leave_probe = leave_row && (state_q == S_SWEEP) && prb_req_valid && sweep_prb_ready;
+  wire leave_probe = leave_row && (state_q == PGW_CBT_S_SWEEP) && prb_req_valid && sweep_prb_ready;
   wire prb_block = leave_probe || leave_q || back_q;
   assign cbt_prb_req_ready = sweep_prb_ready && !prb_block;
 
@@ -624,104 +550,25 @@ module pgw_cbt (
     end
   end
 
-  // Keep the last CS and CA codes that the searches wrote
-  wire sweep_dly_hs = sweep_dly_valid && !dly_valid_q && dly_req_ready;
-  wire sweep_dly_write = sweep_dly_hs && (sweep_dly_op == PGW_DLY_WRITE);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_cs_q <= {PGW_TAP_W{1'b0}};
-      cs_written_q <= 1'b0;
-      last_ca_q <= {FINAL_CA_W{1'b0}};
-      ca_written_q <= {PGW_CA_W{1'b0}};
-    end else if (step_start) begin
-      cs_written_q <= 1'b0;
-      ca_written_q <= {PGW_CA_W{1'b0}};
-    end else if (sweep_dly_write) begin
-      if ((sweep_dly_group == PGW_GRP_CS) && sweep_dly_mask[0]) begin
-        last_cs_q <= sweep_dly_codes[0+:PGW_TAP_W];
-        cs_written_q <= 1'b1;
-      end
-      if (sweep_dly_group == PGW_GRP_CA) begin
-        for (i = 0; i < PGW_CA_W; i = i + 1) begin
-          if (sweep_dly_mask[i]) begin
-            last_ca_q[i*PGW_TAP_W+:PGW_TAP_W] <= sweep_dly_codes[i*PGW_TAP_W+:PGW_TAP_W];
-            ca_written_q[i] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   // Use the short settle time for a change of at most one code
   wire [PGW_VCODE_W-1:0] vload_up = sweep_vload_code - strobed_q;
   wire [PGW_VCODE_W-1:0] vload_down = strobed_q - sweep_vload_code;
   wire vload_near = (vload_up <= 7'd1) || (vload_down <= 7'd1);
 
-  // Count responses in flight
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= {PEND_W{1'b0}};
-    end else if (cmd_hs && !rsp_valid) begin
-      pending_q <= pending_q + 1'b1;
-    end else if (!cmd_hs && rsp_valid && (pending_q != {PEND_W{1'b0}})) begin
-      pending_q <= pending_q - 1'b1;
-    end
-  end
-
-  // Track the device mode as commands are accepted
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entered_q <= 1'b0;
-      cke_low_q <= 1'b0;
-      vref_dirty_q <= 1'b0;
-    end else if (seq_step_kill || step_start) begin
-      entered_q <= 1'b0;
-      cke_low_q <= 1'b0;
-      vref_dirty_q <= 1'b0;
-    end else if (ctl_cmd_hs) begin
-      if (cmd_op_q == PGW_OP_CKE_LO) begin
-        cke_low_q <= 1'b1;
-      end
-      if (cmd_op_q == PGW_OP_CKE_HI) begin
-        cke_low_q <= 1'b0;
-      end
-      if (cmd_tag_q == TAG_ENTRY) begin
-        entered_q <= 1'b1;
-        vref_dirty_q <= 1'b1;
-      end
-      if (cmd_tag_q == TAG_EXIT) begin
-        entered_q <= 1'b0;
-      end
-      if (cmd_tag_q == TAG_VREF_SAVED) begin
-        vref_dirty_q <= 1'b0;
-      end
-    end
-  end
-
-  // Wait for the delay unit's response
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dly_wait_q <= 1'b0;
-    end else begin
-      dly_wait_q <= (dly_wait_q || dly_hs) && !dly_rsp_valid;
-    end
-  end
-
   // Step sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
+      state_q <= PGW_CBT_S_IDLE;
       act_q <= 1'b0;
       cleanup_q <= 1'b0;
       swept_q <= 1'b0;
       vref_value_q <= {PGW_VCODE_W{1'b0}};
       strobed_q <= {PGW_VCODE_W{1'b0}};
       vref_long_q <= 1'b1;
-      mode_level_q <= MODE_OFF;
+      mode_level_q <= PGW_CBT_MODE_OFF;
       sweep_start_q <= 1'b0;
       vload_done_q <= 1'b0;
-      sw_after_q <= S_IDLE;
+      sw_after_q <= PGW_CBT_S_IDLE;
       sw_want_q <= 1'b0;
       attempt_q <= 4'd0;
       retry_q <= 1'b0;
@@ -731,57 +578,21 @@ module pgw_cbt (
       vload_pend_q <= 1'b0;
       probe_left_q <= 1'b0;
       leave_code_q <= {PGW_VCODE_W{1'b0}};
-      cmd_other_q <= 1'b0;
-      cmd_valid_q <= 1'b0;
-      cmd_op_q <= PGW_OP_WAIT;
-      cmd_addr_q <= 6'd0;
-      cmd_data_q <= 8'd0;
-      cmd_wait_q <= PGW_T_NONE;
-      cmd_tag_q <= TAG_NONE;
-      dly_valid_q <= 1'b0;
-      dly_op_q <= PGW_DLY_SNAPSHOT;
-      dly_own_q <= 1'b0;
-      dly_group_q <= PGW_GRP_CA;
-      dly_mask_q <= {PGW_LANES{1'b0}};
-      dly_codes_q <= {PGW_LANE_CODES_W{1'b0}};
-      dq_oe_q <= {PGW_DQ_W{1'b0}};
-      dq_q <= {PGW_DQ_W{1'b0}};
-      dqs_q <= {PGW_BYTES{1'b0}};
       done_q <= 1'b0;
       ok_q <= 1'b0;
       err_q <= PGW_ERR_NONE;
     end else begin
-      dqs_q <= {PGW_BYTES{1'b0}};
       done_q <= 1'b0;
       sweep_start_q <= 1'b0;
       vload_done_q <= 1'b0;
       retry_q <= 1'b0;
-      if (ctl_cmd_hs) begin
-        cmd_valid_q <= 1'b0;
-        cmd_other_q <= 1'b0;
-      end
-      if (dly_valid_q && dly_req_ready) begin
-        dly_valid_q <= 1'b0;
-        dly_own_q   <= 1'b0;
-      end
-
-      // Drive the CBT mode lane
-      if (mode_level_q != MODE_OFF) begin
-        dq_oe_q[mode_lane_q] <= 1'b1;
-        dq_q[mode_lane_q] <= (mode_level_q == MODE_HIGH);
-      end
 
       if (kill_now) begin
-        // Start nothing new and let the requests in flight finish. A waiting
-        // WAIT is withdrawn, because it puts nothing on the bus and can hold
-        // the drain for its whole wait.
-        if (cmd_op_q == PGW_OP_WAIT) begin
-          cmd_valid_q <= 1'b0;
-        end
-        state_q <= S_KILL_DRAIN;
+        // Start nothing new and let the requests in flight finish
+        state_q <= PGW_CBT_S_KILL_DRAIN;
       end else if (abort_now) begin
         // Stop the searches and drain what is in flight
-        state_q <= S_DRAIN;
+        state_q <= PGW_CBT_S_DRAIN;
         cleanup_q <= 1'b1;
         homing_q <= 1'b0;
         leave_q <= 1'b0;
@@ -789,9 +600,9 @@ module pgw_cbt (
         err_q <= PGW_ERR_ABORTED;
       end else begin
         case (state_q)
-          S_IDLE: begin
+          PGW_CBT_S_IDLE: begin
             if (step_start) begin
-              state_q <= S_SNAP;
+              state_q <= PGW_CBT_S_SNAP;
               act_q <= 1'b0;
               cleanup_q <= 1'b0;
               swept_q <= 1'b0;
@@ -801,128 +612,99 @@ module pgw_cbt (
               back_q <= 1'b0;
               vload_pend_q <= 1'b0;
               probe_left_q <= 1'b0;
-              mode_level_q <= MODE_OFF;
+              mode_level_q <= PGW_CBT_MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
             end
           end
 
           // Snapshot the codes
-          S_SNAP: begin
+          PGW_CBT_S_SNAP: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_SNAPSHOT;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= fsp_apart_q ? S_FSP_MRW : S_ENTRY_MRW;
+              state_q <= fsp_apart_q ? PGW_CBT_S_FSP_MRW : PGW_CBT_S_ENTRY_MRW;
               act_q   <= 1'b0;
             end
           end
 
           // Write FSP-WR on its own when CBT sits in another register
-          S_FSP_MRW: begin
+          PGW_CBT_S_FSP_MRW: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_MRW;
-              cmd_addr_q <= fsp_ma_q;
-              cmd_data_q <= fsp_data_q;
-              cmd_wait_q <= PGW_T_NONE;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_ENTRY_MRW;
+              state_q <= PGW_CBT_S_ENTRY_MRW;
               act_q   <= 1'b0;
             end
           end
 
           // Enter CBT mode
-          S_ENTRY_MRW: begin
+          PGW_CBT_S_ENTRY_MRW: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_MRW;
-              cmd_addr_q <= cbt_ma_q;
-              cmd_data_q <= cbt_on_data;
-              cmd_wait_q <= PGW_T_NONE;
-              cmd_tag_q <= TAG_ENTRY;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              mode_level_q <= MODE_HIGH;
-              state_q <= S_CKE_LO;
+              mode_level_q <= PGW_CBT_MODE_HIGH;
+              state_q <= PGW_CBT_S_CKE_LO;
               act_q <= 1'b0;
             end
           end
 
-          S_CKE_LO: begin
+          PGW_CBT_S_CKE_LO: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_CKE_LO;
-              cmd_wait_q <= PGW_T_CACKEL;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               vref_value_q <= back_q ? leave_code_q : saved_vref_q;
               vref_long_q <= 1'b1;
               act_q <= 1'b0;
               if (!borrowed_q) begin
-                state_q <= S_CAENT;
+                state_q <= PGW_CBT_S_CAENT;
               end else if (HAS_OTHER_RANK) begin
-                state_q <= S_PARK_LO;
+                state_q <= PGW_CBT_S_PARK_LO;
               end else begin
                 sw_want_q <= target_sp_q;
-                sw_after_q <= S_BORROW_DEF;
-                state_q <= S_SW_WAIT;
+                sw_after_q <= PGW_CBT_S_BORROW_DEF;
+                state_q <= PGW_CBT_S_SW_WAIT;
               end
             end
           end
 
           // Park the other rank with CKE low for the switch
-          S_PARK_LO: begin
+          PGW_CBT_S_PARK_LO: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_CKE_LO;
-              cmd_wait_q <= PGW_T_NONE;
-              cmd_tag_q <= TAG_NONE;
-              cmd_other_q <= 1'b1;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               sw_want_q <= target_sp_q;
-              sw_after_q <= S_BORROW_DEF;
-              state_q <= S_SW_WAIT;
+              sw_after_q <= PGW_CBT_S_BORROW_DEF;
+              state_q <= PGW_CBT_S_SW_WAIT;
               act_q <= 1'b0;
             end
           end
 
           // Start the target's training from the default codes and the
           // map's start VREF(CA), because the home codes may miss its CA eye
-          S_BORROW_DEF: begin
+          PGW_CBT_S_BORROW_DEF: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_DEFAULTS;
               act_q <= 1'b1;
             end else if (dly_idle) begin
               vref_value_q <= vref_start_q;
               vref_long_q <= 1'b1;
-              state_q <= S_CAENT;
+              state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;
             end
           end
 
           // Wait at a barrier until the clock runs at the wanted set point
-          S_SW_WAIT: begin
+          PGW_CBT_S_SW_WAIT: begin
             if (clk_sp == sw_want_q) begin
               state_q <= sw_after_q;
             end
           end
 
-          S_CAENT: begin
+          PGW_CBT_S_CAENT: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_CAENT;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_VL_MARK;
+              state_q <= PGW_CBT_S_VL_MARK;
               act_q   <= 1'b0;
             end
           end
@@ -930,54 +712,36 @@ module pgw_cbt (
           // Load VREF(CA) through the DQ lanes. The zero wait marks the
           // lane change on the command timeline, so the setup wait that
           // follows counts from it.
-          S_VL_MARK: begin
+          PGW_CBT_S_VL_MARK: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_NONE;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              for (i = 0; i < VREF_BITS; i = i + 1) begin
-                dq_oe_q[vref_lane_q[i]] <= 1'b1;
-                dq_q[vref_lane_q[i]] <= vref_value_q[i];
-              end
-              state_q <= S_VL_DS;
+              state_q <= PGW_CBT_S_VL_DS;
               act_q   <= 1'b0;
             end
           end
 
-          S_VL_DS: begin
+          PGW_CBT_S_VL_DS: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_DSTRAIN;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              dqs_q[strobe_byte_q] <= 1'b1;
               strobed_q <= vref_value_q;
-              state_q <= S_VL_DH;
+              state_q <= PGW_CBT_S_VL_DH;
               act_q <= 1'b0;
             end
           end
 
-          S_VL_DH: begin
+          PGW_CBT_S_VL_DH: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_DHTRAIN;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_VL_SETTLE;
+              state_q <= PGW_CBT_S_VL_SETTLE;
               act_q   <= 1'b0;
             end
           end
 
-          S_VL_SETTLE: begin
+          PGW_CBT_S_VL_SETTLE: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= vref_long_q ? PGW_T_VREFCA_LONG : PGW_T_VREFCA_SHORT;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q <= 1'b0;
@@ -989,236 +753,195 @@ module pgw_cbt (
                 retry_q <= 1'b1;
                 sweep_start_q <= 1'b1;
                 swept_q <= 1'b1;
-                state_q <= S_SWEEP;
+                state_q <= PGW_CBT_S_SWEEP;
               end else if ((cleanup_q || homing_q) && borrowed_q) begin
                 sw_want_q <= home_sp_q;
-                sw_after_q <= S_EXIT_CKE;
-                state_q <= S_SW_WAIT;
+                sw_after_q <= PGW_CBT_S_EXIT_CKE;
+                state_q <= PGW_CBT_S_SW_WAIT;
               end else if (cleanup_q || leave_q) begin
-                state_q <= S_EXIT_CKE;
+                state_q <= PGW_CBT_S_EXIT_CKE;
               end else if (back_q) begin
-                state_q <= S_REF_CS;
+                state_q <= PGW_CBT_S_REF_CS;
               end else begin
                 sweep_start_q <= !swept_q;
                 vload_done_q <= swept_q;
                 swept_q <= 1'b1;
-                state_q <= S_SWEEP;
+                state_q <= PGW_CBT_S_SWEEP;
               end
             end
           end
 
           // Serve the searches until they end
-          S_SWEEP: begin
+          PGW_CBT_S_SWEEP: begin
             if (sweep_vload_req && !leave_row) begin
               vref_value_q <= sweep_vload_code;
               vref_long_q <= !vload_near;
-              state_q <= S_VL_MARK;
+              state_q <= PGW_CBT_S_VL_MARK;
             end else if (sweep_done) begin
               if (sweep_err == PGW_ERR_NONE) begin
                 // Put the home codes and VREF(CA) back for the exit at the
                 // home clock, whose CA eye the trained codes may miss
                 homing_q <= borrowed_q;
-                state_q  <= borrowed_q ? S_CL_RESTORE : S_EXIT_CKE;
+                state_q  <= borrowed_q ? PGW_CBT_S_CL_RESTORE : PGW_CBT_S_EXIT_CKE;
               end else begin
                 err_q <= sweep_err;
                 cleanup_q <= 1'b1;
-                state_q <= S_DRAIN;
+                state_q <= PGW_CBT_S_DRAIN;
               end
             end else if (sweep_vload_req) begin
               leave_code_q <= sweep_vload_code;
               vload_pend_q <= 1'b1;
               leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
+              state_q <= PGW_CBT_S_REF_DRAIN;
             end else if (leave_probe) begin
               leave_code_q <= strobed_q;
               probe_left_q <= 1'b1;
               leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
+              state_q <= PGW_CBT_S_REF_DRAIN;
             end else if (leave_eye) begin
               leave_code_q <= strobed_q;
               leave_q <= 1'b1;
-              state_q <= S_REF_DRAIN;
+              state_q <= PGW_CBT_S_REF_DRAIN;
             end
           end
 
           // Leave CBT mode
-          S_EXIT_CKE: begin
+          PGW_CBT_S_EXIT_CKE: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_CKE_HI;
-              cmd_wait_q <= PGW_T_CKE;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q <= 1'b0;
               if (borrowed_q && HAS_OTHER_RANK) begin
-                state_q <= S_PARK_HI;
+                state_q <= PGW_CBT_S_PARK_HI;
               end else begin
-                mode_level_q <= MODE_LOW;
-                state_q <= S_EXIT_MRW_CBT;
+                mode_level_q <= PGW_CBT_MODE_LOW;
+                state_q <= PGW_CBT_S_EXIT_MRW_CBT;
               end
             end
           end
 
           // Wake the other rank after the switch back
-          S_PARK_HI: begin
+          PGW_CBT_S_PARK_HI: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_CKE_HI;
-              cmd_wait_q <= PGW_T_NONE;
-              cmd_tag_q <= TAG_NONE;
-              cmd_other_q <= 1'b1;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              mode_level_q <= MODE_LOW;
-              state_q <= S_EXIT_MRW_CBT;
+              mode_level_q <= PGW_CBT_MODE_LOW;
+              state_q <= PGW_CBT_S_EXIT_MRW_CBT;
               act_q <= 1'b0;
             end
           end
 
-          S_EXIT_MRW_CBT: begin
+          PGW_CBT_S_EXIT_MRW_CBT: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_MRW;
-              cmd_addr_q <= cbt_ma_q;
-              cmd_data_q <= cbt_off_data;
-              cmd_wait_q <= PGW_T_XCBT;
-              cmd_tag_q <= TAG_EXIT;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_EXIT_MRW_VREF;
+              state_q <= PGW_CBT_S_EXIT_MRW_VREF;
               act_q   <= 1'b0;
             end
           end
 
-          S_EXIT_MRW_VREF: begin
+          PGW_CBT_S_EXIT_MRW_VREF: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_MRW;
-              cmd_addr_q <= vref_ma_q;
-              cmd_data_q <= exit_vref_data;
-              cmd_wait_q <= PGW_T_CAEXT;
-              cmd_tag_q <= (cleanup_q || leave_q) ? TAG_VREF_SAVED : TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q <= 1'b0;
               if (cleanup_q) begin
-                state_q <= S_CL_RESTORE_ALL;
+                state_q <= PGW_CBT_S_CL_RESTORE_ALL;
               end else if (leave_q) begin
-                state_q <= S_REF_HOLD;
+                state_q <= PGW_CBT_S_REF_HOLD;
               end else begin
-                state_q <= S_FINISH;
+                state_q <= PGW_CBT_S_FINISH;
               end
             end
           end
 
           // Let every request in flight finish before the cleanup
-          S_DRAIN: begin
+          PGW_CBT_S_DRAIN: begin
             if (cmd_idle && dly_idle && !sweep_busy) begin
               act_q <= 1'b0;
-              if (cke_low_q) begin
-                state_q <= S_CL_RESTORE;
-              end else if (entered_q) begin
-                state_q <= S_EXIT_CKE;
-              end else if (vref_dirty_q) begin
-                state_q <= S_CL_VREF_MRW;
+              if (cke_low) begin
+                state_q <= PGW_CBT_S_CL_RESTORE;
+              end else if (entered) begin
+                state_q <= PGW_CBT_S_EXIT_CKE;
+              end else if (vref_dirty) begin
+                state_q <= PGW_CBT_S_CL_VREF_MRW;
               end else begin
-                state_q <= S_CL_RESTORE_ALL;
+                state_q <= PGW_CBT_S_CL_RESTORE_ALL;
               end
             end
           end
 
           // Restore the codes, then load the saved VREF(CA) while CKE is low.
           // An attempt retried at a borrowed clock takes the defaults instead.
-          S_CL_RESTORE: begin
+          PGW_CBT_S_CL_RESTORE: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= rearm ? PGW_DLY_DEFAULTS : PGW_DLY_RESTORE;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= S_CL_WAIT_DH;
+              state_q <= PGW_CBT_S_CL_WAIT_DH;
               act_q   <= 1'b0;
             end
           end
 
           // Hold the last strobed value before it changes
-          S_CL_WAIT_DH: begin
+          PGW_CBT_S_CL_WAIT_DH: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_WAIT;
-              cmd_wait_q <= PGW_T_DHTRAIN;
-              cmd_tag_q <= TAG_NONE;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               vref_value_q <= rearm ? vref_start_q : saved_vref_q;
               vref_long_q <= 1'b1;
-              state_q <= S_CAENT;
+              state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;
             end
           end
 
           // Put back the saved VREF(CA) after CBT was left
-          S_CL_VREF_MRW: begin
+          PGW_CBT_S_CL_VREF_MRW: begin
             if (!act_q) begin
-              cmd_valid_q <= 1'b1;
-              cmd_op_q <= PGW_OP_MRW;
-              cmd_addr_q <= vref_ma_q;
-              cmd_data_q <= saved_vref_data;
-              cmd_wait_q <= PGW_T_CAEXT;
-              cmd_tag_q <= TAG_VREF_SAVED;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              state_q <= S_CL_RESTORE_ALL;
+              state_q <= PGW_CBT_S_CL_RESTORE_ALL;
               act_q   <= 1'b0;
             end
           end
 
-          S_CL_RESTORE_ALL: begin
+          PGW_CBT_S_CL_RESTORE_ALL: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_RESTORE;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= S_FINISH;
+              state_q <= PGW_CBT_S_FINISH;
               act_q   <= 1'b0;
             end
           end
 
           // Release the lanes after a kill without reporting. The mode lane
           // stays high until the last CBT pulse has gone out and returned.
-          S_KILL_DRAIN: begin
+          PGW_CBT_S_KILL_DRAIN: begin
             if (cmd_idle && dly_idle && !sweep_busy) begin
-              mode_level_q <= MODE_OFF;
-              dq_oe_q <= {PGW_DQ_W{1'b0}};
-              dq_q <= {PGW_DQ_W{1'b0}};
-              state_q <= S_IDLE;
+              mode_level_q <= PGW_CBT_MODE_OFF;
+              state_q <= PGW_CBT_S_IDLE;
             end
           end
 
           // Release the lanes and report
-          S_FINISH: begin
-            mode_level_q <= MODE_OFF;
-            dq_oe_q <= {PGW_DQ_W{1'b0}};
-            dq_q <= {PGW_DQ_W{1'b0}};
+          PGW_CBT_S_FINISH: begin
+            mode_level_q <= PGW_CBT_MODE_OFF;
             done_q <= 1'b1;
             ok_q <= !cleanup_q;
-            state_q <= S_IDLE;
+            state_q <= PGW_CBT_S_IDLE;
           end
 
           // Leave CBT for refresh in the cleanup order, so that the exit
           // commands decode at the step-start codes and VREF(CA)
-          S_REF_DRAIN: begin
+          PGW_CBT_S_REF_DRAIN: begin
             if (cmd_idle && dly_idle) begin
               act_q   <= 1'b0;
-              state_q <= S_CL_RESTORE;
+              state_q <= PGW_CBT_S_CL_RESTORE;
             end
           end
 
           // Let the arbiter refresh until nothing is owed and work waits
-          S_REF_HOLD: begin
-            mode_level_q <= MODE_OFF;
-            dq_oe_q <= {PGW_DQ_W{1'b0}};
-            dq_q <= {PGW_DQ_W{1'b0}};
+          PGW_CBT_S_REF_HOLD: begin
+            mode_level_q <= PGW_CBT_MODE_OFF;
             if (sweep_vload_req) begin
               leave_code_q <= sweep_vload_code;
               vload_pend_q <= 1'b1;
@@ -1227,70 +950,119 @@ module pgw_cbt (
               err_q <= sweep_err;
               cleanup_q <= 1'b1;
               leave_q <= 1'b0;
-              state_q <= S_DRAIN;
+              state_q <= PGW_CBT_S_DRAIN;
             end else if ((vload_pend_q || probe_left_q) && !ref_due) begin
               leave_q <= 1'b0;
               back_q  <= 1'b1;
               act_q   <= 1'b0;
-              state_q <= S_ENTRY_MRW;
+              state_q <= PGW_CBT_S_ENTRY_MRW;
             end
           end
 
           // Write back the last CS and CA codes after the entry
-          S_REF_CS: begin
+          PGW_CBT_S_REF_CS: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              dly_own_q <= 1'b1;
-              dly_group_q <= PGW_GRP_CS;
-              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, cs_written_q};
-              dly_codes_q <= {PGW_LANES{last_cs_q}};
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= S_REF_CA;
+              state_q <= PGW_CBT_S_REF_CA;
               act_q   <= 1'b0;
             end
           end
 
-          S_REF_CA: begin
+          PGW_CBT_S_REF_CA: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_WRITE;
-              dly_own_q <= 1'b1;
-              dly_group_q <= PGW_GRP_CA;
-              dly_mask_q <= {{(PGW_LANES - PGW_CA_W) {1'b0}}, ca_written_q};
-              dly_codes_q <= {{(PGW_LANE_CODES_W - FINAL_CA_W) {1'b0}}, last_ca_q};
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= S_REF_APPLY;
+              state_q <= PGW_CBT_S_REF_APPLY;
               act_q   <= 1'b0;
             end
           end
 
           // Apply the codes and go on where the step stopped
-          S_REF_APPLY: begin
+          PGW_CBT_S_REF_APPLY: begin
             if (!act_q) begin
-              dly_valid_q <= 1'b1;
-              dly_op_q <= PGW_DLY_APPLY;
               act_q <= 1'b1;
             end else if (dly_idle) begin
               vload_done_q <= vload_pend_q;
               back_q <= 1'b0;
               vload_pend_q <= 1'b0;
               probe_left_q <= 1'b0;
-              state_q <= S_SWEEP;
+              state_q <= PGW_CBT_S_SWEEP;
               act_q <= 1'b0;
             end
           end
 
           default: begin
-            state_q <= S_IDLE;
+            state_q <= PGW_CBT_S_IDLE;
             act_q   <= 1'b0;
           end
         endcase
       end
     end
   end
+
+  // Commands, code requests and lanes of each state
+  pgw_cbt_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step_start(step_start),
+      .seq_step_kill(seq_step_kill),
+      .step_kill(kill_now),
+      .step_abort(abort_now),
+      .step_state(state_q),
+      .step_act(act_q),
+      .step_cleanup(cleanup_q),
+      .step_leave(leave_q),
+      .step_rearm(rearm),
+      .step_vref_long(vref_long_q),
+      .step_vref_value(vref_value_q),
+      .step_mode_level(mode_level_q),
+      .cfg_rank(rank_q),
+      .cfg_cbt_ma(cbt_ma_q),
+      .cfg_vref_ma(vref_ma_q),
+      .cfg_fsp_ma(fsp_ma_q),
+      .cfg_fsp_data(fsp_data_q),
+      .cfg_cbt_on_data(cbt_on_data),
+      .cfg_cbt_off_data(cbt_off_data),
+      .cfg_exit_vref_data(exit_vref_data),
+      .cfg_saved_vref_data(saved_vref_data),
+      .cfg_mode_lane(mode_lane_q),
+      .cfg_vref_lanes(vref_lanes_q),
+      .cfg_strobe_byte(strobe_byte_q),
+      .sweep_busy(sweep_busy),
+      .sweep_cmd_valid(sweep_cmd_valid),
+      .sweep_dly_valid(sweep_dly_valid),
+      .sweep_dly_op(sweep_dly_op),
+      .sweep_dly_group(sweep_dly_group),
+      .sweep_dly_mask(sweep_dly_mask),
+      .sweep_dly_codes(sweep_dly_codes),
+      .issue_sweep_cmd_ready(sweep_cmd_ready),
+      .issue_sweep_dly_ready(sweep_dly_ready),
+      .issue_cmd_idle(cmd_idle),
+      .issue_dly_idle(dly_idle),
+      .issue_entered(entered),
+      .issue_cke_low(cke_low),
+      .issue_vref_dirty(vref_dirty),
+      .issue_cmd_valid(cbt_cmd_valid),
+      .cmd_ready(cmd_ready),
+      .issue_cmd_op(cbt_cmd_op),
+      .issue_cmd_rank(cbt_cmd_rank),
+      .issue_cmd_addr(cbt_cmd_addr),
+      .issue_cmd_data(cbt_cmd_data),
+      .issue_cmd_wait_idx(cbt_cmd_wait_idx),
+      .rsp_valid(rsp_valid),
+      .issue_dly_req_valid(cbt_dly_req_valid),
+      .dly_req_ready(dly_req_ready),
+      .issue_dly_req_op(cbt_dly_req_op),
+      .issue_dly_req_rank(cbt_dly_req_rank),
+      .issue_dly_req_group(cbt_dly_req_group),
+      .issue_dly_req_mask(cbt_dly_req_mask),
+      .issue_dly_req_codes(cbt_dly_req_codes),
+      .dly_rsp_valid(dly_rsp_valid),
+      .issue_dq_oe(cbt_dq_oe),
+      .issue_dq(cbt_dq),
+      .issue_dqs(cbt_dqs)
+  );
 
   pgw_cbt_sweep u_sweep (
       .clk(clk),
@@ -1315,12 +1087,12 @@ module pgw_cbt (
       .sweep_record(cbt_record),
       .sweep_edge_info(cbt_edge_info),
       .sweep_cmd_valid(sweep_cmd_valid),
-      .cmd_ready(cmd_ready && !cmd_valid_q),
+      .cmd_ready(sweep_cmd_ready),
       .sweep_cmd_ca(sweep_cmd_ca),
       .rsp_valid(rsp_valid),
       .rsp_data(rsp_data),
       .sweep_dly_valid(sweep_dly_valid),
-      .dly_req_ready(dly_req_ready && !dly_valid_q),
+      .dly_req_ready(sweep_dly_ready),
       .sweep_dly_op(sweep_dly_op),
       .sweep_dly_group(sweep_dly_group),
       .sweep_dly_mask(sweep_dly_mask),
@@ -1373,27 +1145,13 @@ module pgw_cbt (
   assign cbt_done = done_q;
   assign cbt_ok = ok_q;
   assign cbt_err = err_q;
-  assign cbt_busy = (state_q != S_IDLE);
+  assign cbt_busy = (state_q != PGW_CBT_S_IDLE);
 
-  // Command port outputs, CBT pulses from the searches
-  assign cbt_cmd_valid = port_cmd_valid;
-  assign cbt_cmd_op = port_cmd_op;
-  assign cbt_cmd_rank = rank_q ^ cmd_other_q;
-  assign cbt_cmd_addr = cmd_addr_q;
-  assign cbt_cmd_data = cmd_data_q;
+  // CA of the CBT pulses
   assign cbt_cmd_ca = sweep_cmd_ca;
-  assign cbt_cmd_wait_idx = sweep_cmd_valid ? PGW_T_CACD : cmd_wait_q;
-
-  // Delay register port outputs
-  assign cbt_dly_req_valid = port_dly_valid;
-  assign cbt_dly_req_op = dly_valid_q ? dly_op_q : sweep_dly_op;
-  assign cbt_dly_req_rank = rank_q;
-  assign cbt_dly_req_group = dly_own_q ? dly_group_q : sweep_dly_group;
-  assign cbt_dly_req_mask = dly_own_q ? dly_mask_q : sweep_dly_mask;
-  assign cbt_dly_req_codes = dly_own_q ? dly_codes_q : sweep_dly_codes;
 
   // Let the arbiter refresh only while CBT has been left
-  assign cbt_ref_hold = (state_q != S_REF_HOLD);
+  assign cbt_ref_hold = (state_q != PGW_CBT_S_REF_HOLD);
 
   // Edge search configuration
   assign cbt_edge_coarse = coarse_q;
@@ -1410,17 +1168,12 @@ module pgw_cbt (
   assign cbt_pat_lane_en = {{(PGW_LANES - PGW_CA_W) {1'b0}}, {PGW_CA_W{1'b1}}};
   assign cbt_cmp_data = {{(PGW_BEATS * PGW_LANES - PGW_CA_W) {1'b0}}, sweep_cmp_ca};
 
-  // Training sideband outputs
-  assign cbt_dq_oe = dq_oe_q;
-  assign cbt_dq = dq_q;
-  assign cbt_dqs = dqs_q;
-
   // Barrier outputs
-  assign cbt_borrowed = borrowed_q && (state_q != S_IDLE);
+  assign cbt_borrowed = borrowed_q && (state_q != PGW_CBT_S_IDLE);
   assign cbt_retry = retry_q;
-  assign cbt_sw_ask = (state_q == S_SW_WAIT) && (clk_sp != sw_want_q);
+  assign cbt_sw_ask = (state_q == PGW_CBT_S_SW_WAIT) && (clk_sp != sw_want_q);
   assign cbt_sw_sp = sw_want_q;
-  assign cbt_sw_wait = (state_q == S_SW_WAIT);
+  assign cbt_sw_wait = (state_q == PGW_CBT_S_SW_WAIT);
 
   // Final codes of the last sweep, for the write-back after a borrowed step
   assign cbt_final_codes = {sweep_vref_code, sweep_cs_code, sweep_final_ca};

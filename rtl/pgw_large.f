@@ -20,6 +20,7 @@ rtl/pgw_seq_clk.v
 rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v
+rtl/pgw_cbt_issue.v
 rtl/pgw_wlvl_probe.v
 rtl/pgw_wlvl_codes.v
 rtl/pgw_wlvl.v

@@ -11,6 +11,7 @@ abc scorr; pdr
 [script]
 read_verilog -I . pgw_cbt_probe.v
 read_verilog -I . pgw_cbt_sweep.v
+read_verilog -I . pgw_cbt_issue.v
 read_verilog -I . pgw_cbt.v
 read_verilog -I . pgw_cbt_mut.v
 proc
@@ -23,7 +24,9 @@ setundef -zero -init
 [files]
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
+../../../rtl/include/pgw_cbt.vh
 ../../../rtl/pgw_cbt_probe.v
 ../../../rtl/pgw_cbt_sweep.v
+../../../rtl/pgw_cbt_issue.v
 ../../../rtl/pgw_cbt.v
 $PGW_EQUIV_PLANT/rtl/pgw_cbt_mut.v

@@ -133,7 +133,6 @@ module pgw_cbt_probe (
   reg clip_q;
 
   // CS pulse bookkeeping
-  reg parity_q;
   reg [PGW_CA_W-1:0] ref_q;
   reg [PGW_CNT_W-1:0] sent_q;
   reg [PGW_CNT_W-1:0] recv_q;
@@ -223,7 +222,6 @@ module pgw_cbt_probe (
       act_q <= 1'b0;
       mask_q <= {PGW_LANES{1'b0}};
       codes_q <= {PGW_LANE_CODES_W{1'b0}};
-      parity_q <= 1'b0;
       ref_q <= {PGW_CA_W{1'b0}};
       sent_q <= {PGW_CNT_W{1'b0}};
       recv_q <= {PGW_CNT_W{1'b0}};
@@ -264,9 +262,8 @@ module pgw_cbt_probe (
         case (state_q)
           P_IDLE: begin
             if (probe_prime) begin
-              parity_q <= 1'b0;
-              state_q  <= P_PRIME;
-              act_q    <= 1'b0;
+              state_q <= P_PRIME;
+              act_q   <= 1'b0;
             end else if (prb_hs) begin
               mask_q  <= prb_req_mask;
               codes_q <= prb_req_codes;
@@ -279,7 +276,6 @@ module pgw_cbt_probe (
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
               cmd_ca_q <= ~cfg_cs_pattern;
-              parity_q <= 1'b1;
               act_q <= 1'b1;
             end else if (rsp_valid) begin
               ref_q <= fb_ca;
@@ -335,16 +331,18 @@ module pgw_cbt_probe (
           // Send the trials and collect the counts
           P_PULSE: begin
             if (cs_mode) begin
-              if (!cmd_valid_q && (sent_q != cfg_trials)) begin
+              // Send each CS pulse once the one before has returned, with
+              // the pattern that differs from what the feedback lanes hold,
+              // so that a missed pulse can never pass
+              if (!cmd_valid_q && (sent_q != cfg_trials) && (sent_q == recv_q)) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= parity_q ? cfg_cs_pattern : ~cfg_cs_pattern;
-                parity_q <= !parity_q;
+                cmd_ca_q <= (ref_q == cfg_cs_pattern) ? ~cfg_cs_pattern : cfg_cs_pattern;
                 sent_q <= sent_q + 1'b1;
               end
               if (rsp_valid) begin
                 ref_q  <= fb_ca;
                 recv_q <= recv_q + 1'b1;
-                if (fb_ca == ~ref_q) begin
+                if (fb_ca == cmd_ca_q) begin
                   pass_q <= pass_q + 1'b1;
                 end
               end

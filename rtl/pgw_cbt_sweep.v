@@ -187,10 +187,12 @@ module pgw_cbt_sweep (
   input wire eye_res_no_eye;
 
   // Search phases
-  localparam [1:0] PH_CS = 2'd0;
-  localparam [1:0] PH_DESKEW = 2'd1;
-  localparam [1:0] PH_ROW = 2'd2;
-  localparam [1:0] PH_RECENTER = 2'd3;
+  localparam integer PHASE_W = 3;
+  localparam [PHASE_W-1:0] PH_CS = 3'd0;
+  localparam [PHASE_W-1:0] PH_DESKEW = 3'd1;
+  localparam [PHASE_W-1:0] PH_ROW = 3'd2;
+  localparam [PHASE_W-1:0] PH_RECENTER = 3'd3;
+  localparam [PHASE_W-1:0] PH_CS_RECENTER = 3'd4;
 
   // Probe modes
   localparam [1:0] MODE_CS = 2'd0;
@@ -224,7 +226,7 @@ module pgw_cbt_sweep (
 
   reg [STATE_W-1:0] state_q;
   reg act_q;
-  reg [1:0] phase_q;
+  reg [PHASE_W-1:0] phase_q;
   reg [1:0] map_wait_q;
   reg done_q;
   reg [PGW_ERR_W-1:0] err_q;
@@ -287,8 +289,8 @@ module pgw_cbt_sweep (
   wire [PGW_LANES-1:0] probe_dly_mask;
   wire [PGW_LANE_CODES_W-1:0] probe_dly_codes;
   wire probe_on = (state_q == W_SEARCH);
-  wire [1:0] probe_mode = (phase_q == PH_CS) ? MODE_CS :
-      ((phase_q == PH_ROW) ? MODE_COLUMN : MODE_BITS);
+  wire cs_phase = (phase_q == PH_CS) || (phase_q == PH_CS_RECENTER);
+  wire [1:0] probe_mode = cs_phase ? MODE_CS : ((phase_q == PH_ROW) ? MODE_COLUMN : MODE_BITS);
 
   wire dly_hs = dly_valid_q && dly_req_ready;
   wire dly_idle = !dly_valid_q && !dly_wait_q;
@@ -461,7 +463,7 @@ module pgw_cbt_sweep (
           W_JUDGE: begin
             act_q <= 1'b0;
             case (phase_q)
-              PH_CS: begin
+              PH_CS, PH_CS_RECENTER: begin
                 if (flags0[PGW_EST_NO_PASS]) begin
                   err_q   <= PGW_ERR_NO_PASS;
                   state_q <= W_FINISH;
@@ -510,7 +512,7 @@ module pgw_cbt_sweep (
             endcase
           end
 
-          // Write and apply the CS centre, then deskew
+          // Write and apply the CS centre, then deskew or end
           W_CS_WRITE: begin
             if (!act_q) begin
               dly_valid_q <= 1'b1;
@@ -531,11 +533,15 @@ module pgw_cbt_sweep (
               dly_op_q <= PGW_DLY_APPLY;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              phase_q <= PH_DESKEW;
-              lane_en_q <= CA_LANES;
-              seed_q <= {PGW_LANES{cfg_seed}};
-              state_q <= W_EDGE_START;
               act_q <= 1'b0;
+              if (phase_q == PH_CS_RECENTER) begin
+                state_q <= W_FINISH;
+              end else begin
+                phase_q <= PH_DESKEW;
+                lane_en_q <= CA_LANES;
+                seed_q <= {PGW_LANES{cfg_seed}};
+                state_q <= W_EDGE_START;
+              end
             end
           end
 
@@ -667,14 +673,19 @@ module pgw_cbt_sweep (
             end
           end
 
+          // Centre CS again at the final CA codes, from its first centre
           W_FIN_APPLY: begin
             if (!act_q) begin
               dly_valid_q <= 1'b1;
               dly_op_q <= PGW_DLY_APPLY;
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              state_q <= W_FINISH;
-              act_q   <= 1'b0;
+              phase_q <= PH_CS_RECENTER;
+              lane_en_q <= LANE0;
+              seed_q <= {PGW_LANES{cs_centre_q}};
+              prime_q <= 1'b1;
+              state_q <= W_PRIME;
+              act_q <= 1'b0;
             end
           end
 

@@ -376,6 +376,8 @@ module pgw_cbt (
   wire [PGW_TAP_W-1:0] sweep_cs_code;
   wire sweep_cmd_ready;
   wire sweep_dly_ready;
+  wire sweep_prime_done;
+  wire ref_prime = (state_q == PGW_CBT_S_REF_PULSE) && !act_q;
 
   // Port and device state
   wire cmd_idle;
@@ -978,11 +980,21 @@ module pgw_cbt (
             end
           end
 
-          // Apply the codes and go on where the step stopped
           PGW_CBT_S_REF_APPLY: begin
             if (!act_q) begin
               act_q <= 1'b1;
             end else if (dly_idle) begin
+              state_q <= PGW_CBT_S_REF_PULSE;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Set the feedback lanes and the CS reference with one unscored
+          // pulse, then go on where the step stopped
+          PGW_CBT_S_REF_PULSE: begin
+            if (!act_q) begin
+              act_q <= 1'b1;
+            end else if (sweep_prime_done) begin
               vload_done_q <= vload_pend_q;
               back_q <= 1'b0;
               vload_pend_q <= 1'b0;
@@ -1077,6 +1089,8 @@ module pgw_cbt (
       .cfg_fb_lanes(fb_lanes_q),
       .sweep_start(sweep_start_q),
       .sweep_stop(sweep_stop),
+      .sweep_prime(ref_prime),
+      .sweep_prime_done(sweep_prime_done),
       .sweep_busy(sweep_busy),
       .sweep_done(sweep_done),
       .sweep_err(sweep_err),

@@ -13,6 +13,8 @@ module pgw_cbt_sweep (
     cfg_fb_lanes,
     sweep_start,
     sweep_stop,
+    sweep_prime,
+    sweep_prime_done,
     sweep_busy,
     sweep_done,
     sweep_err,
@@ -110,6 +112,8 @@ module pgw_cbt_sweep (
   // Control
   input wire sweep_start;
   input wire sweep_stop;
+  input wire sweep_prime;
+  output wire sweep_prime_done;
   output wire sweep_busy;
   output wire sweep_done;
   output wire [PGW_ERR_W-1:0] sweep_err;
@@ -712,7 +716,7 @@ module pgw_cbt_sweep (
       .probe_mode(probe_mode),
       .probe_enable(probe_on),
       .probe_stop(sweep_stop),
-      .probe_prime(prime_q),
+      .probe_prime(prime_q || sweep_prime),
       .probe_prime_done(probe_prime_done),
       .probe_clip_clear(clip_clear_q),
       .probe_clip(probe_clip),
@@ -754,6 +758,7 @@ module pgw_cbt_sweep (
   assign sweep_busy = (state_q != W_IDLE) || probe_busy || !dly_idle || edge_busy ||
       edge_abort_q || eye_cancel_q;
   assign sweep_done = done_q;
+  assign sweep_prime_done = probe_prime_done;
   assign sweep_err = err_q;
   assign sweep_vload_req = vload_req_q;
   assign sweep_vload_code = vload_code_q;

@@ -10,6 +10,7 @@ module pgw_cbt (
     csr_cbt_cs_pattern,
     csr_vref_ca_start,
     csr_vref_ca_step,
+    csr_vref_ca_boot,
     csr_trials,
     csr_thresh,
     csr_coarse,
@@ -135,6 +136,7 @@ module pgw_cbt (
   input wire [PGW_CA_W-1:0] csr_cbt_cs_pattern;
   input wire [PGW_VCODE_W-1:0] csr_vref_ca_start;
   input wire [1:0] csr_vref_ca_step;
+  input wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;
   input wire [PGW_CNT_W-1:0] csr_trials;
   input wire [PGW_CNT_W-1:0] csr_thresh;
   input wire [3:0] csr_coarse;
@@ -299,6 +301,7 @@ module pgw_cbt (
   reg [PGW_VROW_W-1:0] row_last_q;
   reg [PGW_VCODE_W-1:0] vref_start_q;
   reg [1:0] vref_step_q;
+  reg [PGW_VCODE_W-1:0] vref_boot_q;
   reg [PGW_CNT_W-1:0] trials_q;
   reg [PGW_CNT_W-1:0] thresh_q;
   reg [3:0] coarse_q;
@@ -446,6 +449,7 @@ module pgw_cbt (
       row_last_q <= {PGW_VROW_W{1'b0}};
       vref_start_q <= {PGW_VCODE_W{1'b0}};
       vref_step_q <= 2'd0;
+      vref_boot_q <= {PGW_VCODE_W{1'b0}};
       trials_q <= {PGW_CNT_W{1'b0}};
       thresh_q <= {PGW_CNT_W{1'b0}};
       coarse_q <= 4'd0;
@@ -481,6 +485,7 @@ module pgw_cbt (
       row_last_q <= csr_cbt_row_last;
       vref_start_q <= csr_vref_ca_start;
       vref_step_q <= csr_vref_ca_step;
+      vref_boot_q <= csr_vref_ca_boot;
       trials_q <= csr_trials;
       thresh_q <= csr_thresh;
       coarse_q <= csr_coarse;
@@ -682,13 +687,13 @@ module pgw_cbt (
             end
           end
 
-          // Start the target's training from the default codes and the
-          // map's start VREF(CA), because the home codes may miss its CA eye
+          // Start the target's training from the default codes and the boot
+          // VREF(CA), because the home codes may miss its CA eye
           PGW_CBT_S_BORROW_DEF: begin
             if (!act_q) begin
               act_q <= 1'b1;
             end else if (dly_idle) begin
-              vref_value_q <= vref_start_q;
+              vref_value_q <= vref_boot_q;
               vref_long_q <= 1'b1;
               state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;
@@ -889,7 +894,7 @@ module pgw_cbt (
             if (!act_q) begin
               act_q <= 1'b1;
             end else if (cmd_idle) begin
-              vref_value_q <= rearm ? vref_start_q : saved_vref_q;
+              vref_value_q <= rearm ? vref_boot_q : saved_vref_q;
               vref_long_q <= 1'b1;
               state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;

@@ -1018,6 +1018,7 @@ module pgw_chan (
       .csr_cbt_cs_pattern(csr_cbt_cs_pattern),
       .csr_vref_ca_start(csr_vref_ca_start),
       .csr_vref_ca_step(csr_vref_ca_step),
+      .csr_vref_ca_boot(csr_vref_ca_boot),
       .csr_trials(csr_trials),
       .csr_thresh(csr_thresh),
       .csr_coarse(csr_coarse),

@@ -1154,6 +1154,12 @@ three places.
   the chosen row), when ``ref_urgent`` is high.
 * While its eye job waits, as soon as ``ref_due`` is high.
 
+After a way back the unit takes one probe request before it can leave again,
+also while ``ref_urgent`` is high, so every way back moves the search on by at
+least one probe. A way back can take longer than a tREFI at four times the
+nominal rate, so without this rule the unit could leave again before every
+probe and never end.
+
 A cold start never leaves CBT, because ``ref_due`` and ``ref_urgent`` stay
 low in it, and a step at a borrowed clock never leaves CBT, because it runs
 only in a cold start. The step's watchdog keeps running while CBT is left.

@@ -353,6 +353,7 @@ module pgw_cbt (
   reg vload_pend_q;
   reg probe_left_q;
   reg eye_wait_q;
+  reg probe_owed_q;
   reg [PGW_VCODE_W-1:0] leave_code_q;
 
   // Completion
@@ -537,8 +538,10 @@ module pgw_cbt (
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
   );
 
-  // Leave CBT for refresh before a probe or a load, or while the eye job waits
-  wire leave_row = ref_urgent && !borrowed_q && !cleanup_q;
+  // Leave CBT for refresh before a probe or a load, or while the eye job
+  // waits. Take one probe after every way back first, because a way back can
+  // outlast a refresh interval and the step would never move on.
+  wire leave_row = ref_urgent && !borrowed_q && !cleanup_q && !probe_owed_q;
   wire leave_eye = ref_due && eye_wait_q && !borrowed_q && !cleanup_q;
 
   // Hold back the next probe request while CBT is left
@@ -546,6 +549,16 @@ module pgw_cbt (
   wire leave_probe = leave_row && (state_q == PGW_CBT_S_SWEEP) && prb_req_valid && sweep_prb_ready;
   wire prb_block = leave_probe || leave_q || back_q;
   assign cbt_prb_req_ready = sweep_prb_ready && !prb_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_owed_q <= 1'b0;
+    end else if (step_start || (cbt_prb_req_ready && prb_req_valid)) begin
+      probe_owed_q <= 1'b0;
+    end else if ((state_q == PGW_CBT_S_REF_PULSE) && act_q && sweep_prime_done) begin
+      probe_owed_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

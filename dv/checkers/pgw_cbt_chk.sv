@@ -601,6 +601,24 @@ module pgw_cbt_chk #(
       (prb_hs || vload_done_q) |-> (chk_owed == '0) && !chk_apply_owed)
   else $error("pgw_cbt: search goes on after a leave with codes %b not written back", chk_owed);
 
+  // Take a probe after every way back before the next leave
+  logic chk_back_no_probe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_back_no_probe <= 1'b0;
+    end else if (step_start || seq_step_kill || prb_hs) begin
+      chk_back_no_probe <= 1'b0;
+    end else if (cbt_ref_hold && !chk_hold_prev) begin
+      chk_back_no_probe <= 1'b1;
+    end
+  end
+
+  a_leave_after_probe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cbt_ref_hold && chk_hold_prev |-> !chk_back_no_probe)
+  else $error("pgw_cbt: CBT left for refresh again with no probe since the way back");
+
   // Cover the step's ends, retries and resets
   c_cbt_sp0 :
   cover property (@(posedge clk) disable iff (!rst_n) step_start && !seq_step_sp);
@@ -714,4 +732,66 @@ bind pgw_cbt pgw_cbt_chk #(
     .cbt_sw_ask(cbt_sw_ask),
     .cbt_sw_sp(cbt_sw_sp),
     .cbt_ref_hold(cbt_ref_hold)
+);
+
+// CS pulses of the probe engine
+module pgw_cbt_probe_chk #(
+    parameter integer CA_W = 6,
+    parameter integer CNT_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire cs_mode,
+    input wire pulse_state,
+    input wire cmd_valid,
+    input wire cmd_ready,
+    input wire [CA_W-1:0] cmd_ca,
+    input wire [CA_W-1:0] ref_fb,
+    input wire [CNT_W-1:0] sent,
+    input wire [CNT_W-1:0] recv
+);
+
+  // Mark the first clock of a CS pulse on the port
+  logic valid_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_prev <= 1'b0;
+    end else begin
+      valid_prev <= cmd_valid;
+    end
+  end
+
+  wire cs_issue = cs_mode && pulse_state && cmd_valid && !valid_prev;
+
+  // Send a CS pulse only with no pulse in flight and a pattern apart from the held feedback
+  a_cs_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (sent == recv + 1'b1))
+  else $error("pgw_cbt_probe: CS pulse sent with %0d pulses in flight", sent - recv - 1'b1);
+
+  a_cs_pattern_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca != ref_fb))
+  else $error("pgw_cbt_probe: CS pulse %b equals the feedback that the lanes hold", cmd_ca);
+
+  a_cs_pulse_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> $stable(cmd_ca) && cmd_valid)
+  else $error("pgw_cbt_probe: CBT pulse changed while waiting for ready");
+
+endmodule
+
+bind pgw_cbt_probe pgw_cbt_probe_chk #(
+    .CA_W(PGW_CA_W),
+    .CNT_W(PGW_CNT_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cs_mode(cs_mode),
+    .pulse_state(state_q == P_PULSE),
+    .cmd_valid(cmd_valid_q),
+    .cmd_ready(cmd_ready),
+    .cmd_ca(cmd_ca_q),
+    .ref_fb(ref_q),
+    .sent(sent_q),
+    .recv(recv_q)
 );

@@ -926,9 +926,9 @@ pulses, and each pulse picks its pattern from the reference:
 
 A pulse therefore differs from what the lanes hold before it, in every CA bit
 when they hold ``CS_PATTERN`` or its complement, and while the device captures
-every pulse, the pulses alternate between ``CS_PATTERN`` and its complement. A pulse passes when its six feedback bits
-equal the pattern that it carried, and its feedback then becomes the
-reference whether it passed or not. A missed pulse leaves the lanes as they
+every pulse, the pulses alternate between ``CS_PATTERN`` and its complement.
+A pulse passes when its six feedback bits equal the pattern that it carried,
+and its feedback then becomes the reference whether it passed or not. A missed pulse leaves the lanes as they
 were, so it reads as a fail for every value of ``CS_PATTERN``. The lane's
 count is the number of passing pulses of the probe.
 

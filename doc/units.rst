@@ -918,19 +918,22 @@ codes of the step start, with ``~CS_PATTERN`` on the CA bus. It is not
 scored, and its feedback is the first reference.
 
 The reference always holds the feedback of the last CS pulse, which is what
-the feedback lanes hold before the next one. Each probe sends ``N`` scored
-pulses, and each pulse picks its pattern from the reference:
+the feedback lanes hold before the next one. The captured pattern is the
+pattern of the last CS pulse whose feedback differed from the reference before
+it, which is the last pulse that the device captured. The priming pulse sets
+it to ``~CS_PATTERN`` whatever its feedback. Each probe sends ``N`` scored
+pulses, and each pulse carries the complement of the captured pattern.
 
-* ``~CS_PATTERN`` when the reference equals ``CS_PATTERN``,
-* ``CS_PATTERN`` otherwise.
-
-A pulse therefore differs from what the lanes hold before it, in every CA bit
-when they hold ``CS_PATTERN`` or its complement, and while the device captures
-every pulse, the pulses alternate between ``CS_PATTERN`` and its complement.
-A pulse passes when its six feedback bits equal the pattern that it carried,
-and its feedback then becomes the reference whether it passed or not. A missed pulse leaves the lanes as they
-were, so it reads as a fail for every value of ``CS_PATTERN``. The lane's
-count is the number of passing pulses of the probe.
+A pulse passes when each of its six feedback bits differs from the
+reference. After the feedback of a pulse has returned, the pulse's pattern
+becomes the captured pattern if the feedback differs from the reference in
+any bit, and the feedback then becomes the reference whether the pulse
+passed or not. A missed pulse leaves the lanes as they were, so it reads as a
+fail for every value of ``CS_PATTERN``, and the next pulse repeats its
+pattern. While the device captures every pulse, the pulses alternate between
+``CS_PATTERN`` and its complement, so a captured pulse passes also when the
+device captures a CA bit inverted, as it can with the CA codes outside their
+eye. The lane's count is the number of passing pulses of the probe.
 
 The unit sends a CS pulse only after the feedback of the pulse before it has
 returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as
@@ -1199,7 +1202,8 @@ The way back raises ``cbt_ref_hold`` and works like this.
    leave, also for a lane whose search has already ended.
 4. Send one unscored CBT pulse at these codes with ``~CS_PATTERN`` on the CA
    bus, as the priming pulse of a CS search does. It sets the feedback lanes
-   again after the new entry, and its feedback becomes the CS reference.
+   again after the new entry, its feedback becomes the CS reference and
+   ``~CS_PATTERN`` the captured pattern.
 5. Serve the probe request or end the VREF(CA) load, and go on.
 
 Every search keeps its state across a leave: the edge search of each lane,

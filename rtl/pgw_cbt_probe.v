@@ -134,6 +134,7 @@ module pgw_cbt_probe (
 
   // CS pulse bookkeeping
   reg [PGW_CA_W-1:0] ref_q;
+  reg [PGW_CA_W-1:0] captured_q;
   reg [PGW_CNT_W-1:0] sent_q;
   reg [PGW_CNT_W-1:0] recv_q;
   reg [PGW_CNT_W-1:0] pass_q;
@@ -223,6 +224,7 @@ module pgw_cbt_probe (
       mask_q <= {PGW_LANES{1'b0}};
       codes_q <= {PGW_LANE_CODES_W{1'b0}};
       ref_q <= {PGW_CA_W{1'b0}};
+      captured_q <= {PGW_CA_W{1'b0}};
       sent_q <= {PGW_CNT_W{1'b0}};
       recv_q <= {PGW_CNT_W{1'b0}};
       pass_q <= {PGW_CNT_W{1'b0}};
@@ -279,6 +281,7 @@ module pgw_cbt_probe (
               act_q <= 1'b1;
             end else if (rsp_valid) begin
               ref_q <= fb_ca;
+              captured_q <= ~cfg_cs_pattern;
               prime_done_q <= 1'b1;
               state_q <= P_IDLE;
               act_q <= 1'b0;
@@ -331,18 +334,21 @@ module pgw_cbt_probe (
           // Send the trials and collect the counts
           P_PULSE: begin
             if (cs_mode) begin
-              // Send each CS pulse once the one before has returned, with
-              // the pattern that differs from what the feedback lanes hold,
-              // so that a missed pulse can never pass
+              // Send each CS pulse once the one before has returned, with the
+              // complement of the last captured pattern, so that a capture
+              // inverts every feedback bit and a missed pulse changes none
               if (!cmd_valid_q && (sent_q != cfg_trials) && (sent_q == recv_q)) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= (ref_q == cfg_cs_pattern) ? ~cfg_cs_pattern : cfg_cs_pattern;
+                cmd_ca_q <= ~captured_q;
                 sent_q <= sent_q + 1'b1;
               end
               if (rsp_valid) begin
                 ref_q  <= fb_ca;
                 recv_q <= recv_q + 1'b1;
-                if (fb_ca == cmd_ca_q) begin
+                if (fb_ca != ref_q) begin
+                  captured_q <= cmd_ca_q;
+                end
+                if (fb_ca == ~ref_q) begin
                   pass_q <= pass_q + 1'b1;
                 end
               end

@@ -746,7 +746,7 @@ module pgw_cbt_probe_chk #(
     input wire cmd_valid,
     input wire cmd_ready,
     input wire [CA_W-1:0] cmd_ca,
-    input wire [CA_W-1:0] ref_fb,
+    input wire [CA_W-1:0] captured,
     input wire [CNT_W-1:0] sent,
     input wire [CNT_W-1:0] recv
 );
@@ -764,14 +764,15 @@ module pgw_cbt_probe_chk #(
 
   wire cs_issue = cs_mode && pulse_state && cmd_valid && !valid_prev;
 
-  // Send a CS pulse only with no pulse in flight and a pattern apart from the held feedback
+  // Send a CS pulse only with no pulse in flight and the complement of the captured pattern
   a_cs_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (sent == recv + 1'b1))
   else $error("pgw_cbt_probe: CS pulse sent with %0d pulses in flight", sent - recv - 1'b1);
 
   a_cs_pattern_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca != ref_fb))
-  else $error("pgw_cbt_probe: CS pulse %b equals the feedback that the lanes hold", cmd_ca);
+  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca == ~captured))
+  else $error("pgw_cbt_probe: CS pulse %b is not the complement of the captured pattern %b",
+               cmd_ca, captured);
 
   a_cs_pulse_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -791,7 +792,7 @@ bind pgw_cbt_probe pgw_cbt_probe_chk #(
     .cmd_valid(cmd_valid_q),
     .cmd_ready(cmd_ready),
     .cmd_ca(cmd_ca_q),
-    .ref_fb(ref_q),
+    .captured(captured_q),
     .sent(sent_q),
     .recv(recv_q)
 );

@@ -901,15 +901,18 @@ The unit trains the CS delay, the six CA delays and VREF(CA) of one rank at
 one set point per step. It centres CS first, deskews the six CA bits against each
 other, sweeps VREF(CA) with the deskewed bits moving together, asks
 ``pgw_eye`` for the best point of that two-dimensional eye, and centres each CA
-bit again at the chosen VREF(CA). The sequencer runs the step for rank 0 and
+bit and then CS again at the chosen VREF(CA). The sequencer runs the step for rank 0 and
 then for rank 1, so a channel's rank 1 asks for its eye job only after rank
 0's job has ended.
 
 The unit samples ``TRIAL_CFG``, ``PAT_CFG``, ``CBT_CFG``, ``VREF_CA_MAP`` and
 the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
 the fields of ``TRIAL_CFG``, a row ``v`` maps to the VREF(CA) code
-``START + v*STEP`` (7 bits, wrapping), and field writes use the set point's
-base entries.
+``START + v*STEP`` (7 bits, wrapping) of ``VREF_CA_MAP``, and field writes use
+the set point's base entries. ``VREF_CA_MAP.BOOT`` is the VREF(CA) that device
+initialization writes, and it is independent of the rows: ``START`` and
+``ROW_FIRST`` may place the first swept row below ``BOOT``, so that the rows
+bracket the eye on both sides.
 
 Phases
 ~~~~~~
@@ -929,7 +932,8 @@ Phase  Name                Work
 6      chosen VREF(CA)     VREF(CA) load of the chosen row
 7      re-centering        six lockstep lanes on the CA delays
 8      final codes         CA codes and the VREF(CA) mirror written and applied
-9      exit                CKE high, CBT mode off, ``F_VREF_CA`` written
+9      CS re-centering     one ``pgw_edge`` lane on the CS delay
+10     exit                CKE high, CBT mode off, ``F_VREF_CA`` written
 =====  ==================  ====================================================
 
 Entry
@@ -975,19 +979,35 @@ CS centering
 The search uses lane 0 alone, seeded at ``CBT_CFG.SEED``, and a probe's code
 of lane 0 is written as the CS delay. The CA delays keep their codes from the
 step start. Before its first probe the unit sends one priming pulse at the
-codes of the step start. Counting the priming pulse as pulse 0, pulse ``j``
-of the phase carries ``CS_PATTERN`` when ``j`` is odd and ``~CS_PATTERN`` when
-``j`` is even, across probe boundaries. The feedback of the priming pulse is
-the first reference. Each probe sends ``N`` pulses. A pulse passes when its six
-feedback bits are all the complement of the reference, and its feedback then
-becomes the reference whether it passed or not. A missed capture repeats the
-reference, so it never passes, whatever CA codes the device captures with.
-The lane's count is the number of passing pulses of the probe.
+codes of the step start, with ``~CS_PATTERN`` on the CA bus. It is not
+scored, and its feedback is the first reference.
+
+The reference always holds the feedback of the last CS pulse, which is what
+the feedback lanes hold before the next one. The captured pattern is the
+pattern of the last CS pulse whose feedback differed from the reference before
+it, which is the last pulse that the device captured. The priming pulse sets
+it to ``~CS_PATTERN`` whatever its feedback. Each probe sends ``N`` scored
+pulses, and each pulse carries the complement of the captured pattern.
+
+A pulse passes when each of its six feedback bits differs from the
+reference. After the feedback of a pulse has returned, the pulse's pattern
+becomes the captured pattern if the feedback differs from the reference in
+any bit, and the feedback then becomes the reference whether the pulse
+passed or not. A missed pulse leaves the lanes as they were, so it reads as a
+fail for every value of ``CS_PATTERN``, and the next pulse repeats its
+pattern. While the device captures every pulse, the pulses alternate between
+``CS_PATTERN`` and its complement, so a captured pulse passes also when the
+device captures a CA bit inverted, as it can with the CA codes outside their
+eye. The lane's count is the number of passing pulses of the probe.
+
+The unit sends a CS pulse only after the feedback of the pulse before it has
+returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as
+``T_CACD``.
 
 When the lane ends with no pass, the step fails with the no pass code, and
 when it ends with the bound flag, with the bound code. Otherwise the unit
-writes and applies the lane's centre as the CS delay, which stays for the rest
-of the step. CS is not searched again at the chosen VREF(CA).
+writes and applies the lane's centre as the CS delay, which holds until the
+CS re-centering.
 
 Deskew
 ~~~~~~
@@ -1066,6 +1086,17 @@ held at 0 or 127. The failure rules of the deskew apply. Otherwise it writes
 the centre of lane ``i`` as the delay of CA bit ``i``, writes the code of row
 ``R`` into the rank's VREF(CA) mirror and applies both.
 
+CS re-centering
+~~~~~~~~~~~~~~~
+
+With VREF(CA) at row ``R`` and every CA bit at its final code, the unit
+searches lane 0 on the CS delay again, seeded at the centre of the CS
+centering. It runs exactly as the CS centering does, with its own priming
+pulse (at the CS centre and the final CA codes) and the same pattern and
+scoring rules. Its failure rules are those of the CS centering. Otherwise
+the unit writes and applies the lane's centre as the CS delay. This centre
+is the CS code of the result, and its edges are the CS edges of the record.
+
 Exit
 ~~~~
 
@@ -1116,9 +1147,9 @@ target's CA eye, so the training at the target's clock starts from the codes
 that an untrained set point has. The defaults request sets every code of the
 channel to its default (see ``pgw_dly``), so the rank's CA and CS delays hold
 ``DEFAULT_CODE``. The entry VREF(CA) at the target's clock is
-``VREF_CA_MAP.START``, the value that the initial MRW list leaves in the
+``VREF_CA_MAP.BOOT``, the value that the initial MRW list leaves in the
 target's copy, and its load uses ``T_VREFCA_LONG``. The priming pulse, CS
-centering and the deskew therefore run from ``DEFAULT_CODE`` and ``START``,
+centering and the deskew therefore run from ``DEFAULT_CODE`` and ``BOOT``,
 exactly as in the first CBT step after a cold start at the home clock. The
 saved code, the snapshot and the ``F_VREF_CA`` writes keep their meaning
 above.
@@ -1136,10 +1167,10 @@ Each rank sees one entry and one exit per step, whatever happens between
 them. While fewer than ``RETRY_CFG`` retries have been used, a failed attempt
 (no pass, bound, no eye) is cleaned up at the target's clock with CKE low, as
 the cleanup below describes up to its VREF(CA) load, but with the defaults
-request in place of the restore and ``START`` in place of the saved code. The
+request in place of the restore and ``BOOT`` in place of the saved code. The
 unit then pulses ``cbt_retry`` and starts the next attempt at phase 2 without
 leaving CBT, so every attempt at the target's clock starts from
-``DEFAULT_CODE`` and ``START``. Only the last cleanup of the step (after
+``DEFAULT_CODE`` and ``BOOT``. Only the last cleanup of the step (after
 success, after the last failed attempt, an abort or a watchdog expiry)
 restores the snapshot and loads the saved code. A borrowed step's result is
 therefore final, and the sequencer does not retry it. An abort or a watchdog
@@ -1191,6 +1222,12 @@ three places.
   the chosen row), when ``ref_urgent`` is high.
 * While its eye job waits, as soon as ``ref_due`` is high.
 
+After a way back the unit takes one probe request before it can leave again,
+also while ``ref_urgent`` is high, so every way back moves the search on by at
+least one probe. A way back can take longer than a tREFI at four times the
+nominal rate, so without this rule the unit could leave again before every
+probe and never end.
+
 A cold start never leaves CBT, because ``ref_due`` and ``ref_urgent`` stay
 low in it, and a step at a borrowed clock never leaves CBT, because it runs
 only in a cold start. The step's watchdog keeps running while CBT is left.
@@ -1218,23 +1255,28 @@ The way back raises ``cbt_ref_hold`` and works like this.
    goes high, and after ``T_CACKEL`` ``CKE_LO`` goes out, followed by the
    ``T_CAENT`` wait. The CA bus is at the codes of the step start and
    VREF(CA) at the saved code, so the entry write decodes.
-2. Load VREF(CA) with ``T_VREFCA_LONG``. The code is the one that the sweep
-   asked for when the leave came before a VREF(CA) load, and otherwise the
-   last code strobed before the leave.
+2. Load the row's VREF(CA) with ``T_VREFCA_LONG``. The code is the one that
+   the sweep asked for when the leave came before a VREF(CA) load, and
+   otherwise the last code strobed before the leave (the entry VREF(CA) in
+   the CS centering and the deskew, the row being searched in the sweep, and
+   row ``R`` in the re-centerings).
 3. Write the CS code and every CA code that the step has written since its
    start, each with the value written last, and apply them. The codes that
    the step has not written are still at their step-start values. Every CS
    and CA code of the rank is therefore back at the value it had before the
    leave, also for a lane whose search has already ended.
-4. Serve the probe request or end the VREF(CA) load, and go on.
+4. Send one unscored CBT pulse at these codes with ``~CS_PATTERN`` on the CA
+   bus, as the priming pulse of a CS search does. It sets the feedback lanes
+   again after the new entry, its feedback becomes the CS reference and
+   ``~CS_PATTERN`` the captured pattern.
+5. Serve the probe request or end the VREF(CA) load, and go on.
 
-A search that goes on after a leave keeps its state, so CS centering keeps
-its reference and its pulse count across the leave. The first pulse after the
-way back is therefore compared with the feedback of the last pulse before the
-leave. When the device misses that pulse and its feedback lanes no longer
-hold the last captured value (in the testbench they read zero), the pulse
-passes if ``CS_PATTERN`` is 0x00 or 0x3F. Use another ``CS_PATTERN`` in a
-warm start.
+Every search keeps its state across a leave: the edge search of each lane,
+the deskewed codes, the row, the seed column and the CS centre. The leave
+comes before the unit takes the next probe request, so no pulse of that
+probe has gone out. The probe runs whole after the way back, from its first
+pulse or trial, with its own code writes, and the counts of the probes
+before the leave stand.
 
 Results
 ~~~~~~~
@@ -1242,8 +1284,8 @@ Results
 On success the unit hands the sequencer the record of the rank, which the
 sequencer writes into slots 54 to 62 of the result set (see the interface
 specification). ``CH_EDGE`` shows lane 0 of the last edge search that ended:
-CS for CS centering, CA bit 0 for the deskew and the re-centering, and the
-composite lane in columns for the sweep.
+CS for the CS centering and the CS re-centering, CA bit 0 for the deskew and
+the re-centering, and the composite lane in columns for the sweep.
 
 Clock budget
 ~~~~~~~~~~~~
@@ -1258,12 +1300,13 @@ about
 Part                                   DFI clocks
 =====================================  ============
 entry and exit                         about 700
-CS centering and deskew                about 5,000
+CS centering and deskew                about 5,500
 sweep of 64 rows                       about 160,000
 eye job alone                          about 20,000
 re-centering and final codes           about 2,500
+CS re-centering                        about 2,500
 three other channels' jobs ahead       about 60,000
-total with three jobs ahead            about 248,000
+total with three jobs ahead            about 251,000
 =====================================  ============
 
 The limit is 400,000 DFI clocks per rank and set point with every channel's

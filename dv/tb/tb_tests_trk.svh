@@ -273,17 +273,18 @@ task automatic trk_write_config();
 
   // Train device initialization and the baseline only, unless +trk_cbt asks for
   // command bus training too, so that drift during a long CBT does not move the
-  // edges before the baseline. +trk_default_steps writes back the reset value.
+  // edges before the baseline. +trk_default_steps adds command bus training
+  // through a read-back of the register, and +trk_full keeps the reset value.
   if ($test$plusargs("trk_full")) begin
     // Keep STEP_EN at its reset value, which must run every step with write DQ training
     reg_read(PGW_REG_STEP_EN, steps);
     check_eq("STEP_EN after reset, every step on", steps, 32'h1FF);
     $display("tracking config: the full sequence, STEP_EN 0x%03h", steps);
   end else if ($test$plusargs("trk_default_steps")) begin
-    reg_write(PGW_REG_STEP_EN, PGW_RST_STEP_EN);
+    reg_write(PGW_REG_STEP_EN, 32'h103);
     reg_read(PGW_REG_STEP_EN, steps);
-    check_eq("STEP_EN after writing its reset value", steps, PGW_RST_STEP_EN & 32'(PGW_STEPS_BUILT));
-    $display("tracking config: default training steps, STEP_EN 0x%03h", steps);
+    check_eq("STEP_EN after writing 0x103", steps, 32'h103 & 32'(PGW_STEPS_BUILT));
+    $display("tracking config: command bus training steps, STEP_EN 0x%03h", steps);
   end else begin
     reg_write(PGW_REG_STEP_EN, $test$plusargs("trk_cbt") ? 32'h103 : 32'h101);
   end

@@ -573,6 +573,8 @@ module tb_top #(
   integer session[MAX_CH][MAX_RANK];
   reg [41:0] last_pulse_codes[MAX_CH][MAX_RANK];
   reg prev_cke_r[MAX_CH][MAX_RANK];
+  // Ranks whose CKE fell with the CBT mode lane high
+  reg cbt_entered_r[MAX_CH][MAX_RANK];
   // Ranks that left CBT in this initialization, and a REFab since
   reg left_cbt_r[MAX_CH][MAX_RANK];
   reg ref_since_left_r[MAX_CH][MAX_RANK];
@@ -592,6 +594,7 @@ module tb_top #(
       for (r = 0; r < MAX_RANK; r = r + 1) begin
         session[c][r] = 0;
         prev_cke_r[c][r] = 1'b0;
+        cbt_entered_r[c][r] = 1'b0;
         left_cbt_r[c][r] = 1'b0;
         ref_since_left_r[c][r] = 1'b0;
         cbt_returns[c][r] = 0;
@@ -615,9 +618,13 @@ module tb_top #(
     integer other;
     pulse_t pl;
     reg cke_now;
+    reg mode_high;
     for (c = 0; c < NUM_CH; c = c + 1) begin
+      mode_high = phy_train_dq_oe[c*PGW_DQ_W+tb_pkg::tbl_lane_cbt_mode()] === 1'b1 &&
+                  phy_train_dq[c*PGW_DQ_W+tb_pkg::tbl_lane_cbt_mode()] === 1'b1;
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         cke_now = phy_dfi_cke[c*CMD_W+r];
+        if (phy_dfi_reset_n[c] !== 1'b1) cbt_entered_r[c][r] = 1'b0;
 
         // Continue the session across a leave of CBT for refresh, that is an exit and an entry
         // of one initialization with a REFab of the channel between them
@@ -636,7 +643,12 @@ module tb_top #(
             end
           end
         end
-        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0) begin
+
+        // Open or continue a session only on a CBT entry. A clock switch also holds CKE low, but
+        // with the mode lane low, and its CKE rise must not read as a leave for refresh.
+        if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b1 && cke_now === 1'b0 &&
+            mode_high) begin
+          cbt_entered_r[c][r] = 1'b1;
           if (left_cbt_r[c][r] && ref_since_left_r[c][r]) begin
             cbt_returns[c][r] = cbt_returns[c][r] + 1;
             cbt_return_log.push_back((longint'(c * MAX_RANK + r) << 32) | longint'(cyc));
@@ -649,8 +661,10 @@ module tb_top #(
           ref_since_left_r[c][r] = 1'b0;
         end
         if (phy_dfi_reset_n[c] === 1'b1 && prev_cke_r[c][r] === 1'b0 && cke_now === 1'b1 &&
-            session[c][r] > 0 && mc_dfi_init_complete[c] === 1'b0)
-          left_cbt_r[c][r] = 1'b1;
+            cbt_entered_r[c][r]) begin
+          if (session[c][r] > 0 && mc_dfi_init_complete[c] === 1'b0) left_cbt_r[c][r] = 1'b1;
+          cbt_entered_r[c][r] = 1'b0;
+        end
         prev_cke_r[c][r] = cke_now;
 
         // Record a CS pulse of a rank held in CKE low

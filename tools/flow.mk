@@ -38,6 +38,27 @@ define flow_synth
 	bash tools/synth.sh $(1) $(BUILD_DIR)/synth/$(1)
 endef
 
+# Synthesis and layout of one build
+# $(1): build
+define flow_pnr
+	@echo "pnr: synthesis and layout, $(1) build"
+	bash tools/pnr.sh $(1)
+endef
+
+# Equivalence of the routed netlist of one build
+# $(1): build
+define flow_equiv
+	@echo "equiv: routed netlist against RTL, $(1) build"
+	bash tools/equiv.sh $(1)
+endef
+
+# Netlist simulation of one test row
+# $(1): test name in dv/tests/tests.txt
+define flow_gls
+	@echo "gls: synthesized netlist, test $(1)"
+	bash tools/gls.sh $(1)
+endef
+
 # Tool versions
 define flow_versions
 	@bash tools/check_tools.sh

@@ -48,7 +48,23 @@ read_rtl -top pgw_top -language 1364-2005 {*}$sources
 
 read_sdc syn/constraints.sdc
 
-synthesize -removed $out/removed_registers.tsv
+# Keep the eye engine nets that the top-level testbench reads by name, so
+# that the netlist can run under the same testbench
+set_dont_touch [get_nets {
+  chan_eye_row_we* chan_eye_row_addr* chan_eye_row_data* chan_eye_row_clear*
+  chan_eye_req* chan_eye_trials* chan_eye_cancel* eye_row_lock* eye_done*
+  eye_res_row* eye_res_col* eye_res_max* eye_res_no_eye*
+}]
+
+# Write the stages and the reference for the equivalence check on request
+set stages {}
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) eq "1"} {
+  set stages [list -stages $out/stages]
+}
+synthesize -removed $out/removed_registers.tsv {*}$stages
+if {$stages ne {}} {
+  write_reference -findings $out/reference_findings.txt $out/reference.v
+}
 
 # Write the netlist and the reports
 write_netlist $out/pgw_top.v

@@ -10,6 +10,7 @@ BUILDS := large small
 JOBS ?= $(shell nproc)
 MODEL_SELFTESTS := $(wildcard dv/model/*selftest.c)
 MODEL_SOURCES := $(filter-out $(MODEL_SELFTESTS),$(wildcard dv/model/*.c))
+GLS_TEST ?= tb_cbt_2d_sp0_s14_small
 
 ifneq ($(CURDIR),$(ROOT))
 $(error run make in $(ROOT), for example make -C $(ROOT))
@@ -17,21 +18,26 @@ endif
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: help lint lint-waivers test test-model elab synth mutants mutants-ci coverage formal versions clean
+.PHONY: help lint lint-waivers test test-model elab synth pnr equiv gls mutants mutants-ci coverage formal versions clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: $(addprefix pnr-,$(BUILDS)) $(addprefix equiv-,$(BUILDS))
 
 help:
 	@echo "Targets:"
 	@echo "  lint        Verilator -Wall and slang on the large and small builds"
 	@echo "  elab        synthesis lint of the whole design, both builds"
 	@echo "  synth       synthesis and timing of the large and small builds (synth-BUILD for one)"
+	@echo "  pnr         synthesis and layout of the small and large builds (pnr-BUILD for one), not in CI"
+	@echo "  equiv       equivalence of each routed netlist and its RTL (equiv-BUILD for one), after pnr"
+	@echo "  gls         netlist simulation of the small build's synthesized netlist (GLS_TEST=$(GLS_TEST))"
 	@echo "  test        simulation tests of dv/tests/tests.txt (JOBS=$(JOBS))"
 	@echo "  mutants     every planted fault of dv/mutants/mutants.tsv"
 	@echo "  mutants-ci  the planted faults of the units in dv/mutants/units_ci.txt"
 	@echo "  coverage    line, branch and cover point coverage of the rows in dv/tests/coverage.txt"
 	@echo "  formal      SymbiYosys proofs of dv/formal/proofs.txt at small sizes"
 	@echo "  versions    versions of the tools"
-	@echo "  clean       remove build/lint, build/elab, build/synth, build/test, build/mutants and build/coverage"
+	@echo "  clean       remove build/lint, build/elab, build/synth, build/test, build/mutants, build/coverage,"
+	@echo "              build/pnr, build/equiv and build/gls"
 
 lint: lint-waivers $(addprefix lint-,$(BUILDS))
 
@@ -50,6 +56,19 @@ synth: $(addprefix synth-,$(BUILDS))
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call flow_synth,$*)
+
+pnr: pnr-small pnr-large
+
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	$(call flow_pnr,$*)
+
+equiv: equiv-small equiv-large
+
+$(addprefix equiv-,$(BUILDS)): equiv-%:
+	$(call flow_equiv,$*)
+
+gls:
+	$(call flow_gls,$(GLS_TEST))
 
 test: test-model
 	python3 dv/run_tests.py -j $(JOBS)
@@ -80,3 +99,4 @@ versions:
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/test $(BUILD_DIR)/mutants $(BUILD_DIR)/coverage
+	rm -rf $(BUILD_DIR)/pnr $(BUILD_DIR)/equiv $(BUILD_DIR)/gls

@@ -59,6 +59,9 @@ status=$out/sim.status
 python3 tools/gls_wrap.py "$netlist" --num-ch "$num_ch" --num-rank "$num_rank" \
   --gates "$out/pgw_top_gates.v" --wrapper "$out/pgw_top_wrap.v" || exit 3
 
+# Keep the C models optimized, as in the RTL runs
+export CFLAGS="-O2"
+
 # Run from unknown values with the cell models untimed
 # shellcheck disable=SC2086
 cmd=(

@@ -13,11 +13,13 @@ CORNER_LINE = re.compile(
 )
 COUNT_LINE = re.compile(r"^(signal_nets|unrouted_nets|instances|core_cells) (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
-DRC_METRIC = "detailedroute__route__drc_errors"
+DRC_METRICS = ("detailedroute__route__drc_errors", "detailedroute__route__drc_errors_not_counted")
 FINAL_METRICS = {
     "area": "finish__design__instance__area",
     "utilization": "finish__design__instance__utilization",
     "cells": "finish__design__instance__count__stdcell",
+    "setup_ws": "finish__timing__setup__ws",
+    "hold_ws": "finish__timing__hold__ws",
 }
 
 
@@ -88,12 +90,13 @@ def main():
     # Check the router's violations
     route = read_json(os.path.join(logs, "5_2_route.json"), failures)
     if route is not None:
-        if DRC_METRIC not in route:
-            failures.append(f"5_2_route.json has no {DRC_METRIC}")
-        else:
-            figures.append(f"router DRC violations {route[DRC_METRIC]}")
-            if route[DRC_METRIC] != 0:
-                failures.append(f"{route[DRC_METRIC]} router DRC violations")
+        for metric in DRC_METRICS:
+            if metric not in route:
+                failures.append(f"5_2_route.json has no {metric}")
+            elif route[metric] != 0:
+                failures.append(f"{metric} is {route[metric]}")
+        if DRC_METRICS[0] in route:
+            figures.append(f"router DRC violations {route[DRC_METRICS[0]]}")
     drc = count_drc(os.path.join(reports, "5_route_drc.rpt"), failures)
     if drc is not None and drc != 0:
         failures.append(f"5_route_drc.rpt lists {drc} violations")
@@ -131,6 +134,10 @@ def main():
                 failures.append(f"6_report.json has no {key}")
             else:
                 figures.append(f"{label} {final[key]}")
+        for label in ("setup_ws", "hold_ws"):
+            key = FINAL_METRICS[label]
+            if key in final and final[key] < 0:
+                failures.append(f"the final report gives {label} {final[key]}")
     if "core_cells" in counts:
         figures.append(f"standard cells without taps and fillers {counts['core_cells']}")
 

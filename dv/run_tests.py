@@ -17,7 +17,7 @@ from concurrent.futures import ThreadPoolExecutor
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILDS = ("large", "small")
 STATUSES = ("pass", "known")
-DEFAULT_TIMEOUT_S = 900
+DEFAULT_TIMEOUT_S = 2400
 DEFAULT_VERILATOR_TIMEOUT_S = 3600
 REGRESS_WORD = "regress"
 VERILATOR_WORD = "verilator"

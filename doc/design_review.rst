@@ -356,8 +356,8 @@ point. The tests are listed in the test plan under the release tests.
      - ``cbt_cs_range``, CS eyes drawn across codes 20 to 107, with the CS
        accuracy printed. The device model keeps its feedback lanes at the
        last captured value when it misses a pulse, and the replay matches
-       every pulse's pattern to the reference model. The small row is a
-       listed known failure (15 of 16 eyes, one CS code 3 taps off), and in
+       every pulse's pattern to the reference model. The small row meets
+       the target on the released RTL (16 of 16 eyes), and in
        ``cbt_cs_narrow_skew30`` (30 taps of CA skew, the eye narrow at the
        boot VREF(CA)) the borrowed step still fails in 10 of 16 eyes, a
        listed known failure whose cause is not isolated.

@@ -557,8 +557,8 @@ the lowest passing point of the binary phase, so one noisy fail just above the
 edge leaves the edge late. At set point 0 the rows therefore clear the target
 by a small margin.
 
-The planted faults of ``pgw_wlvl`` M0068 to M0073 run against
-``tb_wl_retry_pass_s432_small`` and M0074 to M0077 against
+The planted faults of ``pgw_wlvl`` M0068 to M0074 and M0076 run against
+``tb_wl_retry_pass_sp0_s432_small``, and M0075 and M0077 against
 ``tb_wl_accuracy_s401_small``. Eight are killed. M0073, which changes only the
 probe counts of lanes that write leveling never enables, is proved equivalent
 at the other outputs, and M0077, which holds the sampler code at 127 from a
@@ -688,7 +688,9 @@ refreshes in the large build and 8, the limit itself, in the small build, and
 the replay matched every pulse.
 
 The planted faults of ``pgw_dqt`` and ``pgw_dqt_probe`` (M0110 to M0115) run
-against ``tb_dqt_write_sp0_s512_small``. Four are killed. M0115, a clamp
+against ``tb_dqt_write_sp0_s512_small`` (M0110 and M0115),
+``dqt_probe_unit_1_large`` (M0111 and M0112) and ``tb_dqt_read_s501_small``
+(M0113 and M0114). Four are killed. M0115, a clamp
 compare that gives the same value either way, is proved equivalent by
 ``dv/mutants/equiv/equiv.py``. M0110, the reset value of a code register that
 is loaded before every use, survives. The unit drives that register on its
@@ -717,11 +719,15 @@ A test is the row name without its seed and build, so
   in which every row of a test is marked.
 * A row leaves the CI set only as a further seed of a test or as the second
   build of a test whose other build stays.
-* Every row behind a figure of the measured results in the README stays:
-  the ``cbt_accuracy``, ``cbt_accuracy_ellipse60``, ``cbt_skew30``,
-  ``cbt_accuracy_edge``, ``cbt_budget``, ``wl_accuracy`` (without
-  ``cfg_sp0``), ``dqt_accuracy``, ``dqt_budget``, ``dqt_refresh_4x`` and
-  ``trk_residual`` rows of both builds, and every ``eye_unit`` row.
+* Every figure of the measured results in the README keeps its small rows
+  and one large row in the CI set: ``tb_cbt_accuracy_s301_large``,
+  ``tb_cbt_budget_s401_large``, ``tb_wl_accuracy_s401_large``,
+  ``tb_dqt_accuracy_s521_large``, ``tb_dqt_budget_s531_large``,
+  ``tb_dqt_refresh_4x_s611_large`` and ``tb_trk_residual_up_s301_large``,
+  and every ``eye_unit`` row. The further large rows of these figures run in
+  ``make regress``, and the README names the target that each make target
+  measures. This keeps the CI run near its two-core budget, because the large
+  target rows take about a third of the CI set's processor time.
 * Each group of corner cases and resets in the table below keeps at least
   one row of each build. The target rows above are kept whole.
 * Where a test keeps one row, it is the row that a planted fault names,
@@ -752,7 +758,7 @@ DQ resets                   ``dqt_reset`` of steps 4 to 7                     ``
 ==========================  ================================================  ==================================
 
 The small rows of these groups stay as well, one for each test. With these
-rules the CI set holds 246 of the 445 rows. The large build of a test that is
+rules the CI set holds 262 of the 492 rows. The large build of a test that is
 not a target then runs only in ``make regress``, and so do the further seeds,
 the large Verilator build of the register test and the ``cfg_sp0`` leveling
 accuracy rows.

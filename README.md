@@ -45,16 +45,24 @@ The current release contains:
   initialization of both FSP copies at set point 0, command bus training of
   set point 1 at a borrowed clock between an entry and an exit at set point
   0, the operating switch with FSP-OP and FSP-WR, the refusals and the reset
-  hold of a channel that cannot train the target,
+  hold of a channel that cannot train the target. A cold start that names
+  set point 1 while the clock runs at set point 1 holds the devices in reset
+  and moves the clock to set point 0 for their initialization. After every
+  device initialization the stored VREF fields of a trained set point are
+  written into its FSP copy before the first switch into it,
 - a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
   pulses, CKE and RESET, timed by the table and by the controller's own last
   commands,
 - device initialization on a cold start, and a sequencer with a cycle watchdog
   on every step, retries, software abort, cleanup and a device-reset fallback,
-- two-dimensional command bus training of every rank: CS centering, per-bit
-  deskew of the six CA bits, a VREF(CA) sweep on one composite lane at a
-  common offset, the eye job, the chosen VREF(CA) and per-bit re-centering,
-  with every result stored and restored,
+- two-dimensional command bus training of every rank: CS centering with
+  pulses whose pattern differs from the held feedback, per-bit deskew of the
+  six CA bits, a VREF(CA) sweep on one composite lane at a common offset
+  from rows that may start below the boot VREF(CA), the eye job, the chosen
+  VREF(CA), per-bit re-centering and CS re-centering at the chosen row, with
+  every result stored per rank and set point and restored. A leave of CBT
+  for refresh keeps every search and repeats the interrupted probe after one
+  unscored pulse,
 - the eye engine, shared by the channels: a row store per channel, the map of
   64 by 128 pass counts in one RAM macro, the separable 5x5 filter on one
   pipelined multiply-accumulate datapath, the argmax with its value margin and
@@ -63,16 +71,15 @@ The current release contains:
 - write leveling (first rising CK edge per byte on the table's feedback
   lanes) and read gate training (first DQS rising edge after the preamble,
   the gate placed a table offset before it with coarse and fine fields, the
-  tracking sampler placed at the edge), as steps 2 and 3, which software
-  enables in `STEP_EN`,
-- DQ training of every rank as steps 4 to 7, which software enables in
-  `STEP_EN`: read DQ and DBI deskew with MPC read DQ calibration bursts
+  tracking sampler placed at the edge), as steps 2 and 3,
+- DQ training of every rank as steps 4 to 7: read DQ and DBI deskew with MPC read DQ calibration bursts
   (patterns in MR32 and MR40, inversion in MR15 and MR20), the 2-D host read
   VREF sweep on rank 0 with the eye job and read re-centering of every rank,
   write DQ and DBI deskew with MPC write-FIFO and read-FIFO bursts, and the
   2-D VREF(DQ) sweep of each rank with write re-centering. Each sweep follows
   the deskew of its 18 bits and sweeps a common offset on one composite lane.
-  Every trained code and VREF is stored and restored,
+  Every trained code and VREF is stored and restored. Every step is enabled
+  in `STEP_EN` after reset,
 - refresh during warm starts: an owed count per rank at the table's tREFI
   scaled by the MR4 refresh rate, REFab between probes through an arbiter in
   front of the command port, write-leveling and CBT mode left for refresh
@@ -92,7 +99,8 @@ The current release contains:
   against the blackout limit, withdrawal after `T_PHYUPD_RESP`, back-off and
   the blackout meter,
 - shadow, active, trained and snapshot delay registers that change only in
-  initialization or granted windows,
+  initialization or granted windows, and a committed VREF mirror per rank and
+  FSP copy that starts at the boot value of its map register,
 - APB4 registers, the table, status, interrupt and a results store for two
   set points.
 
@@ -105,12 +113,20 @@ The current release contains:
 
 ## Use
 
-Run `make lint test elab` from the repository root. The tests print a closing
-line `N passed, N failed`. `bash .ci/run` runs the same checks as CI.
+Run `make lint test elab` from the repository root. `make test` runs the CI
+set of `dv/tests/tests.txt`, every row without the word `regress`, and
+`make regress` runs every row. The rule of the split is in the test plan's
+section "CI set and regression". Both print `known issues: N ran, N failed`
+and the closing line `N passed, N failed`. You run `make regress` before a
+change to the RTL or the testbench is merged. `bash .ci/run` runs the same
+checks as CI and ends with the wall and processor time of each step.
 `make mutants-ci` runs the planted faults, `make coverage` measures line,
 branch and cover point coverage under Verilator, and `make formal` runs the
-proofs. The tools behind each target
-and their versions are listed in `tools/README.rst`.
+proofs. Outside CI, `make synth` synthesizes both builds, `make pnr` lays
+them out, `make equiv` checks each routed netlist against its RTL and
+`make gls` runs a top-level test on the small build's synthesized netlist.
+The tools behind each target and their versions are listed in
+`tools/README.rst`.
 
 The specification is in `doc/interface.rst` (ports, registers, table, results)
 and `doc/units.rst` (unit behaviour). The tests are described in
@@ -118,41 +134,46 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 
 ## Measured results
 
+The figures below come from the CI set (`make test`) run by `bash .ci/run` on
+the released tree, unless a row names another target. The further seeds and
+large rows of each figure run in `make regress` (see the known issues for
+what of it ran on this release).
+
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | At set point 1, 255 of 256 seeded eyes in the four large rows (64 of 64 elliptical, 64 and 63 of 64 mixed-shape, 64 of 64 with 30 taps of skew) and 112 of 112 in the three small rows. Eyes centred 3 to 6 rows above the first swept row: 17 of 64 (known issue) | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30` and `cbt_accuracy_edge` rows |
-| 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every top-level test | bit for bit | `make test`, every top-level CBT row |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107). CS alone 246 of 246 at the chosen row. The listed known failure `cbt_cs_narrow_skew30` meets 6 of 16 | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows |
+| 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
-| Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 316 of 320, gate 317 of 320 seeded eyes (5% edge noise), every miss 2 to 3 taps late at set point 0 | 95% of seeded eyes | `make test`, passing `wl_accuracy` rows |
-| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 792 of 792, write 792 of 792, host read VREF 28 of 28, VREF(DQ) 44 of 44 seeded eyes (elliptical and mixed shapes) with 30 taps of skew and 5% edge noise, and write DQS and gate 88 of 88 each in the same runs, all at set point 1. At set point 0 with command bus training: read 360 of 360, write 360 of 360, host read VREF 12 of 12, VREF(DQ) 20 of 20, write DQS 39 of 40, gate 40 of 40, CA and CS 140 of 140, VREF(CA) 20 of 20 | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed` and `dqt_accuracy_cbt_sp0` rows |
+| Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test`, `wl_accuracy` rows |
+| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew and 5% edge noise | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0`, `rel_dqt_accuracy_boot` and `dqt_island` rows |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
-| Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,460,770 DFI clocks (large), 757,080 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 and 7 at set point 0 for steps 2 to 7 (limit 8). With command bus training as well, at set point 1, at most 7 (large) and 8 (small), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh` rows |
+| Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
+| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` and `rel_refresh` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
-| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 92,637 to 149,137 DFI clocks at set point 0, 188,559 to 291,716 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows |
-| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.53 taps | within 2 taps | `make test`, `trk_residual` rows |
-| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row; 60 in the other rows) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
+| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows, and the large set point 0 row of `make regress` |
+| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test`, `trk_*` and `rel_trk_residual_full` rows |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +4.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 10 ps left in the layout estimate of the same run, worst path from the sequencer's owner select to the gate fine codes of `pgw_wlvl_codes` | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +91.9 ps, no failing endpoint (synthesis estimate, ideal clocks), 19 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
-| Cells and registers, large build | about 339,400 and 72,000 (small build about 169,200 and 37,000) | | `make synth-large`, `make synth-small` |
-| Planted faults in the table | 88: 61 killed, 14 proved equivalent, 2 waived, 11 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` (one small-build row of each top-level test and the unit rows) | lines 95.0% (5,925 of 6,238), branches 93.4% (2,796 of 2,993). 48 of 54 cover points hit; the other 6, a kill of each DQ step's cleanup past its bound, are listed as known issues | 90% of lines and of branches, every cover point hit | `make coverage` |
-| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue | 29 of 29 proved, each by k-induction or PDR, none bounded | every proof complete | `make formal` |
+| Worst setup slack at 1876 ps, slow corner, large build | -88.9 ps on 6 endpoints (synthesis estimate, ideal clocks), 14 ps left in the layout estimate of the same run, worst path in the eye engine's argmax (known issue) | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +104.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 7 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
+| Cells and registers | 349,827 and 73,988 (large), 172,886 and 37,644 (small) | | `make synth-large`, `make synth-small` |
+| Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
+| Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
+| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
+| Planted faults in the table | 103: 71 killed, 18 proved equivalent, 2 waived, 12 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
+| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 57:18 on 8 cores with every step passed but one test row (see the known issues), 315 processor-minutes. 155:58 on two cores for an earlier, larger CI set (known issue) | about 30 minutes on 8 cores, under 100 on two | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
 clocks at 533 MHz, which the full-training figure does not include. The
 full-training figure sweeps 51 VREF(CA), 64 host read VREF and 51 VREF(DQ)
-rows (see the known issues). The accuracy, budget, residual and blackout
-figures come from fixed seeds, one run per row.
+rows. The accuracy, budget, residual and blackout figures come from fixed
+seeds, one run per row.
 
 ## Known issues
 
-- A cold start that names set point 1 is refused with the clock code while the
-  clock runs at set point 1, because the device initialization needs the set
-  point 0 clock. To start set point 1 cold again, you first run an
-  initialization that names set point 0.
 - The edge search rejects a pass island only when the hysteresis `k` of
   `TRIAL_CFG` is above the island's length. With `k` = 1, a coarse step that
   lands on an island across a gap narrower than `S` is taken as the eye's
@@ -178,10 +199,10 @@ figures come from fixed seeds, one run per row.
   abort code with set point 0 trained. The watchdog, cleanup-timeout and
   model-decided failures at set point 1 are reached only in set point 0's
   training, so set point 1's own failure paths of these steps are tested by
-  the abort alone. Write leveling
-  at set point 0 meets the accuracy target with little margin, because the
-  search's linear phase re-probes its lowest passing code with fresh noise
-  and lands 2 to 3 taps late.
+  the abort alone. With an odd trial count the leveling threshold is a
+  strict majority, and the search's linear phase still lands late under
+  edge noise (gate 46 of 48 eyes in the large `wl_accuracy_cfg_sp0` row, 5
+  trials and `k` = 1).
 - The `trk_stop` rows that stop the oscillator baseline step in a cold start
   that names set point 1 stop set point 0's baseline, before the operating
   switch, and then recover through a cold start that names set point 0 and
@@ -192,84 +213,151 @@ figures come from fixed seeds, one run per row.
   hold the same baseline and the test cannot tell which set point's kept
   baseline a re-acquire uses. A retrain of set point 0 from set point 1 takes
   longer than the stay with CBT enabled and is not part of the test.
-- `pgw_seq.v` (about 1,230 lines) and `pgw_cbt.v` (about 1,430 lines) are
-  past the size at which the house style splits a module.
-- An eye whose VREF(CA) centre lies 3 to 6 rows above the first swept row is
-  chosen 2 to 3 rows high (13 of 64 eyes within target in
-  `cbt_accuracy_edge`, a listed known failure). The sweep cannot reach below
-  `VREF_CA_MAP.START`, which must equal the boot VREF(CA), so the tie set is
-  cut at the first row. The accuracy rows draw their eyes higher to stay clear
-  of this.
-- CS centering runs once, at the entry VREF(CA) with every CA bit at its
-  step-start code, and CS is not searched again at the chosen VREF(CA). With
-  30 taps of CA skew and an eye that is narrow at the entry VREF(CA), CS
-  centering can fail with no pass.
-- Write leveling, read gate training and the DQ steps are off after reset
-  (`STEP_EN` bits 2 to 7), and only the leveling and DQ tests enable them.
-  The tracking tests still run without write DQ training and place the
-  device model's write DQ eye centres on the codes that training leaves. A
-  re-acquire that finds the read DQS edge moved past its distance sets the
-  retrain request instead of retraining the gate.
-- Eleven planted faults survive their tests with no proof: M0110 in DQ
-  training (a reset value of a code register that the unit also drives on
-  its code output while no request is up), M0102 in the set-point
-  coordinator (a reset value of the give-up pulses, which only idle
-  sequencers see), M0033, M0034, M0036, M0046 and M0047 in the eye engine
-  (reset values whose miter proofs timed out, failed at the unit or were not
-  run), M0055 in command bus training, and M0091, M0094 and M0095 in tracking
-  and the update windows (a count capture outside a response, a timer reset
-  value whose proof timed out, and a read count saturation, each run against
-  two tracking tests). They are listed as known survivors in
-  `dv/mutants/mutants.tsv`, which `make mutants-ci` reports without failing.
-  Two faults are waived with their reasons: M0017 (a sequencer reset value
-  whose proof stayed undecided) and M0041 (a bit that is set only for a run
-  length of zero). M0037, M0100 and M0115 are proved equivalent. The proofs
-  of M0007, M0020, M0024 and M0028 were run again on this release's RTL and
-  pass, and M0011 is killed by a unit test.
+- A re-acquire that finds the read DQS edge moved past its distance sets the
+  retrain request and the rank's bit of `trk_reacq_far`, but the sequencer
+  does not read that bit yet, so the read gate is not retrained inside the
+  initialization. After a reset, a baseline that runs without read gate
+  training searches the read DQS edge from the default code with at most
+  `TRK_CTRL.BOUND` probes (32 by default), and without a reset it starts
+  from the set point's kept position. A return to a tracked set point after
+  more than about 500 us away at one tap per 16 us ends the re-acquire at its
+  bound, and the read edge then closes at one tap per window.
+  `trk_other_sp_default_s371_large` shows it and is a listed known failure.
+- Most tracking tests run without write DQ training and place the device
+  model's write DQ eye centres on the codes that training leaves. The
+  `rel_trk_residual_full` rows run the full sequence with `STEP_EN` at its
+  reset value for 600 us, because the highest trained write codes would
+  drift past 127 in 1 ms. Their write eyes are centred again on the trained
+  codes, so they measure tracking after the full sequence, not write DQ
+  accuracy.
+- CS is centred at the boot VREF(CA) with the CA codes of the step start and
+  centred again at the chosen VREF(CA). With 30 taps of CA skew and an eye
+  narrow at the boot VREF(CA), set point 1's CBT fails in 10 of 16 eyes and
+  the channel is held in reset (`cbt_cs_narrow_skew30_s345_small`, a listed
+  known failure whose cause has not been isolated).
+- The command engine drives a CBT pulse's CA pattern only in the pulse's own
+  clock, not over its whole tCACD slot.
+- With `CS_PATTERN` 0x00 or 0x3F, a missed priming or unscored pulse leaves
+  the feedback lanes at a value from which no later CS pulse can pass. The
+  reference model's self-test found this, and no top-level row shows it.
+- A way back into CBT after a refresh leave takes about 1,050 DFI clocks
+  with the default test table, longer than a quarter of tREFI at four times
+  the nominal rate. The unit serves one probe after every way back before it
+  can leave again, so with a postponement limit of 2 the owed count reaches
+  3 and the step can outrun its watchdog. The refresh rows therefore run
+  with the table's limit of 8. A warm retrain with CBT at four times the
+  nominal rate meets that limit with no margin in the small build (8 owed in
+  `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
+  model's finer count).
+- After a restore stopped by its bound at the set point 1 clock, a start
+  with `RETRAIN` set completes in a few hundred clocks with no command bus
+  training (`rel_warm_stopped_s707_small`, a listed known failure). No
+  command goes out with untrained codes and no refresh limit is passed. A
+  stopped restore at that clock also completes without paying the refreshes
+  owed, because refresh is closed while a restore runs there.
+- The write of set point 1's stored VREF fields into FSP copy 1 after a
+  device initialization, and the wait for the set point 0 clock before it,
+  have no watchdog of their own. A change to set point 1 after the
+  device-reset fallback is not tested.
+- A restore stopped between its apply and its two VREF field writes leaves a
+  VREF mirror holding the stored value while the device keeps the old one.
+  The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
+  VREF(DQ) mirror holds the last row during a sweep. The end state is right,
+  because the cleanup and the chosen row commit the mirror again.
+- The boot VREF is the `BOOT` field of each map register, so `START` may lie
+  below it and the swept rows can bracket the eye. The CBT rows
+  `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row
+  `rel_dqt_accuracy_boot` sweep from below the boot value. The other DQ
+  rows still sweep from the boot value, and the "no pass at any VREF" rows of
+  the two DQ sweeps run without the deskew before them. Row codes must stay
+  within 7 bits.
+- `tb_restore_s121_large` is a listed known failure. In its warm start at
+  set point 0, rank 0's VREF(CA) result slot of every channel reads 0x60,
+  while the chosen row, the reference model and the device hold 0x65. Rank 0
+  is the rank whose step left CBT for refresh during the sweep and the
+  re-centering. A later restore would apply the wrong VREF(CA), so this is a
+  data fault of the result store, and it is not fixed.
+- The per-rank CBT record is kept per set point. `rel_cbt_record` also
+  passed on the RTL before that change, so it does not show the old mix-up.
+  `rel_store_abort` spaces its aborts about 22 clocks apart rather than one
+  in every clock of the store write, and does not start an initialization
+  during the write.
+- Twelve planted faults survive their tests with no proof, and they are
+  listed as known survivors in `dv/mutants/mutants.tsv`, which
+  `make mutants-ci` reports without failing. M0033, M0036, M0046 and M0047
+  are reset values of the eye engine that survive `eye_unit_reset_8_small`,
+  which resets inside jobs and runs jobs straight after. M0055 in command
+  bus training cannot be proved by a miter, because synthesis reads its
+  planted reset branch differently from the simulator. M0091 in tracking
+  survives `tb_kill_trk_mrr_s801_small`. The proofs of M0094 (the update
+  timer's reset value) and M0110 (a DQ code register's reset value) did not
+  finish within 2,400 and 1,800 s. M0200, M0201 and M0202 in command bus
+  training and M0250 in the step runner are new faults of this release that
+  survive their tests. Two faults are waived with their reasons: M0017 (a
+  sequencer reset value whose proof stayed undecided) and M0041 (a bit that
+  is set only for a run length of zero). M0034, M0095 and M0102 are proved
+  equivalent under the assumptions given in `dv/mutants/equiv/README.rst`.
 - The tracking residual and blackout figures come from one fixed seed per
   test. A gate or sampler move past the top of the combined range (coarse
   field 15) is checked only by the reference model's self-test, because no
   run drifts that far. The tracking tests run the PHY at one clock, so a stay
   at set point 0 is timed in clocks of the set point 1 period.
-- After a reset or a long stop, the baseline searches the read DQS edge from
-  the default code with at most `TRK_CTRL.BOUND` probes (32 by default). When
-  drift has moved the edge farther, the search ends at its bound, sets
-  `CH_TRK.BOUND` and the step is retried, as seen in `trk_mid_window` before
-  its second cold start was changed to begin with the edges where the first
-  one found them. By the same rule a return to a tracked set point after more
-  than about 500 us away at one tap per 16 us ends the re-acquire at its
-  bound with the retrain request, and the read edge then closes at one tap
-  per window. `trk_other_sp_default_s371_large` shows it: training set point
-  0 with CBT on four channels of two ranks takes 542 us, longer than the
-  320 us stay, so the re-acquire ends at its bound and the sampler is 3 taps
-  from the read DQS edge at the first clock of traffic back. It is a listed
-  known failure.
 - The controller model offers ctrlupd windows at random, and the block takes
   one only when an offer is up as an update falls due, because it raises its
   own phyupd request in the next clock otherwise. `trk_ctrlupd` offers in one
   idle clock in 16 so that every channel takes some.
-- The per-rank CBT record (result slots 54 to 62) is kept per rank, not per
-  set point, so a run without CBT can write one set point's record into the
-  other set point's result set. After a stopped restore the devices keep any
-  VREF field already written while the mirrors take the defaults.
-- Both builds meet setup in synthesis, but with little margin in the large
-  build (+4.2 ps). Synthesis sizes every path to its layout estimate (0 to
-  20 ps to spare), and the check with ideal clocks then finds a few paths
-  with high-fanout nets or long chains near zero. Which paths these are moves
-  with small changes anywhere in the design: runs during this release showed
-  the write-leveling unit's state to its probe's fine codes, CBT's state to
-  its probe's codes and an input-port path from `mc_dfi_init_start` to the
-  update handshake timer of `pgw_dfi` at -15 to -99 ps in some runs and
-  met in others. The figures above come from one run of the released RTL.
-- Hold at the fast corner is not met before layout (about -48 ps on input
-  paths with ideal clocks). Layout, which repairs hold, and the equivalence
-  check of the netlist have not been run.
-- A CI run (`bash .ci/run`: lint, test, elab, the planted faults, coverage and
-  the proofs) took 46 to 53 minutes on an 8-core machine, above the half-hour aim.
-  The test step takes about 40 of them. The Verilator build of the
-  top-level testbench, with every testbench task kept out of line, takes
-  about 6 minutes of processor time for the large build and 3 for the small
-  one, in at most 1.4 GB.
+- The step time bound (the watchdog bound plus the cleanup bound) is
+  checked only in simulation, by `pgw_step_bound_chk`, and has no proof.
+  Three of the set-point proofs are bounded: `seq_clk_bound` (40 clocks,
+  with the table entries below 4), `dfi_switch_safe` (16 clocks) and
+  `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
+  ready rule, and the command engine proofs leave out the reset hold.
+- The large build misses setup in synthesis at 1876 ps by 88.9 ps on 6
+  endpoints (`make synth-large` on the released RTL), on the eye engine's
+  argmax from its candidate flags to the best run length (27 cells) and on
+  the step runner's owner select into the command engine's wait check. The
+  layout estimate of the same run meets the clock with 14 ps to spare. Runs
+  of nearly the same RTL during this release gave +41.2 ps and +0.1 ps, so
+  the worst path moves from run to run, and no RTL change was made for it
+  after the units were merged. Hold at the fast corner before layout is
+  -48.7 ps with ideal clocks.
+- The layout, the netlist equivalence and the netlist simulation were run
+  on the RTL from before this release's unit changes, not on the released
+  RTL. The small build passed layout, its routed netlist is equal to its
+  RTL, and its synthesized netlist passed `tb_cbt_2d_sp0_s14_small` and
+  `tb_cbt_2d_s11_small` from unknown values with every control output known
+  after reset. The large build routed with no violation but missed setup by
+  30.1 ps at WC on input paths such as `phy_dfi_rddata_valid` and hold by
+  6.8 ps at BC at the results store macro's pins, after one attempt. The
+  clock tree adds about 460 ps at WC, so hold repair against the 40 ps
+  minimum input delay adds buffer chains on the input paths, and the stock
+  flow repairs nothing after detailed route. The large routed netlist was
+  not checked for equivalence. The equivalence job runs with the control
+  rule off, because the checker finds no partner for the reset
+  synchronizer's register under it, so glitches on the clock and reset trees
+  are not checked, and it takes the RTL's unknown values as free. The
+  netlist simulation is untimed and leaves out the checkers bound into RTL
+  modules.
+- On the released tree the CI set ran in full, but `make regress` did not.
+  Of its 230 regression-only rows, `tb_cbt_budget_sp0_s403_large` and
+  `tb_trk_residual_down_s302_large` ran and passed, and the rest, among them
+  the further large accuracy rows and every large row of the release tests,
+  were not run on it.
+- A CI run misses its time targets. On this release's tree `bash .ci/run`
+  (`CI=true HOME=$(mktemp -d) bash .ci/run` in a clean clone) took 57:18 on
+  an 8-core machine: lint 0:22, test 46:57, elab 0:03, planted faults 4:20,
+  coverage 4:35 and proofs 0:59, with 315 minutes of processor time. Another
+  test run shared the machine for about 15 minutes of the test step. In
+  that run `tb_cbt_accuracy_s301_large` passed the runner's wall-clock limit,
+  then 900 s, and the limit is now 2400 s, under which the row passed in a
+  separate run (64 of 64 eyes). An earlier CI set of 246 rows, pinned with
+  `taskset -c 0,1`, took 155:58 on two cores of a loaded machine (test
+  119:45). The present CI set of 262 rows was not measured on two cores, and
+  its processor time puts it well over 100 minutes there. The rows behind the
+  measured results take over half of the test step's processor time. The
+  large CBT accuracy row used 875 processor-seconds on this release's tree
+  against 474 before its changes, both measured on a loaded machine, and the
+  cause was not measured.
   Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.
@@ -280,38 +368,14 @@ figures come from fixed seeds, one run per row.
   `T_WR_GAP`, `T_ACT_GAP`, `T_PRE_GAP`), because a device cannot tell the
   block's commands from the controller's. The test `init_after_traffic`
   checks the first of them from the command stream. The device model checks
-  refresh only in the warm starts of the `dqt_refresh` rows, which arm the
-  check, because the controller model sends no refresh of its own.
-- A restore stopped by its bound at the set point 1 clock leaves the
-  defaults in `pgw_dly` and the trained flag of set point 1 set. A later warm
-  start that names set point 1 with `RETRAIN` set then trains without a
-  restore first, so its command bus training sends commands at the set point
-  1 clock with the defaults, and refresh stays closed until every rank's
-  command bus training has succeeded. A CBT leave for refresh in that run
-  would wait for a refresh that cannot go out. This was found by reading the
-  design, and no test makes this sequence.
-- A warm retrain with command bus training at four times the nominal
-  refresh rate meets the postponement limit with no margin in the small
-  build. In the small `dqt_refresh_4x_cbt` row a rank owes 8 refreshes
-  (limit 8), and the device model counts up to 8.02 owed by its finer count,
-  because a leave of CBT mode itself takes a few hundred clocks.
-- CS centering keeps its reference across a leave of CBT for refresh, so the
-  first pulse after the way back is compared with the feedback of the last
-  pulse before the leave. When the device misses that pulse and its feedback
-  lanes read zero, as in the testbench, the pulse passes if `CS_PATTERN` is
-  0x00 or 0x3F. No test draws those patterns in a warm start with a leave.
+  refresh only in the warm starts of the `dqt_refresh` rows and of the rows
+  that arm `pgw_owed_chk` (`+owed_chk`), because the controller model sends
+  no refresh of its own.
 - The CBT replay cannot tell a retry after a cleanup from a way back after a
   refresh by the commands alone, because both follow an exit and a REFab. It
   takes such an entry as a retry when the reference model's attempt had
   already failed, so a design that retries while the model expects the
   attempt to go on shows as a replay mismatch.
-- The VREF(CA) and VREF(DQ) sweeps start at `START`, which must equal the
-  boot value of the initial mode-register list (77 in the default test
-  table), and their codes must stay within 7 bits, so the DQ tests sweep 51
-  VREF(CA) and 51 VREF(DQ) rows and 64 host read VREF rows (from code 45),
-  and the full-training figure is measured with those rows. A deskew runs at
-  the middle swept row, so the "no pass at any VREF" rows of the two sweeps
-  run without the deskew before them.
 - The leveling reference model goes on with a write-leveling search when the
   block enters the mode again after a REFab, as a warm start's refresh leave
   does. A retry after a cleanup with a REFab between the exit and the entry

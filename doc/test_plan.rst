@@ -16,7 +16,8 @@ of the design. ``make test`` runs the CI set of ``dv/tests/tests.txt`` and
 a line ``N passed, N failed``.
 
 The rows ``tb_regs_s81_large_verilator`` and ``tb_regs_s81_small_verilator``
-run the register test under Verilator, one per build, and
+run the register test under Verilator, one per build (the large one only in
+``make regress``), and
 ``eye_unit_1_large_verilator`` and ``eye_unit_4_small_verilator`` do the same
 for the eye engine's own testbench, so that the testbenches stay ready for line
 and branch coverage.

@@ -248,7 +248,7 @@ def listed_known(status):
 
 
 def mutant_timeout(base_seconds):
-    limit = float(os.environ.get("TEST_TIMEOUT", 2400))
+    limit = float(os.environ.get("TEST_TIMEOUT", run_tests.DEFAULT_TIMEOUT_S))
     if base_seconds is None:
         return limit
     return min(limit, max(MIN_TIMEOUT_S, TIMEOUT_FACTOR * base_seconds))

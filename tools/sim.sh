@@ -54,6 +54,7 @@ cmd=(
   --violations error
   --stop-after-errors 10
   --threads 1
+  --build-threads 1
   --status "$status"
   --status-ended
   "$@"

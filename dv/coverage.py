@@ -113,9 +113,14 @@ def run_row(test, args, env, counter, lock, total):
         index = counter[0]
         print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed})", flush=True)
     start = time.monotonic()
-    with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as log:
+    with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as log, run_tests.cpu_slot() as cpu:
         process = subprocess.Popen(
-            command, stdout=log, stderr=subprocess.STDOUT, env=env, start_new_session=True
+            command,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            env=env,
+            start_new_session=True,
+            preexec_fn=run_tests.pinned_to(cpu),
         )
         try:
             code = process.wait(timeout=args.timeout)

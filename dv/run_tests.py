@@ -2,7 +2,9 @@
 # Simulation test runner
 
 import argparse
+import contextlib
 import csv
+import fcntl
 import hashlib
 import os
 import re
@@ -23,6 +25,7 @@ REGRESS_WORD = "regress"
 VERILATOR_WORD = "verilator"
 SEED_WORD = re.compile(r"^s?[0-9]+$")
 SCRIPTS = {"simulator": "sim.sh", "verilator": "verilate.sh"}
+CPU_LOCK_DIR = os.path.join(os.environ.get("TMPDIR", "/tmp"), "pgw-cpu-slots")
 
 
 class Test:
@@ -141,6 +144,40 @@ def coverage_models(path, tests):
     return models
 
 
+@contextlib.contextmanager
+def cpu_slot():
+    """Hold one processor of this process's set for a run, or none when every one is taken.
+
+    The simulator keeps a second thread busy beside its own, and on a loaded
+    machine that thread costs processor time that no other run can use. Each
+    run is therefore held to one processor of its own. The slots are lock files
+    shared by every runner on the machine, so runners started side by side
+    never pin two runs to one processor.
+    """
+    os.makedirs(CPU_LOCK_DIR, exist_ok=True)
+    for cpu in sorted(os.sched_getaffinity(0)):
+        handle = open(os.path.join(CPU_LOCK_DIR, f"cpu{cpu}.lock"), "w")
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except OSError:
+            handle.close()
+            continue
+        try:
+            yield cpu
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+            handle.close()
+        return
+    yield None
+
+
+def pinned_to(cpu):
+    """Return a function that holds a child to cpu, or None to leave it free."""
+    if cpu is None:
+        return None
+    return lambda: os.sched_setaffinity(0, {cpu})
+
+
 def wait_with_usage(process, deadline):
     """Wait for a run; return its exit code, or None past the deadline, and its processor seconds."""
     while True:
@@ -175,9 +212,14 @@ def run_one(test, args, counter, lock, total):
         under = ", Verilator" if test.runner == "verilator" else ""
         print(f"[{index}/{total}] start {test.name} ({test.build}, seed {test.seed}{under})", flush=True)
     start = time.monotonic()
-    with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log:
+    with open(os.path.join(out, "runner.log"), "w", encoding="utf-8") as runner_log, cpu_slot() as cpu:
         process = subprocess.Popen(
-            command, stdout=runner_log, stderr=subprocess.STDOUT, env=runner_env(test, args), start_new_session=True
+            command,
+            stdout=runner_log,
+            stderr=subprocess.STDOUT,
+            env=runner_env(test, args),
+            start_new_session=True,
+            preexec_fn=pinned_to(cpu),
         )
         timeout = args.verilator_timeout if test.runner == "verilator" else args.timeout
         code, test.cpu_seconds = wait_with_usage(process, start + timeout)

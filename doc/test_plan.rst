@@ -942,13 +942,20 @@ was run against each of them in this release.
 =====  =================  ====================================================  ===================
 Fault  Unit               Run                                                   Result
 =====  =================  ====================================================  ===================
-M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs     survived, known
-                          and the clear with jobs straight after
+M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs,    proved equivalent
+                          survived. ``prove.py M0033 lemma``, every output
+                          compared, k-induction with lemmas
 M0034  ``pgw_eye_filt``   ``prove.py M0034 qual``, every output compared, the   proved equivalent
                           write address only with the write request
-M0036  ``pgw_eye_filt``   ``eye_unit_reset_8_small``                            survived, known
-M0046  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
-M0047  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
+M0036  ``pgw_eye_filt``   ``eye_unit_reset_8_small`` survived.                  proved equivalent
+                          ``prove.py M0036 lemma``, every output compared,
+                          k-induction with lemmas
+M0046  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       proved equivalent
+                          M0046``, every output compared, the map word only
+                          with its acknowledge, RAM and row stores replaced
+                          by stand-ins
+M0047  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       proved equivalent
+                          M0047``, as for M0046
 M0055  ``pgw_cbt_sweep``  a miter of ``pgw_cbt`` with a delay unit that         no proof, known
                           answers two clocks after each take, dropped because
                           synthesis reads the planted reset branch as another
@@ -966,8 +973,9 @@ M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
-control that shows its miter can fail. The waived faults M0017 and M0041 keep
-their reasons.
+control that shows its miter can fail. The waived fault M0017 keeps its
+reason. M0041, which was waived, is now proved equivalent by ``prove.py M0041
+lemma``, so one of the two waivers is free.
 
 Formal proofs
 -------------

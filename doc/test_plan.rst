@@ -949,10 +949,9 @@ M0034  ``pgw_eye_filt``   ``prove.py M0034 qual``, every output compared, the   
 M0036  ``pgw_eye_filt``   ``eye_unit_reset_8_small``                            survived, known
 M0046  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
 M0047  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
-M0055  ``pgw_cbt_sweep``  a miter of ``pgw_cbt`` with a delay unit that         no proof, known
-                          answers two clocks after each take, dropped because
-                          synthesis reads the planted reset branch as another
-                          circuit than the simulator does
+M0055  ``pgw_cbt_sweep``  ``tb_cbt_2d_s11_small``, where the planted sweep      survived, known
+                          skips its waits for the delay unit's answers and
+                          ends 28 clocks sooner, passing every check
 M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
                           ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
                           too long for the blackout limit
@@ -963,6 +962,10 @@ M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           
                           sequencer in two tasks
 M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  see the proof notes
                           only with the request
+M0200  ``pgw_cbt_sweep``  ``prove.py M0200``, every output compared            proved equivalent
+M0201  ``pgw_cbt_sweep``  ``prove.py M0201``, every output compared            proved equivalent
+M0202  ``pgw_cbt``        ``tb_cbt_2d_s11_small`` with the default table,      survived, known
+                          whose 7-bit ``F_VREF_CA`` field drops the bit
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the

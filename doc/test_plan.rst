@@ -964,8 +964,8 @@ M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  
                           only with the request
 M0200  ``pgw_cbt_sweep``  ``prove.py M0200``, every output compared            proved equivalent
 M0201  ``pgw_cbt_sweep``  ``prove.py M0201``, every output compared            proved equivalent
-M0202  ``pgw_cbt``        ``tb_cbt_2d_s11_small`` with the default table,      survived, known
-                          whose 7-bit ``F_VREF_CA`` field drops the bit
+M0202  ``pgw_cbt``        ``tb_fault_vca_field_sp0_s901_small``, with an        killed
+                          8-bit ``F_VREF_CA`` field (entry 0x45 = 0x00700C)
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the

@@ -936,7 +936,7 @@ A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
 
-Eleven faults had neither a killing test nor a proof. The table gives what
+Fourteen faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
 =====  =================  ====================================================  ===================

@@ -951,7 +951,9 @@ M0046  ``pgw_eye``        ``eye_unit_reset_8_small``                            
 M0047  ``pgw_eye``        ``eye_unit_reset_8_small``                            survived, known
 M0055  ``pgw_cbt_sweep``  ``tb_cbt_2d_s11_small``, where the planted sweep      survived, known
                           skips its waits for the delay unit's answers and
-                          ends 28 clocks sooner, passing every check
+                          ends 28 clocks sooner, passing every check, and
+                          ``tb_abort_worst_s51_small`` and
+                          ``tb_cleanup_timeout_w60_s103_small``
 M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
                           ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
                           too long for the blackout limit

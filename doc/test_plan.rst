@@ -936,7 +936,7 @@ A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
 
-Eleven faults had neither a killing test nor a proof. The table gives what
+Fourteen faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
 =====  =================  ====================================================  ===================
@@ -956,10 +956,11 @@ M0046  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       
                           by stand-ins
 M0047  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       proved equivalent
                           M0047``, as for M0046
-M0055  ``pgw_cbt_sweep``  a miter of ``pgw_cbt`` with a delay unit that         no proof, known
-                          answers two clocks after each take, dropped because
-                          synthesis reads the planted reset branch as another
-                          circuit than the simulator does
+M0055  ``pgw_cbt_sweep``  ``tb_cbt_2d_s11_small``, where the planted sweep      survived, known
+                          skips its waits for the delay unit's answers and
+                          ends 28 clocks sooner, passing every check, and
+                          ``tb_abort_worst_s51_small`` and
+                          ``tb_cleanup_timeout_w60_s103_small``
 M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
                           ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
                           too long for the blackout limit
@@ -970,6 +971,10 @@ M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           
                           sequencer in two tasks
 M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  see the proof notes
                           only with the request
+M0200  ``pgw_cbt_sweep``  ``prove.py M0200``, every output compared            proved equivalent
+M0201  ``pgw_cbt_sweep``  ``prove.py M0201``, every output compared            proved equivalent
+M0202  ``pgw_cbt``        ``tb_fault_vca_field_sp0_s901_small``, with an        killed
+                          8-bit ``F_VREF_CA`` field (entry 0x45 = 0x00700C)
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the

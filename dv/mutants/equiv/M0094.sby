@@ -2,25 +2,33 @@
 scorr
 pdr
 pdr_long
+cut
 
 [options]
 mode prove
 scorr: timeout 600
 pdr: timeout 600
 pdr_long: timeout 2400
+cut: timeout 1200
 
 [engines]
 scorr: abc scorr; pdr
 pdr: abc pdr
 pdr_long: abc pdr
+cut: abc pdr
 
 [script]
-read_verilog -I . pgw_dfi_cmd.v
-read_verilog -I . pgw_dfi_mux.v
+~cut: read_verilog -I . pgw_dfi_cmd.v
+~cut: read_verilog -I . pgw_dfi_mux.v
+cut: read_verilog -I . -lib pgw_dfi_cmd.v
+cut: read_verilog -I . -lib pgw_dfi_mux.v
 read_verilog -I . pgw_dfi.v
 read_verilog -I . pgw_dfi_mut.v
+cut: hierarchy -check
 proc
 opt_clean
+# Cut both submodules out of each copy: their inputs become compared outputs and their outputs shared inputs
+cut: expose -evert pgw_dfi/t:pgw_dfi_cmd* pgw_dfi/t:pgw_dfi_mux* pgw_dfi_mut/t:pgw_dfi_cmd* pgw_dfi_mut/t:pgw_dfi_mux*
 miter -equiv -flatten -make_assert pgw_dfi pgw_dfi_mut tb_m0094_miter
 hierarchy -top tb_m0094_miter
 techmap t:$shiftx

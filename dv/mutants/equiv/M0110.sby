@@ -4,7 +4,7 @@ pdr
 
 [options]
 mode prove
-timeout 1800
+timeout 1200
 
 [engines]
 scorr: abc scorr; pdr
@@ -17,6 +17,11 @@ read_verilog -I . pgw_dqt_mut.v
 read_verilog -I . -formal M0110_miter.sv
 prep -top tb_m0110_miter
 flatten
+# Narrow the table reads first, which turns the mapping of the miter from minutes into seconds
+opt -fast
+wreduce
+peepopt
+opt_clean
 techmap t:$shiftx
 setundef -anyseq
 setundef -zero -init

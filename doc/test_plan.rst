@@ -936,7 +936,7 @@ A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
 
-Eleven faults had neither a killing test nor a proof. The table gives what
+Twelve faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
 =====  =================  ====================================================  ===================
@@ -953,16 +953,23 @@ M0055  ``pgw_cbt_sweep``  a miter of ``pgw_cbt`` with a delay unit that         
                           answers two clocks after each take, dropped because
                           synthesis reads the planted reset branch as another
                           circuit than the simulator does
-M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
-                          ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
-                          too long for the blackout limit
-M0094  ``pgw_dfi``        ``prove.py M0094 pdr_long``, PDR for 2,400 s          see the proof notes
+M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_b3_s802_small``, three bursts a     killed
+                          window, ``T_RDLAT`` 2 and ``T_MRR`` 8. With the
+                          default two bursts ``tb_kill_trk_mrr_s801_small``
+                          missed it
+M0094  ``pgw_dfi``        ``prove.py M0094 cut``, the miter with both           proved equivalent
+                          submodules cut out
 M0095  ``pgw_dfi_mux``    ``prove.py M0095``, with the controller's reads in    proved equivalent
                           flight kept below 256 phases
 M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           proved equivalent
                           sequencer in two tasks
-M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  see the proof notes
-                          only with the request
+M0110  ``pgw_dqt``        ``prove.py M0110 scorr``, every output compared, the  proved equivalent
+                          codes only on a write or track request
+M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              survived, known
+                          ``tb_restore_full_s131_small``. The fault only
+                          delays the sequencer's waits for its own commands
+                          by up to 7 clocks, and no requirement gives their
+                          latency
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the

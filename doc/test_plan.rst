@@ -966,7 +966,9 @@ M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           
 M0110  ``pgw_dqt``        ``prove.py M0110 scorr``, every output compared, the  proved equivalent
                           codes only on a write or track request
 M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              survived, known
-                          ``tb_restore_full_s131_small``. The fault only
+                          ``tb_restore_full_s131_small``,
+                          ``tb_sp_cold_s601_small`` and
+                          ``tb_sp_skew_past_s621_small``. The fault only
                           delays the sequencer's waits for its own commands
                           by up to 7 clocks, and no requirement gives their
                           latency

@@ -27,7 +27,7 @@ read_verilog -I . pgw_dfi_mut.v
 cut: hierarchy -check
 proc
 opt_clean
-# Cut both submodules out of each copy: their inputs become compared outputs and their outputs shared inputs
+# Cut both submodules out of each copy, so that their inputs are compared and their outputs shared
 cut: expose -evert pgw_dfi/t:pgw_dfi_cmd* pgw_dfi/t:pgw_dfi_mux* pgw_dfi_mut/t:pgw_dfi_cmd* pgw_dfi_mut/t:pgw_dfi_mux*
 miter -equiv -flatten -make_assert pgw_dfi pgw_dfi_mut tb_m0094_miter
 hierarchy -top tb_m0094_miter

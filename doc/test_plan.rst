@@ -957,14 +957,15 @@ M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_b3_s802_small``, three bursts a     
                           window, ``T_RDLAT`` 2 and ``T_MRR`` 8. With the
                           default two bursts ``tb_kill_trk_mrr_s801_small``
                           missed it
-M0094  ``pgw_dfi``        ``prove.py M0094 cut``, the miter with both           proved equivalent
-                          submodules cut out
+M0094  ``pgw_dfi``        ``prove.py M0094 cut cut_rank1``, the miter with      proved equivalent
+                          both submodules cut out, two ranks and one
 M0095  ``pgw_dfi_mux``    ``prove.py M0095``, with the controller's reads in    proved equivalent
                           flight kept below 256 phases
 M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           proved equivalent
                           sequencer in two tasks
-M0110  ``pgw_dqt``        ``prove.py M0110 scorr``, every output compared, the  proved equivalent
-                          codes only on a write or track request
+M0110  ``pgw_dqt``        ``prove.py M0110 scorr scorr_rank1``, every output    proved equivalent
+                          compared, the codes only on a write or track
+                          request, two ranks and one
 M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              survived, known
                           ``tb_restore_full_s131_small``,
                           ``tb_sp_cold_s601_small`` and

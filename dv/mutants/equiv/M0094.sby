@@ -2,7 +2,8 @@
 scorr
 pdr
 pdr_long
-cut
+cut cutmiter
+cut_rank1 cutmiter
 
 [options]
 mode prove
@@ -10,25 +11,28 @@ scorr: timeout 600
 pdr: timeout 600
 pdr_long: timeout 2400
 cut: timeout 1200
+cut_rank1: timeout 1200
 
 [engines]
 scorr: abc scorr; pdr
 pdr: abc pdr
 pdr_long: abc pdr
 cut: abc pdr
+cut_rank1: abc pdr
 
 [script]
-~cut: read_verilog -I . pgw_dfi_cmd.v
-~cut: read_verilog -I . pgw_dfi_mux.v
-cut: read_verilog -I . -lib pgw_dfi_cmd.v
-cut: read_verilog -I . -lib pgw_dfi_mux.v
+~cutmiter: read_verilog -I . pgw_dfi_cmd.v
+~cutmiter: read_verilog -I . pgw_dfi_mux.v
+cutmiter: read_verilog -I . -lib pgw_dfi_cmd.v
+cutmiter: read_verilog -I . -lib pgw_dfi_mux.v
 read_verilog -I . pgw_dfi.v
 read_verilog -I . pgw_dfi_mut.v
-cut: hierarchy -check
+cut_rank1: chparam -set NUM_RANK 1 pgw_dfi pgw_dfi_mut
+cutmiter: hierarchy -check
 proc
 opt_clean
 # Cut both submodules out of each copy, so that their inputs are compared and their outputs shared
-cut: expose -evert pgw_dfi/t:pgw_dfi_cmd* pgw_dfi/t:pgw_dfi_mux* pgw_dfi_mut/t:pgw_dfi_cmd* pgw_dfi_mut/t:pgw_dfi_mux*
+cutmiter: expose -evert pgw_dfi/t:pgw_dfi_cmd* pgw_dfi/t:pgw_dfi_mux* pgw_dfi_mut/t:pgw_dfi_cmd* pgw_dfi_mut/t:pgw_dfi_mux*
 miter -equiv -flatten -make_assert pgw_dfi pgw_dfi_mut tb_m0094_miter
 hierarchy -top tb_m0094_miter
 techmap t:$shiftx

@@ -1,6 +1,7 @@
 [tasks]
 scorr
 pdr
+scorr_rank1
 
 [options]
 mode prove
@@ -9,12 +10,14 @@ timeout 1200
 [engines]
 scorr: abc scorr; pdr
 pdr: abc pdr
+scorr_rank1: abc scorr; pdr
 
 [script]
 read_verilog -I . pgw_dqt_sweep.v
 read_verilog -I . pgw_dqt.v
 read_verilog -I . pgw_dqt_mut.v
 read_verilog -I . -formal M0110_miter.sv
+scorr_rank1: chparam -set NUM_RANK 1 pgw_dqt pgw_dqt_mut
 prep -top tb_m0110_miter
 flatten
 # Narrow the table reads first, which turns the mapping of the miter from minutes into seconds

@@ -936,7 +936,7 @@ A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
 
-Fourteen faults had neither a killing test nor a proof. The table gives what
+Two faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
 =====  =================  ====================================================  ===================
@@ -961,20 +961,30 @@ M0055  ``pgw_cbt_sweep``  ``tb_cbt_2d_s11_small``, where the planted sweep      
                           ends 28 clocks sooner, passing every check, and
                           ``tb_abort_worst_s51_small`` and
                           ``tb_cleanup_timeout_w60_s103_small``
-M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_s801_small`` (``T_RDLAT`` 2,        survived, known
-                          ``T_MRR`` 8). ``T_MRR`` 10 and 12 make the window
-                          too long for the blackout limit
-M0094  ``pgw_dfi``        ``prove.py M0094 pdr_long``, PDR for 2,400 s          see the proof notes
+M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_b3_s802_small``, three bursts a     killed
+                          window, ``T_RDLAT`` 2 and ``T_MRR`` 8. With the
+                          default two bursts ``tb_kill_trk_mrr_s801_small``
+                          missed it
+M0094  ``pgw_dfi``        ``prove.py M0094 cut cut_rank1``, the miter with      proved equivalent
+                          both submodules cut out, two ranks and one
 M0095  ``pgw_dfi_mux``    ``prove.py M0095``, with the controller's reads in    proved equivalent
                           flight kept below 256 phases
 M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           proved equivalent
                           sequencer in two tasks
-M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  see the proof notes
-                          only with the request
+M0110  ``pgw_dqt``        ``prove.py M0110 scorr scorr_rank1``, every output    proved equivalent
+                          compared, the codes only on a write or track
+                          request, two ranks and one
 M0200  ``pgw_cbt_sweep``  ``prove.py M0200``, every output compared            proved equivalent
 M0201  ``pgw_cbt_sweep``  ``prove.py M0201``, every output compared            proved equivalent
 M0202  ``pgw_cbt``        ``tb_fault_vca_field_sp0_s901_small``, with an        killed
                           8-bit ``F_VREF_CA`` field (entry 0x45 = 0x00700C)
+M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              survived, known
+                          ``tb_restore_full_s131_small``,
+                          ``tb_sp_cold_s601_small`` and
+                          ``tb_sp_skew_past_s621_small``. The fault only
+                          delays the sequencer's waits for its own commands
+                          by up to 7 clocks, and no requirement gives their
+                          latency
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the

@@ -181,6 +181,23 @@ module pgw_dly_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rsp_mark |-> $stable(dly_shadow_flat))
   else $error("pgw_dly: mark changed a shadow code");
 
+  // Keep last clock's codes and step limit of every code
+  reg [NUM_RANK*SLOTS*TAP_W-1:0] active_flat_q;
+  reg [NUM_RANK*SLOTS*TAP_W-1:0] shadow_flat_q;
+  reg [TAP_W:0] step_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_flat_q <= '0;
+      shadow_flat_q <= '0;
+      step_limit_q  <= '0;
+    end else begin
+      active_flat_q <= dly_active_flat;
+      shadow_flat_q <= dly_shadow_flat;
+      step_limit_q  <= {{(TAP_W - 3) {1'b0}}, csr_step_limit};
+    end
+  end
+
   // Step each write DQ code toward its shadow by at most the limit, and bring
   // every other code to its shadow
   genvar i;
@@ -191,23 +208,11 @@ module pgw_dly_chk #(
       localparam bit TRACKED = LIMITED || ((SLOT >= SLOT_GATE) && (SLOT < SLOT_TRK + BYTES));
       wire [TAP_W-1:0] active = dly_active_flat[i*TAP_W+:TAP_W];
       wire [TAP_W-1:0] shadow = dly_shadow_flat[i*TAP_W+:TAP_W];
-      reg  [TAP_W-1:0] active_q;
-      reg  [TAP_W-1:0] shadow_q;
-      reg  [  TAP_W:0] step_q;
+      wire [TAP_W-1:0] active_q = active_flat_q[i*TAP_W+:TAP_W];
+      wire [TAP_W-1:0] shadow_q = shadow_flat_q[i*TAP_W+:TAP_W];
+      wire [  TAP_W:0] step_q = step_limit_q;
       wire [  TAP_W:0] distance = (shadow_q > active_q) ? shadow_q - active_q : active_q - shadow_q;
       wire [  TAP_W:0] moved = (active > active_q) ? active - active_q : active_q - active;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          active_q <= '0;
-          shadow_q <= '0;
-          step_q   <= '0;
-        end else begin
-          active_q <= active;
-          shadow_q <= shadow;
-          step_q   <= {{(TAP_W - 3) {1'b0}}, csr_step_limit};
-        end
-      end
 
       a_limit_full :
       assert property (@(posedge clk) disable iff (!rst_n) (rsp_limit && !LIMITED) |-> (active == shadow_q))

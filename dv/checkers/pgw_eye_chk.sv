@@ -93,14 +93,14 @@ module pgw_eye_chk #(
       end
       rs_expect_q <= '0;
     end else begin
+      // Write after the clear, so that a write wins over a clear in the same clock
       for (int c = 0; c < NUM_CH; c++) begin
         if (!eye_row_lock[c]) begin
-          for (int r = 0; r < ROWS; r++) begin
-            if (chan_eye_row_we[c] && chan_eye_row_addr[c*6+:6] == 6'(r)) begin
-              store_q[c][r] <= chan_eye_row_data[c*16+:16];
-            end else if (chan_eye_row_clear[c]) begin
-              store_q[c][r] <= ENTRY_EMPTY;
-            end
+          if (chan_eye_row_clear[c]) begin
+            for (int r = 0; r < ROWS; r++) store_q[c][r] <= ENTRY_EMPTY;
+          end
+          if (chan_eye_row_we[c]) begin
+            store_q[c][chan_eye_row_addr[c*6+:6]] <= chan_eye_row_data[c*16+:16];
           end
         end
       end

@@ -409,6 +409,7 @@ module tb_phy #(
     logic [15:0] dbi;
     logic [3:0] valid;
     logic [15:0] contention;
+    logic [15:0] driven;
     int rdlat;
     int sp;
     cycle = cycle + 1;
@@ -521,13 +522,10 @@ module tb_phy #(
 
     // Report a lane driven from both ends
     contention = 16'd0;
-    for (int l = 0; l < 16; l++) begin
-      int drivers;
-      drivers = train_dq_oe[l] ? 1 : 0;
-      for (int r = 0; r < NUM_RANK; r++) begin
-        drivers += dev_oe[r*16+l] ? 1 : 0;
-      end
-      contention[l] = drivers > 1;
+    driven = train_dq_oe;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      contention = contention | (driven & dev_oe[r*16+:16]);
+      driven = driven | dev_oe[r*16+:16];
     end
     if ((contention & ~contention_prev) != 16'd0) begin
       phy_violation("DQ", $sformatf(

@@ -711,58 +711,92 @@ and both fail when a row with status ``pass`` fails. You run ``make regress``
 before a change to the RTL or the testbench is merged. A row is in the CI set
 unless it carries the mark, so a new row lands in CI.
 
+The CI set is sized to its budget. The whole of ``bash .ci/run`` must use at
+most 170 processor-minutes and must finish in under 100 minutes on a machine
+with two cores, which is CI's limit, and its test step may take at most 100
+processor-minutes of that. The set is aimed at 80 processor-minutes
+(4,800 seconds) so that new rows fit without a new split.
+
 A test is the row name without its seed and build, so
 ``tb_cbt_2d_s11_large`` and ``tb_cbt_2d_s12_small`` are rows of
 ``tb_cbt_2d``, and the Verilator rows form tests of their own
-(``tb_regs_verilator``). The split follows these rules.
+(``tb_regs_verilator``). The rows are chosen by these rules.
 
 * Every test keeps at least one row in the CI set. The runner refuses a list
   in which every row of a test is marked.
-* A row leaves the CI set only as a further seed of a test or as the second
-  build of a test whose other build stays.
-* Every figure of the measured results in the README keeps its small rows
-  and one large row in the CI set: ``tb_cbt_accuracy_s301_large``,
-  ``tb_cbt_budget_s401_large``, ``tb_wl_accuracy_s401_large``,
-  ``tb_dqt_accuracy_s521_large``, ``tb_dqt_budget_s531_large``,
-  ``tb_dqt_refresh_4x_s611_large`` and ``tb_trk_residual_up_s301_large``,
-  and every ``eye_unit`` row. The further large rows of these figures run in
-  ``make regress``, and the README names the target that each make target
-  measures. This keeps the CI run near its two-core budget, because the large
-  target rows take about a third of the CI set's processor time.
-* Each group of corner cases and resets in the table below keeps at least
-  one row of each build. The target rows above are kept whole.
-* Where a test keeps one row, it is the row that a planted fault names,
-  otherwise the small build, which runs in about a quarter of the time of
-  the large one. The unit testbenches run in seconds and keep every row.
+* Each figure of the measured results in the README keeps one row in the CI
+  set, in the large build where the README gives the figure for the large
+  build. These rows run with the default test table and their full eye
+  counts. They are listed in the table below.
+* A row that ``dv/mutants/mutants.tsv`` or ``dv/tests/coverage.txt`` names
+  stays in the CI set, because ``make mutants-ci`` and ``make coverage`` take
+  its clean run from ``build/test``.
+* The unit and model testbenches and the Verilator rows keep every CI row.
+  The Verilator rows build the models that ``make coverage`` reuses.
+* Any other test keeps one row, the named row where there is one, otherwise
+  the row with the lowest processor time in the last ``make test``, which is
+  the small build. The large rows of ``abort_worst`` and ``watchdog_worst_r0``
+  stay as well, because they run in about 6 seconds and keep a large-build
+  stop in CI.
 
-==========================  ================================================  ==================================
-Group                       Tests                                             Large row in the CI set
-==========================  ================================================  ==================================
-CBT corner cases            ``cbt_wide_eye``, ``cbt_no_pass``,                ``tb_cbt_island_s431_large``
-                            ``cbt_no_eye_min``, ``cbt_no_pass_sp1``,
-                            ``cbt_island``, ``cbt_far_eye``
-CBT resets                  ``reset_mid_cbt``, ``cbt_reset_sweep``,           ``tb_reset_mid_cbt_s31_large``
-                            ``cbt_reset_eye``, ``cbt_reset_recentre``
-CBT stops                   ``abort_worst``, ``watchdog_worst_r0``            ``tb_abort_worst_s51_large``,
-                                                                              ``tb_watchdog_worst_r0_s64_large``
-Set-point resets            ``sp_stop_reset``                                 ``tb_sp_stop_reset_s664_large``
-Tracking corner cases       ``trk_saturate``, ``trk_edge_sat``,               ``tb_trk_saturate_s411_large``
-                            ``trk_gate_carry``, ``trk_borrow``,
-                            ``trk_step_limit``
-Tracking resets             ``trk_mid_window``                                ``tb_trk_mid_window_s401_large``
-Leveling corner cases       ``wl_gate_far``, ``wl_gate_early``,               ``tb_wl_gate_far_s433_large``
-                            ``wl_bound``, ``wl_no_feedback_r1``,
-                            ``wl_retry_pass``
-DQ corner cases             ``dqt_wide``, ``dqt_no_pass`` and ``dqt_island``  ``tb_dqt_island_step4_s542_large``
-                            of steps 4 to 7
-DQ resets                   ``dqt_reset`` of steps 4 to 7                     ``tb_dqt_reset_step4_s584_large``
-==========================  ================================================  ==================================
+Every row that leaves the CI set keeps running, unchanged, in ``make
+regress``. The further rows of each figure, the small accuracy and budget
+rows included, therefore count toward the README's figures only in ``make
+regress``.
 
-The small rows of these groups stay as well, one for each test. With these
-rules the CI set holds 262 of the 492 rows. The large build of a test that is
-not a target then runs only in ``make regress``, and so do the further seeds,
-the large Verilator build of the register test and the ``cfg_sp0`` leveling
-accuracy rows.
+=============================  ==================================
+Figure                         Row in the CI set
+=============================  ==================================
+CBT accuracy                   ``tb_cbt_accuracy_s301_large``
+CBT budget                     ``tb_cbt_budget_s401_large``
+Leveling accuracy              ``tb_wl_accuracy_s401_large``
+DQ accuracy                    ``tb_dqt_accuracy_s521_large``
+Full-training budget           ``tb_dqt_budget_s531_large``
+Refresh at four times          ``tb_dqt_refresh_4x_s611_large``
+Tracking residual, blackout    ``tb_trk_residual_up_s301_large``
+=============================  ==================================
+
+Every top-level run checks the blackout limit, so the blackout figure is
+checked in every tracking row of the set, not only in the row above.
+
+``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` had a large row only. Each
+now has a small row of the same seed and plusargs in the CI set
+(``tb_rel_refresh_4x_cbt_owed_s713_small`` and
+``tb_trk_ctrlupd_cbt_s331_small``), and the large row runs in ``make
+regress``.
+
+A test that measures no target can have a shortened twin in the CI set, with
+the same test, mode and checks and fewer VREF rows, trials, iterations or
+less drift time. The original row then runs unchanged in ``make regress``.
+No twin is in the list yet.
+
+Budget
+~~~~~~
+
+The figures below are the processor seconds of each row in a ``make test``
+of the CI set before this split, with each run held to one processor and the
+simulator's build on one thread. The two new small rows were run on their
+own.
+
+=====================================  =====  =========
+Rows of the CI set                     Rows   Seconds
+=====================================  =====  =========
+Rows of the table above                7      1,991
+Other rows of target figures           31     2,474
+Verilator rows                         5      744
+Unit and model testbenches             38     65
+Other top-level rows                   168    3,573
+Total                                  249    8,847
+=====================================  =====  =========
+
+The CI set held 262 rows and 10,586 seconds before the split. At 8,847
+seconds (147 processor-minutes) it is above both the aim and the test step's
+limit of 100 processor-minutes. The 31 other rows of target figures are the
+only CI rows of their tests (``cbt_skew30``, ``cbt_accuracy_edge`` and
+``cbt_cs_range``, for example), so the first two rules keep them whole, and
+with the table above and the Verilator rows they take 5,209 seconds, more
+than the aim. The set can reach the aim only if those tests may run
+shortened in CI or leave it.
 
 The runner starts the longest rows first. It reads the processor time of each
 row from the last ``make test`` and ``make regress`` when their results are in

@@ -254,6 +254,7 @@ endtask
 
 task automatic trk_config_defaults();
   /*verilator no_inline_task*/
+  integer rows;
   trk_bursts = PGW_RST_TRK_CTRL[5:4];
   trk_bound = PGW_RST_TRK_CTRL[15:8];
   trk_dist = PGW_RST_TRK_CTRL[23:16];
@@ -265,6 +266,9 @@ task automatic trk_config_defaults();
   void'($value$plusargs("trk_bound=%d", trk_bound));
   void'($value$plusargs("step_limit=%d", trk_step_limit));
   void'($value$plusargs("trk_bursts=%d", trk_bursts));
+
+  // Sweep fewer VREF(CA) rows in a shortened CI row
+  if ($value$plusargs("trk_rows=%d", rows)) cfg_row_last = cfg_row_first + rows - 1;
 endtask
 
 task automatic trk_write_config();

@@ -735,7 +735,7 @@ A test is the row name without its seed and build, so
   The Verilator rows build the models that ``make coverage`` reuses.
 * Any other test keeps one row, the named row where there is one, otherwise
   the row with the lowest processor time in the last ``make test``, which is
-  the small build. The large rows of ``abort_worst`` and ``watchdog_worst_r0``
+  the small build, or that row's shortened twin. The large rows of ``abort_worst`` and ``watchdog_worst_r0``
   stay as well, because they run in about 6 seconds and keep a large-build
   stop in CI.
 
@@ -759,24 +759,37 @@ Tracking residual, blackout    ``tb_trk_residual_up_s301_large``
 Every top-level run checks the blackout limit, so the blackout figure is
 checked in every tracking row of the set, not only in the row above.
 
-``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` had a large row only. Each
-now has a small row of the same seed and plusargs in the CI set
+``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` had a large row only.
+Each now has a small row of the same seed and plusargs
 (``tb_rel_refresh_4x_cbt_owed_s713_small`` and
-``tb_trk_ctrlupd_cbt_s331_small``), and the large row runs in ``make
-regress``.
+``tb_trk_ctrlupd_cbt_s331_small``), and the large rows run in ``make
+regress``. The small refresh row is in the CI set. The small control-update
+row runs in ``make regress`` too, because its twin below stands in for it.
 
-A test that measures no target can have a shortened twin in the CI set, with
-the same test, mode and checks and fewer VREF rows, trials, iterations or
-less drift time. The original row then runs unchanged in ``make regress``.
-No twin is in the list yet.
+A test that measures no target can have a shortened twin in the CI set,
+with the same test, mode and checks and fewer VREF rows, trials, iterations
+or less drift time. The original row then runs unchanged in ``make
+regress``. A twin takes the original's seed plus 1000 and is named with it,
+so the runner counts it as a row of the original's test. A name with a word
+of its own would form a new test, and the original's test would then have no
+row in the CI set.
+
+The tracking rows that run command bus training in their cold start (the
+``_default`` rows and the ``trk_cbt`` rows ``ctrlupd_cbt`` and
+``mid_window_cbt``, 25 in all) have twins that sweep 16 VREF(CA) rows instead
+of 64 (``+trk_rows=16``). For example ``tb_trk_mr4_default_s1391_small`` is
+the twin of ``tb_trk_mr4_default_s391_small``. The tracking residual rows are
+target rows and have no twin. The twins took 615 processor seconds, against
+1,073 for their originals in the last ``make test``. Two originals run again
+beside the twins took within 8% of their earlier figures.
 
 Budget
 ~~~~~~
 
 The figures below are the processor seconds of each row in a ``make test``
 of the CI set before this split, with each run held to one processor and the
-simulator's build on one thread. The two new small rows were run on their
-own.
+simulator's build on one thread. The two new small rows and the twins were
+run on their own.
 
 =====================================  =====  =========
 Rows of the CI set                     Rows   Seconds
@@ -785,18 +798,19 @@ Rows of the table above                7      1,991
 Other rows of target figures           31     2,474
 Verilator rows                         5      744
 Unit and model testbenches             38     65
-Other top-level rows                   168    3,573
-Total                                  249    8,847
+Tracking twins                         25     615
+Other top-level rows                   143    2,500
+Total                                  249    8,389
 =====================================  =====  =========
 
-The CI set held 262 rows and 10,586 seconds before the split. At 8,847
-seconds (147 processor-minutes) it is above both the aim and the test step's
+The CI set held 262 rows and 10,586 seconds before the split. At 8,389
+seconds (140 processor-minutes) it is above both the aim and the test step's
 limit of 100 processor-minutes. The 31 other rows of target figures are the
 only CI rows of their tests (``cbt_skew30``, ``cbt_accuracy_edge`` and
-``cbt_cs_range``, for example), so the first two rules keep them whole, and
-with the table above and the Verilator rows they take 5,209 seconds, more
-than the aim. The set can reach the aim only if those tests may run
-shortened in CI or leave it.
+``cbt_cs_range``, for example), so the rules keep them whole, and with the
+table above and the Verilator rows they take 5,209 seconds, more than the
+aim. The set can reach the aim only if those tests may run shortened in CI
+or leave it.
 
 The runner starts the longest rows first. It reads the processor time of each
 row from the last ``make test`` and ``make regress`` when their results are in

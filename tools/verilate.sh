@@ -42,7 +42,7 @@ if ! command -v verilator >/dev/null 2>&1; then
   exit 3
 fi
 
-# Build the model once per build, top and file list, again when a source changes.
+# Build the model once per build, top and file list, again when a source or an option changes.
 # COVERAGE=1 in the environment builds a separate model that counts lines,
 # branches and cover points and writes them to OUT/coverage.dat.
 coverage=${COVERAGE:-0}
@@ -54,6 +54,14 @@ if [ "$coverage" = "1" ]; then
   coverage_opts=(--coverage-line --coverage-user)
   coverage_args=("+verilator+coverage+file+$out/coverage.dat")
   rm -f "$out/coverage.dat"
+fi
+
+# Compile at -O0 when VERILATOR_QUICK=1 asks for it. A caller sets it for a
+# model whose rows run for a second or two, where the C++ compile is nearly all
+# of the cost. Every row of one model must agree, or the model is built anew.
+opt_flags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+if [ "${VERILATOR_QUICK:-0}" = "1" ]; then
+  opt_flags="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 fi
 models=${VERILATOR_MODELS:-$(dirname "$out")/verilator}
 model_dir=$models/${build}_${top}_$(echo "$filelist" | tr '/.' '__')$suffix
@@ -87,14 +95,17 @@ build_cmd=(
   --top-module "$top"
   -Mdir "$model_dir/obj"
   -j 2
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "$opt_flags"
 )
 
 (
   flock 9
   stamp=$model_dir/sources.md5
-  sources=$(find -L rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' \
-    -o -name '*.c' -o -name '*.h' -o -name '*.f' \) | sort | xargs cat | md5sum)
+  sources=$({
+    find -L rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' \
+      -o -name '*.c' -o -name '*.h' -o -name '*.f' \) | sort | xargs cat
+    echo "${build_cmd[*]}"
+  } | md5sum)
   if [ -x "$binary" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$sources" ]; then
     echo "verilate.sh: reusing $binary" >"$model_dir/build.log"
     exit 0

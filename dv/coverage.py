@@ -6,7 +6,6 @@ import csv
 import fnmatch
 import os
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -22,6 +21,7 @@ BRANCH_KINDS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
 RTL_PREFIX = "rtl/"
 MODEL_PREFIX = "rtl/model/"
 CHECKER_PREFIX = "dv/checkers/"
+ROW_MARKS = ("full", "quick")
 
 
 class Point:
@@ -122,12 +122,7 @@ def run_row(test, args, env, counter, lock, total):
             start_new_session=True,
             preexec_fn=run_tests.pinned_to(cpu),
         )
-        try:
-            code = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, cpu_seconds = run_tests.wait_with_usage(process, start + args.timeout)
     seconds = time.monotonic() - start
     reason = run_tests.judge_log(os.path.join(out, "sim.log"))
     data = os.path.join(out, "coverage.dat")
@@ -139,8 +134,8 @@ def run_row(test, args, env, counter, lock, total):
         reason = "no coverage.dat written"
     with lock:
         tag = "FAIL" if reason else "PASS"
-        print(f"[{index}/{total}] {tag} {test.name} {seconds:.1f} s {reason}".rstrip(), flush=True)
-    return test.name, reason, data
+        print(f"[{index}/{total}] {tag} {test.name} {seconds:.1f} s ({cpu_seconds:.1f} s cpu) {reason}".rstrip(), flush=True)
+    return test.name, reason, data, cpu_seconds
 
 
 def earlier_counts(chosen, tests, folder):
@@ -185,6 +180,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2, help="rows at once")
     parser.add_argument("--timeout", type=float, default=3600.0, help="wall-clock seconds a row")
     parser.add_argument("--report-only", action="store_true", help="merge and report the last run")
+    parser.add_argument("--full", action="store_true", help="also run the rows marked full")
     parser.add_argument("--reuse", help="results folder of a test run whose Verilator rows count where alike")
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)
@@ -203,13 +199,31 @@ def main():
         print(f"ERROR: {error}", flush=True)
     by_name = {test.name: test for test in tests}
     chosen = []
+    quick = set()
     for where, fields in rows:
-        name = fields[0]
+        name, *marks = fields[0].split()
+        if any(mark not in ROW_MARKS for mark in marks):
+            print(f"ERROR: {where}: unknown mark in {' '.join(marks)!r}", flush=True)
+            errors.append(name)
+            continue
+        if "full" in marks and not args.full:
+            continue
+        if "quick" in marks:
+            quick.add(name)
         if name not in by_name:
             print(f"ERROR: {where}: no test named {name} in {args.tests}", flush=True)
             errors.append(name)
             continue
         chosen.append(by_name[name])
+
+    # Check that the rows of one model agree on its optimization
+    models = {}
+    for test in chosen:
+        models.setdefault((test.build, test.top, test.filelist), set()).add(test.name in quick)
+    for (build, top, filelist), kinds in sorted(models.items()):
+        if len(kinds) > 1:
+            print(f"ERROR: rows of the {build} {top} model differ in the mark quick", flush=True)
+            errors.append(top)
     if errors or not chosen:
         print("ERROR: coverage not computed", flush=True)
         return 1
@@ -226,7 +240,7 @@ def main():
                 data = os.path.join(args.out, "rows", test.name, "coverage.dat")
                 os.makedirs(os.path.dirname(data), exist_ok=True)
                 shutil.copyfile(reused[test.name][1], data)
-                results.append((test.name, "", data))
+                results.append((test.name, "", data, 0.0))
         to_run = [test for test in chosen if test.name not in reused]
         env = dict(os.environ, COVERAGE="1")
         env.setdefault("VERILATOR_MODELS", os.path.join(REPO, "build", "verilator"))
@@ -234,14 +248,23 @@ def main():
         lock = threading.Lock()
         counter = [0]
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [pool.submit(run_row, test, args, env, counter, lock, len(to_run)) for test in to_run]
+            futures = [
+                pool.submit(run_row, test, args, dict(env, VERILATOR_QUICK="1" if test.name in quick else "0"),
+                            counter, lock, len(to_run))
+                for test in to_run
+            ]
             results += [future.result() for future in futures]
+        with open(os.path.join(args.out, "rows.tsv"), "w", encoding="utf-8") as handle:
+            handle.write("name\tresult\tcpu_seconds\n")
+            for name, reason, _, cpu_seconds in results:
+                handle.write(f"{name}\t{'fail' if reason else 'pass'}\t{cpu_seconds:.1f}\n")
+        print(f"coverage: processor time of the rows {sum(row[3] for row in results):.0f} s", flush=True)
     else:
         for test in chosen:
             data = os.path.join(args.out, "rows", test.name, "coverage.dat")
             reason = "" if os.path.isfile(data) else "no coverage.dat"
-            results.append((test.name, reason, data))
-    failed = [(name, reason) for name, reason, _ in results if reason]
+            results.append((test.name, reason, data, 0.0))
+    failed = [(name, reason) for name, reason, _, _ in results if reason]
     for name, reason in failed:
         print(f"ERROR: row {name} failed: {reason}", flush=True)
     if failed:
@@ -249,7 +272,7 @@ def main():
         return 1
 
     # Check that every row's file parses, because the merge drops lines it does not understand
-    for _, _, data in results:
+    for _, _, data, _ in results:
         try:
             parse_coverage(data)
         except (OSError, ValueError) as error:
@@ -259,7 +282,7 @@ def main():
 
     # Merge the rows
     merged = os.path.join(args.out, "merged.dat")
-    command = ["verilator_coverage", "--write", merged] + [data for _, _, data in results]
+    command = ["verilator_coverage", "--write", merged] + [data for _, _, data, _ in results]
     print("coverage: merging with verilator_coverage", flush=True)
     merge = subprocess.run(command, capture_output=True, text=True)
     if merge.returncode != 0 or not os.path.isfile(merged):

@@ -20,7 +20,11 @@ import run_tests  # noqa: E402
 
 RUNNER = os.path.join(REPO, "dv", "run_tests.py")
 TESTS = os.path.join(REPO, "dv", "tests", "tests.txt")
-MIN_TIMEOUT_S = 60
+# Keep the floor far above the testbench's wait of 1,000,000 clocks for
+# init_complete. A fault that stops initialization is seen only when that wait
+# runs out, after about 40 processor seconds on a top-level row, and a 60 s
+# limit cut such runs short on a loaded machine.
+MIN_TIMEOUT_S = 300
 MAX_WAIVERS = 2
 TIMEOUT_FACTOR = 5
 

@@ -892,11 +892,20 @@ Coverage
 
 Line and branch coverage is measured by Verilator, because the simulator
 counts none. ``make coverage`` runs the rows named in
-``dv/tests/coverage.txt`` under Verilator with line and cover point counting.
-These are one small-build row of each top-level test, leaving out the long
-accuracy and budget rows, and two rows of each unit testbench. The run
+``dv/tests/coverage.txt`` under Verilator with line and cover point counting,
 merges their counts with ``verilator_coverage`` and writes
-``build/coverage/report.txt``. Only files under ``rtl/`` are counted. The
+``build/coverage/report.txt``.
+
+The list was drawn from one small-build row of each top-level test, leaving
+out the long accuracy and budget rows, and two rows of each unit testbench.
+Only the rows that add a point are run. A row was left out when every line,
+branch and cover point that it hit was also hit by the rows kept, and the
+rows left out stay in the file with the mark ``full``. You can run the whole
+list with ``python3 dv/coverage.py --full``, and you should do so when the RTL
+or a test changes, moving back any row that then adds a point. The mark
+``quick`` builds a unit testbench's model at ``-O0``, because its rows run for
+a few seconds and the C++ compile is nearly all of their cost. The eye unit
+rows run for about a minute at ``-O0``, so their model keeps ``-O1``. Only files under ``rtl/`` are counted. The
 simulation models of the RAM macros in ``rtl/model``, the testbench, the
 device models and the checkers are left out, except for the checkers' cover
 points.
@@ -924,6 +933,17 @@ file, a line list and the reason. The report applies them, and no RTL line
 carries a coverage pragma. An exclusion that matches no point fails the run,
 so a stale entry is noticed when the RTL moves.
 
+The run time was measured on the shared eight-core machine, three rows at a
+time. The whole list of 70 rows took 42 processor minutes from an empty build
+folder, 7.6 of them for the top-level model. The 34 rows of the short list
+took 15 processor minutes with that model already built, and gave the same
+figures: lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269) and
+every one of the 58 cover points hit. In CI the test step builds the
+top-level model and both eye models for its own Verilator rows, and the
+coverage run takes the counts of ``tb_regs_s81_small`` and the two eye rows
+from it. Without those, the rows of the whole list took 31 processor minutes
+and those of the short list 11.
+
 Planted faults
 --------------
 
@@ -935,6 +955,19 @@ in ``dv/mutants/equiv``, and at most two faults may stay waived with a reason.
 A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
+
+Every fault compiles its own copy of the design. A fault seen in the first
+clocks costs about one processor second on a unit testbench and 5 to 15 on a
+top-level row, so a fault that its unit testbench kills is given that row. A
+fault that stops initialization runs until the testbench's wait of 1,000,000
+clocks for ``init_complete`` runs out, about 40 processor seconds on any
+top-level row, and a survivor runs its whole row. The wall-clock limit of a
+fault's run is five times the clean run of its row and at least 300 seconds.
+A run cut by that limit is neither a kill nor a survivor and fails the step.
+With two faults at a time on the shared eight-core machine, the 83 faults that
+``make mutants-ci`` ran took 17 processor minutes, and the clean runs of their
+31 rows took another 6, which CI takes from the test step. The other 20 faults
+are proved equivalent or waived and are planted but not run.
 
 Eleven faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.

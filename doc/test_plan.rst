@@ -905,10 +905,11 @@ list with ``python3 dv/coverage.py --full``, and you should do so when the RTL
 or a test changes, moving back any row that then adds a point. The mark
 ``quick`` builds a unit testbench's model at ``-O0``, because its rows run for
 a few seconds and the C++ compile is nearly all of their cost. The eye unit
-rows run for about a minute at ``-O0``, so their model keeps ``-O1``. Only files under ``rtl/`` are counted. The
-simulation models of the RAM macros in ``rtl/model``, the testbench, the
-device models and the checkers are left out, except for the checkers' cover
-points.
+rows run for about a minute at ``-O0``, so their model keeps ``-O1``.
+
+Only files under ``rtl/`` are counted. The simulation models of the RAM
+macros in ``rtl/model``, the testbench, the device models and the checkers
+are left out, except for the checkers' cover points.
 
 The target is 90% of the RTL's lines and 90% of its branches, summed over
 every module. A branch is one arm of an ``if``, an ``else``, a ``case`` item or

@@ -135,7 +135,8 @@ def coverage_models(path, tests):
     try:
         with open(path, encoding="utf-8") as handle:
             for raw in handle:
-                name = raw.split("#", 1)[0].strip()
+                words = raw.split("#", 1)[0].split()
+                name = words[0] if words else ""
                 if name in by_name:
                     test = by_name[name]
                     models.add((test.build, test.top, test.filelist))

@@ -936,12 +936,14 @@ A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
 
-Eleven faults had neither a killing test nor a proof. The table gives what
+Twelve faults had neither a killing test nor a proof. The table gives what
 was run against each of them in this release.
 
 =====  =================  ====================================================  ===================
 Fault  Unit               Run                                                   Result
 =====  =================  ====================================================  ===================
+M0017  ``pgw_seq``        ``prove.py M0017 induct``, every output and register  proved equivalent
+                          compared, the stop register only where it is read
 M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs     survived, known
                           and the clear with jobs straight after
 M0034  ``pgw_eye_filt``   ``prove.py M0034 qual``, every output compared, the   proved equivalent
@@ -966,8 +968,8 @@ M0110  ``pgw_dqt``        ``prove.py M0110``, every output compared, the codes  
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
-control that shows its miter can fail. The waived faults M0017 and M0041 keep
-their reasons.
+control that shows its miter can fail. The waived fault M0041 keeps its
+reason.
 
 Formal proofs
 -------------

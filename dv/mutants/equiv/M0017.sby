@@ -1,22 +1,23 @@
 [tasks]
-scorr
+pdr
+induct
 
 [options]
 mode prove
-timeout 600
+timeout 1200
+induct: depth 2
 
 [engines]
-abc scorr; pdr
+pdr: abc pdr
+induct: smtbmc yices
 
 [script]
-read_verilog -I . pgw_seq_init.v
-read_verilog -I . pgw_seq_keep.v
-read_verilog -I . pgw_seq_res.v
-read_verilog -I . pgw_seq_run.v
-read_verilog -I . pgw_seq.v
-read_verilog -I . pgw_seq_mut.v
+read_slang -I . pgw_seq_init.v pgw_seq_keep.v pgw_seq_res.v pgw_seq_run.v pgw_seq.v pgw_seq_mut.v M0017_read.sv --top pgw_seq --top pgw_seq_mut
 proc
+flatten pgw_seq pgw_seq_mut
 opt_clean
+expose -dff -shared pgw_seq/w:* pgw_seq_mut/w:* %u w:init_stop_q %d
+expose -shared w:u_m0017_seq_read.stop_read w:u_init.u_m0017_init_read.stop_read
 miter -equiv -flatten -make_assert pgw_seq pgw_seq_mut tb_m0017_miter
 hierarchy -top tb_m0017_miter
 techmap t:$shiftx
@@ -24,6 +25,7 @@ setundef -anyseq
 setundef -zero -init
 
 [files]
+M0017_read.sv
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh
 ../../../rtl/include/pgw_seq_states.vh

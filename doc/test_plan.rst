@@ -1024,6 +1024,8 @@ was run against each of them in this release.
 =====  =================  ====================================================  ===================
 Fault  Unit               Run                                                   Result
 =====  =================  ====================================================  ===================
+M0017  ``pgw_seq``        ``prove.py M0017 induct``, every output and register  proved equivalent
+                          compared, the stop register only where it is read
 M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs,    proved equivalent
                           survived. ``prove.py M0033 lemma``, every output
                           compared, k-induction with lemmas
@@ -1070,9 +1072,7 @@ M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              
 =====  =================  ====================================================  ===================
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
-control that shows its miter can fail. The waived fault M0017 keeps its
-reason. M0041, which was waived, is now proved equivalent by ``prove.py M0041
-lemma``, so one of the two waivers is free.
+control that shows its miter can fail. No fault is waived.
 
 Formal proofs
 -------------

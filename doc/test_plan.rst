@@ -196,6 +196,33 @@ Test                      What it shows
                           and write-latency rules and the refresh rules
 ========================  ========================================================
 
+Fault-kill tests
+~~~~~~~~~~~~~~~~
+
+These rows are written from the specification for planted faults that the
+other tests let through. The new tests are the tasks of
+``dv/tb/tb_tests_kill.svh`` (``fault_`` rows), and the others are further
+rows of existing tests. Every row runs in the small build, and you can run one
+with ``dv/run_tests.py --only``.
+
+======================================  =====  ===============================================
+Row                                     Fault  What it shows
+======================================  =====  ===============================================
+``tb_fault_vca_field_sp0_s901_small``   M0202  The ``F_VREF_CA`` descriptor is widened to all
+                                               eight bits of MR12 (entry 0x45 = 0x00700C),
+                                               which the table format allows. After command
+                                               bus training at set point 0, the whole MR12
+                                               byte of FSP copy 0 of each device must equal
+                                               the stored VREF(CA) code of slot 51, so bit 7
+                                               is clear. The checks of ``cbt_2d`` run too
+``tb_kill_trk_mrr_b3_s802_small``       M0091  ``kill_trk_mrr`` for 100 us with
+                                               ``TRK_CTRL.BURSTS`` 3, so that a full window
+                                               of one rank is seven commands and the count
+                                               reads of back-to-back windows line up. The
+                                               codes after each window are compared with the
+                                               reference model
+======================================  =====  ===============================================
+
 Accuracy and budget runs
 ------------------------
 

@@ -786,7 +786,7 @@ DQ resets                   ``dqt_reset`` of steps 4 to 7                     ``
 ==========================  ================================================  ==================================
 
 The small rows of these groups stay as well, one for each test. With these
-rules the CI set holds 262 of the 492 rows. The large build of a test that is
+rules the CI set holds 264 of the 494 rows. The large build of a test that is
 not a target then runs only in ``make regress``, and so do the further seeds,
 the large Verilator build of the register test and the ``cfg_sp0`` leveling
 accuracy rows.

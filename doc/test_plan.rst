@@ -196,6 +196,33 @@ Test                      What it shows
                           and write-latency rules and the refresh rules
 ========================  ========================================================
 
+Fault-kill tests
+~~~~~~~~~~~~~~~~
+
+These rows are written from the specification for planted faults that the
+other tests let through. The new tests are the tasks of
+``dv/tb/tb_tests_kill.svh`` (``fault_`` rows), and the others are further
+rows of existing tests. Every row runs in the small build, and you can run one
+with ``dv/run_tests.py --only``.
+
+======================================  =====  ===============================================
+Row                                     Fault  What it shows
+======================================  =====  ===============================================
+``tb_fault_vca_field_sp0_s901_small``   M0202  The ``F_VREF_CA`` descriptor is widened to all
+                                               eight bits of MR12 (entry 0x45 = 0x00700C),
+                                               which the table format allows. After command
+                                               bus training at set point 0, the whole MR12
+                                               byte of FSP copy 0 of each device must equal
+                                               the stored VREF(CA) code of slot 51, so bit 7
+                                               is clear. The checks of ``cbt_2d`` run too
+``tb_kill_trk_mrr_b3_s802_small``       M0091  ``kill_trk_mrr`` for 100 us with
+                                               ``TRK_CTRL.BURSTS`` 3, so that a full window
+                                               of one rank is seven commands and the count
+                                               reads of back-to-back windows line up. The
+                                               codes after each window are compared with the
+                                               reference model
+======================================  =====  ===============================================
+
 Accuracy and budget runs
 ------------------------
 
@@ -370,12 +397,12 @@ those of command bus training alone.
 The planted faults of ``pgw_trk`` (M0060 to M0067) and the stagger-request
 fault M0021 run against ``trk_step_limit``, ``trk_all_due`` and ``regs``.
 M0090 to M0095 were drawn from ``pgw_trk`` and ``pgw_dfi`` for the stop and
-ctrlupd tests. M0090, M0092 and M0093 are killed there. M0091, M0094 and
-M0095 survived the test they were drawn for and at least one more tracking
-test, and are listed as known survivors with their reasons. The
-``trk_residual_mrr_sp0`` row runs at set point 0 with ``T_MRR`` stretched to
-12 and one calibration burst, so that a full window just fits the limit, and
-is the third test tried on M0091.
+ctrlupd tests. M0090, M0092 and M0093 are killed there. M0094 and M0095 are
+proved equivalent (see Planted faults). M0091 survived three tracking tests,
+among them ``trk_residual_mrr_sp0``, which runs at set point 0 with
+``T_MRR`` stretched to 12 and one calibration burst, so that a full window
+just fits the limit. It needs three calibration bursts a window, and
+``tb_kill_trk_mrr_b3_s802_small`` kills it.
 
 Set-point clock tests
 ---------------------
@@ -694,10 +721,10 @@ against ``tb_dqt_write_sp0_s512_small`` (M0110 and M0115),
 (M0113 and M0114). Four are killed. M0115, a clamp
 compare that gives the same value either way, is proved equivalent by
 ``dv/mutants/equiv/equiv.py``. M0110, the reset value of a code register that
-is loaded before every use, survives. The unit drives that register on its
-code output while no request is up, so its miter compares the codes only with
-a request. That proof did not finish (see Planted faults), so M0110 stays
-listed known.
+is loaded before every use, survives its test. The unit drives that register
+on its code output while no request is up, so its miter compares the codes
+only on the requests that read them, and it is proved equivalent (see Planted
+faults).
 
 CI set and regression
 ---------------------
@@ -1004,6 +1031,8 @@ in ``dv/mutants/equiv``, and at most two faults may stay waived with a reason.
 A fault that a reset value carries is best found by a test that uses the
 value in the first clocks after reset, and every row starts from a random
 state (see above), so a register that reset does not set cannot hide it.
+``make mutants-ci`` plants every row of the table, in every unit of
+``dv/mutants/units_ci.txt``, and prints the count of each result.
 
 Every fault compiles its own copy of the design. A fault seen in the first
 clocks costs about one processor second on a unit testbench and 5 to 15 on a
@@ -1013,66 +1042,70 @@ clocks for ``init_complete`` runs out, about 40 processor seconds on any
 top-level row, and a survivor runs its whole row. The wall-clock limit of a
 fault's run is five times the clean run of its row and at least 300 seconds.
 A run cut by that limit is neither a kill nor a survivor and fails the step.
-With two faults at a time on the shared eight-core machine, the 83 faults that
-``make mutants-ci`` ran took 17 processor minutes, and the clean runs of their
-31 rows took another 6, which CI takes from the test step. The other 20 faults
-are proved equivalent or waived and are planted but not run.
+The faults proved equivalent or waived are planted but not run, and CI takes
+the clean runs of the named rows from its test step.
 
-Two faults had neither a killing test nor a proof. The table gives what
-was run against each of them in this release.
+The table has 107 rows: 77 killed, 28 proved equivalent and 2 waived. Four
+rows came back into it in this release. M0053 and M0054 had survived before
+the training unit was rewritten, and the rewrite removed their lines, so they
+now plant their original faults on the step-start clears of ``pgw_cbt`` that
+do the same job. M0104 and M0106 had left the table when their lines of
+``pgw_seq_clk`` moved, before they were ever run, and they now plant their
+original faults on the status line that holds both fields. M0018 and M0029
+stay out, because the rewrite removed their logic and neither had survived
+(M0018 was killed and M0029 proved equivalent). M0003 never built. No row was
+redrawn or rewritten.
 
-=====  =================  ====================================================  ===================
-Fault  Unit               Run                                                   Result
-=====  =================  ====================================================  ===================
-M0017  ``pgw_seq``        ``prove.py M0017 induct``, every output and register  proved equivalent
-                          compared, the stop register only where it is read
-M0033  ``pgw_eye_filt``   ``eye_unit_reset_8_small``, 30 resets inside jobs,    proved equivalent
-                          survived. ``prove.py M0033 lemma``, every output
-                          compared, k-induction with lemmas
-M0034  ``pgw_eye_filt``   ``prove.py M0034 qual``, every output compared, the   proved equivalent
-                          write address only with the write request
-M0036  ``pgw_eye_filt``   ``eye_unit_reset_8_small`` survived.                  proved equivalent
-                          ``prove.py M0036 lemma``, every output compared,
-                          k-induction with lemmas
-M0046  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       proved equivalent
-                          M0046``, every output compared, the map word only
-                          with its acknowledge, RAM and row stores replaced
-                          by stand-ins
-M0047  ``pgw_eye``        ``eye_unit_reset_8_small`` survived. ``prove.py       proved equivalent
-                          M0047``, as for M0046
-M0055  ``pgw_cbt_sweep``  ``tb_cbt_2d_s11_small``, where the planted sweep      survived, known
-                          skips its waits for the delay unit's answers and
-                          ends 28 clocks sooner, passing every check, and
-                          ``tb_abort_worst_s51_small`` and
-                          ``tb_cleanup_timeout_w60_s103_small``
-M0091  ``pgw_trk_cmd``    ``tb_kill_trk_mrr_b3_s802_small``, three bursts a     killed
-                          window, ``T_RDLAT`` 2 and ``T_MRR`` 8. With the
-                          default two bursts ``tb_kill_trk_mrr_s801_small``
-                          missed it
-M0094  ``pgw_dfi``        ``prove.py M0094 cut cut_rank1``, the miter with      proved equivalent
-                          both submodules cut out, two ranks and one
-M0095  ``pgw_dfi_mux``    ``prove.py M0095``, with the controller's reads in    proved equivalent
-                          flight kept below 256 phases
-M0102  ``pgw_seq_clk``    ``prove.py M0102``, the coordinator and the           proved equivalent
-                          sequencer in two tasks
-M0110  ``pgw_dqt``        ``prove.py M0110 scorr scorr_rank1``, every output    proved equivalent
-                          compared, the codes only on a write or track
-                          request, two ranks and one
-M0200  ``pgw_cbt_sweep``  ``prove.py M0200``, every output compared            proved equivalent
-M0201  ``pgw_cbt_sweep``  ``prove.py M0201``, every output compared            proved equivalent
-M0202  ``pgw_cbt``        ``tb_fault_vca_field_sp0_s901_small``, with an        killed
-                          8-bit ``F_VREF_CA`` field (entry 0x45 = 0x00700C)
-M0250  ``pgw_seq_run``    ``tb_cbt_2d_s11_small``,                              survived, known
-                          ``tb_restore_full_s131_small``,
-                          ``tb_sp_cold_s601_small`` and
-                          ``tb_sp_skew_past_s621_small``. The fault only
-                          delays the sequencer's waits for its own commands
-                          by up to 7 clocks, and no requirement gives their
-                          latency
-=====  =================  ====================================================  ===================
+The faults below had neither a killing test nor a proof at the start of this
+release, or came back without one.
+
+=====  ==================  =====================================================  =================
+Fault  Unit                Test or proof                                          Result
+=====  ==================  =====================================================  =================
+M0017  ``pgw_seq``         ``prove.py M0017 induct``, every output and register   proved equivalent
+                           compared, the stop register only where it is read
+M0033  ``pgw_eye_filt``    ``prove.py M0033 lemma``, k-induction with lemmas      proved equivalent
+M0036  ``pgw_eye_filt``    ``prove.py M0036 lemma``, k-induction with lemmas      proved equivalent
+M0041  ``pgw_eye_argmax``  ``prove.py M0041 lemma``, k-induction with lemmas      proved equivalent
+M0046  ``pgw_eye``         ``prove.py M0046``, the map word compared only with    proved equivalent
+                           its acknowledge, RAM and row stores as stand-ins
+M0047  ``pgw_eye``         ``prove.py M0047``, as for M0046                       proved equivalent
+M0053  ``pgw_cbt``         ``tb_cbt_2d_s11_small``                                killed
+M0054  ``pgw_cbt``         ``tb_cbt_2d_s11_small``                                killed
+M0055  ``pgw_cbt_sweep``   survives ``tb_cbt_2d_s11_small``,                      waived
+                           ``tb_abort_worst_s51_small`` and
+                           ``tb_cleanup_timeout_w60_s103_small``
+M0091  ``pgw_trk_cmd``     ``tb_kill_trk_mrr_b3_s802_small``, three bursts a      killed
+                           window, ``T_RDLAT`` 2 and ``T_MRR`` 8
+M0094  ``pgw_dfi``         ``prove.py M0094 cut cut_rank1``, both submodules      proved equivalent
+                           cut out, two ranks and one
+M0104  ``pgw_seq_clk``     ``tb_sp_cold_s601_small``                              killed
+M0106  ``pgw_seq_clk``     ``tb_sp_cold_s601_small``                              killed
+M0110  ``pgw_dqt``         ``prove.py M0110 scorr scorr_rank1``, the codes        proved equivalent
+                           compared only on a write or track request
+M0200  ``pgw_cbt_sweep``   ``prove.py M0200``, every output compared              proved equivalent
+M0201  ``pgw_cbt_sweep``   ``prove.py M0201``, every output compared              proved equivalent
+M0202  ``pgw_cbt``         ``tb_fault_vca_field_sp0_s901_small``, an 8-bit        killed
+                           ``F_VREF_CA`` field
+M0250  ``pgw_seq_run``     survives ``tb_cbt_2d_s11_small``,                      waived
+                           ``tb_restore_full_s131_small``,
+                           ``tb_sp_cold_s601_small`` and
+                           ``tb_sp_skew_past_s621_small``
+=====  ==================  =====================================================  =================
+
+The two waived faults change only a latency. M0055 lets the CBT sweep go on
+without waiting for the delay unit's answer. That unit takes no request before
+it has answered the last one, so every request and command leaves in the same
+order with the same values, up to two clocks sooner after each wait. M0250
+lets the step runner's count of its own outstanding responses wrap, so each
+of its waits for its own commands ends up to seven clocks later, while the
+command engine's idle flag still holds the wait until the last response is
+back. The specification gives no clock count for either, so no test written
+from it can see the shift, and because the shift reaches the ports no proof
+of equivalence can hold.
 
 ``dv/mutants/equiv/README.rst`` gives each proof, its assumptions and the
-control that shows its miter can fail. No fault is waived.
+control that shows its miter can fail.
 
 Formal proofs
 -------------

@@ -118,13 +118,16 @@ def runner_env(test, args):
     """Return the environment of a row's run.
 
     A Verilator row whose model the coverage run also builds takes the
-    coverage build, so that make coverage finds that model built.
+    coverage build, so that make coverage finds that model built. Any other
+    Verilator row runs for a few seconds, so its model is built at -O0.
     """
     env = dict(os.environ)
     if test.runner == "verilator":
         env.setdefault("VERILATOR_MODELS", os.path.join(args.root, "build", "verilator"))
         if (test.build, test.top, test.filelist) in args.coverage_models:
             env["COVERAGE"] = "1"
+        else:
+            env.setdefault("VERILATOR_QUICK", "1")
     return env
 
 

@@ -10,14 +10,14 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-read_slang -I . pgw_eye.v pgw_eye_mut.v pgw_eye_filt.v pgw_eye_argmax.v pgw_ram_sp.v M0046_stubs.v M0046_miter.sv --top tb_m0046_miter
-prep -top tb_m0046_miter
+read_slang -I . pgw_eye.v pgw_eye_mut.v pgw_eye_filt.v pgw_eye_argmax.v pgw_ram_sp.v M0046_stubs.v eye_miter.sv --top tb_eye_miter
+prep -top tb_eye_miter
 flatten
 setundef -undriven -anyseq
 setundef -zero -init
 
 [files]
-M0046_miter.sv
+eye_miter.sv
 M0046_stubs.v
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh

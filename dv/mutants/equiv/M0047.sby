@@ -10,14 +10,14 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-read_slang -I . pgw_eye.v pgw_eye_mut.v pgw_eye_filt.v pgw_eye_argmax.v pgw_ram_sp.v M0046_stubs.v M0047_miter.sv --top tb_m0047_miter
-prep -top tb_m0047_miter
+read_slang -I . pgw_eye.v pgw_eye_mut.v pgw_eye_filt.v pgw_eye_argmax.v pgw_ram_sp.v M0046_stubs.v eye_miter.sv --top tb_eye_miter -D PGW_EQUIV_M0047
+prep -top tb_eye_miter
 flatten
 setundef -undriven -anyseq
 setundef -zero -init
 
 [files]
-M0047_miter.sv
+eye_miter.sv
 M0046_stubs.v
 ../../../rtl/include/pgw_defs.vh
 ../../../rtl/include/pgw_table.vh

@@ -1,6 +1,6 @@
-// Miter of pgw_eye for M0047
+// Miter of pgw_eye for M0046 and M0047
 
-module tb_m0047_miter #(
+module tb_eye_miter #(
     parameter integer NUM_CH = 4
 ) (
     input wire clk,
@@ -166,12 +166,17 @@ module tb_m0047_miter #(
     l_res_no_eye_q : assert (u_gold.res_no_eye_q == u_gate.res_no_eye_q);
     l_fill_idx_q : assert (u_gold.fill_idx_q == u_gate.fill_idx_q);
     l_stage_word_q : assert (u_gold.stage_word_q == u_gate.stage_word_q);
+`ifndef PGW_EQUIV_M0047
+    l_stage_valid_q : assert (u_gold.stage_valid_q == u_gate.stage_valid_q);
+`endif
     l_rd_count_q : assert (u_gold.rd_count_q == u_gate.rd_count_q);
     l_rd_busy_q : assert (u_gold.rd_busy_q == u_gate.rd_busy_q);
     l_rd_pipe_q : assert (u_gold.rd_pipe_q == u_gate.rd_pipe_q);
     l_dbg_pipe_q : assert (u_gold.dbg_pipe_q == u_gate.dbg_pipe_q);
     l_dbg_lane_q : assert (u_gold.dbg_lane_q == u_gate.dbg_lane_q);
+`ifdef PGW_EQUIV_M0047
     l_ram_ce_q : assert (u_gold.ram_ce_q == u_gate.ram_ce_q);
+`endif
     l_ram_we_q : assert (u_gold.ram_we_q == u_gate.ram_we_q);
     l_ram_addr_q : assert (u_gold.ram_addr_q == u_gate.ram_addr_q);
     l_ram_wdata_q : assert (u_gold.ram_wdata_q == u_gate.ram_wdata_q);
@@ -261,11 +266,17 @@ module tb_m0047_miter #(
     end
   endgenerate
 
-  // Bound the planted difference
+  // Bound the planted difference, the staged-word valid for M0047 and the RAM enable for M0046
   always @(*) begin
+`ifdef PGW_EQUIV_M0047
     if (u_gold.stage_valid_q != u_gate.stage_valid_q) begin
       d_stage : assert (u_gate.stage_valid_q && u_gold.state_q <= 3'd2 && !u_gold.u_filt.run_q &&
           u_gold.u_argmax.state_q == 3'd0 && !u_gold.rd_busy_q && u_gold.rd_pipe_q == 2'b00);
+`else
+    if (u_gold.ram_ce_q != u_gate.ram_ce_q) begin
+      d_enable : assert (u_gate.ram_ce_q && !u_gold.ram_we_q && u_gold.rd_pipe_q == 2'b00 &&
+          u_gold.dbg_pipe_q == 2'b00);
+`endif
     end
   end
 

@@ -738,11 +738,12 @@ and both fail when a row with status ``pass`` fails. You run ``make regress``
 before a change to the RTL or the testbench is merged. A row is in the CI set
 unless it carries the mark, so a new row lands in CI.
 
-The CI set is sized to its budget. The whole of ``bash .ci/run`` must use at
-most 170 processor-minutes and must finish in under 100 minutes on a machine
-with two cores, which is CI's limit, and its test step may take at most 100
-processor-minutes of that. The set is aimed at 80 processor-minutes
-(4,800 seconds) so that new rows fit without a new split.
+The CI set is sized to a budget, so that a landing fits a machine with two
+cores. The whole of ``bash .ci/run`` may use at most 170 processor-minutes,
+as its summary prints them, and its test step at most 100 of those, because
+a run held to two cores (``taskset -c 0,1``) must finish in under 100
+minutes, within CI's limit of 120. The test runner prints the processor time
+of the CI set's rows at the end of ``make test``.
 
 A test is the row name without its seed and build, so
 ``tb_cbt_2d_s11_large`` and ``tb_cbt_2d_s12_small`` are rows of
@@ -762,9 +763,9 @@ A test is the row name without its seed and build, so
   The Verilator rows build the models that ``make coverage`` reuses.
 * Any other test keeps one row, the named row where there is one, otherwise
   the row with the lowest processor time in the last ``make test``, which is
-  the small build, or that row's shortened twin. The large rows of ``abort_worst`` and ``watchdog_worst_r0``
-  stay as well, because they run in about 6 seconds and keep a large-build
-  stop in CI.
+  the small build, or that row's shortened twin. The large rows of
+  ``abort_worst`` and ``watchdog_worst_r0`` stay as well, because they run in
+  about 6 seconds and keep a large-build stop in CI.
 
 Every row that leaves the CI set keeps running, unchanged, in ``make
 regress``. The further rows of each figure, the small accuracy and budget
@@ -793,51 +794,68 @@ Each now has a small row of the same seed and plusargs
 regress``. The small refresh row is in the CI set. The small control-update
 row runs in ``make regress`` too, because its twin below stands in for it.
 
-A test that measures no target can have a shortened twin in the CI set,
-with the same test, mode and checks and fewer VREF rows, trials, iterations
-or less drift time. The original row then runs unchanged in ``make
+A row that is not the CI row of its figure can have a shortened twin in the
+CI set, with the same test, mode and checks and fewer VREF rows, trials,
+iterations or steps. The original row then runs unchanged in ``make
 regress``. A twin takes the original's seed plus 1000 and is named with it,
 so the runner counts it as a row of the original's test. A name with a word
 of its own would form a new test, and the original's test would then have no
-row in the CI set.
+row in the CI set. The twins are these.
 
-The tracking rows that run command bus training in their cold start (the
-``_default`` rows and the ``trk_cbt`` rows ``ctrlupd_cbt`` and
-``mid_window_cbt``, 25 in all) have twins that sweep 16 VREF(CA) rows instead
-of 64 (``+trk_rows=16``). For example ``tb_trk_mr4_default_s1391_small`` is
-the twin of ``tb_trk_mr4_default_s391_small``. The tracking residual rows are
-target rows and have no twin. The twins took 615 processor seconds, against
-1,073 for their originals in the last ``make test``. Two originals run again
-beside the twins took within 8% of their earlier figures.
+=========================================  ==========================================
+Originals                                  Twin in the CI set
+=========================================  ==========================================
+The tracking rows that run command bus     16 VREF(CA) rows instead of 64
+training in their cold start (the          (``+trk_rows=16``), with the same seed
+``_default`` rows, ``ctrlupd_cbt`` and     plus 1000
+``mid_window_cbt``, 25 in all)
+``cbt_accuracy_edge``, ``cbt_skew30`` and  4 iterations instead of 16, with the
+``cbt_accuracy_ellipse60``                 original's testbench seed
+``cbt_accuracy_boot``, ``cbt_cs_range``    2 iterations instead of 8, with the
+and ``cbt_cs_narrow_skew30``               original's testbench seed
+``dqt_accuracy_mixed``,                    one run instead of two, with the
+``dqt_accuracy_cbt_sp0`` and               original's testbench seed
+``rel_dqt_accuracy_boot``
+``rel_refresh_cs00`` and                   training stops after command bus
+``rel_refresh_cs3f``                       training (``+upto=1``), the only step
+                                           that sends the CS pattern
+=========================================  ==========================================
+
+A twin of an accuracy row judges its own eyes against the same 95% target,
+but the README's accuracy figures count only the full rows, so those of the
+small builds come from ``make regress``. Halving the tracking run time of
+other tracking rows was tried and dropped, because most of them require a
+number of full windows that the shorter run cannot reach, and the rest saved
+only a few seconds each. The Verilator rows of the model testbenches, whose
+models ``make coverage`` does not reuse, build their models at ``-O0``.
 
 Budget
 ~~~~~~
 
-The figures below are the processor seconds of each row in a ``make test``
-of the CI set before this split, with each run held to one processor and the
-simulator's build on one thread. The two new small rows and the twins were
-run on their own.
+The table gives the processor seconds of the CI set's rows in a run of
+``bash .ci/run`` on the 8-core machine, in a clean clone with an empty HOME,
+with each run held to one processor and the simulator's build on one thread.
 
 =====================================  =====  =========
 Rows of the CI set                     Rows   Seconds
 =====================================  =====  =========
-Rows of the table above                7      1,991
-Other rows of target figures           31     2,474
-Verilator rows                         5      744
-Unit and model testbenches             38     65
-Tracking twins                         25     615
-Other top-level rows                   143    2,500
-Total                                  249    8,389
+CI rows of the figures                 7      1,689
+Twins                                  36     1,391
+Other top-level rows                   165    3,080
+Verilator rows                         5      598
+Unit and model testbenches             38     68
+Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set held 262 rows and 10,586 seconds before the split. At 8,389
-seconds (140 processor-minutes) it is above both the aim and the test step's
-limit of 100 processor-minutes. The 31 other rows of target figures are the
-only CI rows of their tests (``cbt_skew30``, ``cbt_accuracy_edge`` and
-``cbt_cs_range``, for example), so the rules keep them whole, and with the
-table above and the Verilator rows they take 5,209 seconds, more than the
-aim. The set can reach the aim only if those tests may run shortened in CI
-or leave it.
+The CI set holds 251 of the 534 rows. It held 262 rows and used 10,586 seconds
+before this split, on a loaded machine. In the last two runs of ``bash
+.ci/run`` the whole run used 145:57 and 147:24 processor-minutes, within its
+170, but the test step used 110:20 and 114:02, above its 100. This is a listed
+known issue. The same row can differ by a quarter between two runs
+(``tb_cbt_2d_sp0_s14_small`` took 11.9 and 8.8 seconds), so a figure of one
+run is no better than a few minutes. Every top-level row also spends about 3
+processor seconds in the simulator's build before it runs, about 10 minutes
+over the set.
 
 The runner starts the longest rows first. It reads the processor time of each
 row from the last ``make test`` and ``make regress`` when their results are in

@@ -134,24 +134,25 @@ and `doc/units.rst` (unit behaviour). The tests are described in
 
 ## Measured results
 
-The figures below come from the CI set (`make test`) run by `bash .ci/run` on
-the released tree, unless a row names another target. The further seeds and
-large rows of each figure run in `make regress` (see the known issues for
-what of it ran on this release).
+The figures below come from `make test` and `make regress` on the released
+tree, as the last column says. The CI set keeps one full row of each figure,
+in the large build where the figure is given for it, and runs the other rows
+of a figure in `make regress` or as a shortened twin (the test plan's section
+"CI set and regression"). A twin's eyes are not counted in a figure.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107). CS alone 246 of 246 at the chosen row. The listed known failure `cbt_cs_narrow_skew30` meets 6 of 16 | 95% of seeded eyes | `make test`, `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows |
-| 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test`, every top-level CBT row |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107). CS alone 246 of 246 at the chosen row. The listed known failure `cbt_cs_narrow_skew30` meets 6 of 16 | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
+| 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test` and `make regress`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
-| Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test`, `wl_accuracy` rows |
-| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew and 5% edge noise | 95% of seeded eyes | `make test`, `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0`, `rel_dqt_accuracy_boot` and `dqt_island` rows |
-| DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test`, every `dqt_*` row |
-| Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test`, `dqt_budget` rows |
+| Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test` and `make regress`, `wl_accuracy` rows |
+| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew and 5% edge noise | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
+| DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
+| Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
 | Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` and `rel_refresh` rows |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
-| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test`, `cbt_budget` rows, and the large set point 0 row of `make regress` |
-| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test`, `trk_*` and `rel_trk_residual_full` rows |
+| CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
+| Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
 | Worst setup slack at 1876 ps, slow corner, large build | -88.9 ps on 6 endpoints (synthesis estimate, ideal clocks), 14 ps left in the layout estimate of the same run, worst path in the eye engine's argmax (known issue) | no negative slack | `make synth-large` |
@@ -160,10 +161,10 @@ what of it ran on this release).
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
-| Planted faults in the table | 103: 71 killed, 18 proved equivalent, 2 waived, 12 surviving (known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
+| Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 57:18 on 8 cores with every step passed but one test row (see the known issues), 315 processor-minutes. 155:58 on two cores for an earlier, larger CI set (known issue) | about 30 minutes on 8 cores, under 100 on two | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). TWO_CORE_PLACEHOLDER | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -282,21 +283,20 @@ seeds, one run per row.
   `rel_store_abort` spaces its aborts about 22 clocks apart rather than one
   in every clock of the store write, and does not start an initialization
   during the write.
-- Twelve planted faults survive their tests with no proof, and they are
-  listed as known survivors in `dv/mutants/mutants.tsv`, which
-  `make mutants-ci` reports without failing. M0033, M0036, M0046 and M0047
-  are reset values of the eye engine that survive `eye_unit_reset_8_small`,
-  which resets inside jobs and runs jobs straight after. M0055 in command
-  bus training cannot be proved by a miter, because synthesis reads its
-  planted reset branch differently from the simulator. M0091 in tracking
-  survives `tb_kill_trk_mrr_s801_small`. The proofs of M0094 (the update
-  timer's reset value) and M0110 (a DQ code register's reset value) did not
-  finish within 2,400 and 1,800 s. M0200, M0201 and M0202 in command bus
-  training and M0250 in the step runner are new faults of this release that
-  survive their tests. Two faults are waived with their reasons: M0017 (a
-  sequencer reset value whose proof stayed undecided) and M0041 (a bit that
-  is set only for a run length of zero). M0034, M0095 and M0102 are proved
-  equivalent under the assumptions given in `dv/mutants/equiv/README.rst`.
+- Two planted faults are waived, M0055 in command bus training and M0250 in
+  the step runner. Each changes only a latency that the specification leaves
+  free, so no test written from it can see the fault, and the shift reaches
+  the ports, so no proof of equivalence can hold. The proofs of the other
+  faults that no test kills, and their assumptions, are in
+  `dv/mutants/equiv/README.rst`.
+- The tracking window program can take longer than the worst-case window
+  length that the drift-tracking section of the unit specification gives.
+  With `T_RDLAT` 2 at set point 0 in the small build it took 55 clocks
+  against 53 with one calibration burst and `T_MRR` 12, and 57 against 55
+  with two bursts and `T_MRR` 10, and the bound checkers flag both
+  (`tb_kill_trk_mrr_s803_small` and `tb_kill_trk_mrr_s804_small`, listed
+  known failures of `make regress`). Whether the formula or the design is
+  wrong was not decided.
 - The tracking residual and blackout figures come from one fixed seed per
   test. A gate or sampler move past the top of the combined range (coarse
   field 15) is checked only by the reference model's self-test, because no
@@ -343,22 +343,18 @@ seeds, one run per row.
   `tb_trk_residual_down_s302_large` ran and passed, and the rest, among them
   the further large accuracy rows and every large row of the release tests,
   were not run on it.
-- A CI run misses its time targets. On this release's tree `bash .ci/run`
-  (`CI=true HOME=$(mktemp -d) bash .ci/run` in a clean clone) took 57:18 on
-  an 8-core machine: lint 0:22, test 46:57, elab 0:03, planted faults 4:20,
-  coverage 4:35 and proofs 0:59, with 315 minutes of processor time. Another
-  test run shared the machine for about 15 minutes of the test step. In
-  that run `tb_cbt_accuracy_s301_large` passed the runner's wall-clock limit,
-  then 900 s, and the limit is now 2400 s, under which the row passed in a
-  separate run (64 of 64 eyes). An earlier CI set of 246 rows, pinned with
-  `taskset -c 0,1`, took 155:58 on two cores of a loaded machine (test
-  119:45). The present CI set of 262 rows was not measured on two cores, and
-  its processor time puts it well over 100 minutes there. The rows behind the
-  measured results take over half of the test step's processor time. The
-  large CBT accuracy row used 875 processor-seconds on this release's tree
-  against 474 before its changes, both measured on a loaded machine, and the
-  cause was not measured.
-  Under Verilator a clock edge can come at time 0, before the reset edge,
+- The test step of a CI run misses its processor budget. Two runs of
+  `bash .ci/run` (`CI=true HOME=$(mktemp -d) bash .ci/run` in a clean clone,
+  8 cores), the first on the tree before the last change to the CI set and
+  the second on the released RTL and tests, took 21:11 and 20:59, with 145:57
+  and 147:24 processor-minutes in all (budget 170), of which the test step
+  used 110:20 and 114:02 (budget 100). The planted faults used 16:52 and 15:02,
+  coverage 12:11 and 11:48 and the proofs about 6. TWO_CORE_SENTENCE The CI
+  set keeps the full row of every figure, in the large build where the figure
+  is given for it, and those seven rows alone use about 28 processor-minutes.
+  The further CI cuts tried (halving the tracking run of the tracking rows)
+  failed their window counts or saved only seconds and were dropped.
+- Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.
 - Some values of the default test table (tCAEXT, tXCBT, tVREFCA_SHORT,

@@ -164,7 +164,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). TWO_CORE_PLACEHOLDER | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -338,18 +338,28 @@ seeds, one run per row.
   are not checked, and it takes the RTL's unknown values as free. The
   netlist simulation is untimed and leaves out the checkers bound into RTL
   modules.
-- On the released tree the CI set ran in full, but `make regress` did not.
-  Of its 230 regression-only rows, `tb_cbt_budget_sp0_s403_large` and
-  `tb_trk_residual_down_s302_large` ran and passed, and the rest, among them
-  the further large accuracy rows and every large row of the release tests,
-  were not run on it.
+- `make regress` did not finish on the released tree. It ran beside the
+  two-core CI run, on the other six cores, and was stopped after 218 of its
+  534 rows, the longest first: 206 passing rows passed, and one failed,
+  `tb_kill_dqt_step4_s704_large` ("ch1 device resets after the step start:
+  seen 0x1, expected 0x2"). That row fails in the same way on the tree before
+  this release's changes, and it is now a listed known failure whose cause
+  was not traced. Of the known rows that ran, four failed as listed, and seven
+  passed and are now passing rows (`tb_cbt_accuracy_edge_s331_large`,
+  `tb_cbt_accuracy_boot_s352_large`, `tb_rel_dqt_accuracy_boot_s524_large`,
+  `tb_rel_refresh_leaves_s719_large`, `tb_rel_refresh_4x_cbt_owed_s713_large`,
+  `tb_sp_untrained_s631_large` and `tb_sp_untrained_s632_large`). The other
+  316 rows did not run on this tree.
 - The test step of a CI run misses its processor budget. Two runs of
   `bash .ci/run` (`CI=true HOME=$(mktemp -d) bash .ci/run` in a clean clone,
   8 cores), the first on the tree before the last change to the CI set and
   the second on the released RTL and tests, took 21:11 and 20:59, with 145:57
   and 147:24 processor-minutes in all (budget 170), of which the test step
   used 110:20 and 114:02 (budget 100). The planted faults used 16:52 and 15:02,
-  coverage 12:11 and 11:48 and the proofs about 6. TWO_CORE_SENTENCE The CI
+  coverage 12:11 and 11:48 and the proofs about 6. Held to two cores (`taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash
+  .ci/run` in a clean clone), the released tree took 83:36 and 163:13
+  processor-minutes (test step 64:29 and 126:37), while `make regress` ran on
+  the other six cores and slowed every row. The CI
   set keeps the full row of every figure, in the large build where the figure
   is given for it, and those seven rows alone use about 28 processor-minutes.
   The further CI cuts tried (halving the tracking run of the tracking rows)

@@ -851,11 +851,12 @@ The CI set holds 251 of the 534 rows. It held 262 rows and used 10,586 seconds
 before this split, on a loaded machine. In the last two runs of ``bash
 .ci/run`` the whole run used 145:57 and 147:24 processor-minutes, within its
 170, but the test step used 110:20 and 114:02, above its 100. This is a listed
-known issue. The same row can differ by a quarter between two runs
-(``tb_cbt_2d_sp0_s14_small`` took 11.9 and 8.8 seconds), so a figure of one
-run is no better than a few minutes. Every top-level row also spends about 3
-processor seconds in the simulator's build before it runs, about 10 minutes
-over the set.
+known issue. Held to two cores, with the regression running on the other six,
+the run took 83:36 and 163:13 processor-minutes, within CI's limit. The same
+row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
+11.9 and 8.8 seconds), so a figure of one run is no better than a few minutes.
+Every top-level row also spends about 3 processor seconds in the simulator's
+build before it runs, about 10 minutes over the set.
 
 The runner starts the longest rows first. It reads the processor time of each
 row from the last ``make test`` and ``make regress`` when their results are in

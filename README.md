@@ -357,7 +357,7 @@ seeds, one run per row.
   and 147:24 processor-minutes in all (budget 170), of which the test step
   used 110:20 and 114:02 (budget 100). The planted faults used 16:52 and 15:02,
   coverage 12:11 and 11:48 and the proofs about 6. Held to two cores (`taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash
-  .ci/run` in a clean clone), the released tree took 83:36 and 163:13
+  .ci/run` in a clean clone), the released RTL and CI set took 83:36 and 163:13
   processor-minutes (test step 64:29 and 126:37), while `make regress` ran on
   the other six cores and slowed every row. The CI
   set keeps the full row of every figure, in the large build where the figure

@@ -327,7 +327,9 @@ task automatic trk_cold_start_begin(input integer sp);
     trk_init_kind[c] = INIT_TRAIN;
   end
   trk_apply();
+  // Allow the full sequence, about 1.5 million clocks in the large build
   cfg_keep_step_en = $test$plusargs("trk_full");
+  if (cfg_keep_step_en) mc_init_timeout = 32'd3000000;
   write_config();
   cfg_keep_step_en = 1'b0;
   load_table();

@@ -6,16 +6,37 @@ module pgw_step_bound_chk (
     input wire [10*24-1:0] csr_wdog,
     input wire seq_step_start,
     input wire [3:0] seq_step_id,
+    input wire seq_step_abort,
     input wire seq_step_kill,
     input wire step_done,
     input wire cbt_retry,
-    input wire cbt_sw_wait
+    input wire cbt_sw_wait,
+    input wire [4:0] seq_state,
+    input wire [4:0] run_state,
+    input wire run_stop,
+    input wire run_clear,
+    input wire run_load,
+    input wire [3:0] run_load_step,
+    input wire run_reacq,
+    input wire wd_init,
+    input wire wd_clean,
+    input wire wd_off
 );
 
   localparam integer TIME_W = 24;
   localparam integer CLEANUP_I = 9;
+  localparam [3:0] STEP_CBT = 4'd1;
+  localparam [3:0] STEP_WLVL = 4'd2;
   localparam [3:0] STEP_OSC = 4'd8;
   localparam [3:0] STEP_REACQ = 4'd11;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_STEP_NEXT = 5'd5;
+  localparam [4:0] ST_STEP_OWN = 5'd6;
+  localparam [4:0] ST_STEP_RUN = 5'd7;
+  localparam [4:0] ST_STEP_CLEAN = 5'd8;
+  localparam [4:0] ST_STEP_RET = 5'd9;
+  localparam [4:0] ST_KILL = 5'd10;
+  localparam [4:0] ST_FAIL = 5'd14;
 
   // Pick the bound of the started step
   // The re-acquire runs under the oscillator baseline's bound.
@@ -23,24 +44,50 @@ module pgw_step_bound_chk (
   wire [TIME_W+1:0] start_bound = csr_wdog[bound_id*TIME_W+:TIME_W] + csr_wdog[CLEANUP_I*TIME_W+:TIME_W];
 
   // Count the clocks since the start, the last barrier release or the last retry
+  // A done in the start clock ends the step, as the step runner takes it.
   reg running;
+  reg cleaning;
   reg [TIME_W+1:0] since;
+  reg [TIME_W+1:0] clean_since;
   reg [TIME_W+1:0] bound;
+  reg past_abort;
+  wire abort_rise = seq_step_abort && !past_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_abort <= 1'b0;
+    else past_abort <= seq_step_abort;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
-      since   <= '0;
-      bound   <= '0;
+      cleaning <= 1'b0;
+      since <= '0;
+      clean_since <= '0;
+      bound <= '0;
     end else if (seq_step_start) begin
-      running <= 1'b1;
-      since   <= '0;
-      bound   <= start_bound;
+      running <= !step_done;
+      cleaning <= 1'b0;
+      since <= '0;
+      clean_since <= '0;
+      bound <= start_bound;
     end else if (running) begin
-      if (step_done || seq_step_kill) running <= 1'b0;
+      if (step_done || seq_step_kill) begin
+        running  <= 1'b0;
+        cleaning <= 1'b0;
+      end else if (abort_rise) begin
+        cleaning <= 1'b1;
+      end
       since <= (cbt_sw_wait || cbt_retry) ? '0 : since + 1'b1;
+      clean_since <= (abort_rise || cbt_sw_wait) ? '0 : clean_since + 1'b1;
     end
   end
+
+  // Start only a training step or the re-acquire
+  a_step_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_step_start |-> seq_step_id >= STEP_CBT && seq_step_id <= STEP_OSC || seq_step_id == STEP_REACQ)
+  else $error("pgw_step_bound_chk: step %0d started, which is no step of the runner", seq_step_id);
 
   // End every step within its own bound plus the cleanup bound
   a_step_bound :
@@ -53,6 +100,18 @@ module pgw_step_bound_chk (
         bound
     );
 
+  // End the cleanup within its own bound after the abort or the last barrier release
+  a_step_clean_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cleaning |-> clean_since <= csr_wdog[CLEANUP_I*TIME_W+:TIME_W])
+  else
+    $error(
+        "pgw_step_bound_chk: cleanup of step %0d ran %0d clocks past its abort, bound %0d",
+        seq_step_id,
+        clean_since,
+        csr_wdog[CLEANUP_I*TIME_W+:TIME_W]
+    );
+
   // Stop the count only at a barrier of a borrowed-clock step
   a_step_wait_cbt :
   assert property (@(posedge clk) disable iff (!rst_n) running && cbt_sw_wait |-> seq_step_id == 4'd1);
@@ -63,6 +122,46 @@ module pgw_step_bound_chk (
   c_step_kill :
   cover property (@(posedge clk) disable iff (!rst_n) running && seq_step_kill);
 
+  // Drive the step runner as its input rules say
+  function automatic in_step(input [4:0] state);
+    in_step = (state == ST_STEP_NEXT) || (state == ST_STEP_OWN) || (state == ST_STEP_RUN) ||
+        (state == ST_STEP_CLEAN) || (state == ST_STEP_RET) || (state == ST_KILL);
+  endfunction
+
+  // The first clock of reset can still show the random start state
+  a_run_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> seq_state == ST_IDLE);
+
+  a_run_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_step(seq_state) |=> seq_state == $past(run_state) || $past(run_stop) && seq_state == ST_FAIL);
+
+  a_run_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_step(seq_state) ##1 in_step(seq_state) |->
+      $past(run_clear && run_load) &&
+      (seq_state == ST_STEP_NEXT && ($past(run_load_step) == STEP_CBT || $past(run_load_step) == STEP_WLVL) ||
+       seq_state == ST_STEP_OWN && ($past(run_load_step) == STEP_CBT || $past(run_load_step) == STEP_REACQ)));
+
+  a_run_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_step(seq_state) |-> !(run_clear || run_load || wd_init || wd_clean || wd_off));
+
+  a_run_reacq_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_load |=> run_reacq == ($past(run_load_step) == STEP_REACQ));
+
+  a_run_reacq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run_load ##1 $changed(run_reacq) |-> !run_reacq && $past(seq_state) == ST_IDLE);
+
+  a_run_wdog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_step(seq_state) ##1 in_step(seq_state) |-> $stable(csr_wdog));
+
+  c_step_clean_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cleaning && $fell(cbt_sw_wait));
+
 endmodule
 
 bind pgw_seq_run pgw_step_bound_chk u_step_bound_chk (
@@ -71,8 +170,19 @@ bind pgw_seq_run pgw_step_bound_chk u_step_bound_chk (
     .csr_wdog(csr_wdog),
     .seq_step_start(seq_step_start),
     .seq_step_id(seq_step_id),
+    .seq_step_abort(seq_step_abort),
     .seq_step_kill(seq_step_kill),
     .step_done(step_done),
     .cbt_retry(cbt_retry),
-    .cbt_sw_wait(cbt_sw_wait)
+    .cbt_sw_wait(cbt_sw_wait),
+    .seq_state(seq_state),
+    .run_state(run_state),
+    .run_stop(run_stop),
+    .run_clear(run_clear),
+    .run_load(run_load),
+    .run_load_step(run_load_step),
+    .run_reacq(run_reacq),
+    .wd_init(wd_init),
+    .wd_clean(wd_clean),
+    .wd_off(wd_off)
 );

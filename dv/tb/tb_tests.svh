@@ -1470,6 +1470,10 @@ task automatic test_watchdog_worst();
   cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
   $display("watchdog_worst: WDOG[1] %0d clocks (entry about %0d, probe about %0d), %0d retries",
            cfg_wdog[PGW_STEP_CBT], entry, probe, cfg_retry);
+
+  // Shorten the cleanup bound, so that a step that outlives its watchdog passes the bound checker's limit
+  if ($value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP]))
+    $display("watchdog_worst: WDOG[9] %0d clocks", cfg_wdog[PGW_STEP_CLEANUP]);
   eyes_high(high_eye_centre(), 28);
   cold_start_all(1'b0);
   wait_inits();

@@ -60,6 +60,7 @@ module tb_mc #(
     output wire [31:0] mc_cmd_count,
     output wire [31:0] reset_cmd_count,
     output wire [31:0] rd_phase_count,
+    output wire [31:0] rd_owed_count,
     output wire [31:0] ctrlupd_count,
 
     // Update window control from the test
@@ -548,6 +549,8 @@ module tb_mc #(
   reg                      prev_complete;
   reg                      prev_phy_reset_n;
   reg                      reset_seen = 1'b0;
+
+  assign rd_owed_count = outstanding_seen;
 
   initial begin
     prev_valid = 1'b0;

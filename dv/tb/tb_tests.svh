@@ -3258,12 +3258,33 @@ task automatic run_test(input string name);
   endcase
 endtask
 
+// Count the controller read phases still owed on every channel
+function automatic integer reads_owed();
+  integer c;
+  reads_owed = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) reads_owed = reads_owed + integer'(mc_rd_owed[c*32+:32]);
+endfunction
+
 // Sum every error source and end the run
 task automatic finish_test();
   /*verilator no_inline_task*/
   integer c;
+  integer n;
   integer total;
   repeat (10) @(posedge clk);
+
+  // Stop the controller's traffic and wait for every read it issued in MC to return
+  // A read that the block swallows outside MC leaves its phases owed for good.
+  mc_traffic_en = '0;
+  n = 0;
+  while (n < 256 && reads_owed() != 0) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (mc_rd_owed[c*32+:32] != 0)
+      fail($sformatf("ch%0d: %0d controller read phases never returned", c, mc_rd_owed[c*32+:32]));
+  end
   phy_query();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (q_dev_errors[c] != 0)

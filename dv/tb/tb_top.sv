@@ -222,6 +222,7 @@ module tb_top #(
   wire [NUM_CH*32-1:0] mc_cmds;
   wire [NUM_CH*32-1:0] mc_reset_cmds;
   wire [NUM_CH*32-1:0] mc_rd_phases;
+  wire [NUM_CH*32-1:0] mc_rd_owed;
   wire [NUM_CH*32-1:0] mc_ctrlupds;
   reg [NUM_CH*2-1:0] mc_pre_ack_cmd;
   reg [NUM_CH*16-1:0] mc_ctrlupd_hold;
@@ -340,6 +341,7 @@ module tb_top #(
           .mc_cmd_count        (mc_cmds[gc*32+:32]),
           .reset_cmd_count     (mc_reset_cmds[gc*32+:32]),
           .rd_phase_count      (mc_rd_phases[gc*32+:32]),
+          .rd_owed_count       (mc_rd_owed[gc*32+:32]),
           .ctrlupd_count       (mc_ctrlupds[gc*32+:32]),
           .pre_ack_cmd         (mc_pre_ack_cmd[gc*2+:2]),
           .ctrlupd_hold        (mc_ctrlupd_hold[gc*16+:16]),

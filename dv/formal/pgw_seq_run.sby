@@ -1,21 +1,22 @@
 [tasks]
-bound
-bound_rank2
 induct
+induct_rank2
+small
 
 [options]
 mode prove
 induct: depth 8
+induct_rank2: depth 8
 
 [engines]
-bound: abc pdr
-bound_rank2: abc pdr
 induct: smtbmc yices
+induct_rank2: smtbmc yices
+small: abc pdr
 
 [script]
-bound: read_slang -I . pgw_seq_run.v pgw_seq_run_rules_fv.sv pgw_step_time_fv.sv pgw_seq_run_fv.sv --top pgw_seq_run_fv -G NUM_RANK=1
-bound_rank2: read_slang -I . pgw_seq_run.v pgw_seq_run_rules_fv.sv pgw_step_time_fv.sv pgw_seq_run_fv.sv --top pgw_seq_run_fv -G NUM_RANK=2
 induct: read_slang -DPGW_FV_LEMMAS -I . pgw_seq_run.v pgw_seq_run_rules_fv.sv pgw_step_time_fv.sv pgw_seq_run_fv.sv --top pgw_seq_run_fv -G NUM_RANK=1
+induct_rank2: read_slang -DPGW_FV_LEMMAS -I . pgw_seq_run.v pgw_seq_run_rules_fv.sv pgw_step_time_fv.sv pgw_seq_run_fv.sv --top pgw_seq_run_fv -G NUM_RANK=2
+small: read_slang -DPGW_FV_WDOG_W=2 -I . pgw_seq_run.v pgw_seq_run_rules_fv.sv pgw_step_time_fv.sv pgw_seq_run_fv.sv --top pgw_seq_run_fv -G NUM_RANK=1
 prep -top pgw_seq_run_fv
 # The bound selects read x past the table, at offsets that no step id reaches
 techmap t:$shiftx

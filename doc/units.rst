@@ -585,6 +585,56 @@ because the codes in ``pgw_dly`` are those of set point 1 only once the
 restore has applied them. A stopped restore therefore takes the defaults at
 once, and its run ends without waiting for ``ref_idle``.
 
+Step runner
+~~~~~~~~~~~
+
+``pgw_seq`` passes its state to the step runner as ``seq_state``, in the
+encoding below, and follows the runner's ``run_state`` while it is in one of
+the six step states. Outside them the runner only answers ``run_state`` =
+``seq_state``.
+
+=====  =================  ==============================================================
+Value  State              Meaning
+=====  =================  ==============================================================
+0      ``ST_IDLE``        no run, and the state in reset
+3      ``ST_DLY``         one request to ``pgw_dly``, the runner's exit after a kill
+4      ``ST_BRANCH``      choice of the next part, the runner's exit after a borrowed step
+5      ``ST_STEP_NEXT``   step state, the current step is looked up in ``run_en``
+6      ``ST_STEP_OWN``    step state, the step starts once the engines are idle
+7      ``ST_STEP_RUN``    step state, the step unit runs under the step's watchdog
+8      ``ST_STEP_CLEAN``  step state, the step unit cleans up under ``WDOG[9]``
+9      ``ST_STEP_RET``    step state, the engines come back and the attempt is judged
+10     ``ST_KILL``        step state, a killed step waits until its unit is idle
+12     ``ST_STORE``       result set write after the last step
+14     ``ST_FAIL``        failed training, or a restart before the operating switch
+15     ``ST_END``         end of the run
+=====  =================  ==============================================================
+
+The other values (1, 2, 11, 13 and 16 to 26) belong to ``pgw_seq`` alone. The
+runner relies on these rules of its inputs, which ``pgw_seq`` must keep:
+
+* In reset ``seq_state`` is ``ST_IDLE``.
+* In the clock after a step state, ``seq_state`` is the ``run_state`` of that
+  step state, or ``ST_FAIL`` when ``run_stop`` was high.
+* The step states are entered from another state only at ``ST_STEP_NEXT`` or
+  ``ST_STEP_OWN``, and only from a clock with ``run_clear`` and ``run_load``.
+  The load names step 1 or 2 for ``ST_STEP_NEXT``, and step 1 (a borrowed
+  step) or 11 (the re-acquire) for ``ST_STEP_OWN``.
+* ``run_clear``, ``run_load``, ``wd_init``, ``wd_clean`` and ``wd_off`` are
+  low in every step state.
+* After a clock with ``run_load``, ``run_reacq`` is high exactly when the load
+  named step 11. Otherwise ``run_reacq`` keeps its value, except that it falls
+  after a clock in ``ST_IDLE``.
+* ``WDOG`` does not change from one step state to the next, because the
+  register file refuses the write while the channel is busy.
+
+Under these rules the runner starts only steps 1 to 8 and 11, and ends every
+step within ``WDOG[i] + WDOG[9]`` clocks of its start, its last ``cbt_retry``
+or the last fall of ``cbt_sw_wait``, counted from the clock after that event.
+After the abort, the cleanup ends within ``WDOG[9]`` clocks of the abort or of
+the last fall of ``cbt_sw_wait``. A ``WDOG`` value of 0 takes one clock to
+expire, so it acts as 1.
+
 Set-point switches
 ------------------
 

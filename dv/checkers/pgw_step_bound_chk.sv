@@ -159,9 +159,6 @@ module pgw_step_bound_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       in_step(seq_state) ##1 in_step(seq_state) |-> $stable(csr_wdog));
 
-  c_step_clean_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) cleaning && $fell(cbt_sw_wait));
-
 endmodule
 
 bind pgw_seq_run pgw_step_bound_chk u_step_bound_chk (

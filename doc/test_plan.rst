@@ -132,7 +132,7 @@ Test                      What it shows
                           outside the eye: the cleanup loads the saved VREF(CA)
                           with CKE low, the devices leave CBT, codes restored
 ``watchdog_worst``        the same with a step watchdog expiry in CS centering and
-                          retries
+                          retries, with a short ``WDOG[9]`` in the ``w4k`` row
 ``cfg_refused``           table and configuration writes refused during training
 ``regs``                  reset values, access types, refusals and wait states
 ``cbt_far_eye``           CA eye far from the default codes at set point 1, trained
@@ -765,7 +765,9 @@ A test is the row name without its seed and build, so
   the row with the lowest processor time in the last ``make test``, which is
   the small build, or that row's shortened twin. The large rows of
   ``abort_worst`` and ``watchdog_worst_r0`` stay as well, because they run in
-  about 6 seconds and keep a large-build stop in CI.
+  about 6 seconds and keep a large-build stop in CI. So does
+  ``tb_watchdog_worst_w4k_s65_small``, the only row in which
+  ``a_step_bound`` can see a step outlive its watchdog.
 
 Every row that leaves the CI set keeps running, unchanged, in ``make
 regress``. The further rows of each figure, the small accuracy and budget
@@ -847,7 +849,9 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 251 of the 534 rows. It held 262 rows and used 10,586 seconds
+The CI set holds 252 of the 535 rows. The table was measured before
+``tb_watchdog_worst_w4k_s65_small`` joined it, and that row took 5 processor
+seconds alone. The CI set held 262 rows and used 10,586 seconds
 before this split, on a loaded machine. In the last two runs of ``bash
 .ci/run`` the whole run used 145:57 and 147:24 processor-minutes, within its
 170, but the test step used 110:20 and 114:02, above its 100. This is a listed
@@ -1134,7 +1138,9 @@ the sizes of the small build. Each proof has a task file in ``dv/formal`` and
 a wrapper module that instantiates the unit, drives its inputs freely within
 the assumptions below and holds the assertions as one-expression immediate
 assertions, with helper registers for the previous clock. Past values, owners
-and counts in a wrapper are tracked from the unit's ports only. The proofs
+and counts in a wrapper are tracked from the unit's ports only, except in the
+``seq_rules`` wrappers, which read the step runner's ports inside
+``pgw_seq``. The proofs
 start in reset, and reset stays a free input afterwards, so a reset at any
 time is covered.
 
@@ -1144,13 +1150,14 @@ and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
 pass. A failed assertion, an undecided result, a time-out, a missing tool or
 a task that does not build fails the run. A proof listed as ``known`` is run
 and reported without failing the run, and a ``known`` proof that passes fails
-the run until its row is changed. No proof is listed as ``known`` now.
+the run until its row is changed. One proof, ``seq_rules_entry``, is listed
+as ``known`` (see "Step bound proofs" below).
 
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
 any length that keeps to the assumptions. Run times are wall-clock on a shared
-eight-core machine with two proofs at a time. The whole run of 29 proofs took
-222 seconds.
+eight-core machine with two proofs at a time. The whole run of 39 proofs took
+325 seconds and used 339 processor seconds by the solvers' own count.
 
 ==================  ===============  ===============================================  ==========  ==================  ========
 Proof               Unit             Property                                         Size        Engine              Run time
@@ -1352,14 +1359,6 @@ the first clock after reset, a join that named 1 started a change, and
 ``clk_go`` followed while ``clk_sw_busy`` was high. The coordinator now ends
 a gather only while no switch is in flight, and the proof passes.
 
-The step bound of the sequencer (every step ends within its watchdog bound
-plus the cleanup bound, and a barrier wait restarts the watchdog from its
-bound) has no proof. A bounded proof of ``pgw_seq_run`` with its inputs free
-failed at once on a start that names no step, because the states that
-``pgw_seq`` drives into the step runner are not given in the unit
-specification and could not be assumed. The bound is checked in simulation
-only, by ``pgw_step_bound_chk``.
-
 ================  =================================================================
 Unit              Assumptions
 ================  =================================================================
@@ -1376,33 +1375,16 @@ Unit              Assumptions
                   the reset hold is not covered. Every other input is free.
 ================  =================================================================
 
-Each property is also a concurrent assertion, in ``pgw_coord_chk`` (bound to
-``pgw_seq_clk``) and ``pgw_step_bound_chk`` (bound to ``pgw_seq_run``). The
-switch bound of ``pgw_coord_chk`` is timed from the clock's arrival, at most 2
+Each property is also a concurrent assertion in ``pgw_coord_chk``, bound to
+``pgw_seq_clk``. Its switch bound is timed from the clock's arrival, at most 2
 clocks, because the ``sp_switch_late`` tests keep the clock late on purpose.
-The step bound counts from the step start, the last ``cbt_retry`` or the fall
-of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
 
-``pgw_coord_chk`` passes in the rows ``tb_sp_cold_s601_small``,
-``tb_sp_change_skew_s612_small``, ``tb_sp_stop_abort_s662_small``,
-``tb_sp_switch_late_s671_small``, ``tb_watchdog_worst_s61_small`` and
-``tb_watchdog_worst_r2_s63_small`` on a design without the split step runner.
-Both checkers pass in ``tb_sp_cold_s601_small``,
-``tb_sp_stop_abort_s662_small``, ``tb_watchdog_worst_s61_small`` and
-``tb_watchdog_worst_r2_s63_small`` on the design in which the step runner was
-first split out. On the current design every row tried fails at the first
-command bus training pulse, with or without the new checkers, because the
-testbench does not yet write the ``BOOT`` field of ``VREF_CA_MAP``.
-
-A copy of ``pgw_seq_clk`` whose barrier passes without every channel ready
-fails ``tb_sp_cold_s601_small`` through ``a_coord_barrier``. A copy of
-``pgw_step_bound_chk`` with a bound of 10 clocks fires in
-``tb_watchdog_worst_s61_small``. A copy of ``pgw_seq_run`` whose watchdog
-never expires fails that row on the testbench's status checks, but not
-through ``a_step_bound``. The row leaves ``WDOG[9]`` at its reset value of
-1,048,576 clocks, and its steps end within 52,000 clocks even without the
-watchdog, so they keep within the bound. A row with a small ``WDOG[9]`` would
-be needed for ``a_step_bound`` to catch a missing watchdog.
+``pgw_coord_chk`` passes with the other checkers in the rows
+``tb_sp_cold_s601_small``, ``tb_sp_change_skew_s612_small``,
+``tb_sp_stop_abort_s662_small``, ``tb_sp_switch_late_s671_small``,
+``tb_watchdog_worst_s61_small`` and ``tb_watchdog_worst_r2_s63_small``. A copy
+of ``pgw_seq_clk`` whose barrier passes without every channel ready fails
+``tb_sp_cold_s601_small`` through ``a_coord_barrier``.
 
 Each proof was shown to fail on a faulty copy of its unit, made outside the
 repository: a barrier that passes without every channel ready
@@ -1416,6 +1398,99 @@ gather timer that never counts down and a switch phase that never ends
 change whose target is the current set point did not fail ``seq_clk_order``,
 because every property still holds for that target.
 
+Step bound proofs
+~~~~~~~~~~~~~~~~~
+
+The step bound is proved in two parts, as the switch rule is. ``seq_run_bound``
+proves ``pgw_seq_run`` with the input rules of the unit specification's
+section "Step runner" as assumptions, and ``seq_rules`` and
+``seq_rules_entry`` check that ``pgw_seq`` drives those rules. The wrapper of
+``seq_run_bound`` times every step as ``pgw_step_bound_chk`` does. Its helper
+assertions tie the checker's counts to the watchdog's remaining count, the
+current step and the re-acquire mark, and they let k-induction close at the
+full width of ``WDOG``.
+
+=======================  ===============  ==========================================  ==============  ==================  ========
+Proof                    Unit             Property                                    Size            Engine              Run time
+=======================  ===============  ==========================================  ==============  ==================  ========
+``seq_run_bound``        ``pgw_seq_run``  Only steps 1 to 8 and 11 start. Every step  one rank,       k-induction, 8      18 s
+                                          ends within ``WDOG[i] + WDOG[9]`` clocks    every ``WDOG``
+                                          of its start, its last ``cbt_retry`` or     entry from 1
+                                          the last fall of ``cbt_sw_wait``, and its   to 2**24-1
+                                          cleanup within ``WDOG[9]`` clocks of the
+                                          abort or the last fall of ``cbt_sw_wait``
+``seq_run_bound_rank2``  ``pgw_seq_run``  As ``seq_run_bound``                        two ranks       k-induction, 8      18 s
+``seq_rules``            ``pgw_seq``      The rules of reset, of following the        one rank        PDR                 8 s
+                                          runner, of quiet loads in the step states
+                                          and of the re-acquire mark
+``seq_rules_entry``      ``pgw_seq``      The entry rule (known failure)              one rank        bounded, 22 clocks  24 s
+=======================  ===============  ==========================================  ==============  ==================  ========
+
+The run times are processor seconds of the solvers. ``seq_rules_entry`` fails
+at clock 20, so it is listed as ``known``. Its trace is a retrain (``RETRAIN``
+set, no change) of a trained set point at the set point 1 clock while
+``seq_ca_trained`` does not mark every rank. ``ST_BRANCH`` then raises
+``run_clear`` and ``wd_clean`` for the restore that ``branch_restore``
+selects, but its own case arm takes the restore only when ``RETRAIN`` is clear
+or the run is a change, so the state moves to ``ST_STEP_NEXT`` without
+``run_load``. The runner goes on from the step that the last run left, which
+is 9 after a result write, and the run writes a result set without training.
+The clock's set point is a free input of the proof, so the trace shows it with
+the target at set point 0. In simulation ``a_run_entry`` fires on both
+channels of the listed known failure ``tb_rel_warm_stopped_s707_small``, at
+the start of its retrain after the stopped restore, and this fault accounts
+for that row's failure. After a run that ended with the re-acquire the step
+left is 11, and by reasoning the runner would then skip to step 0 and start it
+as a step, which ``a_step_named`` forbids. The RTL is not changed here.
+
+PDR on the ``seq_run_bound`` wrapper without the helper assertions (the task
+``small`` of ``pgw_seq_run.sby``) proves the same properties for ``WDOG``
+entries from 1 to 3, but it did not finish in 2 minutes with entries up to 7,
+nor in 10 minutes at the full width, so it is not in the list. With entries
+of 0 allowed, PDR showed that a step with ``WDOG[i]`` and ``WDOG[9]`` both 0
+is killed one clock after the checker's bound, because an expiry takes one
+clock. The proofs therefore assume every entry to be at least 1, and the unit
+specification says that 0 acts as 1. ``pgw_step_bound_chk`` still uses the
+bound as written, so a test that writes 0 into ``WDOG`` would see it fire.
+
+================  =================================================================
+Unit              Assumptions
+================  =================================================================
+``pgw_seq_run``   Reset is low in the first clock. The input rules of the section
+                  "Step runner", the ``WDOG`` rule included, which comes from the
+                  register file's refusal of writes while a channel is busy.
+                  Every ``WDOG`` entry is at least 1. The step unit's inputs
+                  (``step_done``, ``cbt_retry``, ``cbt_sw_wait`` and the others)
+                  are free, so a retry or a barrier wait can restart the bound
+                  without limit.
+``pgw_seq``       Reset is low in the first clock and every input is free. The
+                  outputs of ``pgw_seq_init``, ``pgw_seq_res`` and
+                  ``pgw_seq_keep`` are cut free, so their timing and values are
+                  not assumed.
+================  =================================================================
+
+Each property is also a concurrent assertion in ``pgw_step_bound_chk``, bound
+to ``pgw_seq_run``: ``a_step_named``, ``a_step_bound``, ``a_step_clean_bound``
+and the rules as ``a_run_reset``, ``a_run_follow``, ``a_run_entry``,
+``a_run_quiet``, ``a_run_reacq_load``, ``a_run_reacq_hold`` and
+``a_run_wdog``. The checker ends a step at a ``step_done`` in its start clock
+too, as the runner does. It passes in ``tb_sp_cold_s601_small``,
+``tb_sp_stop_abort_s662_small``, ``tb_watchdog_worst_s61_small``,
+``tb_watchdog_worst_r2_s63_small`` and ``tb_watchdog_worst_w4k_s65_small``.
+The last row writes 4,000 into ``WDOG[9]``, so that a step that outlives its
+watchdog passes the checker's bound long before the step ends by itself.
+
+A copy of ``pgw_seq_run`` whose watchdog never expires (``wd_expired`` tied
+low), run through ``dv/run_tests.py --root`` as the planted faults are, fails
+``tb_watchdog_worst_w4k_s65_small`` through ``a_step_bound`` ("step 1 ran 4256
+clocks past its last restart, bound 4254"), and ``a_wdog_bound`` of
+``pgw_seq_chk`` fires as well. On the same copy ``seq_run_bound`` fails in its
+base case at clock 5 on a helper assertion, the task ``small`` fails at clock 8
+through ``a_clean_bound``, and with ``a_clean_bound`` left out of a copy of the
+wrapper it fails at clock 11 through ``a_step_bound``. Earlier, a copy of
+``pgw_step_bound_chk`` with a bound of 10 clocks fired in
+``tb_watchdog_worst_s61_small``.
+
 Not proved
 ~~~~~~~~~~
 
@@ -1428,6 +1503,57 @@ clocks. The number of clocks a results read waits is bounded in simulation by
 the list. Both register-stage proofs take ``blk_rd_busy`` as a free input, so
 they do not show that the command engine raises it exactly while its own reads
 are in flight.
+
+Checks that can fail
+--------------------
+
+The checkers, the testbench and the models were searched for comparisons that
+are skipped when an expected queue is empty, checks that run only after an
+event that a fault could stop, and figures with a target that are printed but
+not compared. The search covered every queue, size test and printed figure in
+``dv/checkers``, ``dv/tb``, ``dv/models`` and ``dv/unit``, and the code around
+each hit was read. Not every line of these folders was read.
+
+=============================  ===============================================  ==========================
+Place                          Finding                                          Change
+=============================  ===============================================  ==========================
+``tb_mc`` and ``finish_test``  The controller model counts its read phases      Fixed
+                               still to return and fails on a return too
+                               many, but a read that never returns was not
+                               checked, so the block could swallow returns
+                               outside MC unseen
+``pgw_step_bound_chk``         A step that ends with ``step_done`` in its       Fixed, and
+                               start clock kept the count running, and a        ``a_step_named`` added
+                               start that names no step read its bound past
+                               the end of ``WDOG``
+``pgw_step_bound_chk``         With ``WDOG[9]`` at its reset value no CI row    New row
+                               could see a step outlive its watchdog            ``watchdog_worst_w4k``
+``pgw_dfi_chk``,               Responses taken only while a command is          No change
+``pgw_dqt_probe_chk``,         queued, and compares only while data is
+``tb_pat``                     outstanding, but each has an assertion or a
+                               failure for a response or a compare with
+                               nothing outstanding
+``tb_cbt2d``, accuracy,        The replay, the map window, the accuracy         No change
+budget, residual and           percentages, the CBT and full-training budgets,
+blackout checks                the tracking residual and the blackout limit
+                               are compared with their targets, and an empty
+                               judged set fails
+Eye job length                 Printed, with "about 20,000" as its target,      No change
+                               which gives no limit to compare with
+=============================  ===============================================  ==========================
+
+``finish_test`` now stops the controller's traffic, waits up to 256 clocks for
+every read phase that the controller issued in MC to return, and fails each
+channel that still owes one. A copy of ``pgw_dfi_mux`` that returns reads to
+the controller only in MC (``rd_to_mc`` without the term for reads still in
+flight) passes ``tb_trk_pre_ack_read_s323_small`` with the testbench before
+this change and fails it after ("ch0: 96 controller read phases never
+returned"). Both runs went through ``dv/run_tests.py --root`` on a copy
+outside the repository, as the planted faults do. The planted faults for the
+step bound checker are given under "Step bound proofs". The changed
+``finish_test`` passed in ``tb_passthrough_s22_small``,
+``tb_init_after_traffic_s201_small``, ``tb_trk_pre_ack_read_s323_small`` and
+eight tracking rows with controller traffic.
 
 Planned with the remaining units
 --------------------------------

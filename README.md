@@ -163,7 +163,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
-| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
+| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 38 of 38 required proofs proved, 35 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks, and the known proof `seq_rules_entry` fails at clock 20 (known issues). 339 processor seconds in all | every proof complete | `make formal` |
 | CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
@@ -255,7 +255,13 @@ seeds, one run per row.
   training (`rel_warm_stopped_s707_small`, a listed known failure). No
   command goes out with untrained codes and no refresh limit is passed. A
   stopped restore at that clock also completes without paying the refreshes
-  owed, because refresh is closed while a restore runs there.
+  owed, because refresh is closed while a restore runs there. The cause is
+  in `pgw_seq`: its branch state selects the restore for the step runner's
+  controls but moves to the step list without loading a step, so the runner
+  goes on from the step that the last run left (9, the list end) and the
+  result set is written without training. `a_run_entry` of `pgw_step_bound_chk` fires
+  there in that row, and the proof `seq_rules_entry` fails at clock 20
+  (listed as known). The RTL is not fixed.
 - The write of set point 1's stored VREF fields into FSP copy 1 after a
   device initialization, and the wait for the set point 0 clock before it,
   have no watchdog of their own. A change to set point 1 after the
@@ -307,7 +313,12 @@ seeds, one run per row.
   own phyupd request in the next clock otherwise. `trk_ctrlupd` offers in one
   idle clock in 16 so that every channel takes some.
 - The step time bound (the watchdog bound plus the cleanup bound) is
-  checked only in simulation, by `pgw_step_bound_chk`, and has no proof.
+  proved for the step runner alone, with its input rules assumed and every
+  `WDOG` entry at least 1. A `WDOG` entry of 0 acts as 1, one clock later
+  than `pgw_step_bound_chk` allows. The proofs that `pgw_seq` drives the
+  rules cut its program, store and keeper units free, and one rule fails
+  (above). The number of retries and barrier waits inside a borrowed step,
+  each of which restarts the bound, is not bounded by any proof.
   Three of the set-point proofs are bounded: `seq_clk_bound` (40 clocks,
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's

@@ -1445,8 +1445,9 @@ as a step, which ``a_step_named`` forbids. The RTL is not changed here.
 
 PDR on the ``seq_run_bound`` wrapper without the helper assertions (the task
 ``small`` of ``pgw_seq_run.sby``) proves the same properties for ``WDOG``
-entries from 1 to 3, but it did not finish in 2 minutes with entries up to 7,
-nor in 10 minutes at the full width, so it is not in the list. With entries
+entries from 1 to 3 in 65 processor seconds. With entries up to 7 it did not
+finish in 11 minutes, and it was not tried at the full width, so it is not in
+the list. With entries
 of 0 allowed, PDR showed that a step with ``WDOG[i]`` and ``WDOG[9]`` both 0
 is killed one clock after the checker's bound, because an expiry takes one
 clock. The proofs therefore assume every entry to be at least 1, and the unit
@@ -1510,9 +1511,10 @@ Checks that can fail
 The checkers, the testbench and the models were searched for comparisons that
 are skipped when an expected queue is empty, checks that run only after an
 event that a fault could stop, and figures with a target that are printed but
-not compared. The search covered every queue, size test and printed figure in
-``dv/checkers``, ``dv/tb``, ``dv/models`` and ``dv/unit``, and the code around
-each hit was read. Not every line of these folders was read.
+not compared. The search covered every queue and size test in
+``dv/checkers``, ``dv/tb``, ``dv/models`` and ``dv/unit`` and the figures that
+the README's results table gives a target for, and the code around each hit
+was read. Not every line of these folders was read.
 
 =============================  ===============================================  ==========================
 Place                          Finding                                          Change
@@ -1538,6 +1540,10 @@ budget, residual and           percentages, the CBT and full-training budgets,
 blackout checks                the tracking residual and the blackout limit
                                are compared with their targets, and an empty
                                judged set fails
+``pgw_owed_chk``               The owed count is compared with                  No change
+                               ``REF_POSTPONE`` in every clock, but one REFab
+                               may still be owed at ``dfi_init_complete``,
+                               where the unit specification says none
 Eye job length                 Printed, with "about 20,000" as its target,      No change
                                which gives no limit to compare with
 =============================  ===============================================  ==========================
@@ -1550,10 +1556,18 @@ flight) passes ``tb_trk_pre_ack_read_s323_small`` with the testbench before
 this change and fails it after ("ch0: 96 controller read phases never
 returned"). Both runs went through ``dv/run_tests.py --root`` on a copy
 outside the repository, as the planted faults do. The planted faults for the
-step bound checker are given under "Step bound proofs". The changed
-``finish_test`` passed in ``tb_passthrough_s22_small``,
-``tb_init_after_traffic_s201_small``, ``tb_trk_pre_ack_read_s323_small`` and
-eight tracking rows with controller traffic.
+step bound checker are given under "Step bound proofs".
+
+The changed ``finish_test`` and ``pgw_step_bound_chk`` passed together in 109
+rows of the CI set, and the listed known failure
+``tb_rel_warm_stopped_s707_small`` failed as before, now also through
+``a_run_entry``. The rows were ``tb_passthrough_s22_small``,
+``tb_init_after_traffic_s201_small``, 22 tracking rows, most with controller
+traffic, the ``watchdog_worst`` and ``abort_worst`` rows, and the CI rows of
+aborts, watchdogs, kills, cleanup time-outs, restores, set-point changes and
+the ``rel_`` tests. The other 142 rows of the
+CI set and the regression rows were not run with them. The checkers were
+compiled under Verilator for lint only and not run in a coverage row.
 
 Planned with the remaining units
 --------------------------------

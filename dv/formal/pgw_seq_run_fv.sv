@@ -266,7 +266,7 @@ module pgw_seq_run_fv (
       .ok_clean(ok_clean)
   );
 
-  // End every step within its bounds, and start only a step that has a bound
+  // Start only a training step or the re-acquire, and end every step within its bounds
   always @(posedge clk) begin
     if (past_valid && rst_n) begin
       a_step_named : assert (ok_named);
@@ -293,7 +293,7 @@ module pgw_seq_run_fv (
   always @(posedge clk) begin
     if (past_valid && rst_n) begin
       l_next : assert ((seq_state != ST_STEP_NEXT) || (!run_reacq && (step >= PGW_STEP_CBT) &&
-                                                      (step <= PGW_STEP_CLEANUP)));
+                                                      (step <= PGW_NUM_STEPS)));
       l_late : assert (!in_late || (named && (run_reacq == (step == PGW_STEP_REACQ))));
       l_start : assert (!seq_step_start || (in_run && (seq_step_id == step) && u_dut.wd_on_q &&
                                             (rem == step_w)));

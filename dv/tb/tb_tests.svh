@@ -1470,6 +1470,10 @@ task automatic test_watchdog_worst();
   cfg_wdog[PGW_STEP_CBT] = entry + (5 * probe) / 2;
   $display("watchdog_worst: WDOG[1] %0d clocks (entry about %0d, probe about %0d), %0d retries",
            cfg_wdog[PGW_STEP_CBT], entry, probe, cfg_retry);
+
+  // Shorten the cleanup bound, so that a step that outlives its watchdog passes the bound checker's limit
+  if ($value$plusargs("cleanup_wdog=%d", cfg_wdog[PGW_STEP_CLEANUP]))
+    $display("watchdog_worst: WDOG[9] %0d clocks", cfg_wdog[PGW_STEP_CLEANUP]);
   eyes_high(high_eye_centre(), 28);
   cold_start_all(1'b0);
   wait_inits();
@@ -3254,12 +3258,33 @@ task automatic run_test(input string name);
   endcase
 endtask
 
+// Count the controller read phases still owed on every channel
+function automatic integer reads_owed();
+  integer c;
+  reads_owed = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) reads_owed = reads_owed + integer'(mc_rd_owed[c*32+:32]);
+endfunction
+
 // Sum every error source and end the run
 task automatic finish_test();
   /*verilator no_inline_task*/
   integer c;
+  integer n;
   integer total;
   repeat (10) @(posedge clk);
+
+  // Stop the controller's traffic and wait for every read it issued in MC to return
+  // A read that the block swallows outside MC leaves its phases owed for good.
+  mc_traffic_en = '0;
+  n = 0;
+  while (n < 256 && reads_owed() != 0) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (mc_rd_owed[c*32+:32] != 0)
+      fail($sformatf("ch%0d: %0d controller read phases never returned", c, mc_rd_owed[c*32+:32]));
+  end
   phy_query();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (q_dev_errors[c] != 0)

@@ -11,5 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'rec_len_m1'*"  // the run middle halves the length, so bit 0 drops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'tie_sum'*"  // the chosen row halves the sum, so bit 0 drops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'ch_ca_trained'*"  // trained-code flags, read only by the bound checker
-lint_off -rule UNUSEDPARAM -file "*rtl/include/pgw_seq_states.vh"  // the sequencer and its step runner share the states, and each uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/include/pgw_seq_states.vh" -match "*"  // the sequencer, its step runner and its status unit share the states, and each uses only some. Without the match Verilator waives only the first two files that include it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'trk_reacq_far'*"  // far edges of the re-acquire, for the sequencer's gate retrain, not yet connected

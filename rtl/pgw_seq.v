@@ -115,7 +115,7 @@ module pgw_seq (
   input wire dfi_init_req;
   input wire dfi_init_sp;
   input wire dfi_init_restart;
-  output reg seq_init_done;
+  output wire seq_init_done;
   output wire seq_init_accept;
   /* verilator lint_off UNUSEDSIGNAL */
   // The initialization handshake already tells the sequencer when the channel is in INIT
@@ -177,18 +177,18 @@ module pgw_seq (
   // Status
   output wire seq_busy;
   output reg [PGW_STEP_W-1:0] seq_step;
-  output reg seq_done;
-  output reg seq_failed;
-  output reg seq_aborted;
+  output wire seq_done;
+  output wire seq_failed;
+  output wire seq_aborted;
   output wire [3:0] seq_retries;
-  output reg [PGW_ERR_W-1:0] seq_err;
-  output reg [PGW_STEP_W-1:0] seq_fail_step;
+  output wire [PGW_ERR_W-1:0] seq_err;
+  output wire [PGW_STEP_W-1:0] seq_fail_step;
   output wire [1:0] seq_trained;
-  output reg seq_sp;
+  output wire seq_sp;
   output wire [2*PGW_NUM_STEPS-1:0] seq_step_status;
-  output reg [31:0] seq_time;
-  output reg seq_evt_done;
-  output reg seq_evt_fail;
+  output wire [31:0] seq_time;
+  output wire seq_evt_done;
+  output wire seq_evt_fail;
 
   // Tracking holds the engines inside an update window
   input wire trk_eng;
@@ -254,7 +254,6 @@ module pgw_seq (
   reg held_q;
   reg fsp1_boot_q;
   reg op_done_q;
-  reg clk_err_q;
   reg train_after_q;
   reg hold_next_q;
 
@@ -454,7 +453,6 @@ module pgw_seq (
       held_q <= 1'b0;
       fsp1_boot_q <= 1'b1;
       op_done_q <= 1'b0;
-      clk_err_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
       why_q <= WHY_NONE;
@@ -468,29 +466,12 @@ module pgw_seq (
       store_go_restore_q <= 1'b0;
       store_write_q <= 1'b0;
       store_stop_q <= 1'b0;
-      seq_init_done <= 1'b0;
       seq_step <= PGW_STEP_IDLE;
-      seq_done <= 1'b0;
-      seq_failed <= 1'b0;
-      seq_aborted <= 1'b0;
-      seq_err <= PGW_ERR_NONE;
-      seq_fail_step <= PGW_STEP_DEVINIT;
-      seq_sp <= 1'b0;
-      seq_time <= 32'd0;
-      seq_evt_done <= 1'b0;
-      seq_evt_fail <= 1'b0;
     end else begin
       // Clear the one-clock pulses
       init_go_q <= 1'b0;
       store_go_write_q <= 1'b0;
       store_go_restore_q <= 1'b0;
-      seq_init_done <= 1'b0;
-      seq_evt_done <= 1'b0;
-      seq_evt_fail <= 1'b0;
-
-      // Remember a switch that overran its bound, and run the run timer
-      if (busy_q && clk_fail && state_q != ST_JOIN) clk_err_q <= 1'b1;
-      if (busy_q) seq_time <= seq_time + 1'b1;
 
       // Remember requests that arrive while busy or while tracking drains
       if (state_q != ST_IDLE || trk_eng) begin
@@ -516,18 +497,11 @@ module pgw_seq (
               restart_q <= 1'b0;
               reacq_q <= 1'b0;
               busy_q <= 1'b1;
-              seq_time <= 32'd1;
               sp_q <= start_sp;
-              seq_sp <= start_sp;
               retrain_q <= csr_retrain;
               en_q <= en_run;
               retry_limit_q <= csr_retry;
               run_fail_q <= 1'b0;
-              seq_done <= 1'b0;
-              seq_failed <= 1'b0;
-              seq_aborted <= 1'b0;
-              seq_err <= PGW_ERR_NONE;
-              seq_fail_step <= PGW_STEP_DEVINIT;
               // A cold start stays due until a device initialization completes
               need_init_q <= cold_run;
               target_q <= start_sp;
@@ -539,13 +513,9 @@ module pgw_seq (
               borrow_done_q <= 1'b0;
               cbt_trained_q <= 1'b0;
               op_done_q <= 1'b0;
-              clk_err_q <= 1'b0;
               train_after_q <= 1'b0;
               if (start_untrained) begin
                 run_fail_q <= 1'b1;
-                seq_failed <= 1'b1;
-                seq_err <= PGW_ERR_UNTRAINED;
-                seq_fail_step <= PGW_STEP_CLK_WAIT;
                 state_q <= ST_END;
               end else begin
                 seq_step <= PGW_STEP_CLK_WAIT;
@@ -560,9 +530,6 @@ module pgw_seq (
               state_q <= ST_END;
             end else if (clk_fail) begin
               run_fail_q <= 1'b1;
-              seq_failed <= 1'b1;
-              seq_err <= PGW_ERR_CLOCK;
-              seq_fail_step <= PGW_STEP_CLK_WAIT;
               state_q <= ST_END;
             end else if (clk_go) begin
               chg_q <= clk_chg;
@@ -725,10 +692,6 @@ module pgw_seq (
               end else begin
                 seq_step <= PGW_STEP_IDLE;
                 run_fail_q <= 1'b1;
-                seq_failed <= 1'b1;
-                seq_aborted <= (why_q == WHY_SOFT);
-                seq_err <= (why_q == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG;
-                seq_fail_step <= PGW_STEP_DEVINIT;
                 state_q <= ST_FAIL;
               end
             end
@@ -764,10 +727,7 @@ module pgw_seq (
             end else if (pre_op) begin
               state_q <= ST_OP_ENTER;
             end else if (held_q) begin
-              if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
               run_fail_q <= 1'b1;
-              seq_failed <= 1'b1;
-              seq_err <= PGW_ERR_RESET_HELD;
               state_q <= ST_END;
             end else if (cbt_trained_q) begin
               sp_q <= target_q;
@@ -812,13 +772,7 @@ module pgw_seq (
             end
 
             // Fail the run on a failed or killed step
-            if (run_failed || run_kill) begin
-              run_fail_q <= 1'b1;
-              seq_failed <= 1'b1;
-              seq_aborted <= run_soft;
-              seq_err <= run_kill ? PGW_ERR_CLEANUP_TIMEOUT : run_err;
-              seq_fail_step <= run_stat_step;
-            end
+            if (run_failed || run_kill) run_fail_q <= 1'b1;
             if (run_failed) borrow_q <= 1'b0;
 
             // Restore the snapshot once the killed step unit has drained
@@ -834,7 +788,6 @@ module pgw_seq (
             borrow_q <= 1'b0;
             if (chg_q || clk_sp) begin
               trained_q <= 2'b00;
-              seq_err <= PGW_ERR_RESET_HELD;
               hold_next_q <= pre_op;
               state_q <= ST_HOLD;
               // Take the defaults before the operating switch, as any failure there does
@@ -867,12 +820,7 @@ module pgw_seq (
                 pre_zero_q <= 1'b0;
                 state_q <= pre_zero_q ? ST_BRANCH : ST_END;
               end else if (store_stop_q) begin
-                if (!run_fail_q) begin
-                  run_fail_q <= 1'b1;
-                  seq_failed <= 1'b1;
-                  seq_err <= PGW_ERR_WATCHDOG;
-                  seq_fail_step <= PGW_STEP_RESTORE;
-                end
+                run_fail_q <= 1'b1;
                 own_dly_valid_q <= 1'b1;
                 own_dly_op_q <= PGW_DLY_DEFAULTS;
                 after_q <= ST_END;
@@ -895,7 +843,6 @@ module pgw_seq (
               state_q <= ST_END;
             end else if (pre_op) begin
               // A channel that cannot reach the target keeps its devices in reset
-              seq_err <= PGW_ERR_RESET_HELD;
               pre_zero_q <= 1'b0;
               hold_next_q <= 1'b1;
               own_dly_valid_q <= 1'b1;
@@ -922,19 +869,7 @@ module pgw_seq (
             busy_q   <= 1'b0;
             seq_step <= PGW_STEP_IDLE;
             state_q  <= ST_IDLE;
-            if (restart_now) begin
-              restart_q <= 1'b0;
-            end else begin
-              seq_init_done <= 1'b1;
-              seq_done <= 1'b1;
-              seq_evt_done <= !run_fail_q && !clk_err_q;
-              seq_evt_fail <= run_fail_q || clk_err_q;
-              if (clk_err_q) begin
-                seq_failed <= 1'b1;
-                seq_err <= PGW_ERR_CLOCK;
-                if (!run_fail_q) seq_fail_step <= PGW_STEP_CLK_WAIT;
-              end
-            end
+            if (restart_now) restart_q <= 1'b0;
           end
 
           default: state_q <= ST_IDLE;
@@ -1047,6 +982,45 @@ module pgw_seq (
       .flag_sp(sp_q),
       .seq_ca_trained(seq_ca_trained),
       .keep_sp1_all(keep_sp1_all)
+  );
+
+  pgw_seq_stat u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_state(state_q),
+      .seq_why(why_q),
+      .stat_busy(busy_q),
+      .stat_start(seq_init_accept),
+      .stat_start_sp(start_sp),
+      .stat_untrained(start_untrained),
+      .stat_init_fail(stat_init_fail),
+      .stat_run_fail(run_fail_q),
+      .stat_pre_op(pre_op),
+      .stat_held(held_q),
+      .stat_chg(chg_q),
+      .stat_store_write(store_write_q),
+      .stat_store_stop(store_stop_q),
+      .restart_stop(restart_stop),
+      .restart_now(restart_now),
+      .end_now(end_now),
+      .engines_idle(engines_idle),
+      .run_failed(run_failed),
+      .run_kill(run_kill),
+      .run_soft(run_soft),
+      .run_err(run_err),
+      .run_stat_step(run_stat_step),
+      .clk_sp(clk_sp),
+      .clk_fail(clk_fail),
+      .seq_init_done(seq_init_done),
+      .seq_done(seq_done),
+      .seq_failed(seq_failed),
+      .seq_aborted(seq_aborted),
+      .seq_err(seq_err),
+      .seq_fail_step(seq_fail_step),
+      .seq_sp(seq_sp),
+      .seq_time(seq_time),
+      .seq_evt_done(seq_evt_done),
+      .seq_evt_fail(seq_evt_fail)
   );
 
   pgw_seq_init #(

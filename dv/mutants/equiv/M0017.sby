@@ -12,7 +12,7 @@ pdr: abc pdr
 induct: smtbmc yices
 
 [script]
-read_slang -I . pgw_seq_init.v pgw_seq_keep.v pgw_seq_res.v pgw_seq_run.v pgw_seq.v pgw_seq_mut.v M0017_read.sv --top pgw_seq --top pgw_seq_mut
+read_slang -I . pgw_seq_init.v pgw_seq_keep.v pgw_seq_res.v pgw_seq_run.v pgw_seq_stat.v pgw_seq.v pgw_seq_mut.v M0017_read.sv --top pgw_seq --top pgw_seq_mut
 proc
 flatten pgw_seq pgw_seq_mut
 opt_clean
@@ -33,5 +33,6 @@ M0017_read.sv
 ../../../rtl/pgw_seq_keep.v
 ../../../rtl/pgw_seq_res.v
 ../../../rtl/pgw_seq_run.v
+../../../rtl/pgw_seq_stat.v
 ../../../rtl/pgw_seq.v
 $PGW_EQUIV_PLANT/rtl/pgw_seq_mut.v

@@ -443,6 +443,9 @@ before any channel sends its next command.
    devices at the set point 0 clock, when the change is to set point 1. When
    set point 0 is not yet trained, it then trains set point 0 completely and
    stores the result set, so a cold start that names set point 1 trains both.
+   When set point 1 has a valid stored set, the FSP copy step (step 13, see
+   below) writes its stored VREF(CA) and VREF(DQ) into FSP 1 of every device
+   before the first switch into set point 1.
 3. Command bus training at a borrowed clock. This phase runs only in a change
    to set point 1, for the channels with a cold start whose set point 1 is
    untrained or whose ``RETRAIN`` mark is set, with CBT enabled. For each rank
@@ -484,8 +487,8 @@ before any channel sends its next command.
 
 Any failure or abort before the operating switch of a change to set point 1
 leaves the channel unable to reach set point 1. This covers the device
-initialization, the training of set point 0 and the borrowed CBT step. The
-channel takes the defaults (``DEFAULT_CODE`` for every delay), drives its
+initialization, the FSP copy step, the training of set point 0 and the
+borrowed CBT step. The channel takes the defaults (``DEFAULT_CODE`` for every delay), drives its
 devices into reset, stays in the change and meets the operating switch with
 its devices in reset. It then completes with the reset held code, the failed
 step as ``FAIL_STEP`` and ``ABORTED`` set for a software abort. The other
@@ -510,6 +513,52 @@ Every channel reaches each barrier within its own step watchdog. The watchdog
 of a step stops while its channel waits at a barrier and starts again from its
 bound when the barrier releases, so a failed or aborted channel that waits at
 a barrier is bounded by the other channels' watchdogs.
+
+FSP copy step
+~~~~~~~~~~~~~
+
+A device reset clears the mode registers of both FSP copies, so after every
+device initialization FSP 1 holds the values of the initial MRW list. Before
+the first switch into set point 1 after a device initialization, each
+channel whose set point 1 has a valid stored set writes the stored VREF(CA)
+and VREF(DQ) fields of set point 1 into FSP 1 of every rank at the set point
+0 clock. For each rank it sends MRW ``F_FSP_WR`` = 1, the VREF(CA) and
+VREF(DQ) field writes with the stored codes, and ``F_FSP_WR`` = 0. This
+happens in a cold start that names set point 1 and in the first change to
+set point 1 after a cold start that named set point 0. A channel whose set
+point 1 has no valid stored set (the first cold start after reset, or any
+start after the trained flags were cleared) writes nothing, and its FSP 1
+keeps the values of the initial MRW list until its command bus training of
+set point 1 sets VREF(CA).
+
+The write, and in a cold start at the set point 1 clock the wait for the set
+point 0 clock before the device initialization, form the FSP copy step.
+``CH_STATE.STEP`` shows 13 while either part runs. Each part runs under the
+bound ``WDOG[10]``, counted from the start of the part, and a software abort
+stops either part.
+
+* A stopped wait ends at once.
+* A stopped write sends no command of a further rank. A rank whose MRW
+  commands have started gets all four, so FSP-WR names copy 0 when the step
+  ends. The rest of that rank's write is the step's cleanup and must fit in
+  ``WDOG[9]``, which the block does not time.
+
+A channel whose FSP copy step is stopped counts as a channel that could not
+train the target. It skips the rest of the training before the operating
+switch, takes the defaults, drives its devices into reset and meets the
+operating switch with its devices in reset. It then completes failed with
+these fields.
+
+==============================  ====================  ===========  ===========
+Cause                           ``ERR``               FAIL_STEP    ABORTED
+==============================  ====================  ===========  ===========
+``WDOG[10]`` expired            9, reset held         13           0
+software abort                  9, reset held         13           1
+==============================  ====================  ===========  ===========
+
+A rise of ``mc_dfi_init_start`` during the step does not stop it. It takes
+effect when the step has ended, as described above for the rest of the
+change.
 
 Initializations without a change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -799,7 +848,8 @@ Offset      Name                Access  Reset           Fields
 0x007C      ``TRK_GAIN``        RW      0x0000FFC0      [15:0] signed gain, 8 fraction bits
 0x00C0      ``TRK_MR4``         RW      0x00000501      [7:0] ``LOW``, [15:8] ``HIGH`` MR4 threshold
 0x0080+4i   ``WDOG[i]``         RW      0x00100000      [23:0] watchdog bound of step ``i``
-                                                        (0 to 8), ``i`` = 9 for cleanup
+                                                        (0 to 8), ``i`` = 9 for cleanup,
+                                                        ``i`` = 10 for the FSP copy step
 0x0100+32c  ``CH_STATE[c]``     RO      0x000000F0      see below
 0x0104+32c  ``CH_STEP_STATUS``  RO      0               [2s+1:2s] status of step ``s``
 0x0108+32c  ``CH_BLACKOUT[c]``  RO      0               [7:0] longest window, [8] over limit,
@@ -873,7 +923,7 @@ Bits       Name             Meaning
 [1:0]      ``OWN``          ownership state: 0 RESET, 1 INIT, 2 MC, 3 UPD
 [7:4]      ``STEP``         running step, 9 cleanup, 10 restore, 11 re-acquire,
                             12 waiting for the clock (gather or barrier),
-                            15 when idle
+                            13 FSP copy step, 15 when idle
 [8]        ``BUSY``         training, restoring or initializing
 [9]        ``DONE``         the last initialization completed
 [10]       ``FAILED``       the last initialization failed a step
@@ -939,6 +989,7 @@ Step  Name                                Code  Step status
 8     oscillator baseline
 9     cleanup of a step
 10    restore of a trained set point
+13    FSP copy step
 ====  ==================================  ====  ============================
 
 Error codes in ``CH_STATE.ERR``:

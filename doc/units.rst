@@ -462,17 +462,14 @@ A change to set point 1 runs these parts.
 0. When ``clk_sp`` is 1 at ``clk_go`` (a cold start), the channel drives its
    devices into reset with ``RST_LO``, which also drives every CKE low, and
    raises ``seq_sw_zero`` until ``clk_sp`` is 0 and ``clk_sw_busy`` is low.
+   This wait is the first part of the FSP copy step (step 13, below).
    ``seq_held`` is high from the end of that ``RST_LO`` until the device
    initialization of part 1 starts.
 1. On a cold start, the device initialization at the set point 0 clock. When
    set point 1 is trained and FSP copy 1 holds boot values (see below), the
-   stored VREF fields of set point 1 are then written into FSP copy 1. The
-   sequencer raises ``store_go_write`` and ``store_go_restore`` of
-   ``pgw_seq_res`` in the same clock with set point 1, which
-   ``seq_step_sp`` also names until the store unit and the engines are idle.
-   This write does not change ``ch_ca_trained``. When set point 0 is
-   untrained, the training of set point 0 (steps 1 to 8 and the result set)
-   follows, with every step at set point 0.
+   FSP copy step then writes the stored VREF fields of set point 1 into FSP
+   copy 1. When set point 0 is untrained, the training of set point 0 (steps
+   1 to 8 and the result set) follows, with every step at set point 0.
 2. On a cold start with CBT enabled and set point 1 untrained or the retrain
    mark set, the command bus training of set point 1 for rank 0 and then rank
    1. ``pgw_cbt`` runs it at a borrowed clock, and its result is final. A
@@ -524,8 +521,8 @@ the ZQ commands. Each ``F_FSP_WR`` write is a field write with the base of the
 set point that the clock runs at, which is set point 0.
 
 Reset and every device initialization, the one of the reset fallback
-included, mark FSP copy 1 as holding boot values. The VREF write of part 1
-clears the mark, and so does the operating switch to set point 1. The write
+included, mark FSP copy 1 as holding boot values. The FSP copy step clears
+the mark, and so does the operating switch to set point 1. The copy step
 comes before any switch into set point 1, so a command bus training of part 2
 then replaces the VREF(CA) field that it trains. Copy 0 needs no such write,
 because the commands of set point 0 decode at the boot values and a restore
@@ -574,6 +571,8 @@ and ``RST_HI``, runs the device initialization of step 1, clears the trained
 flags of both set points and ends the run as failed with the cleanup timeout
 code.
 
+The FSP copy step runs under ``WDOG[10]`` as described below.
+
 A restore runs under the cleanup bound ``WDOG[9]``, counted from its start.
 When the bound expires, the restore ends before it reads its next slot, the
 sequencer takes the defaults request and the run ends as failed with the
@@ -587,6 +586,41 @@ it ended, while the mirrors in ``pgw_dly`` take the defaults. At the set point
 because the codes in ``pgw_dly`` are those of set point 1 only once the
 restore has applied them. A stopped restore therefore takes the defaults at
 once, and its run ends without waiting for ``ref_idle``.
+
+FSP copy step
+~~~~~~~~~~~~~
+
+The FSP copy step (step 13) is the wait for the set point 0 clock of part 0
+and the write of set point 1's stored VREF fields into FSP copy 1. The write
+comes first among the parts of a change to set point 1 that the sequencer
+chooses before the operating switch, ahead of the training of set point 0 and
+the borrowed step. It runs when the channel is not held in reset, set point 1
+is trained and copy 1 is marked. A set point that is not trained has no
+valid stored set, so its copy keeps the values of the initial MRW list,
+which match its mirror in ``pgw_dly``.
+
+For the write, the sequencer raises ``store_go_write`` and
+``store_go_restore`` of ``pgw_seq_res`` in the same clock with set point 1,
+which ``seq_step_sp`` also names until the store unit and the engines are
+idle. The write does not change ``ch_ca_trained``. ``CH_STATE.STEP`` shows 13
+during the wait and the write.
+
+Each part starts the step watchdog from ``WDOG[10]``. When it expires or
+software aborts, the step stops.
+
+* In the wait, the sequencer leaves the wait at once.
+* In the write, it raises ``store_stop``, and ``pgw_seq_res`` ends before it
+  reads the next stored slot. A rank whose first MRW has gone out gets all
+  four, its mirror write and its apply, so ``F_FSP_WR`` is 0 when the store
+  unit is idle. The watchdog is off while the store unit finishes.
+
+The sequencer then fails the run with the watchdog or abort code, failed
+step 13 and ``ABORTED`` for an abort. As after any failure before the
+operating switch, it takes the defaults, holds the devices in reset, meets
+the operating switch with them in reset and completes with the reset held
+code. The mark of copy 1 stays set. A restart (``dfi_init_restart``) does
+not stop the step. It takes effect at the points that the description of a
+change gives.
 
 Set-point switches
 ------------------

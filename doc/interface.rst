@@ -537,7 +537,9 @@ point 0 clock before the device initialization, form the FSP copy step.
 bound ``WDOG[10]``, counted from the start of the part, and a software abort
 stops either part.
 
-* A stopped wait ends at once.
+* A stopped wait ends when the clock reaches set point 0, because the
+  channel must stay at the barrier through the switch that it asked for. The
+  channel then skips the device initialization.
 * A stopped write sends no command of a further rank. A rank whose MRW
   commands have started gets all four, so FSP-WR names copy 0 when the step
   ends. The rest of that rank's write is the step's cleanup and must fit in

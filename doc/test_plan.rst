@@ -1382,6 +1382,12 @@ switch bound of ``pgw_coord_chk`` is timed from the clock's arrival, at most 2
 clocks, because the ``sp_switch_late`` tests keep the clock late on purpose.
 The step bound counts from the step start, the last ``cbt_retry`` or the fall
 of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
+``pgw_step_bound_chk`` also times the two parts of the FSP copy step from the
+sequencer state. The copy write must end within ``WDOG[10]`` plus ``WDOG[9]``
+(``a_copy_write_bound``), and a wait for the set point 0 clock that lasted
+more than ``WDOG[10]`` plus 1 clocks must not go on to the device
+initialization (``a_copy_wait_bound``), because a stopped wait still ends
+only at the set point 0 clock.
 
 ``pgw_coord_chk`` passes in the rows ``tb_sp_cold_s601_small``,
 ``tb_sp_change_skew_s612_small``, ``tb_sp_stop_abort_s662_small``,

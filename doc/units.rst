@@ -608,7 +608,11 @@ during the wait and the write.
 Each part starts the step watchdog from ``WDOG[10]``. When it expires or
 software aborts, the step stops.
 
-* In the wait, the sequencer leaves the wait at once.
+* In the wait, the sequencer marks the step stopped and still leaves the
+  wait only when ``clk_sp`` is 0 and ``clk_sw_busy`` is low, because the
+  channel must stay ready through the switch that it asked for. It then
+  skips the device initialization. A stop in the clock in which the wait
+  ends is ignored.
 * In the write, it raises ``store_stop``, and ``pgw_seq_res`` ends before it
   reads the next stored slot. A rank whose first MRW has gone out gets all
   four, its mirror write and its apply, so ``F_FSP_WR`` is 0 when the store

@@ -256,6 +256,7 @@ module pgw_seq (
   reg op_done_q;
   reg train_after_q;
   reg hold_next_q;
+  reg zero_stop_q;
 
   // Step progress
   reg [WHY_W-1:0] why_q;
@@ -398,6 +399,17 @@ module pgw_seq (
   wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
   wire end_now = restart_now || ref_idle || !ref_codes_ok;
 
+  // Stop the FSP copy step on an abort or its own bound
+  wire copy_stop = csr_abort || wd_expired;
+  wire zero_here = !clk_sp && !clk_sw_busy;
+  wire copy_wait_start = (state_q == ST_PROG) && prog_idle && !init_go_q && (after_q == ST_ZERO_WAIT);
+  wire copy_wait_end = (state_q == ST_ZERO_WAIT) && zero_here;
+  wire copy_wait_fail = copy_wait_end && zero_stop_q;
+  wire copy_write_end = (state_q == ST_FSP_VREF) && !store_busy && engines_idle;
+  wire copy_write_fail = copy_write_end && store_stop_q;
+  wire copy_fail = copy_wait_fail || copy_write_fail;
+  wire copy_soft = (why_q == WHY_SOFT);
+
   // Set up the step runner
   wire run_clear = ((state_q == ST_BRANCH) && !restart_stop) || drain_train || drain_reacq;
   wire run_load = (state_q == ST_COLD) || (branch_go && (branch_zero || branch_borrow || branch_rest ||
@@ -407,7 +419,9 @@ module pgw_seq (
   wire wd_init = (state_q == ST_COLD);
   wire wd_clean = (branch_go && branch_restore) || fail_restore;
   wire wd_off = ((state_q == ST_INIT) && !init_busy) || ((state_q == ST_STORE) &&
-      ((!store_write_q && wd_expired) || !store_busy)) || ((state_q == ST_END) && end_now);
+      ((!store_write_q && wd_expired) || !store_busy)) || ((state_q == ST_END) && end_now) ||
+      (((state_q == ST_ZERO_WAIT) || (state_q == ST_FSP_VREF)) && wd_expired) || copy_wait_end ||
+      copy_write_end;
   wire init_drain_end = (state_q == ST_INIT_DRAIN) && cmds_clear && (init_prog_q != PGW_PROG_FALLBACK);
   wire stat_init_ok = init_drain_end && !init_stop_q;
   wire stat_init_fail = init_drain_end && init_stop_q && (why_q != WHY_RESTART);
@@ -455,6 +469,7 @@ module pgw_seq (
       op_done_q <= 1'b0;
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
+      zero_stop_q <= 1'b0;
       why_q <= WHY_NONE;
       record_we_q <= 1'b0;
       own_dly_valid_q <= 1'b0;
@@ -548,6 +563,7 @@ module pgw_seq (
 
           // Hold the devices in reset and move the clock to set point 0 for the device init
           ST_ZERO: begin
+            zero_stop_q <= 1'b0;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_HOLD;
             init_stop_q <= 1'b0;
@@ -555,11 +571,22 @@ module pgw_seq (
             state_q <= ST_PROG;
           end
 
+          // Wait for the set point 0 clock as the first part of the FSP copy step
+          // A stop takes effect only once the clock is there, because the channel
+          // must stay ready at the barrier through the switch that it asked for.
           ST_ZERO_WAIT: begin
-            seq_step <= PGW_STEP_CLK_WAIT;
-            if (!clk_sp && !clk_sw_busy) begin
+            seq_step <= PGW_STEP_COPY;
+            if (zero_here) begin
               seq_step <= PGW_STEP_IDLE;
-              state_q  <= ST_COLD;
+              if (zero_stop_q) begin
+                run_fail_q <= 1'b1;
+                state_q <= ST_FAIL;
+              end else begin
+                state_q <= ST_COLD;
+              end
+            end else if (!zero_stop_q && copy_stop) begin
+              zero_stop_q <= 1'b1;
+              why_q <= csr_abort ? WHY_SOFT : WHY_WDOG;
             end
           end
 
@@ -597,10 +624,20 @@ module pgw_seq (
             end
           end
 
+          // Write the stored VREF fields into FSP copy 1, stopping at a rank boundary
           ST_FSP_VREF: begin
-            if (!store_busy && engines_idle) begin
-              fsp1_boot_q <= 1'b0;
-              state_q <= ST_BRANCH;
+            if (copy_write_end) begin
+              seq_step <= PGW_STEP_IDLE;
+              if (store_stop_q) begin
+                run_fail_q <= 1'b1;
+                state_q <= ST_FAIL;
+              end else begin
+                fsp1_boot_q <= 1'b0;
+                state_q <= ST_BRANCH;
+              end
+            end else if (!store_stop_q && copy_stop) begin
+              store_stop_q <= 1'b1;
+              why_q <= csr_abort ? WHY_SOFT : WHY_WDOG;
             end
           end
 
@@ -709,6 +746,8 @@ module pgw_seq (
               state_q <= ST_END;
             end else if (branch_vref) begin
               sp_q <= 1'b1;
+              seq_step <= PGW_STEP_COPY;
+              why_q <= WHY_NONE;
               store_go_write_q <= 1'b1;
               store_go_restore_q <= 1'b1;
               store_stop_q <= 1'b0;
@@ -906,6 +945,7 @@ module pgw_seq (
       .csr_wdog(csr_wdog),
       .wd_init(wd_init),
       .wd_clean(wd_clean),
+      .wd_copy(copy_wait_start || (branch_go && branch_vref)),
       .wd_off(wd_off),
       .stat_clear(seq_init_accept),
       .stat_en(en_run),
@@ -1000,6 +1040,8 @@ module pgw_seq (
       .stat_chg(chg_q),
       .stat_store_write(store_write_q),
       .stat_store_stop(store_stop_q),
+      .stat_copy_fail(copy_fail),
+      .stat_copy_soft(copy_soft),
       .restart_stop(restart_stop),
       .restart_now(restart_now),
       .end_now(end_now),

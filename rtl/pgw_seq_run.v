@@ -18,6 +18,7 @@ module pgw_seq_run (
     csr_wdog,
     wd_init,
     wd_clean,
+    wd_copy,
     wd_off,
     stat_clear,
     stat_en,
@@ -92,6 +93,7 @@ module pgw_seq_run (
   input wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
   input wire wd_init;
   input wire wd_clean;
+  input wire wd_copy;
   input wire wd_off;
 
   // Step status of the run
@@ -211,6 +213,7 @@ module pgw_seq_run (
   wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[stat_step*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_init = csr_wdog[PGW_STEP_DEVINIT*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_cleanup = csr_wdog[PGW_STEP_CLEANUP*PGW_TIME_W+:PGW_TIME_W];
+  wire [PGW_TIME_W-1:0] wdog_copy = csr_wdog[PGW_WDOG_COPY*PGW_TIME_W+:PGW_TIME_W];
   assign wd_expired = wd_on_q && (wd_rem_q[PGW_TIME_W-1:1] == 0);
 
   // Decode the events
@@ -354,9 +357,10 @@ module pgw_seq_run (
 
       // Load a bound
       if (wd_init) wd_rem_q <= wdog_init;
+      if (wd_copy) wd_rem_q <= wdog_copy;
       if (wd_clean || run_abort) wd_rem_q <= wdog_cleanup;
       if (run_start) wd_rem_q <= wdog_step;
-      if (wd_init || wd_clean || run_start) wd_on_q <= 1'b1;
+      if (wd_init || wd_clean || wd_copy || run_start) wd_on_q <= 1'b1;
       if (wd_off || run_done || run_kill) wd_on_q <= 1'b0;
     end
   end

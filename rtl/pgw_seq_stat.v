@@ -16,6 +16,8 @@ module pgw_seq_stat (
     stat_chg,
     stat_store_write,
     stat_store_stop,
+    stat_copy_fail,
+    stat_copy_soft,
     restart_stop,
     restart_now,
     end_now,
@@ -59,6 +61,8 @@ module pgw_seq_stat (
   input wire stat_chg;
   input wire stat_store_write;
   input wire stat_store_stop;
+  input wire stat_copy_fail;
+  input wire stat_copy_soft;
   input wire restart_stop;
   input wire restart_now;
   input wire end_now;
@@ -103,7 +107,9 @@ module pgw_seq_stat (
   wire fail_step = act && in_steps && (run_failed || run_kill);
   wire fail_restore = act && (seq_state == ST_STORE_DRAIN) && engines_idle && !stat_store_write &&
       stat_store_stop && !stat_run_fail;
-  wire fail = fail_untrained || fail_join || fail_init || fail_held || fail_step || fail_restore;
+  wire fail_copy = act && stat_copy_fail;
+  wire fail = fail_untrained || fail_join || fail_init || fail_held || fail_step || fail_restore ||
+      fail_copy;
 
   // Mark a channel held in reset across the switch
   wire hold_fallback = act && (seq_state == ST_FALLBACK) && (stat_chg || clk_sp);
@@ -114,15 +120,16 @@ module pgw_seq_stat (
   wire [PGW_ERR_W-1:0] err = fail_untrained ? PGW_ERR_UNTRAINED :
       (fail_join ? PGW_ERR_CLOCK :
       (fail_init ? ((seq_why == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :
+      (fail_copy ? (stat_copy_soft ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :
       (fail_step ? (run_kill ? PGW_ERR_CLEANUP_TIMEOUT : run_err) :
-      (fail_restore ? PGW_ERR_WATCHDOG : PGW_ERR_RESET_HELD))));
+      (fail_restore ? PGW_ERR_WATCHDOG : PGW_ERR_RESET_HELD)))));
   // A channel held in reset names the switch only when nothing failed before
   wire step_we = fail_untrained || fail_join || fail_init || (fail_held && !stat_run_fail) ||
-      fail_step || fail_restore;
-  wire [PGW_STEP_W-1:0] step = fail_init ? PGW_STEP_DEVINIT :
-      (fail_step ? run_stat_step : (fail_restore ? PGW_STEP_RESTORE : PGW_STEP_CLK_WAIT));
-  wire abort_we = fail_init || fail_step;
-  wire abort = fail_init ? (seq_why == WHY_SOFT) : run_soft;
+      fail_step || fail_restore || fail_copy;
+  wire [PGW_STEP_W-1:0] step = fail_init ? PGW_STEP_DEVINIT : (fail_copy ? PGW_STEP_COPY :
+      (fail_step ? run_stat_step : (fail_restore ? PGW_STEP_RESTORE : PGW_STEP_CLK_WAIT)));
+  wire abort_we = fail_init || fail_step || fail_copy;
+  wire abort = fail_init ? (seq_why == WHY_SOFT) : (fail_copy ? stat_copy_soft : run_soft);
   wire finish = act && (seq_state == ST_END) && end_now && !restart_now;
 
   always @(posedge clk or negedge rst_n) begin

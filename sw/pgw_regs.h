@@ -37,10 +37,11 @@
 #define PGW_TRK_GAIN            0x007Cu
 #define PGW_TRK_MR4             0x00C0u
 
-/* Watchdog bounds, WDOG[0] to WDOG[8] per step and WDOG[9] for cleanup */
+/* Watchdog bounds, WDOG[0] to WDOG[8] per step, WDOG[9] for cleanup and WDOG[10] for the FSP copy step */
 #define PGW_WDOG_BASE           0x0080u
-#define PGW_WDOG_COUNT          10u
+#define PGW_WDOG_COUNT          11u
 #define PGW_WDOG_CLEANUP        9u
+#define PGW_WDOG_COPY           10u
 #define PGW_WDOG(i)             (PGW_WDOG_BASE + 4u * (unsigned)(i))
 
 /* Per-channel status block */
@@ -326,6 +327,7 @@
 #define PGW_STEP_RESTORE            10u
 #define PGW_STEP_REACQ              11u
 #define PGW_STEP_CLK_WAIT           12u
+#define PGW_STEP_COPY               13u
 #define PGW_STEP_IDLE               15u
 
 /* CH_STEP_STATUS, two bits per step */

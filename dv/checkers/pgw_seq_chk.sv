@@ -5,7 +5,7 @@ module pgw_seq_chk #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [239:0] csr_wdog,
+    input wire [11*24-1:0] csr_wdog,
     input wire dfi_init_req,
     input wire seq_init_accept,
     input wire seq_init_done,

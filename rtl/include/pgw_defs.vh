@@ -108,6 +108,7 @@ localparam [3:0] PGW_STEP_CLEANUP = 4'd9;
 localparam [3:0] PGW_STEP_RESTORE = 4'd10;
 localparam [3:0] PGW_STEP_REACQ = 4'd11;
 localparam [3:0] PGW_STEP_CLK_WAIT = 4'd12;
+localparam [3:0] PGW_STEP_COPY = 4'd13;
 
 // Kept CBT codes and their write-back
 localparam integer PGW_FINAL_W = (PGW_CA_W + 1) * PGW_TAP_W + PGW_VCODE_W;
@@ -125,7 +126,8 @@ localparam [2:0] PGW_PROG_HOLD = 3'd2;
 localparam [2:0] PGW_PROG_OP_ENTER = 3'd3;
 localparam [2:0] PGW_PROG_OP_EXIT = 3'd4;
 localparam [3:0] PGW_STEP_IDLE = 4'd15;
-localparam integer PGW_NUM_WDOG = 10;
+localparam integer PGW_NUM_WDOG = 11;
+localparam integer PGW_WDOG_COPY = 10;
 
 // Steps built in this release
 localparam [8:0] PGW_STEPS_BUILT = 9'b111111111;

@@ -256,10 +256,12 @@ seeds, one run per row.
   command goes out with untrained codes and no refresh limit is passed. A
   stopped restore at that clock also completes without paying the refreshes
   owed, because refresh is closed while a restore runs there.
-- The write of set point 1's stored VREF fields into FSP copy 1 after a
-  device initialization, and the wait for the set point 0 clock before it,
-  have no watchdog of their own. A change to set point 1 after the
-  device-reset fallback is not tested.
+- The FSP copy step (step 13, under `WDOG[10]`) has no row of its own in the
+  test list yet. Its abort and watchdog expiry in the wait and in the write
+  were run only as probes on a copy of the testbench, in which each stopped
+  channel completed held in reset with the reset held code and failed step
+  13. A stopped wait ends only when the clock reaches set point 0. A change
+  to set point 1 after the device-reset fallback is not tested.
 - A restore stopped between its apply and its two VREF field writes leaves a
   VREF mirror holding the stored value while the device keeps the old one.
   The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the

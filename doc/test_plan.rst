@@ -1385,7 +1385,7 @@ of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
 ``pgw_step_bound_chk`` also times the two parts of the FSP copy step from the
 sequencer state. The copy write must end within ``WDOG[10]`` plus ``WDOG[9]``
 (``a_copy_write_bound``), and a wait for the set point 0 clock that lasted
-more than ``WDOG[10]`` plus 1 clocks must not go on to the device
+more than ``WDOG[10]`` plus 2 clocks must not go on to the device
 initialization (``a_copy_wait_bound``), because a stopped wait still ends
 only at the set point 0 clock.
 

@@ -407,3 +407,45 @@ point. The tests are listed in the test plan under the release tests.
        set must equal one whole set of the two eye placements, and the PHY
        codes after the restore must equal it. A ``dfi_init_start`` in the
        same window is not tested.
+
+Review of the refresh pull-in and the VREF commit rules
+-------------------------------------------------------
+
+A fifth review covered the refresh pull-in before every mode that blocks
+refresh, the commit of the VREF mirror and the FSP copy write. The rows below
+are those of the FSP copy write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The first cold start after power-up names set point 1. Device
+       initialization marks both FSP copies, and the switch into the
+       untrained set point 1 first writes its stored VREF fields, which were
+       never written.
+     - High
+     - The copy is written only for a set point with a valid stored set. An
+       untrained set point keeps the values of the initial MRW list, which
+       match its mirror.
+     - No row of the test list yet checks the device's FSP 1 fields before
+       the first switch of the first cold start after reset.
+       ``rel_cold_again`` covers the write for a trained set point 1 from
+       both clocks.
+   * - Software aborts a channel's FSP copy step after its MR12 write. The
+       cleanup restores the boot values, and the channel switches to set
+       point 1 with codes trained at the stored VREF(CA).
+     - Medium
+     - The copy write and the wait for the set point 0 clock before it are
+       step 13 under ``WDOG[10]``. A channel whose copy step is aborted or
+       passes its bound holds its devices in reset across the switch and
+       completes with the reset held code and failed step 13.
+     - No row of the test list yet. Probes on a copy of the testbench
+       aborted the wait and the write at the set point 1 clock and the write
+       at the set point 0 clock in the small build, and let ``WDOG[10]``
+       expire in the wait and in the write in both builds. Every stopped
+       channel completed held in reset with error 9 and failed step 13, and
+       no checker fired. ``pgw_step_bound_chk`` times both parts.

@@ -771,8 +771,9 @@ module pgw_seq (
             end else if (cbt_trained_q) begin
               sp_q <= target_q;
               state_q <= ST_STEP_NEXT;
-            end else if (trained_q[target_q] && (!retrain_q || chg_q)) begin
-              // A change restores the codes before it retrains
+            end else if (branch_restore) begin
+              // A change, or a retrain at the set point 1 clock whose codes are not
+              // all trained there, restores the codes before it retrains
               sp_q <= target_q;
               train_after_q <= retrain_q;
               store_go_restore_q <= 1'b1;

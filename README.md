@@ -250,12 +250,9 @@ seeds, one run per row.
   nominal rate meets that limit with no margin in the small build (8 owed in
   `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
   model's finer count).
-- After a restore stopped by its bound at the set point 1 clock, a start
-  with `RETRAIN` set completes in a few hundred clocks with no command bus
-  training (`rel_warm_stopped_s707_small`, a listed known failure). No
-  command goes out with untrained codes and no refresh limit is passed. A
-  stopped restore at that clock also completes without paying the refreshes
-  owed, because refresh is closed while a restore runs there.
+- A restore stopped by its bound at the set point 1 clock completes without
+  paying the refreshes owed, because refresh is closed while a restore runs
+  there.
 - The FSP copy step (step 13, under `WDOG[10]`) has no row of its own in the
   test list yet. Its abort and watchdog expiry in the wait and in the write
   were run only as probes on a copy of the testbench, in which each stopped

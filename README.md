@@ -49,7 +49,8 @@ The current release contains:
   set point 1 while the clock runs at set point 1 holds the devices in reset
   and moves the clock to set point 0 for their initialization. After every
   device initialization the stored VREF fields of a trained set point are
-  written into its FSP copy before the first switch into it,
+  written into its FSP copy before the first switch into it, as a step with
+  its own watchdog,
 - a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
   pulses, CKE and RESET, timed by the table and by the controller's own last
   commands,

@@ -1387,7 +1387,10 @@ sequencer state. The copy write must end within ``WDOG[10]`` plus ``WDOG[9]``
 (``a_copy_write_bound``), and a wait for the set point 0 clock that lasted
 more than ``WDOG[10]`` plus 2 clocks must not go on to the device
 initialization (``a_copy_wait_bound``), because a stopped wait still ends
-only at the set point 0 clock.
+only at the set point 0 clock. A copy of ``pgw_seq`` whose copy step never
+starts its watchdog fires ``a_copy_wait_bound`` in a cold start that names
+set point 1 at the set point 1 clock with ``WDOG[10]`` at 40 (the wait ran
+942 clocks). No faulty copy was tried against ``a_copy_write_bound``.
 
 ``pgw_coord_chk`` passes in the rows ``tb_sp_cold_s601_small``,
 ``tb_sp_change_skew_s612_small``, ``tb_sp_stop_abort_s662_small``,

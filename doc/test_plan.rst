@@ -1150,8 +1150,7 @@ and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
 pass. A failed assertion, an undecided result, a time-out, a missing tool or
 a task that does not build fails the run. A proof listed as ``known`` is run
 and reported without failing the run, and a ``known`` proof that passes fails
-the run until its row is changed. One proof, ``seq_rules_entry``, is listed
-as ``known`` (see "Step bound proofs" below).
+the run until its row is changed. No proof is listed as ``known``.
 
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
@@ -1378,6 +1377,17 @@ Unit              Assumptions
 Each property is also a concurrent assertion in ``pgw_coord_chk``, bound to
 ``pgw_seq_clk``. Its switch bound is timed from the clock's arrival, at most 2
 clocks, because the ``sp_switch_late`` tests keep the clock late on purpose.
+The step bound counts from the step start, the last ``cbt_retry`` or the fall
+of ``cbt_sw_wait``, and stops while ``cbt_sw_wait`` is high.
+``pgw_step_bound_chk`` also times the two parts of the FSP copy step from the
+sequencer state. The copy write must end within ``WDOG[10]`` plus ``WDOG[9]``
+(``a_copy_write_bound``), and a wait for the set point 0 clock that lasted
+more than ``WDOG[10]`` plus 2 clocks must not go on to the device
+initialization (``a_copy_wait_bound``), because a stopped wait still ends
+only at the set point 0 clock. A copy of ``pgw_seq`` whose copy step never
+starts its watchdog fires ``a_copy_wait_bound`` in a cold start that names
+set point 1 at the set point 1 clock with ``WDOG[10]`` at 40 (the wait ran
+942 clocks). No faulty copy was tried against ``a_copy_write_bound``.
 
 ``pgw_coord_chk`` passes with the other checkers in the rows
 ``tb_sp_cold_s601_small``, ``tb_sp_change_skew_s612_small``,
@@ -1423,25 +1433,19 @@ Proof                    Unit             Property                              
 ``seq_rules``            ``pgw_seq``      The rules of reset, of following the        one rank        PDR                 8 s
                                           runner, of quiet loads in the step states
                                           and of the re-acquire mark
-``seq_rules_entry``      ``pgw_seq``      The entry rule (known failure)              one rank        bounded, 22 clocks  24 s
+``seq_rules_entry``      ``pgw_seq``      The entry rule                              one rank        bounded, 22 clocks  48 s
 =======================  ===============  ==========================================  ==============  ==================  ========
 
-The run times are processor seconds of the solvers. ``seq_rules_entry`` fails
-at clock 20, so it is listed as ``known``. Its trace is a retrain (``RETRAIN``
-set, no change) of a trained set point at the set point 1 clock while
-``seq_ca_trained`` does not mark every rank. ``ST_BRANCH`` then raises
-``run_clear`` and ``wd_clean`` for the restore that ``branch_restore``
-selects, but its own case arm takes the restore only when ``RETRAIN`` is clear
-or the run is a change, so the state moves to ``ST_STEP_NEXT`` without
-``run_load``. The runner goes on from the step that the last run left, which
-is 9 after a result write, and the run writes a result set without training.
-The clock's set point is a free input of the proof, so the trace shows it with
-the target at set point 0. In simulation ``a_run_entry`` fires on both
-channels of the listed known failure ``tb_rel_warm_stopped_s707_small``, at
-the start of its retrain after the stopped restore, and this fault accounts
-for that row's failure. After a run that ended with the re-acquire the step
-left is 11, and by reasoning the runner would then skip to step 0 and start it
-as a step, which ``a_step_named`` forbids. The RTL is not changed here.
+The run times are processor seconds of the solvers. ``seq_rules_entry`` is
+bounded, so it holds only for runs of 22 clocks from reset. On the sequencer
+before its latest change it failed at clock 20. Its trace was a retrain
+(``RETRAIN`` set, no change) of a trained set point at the set point 1 clock
+while ``seq_ca_trained`` did not mark every rank. ``ST_BRANCH`` raised
+``run_clear`` and ``wd_clean`` for the restore but moved to ``ST_STEP_NEXT``
+without ``run_load``, so the runner went on from the step that the last run
+left and the run wrote a result set without training. The same fault made
+``a_run_entry`` fire in ``tb_rel_warm_stopped_s707_small``. The sequencer now
+restores first in that case, and both the proof and the row pass.
 
 PDR on the ``seq_run_bound`` wrapper without the helper assertions (the task
 ``small`` of ``pgw_seq_run.sby``) proves the same properties for ``WDOG``

@@ -3,7 +3,7 @@
 module pgw_step_bound_chk (
     input wire clk,
     input wire rst_n,
-    input wire [10*24-1:0] csr_wdog,
+    input wire [11*24-1:0] csr_wdog,
     input wire seq_step_start,
     input wire [3:0] seq_step_id,
     input wire seq_step_abort,
@@ -20,6 +20,7 @@ module pgw_step_bound_chk (
     input wire run_reacq,
     input wire wd_init,
     input wire wd_clean,
+    input wire wd_copy,
     input wire wd_off
 );
 
@@ -27,6 +28,10 @@ module pgw_step_bound_chk (
   localparam integer CLEANUP_I = 9;
   localparam [3:0] STEP_CBT = 4'd1;
   localparam [3:0] STEP_WLVL = 4'd2;
+  localparam integer COPY_I = 10;
+  localparam [4:0] ST_COLD = 5'd21;
+  localparam [4:0] ST_ZERO_WAIT = 5'd25;
+  localparam [4:0] ST_FSP_VREF = 5'd26;
   localparam [3:0] STEP_OSC = 4'd8;
   localparam [3:0] STEP_REACQ = 4'd11;
   localparam [4:0] ST_IDLE = 5'd0;
@@ -112,6 +117,42 @@ module pgw_step_bound_chk (
         csr_wdog[CLEANUP_I*TIME_W+:TIME_W]
     );
 
+  // Time each part of the FSP copy step
+  wire [TIME_W-1:0] copy_wdog = csr_wdog[COPY_I*TIME_W+:TIME_W];
+  wire [TIME_W+1:0] copy_bound = copy_wdog + csr_wdog[CLEANUP_I*TIME_W+:TIME_W];
+  wire copy_part = (seq_state == ST_ZERO_WAIT) || (seq_state == ST_FSP_VREF);
+  reg [4:0] copy_state_q;
+  reg [TIME_W+1:0] copy_since;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_state_q <= 5'd0;
+      copy_since <= '0;
+    end else begin
+      copy_state_q <= seq_state;
+      copy_since <= copy_part ? copy_since + 1'b1 : '0;
+    end
+  end
+
+  // End the copy write within its own bound plus the cleanup bound
+  a_copy_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_state == ST_FSP_VREF |-> copy_since <= copy_bound)
+  else
+    $error("pgw_step_bound_chk: FSP copy write ran %0d clocks, bound %0d", copy_since, copy_bound);
+
+  // Go on to the device initialization only from a wait for set point 0 within its bound
+  // The wait ends only at the set point 0 clock, so a stopped wait shows as a failed run instead.
+  a_copy_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_state_q == ST_ZERO_WAIT && seq_state == ST_COLD |-> $past(copy_since) < copy_wdog + 2)
+  else
+    $error(
+        "pgw_step_bound_chk: wait for set point 0 ran %0d clocks and went on, bound %0d",
+        $past(copy_since) + 1,
+        copy_wdog
+    );
+
   // Stop the count only at a barrier of a borrowed-clock step
   a_step_wait_cbt :
   assert property (@(posedge clk) disable iff (!rst_n) running && cbt_sw_wait |-> seq_step_id == 4'd1);
@@ -145,7 +186,7 @@ module pgw_step_bound_chk (
 
   a_run_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_step(seq_state) |-> !(run_clear || run_load || wd_init || wd_clean || wd_off));
+      in_step(seq_state) |-> !(run_clear || run_load || wd_init || wd_clean || wd_copy || wd_off));
 
   a_run_reacq_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,5 +222,6 @@ bind pgw_seq_run pgw_step_bound_chk u_step_bound_chk (
     .run_reacq(run_reacq),
     .wd_init(wd_init),
     .wd_clean(wd_clean),
+    .wd_copy(wd_copy),
     .wd_off(wd_off)
 );

@@ -262,6 +262,7 @@ module pgw_seq_fv (
       .run_reacq(u_dut.u_run.run_reacq),
       .wd_init(u_dut.u_run.wd_init),
       .wd_clean(u_dut.u_run.wd_clean),
+      .wd_copy(u_dut.u_run.wd_copy),
       .wd_off(u_dut.u_run.wd_off),
       .csr_wdog(csr_wdog),
       .rule_reset(rule_reset),

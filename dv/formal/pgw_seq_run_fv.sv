@@ -18,6 +18,7 @@ module pgw_seq_run_fv (
     csr_wdog,
     wd_init,
     wd_clean,
+    wd_copy,
     wd_off,
     stat_clear,
     stat_en,
@@ -60,6 +61,7 @@ module pgw_seq_run_fv (
   input wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
   input wire wd_init;
   input wire wd_clean;
+  input wire wd_copy;
   input wire wd_off;
   input wire stat_clear;
   input wire [PGW_NUM_STEPS-1:0] stat_en;
@@ -130,6 +132,7 @@ module pgw_seq_run_fv (
       .csr_wdog(csr_wdog),
       .wd_init(wd_init),
       .wd_clean(wd_clean),
+      .wd_copy(wd_copy),
       .wd_off(wd_off),
       .stat_clear(stat_clear),
       .stat_en(stat_en),
@@ -206,6 +209,7 @@ module pgw_seq_run_fv (
       .run_reacq(run_reacq),
       .wd_init(wd_init),
       .wd_clean(wd_clean),
+      .wd_copy(wd_copy),
       .wd_off(wd_off),
       .csr_wdog(csr_wdog),
       .rule_reset(rule_reset),

@@ -12,6 +12,7 @@ module pgw_seq_run_rules_fv (
     run_reacq,
     wd_init,
     wd_clean,
+    wd_copy,
     wd_off,
     csr_wdog,
     rule_reset,
@@ -36,6 +37,7 @@ module pgw_seq_run_rules_fv (
   input wire run_reacq;
   input wire wd_init;
   input wire wd_clean;
+  input wire wd_copy;
   input wire wd_off;
   input wire [PGW_NUM_WDOG*PGW_TIME_W-1:0] csr_wdog;
   output wire rule_reset;
@@ -97,7 +99,7 @@ module pgw_seq_run_rules_fv (
       (past_rst_n && past_clear && past_load && (entry_next || entry_own));
 
   // Keep the loads and the watchdog controls quiet inside the step states
-  assign rule_quiet = !rst_n || !now_step || !(run_clear || run_load || wd_init || wd_clean || wd_off);
+  assign rule_quiet = !rst_n || !now_step || !(run_clear || run_load || wd_init || wd_clean || wd_copy || wd_off);
 
   // Mark the re-acquire exactly from its load, and drop the mark only from ST_IDLE
   assign rule_reacq = !checked || !past_rst_n ||

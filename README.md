@@ -49,7 +49,8 @@ The current release contains:
   set point 1 while the clock runs at set point 1 holds the devices in reset
   and moves the clock to set point 0 for their initialization. After every
   device initialization the stored VREF fields of a trained set point are
-  written into its FSP copy before the first switch into it,
+  written into its FSP copy before the first switch into it, as a step with
+  its own watchdog,
 - a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
   pulses, CKE and RESET, timed by the table and by the controller's own last
   commands,
@@ -160,10 +161,10 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Cells and registers | 349,827 and 73,988 (large), 172,886 and 37,644 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
-| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
+| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt`, the last of them the run status of `pgw_seq` into `pgw_seq_stat` | each proved equal to the module before it at its ports. The run status split is proved from reset with one and with two ranks, and a planted change of its failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
-| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 38 of 38 required proofs proved, 35 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks, and the known proof `seq_rules_entry` fails at clock 20 (known issues). 339 processor seconds in all | every proof complete | `make formal` |
+| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
 | CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
@@ -250,22 +251,15 @@ seeds, one run per row.
   nominal rate meets that limit with no margin in the small build (8 owed in
   `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
   model's finer count).
-- After a restore stopped by its bound at the set point 1 clock, a start
-  with `RETRAIN` set completes in a few hundred clocks with no command bus
-  training (`rel_warm_stopped_s707_small`, a listed known failure). No
-  command goes out with untrained codes and no refresh limit is passed. A
-  stopped restore at that clock also completes without paying the refreshes
-  owed, because refresh is closed while a restore runs there. The cause is
-  in `pgw_seq`: its branch state selects the restore for the step runner's
-  controls but moves to the step list without loading a step, so the runner
-  goes on from the step that the last run left (9, the list end) and the
-  result set is written without training. `a_run_entry` of `pgw_step_bound_chk` fires
-  there in that row, and the proof `seq_rules_entry` fails at clock 20
-  (listed as known). The RTL is not fixed.
-- The write of set point 1's stored VREF fields into FSP copy 1 after a
-  device initialization, and the wait for the set point 0 clock before it,
-  have no watchdog of their own. A change to set point 1 after the
-  device-reset fallback is not tested.
+- A restore stopped by its bound at the set point 1 clock completes without
+  paying the refreshes owed, because refresh is closed while a restore runs
+  there.
+- The FSP copy step (step 13, under `WDOG[10]`) has no row of its own in the
+  test list yet. Its abort and watchdog expiry in the wait and in the write
+  were run only as probes on a copy of the testbench, in which each stopped
+  channel completed held in reset with the reset held code and failed step
+  13. A stopped wait ends only when the clock reaches set point 0. A change
+  to set point 1 after the device-reset fallback is not tested.
 - A restore stopped between its apply and its two VREF field writes leaves a
   VREF mirror holding the stored value while the device keeps the old one.
   The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
@@ -316,10 +310,10 @@ seeds, one run per row.
   proved for the step runner alone, with its input rules assumed and every
   `WDOG` entry at least 1. A `WDOG` entry of 0 acts as 1, one clock later
   than `pgw_step_bound_chk` allows. The proofs that `pgw_seq` drives the
-  rules cut its program, store and keeper units free, and one rule fails
-  (above). The number of retries and barrier waits inside a borrowed step,
+  rules cut its program, store and keeper units free, and the entry rule is
+  proved only for 22 clocks from reset. The number of retries and barrier waits inside a borrowed step,
   each of which restarts the bound, is not bounded by any proof.
-  Three of the set-point proofs are bounded: `seq_clk_bound` (40 clocks,
+  Three of the set-point proofs are bounded as well: `seq_clk_bound` (40 clocks,
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
   ready rule, and the command engine proofs leave out the reset hold.

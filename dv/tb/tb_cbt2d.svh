@@ -153,6 +153,9 @@ integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
 integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
+// Model phase of each replayed pulse, by its index in pulses
+integer cbt2d_pulse_phase[int];
+
 // Expect every rank to start from the reset codes and the boot VREF(CA), as after a cold start
 task automatic cbt2d_expect_cold_start();
   /*verilator no_inline_task*/
@@ -875,6 +878,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
 
     // Compare the pulse with the model's expectation and feed it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+    cbt2d_pulse_phase[idx[k]] = phase;
     if (printed < CBT2D_PRINT_LIMIT) begin
       string expected;
       expected = cbt2d_expected_text(id);

@@ -969,6 +969,7 @@ module tb_top #(
   `include "tb_tests_close.svh"
   `include "tb_tests_rel.svh"
   `include "tb_tests_kill.svh"
+  `include "tb_tests_rev.svh"
 
   // Run the selected test
   initial begin : main
@@ -1005,6 +1006,7 @@ module tb_top #(
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "dqt_") run_dqt_test(test_name);
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "kill_") run_close_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "rel_") run_rel_test(test_name);
+    else if (test_name.len() > 4 && test_name.substr(0, 3) == "rev_") run_rev_test(test_name);
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "fault_") run_fault_test(test_name);
     else run_test(test_name);
     finish_test();

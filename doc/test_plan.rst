@@ -954,6 +954,144 @@ Rows of other tests:
   accuracy. A longer run would drift the trained write codes of the highest
   lanes past code 127.
 
+FSP copy, VREF mirror and CS lock-out tests
+-------------------------------------------
+
+These tests cover the write of set point 1's stored VREF fields into FSP copy
+1, the committed VREF(CA) mirror and the CS patterns of CS centering. They are
+the tasks of ``dv/tb/tb_tests_rev.svh`` (``rev_`` rows). The expected values
+come from the device model and the reference model, never from the design. The
+FSP 1 VREF(CA) and VREF(DQ) fields of every device are read from the device
+model in the clock in which ``clk_sp_req`` first rises in the run. A channel
+whose devices are held in reset then is not judged there. Each test fails
+with a message when the case that it targets does not occur, for example when
+no stored VREF(CA) differs from the value that a wrong copy would leave.
+
+=====================  ===========================================================
+Test                   What it shows
+=====================  ===========================================================
+``rev_fsp_first``      the first cold start after reset that names set point 1
+                       leaves FSP 1 at the initial list's VREF fields up to the
+                       first switch, and then trains both set points. With
+                       ``+pretrain`` both set points are trained before the
+                       reset, so that the store holds a set point 1 set whose
+                       VREF(CA) differs from the initial value
+``rev_fsp_copy``       a cold start that names set point 1 with both set points
+                       stored, at the set point 1 clock or with ``+from0`` at
+                       the set point 0 clock. With ``+mode=abort`` one channel
+                       (``+ch``, or one drawn) is aborted in the clock after
+                       its rank 0 FSP 1 VREF(CA) takes the stored value. With
+                       ``+mode=wdog`` the copy step's bound ``WDOG[+copy_wdog]``
+                       is set to ``+copy_bound`` clocks (2 unless given), so
+                       that every channel's copy step expires. A failed channel
+                       must complete failed with the aborted or the
+                       ``+copy_err`` code (the watchdog code unless given) and
+                       the step ``+copy_step`` when given, with its devices in
+                       reset at the operating switch and at the end. Every
+                       other channel must hold the stored FSP 1 fields before
+                       the switch, restore the stored codes and end at FSP-OP 1
+                       with both stored sets unchanged
+``rev_fsp_fallback``   a change to set point 1 after the device-reset fallback.
+                       Both set points are trained, the clock moves to set point
+                       0, and a retrain there whose CBT bound expires inside the
+                       search and whose cleanup bound is a few clocks ends in
+                       the fallback. The change then follows the reference
+                       model's plan for the trained flags that ``CH_STATE``
+                       shows. With set point 1 trained, FSP 1 must hold the
+                       stored fields before the switch. With set point 1
+                       untrained, the change is refused with the untrained code
+                       and no switch, and a cold start naming set point 1 must
+                       keep the initial fields up to its first switch
+``rev_vref_restore``   a cold start naming set point 0 with its stored set,
+                       whose restore is stopped by ``WDOG[9]`` after it applied
+                       the stored codes and before the devices took the stored
+                       VREF(CA). The bound is found by halving, one cold start
+                       a try, from ch0 rank 0. The next start retrains with
+                       ``RETRAIN`` and every channel is aborted while ch0 rank
+                       0 is in CBT at the VREF(CA) of row 3. Every device must
+                       leave CBT with the VREF(CA) that it held before the step
+``rev_vref_warm``      a cold training whose chosen VREF(CA) row differs from
+                       the boot row, then a warm retrain of the same set point
+                       (``+sp``) aborted at row 3. Every device must leave CBT
+                       with the chosen VREF(CA) of before the step, and at set
+                       point 1 the FSP 0 copy must keep its stored value
+``rev_cs_cold``        a cold start naming set point 1 whose set point 1 CS eye
+                       (36 to 44 taps wide) lies at least 12 taps off
+                       ``DEFAULT_CODE``, where CS centering starts, so that the
+                       priming pulse is missed. ``+cs_pattern`` sets
+                       ``CS_PATTERN``
+``rev_cs_warm``        a cold start at set point 0 with CS eyes 24 taps wide,
+                       then a warm retrain with CS centering seeded 22 taps
+                       above ``DEFAULT_CODE`` and refresh leaves of CBT
+                       (``+rate`` 3 and ``+postpone`` 2 unless given), so that
+                       the unscored pulse of a way back can go out at a missed
+                       CS code. The retrain must leave CBT for refresh, miss at
+                       least one unscored pulse, keep one CBT session per rank
+                       and match every pulse to the reference model
+=====================  ===========================================================
+
+Both CS tests judge every CS code against the device model's true centre
+within 2 taps and walk every CS pulse: the priming pulse, the pulses of CS
+centering and CS re-centering (named by the reference model's phase) and the
+unscored pulse of every way back. The feedback lanes that each pulse meets are
+rebuilt from the device model, which clears them at every CBT entry and every
+return after a refresh leave and keeps them on a missed pulse. Every CS pulse
+must carry a pattern other than the one that the lanes hold, and its CA bus
+must keep that pattern on every phase from the pulse's clock for ``T_CACD``
+clocks. The ``cs_cold`` rows must also miss a priming pulse.
+
+The runs below were made on the RTL of this release. Every failing row is a
+listed known issue (status ``known``).
+
+=================================  ======  ====================================================
+Rows                               Result  What was seen
+=================================  ======  ====================================================
+``rev_fsp_first``, s731 small and  pass    FSP 1 held the initial VREF fields at the first
+s751 large                                 switch, and the cold start trained both set points
+``rev_fsp_copy``, abort, s732 and  fail    the aborted channel (ch1, ch0 and ch2) switched to
+s733 small, s752 large                     set point 1 out of reset and completed without
+                                           failure (``CH_STATE`` 0x070002f2), although the
+                                           abort came 3 clocks after its first field write
+``rev_fsp_copy``, watchdog, s734   fail    the write of ``WDOG[10]`` is refused, because the
+and s735 small, s753 large                 copy step has no bound of its own
+``rev_fsp_fallback``, s736 small   pass    the fallback clears the trained flags of both set
+and s754 large                             points, so the change was refused with the
+                                           untrained code, and the cold start after it kept
+                                           FSP 1 at the initial fields. The warm change into a
+                                           trained set point 1 is not reached on this RTL
+``rev_vref_restore``, s737 small   fail    no restore bound falls between the apply and the
+and s755 large                             VREF(CA) write: ``WDOG[9]`` 538 stops both and 539
+                                           lets both through (s737, ch0), and 733 and 734 do
+                                           the same in s755
+``rev_vref_warm``, s738 and s743   pass    every device left CBT with the chosen VREF(CA) of
+small (set point 0 and 1), s756            before the step, because this RTL commits the
+large (set point 1)                        chosen row at the apply of the final codes
+``rev_cs_cold``, 0x00, s739 small  fail    every channel failed set point 1 CBT with no pass.
+and s757 large                             1,728 of 1,740 CS pulses (s757) carried 0x00 while
+                                           the lanes held 0x00, after 12 missed priming
+                                           pulses
+``rev_cs_cold``, 0x3F, s740 small  fail    CS of every rank within 2 taps. Each missed priming
+and s758 large                             pulse carried 0x00 on lanes holding 0x00 (8 in
+                                           s758), and 1,794 of 2,984 CS pulses lost their
+                                           pattern within ``T_CACD``
+``rev_cs_warm``, 0x00, s741 small  fail    33 of 284 unscored pulses missed (s759). 1,096 of
+and s759 large                             3,692 CS pulses carried the lanes' pattern, and
+                                           ranks needed a second attempt after their CS
+                                           search locked out, so the model saw two sessions.
+                                           CS ended within 2 taps
+``rev_cs_warm``, 0x3F, s742 small  fail    CS of every rank within 2 taps and one session per
+and s760 large                             rank. 265 of 3,001 CS pulses (s760), the unscored
+                                           pulses on cleared lanes among them, carried 0x00 on
+                                           lanes holding 0x00, and 1,777 lost their pattern
+                                           within ``T_CACD``
+=================================  ======  ====================================================
+
+With ``CS_PATTERN`` 0x3F the rows fail only on the pulse checks, and CS
+trains within 2 taps, so the lock-out itself is not shown for 0x3F with a
+device model that clears its lanes at every entry. ``rev_vref_warm`` passes
+on this RTL, so it does not show the fault of the chosen row that is not
+committed.
+
 Cover points
 ------------
 

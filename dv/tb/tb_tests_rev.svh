@@ -1,14 +1,13 @@
 // FSP copy, VREF mirror and CS lock-out tests
 
-// FSP 1 VREF fields and reset state of every device at the first request of the set point 1 clock
-// after rev_watch_clear
+// FSP 1 fields at the first set point 1 request
 integer rev_sw_cycle = -1;
 integer rev_sw_vca[MAX_CH][MAX_RANK];
 integer rev_sw_vdq[MAX_CH][MAX_RANK];
 reg [MAX_CH-1:0] rev_sw_held;
 reg rev_prev_req = 1'b0;
 
-// Set point 1 requests after rev_watch_clear, with the reset state of each channel at the last one
+// Set point 1 requests and the reset state at the last
 integer rev_sw_count = 0;
 reg [MAX_CH-1:0] rev_sw_held_last;
 
@@ -40,7 +39,7 @@ task automatic rev_watch_clear();
   rev_sw_held_last = '0;
 endtask
 
-// Initial FSP 1 VREF fields that the device initialization writes
+// Initial FSP 1 VREF fields
 function automatic integer rev_init_vca();
   return init_list_field(1, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT);
 endfunction
@@ -49,8 +48,7 @@ function automatic integer rev_init_vdq();
   return init_list_field(1, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
 endfunction
 
-// Check the FSP 1 fields at the first set point 1 request: the stored fields of set point 1 on the
-// channels in stored, the initial fields on the others, and no check on a channel held in reset
+// Check FSP 1 at the first switch
 task automatic rev_check_first_switch(input [NUM_CH-1:0] stored, input string when);
   /*verilator no_inline_task*/
   integer c;
@@ -81,8 +79,7 @@ task automatic rev_check_first_switch(input [NUM_CH-1:0] stored, input string wh
   end
 endtask
 
-// Count the ranks whose stored set point 1 VREF(CA) differs from the initial value, so that a copy
-// write or its absence shows in the device
+// Count ranks whose copy would show
 function automatic integer rev_stored_apart();
   integer c;
   integer r;
@@ -94,7 +91,18 @@ function automatic integer rev_stored_apart();
   return apart;
 endfunction
 
-// Train both set points from a cold start naming set point 1 and keep both stored sets
+// Sweep rows clear of the initial FSP 1 VREF(CA)
+task automatic rev_rows_off_init();
+  /*verilator no_inline_task*/
+  integer span;
+  span = cfg_row_last - cfg_row_first + 1;
+  while (row_code(cfg_row_first) <= rev_init_vca() && rev_init_vca() <= row_code(cfg_row_last)) begin
+    cfg_row_first = cfg_row_first + span;
+    cfg_row_last = cfg_row_last + span;
+  end
+endtask
+
+// Train and keep both set points
 task automatic rev_train_both();
   /*verilator no_inline_task*/
   clk_cold_start_sp1();
@@ -105,8 +113,7 @@ task automatic rev_train_both();
            rev_stored_apart(), NUM_CH * NUM_RANK, rev_init_vca());
 endtask
 
-// Reset the block at the set point 1 clock and let the switch back to set point 0 end before the
-// clock log starts again
+// Reset back to the set point 0 clock
 task automatic rev_reset_to_sp0();
   /*verilator no_inline_task*/
   integer n;
@@ -119,13 +126,13 @@ task automatic rev_reset_to_sp0();
   check_eq("clk_sp_cur after the reset", clk_sp_cur, 0);
 endtask
 
-// First cold start after reset that names set point 1: FSP 1 keeps its initial fields up to the
-// first switch. With +pretrain both set points are trained first, so that the store holds a set
-// point 1 set from before the reset.
+// First cold start naming set point 1
 task automatic test_rev_fsp_first();
   /*verilator no_inline_task*/
+  // Train before the reset when asked
   config_random();
   cfg_sp = 1;
+  rev_rows_off_init();
   clk_eyes(6, 14);
   if ($test$plusargs("pretrain")) begin
     $display("rev_fsp_first: train both set points, then reset the block");
@@ -134,6 +141,8 @@ task automatic test_rev_fsp_first();
       fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
     rev_reset_to_sp0();
   end
+
+  // Start cold and check FSP 1 at the first switch
   rev_watch_clear();
   $display("rev_fsp_first: first cold start after reset naming set point 1");
   clk_cold_start_sp1();
@@ -141,7 +150,7 @@ task automatic test_rev_fsp_first();
   clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
 endtask
 
-// Check a channel that ended a run failed with its devices held in reset
+// Check a failed channel held in reset
 task automatic rev_check_held(input integer c, input integer err, input integer fail_step,
                               input bit aborted, input string when);
   /*verilator no_inline_task*/
@@ -159,7 +168,7 @@ task automatic rev_check_held(input integer c, input integer err, input integer 
   check_eq($sformatf("ch%0d phy_dfi_reset_n %0s", c, when), phy_dfi_reset_n[c], 0);
 endtask
 
-// Check a channel that completed a cold start naming set point 1 by restoring its stored set
+// Check a restored channel
 task automatic rev_check_restored(input integer c, input string when);
   /*verilator no_inline_task*/
   integer r;
@@ -179,10 +188,7 @@ task automatic rev_check_restored(input integer c, input string when);
   check_phy_codes(c);
 endtask
 
-// Abort (+mode=abort) or watchdog expiry (+mode=wdog) of the FSP copy step in a cold start naming
-// set point 1 with both set points stored, at the set point 1 clock or with +from0 at the set point
-// 0 clock. The copy step's bound is WDOG[+copy_wdog], its error code +copy_err and its step number in
-// CH_STATE +copy_step.
+// Abort or watchdog expiry of the copy step
 task automatic test_rev_fsp_copy();
   /*verilator no_inline_task*/
   integer c;
@@ -197,16 +203,18 @@ task automatic test_rev_fsp_copy();
   string mode;
   reg [NUM_CH-1:0] failing;
   reg [31:0] v;
+  // Train both set points
   config_random();
   cfg_sp = 1;
+  rev_rows_off_init();
   if (!$value$plusargs("mode=%s", mode)) mode = "abort";
   if (!$value$plusargs("copy_step=%d", step)) step = -1;
   clk_eyes(6, 14);
   rev_train_both();
-  if (rev_stored_apart() != NUM_CH * NUM_RANK)
-    fail("a stored set point 1 VREF(CA) equals the initial value, the copy write would not show");
+  if (rev_stored_apart() == 0)
+    fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
 
-  // Move to set point 0 first when asked, which restores it
+  // Move to set point 0 when asked
   if ($test$plusargs("from0")) begin
     $display("rev_fsp_copy: change to set point 0");
     select_sp(0);
@@ -215,6 +223,7 @@ task automatic test_rev_fsp_copy();
     select_sp(1);
   end
 
+  // Set the copy bound or pick the aborted channel
   failing = '0;
   target = -1;
   if (mode == "wdog") begin
@@ -230,11 +239,23 @@ task automatic test_rev_fsp_copy();
     failing = '1;
     $display("rev_fsp_copy: copy step bound WDOG[%0d] %0d clocks", index, bound);
   end else begin
-    if (!$value$plusargs("ch=%d", target)) target = $urandom_range(0, NUM_CH - 1);
+    if (!$value$plusargs("ch=%d", target)) begin
+      target = $urandom_range(0, NUM_CH - 1);
+      for (n = 0; n < NUM_CH; n = n + 1)
+      if (saved_set[(target + n) % NUM_CH][0][1][PGW_SLOT_VREF_CA] != rev_init_vca()) begin
+        target = (target + n) % NUM_CH;
+        break;
+      end
+    end
+    if (saved_set[target][0][1][PGW_SLOT_VREF_CA] == rev_init_vca())
+      fail($sformatf("ch%0d rank0 stores the initial FSP 1 VREF(CA), its copy write would not show",
+                     target));
     err = PGW_ERR_ABORTED;
     failing[target] = 1'b1;
   end
 
+
+  // Start cold naming set point 1
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
@@ -244,7 +265,7 @@ task automatic test_rev_fsp_copy();
            clk_sp_cur, mode, (target >= 0) ? $sformatf(" of ch%0d", target) : "");
   request_init_all(1);
 
-  // Abort the target once the copy has written FSP 1 VREF(CA) of its rank 0 at the set point 0 clock
+  // Abort after the target's first field write
   abort_cycle = -1;
   if (target >= 0) begin
     n = 0;
@@ -266,7 +287,7 @@ task automatic test_rev_fsp_copy();
   end
   wait_inits();
 
-  // Failed channels hold their devices in reset across the switch, the others restored set point 1
+  // Check every channel
   if (rev_sw_count == 0) fail("no request of the set point 1 clock in the cold start");
   else $display("rev_fsp_copy: %0d requests of the set point 1 clock", rev_sw_count);
   for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -289,8 +310,7 @@ task automatic test_rev_fsp_copy();
   end
 endtask
 
-// Change to set point 1 after the device-reset fallback at the set point 0 clock. The fallback
-// comes from a CBT watchdog expiry in a retrain with a cleanup bound too short for any cleanup.
+// Change to set point 1 after the fallback
 task automatic test_rev_fsp_fallback();
   /*verilator no_inline_task*/
   integer c;
@@ -299,21 +319,24 @@ task automatic test_rev_fsp_fallback();
   integer plan;
   integer trained;
   reg [31:0] v;
+  // Train both set points
   config_random();
   cfg_sp = 1;
+  rev_rows_off_init();
   cfg_retry = 0;
   clk_eyes(6, 14);
   rev_train_both();
   if (rev_stored_apart() == 0)
     fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
 
+  // Move to set point 0
   $display("rev_fsp_fallback: change to set point 0");
   select_sp(0);
   clear_irq();
   request_init_all(0);
   wait_inits();
 
-  // Retrain set point 0 with the CBT bound inside the search and a cleanup bound of a few clocks
+  // Force the fallback at set point 0
   entry = timing(0, PGW_T_MRD) + timing(0, PGW_T_CACKEL) + timing(0, PGW_T_CAENT) + timing(
       0, PGW_T_DSTRAIN) + timing(0, PGW_T_DHTRAIN) + timing(0, PGW_T_VREFCA_LONG) +
       timing(0, PGW_T_CACD) + 20;
@@ -338,13 +361,13 @@ task automatic test_rev_fsp_fallback();
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), PGW_RST_WDOG);
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
 
-  // The device initialization of the fallback wrote the initial lists into both copies
+  // Check the initialized devices
   for (c = 0; c < NUM_CH; c = c + 1) begin
     check_eq($sformatf("ch%0d rank0 FSP 1 VREF(CA) after the fallback", c),
              clk_dev_field(c, 0, 1, tb_pkg::F_VREF_CA), rev_init_vca());
   end
 
-  // Change to set point 1 as the trained flags allow, warm first
+  // Request the change warm
   clk_expect(1'b0, 0, 1, trained, 1'b0, plan);
   clear_irq();
   clear_monitor(1'b0);
@@ -362,7 +385,7 @@ task automatic test_rev_fsp_fallback();
     return;
   end
 
-  // Set point 1 is untrained, so the change was refused; a cold start naming it trains both again
+  // Start cold after a refused change
   if (rev_sw_count != 0) fail("a set point 1 request in a refused change");
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
@@ -383,8 +406,7 @@ endtask
 
 // VREF mirror
 
-// Place the sweep below and above the boot VREF(CA) with the eyes centred a few rows above it, so
-// that the chosen row differs from the boot row while commands still decode at the boot value
+// Sweep around the boot VREF(CA)
 task automatic rev_vref_config(input integer sp);
   /*verilator no_inline_task*/
   config_random();
@@ -404,7 +426,7 @@ task automatic rev_vref_config(input integer sp);
            row_code(cfg_row_first), row_code(cfg_row_last), cfg_vca_boot + 4);
 endtask
 
-// Check that every stored VREF(CA) of a set point differs from the boot value
+// Require stored rows off the boot row
 task automatic rev_require_apart(input integer sp);
   /*verilator no_inline_task*/
   integer c;
@@ -416,7 +438,7 @@ task automatic rev_require_apart(input integer sp);
                    r, cfg_vca_boot));
 endtask
 
-// Device VREF(CA) of every rank in one FSP copy
+// Device VREF(CA) before the step
 integer rev_vca_before[MAX_CH][MAX_RANK];
 
 task automatic rev_keep_vca(input integer fsp);
@@ -431,8 +453,7 @@ task automatic rev_keep_vca(input integer fsp);
   end
 endtask
 
-// Retrain warm and abort every channel once ch0 rank0 is in CBT at a sweep row that is neither the
-// boot nor the stored code, then check that the devices left CBT with the VREF(CA) of before
+// Abort a warm retrain in mid-sweep
 task automatic rev_abort_in_sweep(input integer sp, input string when);
   /*verilator no_inline_task*/
   integer c;
@@ -469,9 +490,7 @@ task automatic rev_abort_in_sweep(input integer sp, input string when);
   end
 endtask
 
-// Run a cold start naming set point 0 whose restore runs under WDOG[9] = bound, and tell for each
-// channel whether the restore's apply (CA and CS codes of rank 0 at the stored set) and its
-// VREF(CA) field write (FSP 0 of rank 0 at the stored value) were seen after the device reset
+// Run one restore under a bound
 task automatic rev_stopped_restore(input integer bound, output reg [MAX_CH-1:0] applied,
                                    output reg [MAX_CH-1:0] written);
   /*verilator no_inline_task*/
@@ -494,8 +513,7 @@ task automatic rev_stopped_restore(input integer bound, output reg [MAX_CH-1:0] 
   request_init_all(0);
   repeat (4) @(posedge clk);
 
-  // Follow each channel's rank 0 from the device reset: the codes must leave the stored set and
-  // come back to it, and FSP 0 VREF(CA) must take the boot value before the stored one
+  // Watch rank 0 of every channel
   while (mc_init_busy != '0) begin
     @(negedge clk);
     for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -531,8 +549,7 @@ task automatic rev_stopped_restore(input integer bound, output reg [MAX_CH-1:0] 
            applied, written);
 endtask
 
-// Stop a restore between its apply and its VREF field writes by its bound, then abort the next CBT
-// step in mid-sweep
+// Stopped restore, then aborted CBT
 task automatic test_rev_vref_restore();
   /*verilator no_inline_task*/
   integer c;
@@ -546,6 +563,7 @@ task automatic test_rev_vref_restore();
   reg [MAX_CH-1:0] applied;
   reg [MAX_CH-1:0] written;
   reg [31:0] v;
+  // Train set point 0 cold
   rev_vref_config(0);
   cold_start_all(1'b0);
   wait_inits();
@@ -560,7 +578,7 @@ task automatic test_rev_vref_restore();
     if (!apart) fail($sformatf("ch%0d rank0 stores the default codes, the apply would not show", c));
   end
 
-  // Find a restore bound between the apply and the VREF(CA) write by halving
+  // Halve the restore bound
   lo = 1;
   if (!$value$plusargs("restore_hi=%d", hi)) hi = 8192;
   tries = 0;
@@ -583,6 +601,8 @@ task automatic test_rev_vref_restore();
   if (!(applied[c] && !written[c]))
     $display("rev_vref_restore: ch%0d restore not stopped between its apply and its VREF(CA) write (apply %0d, write %0d)",
              c, applied[c], written[c]);
+
+  // Check the stopped restore, then abort the retrain
   $display("rev_vref_restore: WDOG[9] %0d stops the restore between its apply and its VREF(CA) write (run %0d)",
            mid, tries);
   for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -600,12 +620,13 @@ task automatic test_rev_vref_restore();
   cfg_boot_apart = 1'b0;
 endtask
 
-// Abort a warm retrain in mid-sweep after a cold training whose chosen row is not the boot row
+// Aborted warm retrain after cold training
 task automatic test_rev_vref_warm();
   /*verilator no_inline_task*/
   integer c;
   integer r;
   integer sp;
+  // Train cold, then abort the warm retrain
   if (!$value$plusargs("sp=%d", sp)) sp = 0;
   rev_vref_config(sp);
   if (sp == 0) begin
@@ -633,7 +654,7 @@ endtask
 
 // CS lock-out
 
-// Pulses whose CA bus left the pulse's pattern within its tCACD slot, by rank and issue cycle
+// Pulses whose slot lost the pattern
 bit rev_slot_broken[longint];
 integer rev_slot_left[MAX_CH][MAX_RANK];
 reg [5:0] rev_slot_pattern[MAX_CH][MAX_RANK];
@@ -649,7 +670,7 @@ function automatic longint rev_pulse_key(input integer c, input integer r, input
   return (longint'(c * MAX_RANK + r) << 32) | longint'(at);
 endfunction
 
-// Follow each CBT pulse over the clocks of its slot, which start at the pulse and last T_CACD
+// Watch each pulse's tCACD slot
 always @(negedge clk) begin : rev_slot_monitor
   integer c;
   integer r;
@@ -672,7 +693,7 @@ always @(negedge clk) begin : rev_slot_monitor
   end
 end
 
-// Totals of the CS pulse checks of one run
+// CS pulse totals
 integer rev_cs_pulses;
 integer rev_cs_locked;
 integer rev_cs_slot_broken;
@@ -691,9 +712,8 @@ task automatic rev_cs_clear();
   rev_slot_broken.delete();
 endtask
 
-// Walk one rank's CS pulses after cbt2d_analyse has named each pulse's phase. The feedback lanes
-// that a pulse meets are taken from the device model: zero at every CBT entry and every return
-// after a refresh leave, then the value the device drove after the pulse before.
+// Walk one rank's CS pulses. Run cbt2d_analyse first, because it names each pulse's phase. The
+// lanes are rebuilt from the device model, which clears them at every CBT entry and return.
 task automatic rev_cs_walk(input integer c, input integer r);
   /*verilator no_inline_task*/
   integer idx[$];
@@ -738,7 +758,7 @@ task automatic rev_cs_walk(input integer c, input integer r);
     if (integer'(pl.session) != session_now || returned) lanes = 0;
     if (integer'(pl.session) != session_now) session_now = integer'(pl.session);
 
-    // A missed pulse leaves the lanes as they were, which the device reports as its feedback
+    // Cross-check the rebuilt lanes
     if (!trial.cs_pass && trial.captured != lanes) begin
       fail($sformatf("ch%0d rank%0d pulse %0d: lanes taken as %b, the device holds %b", c, r, k,
                      6'(lanes), 6'(trial.captured)));
@@ -771,7 +791,7 @@ task automatic rev_cs_walk(input integer c, input integer r);
   end
 endtask
 
-// Print and judge the CS pulse totals
+// Judge the CS pulse totals
 task automatic rev_cs_judge(input bit need_unscored_miss);
   /*verilator no_inline_task*/
   $display("rev_cs: %0d CS pulses, %0d whose pattern equals the lanes, %0d whose CA left the pattern within tCACD",
@@ -790,7 +810,7 @@ task automatic rev_cs_judge(input bit need_unscored_miss);
     fail("no priming pulse was missed, the lock-out case was not reached");
 endtask
 
-// Judge CS of every rank at a set point against the device's true centre
+// Judge CS accuracy
 task automatic rev_cs_accuracy(input integer sp);
   /*verilator no_inline_task*/
   integer c;
@@ -824,8 +844,7 @@ task automatic rev_cs_accuracy(input integer sp);
            ACCURACY_TAPS);
 endtask
 
-// Cold start naming set point 1 whose set point 1 CS eye leaves out DEFAULT_CODE, where CS
-// centering starts, so that the priming pulse is missed
+// Cold start with a missed priming pulse
 task automatic test_rev_cs_cold();
   /*verilator no_inline_task*/
   integer c;
@@ -833,6 +852,7 @@ task automatic test_rev_cs_cold();
   integer width;
   integer centre;
   cbt2d_t m;
+  // Move set point 1's CS eye off the start code
   config_defaults();
   cfg_sp = 1;
   void'($value$plusargs("cs_pattern=%d", cfg_cs_pattern));
@@ -849,12 +869,14 @@ task automatic test_rev_cs_cold();
     end
   end
   apply_eyes();
+
+  // Train both set points cold
   $display("rev_cs_cold: CS_PATTERN 0x%02h, cold start naming set point 1", cfg_cs_pattern);
   rev_cs_clear();
   clk_cold_start_sp1();
   rev_cs_accuracy(1);
 
-  // Replay the set point 1 pulses through the reference model and walk their CS pulses
+  // Replay and walk the set point 1 pulses
   clk_expect_start_sp1();
   clk_pulses_keep(1);
   cbt2d_pulse_phase.delete();
@@ -872,8 +894,8 @@ task automatic test_rev_cs_cold();
   clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
 endtask
 
-// Warm retrain at set point 0 with refresh leaves of CBT, CS centering seeded outside a narrow CS
-// eye, so that a leave can follow a missed probe and its unscored pulse goes out at a missed code
+// Warm retrain with refresh leaves. CS centering is seeded outside a narrow CS eye, so that a leave
+// can follow a missed probe and its unscored pulse is then missed too.
 task automatic test_rev_cs_warm();
   /*verilator no_inline_task*/
   integer c;
@@ -885,6 +907,7 @@ task automatic test_rev_cs_warm();
   integer returns_start[MAX_CH][MAX_RANK];
   reg [31:0] v;
   cbt2d_t m;
+  // Train set point 0 cold with narrow CS eyes
   config_defaults();
   cfg_sp = 0;
   void'($value$plusargs("cs_pattern=%d", cfg_cs_pattern));
@@ -908,7 +931,7 @@ task automatic test_rev_cs_warm();
   check_trained(0, 1'b1);
   save_results(0);
 
-  // Seed CS centering outside every CS eye and retrain warm with refresh at the given rate
+  // Retrain warm from an outside seed
   cfg_seed_code = cfg_default_code + width / 2 + 10;
   reg_write(PGW_REG_CBT_CFG, cbt_cfg_value());
   tb_pkg::tbl[DQT_TBL_REF_POSTPONE] = limit;
@@ -924,6 +947,8 @@ task automatic test_rev_cs_warm();
            cfg_seed_code, rate, limit);
   request_init_all(0);
   wait_inits();
+
+  // Count the returns and judge CS
   returns = 0;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1) returns = returns + cbt_returns[c][r] - returns_start[c][r];
@@ -931,7 +956,7 @@ task automatic test_rev_cs_warm();
   if (returns == 0) fail("CBT never left for refresh in the warm retrain");
   rev_cs_accuracy(0);
 
-  // Replay each rank's warm CBT through the reference model, one session across its leaves
+  // Replay and walk the warm pulses
   cbt2d_expect_from_pulses();
   cbt2d_pulse_phase.delete();
   for (c = 0; c < NUM_CH; c = c + 1) begin

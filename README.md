@@ -237,10 +237,17 @@ seeds, one run per row.
   the channel is held in reset (`cbt_cs_narrow_skew30_s345_small`, a listed
   known failure whose cause has not been isolated).
 - The command engine drives a CBT pulse's CA pattern only in the pulse's own
-  clock, not over its whole tCACD slot.
-- With `CS_PATTERN` 0x00 or 0x3F, a missed priming or unscored pulse leaves
-  the feedback lanes at a value from which no later CS pulse can pass. The
-  reference model's self-test found this, and no top-level row shows it.
+  clock, not over its whole tCACD slot. The `rev_cs_cold` and `rev_cs_warm`
+  rows count the CS pulses that lose their pattern (1,794 of 2,984 in
+  `rev_cs_cold_s758_large`) and are listed known failures.
+- With `CS_PATTERN` 0x00, a missed priming or unscored pulse leaves the
+  feedback lanes at 0x00, and every later CS pulse of the search carries
+  0x00, so none can pass. In `rev_cs_cold_s739_small` every channel fails
+  set point 1's CBT with no pass, and in `rev_cs_warm_s741_small` ranks need
+  a second attempt. With 0x3F the priming and unscored pulses carry 0x00 on
+  lanes that hold 0x00, but CS still trains within 2 taps, because the device
+  model clears its lanes at every entry. All four rows are listed known
+  failures.
 - A way back into CBT after a refresh leave takes about 1,050 DFI clocks
   with the default test table, longer than a quarter of tREFI at four times
   the nominal rate. The unit serves one probe after every way back before it
@@ -258,10 +265,17 @@ seeds, one run per row.
   owed, because refresh is closed while a restore runs there.
 - The write of set point 1's stored VREF fields into FSP copy 1 after a
   device initialization, and the wait for the set point 0 clock before it,
-  have no watchdog of their own. A change to set point 1 after the
-  device-reset fallback is not tested.
+  have no watchdog of their own, and an abort during the write is not
+  taken: the aborted channel switches and completes without failure
+  (`rev_fsp_copy`, listed known failures). A change to set point 1 after the
+  device-reset fallback is refused with the untrained code, because the
+  fallback clears both trained flags, so `rev_fsp_fallback` checks the cold
+  start that follows and does not reach a copy write after the fallback.
 - A restore stopped between its apply and its two VREF field writes leaves a
   VREF mirror holding the stored value while the device keeps the old one.
+  No restore bound stops a restore there (a bound one clock shorter stops
+  the apply as well), so `rev_vref_restore` cannot make the case and is a
+  listed known failure.
   The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
   VREF(DQ) mirror holds the last row during a sweep. The end state is right,
   because the cleanup and the chosen row commit the mirror again.

@@ -201,6 +201,7 @@ task automatic test_rev_fsp_copy();
   integer step;
   integer abort_cycle;
   string mode;
+  bit via0;
   reg [NUM_CH-1:0] failing;
   reg [31:0] v;
   // Train both set points
@@ -215,24 +216,37 @@ task automatic test_rev_fsp_copy();
     fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
 
   // Move to set point 0 when asked
-  if ($test$plusargs("from0")) begin
-    $display("rev_fsp_copy: change to set point 0");
+  via0 = $test$plusargs("via0");
+  if ($test$plusargs("from0") || via0) begin
+    $display("rev_fsp_copy: %0s naming set point 0", via0 ? "cold start" : "change");
+    if (via0)
+      reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
     select_sp(0);
+    clear_irq();
     request_init_all(0);
     wait_inits();
     select_sp(1);
   end
 
+  // Check that the cold start left FSP 1 at the initial fields
+  if (via0)
+    for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+    check_eq($sformatf("ch%0d rank%0d FSP 1 VREF(CA) after the cold start naming set point 0", c, r),
+             clk_dev_field(c, r, 1, tb_pkg::F_VREF_CA), rev_init_vca());
+
   // Set the copy bound or pick the aborted channel
   failing = '0;
   target = -1;
-  if (mode == "wdog") begin
+  if (!$value$plusargs("copy_err=%d", err)) err = PGW_ERR_RESET_HELD;
+  if (mode == "none") begin
+    $display("rev_fsp_copy: no fault");
+  end else if (mode == "wdog") begin
     if (!$value$plusargs("copy_wdog=%d", index)) begin
       fail("no WDOG index of the copy step given (+copy_wdog)");
       return;
     end
     if (!$value$plusargs("copy_bound=%d", bound)) bound = 2;
-    if (!$value$plusargs("copy_err=%d", err)) err = PGW_ERR_WATCHDOG;
     reg_write(PGW_REG_WDOG_BASE + 16'(4 * index), 32'(bound));
     reg_read(PGW_REG_WDOG_BASE + 16'(4 * index), v);
     check_eq($sformatf("WDOG[%0d] read back", index), v, bound);
@@ -250,19 +264,19 @@ task automatic test_rev_fsp_copy();
     if (saved_set[target][0][1][PGW_SLOT_VREF_CA] == rev_init_vca())
       fail($sformatf("ch%0d rank0 stores the initial FSP 1 VREF(CA), its copy write would not show",
                      target));
-    err = PGW_ERR_ABORTED;
     failing[target] = 1'b1;
   end
 
-
-  // Start cold naming set point 1
+  // Name set point 1, cold unless the devices were just initialized
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
   rev_watch_clear();
-  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
-  $display("rev_fsp_copy: cold start naming set point 1 at the set point %0d clock, %0s%0s",
-           clk_sp_cur, mode, (target >= 0) ? $sformatf(" of ch%0d", target) : "");
+  if (!via0)
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  $display("rev_fsp_copy: %0s naming set point 1 at the set point %0d clock, %0s%0s",
+           via0 ? "change" : "cold start", clk_sp_cur, mode,
+           (target >= 0) ? $sformatf(" of ch%0d", target) : "");
   request_init_all(1);
 
   // Abort after the target's first field write
@@ -294,7 +308,7 @@ task automatic test_rev_fsp_copy();
     if (failing[c]) begin
       check_eq($sformatf("ch%0d held in reset at the last set point 1 request", c),
                rev_sw_held_last[c], 1);
-      rev_check_held(c, err, step, mode != "wdog", "after the failed copy step");
+      rev_check_held(c, err, step, mode == "abort", "after the failed copy step");
     end else begin
       check_eq($sformatf("ch%0d held in reset at the last set point 1 request", c),
                rev_sw_held_last[c], 0);

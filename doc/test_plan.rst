@@ -847,7 +847,11 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 251 of the 534 rows. It held 262 rows and used 10,586 seconds
+The ``rev_`` rows came after these figures. Seven of their small rows are in
+the CI set and used 122 processor seconds on the RTL of this release, where
+most of them end early as listed known failures.
+
+The CI set held 251 of the 534 rows. It held 262 rows and used 10,586 seconds
 before this split, on a loaded machine. In the last two runs of ``bash
 .ci/run`` the whole run used 145:57 and 147:24 processor-minutes, within its
 170, but the test step used 110:20 and 114:02, above its 100. This is a listed
@@ -978,19 +982,22 @@ Test                   What it shows
                        VREF(CA) differs from the initial value
 ``rev_fsp_copy``       a cold start that names set point 1 with both set points
                        stored, at the set point 1 clock or with ``+from0`` at
-                       the set point 0 clock. With ``+mode=abort`` one channel
-                       (``+ch``, or one drawn) is aborted in the clock after
-                       its rank 0 FSP 1 VREF(CA) takes the stored value. With
+                       the set point 0 clock. With ``+via0`` a cold start names
+                       set point 0 first, which must leave FSP 1 at the initial
+                       fields, and a change to set point 1 follows. With
+                       ``+mode=abort`` one channel (``+ch``, or one drawn among
+                       those whose copy shows) is aborted a few clocks after its
+                       rank 0 FSP 1 VREF(CA) takes the stored value. With
                        ``+mode=wdog`` the copy step's bound ``WDOG[+copy_wdog]``
                        is set to ``+copy_bound`` clocks (2 unless given), so
-                       that every channel's copy step expires. A failed channel
-                       must complete failed with the aborted or the
-                       ``+copy_err`` code (the watchdog code unless given) and
-                       the step ``+copy_step`` when given, with its devices in
-                       reset at the operating switch and at the end. Every
-                       other channel must hold the stored FSP 1 fields before
-                       the switch, restore the stored codes and end at FSP-OP 1
-                       with both stored sets unchanged
+                       that every channel's copy step expires. ``+mode=none``
+                       injects nothing. A failed channel must complete failed
+                       with the reset held code (or ``+copy_err``), the failed
+                       step ``+copy_step`` when given and ``ABORTED`` for an
+                       abort, with its devices in reset at the operating switch
+                       and at the end. Every other channel must hold the stored
+                       FSP 1 fields before the switch, restore the stored codes
+                       and end at FSP-OP 1 with both stored sets unchanged
 ``rev_fsp_fallback``   a change to set point 1 after the device-reset fallback.
                        Both set points are trained, the clock moves to set point
                        0, and a retrain there whose CBT bound expires inside the
@@ -1054,6 +1061,11 @@ s733 small, s752 large                     set point 1 out of reset and complete
                                            abort came 3 clocks after its first field write
 ``rev_fsp_copy``, watchdog, s734   fail    the write of ``WDOG[10]`` is refused, because the
 and s735 small, s753 large                 copy step has no bound of its own
+``rev_fsp_copy``, ``+via0``, s744  pass    FSP 1 held the stored fields at the switch of the
+small                                      change that followed a cold start naming set
+                                           point 0
+``rev_fsp_copy``, ``+via0`` abort, fail    as the other aborts: ch1 switched out of reset and
+s745 small                                 completed without failure
 ``rev_fsp_fallback``, s736 small   pass    the fallback clears the trained flags of both set
 and s754 large                             points, so the change was refused with the
                                            untrained code, and the cold start after it kept

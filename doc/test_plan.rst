@@ -1043,7 +1043,8 @@ centering and CS re-centering (named by the reference model's phase) and the
 unscored pulse of every way back. The feedback lanes that each pulse meets are
 rebuilt from the device model, which clears them at every CBT entry and every
 return after a refresh leave and keeps them on a missed pulse. Every CS pulse
-must carry a pattern other than the one that the lanes hold, and its CA bus
+must carry a pattern other than the one that the lanes hold (the scored
+pulses and the priming and unscored pulses are counted apart), and its CA bus
 must keep that pattern on every phase from the pulse's clock for ``T_CACD``
 clocks. The ``cs_cold`` rows must also miss a priming pulse.
 

@@ -710,6 +710,7 @@ end
 // CS pulse totals
 integer rev_cs_pulses;
 integer rev_cs_locked;
+integer rev_cs_locked_scored;
 integer rev_cs_slot_broken;
 integer rev_cs_unscored;
 integer rev_cs_unscored_missed;
@@ -719,6 +720,7 @@ task automatic rev_cs_clear();
   /*verilator no_inline_task*/
   rev_cs_pulses = 0;
   rev_cs_locked = 0;
+  rev_cs_locked_scored = 0;
   rev_cs_slot_broken = 0;
   rev_cs_unscored = 0;
   rev_cs_unscored_missed = 0;
@@ -792,6 +794,7 @@ task automatic rev_cs_walk(input integer c, input integer r);
         rev_cs_primes_missed = rev_cs_primes_missed + 1;
       if (integer'(pl.pattern) == lanes) begin
         rev_cs_locked = rev_cs_locked + 1;
+        if (!returned && phase != CBT2D_PHASE_PRIME) rev_cs_locked_scored = rev_cs_locked_scored + 1;
         if (printed < 8)
           $display("rev_cs: ch%0d rank%0d pulse %0d at cycle %0d (%0s%0s) carries %b, the lanes hold %b",
                    c, r, k, integer'(pl.cyc), cbt2d_phase_name(phase),
@@ -808,13 +811,17 @@ endtask
 // Judge the CS pulse totals
 task automatic rev_cs_judge(input bit need_unscored_miss);
   /*verilator no_inline_task*/
-  $display("rev_cs: %0d CS pulses, %0d whose pattern equals the lanes, %0d whose CA left the pattern within tCACD",
-           rev_cs_pulses, rev_cs_locked, rev_cs_slot_broken);
+  $display("rev_cs: %0d CS pulses, %0d whose pattern equals the lanes (%0d scored), %0d whose CA left the pattern within tCACD",
+           rev_cs_pulses, rev_cs_locked, rev_cs_locked_scored, rev_cs_slot_broken);
   $display("rev_cs: %0d priming pulses missed, %0d unscored pulses after a refresh leave, %0d of them missed",
            rev_cs_primes_missed, rev_cs_unscored, rev_cs_unscored_missed);
   if (rev_cs_pulses == 0) fail("no CS pulse was checked");
-  if (rev_cs_locked != 0)
-    fail($sformatf("%0d CS pulses carry the pattern that the feedback lanes hold", rev_cs_locked));
+  if (rev_cs_locked_scored != 0)
+    fail($sformatf("%0d scored CS pulses carry the pattern that the feedback lanes hold",
+                   rev_cs_locked_scored));
+  if (rev_cs_locked != rev_cs_locked_scored)
+    fail($sformatf("%0d priming or unscored CS pulses carry the pattern that the feedback lanes hold",
+                   rev_cs_locked - rev_cs_locked_scored));
   if (rev_cs_slot_broken != 0)
     fail($sformatf("%0d CS pulses lose their CA pattern within their tCACD slot",
                    rev_cs_slot_broken));

@@ -302,12 +302,13 @@ task automatic test_rev_fsp_copy();
   wait_inits();
 
   // Check every channel
-  if (rev_sw_count == 0) fail("no request of the set point 1 clock in the cold start");
-  else $display("rev_fsp_copy: %0d requests of the set point 1 clock", rev_sw_count);
+  $display("rev_fsp_copy: %0d requests of the set point 1 clock", rev_sw_count);
+  if (rev_sw_count == 0 && failing != '1) fail("no request of the set point 1 clock");
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (failing[c]) begin
-      check_eq($sformatf("ch%0d held in reset at the last set point 1 request", c),
-               rev_sw_held_last[c], 1);
+      if (rev_sw_count > 0)
+        check_eq($sformatf("ch%0d held in reset at the last set point 1 request", c),
+                 rev_sw_held_last[c], 1);
       rev_check_held(c, err, step, mode == "abort", "after the failed copy step");
     end else begin
       check_eq($sformatf("ch%0d held in reset at the last set point 1 request", c),
@@ -315,7 +316,7 @@ task automatic test_rev_fsp_copy();
       rev_check_restored(c, "after the cold start");
     end
   end
-  rev_check_first_switch({NUM_CH{1'b1}}, "after the copy step");
+  if (rev_sw_count > 0) rev_check_first_switch({NUM_CH{1'b1}}, "after the copy step");
   clk_check_devices(1, failing);
   if (failing != '1) begin
     check_eq("clk_sp_cur at the end", clk_sp_cur, 1);

@@ -1063,7 +1063,7 @@ s733 small, s752 large                     set point 1 out of reset and complete
 ``rev_fsp_copy``, watchdog, s734   fail    the write of ``WDOG[10]`` is refused, because the
 and s735 small, s753 large                 copy step has no bound of its own
 ``rev_fsp_copy``, ``+via0``, s744  pass    FSP 1 held the stored fields at the switch of the
-small                                      change that followed a cold start naming set
+small and s746 large                       change that followed a cold start naming set
                                            point 0
 ``rev_fsp_copy``, ``+via0`` abort, fail    as the other aborts: ch1 switched out of reset and
 s745 small                                 completed without failure

@@ -1065,8 +1065,8 @@ and s735 small, s753 large                 copy step has no bound of its own
 ``rev_fsp_copy``, ``+via0``, s744  pass    FSP 1 held the stored fields at the switch of the
 small and s746 large                       change that followed a cold start naming set
                                            point 0
-``rev_fsp_copy``, ``+via0`` abort, fail    as the other aborts: ch1 switched out of reset and
-s745 small                                 completed without failure
+``rev_fsp_copy``, abort with       fail    as the other aborts: ch1 switched out of reset and
+``+via0``, s745 small                      completed without failure
 ``rev_fsp_fallback``, s736 small   pass    the fallback clears the trained flags of both set
 and s754 large                             points, so the change was refused with the
                                            untrained code, and the cold start after it kept

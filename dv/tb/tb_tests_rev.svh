@@ -797,9 +797,11 @@ task automatic rev_cs_walk(input integer c, input integer r);
         rev_cs_locked = rev_cs_locked + 1;
         if (!returned && phase != CBT2D_PHASE_PRIME) rev_cs_locked_scored = rev_cs_locked_scored + 1;
         if (printed < 8)
-          $display("rev_cs: ch%0d rank%0d pulse %0d at cycle %0d (%0s%0s) carries %b, the lanes hold %b",
+          $display("rev_cs: ch%0d rank%0d pulse %0d at cycle %0d (%0s%0s) carries %b, the lanes hold %b from pulse %0d (%0s)",
                    c, r, k, integer'(pl.cyc), cbt2d_phase_name(phase),
-                   returned ? ", unscored" : "", pl.pattern, 6'(lanes));
+                   returned ? ", unscored" : "", pl.pattern, 6'(lanes), k - 1,
+                   (k > 0 && cbt2d_pulse_phase.exists(idx[k-1])) ?
+                   cbt2d_phase_name(cbt2d_pulse_phase[idx[k-1]]) : "none");
         printed = printed + 1;
       end
       if (rev_slot_broken.exists(rev_pulse_key(c, r, integer'(pl.cyc))))

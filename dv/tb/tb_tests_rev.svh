@@ -200,6 +200,7 @@ task automatic test_rev_fsp_copy();
   integer err;
   integer step;
   integer abort_cycle;
+  integer watch;
   string mode;
   bit via0;
   reg [NUM_CH-1:0] failing;
@@ -282,12 +283,21 @@ task automatic test_rev_fsp_copy();
   // Abort after the target's first field write
   abort_cycle = -1;
   if (target >= 0) begin
+    // Wait for the device reset unless the devices were just initialized, then for the
+    // initial field, then for the stored one
     n = 0;
-    while (n < 2000000 && !(clk_sp_cur === 1'b0 && phy_dfi_reset_n[target] === 1'b1 &&
-                            clk_dev_field(target, 0, 1, tb_pkg::F_VREF_CA) ==
-                            saved_set[target][0][1][PGW_SLOT_VREF_CA])) begin
+    watch = via0 ? 1 : 0;
+    while (n < 2000000 && watch < 3) begin
       @(posedge clk);
       n = n + 1;
+      if (watch == 0 && phy_dfi_reset_n[target] !== 1'b1) watch = 1;
+      if (watch == 1 && phy_dfi_reset_n[target] === 1'b1 &&
+          clk_dev_field(target, 0, 1, tb_pkg::F_VREF_CA) == rev_init_vca())
+        watch = 2;
+      if (watch == 2 && clk_sp_cur === 1'b0 && phy_dfi_reset_n[target] === 1'b1 &&
+          clk_dev_field(target, 0, 1, tb_pkg::F_VREF_CA) ==
+          saved_set[target][0][1][PGW_SLOT_VREF_CA])
+        watch = 3;
     end
     if (n >= 2000000) fail($sformatf("ch%0d never wrote its stored VREF(CA) into FSP 1", target));
     else begin
@@ -297,6 +307,9 @@ task automatic test_rev_fsp_copy();
       reg_write(PGW_REG_ABORT, 32'(1 << target));
       $display("rev_fsp_copy: abort written at cycle %0d, %0d clocks after the field write", cyc,
                cyc - abort_cycle);
+      reg_read(ch_reg(target, PGW_REG_CH_STATE), v);
+      $display("rev_fsp_copy: ch%0d CH_STATE 0x%08h (step %0d) at cycle %0d", target, v, v[7:4],
+               cyc);
     end
   end
   wait_inits();

@@ -1056,10 +1056,12 @@ Rows                               Result  What was seen
 =================================  ======  ====================================================
 ``rev_fsp_first``, s731 small and  pass    FSP 1 held the initial VREF fields at the first
 s751 large                                 switch, and the cold start trained both set points
-``rev_fsp_copy``, abort, s732 and  fail    the aborted channel (ch1, ch0 and ch2) switched to
-s733 small, s752 large                     set point 1 out of reset and completed without
-                                           failure (``CH_STATE`` 0x070002f2), although the
-                                           abort came 3 clocks after its first field write
+``rev_fsp_copy``, abort, s732 and  fail    the aborted channel (ch1 in the small rows, ch2
+s733 small, s752 large                     in s752) switched to set point 1 out of reset
+                                           and completed without failure (``CH_STATE``
+                                           0x070002f2). The abort came 3 clocks after its
+                                           first field write, while ``CH_STATE.STEP`` read
+                                           15
 ``rev_fsp_copy``, watchdog, s734   fail    the write of ``WDOG[10]`` is refused, because the
 and s735 small, s753 large                 copy step has no bound of its own
 ``rev_fsp_copy``, ``+via0``, s744  pass    FSP 1 held the stored fields at the switch of the

@@ -1013,15 +1013,19 @@ Test                   What it shows
                        whose restore is stopped by ``WDOG[9]`` after it applied
                        the stored codes and before the devices took the stored
                        VREF(CA). The bound is found by halving, one cold start
-                       a try, from ch0 rank 0. The next start retrains with
-                       ``RETRAIN`` and every channel is aborted while ch0 rank
-                       0 is in CBT at the VREF(CA) of row 3. Every device must
-                       leave CBT with the VREF(CA) that it held before the step
+                       a try, from ch0 rank 0. When no bound falls between,
+                       the test fails and goes on from the longest bound that
+                       stops the restore before its apply. The next start
+                       retrains with ``RETRAIN`` and every channel is aborted
+                       while ch0 rank 0 is in CBT at the VREF(CA) of row 3.
+                       Every device must leave CBT with the VREF(CA) field that
+                       it held at its CBT entry
 ``rev_vref_warm``      a cold training whose chosen VREF(CA) row differs from
                        the boot row, then a warm retrain of the same set point
                        (``+sp``) aborted at row 3. Every device must leave CBT
-                       with the chosen VREF(CA) of before the step, and at set
-                       point 1 the FSP 0 copy must keep its stored value
+                       with the chosen VREF(CA) that it held at its CBT entry,
+                       and at set point 1 the FSP 0 copy must keep its stored
+                       value
 ``rev_cs_cold``        a cold start naming set point 1 whose set point 1 CS eye
                        (36 to 44 taps wide) lies at least 12 taps off
                        ``DEFAULT_CODE``, where CS centering starts, so that the
@@ -1036,6 +1040,11 @@ Test                   What it shows
                        least one unscored pulse, keep one CBT session per rank
                        and match every pulse to the reference model
 =====================  ===========================================================
+
+Both VREF tests read the field of the step's FSP copy in the clock in which a
+device enters CBT and in the clock in which it leaves, and not at the end of
+the run, because a failed training is followed by a restore of the stored
+set, which writes the stored VREF(CA) again.
 
 Both CS tests judge every CS code against the device model's true centre
 within 2 taps and walk every CS pulse: the priming pulse, the pulses of CS
@@ -1077,7 +1086,9 @@ and s754 large                             points, so the change was refused wit
 ``rev_vref_restore``, s737 small   fail    no restore bound falls between the apply and the
 and s755 large                             VREF(CA) write: ``WDOG[9]`` 538 stops both and 539
                                            lets both through (s737, ch0), and 733 and 734 do
-                                           the same in s755
+                                           the same in s755. After a restore stopped before
+                                           its apply, every device left CBT with the boot
+                                           VREF(CA) that it held at its entry
 ``rev_vref_warm``, s738 and s743   pass    every device left CBT with the chosen VREF(CA) of
 small (set point 0 and 1), s756            before the step, because this RTL commits the
 large (set point 1)                        chosen row at the apply of the final codes

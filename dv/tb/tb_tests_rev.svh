@@ -468,6 +468,41 @@ endtask
 
 // Device VREF(CA) before the step
 integer rev_vca_before[MAX_CH][MAX_RANK];
+integer rev_entry_fsp = -1;
+reg rev_entry_seen[MAX_CH][MAX_RANK];
+reg rev_exit_seen[MAX_CH][MAX_RANK];
+integer rev_vca_exit[MAX_CH][MAX_RANK];
+reg rev_prev_cbt[MAX_CH][MAX_RANK];
+
+// Take each device's VREF(CA) at its first CBT entry of the run, because a run can restore the
+// set point before its CBT step and so change the field before the step starts
+always @(posedge clk) begin : rev_entry_watch
+  integer c;
+  integer r;
+  bit now;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      now = tb_pkg::dev_get(c, r).cbt;
+
+      // Let a VREF(CA) strobe whose settling time has passed reach the field first
+      if (rev_entry_fsp >= 0) void'(tb_pkg::dev_get(c, r).vref_ca());
+      if (rev_entry_fsp >= 0 && now && rev_prev_cbt[c][r] !== 1'b1 && !rev_entry_seen[c][r]) begin
+        rev_entry_seen[c][r] = 1'b1;
+        rev_vca_before[c][r] = clk_dev_field(c, r, rev_entry_fsp, tb_pkg::F_VREF_CA);
+        $display("rev: ch%0d rank%0d enters CBT at cycle %0d with FSP %0d VREF(CA) %0d", c, r, cyc,
+                 rev_entry_fsp, rev_vca_before[c][r]);
+      end
+      if (rev_entry_fsp >= 0 && !now && rev_prev_cbt[c][r] === 1'b1 && rev_entry_seen[c][r] &&
+          !rev_exit_seen[c][r]) begin
+        rev_exit_seen[c][r] = 1'b1;
+        rev_vca_exit[c][r] = clk_dev_field(c, r, rev_entry_fsp, tb_pkg::F_VREF_CA);
+        $display("rev: ch%0d rank%0d leaves CBT at cycle %0d with FSP %0d VREF(CA) %0d", c, r, cyc,
+                 rev_entry_fsp, rev_vca_exit[c][r]);
+      end
+      rev_prev_cbt[c][r] = now;
+    end
+  end
+end
 
 task automatic rev_keep_vca(input integer fsp);
   /*verilator no_inline_task*/
@@ -475,10 +510,13 @@ task automatic rev_keep_vca(input integer fsp);
   integer r;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1) begin
+    rev_entry_seen[c][r] = 1'b0;
+    rev_exit_seen[c][r] = 1'b0;
     rev_vca_before[c][r] = clk_dev_field(c, r, fsp, tb_pkg::F_VREF_CA);
-    $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d before the step", c, r, fsp,
+    $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d at the start request", c, r, fsp,
              rev_vca_before[c][r]);
   end
+  rev_entry_fsp = fsp;
 endtask
 
 // Abort a warm retrain in mid-sweep
@@ -502,18 +540,28 @@ task automatic rev_abort_in_sweep(input integer sp, input string when);
            clocks, cyc);
   reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
   wait_inits();
+  rev_entry_fsp = -1;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("rev: ch%0d CH_STATE 0x%08h after the abort", c, v);
     check_eq($sformatf("ch%0d aborted", c), v[11], 1);
     check_eq($sformatf("ch%0d error", c), (v >> 16) & 'hF, PGW_ERR_ABORTED);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
-      $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d after the cleanup, %0d before the step", c,
-               r, sp, clk_dev_field(c, r, sp, tb_pkg::F_VREF_CA), rev_vca_before[c][r]);
       check_eq($sformatf("ch%0d rank%0d device in CBT after the abort", c, r),
                tb_pkg::dev_get(c, r).cbt, 0);
-      check_eq($sformatf("ch%0d rank%0d FSP %0d VREF(CA) after the cleanup", c, r, sp),
-               clk_dev_field(c, r, sp, tb_pkg::F_VREF_CA), rev_vca_before[c][r]);
+      if (!rev_entry_seen[c][r]) begin
+        $display("rev: ch%0d rank%0d never entered CBT in the run", c, r);
+        continue;
+      end
+      if (!rev_exit_seen[c][r]) begin
+        fail($sformatf("ch%0d rank%0d never left CBT after the abort", c, r));
+        continue;
+      end
+      $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d at the CBT exit, %0d at the entry, %0d at the end",
+               c, r, sp, rev_vca_exit[c][r], rev_vca_before[c][r],
+               clk_dev_field(c, r, sp, tb_pkg::F_VREF_CA));
+      check_eq($sformatf("ch%0d rank%0d FSP %0d VREF(CA) at the CBT exit after the cleanup", c, r,
+                         sp), rev_vca_exit[c][r], rev_vca_before[c][r]);
     end
   end
 endtask
@@ -587,6 +635,7 @@ task automatic test_rev_vref_restore();
   integer hi;
   integer mid;
   integer tries;
+  integer early;
   bit apart;
   reg [MAX_CH-1:0] applied;
   reg [MAX_CH-1:0] written;
@@ -610,6 +659,7 @@ task automatic test_rev_vref_restore();
   lo = 1;
   if (!$value$plusargs("restore_hi=%d", hi)) hi = 8192;
   tries = 0;
+  early = -1;
   applied = '0;
   written = '0;
   while (lo <= hi && tries < 16) begin
@@ -618,12 +668,26 @@ task automatic test_rev_vref_restore();
     rev_stopped_restore(mid, applied, written);
     if (applied[0] && !written[0]) break;
     if (applied[0]) hi = mid - 1;
-    else lo = mid + 1;
+    else begin
+      lo = mid + 1;
+      early = mid;
+    end
   end
+
+  // Go on from a restore stopped before its apply when no bound falls between
   if (!(applied[0] && !written[0])) begin
     fail($sformatf("no restore bound between the apply and the VREF(CA) write of ch0 in %0d runs",
                    tries));
-    return;
+    if (early < 0) return;
+
+    // Keep clear of the apply, whose clock moves by a few clocks from one start to the next
+    mid = (early > 16) ? early - 16 : 1;
+    $display("rev_vref_restore: the rest runs after a restore stopped before its apply");
+    rev_stopped_restore(mid, applied, written);
+    if (applied[0]) begin
+      fail($sformatf("WDOG[9] %0d no longer stops the restore of ch0 before its apply", mid));
+      return;
+    end
   end
   for (c = 1; c < NUM_CH; c = c + 1)
   if (!(applied[c] && !written[c]))
@@ -631,8 +695,8 @@ task automatic test_rev_vref_restore();
              c, applied[c], written[c]);
 
   // Check the stopped restore, then abort the retrain
-  $display("rev_vref_restore: WDOG[9] %0d stops the restore between its apply and its VREF(CA) write (run %0d)",
-           mid, tries);
+  $display("rev_vref_restore: WDOG[9] %0d, apply seen %b, VREF(CA) write seen %b (run %0d)", mid,
+           applied, written, tries);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("rev_vref_restore: ch%0d CH_STATE 0x%08h after the stopped restore", c, v);

@@ -273,12 +273,14 @@ seeds, one run per row.
   start that follows and does not reach a copy write after the fallback.
 - A restore stopped between its apply and its two VREF field writes leaves a
   VREF mirror holding the stored value while the device keeps the old one.
-  No restore bound stops a restore there (a bound one clock shorter stops
-  the apply as well), so `rev_vref_restore` cannot make the case and is a
-  listed known failure.
   The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
   VREF(DQ) mirror holds the last row during a sweep. The end state is right,
-  because the cleanup and the chosen row commit the mirror again.
+  because the cleanup and the chosen row commit the mirror again. No
+  restore bound stops a restore between its apply and its VREF(CA) write (a
+  bound one clock shorter stops the apply as well), so `rev_vref_restore`
+  cannot make that case and is a listed known failure. After a restore
+  stopped before its apply, it shows every device leaving the aborted CBT
+  step with the VREF(CA) that it held at its entry.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row

@@ -848,8 +848,8 @@ Total                                  251    6,826
 =====================================  =====  =========
 
 The ``rev_`` rows came after these figures. Seven of their small rows are in
-the CI set and used 122 processor seconds on the RTL of this release, where
-most of them end early as listed known failures.
+the CI set and used 122 and 135 processor seconds in two runs on the RTL of
+this release, where most of them end early as listed known failures.
 
 The CI set held 251 of the 534 rows. It held 262 rows and used 10,586 seconds
 before this split, on a loaded machine. In the last two runs of ``bash

@@ -238,10 +238,17 @@ seeds, one run per row.
   the channel is held in reset (`cbt_cs_narrow_skew30_s345_small`, a listed
   known failure whose cause has not been isolated).
 - The command engine drives a CBT pulse's CA pattern only in the pulse's own
-  clock, not over its whole tCACD slot.
-- With `CS_PATTERN` 0x00 or 0x3F, a missed priming or unscored pulse leaves
-  the feedback lanes at a value from which no later CS pulse can pass. The
-  reference model's self-test found this, and no top-level row shows it.
+  clock, not over its whole tCACD slot. The `rev_cs_cold` and `rev_cs_warm`
+  rows count the CS pulses that lose their pattern (1,794 of 2,984 in
+  `rev_cs_cold_s758_large`) and are listed known failures.
+- With `CS_PATTERN` 0x00, a missed priming or unscored pulse leaves the
+  feedback lanes at 0x00, and every later CS pulse of the search carries
+  0x00, so none can pass. In `rev_cs_cold_s739_small` every channel fails
+  set point 1's CBT with no pass, and in `rev_cs_warm_s741_small` ranks need
+  a second attempt. With 0x3F the priming and unscored pulses carry 0x00 on
+  lanes that hold 0x00, but CS still trains within 2 taps, because the device
+  model clears its lanes at every entry. All four rows are listed known
+  failures.
 - A way back into CBT after a refresh leave takes about 1,050 DFI clocks
   with the default test table, longer than a quarter of tREFI at four times
   the nominal rate. The unit serves one probe after every way back before it
@@ -254,17 +261,23 @@ seeds, one run per row.
 - A restore stopped by its bound at the set point 1 clock completes without
   paying the refreshes owed, because refresh is closed while a restore runs
   there.
-- The FSP copy step (step 13, under `WDOG[10]`) has no row of its own in the
-  test list yet. Its abort and watchdog expiry in the wait and in the write
-  were run only as probes on a copy of the testbench, in which each stopped
-  channel completed held in reset with the reset held code and failed step
-  13. A stopped wait ends only when the clock reaches set point 0. A change
-  to set point 1 after the device-reset fallback is not tested.
+- The watchdog rows of the FSP copy step (`rev_fsp_copy` with
+  `+copy_wdog`) use a bound of 2 clocks, so no expiry falls inside a rank's
+  write, and its abort rows stop one channel after rank 0's VREF(CA) write
+  only. The device-reset fallback clears the trained flags of both set
+  points, so a change to set point 1 after it is refused with the untrained
+  code, and `rev_fsp_fallback` checks the cold start that follows. No copy
+  write after the fallback is reached.
 - A restore stopped between its apply and its two VREF field writes leaves a
   VREF mirror holding the stored value while the device keeps the old one.
   The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
   VREF(DQ) mirror holds the last row during a sweep. The end state is right,
-  because the cleanup and the chosen row commit the mirror again.
+  because the cleanup and the chosen row commit the mirror again. No
+  restore bound stops a restore between its apply and its VREF(CA) write (a
+  bound one clock shorter stops the apply as well), so `rev_vref_restore`
+  cannot make that case and is a listed known failure. After a restore
+  stopped before its apply, it shows every device leaving the aborted CBT
+  step with the VREF(CA) that it held at its entry.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row

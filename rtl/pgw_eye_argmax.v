@@ -106,58 +106,102 @@ module pgw_eye_argmax (
   reg [PGW_EYE_COL_W-1:0] best_start_n;
   integer ic;
 
-  // Run length and start after each cell of the group, all four in parallel
-  reg [PGW_EYE_RUN_W-1:0] cell_len[0:CELLS_PER_CLK-1];
-  reg [PGW_EYE_COL_W-1:0] cell_start[0:CELLS_PER_CLK-1];
-  reg [CELLS_PER_CLK-1:0] cell_wins;
-  reg prefix_all;
-  reg [PGW_EYE_COL_W-1:0] after_zero;
-  integer ij;
+  // Split the group into its leading run and the runs after its first zero
+  reg [2:0] lead_len;
+  reg [1:0] inner_len;
+  reg [1:0] inner_off;
+  reg [2:0] tail_len;
+  reg lead_on;
+  reg zero_seen;
 
   always @(*) begin
-    prefix_all = 1'b1;
-    after_zero = group_col;
+    lead_on = 1'b1;
+    zero_seen = 1'b0;
+    lead_len = 3'd0;
+    inner_len = 2'd0;
+    inner_off = 2'd0;
+    tail_len = 3'd0;
     for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
-      prefix_all = prefix_all & candidate_q[ic];
+      lead_on = lead_on & candidate_q[ic];
+      if (lead_on) begin
+        lead_len = lead_len + 1'b1;
+      end
       if (!candidate_q[ic]) begin
-        cell_len[ic] = {PGW_EYE_RUN_W{1'b0}};
-        cell_start[ic] = group_col;
-        after_zero = group_col + ic[PGW_EYE_COL_W-1:0] + 1'b1;
-      end else if (prefix_all) begin
-        cell_len[ic]   = run_len_q + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE;
-        cell_start[ic] = (run_len_q == {PGW_EYE_RUN_W{1'b0}}) ? group_col : run_start_q;
+        zero_seen = 1'b1;
+        tail_len  = 3'd0;
       end else begin
-        cell_len[ic]   = {1'b0, group_col} + ic[PGW_EYE_RUN_W-1:0] + RUN_ONE - {1'b0, after_zero};
-        cell_start[ic] = after_zero;
-      end
-    end
-  end
-
-  // The first cell that reaches the greatest length beats the row's best so far
-  always @(*) begin
-    for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
-      cell_wins[ic] = cell_len[ic] > best_len_q;
-      for (ij = 0; ij < CELLS_PER_CLK; ij = ij + 1) begin
-        if (ij < ic && !(cell_len[ic] > cell_len[ij])) begin
-          cell_wins[ic] = 1'b0;
-        end
-        if (ij > ic && cell_len[ic] < cell_len[ij]) begin
-          cell_wins[ic] = 1'b0;
+        tail_len = tail_len + 1'b1;
+        if (zero_seen && tail_len[1:0] > inner_len) begin
+          inner_len = tail_len[1:0];
+          inner_off = ic[1:0] + 1'b1 - tail_len[1:0];
         end
       end
     end
   end
 
+  // Compare the leading run with the best through one subtraction from the
+  // registers, so that no adder of the run length feeds a comparator
+  wire lead_any = candidate_q[0];
+  wire lead_full = lead_len[2];
+  wire [PGW_EYE_RUN_W:0] best_gap = {1'b0, best_len_q} - {1'b0, run_len_q};
+  wire gap_neg = best_gap[PGW_EYE_RUN_W];
+  reg [PGW_EYE_RUN_W-1:0] lead_sum;
+  reg lead_beats;
+
   always @(*) begin
-    run_len_n = cell_len[CELLS_PER_CLK-1];
-    run_start_n = cell_start[CELLS_PER_CLK-1];
-    best_len_n = best_len_q;
-    best_start_n = best_start_q;
-    for (ic = 0; ic < CELLS_PER_CLK; ic = ic + 1) begin
-      if (cell_wins[ic]) begin
-        best_len_n   = cell_len[ic];
-        best_start_n = cell_start[ic];
+    case (lead_len)
+      3'd1: begin
+        lead_sum = run_len_q + 8'd1;
+        lead_beats = gap_neg | (best_gap < 9'd1);
       end
+      3'd2: begin
+        lead_sum = run_len_q + 8'd2;
+        lead_beats = gap_neg | (best_gap < 9'd2);
+      end
+      3'd3: begin
+        lead_sum = run_len_q + 8'd3;
+        lead_beats = gap_neg | (best_gap < 9'd3);
+      end
+      3'd4: begin
+        lead_sum = run_len_q + 8'd4;
+        lead_beats = gap_neg | (best_gap < 9'd4);
+      end
+      default: begin
+        lead_sum = run_len_q;
+        lead_beats = 1'b0;
+      end
+    endcase
+  end
+
+  // The leading run comes first, so it wins a tie with a later run. A later
+  // run beats the best only when it is longer than the leading run.
+  wire [PGW_EYE_COL_W-1:0] lead_start = (run_len_q == {PGW_EYE_RUN_W{1'b0}}) ? group_col : run_start_q;
+  wire [PGW_EYE_COL_W-1:0] inner_start = {group_col[PGW_EYE_COL_W-1:2], inner_off};
+  wire [2:0] lead_low = {1'b0, run_len_q[1:0]} + lead_len;
+  wire lead_long = (run_len_q[PGW_EYE_RUN_W-1:2] != 0) | (lead_low >= {1'b0, inner_len});
+  wire lead_first = lead_any & lead_long;
+  wire lead_wins = lead_first & lead_beats;
+  wire inner_wins = ~lead_first & (best_len_q < {6'd0, inner_len});
+  wire [1:0] tail_off = 2'd0 - tail_len[1:0];
+
+  always @(*) begin
+    if (lead_full) begin
+      run_len_n = lead_sum;
+      run_start_n = lead_start;
+    end else begin
+      run_len_n = {5'd0, tail_len};
+      run_start_n = (tail_len == 3'd0) ? group_col : {group_col[PGW_EYE_COL_W-1:2], tail_off};
+    end
+
+    if (lead_wins) begin
+      best_len_n = lead_sum;
+      best_start_n = lead_start;
+    end else if (inner_wins) begin
+      best_len_n = {6'd0, inner_len};
+      best_start_n = inner_start;
+    end else begin
+      best_len_n = best_len_q;
+      best_start_n = best_start_q;
     end
   end
 

@@ -196,7 +196,7 @@ module pgw_dfi_cmd (
 
   // Timers
   reg [PGW_TBL_W-1:0] issue_age_q;
-  reg [PGW_TBL_W-1:0] wait_need_q;
+  reg [PGW_TIDX_W-1:0] wait_idx_q;
   reg wait_zero_q;
   reg [NUM_GAPS-1:0] gap_zero_q;
   reg [NUM_GAPS-1:0] gap_near_q;
@@ -301,20 +301,25 @@ module pgw_dfi_cmd (
   // if it had never been shown.
   wire [PGW_TIMING_ENTRIES-1:0] wait_met_now = issued_q ? wait_met_issue_q : wait_met_step_q;
   wire wait_none = (cmd_wait_idx == PGW_T_NONE);
-  wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[cmd_wait_idx*PGW_TBL_W+:PGW_TBL_W];
-  wire [PGW_TBL_W-1:0] wait_need = wait_none ? {PGW_TBL_W{1'b0}} : wait_entry;
   wire wait_new_met = wait_none | wait_met_now[cmd_wait_idx];
-  wire wait_held_met = (wait_need_q <= issue_age_q);
+
+  // Keep the index of a held wait and read its entry in the clocks after the
+  // take, because the index arrives too late in the take clock for a full
+  // table read. The entry therefore follows clk_sp while the command waits.
+  wire wait_idx_none = (wait_idx_q == PGW_T_NONE);
+  wire [PGW_TBL_W-1:0] wait_entry = tbl_cur[wait_idx_q*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] wait_need = wait_idx_none ? {PGW_TBL_W{1'b0}} : wait_entry;
+  wire wait_held_met = (wait_need <= issue_age_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_need_q <= {PGW_TBL_W{1'b0}};
+      wait_idx_q  <= PGW_T_NONE;
       wait_zero_q <= 1'b1;
     end else if (cmd_take) begin
-      wait_need_q <= wait_need;
+      wait_idx_q  <= cmd_wait_idx;
       wait_zero_q <= wait_new_met;
     end else begin
-      if (cmd_go || !cmd_valid) wait_need_q <= {PGW_TBL_W{1'b0}};
+      if (cmd_go || !cmd_valid) wait_idx_q <= PGW_T_NONE;
       wait_zero_q <= wait_held_met | ~cmd_valid;
     end
   end

@@ -16,6 +16,8 @@ build=$1
 out=$2
 list=rtl/pgw_${build}.f
 threads=${SYNTH_THREADS:-$(nproc)}
+SYNTH_MARGIN=${SYNTH_MARGIN:-50}
+export SYNTH_MARGIN
 
 if [ ! -f "$list" ]; then
   echo "ERROR: missing file list $list"

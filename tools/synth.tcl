@@ -48,6 +48,25 @@ read_rtl -top pgw_top -language 1364-2005 {*}$sources
 
 read_sdc syn/constraints.sdc
 
+# Take the clock uncertainty of the constraints
+set sdc [open syn/constraints.sdc r]
+set sdc_text [read $sdc]
+close $sdc
+if {![regexp -line {^\s*set_clock_uncertainty\s+([0-9.]+)\s} $sdc_text -> uncertainty]} {
+  error "synth.tcl: no set_clock_uncertainty line in syn/constraints.sdc"
+}
+
+# Aim synthesis at a setup margin inside the clock. The area recovery of
+# synthesis spends every picosecond that the constraints leave, so without
+# the margin the worst paths land within a few picoseconds of the clock and
+# move from run to run. The reports below time at the constraints as written.
+set margin $env(SYNTH_MARGIN)
+if {![string is double -strict $margin] || $margin < 0} {
+  error "synth.tcl: SYNTH_MARGIN must be a time of 0 ps or more, not '$margin'"
+}
+puts "synth.tcl: setup margin $margin ps over the uncertainty of $uncertainty ps"
+set_clock_uncertainty -setup [expr {$uncertainty + $margin}] [get_clocks clk]
+
 # Keep the eye engine nets that the top-level testbench reads by name, so
 # that the netlist can run under the same testbench
 set_dont_touch [get_nets {
@@ -65,6 +84,9 @@ synthesize -removed $out/removed_registers.tsv {*}$stages
 if {$stages ne {}} {
   write_reference -findings $out/reference_findings.txt $out/reference.v
 }
+
+# Time the reports at the uncertainty of the constraints
+set_clock_uncertainty -setup $uncertainty [get_clocks clk]
 
 # Write the netlist and the reports
 write_netlist $out/pgw_top.v

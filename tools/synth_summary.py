@@ -195,6 +195,12 @@ def main():
     summary.append(f"{'failing endpoints':22s} {failing}")
     if len(slacks) >= 1000 and failing == len(slacks):
         summary.append("  (the report lists 1000 endpoints, so there may be more)")
+    margin = re.search(r"^synth\.tcl: setup margin (\S+) ps", log, re.M)
+    if not margin:
+        fail(findings, "the log does not give the setup margin of synthesis")
+    else:
+        short = sum(1 for value in slacks if value < float(margin.group(1)))
+        summary.append(f"{'setup margin':22s} {margin.group(1)} ps, {short} endpoints within it")
     summary.append("")
     summary.append("Result notes of the synthesis log:")
     summary.extend(f"  {line}" for line in notes)

@@ -16,7 +16,7 @@ build=$1
 out=$2
 list=rtl/pgw_${build}.f
 threads=${SYNTH_THREADS:-$(nproc)}
-SYNTH_MARGIN=${SYNTH_MARGIN:-50}
+SYNTH_MARGIN=${SYNTH_MARGIN:-80}
 export SYNTH_MARGIN
 
 if [ ! -f "$list" ]; then

@@ -699,16 +699,21 @@ module pgw_dfi_cmd (
       end
     end else begin
 
-      // Count every waiting entry down to its first data clock
+      // Load a free entry in every clock, so that the late accept only sets
+      // its valid bit, and count every waiting entry down to its first data
+      // clock. Nothing reads the timer or slot of a free entry.
       for (w = 0; w < WR_DEPTH; w = w + 1) begin
-        if (wr_valid_q[w] && |wr_timer_q[w]) wr_timer_q[w] <= wr_timer_q[w] - 1'b1;
+        if (!wr_valid_q[w]) begin
+          wr_timer_q[w] <= wr_timer_load;
+          wr_slot_q[w]  <= rsp_tail_q;
+        end else if (|wr_timer_q[w]) begin
+          wr_timer_q[w] <= wr_timer_q[w] - 1'b1;
+        end
       end
 
       // Open an entry for an accepted command
       if (wr_push) begin
         wr_valid_q[wr_tail_q] <= 1'b1;
-        wr_timer_q[wr_tail_q] <= wr_timer_load;
-        wr_slot_q[wr_tail_q] <= rsp_tail_q;
         wr_tail_q <= ~wr_tail_q;
       end
 

@@ -155,9 +155,9 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | -88.9 ps on 6 endpoints (synthesis estimate, ideal clocks), 14 ps left in the layout estimate of the same run, worst path in the eye engine's argmax (known issue) | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +104.2 ps, no failing endpoint (synthesis estimate, ideal clocks), 7 ps left in the layout estimate of the same run | no negative slack | `make synth-small` |
-| Cells and registers | 349,827 and 73,988 (large), 172,886 and 37,644 (small) | | `make synth-large`, `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | +73.2 ps, no failing endpoint (synthesis estimate, ideal clocks), on the input path from `mc_dfi_init_start` into the initialization sequencer's phase (9 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 10 ps to spare | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +140.5 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh counter (31 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 16 ps to spare | no negative slack | `make synth-small` |
+| Cells and registers | 348,631 and 73,912 (large), 172,283 and 37,605 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
@@ -312,15 +312,27 @@ seeds, one run per row.
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
   ready rule, and the command engine proofs leave out the reset hold.
-- The large build misses setup in synthesis at 1876 ps by 88.9 ps on 6
-  endpoints (`make synth-large` on the released RTL), on the eye engine's
-  argmax from its candidate flags to the best run length (27 cells) and on
-  the step runner's owner select into the command engine's wait check. The
-  layout estimate of the same run meets the clock with 14 ps to spare. Runs
-  of nearly the same RTL during this release gave +41.2 ps and +0.1 ps, so
-  the worst path moves from run to run, and no RTL change was made for it
-  after the units were merged. Hold at the fast corner before layout is
-  -48.7 ps with ideal clocks.
+- The setup slack of synthesis depends on the 80 ps margin that synthesis
+  aims at ("Tools and flow", section "Synthesis"). Synthesis trades all slack
+  that it is given for area, so without a margin the worst paths end within
+  a few picoseconds of the clock and move with small edits of unrelated RTL.
+  The released RTL missed by 88.9 ps in the large build without a margin,
+  and after the argmax and command engine changes a run without a margin
+  still missed by 0.5 ps in the delay line unit. A 50 ps margin left the
+  worst paths at +39.5 ps and +43.2 ps. Each figure comes from one run.
+  Hold at the fast corner before layout is -48.7 ps with ideal clocks.
+- The command engine reads the table entry of a held wait in every clock
+  after the take, so a wait that is held across a change of `clk_sp` counts
+  against the entry of the new set point, where it used to keep the entry of
+  its take clock. Whether any test holds a wait across such a change was not
+  checked. This change and the load of free write-FIFO entries have no
+  complete proof against the command engine before them, because the
+  equivalence checker and a property check both ended undecided. A bounded
+  check of every output found no difference in the first 5 clocks after
+  reset, and a random lockstep simulation of each change against the
+  version before it found none in 4.5 million clocks and about 1.15 million
+  commands. The table was held constant between resets for the wait change
+  and redrawn every few hundred clocks for the write-FIFO change.
 - The layout, the netlist equivalence and the netlist simulation were run
   on the RTL from before this release's unit changes, not on the released
   RTL. The small build passed layout, its routed netlist is equal to its

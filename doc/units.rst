@@ -301,29 +301,53 @@ hold the VREF(CA) and VREF(DQ) codes of the set point whose codes the unit
 holds, which the result set stores.
 
 Each rank also has a committed VREF(CA) and VREF(DQ) mirror for each FSP copy
-of its devices, with a snapshot of its own. ``dly_vref_ca`` and
-``dly_vref_dq`` show the mirrors of the copy that ``dly_fsp`` names, which
-``pgw_chan`` drives from ``seq_step_sp``. A step unit takes them as the values
-to restore at its cleanup. The mirrors follow these rules:
+of its devices, with a snapshot of its own. A mirror holds the value that the
+devices keep in that copy. ``dly_vref_ca`` and ``dly_vref_dq`` show the
+mirrors of the copy that ``dly_fsp`` names, which ``pgw_chan`` drives from
+``seq_step_sp``. A step unit takes them at its start as the values to restore
+at its cleanup. The mirrors follow these rules:
 
 * ``defaults`` sets both copies of every rank to the ``BOOT`` fields of
   ``VREF_CA_MAP`` and ``VREF_DQ_MAP`` when ``phy_dfi_reset_n`` has been low
   since the last ``defaults`` (or since reset), which is the case after
-  every device initialization, because the sequencer takes it there. Any
-  other ``defaults`` leaves the mirrors unchanged, because the devices keep
-  their mode registers.
-* A ``write`` of the VREF(CA) or VREF(DQ) group with lane 0 in the mask marks
-  that slot of the rank written. The next ``apply`` or ``apply with step
-  limit`` copies every written slot's shadow into the mirror of the copy that
-  ``dly_fsp`` named when that apply was taken, and clears the marks. The
-  committed values reach the unit in this way: the restore, the chosen row of
-  a sweep, the codes of a borrowed step at the operating switch and the
-  write of a set point's stored VREF fields into its FSP copy.
-* ``snapshot`` copies the mirrors into their snapshot, and ``restore`` copies
-  the snapshot back and clears the marks.
+  every device initialization, because the sequencer takes it there. Both
+  copies then count as holding initial values. Any other ``defaults`` leaves
+  the mirrors unchanged, because the devices keep their mode registers.
+* A value is committed in the clock in which the command that sets it in the
+  devices is issued. In that clock the owner raises ``dly_commit_ca`` or
+  ``dly_commit_dq`` with the rank in ``dly_commit_rank`` and the code in
+  ``dly_commit_code``, and the mirror of the copy that ``dly_fsp`` names takes
+  the code at the end of the clock. The commands that commit are listed
+  below.
+* ``snapshot`` copies the mirrors into their snapshot. ``restore`` copies the
+  snapshot of the copy that ``dly_fsp`` named when the request was taken back
+  into that copy's mirrors, which is how a cleanup puts back the pre-step
+  values of the copy that the step writes.
 
-An owner must send the VREF value of a sweep row to the devices without a
-write of the VREF groups here, so that a row never changes a mirror.
+No other request changes a mirror. A write of a VREF slot and its apply set
+only the slot, so a sweep row never reaches a mirror, and a restore stopped
+before its VREF field writes leaves the mirrors at the values that the devices
+still hold.
+
+===============  ============================================================
+Owner            Commands that commit
+===============  ============================================================
+``pgw_seq_res``  the VREF(CA) and VREF(DQ) field writes of a restore and of
+                 the write of the stored VREF fields into an FSP copy
+``pgw_cbt``      the strobe that sets the chosen VREF(CA) row over DQ in CBT
+                 mode, the same strobe on a way back after the row was
+                 chosen, and the ``F_VREF_CA`` write of the chosen row at the
+                 exit
+``pgw_dqt``      the ``F_VREF_DQ`` write of every VREF(DQ) probe except
+                 the rows of the step 7 sweep, which are the middle row of
+                 step 6, the chosen row of step 7 and the saved code that a
+                 cleanup sends
+===============  ============================================================
+
+The commit ports are not part of the request port, so a commit can come in
+the same clock as a request. The strobe commits in the clock in which
+``phy_train_dqs`` rises, and the device keeps that value in its ``F_FSP_WR``
+copy at the exit.
 
 ========================  ==================================================
 Request                   Effect
@@ -411,8 +435,8 @@ the codes of a borrowed step and writes them back at the operating switch.
    rank, slots 0 to 53 are read from the results store into the shadow
    registers and slots 54 to 62 into the rank's training record, the codes are
    applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
-   field writes with the stored codes. If ``STEP_EN[8]`` is set, ``pgw_trk``
-   then re-acquires the set point as step 11 for rank 0 and then rank 1, under
+   field writes with the stored codes, which commit them to the mirrors. If
+   ``STEP_EN[8]`` is set, ``pgw_trk`` then re-acquires the set point as step 11 for rank 0 and then rank 1, under
    the watchdog ``WDOG[8]`` and with the same retries as a training step. Then
    go to step 5. A re-acquire that still fails ends the run as failed with the
    failed step 8 and keeps the codes that its cleanup left. At the set point 1
@@ -532,7 +556,8 @@ The sequencer keeps the ``cbt_final_codes`` of each rank's successful borrowed
 step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In
 the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
 them back to ``pgw_dly`` (a write of the CA group, the CS group and the
-VREF(CA) mirror per rank, then one apply). With CBT disabled and set point 1
+VREF(CA) slot per rank, then one apply). The mirror of FSP copy 1 already
+holds the chosen VREF(CA), because the borrowed step committed it. With CBT disabled and set point 1
 untrained, it sends the apply alone. In the operating switch to set point 0
 it takes the defaults request at the same point. ``seq_held`` rises when the program of a
 reset hold ends, after ``pgw_dfi`` has taken its ``RST_LO``, and stays high
@@ -555,9 +580,9 @@ stored VREF fields of ``store_sp`` into that FSP copy of every rank. For each
 rank, the last request reads slots 51 and 52 of the set and sends four MRW
 commands: ``F_FSP_WR`` = ``store_sp`` with the set point 0 base, the VREF(CA)
 and VREF(DQ) field writes with the base of ``store_sp``, and ``F_FSP_WR`` = 0
-with the set point 0 base. It then writes both values to the rank's VREF
-groups in ``pgw_dly`` and applies them, so that they reach the mirrors of the
-copy that ``dly_fsp`` names at that apply. ``store_busy`` stays high until
+with the set point 0 base. The two VREF field writes commit their values to
+the rank's mirrors of that copy. It then writes both values to the rank's
+VREF slots in ``pgw_dly`` and applies them. ``store_busy`` stays high until
 the last answer.
 
 Every step, cleanup and restore runs under a cycle watchdog. The bound of step
@@ -579,7 +604,8 @@ a failed training keeps that training's error code and failed step instead.
 The sequencer does not retry a restore, and the stored set and the trained
 flag stay as they were, so the next start of the set point restores again.
 The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
-it ended, while the mirrors in ``pgw_dly`` take the defaults. At the set point
+it ended, and the mirrors in ``pgw_dly`` hold the same values, because only
+those field writes committed. At the set point
 1 clock, refresh is closed from the start of a restore until it has ended,
 because the codes in ``pgw_dly`` are those of set point 1 only once the
 restore has applied them. A stopped restore therefore takes the defaults at
@@ -931,7 +957,7 @@ Phase  Name                Work
 5      eye job             request, wait for the result
 6      chosen VREF(CA)     VREF(CA) load of the chosen row
 7      re-centering        six lockstep lanes on the CA delays
-8      final codes         CA codes and the VREF(CA) mirror written and applied
+8      final codes         CA codes and the VREF(CA) slot written and applied
 9      CS re-centering     one ``pgw_edge`` lane on the CS delay
 10     exit                CKE high, CBT mode off, ``F_VREF_CA`` written
 =====  ==================  ====================================================
@@ -1084,7 +1110,9 @@ The unit loads the code of row ``R`` as a VREF(CA) load. It then searches
 lanes 0 to 5 as in the deskew, with lane ``i`` seeded at ``deskew_i + C - 64``
 held at 0 or 127. The failure rules of the deskew apply. Otherwise it writes
 the centre of lane ``i`` as the delay of CA bit ``i``, writes the code of row
-``R`` into the rank's VREF(CA) mirror and applies both.
+``R`` into the rank's VREF(CA) slot and applies both. The strobe of the load
+of row ``R`` has already committed the code to the rank's mirror of the
+step's FSP copy.
 
 CS re-centering
 ~~~~~~~~~~~~~~~
@@ -1101,8 +1129,8 @@ Exit
 ~~~~
 
 ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write ``F_CBT``
-= 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the code of row ``R``.
-Release every driven DQ lane, and report the step done.
+= 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the code of row ``R``, which
+commits it again. Release every driven DQ lane, and report the step done.
 
 Every write of ``F_CBT`` uses the base entry of the set point that the clock
 runs at when the step starts, with the ``F_FSP_WR`` field set to the step's set
@@ -1237,7 +1265,8 @@ The leave follows the cleanup order, so that the exit commands decode.
 1. Wait for every command and ``pgw_dly`` request in flight.
 2. Restore every code from the snapshot, wait ``T_DHTRAIN`` and ``T_CAENT``,
    and load the saved VREF(CA) code with ``T_VREFCA_LONG``, with CKE still
-   low.
+   low. The restore also returns the VREF(CA) mirror of the step's copy to
+   its snapshot, which is the saved code that the devices get back in step 3.
 3. ``CKE_HI``, drive the CBT mode lane low, and after ``T_XCBT`` write
    ``F_CBT`` = 0. After ``T_CAEXT`` write ``F_VREF_CA`` with the saved code.
    Release every driven DQ lane and lower ``cbt_ref_hold``.
@@ -1259,7 +1288,8 @@ The way back raises ``cbt_ref_hold`` and works like this.
    the sweep asked for when the leave came before a VREF(CA) load, and
    otherwise the last code strobed before the leave (the entry VREF(CA) in
    the CS centering and the deskew, the row being searched in the sweep, and
-   row ``R`` in the re-centerings).
+   row ``R`` in the re-centerings). A load of row ``R`` commits it to the
+   mirror again.
 3. Write the CS code and every CA code that the step has written since its
    start, each with the value written last, and apply them. The codes that
    the step has not written are still at their step-start values. Every CS
@@ -1967,6 +1997,8 @@ Port                     Dir  Width  Description
 ``dqt_probe_mask``       out  18     lanes of the probe (kinds 0 and 1)
 ``dqt_probe_codes``      out  18*7   code of lane ``i`` at ``[7i +: 7]`` (kinds 0 and 1)
 ``dqt_probe_stop``       out  1      one-clock pulse, end the probe at once
+``dqt_probe_commit``     out  1      the VREF(DQ) code of kind 3 commits (not a step 7
+                                     sweep row)
 ``dqp_busy``             in   1      the probe holds the command and ``pgw_dly`` ports
 ``dqp_rsp_valid``        in   1      one-clock pulse, the probe has ended
 ``dqp_rsp_count``        in   18*4   passing trials of lane ``i`` at ``[4i +: 4]``
@@ -2003,10 +2035,15 @@ The kinds do this.
   and apply it, then wait ``T_HVREF``. The counts are zero.
 * VREF(DQ) (3). Write ``F_VREF_DQ`` with the code to the rank as a field write
   with the base of the step's set point, write the code into the rank's
-  VREF(DQ) mirror in ``pgw_dly`` and apply it, then wait ``T_VREFCA_LONG``
+  VREF(DQ) slot in ``pgw_dly`` and apply it, then wait ``T_VREFCA_LONG``
   after the MRW's issue clock. The counts are zero. The LPDDR4 settling time
   tVREF_LONG is the same for VREF(CA) and VREF(DQ), so the one entry serves
   both.
+
+When the request came with ``dqt_probe_commit`` high, the probe raises
+``dqp_commit_dq`` in the issue clock of the field write, with
+``dqp_commit_rank`` and ``dqp_commit_code`` giving the rank and the code, and
+``pgw_chan`` passes it to ``pgw_dly`` as a commit.
 
 While ``dqp_busy`` is high, ``pgw_dqt`` passes the probe's commands and
 ``pgw_dly`` requests to its own ports unchanged and returns their ready and
@@ -2107,7 +2144,8 @@ Write DQ deskew (step 6)
 3. Search lanes 0 to 17 in bit mode with write probes, every lane seeded at
    ``WVREF_CFG.SEED``.
 4. Write the centres as the rank's write DQ codes, apply them and report the
-   step done. VREF(DQ) and its mirror stay at the middle row's code.
+   step done. VREF(DQ) and its mirror stay at the middle row's code, which
+   the probe's field write committed.
 
 DRAM VREF(DQ) sweep (step 7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2119,7 +2157,8 @@ DRAM VREF(DQ) sweep (step 7)
 3. Re-centre with write probes, lane ``i`` seeded at ``d_i + C - 64`` held at
    0 or 127.
 4. Write the centres as the rank's write DQ codes and the chosen row's code
-   into the rank's VREF(DQ) mirror, apply both and report the step done.
+   into the rank's VREF(DQ) slot, apply both and report the step done. The
+   field write of the chosen row committed it to the mirror.
 
 Sweep and eye job
 ~~~~~~~~~~~~~~~~~
@@ -2176,7 +2215,7 @@ Results
 ~~~~~~~
 
 The unit writes only ``pgw_dly``. The sequencer writes the read DQ codes
-(slots 15 to 32), the write DQ codes (slots 33 to 50), the VREF(DQ) mirror
+(slots 15 to 32), the write DQ codes (slots 33 to 50), the VREF(DQ) code
 (slot 52) and the host VREF code (slot 53) with the rest of the result set,
 and a restore applies the codes and writes ``F_VREF_DQ`` back to the devices.
 ``CH_EDGE`` and the command bus training record are not changed by these

@@ -3,6 +3,27 @@
 integer kill_falls[MAX_CH];
 integer kill_fall_cycle[MAX_CH];
 integer kill_step_cycle[MAX_CH];
+reg kill_watch = 1'b0;
+reg [MAX_CH-1:0] kill_prev_reset_n;
+
+// Count the device resets after each channel's step start in every clock. The register reads
+// of the test take several clocks, and the high time between the fallback's RST_HI and the
+// device initialization's RST_LO is shorter than that.
+always @(negedge clk) begin : kill_reset_watch
+  integer c;
+  if (kill_watch) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (kill_prev_reset_n[c] === 1'b1 && phy_dfi_reset_n[c] === 1'b0 && kill_step_cycle[c] >= 0)
+      begin
+        kill_falls[c] = kill_falls[c] + 1;
+        if (kill_fall_cycle[c] < 0) kill_fall_cycle[c] = cyc;
+        $display("kill_dqt: ch%0d device reset at cycle %0d, %0d clocks after the step start", c,
+                 cyc, cyc - kill_step_cycle[c]);
+      end
+      kill_prev_reset_n[c] = phy_dfi_reset_n[c];
+    end
+  end
+end
 
 // Let the watchdog of a DQ step (+step=N, +wdog=N clocks) expire and the cleanup overrun WDOG[9]
 // (+cleanup_wdog=N), so that the sequencer kills the step and resets the devices
@@ -13,7 +34,6 @@ task automatic test_kill_dqt();
   integer n;
   integer bound;
   integer err;
-  reg [NUM_CH-1:0] prev_reset_n;
   reg [31:0] v;
   reg [31:0] irq_status;
   dqt_config_values();
@@ -41,20 +61,12 @@ task automatic test_kill_dqt();
     kill_fall_cycle[c] = -1;
     kill_step_cycle[c] = -1;
   end
-  prev_reset_n = phy_dfi_reset_n;
+  kill_prev_reset_n = MAX_CH'(phy_dfi_reset_n);
+  kill_watch = 1'b1;
   n = 0;
   while ((n < 16 || mc_init_busy != '0) && n < max_cycles) begin
     @(negedge clk);
     n = n + 1;
-    for (c = 0; c < NUM_CH; c = c + 1) begin
-      if (prev_reset_n[c] && !phy_dfi_reset_n[c] && kill_step_cycle[c] >= 0) begin
-        kill_falls[c] = kill_falls[c] + 1;
-        if (kill_fall_cycle[c] < 0) kill_fall_cycle[c] = cyc;
-        $display("kill_dqt: ch%0d device reset at cycle %0d, %0d clocks after the step start", c,
-                 cyc, cyc - kill_step_cycle[c]);
-      end
-    end
-    prev_reset_n = phy_dfi_reset_n;
     if (n % 32 == 0) begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
         if (kill_step_cycle[c] >= 0) continue;
@@ -67,6 +79,7 @@ task automatic test_kill_dqt();
     end
   end
   wait_inits();
+  kill_watch = 1'b0;
   dqt_model_on = 1'b0;
   wl_model_on = 1'b0;
 

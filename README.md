@@ -342,9 +342,11 @@ seeds, one run per row.
   two-core CI run, on the other six cores, and was stopped after 218 of its
   534 rows, the longest first: 206 passing rows passed, and one failed,
   `tb_kill_dqt_step4_s704_large` ("ch1 device resets after the step start:
-  seen 0x1, expected 0x2"). That row fails in the same way on the tree before
-  this release's changes, and it is now a listed known failure whose cause
-  was not traced. Of the known rows that ran, four failed as listed, and seven
+  seen 0x1, expected 0x2"). The test sampled `phy_dfi_reset_n` only between
+  its register reads, which take several clocks, and missed the short high
+  time between the fallback's `RST_HI` and the device initialization's
+  `RST_LO`. It now counts the resets in every clock, and the row passes, as
+  do the other seven `kill_dqt` rows. Of the known rows that ran, four failed as listed, and seven
   passed and are now passing rows (`tb_cbt_accuracy_edge_s331_large`,
   `tb_cbt_accuracy_boot_s352_large`, `tb_rel_dqt_accuracy_boot_s524_large`,
   `tb_rel_refresh_leaves_s719_large`, `tb_rel_refresh_4x_cbt_owed_s713_large`,

@@ -905,6 +905,14 @@ bit and then CS again at the chosen VREF(CA). The sequencer runs the step for ra
 then for rank 1, so a channel's rank 1 asks for its eye job only after rank
 0's job has ended.
 
+The unit is built from five modules. ``pgw_cbt`` samples the configuration
+and the table and connects the others. ``pgw_cbt_mode`` runs the step's state
+sequence: the entry into CBT mode, the VREF(CA) loads over DQ, the exit, the
+cleanup, the waits at the clock-switch barriers and the leaves for refresh.
+``pgw_cbt_sweep`` runs the CS and CA searches and the VREF(CA) sweep, with
+``pgw_cbt_probe`` sending the pulses of each probe, and ``pgw_cbt_issue``
+turns each state into its commands, code requests and lane levels.
+
 The unit samples ``TRIAL_CFG``, ``PAT_CFG``, ``CBT_CFG``, ``VREF_CA_MAP`` and
 the table at the step start. Below, ``N``, ``T``, ``S``, ``k`` and ``B`` are
 the fields of ``TRIAL_CFG``, a row ``v`` maps to the VREF(CA) code

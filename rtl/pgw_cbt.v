@@ -269,7 +269,6 @@ module pgw_cbt (
   localparam integer FSP_DESC_LSB = IDX_FSP_DESC * PGW_TBL_W;
   localparam integer IDX_FSP_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_FSP_WR};
   localparam integer IDX_FSP_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_FSP_WR};
-  localparam [0:0] HAS_OTHER_RANK = (NUM_RANK > 1) ? 1'b1 : 1'b0;
   localparam integer VREF_DESC_LSB = IDX_VREF_DESC * PGW_TBL_W;
   localparam integer IDX_CBT_BASE0 = PGW_TBL_FIELD_BASE_SP0 + {28'd0, PGW_F_CBT};
   localparam integer IDX_CBT_BASE1 = PGW_TBL_FIELD_BASE_SP1 + {28'd0, PGW_F_CBT};
@@ -330,36 +329,28 @@ module pgw_cbt (
   reg [FIELD_W-1:0] fsp_data_q;
   reg [3:0] retry_limit_q;
 
-  // Step state
-  reg [PGW_CBT_STATE_W-1:0] state_q;
-  reg act_q;
-  reg cleanup_q;
-  reg swept_q;
-  reg [PGW_VCODE_W-1:0] vref_value_q;
-  reg [PGW_VCODE_W-1:0] strobed_q;
-  reg vref_long_q;
-  reg [1:0] mode_level_q;
-  reg sweep_start_q;
-  reg vload_done_q;
-  reg [PGW_CBT_STATE_W-1:0] sw_after_q;
-  reg sw_want_q;
-  reg [3:0] attempt_q;
-  reg retry_q;
-  reg homing_q;
-
-  // Leave of CBT for refresh
-  reg leave_q;
-  reg back_q;
-  reg vload_pend_q;
-  reg probe_left_q;
-  reg eye_wait_q;
-  reg probe_owed_q;
-  reg [PGW_VCODE_W-1:0] leave_code_q;
-
-  // Completion
-  reg done_q;
-  reg ok_q;
-  reg [PGW_ERR_W-1:0] err_q;
+  // Step sequence
+  wire step_start;
+  wire kill_now;
+  wire abort_now;
+  wire sweep_stop;
+  wire [PGW_CBT_STATE_W-1:0] step_state;
+  wire step_act;
+  wire step_cleanup;
+  wire step_leave;
+  wire step_rearm;
+  wire step_vref_long;
+  wire [PGW_VCODE_W-1:0] step_vref_value;
+  wire [1:0] step_mode_level;
+  wire sweep_start;
+  wire vload_done;
+  wire sweep_prime;
+  wire prb_block;
+  wire step_sw_want;
+  wire step_retry;
+  wire step_done;
+  wire step_ok;
+  wire [PGW_ERR_W-1:0] step_err;
 
   // Searches and sweep
   wire sweep_busy;
@@ -381,7 +372,6 @@ module pgw_cbt (
   wire sweep_cmd_ready;
   wire sweep_dly_ready;
   wire sweep_prime_done;
-  wire ref_prime = (state_q == PGW_CBT_S_REF_PULSE) && !act_q;
 
   // Port and device state
   wire cmd_idle;
@@ -389,18 +379,6 @@ module pgw_cbt (
   wire entered;
   wire cke_low;
   wire vref_dirty;
-
-  wire retry_left;
-  wire rearm;
-  wire step_start = seq_step_start && (seq_step_id == PGW_STEP_CBT) && (state_q == PGW_CBT_S_IDLE);
-  wire kill_now = seq_step_kill && (state_q != PGW_CBT_S_IDLE) && (state_q != PGW_CBT_S_KILL_DRAIN);
-  wire abort_now = seq_step_abort && !cleanup_q && (state_q != PGW_CBT_S_IDLE) && (state_q != PGW_CBT_S_FINISH) &&
-      (state_q != PGW_CBT_S_KILL_DRAIN);
-  wire sweep_stop = kill_now || abort_now;
-
-  // Retry a failed attempt, never an aborted one
-  assign retry_left = (err_q != PGW_ERR_ABORTED) && (attempt_q < retry_limit_q);
-  assign rearm = cleanup_q && borrowed_q && retry_left;
 
   // Pick the rank's current VREF(CA) mirror
   wire [PGW_VCODE_W-1:0] vref_now;
@@ -530,7 +508,7 @@ module pgw_cbt (
   wire [FIELD_W-1:0] cbt_off_data = field_data(
       cbt_lowest_q, cbt_width_q, cbt_base_q, {FIELD_W{1'b0}}
   );
-  wire [PGW_VCODE_W-1:0] exit_vref = (cleanup_q || leave_q) ? saved_vref_q : sweep_vref_code;
+  wire [PGW_VCODE_W-1:0] exit_vref = (step_cleanup || step_leave) ? saved_vref_q : sweep_vref_code;
   wire [FIELD_W-1:0] exit_vref_data = field_data(
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, exit_vref}
   );
@@ -538,498 +516,67 @@ module pgw_cbt (
       vref_lowest_q, vref_width_q, vref_base_q, {1'b0, saved_vref_q}
   );
 
-  // Leave CBT for refresh before a probe or a load, or while the eye job
-  // waits. Take one probe after every way back first, because a way back can
-  // outlast a refresh interval and the step would never move on.
-  wire leave_row = ref_urgent && !borrowed_q && !cleanup_q && !probe_owed_q;
-  wire leave_eye = ref_due && eye_wait_q && !borrowed_q && !cleanup_q;
-
   // Hold back the next probe request while CBT is left
   wire sweep_prb_ready;
-  wire leave_probe = leave_row && (state_q == PGW_CBT_S_SWEEP) && prb_req_valid && sweep_prb_ready;
-  wire prb_block = leave_probe || leave_q || back_q;
   assign cbt_prb_req_ready = sweep_prb_ready && !prb_block;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_owed_q <= 1'b0;
-    end else if (step_start || (cbt_prb_req_ready && prb_req_valid)) begin
-      probe_owed_q <= 1'b0;
-    end else if ((state_q == PGW_CBT_S_REF_PULSE) && act_q && sweep_prime_done) begin
-      probe_owed_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eye_wait_q <= 1'b0;
-    end else if (step_start || seq_step_kill || sweep_stop || eye_done) begin
-      eye_wait_q <= 1'b0;
-    end else if (cbt_eye_req) begin
-      eye_wait_q <= 1'b1;
-    end
-  end
-
-  // Use the short settle time for a change of at most one code
-  wire [PGW_VCODE_W-1:0] vload_up = sweep_vload_code - strobed_q;
-  wire [PGW_VCODE_W-1:0] vload_down = strobed_q - sweep_vload_code;
-  wire vload_near = (vload_up <= 7'd1) || (vload_down <= 7'd1);
-
-  // Step sequence
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= PGW_CBT_S_IDLE;
-      act_q <= 1'b0;
-      cleanup_q <= 1'b0;
-      swept_q <= 1'b0;
-      vref_value_q <= {PGW_VCODE_W{1'b0}};
-      strobed_q <= {PGW_VCODE_W{1'b0}};
-      vref_long_q <= 1'b1;
-      mode_level_q <= PGW_CBT_MODE_OFF;
-      sweep_start_q <= 1'b0;
-      vload_done_q <= 1'b0;
-      sw_after_q <= PGW_CBT_S_IDLE;
-      sw_want_q <= 1'b0;
-      attempt_q <= 4'd0;
-      retry_q <= 1'b0;
-      homing_q <= 1'b0;
-      leave_q <= 1'b0;
-      back_q <= 1'b0;
-      vload_pend_q <= 1'b0;
-      probe_left_q <= 1'b0;
-      leave_code_q <= {PGW_VCODE_W{1'b0}};
-      done_q <= 1'b0;
-      ok_q <= 1'b0;
-      err_q <= PGW_ERR_NONE;
-    end else begin
-      done_q <= 1'b0;
-      sweep_start_q <= 1'b0;
-      vload_done_q <= 1'b0;
-      retry_q <= 1'b0;
-
-      if (kill_now) begin
-        // Start nothing new and let the requests in flight finish
-        state_q <= PGW_CBT_S_KILL_DRAIN;
-      end else if (abort_now) begin
-        // Stop the searches and drain what is in flight
-        state_q <= PGW_CBT_S_DRAIN;
-        cleanup_q <= 1'b1;
-        homing_q <= 1'b0;
-        leave_q <= 1'b0;
-        back_q <= 1'b0;
-        err_q <= PGW_ERR_ABORTED;
-      end else begin
-        case (state_q)
-          PGW_CBT_S_IDLE: begin
-            if (step_start) begin
-              state_q <= PGW_CBT_S_SNAP;
-              act_q <= 1'b0;
-              cleanup_q <= 1'b0;
-              swept_q <= 1'b0;
-              attempt_q <= 4'd0;
-              homing_q <= 1'b0;
-              leave_q <= 1'b0;
-              back_q <= 1'b0;
-              vload_pend_q <= 1'b0;
-              probe_left_q <= 1'b0;
-              mode_level_q <= PGW_CBT_MODE_OFF;
-              ok_q <= 1'b0;
-              err_q <= PGW_ERR_NONE;
-            end
-          end
-
-          // Snapshot the codes
-          PGW_CBT_S_SNAP: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= fsp_apart_q ? PGW_CBT_S_FSP_MRW : PGW_CBT_S_ENTRY_MRW;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Write FSP-WR on its own when CBT sits in another register
-          PGW_CBT_S_FSP_MRW: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_ENTRY_MRW;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Enter CBT mode
-          PGW_CBT_S_ENTRY_MRW: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              mode_level_q <= PGW_CBT_MODE_HIGH;
-              state_q <= PGW_CBT_S_CKE_LO;
-              act_q <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_CKE_LO: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              vref_value_q <= back_q ? leave_code_q : saved_vref_q;
-              vref_long_q <= 1'b1;
-              act_q <= 1'b0;
-              if (!borrowed_q) begin
-                state_q <= PGW_CBT_S_CAENT;
-              end else if (HAS_OTHER_RANK) begin
-                state_q <= PGW_CBT_S_PARK_LO;
-              end else begin
-                sw_want_q <= target_sp_q;
-                sw_after_q <= PGW_CBT_S_BORROW_DEF;
-                state_q <= PGW_CBT_S_SW_WAIT;
-              end
-            end
-          end
-
-          // Park the other rank with CKE low for the switch
-          PGW_CBT_S_PARK_LO: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              sw_want_q <= target_sp_q;
-              sw_after_q <= PGW_CBT_S_BORROW_DEF;
-              state_q <= PGW_CBT_S_SW_WAIT;
-              act_q <= 1'b0;
-            end
-          end
-
-          // Start the target's training from the default codes and the boot
-          // VREF(CA), because the home codes may miss its CA eye
-          PGW_CBT_S_BORROW_DEF: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              vref_value_q <= vref_boot_q;
-              vref_long_q <= 1'b1;
-              state_q <= PGW_CBT_S_CAENT;
-              act_q <= 1'b0;
-            end
-          end
-
-          // Wait at a barrier until the clock runs at the wanted set point
-          PGW_CBT_S_SW_WAIT: begin
-            if (clk_sp == sw_want_q) begin
-              state_q <= sw_after_q;
-            end
-          end
-
-          PGW_CBT_S_CAENT: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_VL_MARK;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Load VREF(CA) through the DQ lanes. The zero wait marks the
-          // lane change on the command timeline, so the setup wait that
-          // follows counts from it.
-          PGW_CBT_S_VL_MARK: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_VL_DS;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_VL_DS: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              strobed_q <= vref_value_q;
-              state_q <= PGW_CBT_S_VL_DH;
-              act_q <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_VL_DH: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_VL_SETTLE;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_VL_SETTLE: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              act_q <= 1'b0;
-              if (rearm) begin
-                // Start the next attempt inside CBT at the borrowed clock
-                cleanup_q <= 1'b0;
-                err_q <= PGW_ERR_NONE;
-                attempt_q <= attempt_q + 1'b1;
-                retry_q <= 1'b1;
-                sweep_start_q <= 1'b1;
-                swept_q <= 1'b1;
-                state_q <= PGW_CBT_S_SWEEP;
-              end else if ((cleanup_q || homing_q) && borrowed_q) begin
-                sw_want_q <= home_sp_q;
-                sw_after_q <= PGW_CBT_S_EXIT_CKE;
-                state_q <= PGW_CBT_S_SW_WAIT;
-              end else if (cleanup_q || leave_q) begin
-                state_q <= PGW_CBT_S_EXIT_CKE;
-              end else if (back_q) begin
-                state_q <= PGW_CBT_S_REF_CS;
-              end else begin
-                sweep_start_q <= !swept_q;
-                vload_done_q <= swept_q;
-                swept_q <= 1'b1;
-                state_q <= PGW_CBT_S_SWEEP;
-              end
-            end
-          end
-
-          // Serve the searches until they end
-          PGW_CBT_S_SWEEP: begin
-            if (sweep_vload_req && !leave_row) begin
-              vref_value_q <= sweep_vload_code;
-              vref_long_q <= !vload_near;
-              state_q <= PGW_CBT_S_VL_MARK;
-            end else if (sweep_done) begin
-              if (sweep_err == PGW_ERR_NONE) begin
-                // Put the home codes and VREF(CA) back for the exit at the
-                // home clock, whose CA eye the trained codes may miss
-                homing_q <= borrowed_q;
-                state_q  <= borrowed_q ? PGW_CBT_S_CL_RESTORE : PGW_CBT_S_EXIT_CKE;
-              end else begin
-                err_q <= sweep_err;
-                cleanup_q <= 1'b1;
-                state_q <= PGW_CBT_S_DRAIN;
-              end
-            end else if (sweep_vload_req) begin
-              leave_code_q <= sweep_vload_code;
-              vload_pend_q <= 1'b1;
-              leave_q <= 1'b1;
-              state_q <= PGW_CBT_S_REF_DRAIN;
-            end else if (leave_probe) begin
-              leave_code_q <= strobed_q;
-              probe_left_q <= 1'b1;
-              leave_q <= 1'b1;
-              state_q <= PGW_CBT_S_REF_DRAIN;
-            end else if (leave_eye) begin
-              leave_code_q <= strobed_q;
-              leave_q <= 1'b1;
-              state_q <= PGW_CBT_S_REF_DRAIN;
-            end
-          end
-
-          // Leave CBT mode
-          PGW_CBT_S_EXIT_CKE: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              act_q <= 1'b0;
-              if (borrowed_q && HAS_OTHER_RANK) begin
-                state_q <= PGW_CBT_S_PARK_HI;
-              end else begin
-                mode_level_q <= PGW_CBT_MODE_LOW;
-                state_q <= PGW_CBT_S_EXIT_MRW_CBT;
-              end
-            end
-          end
-
-          // Wake the other rank after the switch back
-          PGW_CBT_S_PARK_HI: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              mode_level_q <= PGW_CBT_MODE_LOW;
-              state_q <= PGW_CBT_S_EXIT_MRW_CBT;
-              act_q <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_EXIT_MRW_CBT: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_EXIT_MRW_VREF;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_EXIT_MRW_VREF: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              act_q <= 1'b0;
-              if (cleanup_q) begin
-                state_q <= PGW_CBT_S_CL_RESTORE_ALL;
-              end else if (leave_q) begin
-                state_q <= PGW_CBT_S_REF_HOLD;
-              end else begin
-                state_q <= PGW_CBT_S_FINISH;
-              end
-            end
-          end
-
-          // Let every request in flight finish before the cleanup
-          PGW_CBT_S_DRAIN: begin
-            if (cmd_idle && dly_idle && !sweep_busy) begin
-              act_q <= 1'b0;
-              if (cke_low) begin
-                state_q <= PGW_CBT_S_CL_RESTORE;
-              end else if (entered) begin
-                state_q <= PGW_CBT_S_EXIT_CKE;
-              end else if (vref_dirty) begin
-                state_q <= PGW_CBT_S_CL_VREF_MRW;
-              end else begin
-                state_q <= PGW_CBT_S_CL_RESTORE_ALL;
-              end
-            end
-          end
-
-          // Restore the codes, then load the saved VREF(CA) while CKE is low.
-          // An attempt retried at a borrowed clock takes the defaults instead.
-          PGW_CBT_S_CL_RESTORE: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= PGW_CBT_S_CL_WAIT_DH;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Hold the last strobed value before it changes
-          PGW_CBT_S_CL_WAIT_DH: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              vref_value_q <= rearm ? vref_boot_q : saved_vref_q;
-              vref_long_q <= 1'b1;
-              state_q <= PGW_CBT_S_CAENT;
-              act_q <= 1'b0;
-            end
-          end
-
-          // Put back the saved VREF(CA) after CBT was left
-          PGW_CBT_S_CL_VREF_MRW: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (cmd_idle) begin
-              state_q <= PGW_CBT_S_CL_RESTORE_ALL;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_CL_RESTORE_ALL: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= PGW_CBT_S_FINISH;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Release the lanes after a kill without reporting. The mode lane
-          // stays high until the last CBT pulse has gone out and returned.
-          PGW_CBT_S_KILL_DRAIN: begin
-            if (cmd_idle && dly_idle && !sweep_busy) begin
-              mode_level_q <= PGW_CBT_MODE_OFF;
-              state_q <= PGW_CBT_S_IDLE;
-            end
-          end
-
-          // Release the lanes and report
-          PGW_CBT_S_FINISH: begin
-            mode_level_q <= PGW_CBT_MODE_OFF;
-            done_q <= 1'b1;
-            ok_q <= !cleanup_q;
-            state_q <= PGW_CBT_S_IDLE;
-          end
-
-          // Leave CBT for refresh in the cleanup order, so that the exit
-          // commands decode at the step-start codes and VREF(CA)
-          PGW_CBT_S_REF_DRAIN: begin
-            if (cmd_idle && dly_idle) begin
-              act_q   <= 1'b0;
-              state_q <= PGW_CBT_S_CL_RESTORE;
-            end
-          end
-
-          // Let the arbiter refresh until nothing is owed and work waits
-          PGW_CBT_S_REF_HOLD: begin
-            mode_level_q <= PGW_CBT_MODE_OFF;
-            if (sweep_vload_req) begin
-              leave_code_q <= sweep_vload_code;
-              vload_pend_q <= 1'b1;
-            end
-            if (sweep_done) begin
-              err_q <= sweep_err;
-              cleanup_q <= 1'b1;
-              leave_q <= 1'b0;
-              state_q <= PGW_CBT_S_DRAIN;
-            end else if ((vload_pend_q || probe_left_q) && !ref_due) begin
-              leave_q <= 1'b0;
-              back_q  <= 1'b1;
-              act_q   <= 1'b0;
-              state_q <= PGW_CBT_S_ENTRY_MRW;
-            end
-          end
-
-          // Write back the last CS and CA codes after the entry
-          PGW_CBT_S_REF_CS: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= PGW_CBT_S_REF_CA;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_REF_CA: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= PGW_CBT_S_REF_APPLY;
-              act_q   <= 1'b0;
-            end
-          end
-
-          PGW_CBT_S_REF_APPLY: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (dly_idle) begin
-              state_q <= PGW_CBT_S_REF_PULSE;
-              act_q   <= 1'b0;
-            end
-          end
-
-          // Set the feedback lanes and the CS reference with one unscored
-          // pulse, then go on where the step stopped
-          PGW_CBT_S_REF_PULSE: begin
-            if (!act_q) begin
-              act_q <= 1'b1;
-            end else if (sweep_prime_done) begin
-              vload_done_q <= vload_pend_q;
-              back_q <= 1'b0;
-              vload_pend_q <= 1'b0;
-              probe_left_q <= 1'b0;
-              state_q <= PGW_CBT_S_SWEEP;
-              act_q <= 1'b0;
-            end
-          end
-
-          default: begin
-            state_q <= PGW_CBT_S_IDLE;
-            act_q   <= 1'b0;
-          end
-        endcase
-      end
-    end
-  end
+  // Entry, exit, cleanup and leaves for refresh
+  pgw_cbt_mode #(
+      .NUM_RANK(NUM_RANK)
+  ) u_mode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_step_start(seq_step_start),
+      .seq_step_id(seq_step_id),
+      .seq_step_abort(seq_step_abort),
+      .seq_step_kill(seq_step_kill),
+      .clk_sp(clk_sp),
+      .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .cfg_borrowed(borrowed_q),
+      .cfg_home_sp(home_sp_q),
+      .cfg_target_sp(target_sp_q),
+      .cfg_fsp_apart(fsp_apart_q),
+      .cfg_saved_vref(saved_vref_q),
+      .cfg_vref_boot(vref_boot_q),
+      .cfg_retry_limit(retry_limit_q),
+      .issue_cmd_idle(cmd_idle),
+      .issue_dly_idle(dly_idle),
+      .issue_entered(entered),
+      .issue_cke_low(cke_low),
+      .issue_vref_dirty(vref_dirty),
+      .sweep_busy(sweep_busy),
+      .sweep_done(sweep_done),
+      .sweep_err(sweep_err),
+      .sweep_vload_req(sweep_vload_req),
+      .sweep_vload_code(sweep_vload_code),
+      .sweep_prime_done(sweep_prime_done),
+      .sweep_prb_ready(sweep_prb_ready),
+      .sweep_eye_req(cbt_eye_req),
+      .prb_req_valid(prb_req_valid),
+      .eye_done(eye_done),
+      .mode_start(step_start),
+      .mode_kill(kill_now),
+      .mode_abort(abort_now),
+      .mode_stop(sweep_stop),
+      .mode_state(step_state),
+      .mode_act(step_act),
+      .mode_cleanup(step_cleanup),
+      .mode_leave(step_leave),
+      .mode_rearm(step_rearm),
+      .mode_vref_long(step_vref_long),
+      .mode_vref_value(step_vref_value),
+      .mode_level(step_mode_level),
+      .mode_sweep_start(sweep_start),
+      .mode_vload_done(vload_done),
+      .mode_prime(sweep_prime),
+      .mode_prb_block(prb_block),
+      .mode_sw_want(step_sw_want),
+      .mode_retry(step_retry),
+      .mode_done(step_done),
+      .mode_ok(step_ok),
+      .mode_err(step_err)
+  );
 
   // Commands, code requests and lanes of each state
   pgw_cbt_issue u_issue (
@@ -1039,14 +586,14 @@ module pgw_cbt (
       .seq_step_kill(seq_step_kill),
       .step_kill(kill_now),
       .step_abort(abort_now),
-      .step_state(state_q),
-      .step_act(act_q),
-      .step_cleanup(cleanup_q),
-      .step_leave(leave_q),
-      .step_rearm(rearm),
-      .step_vref_long(vref_long_q),
-      .step_vref_value(vref_value_q),
-      .step_mode_level(mode_level_q),
+      .step_state(step_state),
+      .step_act(step_act),
+      .step_cleanup(step_cleanup),
+      .step_leave(step_leave),
+      .step_rearm(step_rearm),
+      .step_vref_long(step_vref_long),
+      .step_vref_value(step_vref_value),
+      .step_mode_level(step_mode_level),
       .cfg_rank(rank_q),
       .cfg_cbt_ma(cbt_ma_q),
       .cfg_vref_ma(vref_ma_q),
@@ -1105,16 +652,16 @@ module pgw_cbt (
       .cfg_vref_start(vref_start_q),
       .cfg_vref_step(vref_step_q),
       .cfg_fb_lanes(fb_lanes_q),
-      .sweep_start(sweep_start_q),
+      .sweep_start(sweep_start),
       .sweep_stop(sweep_stop),
-      .sweep_prime(ref_prime),
+      .sweep_prime(sweep_prime),
       .sweep_prime_done(sweep_prime_done),
       .sweep_busy(sweep_busy),
       .sweep_done(sweep_done),
       .sweep_err(sweep_err),
       .sweep_vload_req(sweep_vload_req),
       .sweep_vload_code(sweep_vload_code),
-      .vload_done(vload_done_q),
+      .vload_done(vload_done),
       .sweep_vref_code(sweep_vref_code),
       .sweep_record(cbt_record),
       .sweep_edge_info(cbt_edge_info),
@@ -1174,16 +721,16 @@ module pgw_cbt (
   );
 
   // Step outputs
-  assign cbt_done = done_q;
-  assign cbt_ok = ok_q;
-  assign cbt_err = err_q;
-  assign cbt_busy = (state_q != PGW_CBT_S_IDLE);
+  assign cbt_done = step_done;
+  assign cbt_ok = step_ok;
+  assign cbt_err = step_err;
+  assign cbt_busy = (step_state != PGW_CBT_S_IDLE);
 
   // CA of the CBT pulses
   assign cbt_cmd_ca = sweep_cmd_ca;
 
   // Let the arbiter refresh only while CBT has been left
-  assign cbt_ref_hold = (state_q != PGW_CBT_S_REF_HOLD);
+  assign cbt_ref_hold = (step_state != PGW_CBT_S_REF_HOLD);
 
   // Edge search configuration
   assign cbt_edge_coarse = coarse_q;
@@ -1201,11 +748,11 @@ module pgw_cbt (
   assign cbt_cmp_data = {{(PGW_BEATS * PGW_LANES - PGW_CA_W) {1'b0}}, sweep_cmp_ca};
 
   // Barrier outputs
-  assign cbt_borrowed = borrowed_q && (state_q != PGW_CBT_S_IDLE);
-  assign cbt_retry = retry_q;
-  assign cbt_sw_ask = (state_q == PGW_CBT_S_SW_WAIT) && (clk_sp != sw_want_q);
-  assign cbt_sw_sp = sw_want_q;
-  assign cbt_sw_wait = (state_q == PGW_CBT_S_SW_WAIT);
+  assign cbt_borrowed = borrowed_q && (step_state != PGW_CBT_S_IDLE);
+  assign cbt_retry = step_retry;
+  assign cbt_sw_ask = (step_state == PGW_CBT_S_SW_WAIT) && (clk_sp != step_sw_want);
+  assign cbt_sw_sp = step_sw_want;
+  assign cbt_sw_wait = (step_state == PGW_CBT_S_SW_WAIT);
 
   // Final codes of the last sweep, for the write-back after a borrowed step
   assign cbt_final_codes = {sweep_vref_code, sweep_cs_code, sweep_final_ca};

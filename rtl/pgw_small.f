@@ -18,6 +18,7 @@ rtl/pgw_seq_run.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_seq_clk.v
+rtl/pgw_cbt_mode.v
 rtl/pgw_cbt.v
 rtl/pgw_cbt_sweep.v
 rtl/pgw_cbt_probe.v

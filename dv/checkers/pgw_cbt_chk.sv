@@ -718,7 +718,7 @@ bind pgw_cbt pgw_cbt_chk #(
     .eye_row_lock(eye_row_lock),
     .eye_done(eye_done),
     .sweep_vload_req(sweep_vload_req),
-    .vload_done_q(vload_done_q),
+    .vload_done_q(vload_done),
     .sweep_done(sweep_done),
     .cbt_dq_oe(cbt_dq_oe),
     .cbt_dq(cbt_dq),

@@ -12,6 +12,7 @@ abc scorr; pdr
 read_verilog -I . pgw_cbt_probe.v
 read_verilog -I . pgw_cbt_sweep.v
 read_verilog -I . pgw_cbt_issue.v
+read_verilog -I . pgw_cbt_mode.v
 read_verilog -I . pgw_cbt.v
 read_verilog -I . pgw_cbt_mut.v
 proc
@@ -28,5 +29,6 @@ setundef -zero -init
 ../../../rtl/pgw_cbt_probe.v
 ../../../rtl/pgw_cbt_sweep.v
 ../../../rtl/pgw_cbt_issue.v
+../../../rtl/pgw_cbt_mode.v
 ../../../rtl/pgw_cbt.v
 $PGW_EQUIV_PLANT/rtl/pgw_cbt_mut.v

@@ -160,7 +160,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Cells and registers | 349,827 and 73,988 (large), 172,886 and 37,644 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
-| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` | each proved equal to the module before it at its ports | proved equal | `tools/equiv_split.sh` |
+| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports, the mode control of `pgw_cbt` with one and with two ranks | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |

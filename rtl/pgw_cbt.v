@@ -101,6 +101,9 @@ module pgw_cbt (
     cbt_dq_oe,
     cbt_dq,
     cbt_dqs,
+    cbt_commit_ca,
+    cbt_commit_rank,
+    cbt_commit_code,
     clk_sp,
     csr_retry,
     cbt_borrowed,
@@ -242,6 +245,11 @@ module pgw_cbt (
   output wire [PGW_DQ_W-1:0] cbt_dq;
   output wire [PGW_BYTES-1:0] cbt_dqs;
 
+  // Chosen VREF(CA) row committed, in the issue clock of its strobe or field write
+  output wire cbt_commit_ca;
+  output wire cbt_commit_rank;
+  output wire [PGW_VCODE_W-1:0] cbt_commit_code;
+
   // Set-point clock and barriers
   input wire clk_sp;
   input wire [3:0] csr_retry;
@@ -359,6 +367,8 @@ module pgw_cbt (
   wire sweep_vload_req;
   wire [PGW_VCODE_W-1:0] sweep_vload_code;
   wire [PGW_VCODE_W-1:0] sweep_vref_code;
+  wire sweep_vload_pick;
+  wire step_load_pick;
   wire sweep_cmd_valid;
   wire [PGW_CA_W-1:0] sweep_cmd_ca;
   wire sweep_dly_valid;
@@ -550,6 +560,7 @@ module pgw_cbt (
       .sweep_err(sweep_err),
       .sweep_vload_req(sweep_vload_req),
       .sweep_vload_code(sweep_vload_code),
+      .sweep_vload_pick(sweep_vload_pick),
       .sweep_prime_done(sweep_prime_done),
       .sweep_prb_ready(sweep_prb_ready),
       .sweep_eye_req(cbt_eye_req),
@@ -566,6 +577,7 @@ module pgw_cbt (
       .mode_rearm(step_rearm),
       .mode_vref_long(step_vref_long),
       .mode_vref_value(step_vref_value),
+      .mode_load_pick(step_load_pick),
       .mode_level(step_mode_level),
       .mode_sweep_start(sweep_start),
       .mode_vload_done(vload_done),
@@ -593,6 +605,7 @@ module pgw_cbt (
       .step_rearm(step_rearm),
       .step_vref_long(step_vref_long),
       .step_vref_value(step_vref_value),
+      .step_load_pick(step_load_pick),
       .step_mode_level(step_mode_level),
       .cfg_rank(rank_q),
       .cfg_cbt_ma(cbt_ma_q),
@@ -638,7 +651,8 @@ module pgw_cbt (
       .dly_rsp_valid(dly_rsp_valid),
       .issue_dq_oe(cbt_dq_oe),
       .issue_dq(cbt_dq),
-      .issue_dqs(cbt_dqs)
+      .issue_dqs(cbt_dqs),
+      .issue_commit(cbt_commit_ca)
   );
 
   pgw_cbt_sweep u_sweep (
@@ -661,6 +675,7 @@ module pgw_cbt (
       .sweep_err(sweep_err),
       .sweep_vload_req(sweep_vload_req),
       .sweep_vload_code(sweep_vload_code),
+      .sweep_vload_pick(sweep_vload_pick),
       .vload_done(vload_done),
       .sweep_vref_code(sweep_vref_code),
       .sweep_record(cbt_record),
@@ -756,5 +771,7 @@ module pgw_cbt (
 
   // Final codes of the last sweep, for the write-back after a borrowed step
   assign cbt_final_codes = {sweep_vref_code, sweep_cs_code, sweep_final_ca};
+  assign cbt_commit_rank = rank_q;
+  assign cbt_commit_code = sweep_vref_code;
 
 endmodule

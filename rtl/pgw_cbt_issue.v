@@ -14,6 +14,7 @@ module pgw_cbt_issue (
     step_rearm,
     step_vref_long,
     step_vref_value,
+    step_load_pick,
     step_mode_level,
     cfg_rank,
     cfg_cbt_ma,
@@ -59,7 +60,8 @@ module pgw_cbt_issue (
     dly_rsp_valid,
     issue_dq_oe,
     issue_dq,
-    issue_dqs
+    issue_dqs,
+    issue_commit
 );
 
   `include "pgw_defs.vh"
@@ -93,6 +95,7 @@ module pgw_cbt_issue (
   input wire step_rearm;
   input wire step_vref_long;
   input wire [PGW_VCODE_W-1:0] step_vref_value;
+  input wire step_load_pick;
   input wire [1:0] step_mode_level;
 
   // Configuration sampled at the step start
@@ -151,6 +154,9 @@ module pgw_cbt_issue (
   output wire [PGW_DQ_W-1:0] issue_dq_oe;
   output wire [PGW_DQ_W-1:0] issue_dq;
   output wire [PGW_BYTES-1:0] issue_dqs;
+
+  // Chosen VREF(CA) row set in the devices, in the issue clock
+  output reg issue_commit;
 
   integer i;
 
@@ -296,12 +302,20 @@ module pgw_cbt_issue (
       dq_oe_q <= {PGW_DQ_W{1'b0}};
       dq_q <= {PGW_DQ_W{1'b0}};
       dqs_q <= {PGW_BYTES{1'b0}};
+      issue_commit <= 1'b0;
     end else begin
       dqs_q <= {PGW_BYTES{1'b0}};
+      issue_commit <= 1'b0;
       if (ctl_cmd_hs) begin
         cmd_valid_q <= 1'b0;
         cmd_other_q <= 1'b0;
       end
+
+      // Commit the chosen row again with the exit's field write
+      if (ctl_cmd_hs && (step_state == PGW_CBT_S_EXIT_MRW_VREF) && (cmd_tag_q == TAG_NONE)) begin
+        issue_commit <= 1'b1;
+      end
+
       if (dly_valid_q && dly_req_ready) begin
         dly_valid_q <= 1'b0;
         dly_own_q   <= 1'b0;
@@ -407,6 +421,7 @@ module pgw_cbt_issue (
               cmd_wait_q <= PGW_T_DSTRAIN;
             end else if (cmd_idle) begin
               dqs_q[cfg_strobe_byte] <= 1'b1;
+              issue_commit <= step_load_pick;
             end
           end
 

@@ -27,6 +27,7 @@ module pgw_cbt_mode (
     sweep_err,
     sweep_vload_req,
     sweep_vload_code,
+    sweep_vload_pick,
     sweep_prime_done,
     sweep_prb_ready,
     sweep_eye_req,
@@ -43,6 +44,7 @@ module pgw_cbt_mode (
     mode_rearm,
     mode_vref_long,
     mode_vref_value,
+    mode_load_pick,
     mode_level,
     mode_sweep_start,
     mode_vload_done,
@@ -96,6 +98,7 @@ module pgw_cbt_mode (
   input wire [PGW_ERR_W-1:0] sweep_err;
   input wire sweep_vload_req;
   input wire [PGW_VCODE_W-1:0] sweep_vload_code;
+  input wire sweep_vload_pick;
   input wire sweep_prime_done;
   input wire sweep_prb_ready;
   input wire sweep_eye_req;
@@ -114,6 +117,7 @@ module pgw_cbt_mode (
   output wire mode_rearm;
   output wire mode_vref_long;
   output wire [PGW_VCODE_W-1:0] mode_vref_value;
+  output wire mode_load_pick;
   output wire [1:0] mode_level;
   output wire mode_sweep_start;
   output wire mode_vload_done;
@@ -152,6 +156,11 @@ module pgw_cbt_mode (
   reg eye_wait_q;
   reg probe_owed_q;
   reg [PGW_VCODE_W-1:0] leave_code_q;
+
+  // Loads of the chosen row, whose strobe commits it
+  reg load_pick_q;
+  reg strobed_pick_q;
+  reg leave_pick_q;
 
   // Completion
   reg done_q;
@@ -230,6 +239,9 @@ module pgw_cbt_mode (
       vload_pend_q <= 1'b0;
       probe_left_q <= 1'b0;
       leave_code_q <= {PGW_VCODE_W{1'b0}};
+      load_pick_q <= 1'b0;
+      strobed_pick_q <= 1'b0;
+      leave_pick_q <= 1'b0;
       done_q <= 1'b0;
       ok_q <= 1'b0;
       err_q <= PGW_ERR_NONE;
@@ -264,6 +276,9 @@ module pgw_cbt_mode (
               back_q <= 1'b0;
               vload_pend_q <= 1'b0;
               probe_left_q <= 1'b0;
+              load_pick_q <= 1'b0;
+              strobed_pick_q <= 1'b0;
+              leave_pick_q <= 1'b0;
               mode_level_q <= PGW_CBT_MODE_OFF;
               ok_q <= 1'b0;
               err_q <= PGW_ERR_NONE;
@@ -306,6 +321,7 @@ module pgw_cbt_mode (
               act_q <= 1'b1;
             end else if (issue_cmd_idle) begin
               vref_value_q <= back_q ? leave_code_q : cfg_saved_vref;
+              load_pick_q <= back_q && leave_pick_q;
               vref_long_q <= 1'b1;
               act_q <= 1'b0;
               if (!cfg_borrowed) begin
@@ -339,6 +355,7 @@ module pgw_cbt_mode (
               act_q <= 1'b1;
             end else if (issue_dly_idle) begin
               vref_value_q <= cfg_vref_boot;
+              load_pick_q <= 1'b0;
               vref_long_q <= 1'b1;
               state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;
@@ -378,6 +395,7 @@ module pgw_cbt_mode (
               act_q <= 1'b1;
             end else if (issue_cmd_idle) begin
               strobed_q <= vref_value_q;
+              strobed_pick_q <= load_pick_q;
               state_q <= PGW_CBT_S_VL_DH;
               act_q <= 1'b0;
             end
@@ -427,6 +445,7 @@ module pgw_cbt_mode (
           PGW_CBT_S_SWEEP: begin
             if (sweep_vload_req && !leave_row) begin
               vref_value_q <= sweep_vload_code;
+              load_pick_q <= sweep_vload_pick;
               vref_long_q <= !vload_near;
               state_q <= PGW_CBT_S_VL_MARK;
             end else if (sweep_done) begin
@@ -442,16 +461,19 @@ module pgw_cbt_mode (
               end
             end else if (sweep_vload_req) begin
               leave_code_q <= sweep_vload_code;
+              leave_pick_q <= sweep_vload_pick;
               vload_pend_q <= 1'b1;
               leave_q <= 1'b1;
               state_q <= PGW_CBT_S_REF_DRAIN;
             end else if (leave_probe) begin
               leave_code_q <= strobed_q;
+              leave_pick_q <= strobed_pick_q;
               probe_left_q <= 1'b1;
               leave_q <= 1'b1;
               state_q <= PGW_CBT_S_REF_DRAIN;
             end else if (leave_eye) begin
               leave_code_q <= strobed_q;
+              leave_pick_q <= strobed_pick_q;
               leave_q <= 1'b1;
               state_q <= PGW_CBT_S_REF_DRAIN;
             end
@@ -540,6 +562,7 @@ module pgw_cbt_mode (
               act_q <= 1'b1;
             end else if (issue_cmd_idle) begin
               vref_value_q <= rearm ? cfg_vref_boot : cfg_saved_vref;
+              load_pick_q <= 1'b0;
               vref_long_q <= 1'b1;
               state_q <= PGW_CBT_S_CAENT;
               act_q <= 1'b0;
@@ -596,6 +619,7 @@ module pgw_cbt_mode (
             mode_level_q <= PGW_CBT_MODE_OFF;
             if (sweep_vload_req) begin
               leave_code_q <= sweep_vload_code;
+              leave_pick_q <= sweep_vload_pick;
               vload_pend_q <= 1'b1;
             end
             if (sweep_done) begin
@@ -675,6 +699,7 @@ module pgw_cbt_mode (
   assign mode_rearm = rearm;
   assign mode_vref_long = vref_long_q;
   assign mode_vref_value = vref_value_q;
+  assign mode_load_pick = load_pick_q;
   assign mode_level = mode_level_q;
   assign mode_sweep_start = sweep_start_q;
   assign mode_vload_done = vload_done_q;

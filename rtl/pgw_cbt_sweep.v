@@ -20,6 +20,7 @@ module pgw_cbt_sweep (
     sweep_err,
     sweep_vload_req,
     sweep_vload_code,
+    sweep_vload_pick,
     vload_done,
     sweep_vref_code,
     sweep_record,
@@ -119,6 +120,7 @@ module pgw_cbt_sweep (
   output wire [PGW_ERR_W-1:0] sweep_err;
   output wire sweep_vload_req;
   output wire [PGW_VCODE_W-1:0] sweep_vload_code;
+  output wire sweep_vload_pick;
   input wire vload_done;
   output wire [PGW_VCODE_W-1:0] sweep_vref_code;
   output wire [PGW_CA_W*PGW_TAP_W-1:0] sweep_final_ca;
@@ -762,6 +764,7 @@ module pgw_cbt_sweep (
   assign sweep_err = err_q;
   assign sweep_vload_req = vload_req_q;
   assign sweep_vload_code = vload_code_q;
+  assign sweep_vload_pick = (state_q == W_PICK_VREF);
   assign sweep_vref_code = pick_code_q;
   assign sweep_edge_info = edge_info_q;
 

@@ -387,6 +387,16 @@ module pgw_chan (
   wire [PGW_TAP_W-1:0] dly_rd_data;
   wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_ca;
   wire [NUM_RANK*PGW_VCODE_W-1:0] dly_vref_dq;
+  wire seq_commit_ca;
+  wire seq_commit_dq;
+  wire seq_commit_rank;
+  wire [PGW_VCODE_W-1:0] seq_commit_code;
+  wire cbt_commit_ca;
+  wire cbt_commit_rank;
+  wire [PGW_VCODE_W-1:0] cbt_commit_code;
+  wire dqp_commit_dq;
+  wire dqp_commit_rank;
+  wire [PGW_VCODE_W-1:0] dqp_commit_code;
 
   // Sequencer wires
   wire [PGW_OWNER_W-1:0] seq_owner;
@@ -617,6 +627,7 @@ module pgw_chan (
   wire [PGW_LANES-1:0] dqt_probe_mask;
   wire [PGW_LANE_CODES_W-1:0] dqt_probe_codes;
   wire dqt_probe_stop;
+  wire dqt_probe_commit;
   wire dqp_busy;
   wire dqp_rsp_valid;
   wire [PGW_LANE_CNT_W-1:0] dqp_rsp_count;
@@ -966,6 +977,10 @@ module pgw_chan (
       .seq_dly_req_group(seq_dly_req_group),
       .seq_dly_req_mask(seq_dly_req_mask),
       .seq_dly_req_codes(seq_dly_req_codes),
+      .seq_commit_ca(seq_commit_ca),
+      .seq_commit_dq(seq_commit_dq),
+      .seq_commit_rank(seq_commit_rank),
+      .seq_commit_code(seq_commit_code),
       .dly_rsp_valid(dly_rsp_valid),
       .seq_dly_rd_rank(seq_dly_rd_rank),
       .seq_dly_rd_slot(seq_dly_rd_slot),
@@ -1116,6 +1131,9 @@ module pgw_chan (
       .cbt_dq_oe(cbt_dq_oe),
       .cbt_dq(cbt_dq),
       .cbt_dqs(cbt_dqs),
+      .cbt_commit_ca(cbt_commit_ca),
+      .cbt_commit_rank(cbt_commit_rank),
+      .cbt_commit_code(cbt_commit_code),
       .clk_sp(clk_sp),
       .csr_retry(csr_retry),
       .cbt_borrowed(cbt_borrowed),
@@ -1283,6 +1301,7 @@ module pgw_chan (
       .dqt_probe_mask(dqt_probe_mask),
       .dqt_probe_codes(dqt_probe_codes),
       .dqt_probe_stop(dqt_probe_stop),
+      .dqt_probe_commit(dqt_probe_commit),
       .dqp_busy(dqp_busy),
       .dqp_rsp_valid(dqp_rsp_valid),
       .dqp_rsp_count(dqp_rsp_count),
@@ -1323,6 +1342,10 @@ module pgw_chan (
       .dqt_probe_mask(dqt_probe_mask),
       .dqt_probe_codes(dqt_probe_codes),
       .dqt_probe_stop(dqt_probe_stop),
+      .dqt_probe_commit(dqt_probe_commit),
+      .dqp_commit_dq(dqp_commit_dq),
+      .dqp_commit_rank(dqp_commit_rank),
+      .dqp_commit_code(dqp_commit_code),
       .dqp_busy(dqp_busy),
       .dqp_rsp_valid(dqp_rsp_valid),
       .dqp_rsp_count(dqp_rsp_count),
@@ -1416,6 +1439,15 @@ module pgw_chan (
       .pat_fix_invert(dqp_pat_fix_invert)
   );
 
+  // Gather the VREF commits of the owner that issued the command
+  wire dly_commit_ca = seq_commit_ca | cbt_commit_ca;
+  wire dly_commit_dq = seq_commit_dq | dqp_commit_dq;
+  wire seq_commit = seq_commit_ca | seq_commit_dq;
+  wire dly_commit_rank = seq_commit ? seq_commit_rank :
+      (cbt_commit_ca ? cbt_commit_rank : dqp_commit_rank);
+  wire [PGW_VCODE_W-1:0] dly_commit_code = seq_commit ? seq_commit_code :
+      (cbt_commit_ca ? cbt_commit_code : dqp_commit_code);
+
   pgw_dly #(
       .NUM_RANK(NUM_RANK)
   ) u_dly (
@@ -1429,6 +1461,10 @@ module pgw_chan (
       .csr_hvref_boot(csr_hvref_boot),
       .dly_fsp(seq_step_sp),
       .dly_dev_reset(!phy_dfi_reset_n),
+      .dly_commit_ca(dly_commit_ca),
+      .dly_commit_dq(dly_commit_dq),
+      .dly_commit_rank(dly_commit_rank),
+      .dly_commit_code(dly_commit_code),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),

@@ -11,6 +11,10 @@ module pgw_dly (
     csr_hvref_boot,
     dly_fsp,
     dly_dev_reset,
+    dly_commit_ca,
+    dly_commit_dq,
+    dly_commit_rank,
+    dly_commit_code,
     dly_req_valid,
     dly_req_ready,
     dly_req_op,
@@ -57,6 +61,12 @@ module pgw_dly (
   // FSP copy that the requests commit to, and the devices held in reset
   input wire dly_fsp;
   input wire dly_dev_reset;
+
+  // Committed VREF values, in the issue clock of the command that sets them
+  input wire dly_commit_ca;
+  input wire dly_commit_dq;
+  input wire dly_commit_rank;
+  input wire [PGW_VCODE_W-1:0] dly_commit_code;
 
   // Request port
   input wire dly_req_valid;
@@ -479,8 +489,8 @@ module pgw_dly (
   endgenerate
 
   // Keep the committed VREF(CA) and VREF(DQ) of each rank and FSP copy. Only
-  // an apply of a written VREF slot commits, so a sweep row that its owner
-  // sends to the devices without a write here never reaches a mirror.
+  // the owner's commit in the issue clock of the command changes one, so a
+  // slot write and apply, as every sweep row makes, never reaches a mirror.
   localparam integer COPIES = 2;
   localparam integer MIRROR_W = 2 * PGW_VCODE_W;
 
@@ -506,36 +516,14 @@ module pgw_dly (
 
   generate
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_mirror
-      wire [PGW_VCODE_W-1:0] shadow_ca =
-          dly_shadow_flat[(r*SLOTS+PGW_SLOT_VREF_CA)*PGW_TAP_W+:PGW_VCODE_W];
-      wire [PGW_VCODE_W-1:0] shadow_dq =
-          dly_shadow_flat[(r*SLOTS+PGW_SLOT_VREF_DQ)*PGW_TAP_W+:PGW_VCODE_W];
-      wire write_ca = do_write && (dly_rank_q == r) && (dly_group_q == PGW_GRP_VREF_CA) &&
-          dly_mask_q[0];
-      wire write_dq = do_write && (dly_rank_q == r) && (dly_group_q == PGW_GRP_VREF_DQ) &&
-          dly_mask_q[0];
-      wire commit = do_apply || do_limit;
-      reg written_ca_q;
-      reg written_dq_q;
+      wire commit_rank = (dly_commit_rank == r);
+      wire commit_ca = dly_commit_ca && commit_rank;
+      wire commit_dq = dly_commit_dq && commit_rank;
       reg [MIRROR_W-1:0] mirror_q[0:COPIES-1];
       reg [MIRROR_W-1:0] mirror_snap_q[0:COPIES-1];
       integer f;
 
-      // Mark a VREF slot written until the next apply
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          written_ca_q <= 1'b0;
-          written_dq_q <= 1'b0;
-        end else if (commit || do_restore || do_defaults) begin
-          written_ca_q <= 1'b0;
-          written_dq_q <= 1'b0;
-        end else begin
-          if (write_ca) written_ca_q <= 1'b1;
-          if (write_dq) written_dq_q <= 1'b1;
-        end
-      end
-
-      // Commit, snapshot, restore and boot values of both copies
+      // Boot values, cleanup restore and commits of both copies
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (f = 0; f < COPIES; f = f + 1) begin
@@ -546,11 +534,12 @@ module pgw_dly (
           for (f = 0; f < COPIES; f = f + 1) begin
             if (boot_load) begin
               mirror_q[f] <= {csr_vref_dq_boot, csr_vref_ca_boot};
-            end else if (do_restore) begin
+            end else if (do_restore && (dly_fsp_q == f[0])) begin
               mirror_q[f] <= mirror_snap_q[f];
-            end else if (commit && (dly_fsp_q == f[0])) begin
-              if (written_ca_q) mirror_q[f][0+:PGW_VCODE_W] <= shadow_ca;
-              if (written_dq_q) mirror_q[f][PGW_VCODE_W+:PGW_VCODE_W] <= shadow_dq;
+            end
+            if (dly_fsp == f[0]) begin
+              if (commit_ca) mirror_q[f][0+:PGW_VCODE_W] <= dly_commit_code;
+              if (commit_dq) mirror_q[f][PGW_VCODE_W+:PGW_VCODE_W] <= dly_commit_code;
             end
             if (do_snapshot) begin
               mirror_snap_q[f] <= mirror_q[f];

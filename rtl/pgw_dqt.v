@@ -87,6 +87,7 @@ module pgw_dqt (
     dqt_probe_mask,
     dqt_probe_codes,
     dqt_probe_stop,
+    dqt_probe_commit,
     dqp_busy,
     dqp_rsp_valid,
     dqp_rsp_count,
@@ -240,6 +241,7 @@ module pgw_dqt (
   output wire [PGW_LANES-1:0] dqt_probe_mask;
   output wire [PGW_LANE_CODES_W-1:0] dqt_probe_codes;
   output wire dqt_probe_stop;
+  output wire dqt_probe_commit;
   input wire dqp_busy;
   input wire dqp_rsp_valid;
   input wire [PGW_LANE_CNT_W-1:0] dqp_rsp_count;
@@ -367,6 +369,7 @@ module pgw_dqt (
   wire [PGW_LANE_CODES_W-1:0] sweep_probe_codes;
   wire sweep_probe_stop;
   wire sweep_probe_open;
+  wire sweep_probe_row;
 
   wire is_dqt_step = (seq_step_id == PGW_STEP_RDQ) || (seq_step_id == PGW_STEP_RVREF) ||
       (seq_step_id == PGW_STEP_WDQ) || (seq_step_id == PGW_STEP_WVREF);
@@ -805,6 +808,7 @@ module pgw_dqt (
       .sweep_probe_codes(sweep_probe_codes),
       .sweep_probe_stop(sweep_probe_stop),
       .sweep_probe_open(sweep_probe_open),
+      .sweep_probe_row(sweep_probe_row),
       .dqp_busy(dqp_busy),
       .dqp_rsp_valid(dqp_rsp_valid && !own_open),
       .dqp_rsp_count(dqp_rsp_count),
@@ -845,6 +849,7 @@ module pgw_dqt (
   assign dqt_probe_mask = own_present ? {PGW_LANES{1'b0}} : sweep_probe_mask;
   assign dqt_probe_codes = own_present ? {PGW_LANE_CODES_W{1'b0}} : sweep_probe_codes;
   assign dqt_probe_stop = sweep_probe_stop;
+  assign dqt_probe_commit = own_present || !sweep_probe_row;
   assign dqt_probe_gap = !sweep_probe_open && !own_open && !dqp_busy && !cmd_valid_q &&
       (pending_q == {PEND_W{1'b0}});
 

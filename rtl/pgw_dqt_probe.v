@@ -17,6 +17,10 @@ module pgw_dqt_probe (
     dqt_probe_mask,
     dqt_probe_codes,
     dqt_probe_stop,
+    dqt_probe_commit,
+    dqp_commit_dq,
+    dqp_commit_rank,
+    dqp_commit_code,
     dqp_busy,
     dqp_rsp_valid,
     dqp_rsp_count,
@@ -113,6 +117,12 @@ module pgw_dqt_probe (
   input wire [PGW_LANES-1:0] dqt_probe_mask;
   input wire [PGW_LANE_CODES_W-1:0] dqt_probe_codes;
   input wire dqt_probe_stop;
+
+  // VREF(DQ) write of a value that the step leaves, in its issue clock
+  input wire dqt_probe_commit;
+  output reg dqp_commit_dq;
+  output wire dqp_commit_rank;
+  output wire [PGW_VCODE_W-1:0] dqp_commit_code;
   output wire dqp_busy;
   output wire dqp_rsp_valid;
   output wire [PGW_LANE_CNT_W-1:0] dqp_rsp_count;
@@ -413,6 +423,22 @@ module pgw_dqt_probe (
       end
     end
   end
+
+  // Commit the VREF(DQ) write in the clock after it is taken, its issue clock
+  reg commit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      dqp_commit_dq <= 1'b0;
+    end else begin
+      if (take) commit_q <= dqt_probe_commit;
+      dqp_commit_dq <= cmd_hs && (cmd_op_q == PGW_OP_MRW) && commit_q;
+    end
+  end
+
+  assign dqp_commit_rank = rank_q;
+  assign dqp_commit_code = vcode_q;
 
   // Count the responses owed to the probe
   always @(posedge clk or negedge rst_n) begin

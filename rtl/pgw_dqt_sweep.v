@@ -46,6 +46,7 @@ module pgw_dqt_sweep (
     sweep_probe_codes,
     sweep_probe_stop,
     sweep_probe_open,
+    sweep_probe_row,
     dqp_busy,
     dqp_rsp_valid,
     dqp_rsp_count,
@@ -141,6 +142,7 @@ module pgw_dqt_sweep (
   output wire [PGW_LANE_CODES_W-1:0] sweep_probe_codes;
   output wire sweep_probe_stop;
   output wire sweep_probe_open;
+  output wire sweep_probe_row;
   input wire dqp_busy;
   input wire dqp_rsp_valid;
   input wire [PGW_LANE_CNT_W-1:0] dqp_rsp_count;
@@ -665,6 +667,7 @@ module pgw_dqt_sweep (
   assign sweep_probe_codes = prq_codes_q;
   assign sweep_probe_stop = prq_stop_q;
   assign sweep_probe_open = (prq_q != P_IDLE);
+  assign sweep_probe_row = (state_q == W_ROW_VREF);
 
   // Eye engine outputs
   assign sweep_eye_row_we = row_we_q;

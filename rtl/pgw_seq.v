@@ -46,6 +46,10 @@ module pgw_seq (
     seq_dly_req_group,
     seq_dly_req_mask,
     seq_dly_req_codes,
+    seq_commit_ca,
+    seq_commit_dq,
+    seq_commit_rank,
+    seq_commit_code,
     dly_rsp_valid,
     seq_dly_rd_rank,
     seq_dly_rd_slot,
@@ -161,6 +165,10 @@ module pgw_seq (
   output wire [PGW_LANES-1:0] seq_dly_req_mask;
   output wire [PGW_LANE_CODES_W-1:0] seq_dly_req_codes;
   input wire dly_rsp_valid;
+  output wire seq_commit_ca;
+  output wire seq_commit_dq;
+  output wire seq_commit_rank;
+  output wire [PGW_VCODE_W-1:0] seq_commit_code;
   output wire seq_dly_rd_rank;
   output wire [PGW_SLOT_W-1:0] seq_dly_rd_slot;
   input wire [PGW_TAP_W-1:0] dly_rd_data;
@@ -1090,6 +1098,10 @@ module pgw_seq (
       .store_cmd_rank(store_cmd_rank),
       .store_cmd_addr(store_cmd_addr),
       .store_cmd_data(store_cmd_data),
+      .store_commit_ca(seq_commit_ca),
+      .store_commit_dq(seq_commit_dq),
+      .store_commit_rank(seq_commit_rank),
+      .store_commit_code(seq_commit_code),
       .store_dly_valid(store_dly_valid),
       .dly_req_ready(dly_req_ready),
       .store_dly_op(store_dly_op),

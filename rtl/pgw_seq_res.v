@@ -18,6 +18,10 @@ module pgw_seq_res (
     store_cmd_rank,
     store_cmd_addr,
     store_cmd_data,
+    store_commit_ca,
+    store_commit_dq,
+    store_commit_rank,
+    store_commit_code,
     store_dly_valid,
     dly_req_ready,
     store_dly_op,
@@ -74,6 +78,12 @@ module pgw_seq_res (
   output wire store_cmd_rank;
   output reg [5:0] store_cmd_addr;
   output reg [7:0] store_cmd_data;
+
+  // VREF field writes, in their issue clock
+  output reg store_commit_ca;
+  output reg store_commit_dq;
+  output reg store_commit_rank;
+  output reg [PGW_VCODE_W-1:0] store_commit_code;
 
   // Delay register port
   output reg store_dly_valid;
@@ -562,6 +572,26 @@ module pgw_seq_res (
 
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // Commit each VREF field write in the clock after it is taken, which is its
+  // issue clock
+  wire mrw_taken = store_cmd_valid && cmd_ready;
+  wire taken_ca = mrw_taken && ((state_q == ST_R_MRW_CA) || (state_q == ST_V_MRW_CA));
+  wire taken_dq = mrw_taken && ((state_q == ST_R_MRW_DQ) || (state_q == ST_V_MRW_DQ));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_commit_ca <= 1'b0;
+      store_commit_dq <= 1'b0;
+      store_commit_rank <= 1'b0;
+      store_commit_code <= {PGW_VCODE_W{1'b0}};
+    end else begin
+      store_commit_ca <= taken_ca;
+      store_commit_dq <= taken_dq;
+      store_commit_rank <= rank_q;
+      store_commit_code <= taken_ca ? vref_ca_q : vref_dq_q;
     end
   end
 

@@ -24,6 +24,11 @@ module pgw_dly_chk #(
     input wire rst_n,
     input wire dfi_window_open,
     input wire [3:0] csr_step_limit,
+    input wire dly_fsp,
+    input wire dly_commit_ca,
+    input wire dly_commit_dq,
+    input wire dly_commit_rank,
+    input wire [VCODE_W-1:0] dly_commit_code,
     input wire dly_req_valid,
     input wire dly_req_ready,
     input wire [2:0] dly_req_op,
@@ -151,13 +156,36 @@ module pgw_dly_chk #(
   )) |-> dly_rsp_valid)
   else $error("pgw_dly: codes changed with no response in the same clock");
 
-  // Change the committed VREF mirrors only by apply, restore or defaults
-  wire rsp_commit = dly_rsp_valid && pend_built && ((pend_op == DLY_APPLY) ||
-      (pend_op == DLY_APPLY_LIMIT) || (pend_op == DLY_RESTORE) || (pend_op == DLY_DEFAULTS));
+  // Change the committed VREF mirrors only by a commit, restore or defaults
+  wire rsp_mirror = dly_rsp_valid && pend_built && ((pend_op == DLY_RESTORE) ||
+      (pend_op == DLY_DEFAULTS));
+  wire commit_now = (dly_commit_ca || dly_commit_dq) && ((NUM_RANK > 1) || !dly_commit_rank);
+  reg commit_q;
+  reg [VCODE_W-1:0] commit_code_q;
+  integer commit_at_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      commit_code_q <= '0;
+      commit_at_q <= 0;
+    end else begin
+      commit_q <= commit_now;
+      commit_code_q <= dly_commit_code;
+      commit_at_q <= ((dly_commit_rank ? 4 : 0) + (dly_fsp ? 2 : 0) + (dly_commit_dq ? 1 : 0)) *
+          VCODE_W;
+    end
+  end
 
   a_mirror_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(dly_mirror_flat) |-> rsp_commit)
-  else $error("pgw_dly: a VREF mirror changed outside an apply, restore or defaults");
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(dly_mirror_flat) |->
+      (rsp_mirror || commit_q))
+  else $error("pgw_dly: a VREF mirror changed outside a commit, restore or defaults");
+
+  a_commit_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q |->
+      (dly_mirror_flat[commit_at_q+:VCODE_W] == commit_code_q))
+  else $error("pgw_dly: a committed VREF code did not reach its mirror");
 
   // Bring every code to its shadow on apply
   a_apply_arrives :
@@ -267,6 +295,11 @@ bind pgw_dly pgw_dly_chk #(
     .rst_n(rst_n),
     .dfi_window_open(dfi_window_open),
     .csr_step_limit(csr_step_limit),
+    .dly_fsp(dly_fsp),
+    .dly_commit_ca(dly_commit_ca),
+    .dly_commit_dq(dly_commit_dq),
+    .dly_commit_rank(dly_commit_rank),
+    .dly_commit_code(dly_commit_code),
     .dly_req_valid(dly_req_valid),
     .dly_req_ready(dly_req_ready),
     .dly_req_op(dly_req_op),

@@ -11,6 +11,10 @@ module pgw_dly_fv (
     csr_hvref_boot,
     dly_fsp,
     dly_dev_reset,
+    dly_commit_ca,
+    dly_commit_dq,
+    dly_commit_rank,
+    dly_commit_code,
     dly_req_valid,
     dly_req_op,
     dly_req_rank,
@@ -42,6 +46,10 @@ module pgw_dly_fv (
   input wire [PGW_VCODE_W-1:0] csr_hvref_boot;
   input wire dly_fsp;
   input wire dly_dev_reset;
+  input wire dly_commit_ca;
+  input wire dly_commit_dq;
+  input wire dly_commit_rank;
+  input wire [PGW_VCODE_W-1:0] dly_commit_code;
   input wire dly_req_valid;
   input wire [2:0] dly_req_op;
   input wire dly_req_rank;
@@ -82,6 +90,10 @@ module pgw_dly_fv (
       .csr_hvref_boot(csr_hvref_boot),
       .dly_fsp(dly_fsp),
       .dly_dev_reset(dly_dev_reset),
+      .dly_commit_ca(dly_commit_ca),
+      .dly_commit_dq(dly_commit_dq),
+      .dly_commit_rank(dly_commit_rank),
+      .dly_commit_code(dly_commit_code),
       .dly_req_valid(dly_req_valid),
       .dly_req_ready(dly_req_ready),
       .dly_req_op(dly_req_op),

@@ -32,6 +32,10 @@ module tb_dly #(
   reg [PGW_VCODE_W-1:0] csr_hvref_boot;
   reg dly_fsp;
   reg dly_dev_reset;
+  reg dly_commit_ca;
+  reg dly_commit_dq;
+  reg dly_commit_rank;
+  reg [PGW_VCODE_W-1:0] dly_commit_code;
   reg dly_req_valid;
   wire dly_req_ready;
   reg [2:0] dly_req_op;
@@ -71,6 +75,10 @@ module tb_dly #(
       .csr_hvref_boot   (csr_hvref_boot),
       .dly_fsp          (dly_fsp),
       .dly_dev_reset    (dly_dev_reset),
+      .dly_commit_ca    (dly_commit_ca),
+      .dly_commit_dq    (dly_commit_dq),
+      .dly_commit_rank  (dly_commit_rank),
+      .dly_commit_code  (dly_commit_code),
       .dly_req_valid    (dly_req_valid),
       .dly_req_ready    (dly_req_ready),
       .dly_req_op       (dly_req_op),
@@ -100,7 +108,6 @@ module tb_dly #(
 
   typedef int codes_t[RANKS][SLOTS];
   typedef int mirror_t[RANKS][2][2];
-  typedef int written_t[RANKS][2];
   typedef int trained_t[RANKS][PGW_LANES];
 
   // Run state
@@ -128,8 +135,6 @@ module tb_dly #(
   mirror_t mirror_snap;
   mirror_t post_mirror;
   mirror_t post_mirror_snap;
-  written_t written;
-  written_t post_written;
   int boot_due;
   int post_boot_due;
   int boot_loads;
@@ -177,6 +182,10 @@ module tb_dly #(
   reg [PGW_VCODE_W-1:0] pre_vref_dq_boot;
   reg [PGW_VCODE_W-1:0] pre_hvref_boot;
   reg pre_fsp;
+  reg pre_commit_ca;
+  reg pre_commit_dq;
+  reg pre_commit_rank;
+  reg [PGW_VCODE_W-1:0] pre_commit_code;
   reg pre_dev_reset;
   reg [7:0] pre_taps_per_ck;
 
@@ -292,13 +301,11 @@ module tb_dly #(
       for (slot = 0; slot < 2; slot = slot + 1) begin
         mirror[rank][slot] = '{0, 0};
         mirror_snap[rank][slot] = '{0, 0};
-        written[rank][slot] = 0;
       end
     end
     boot_due = 1;
     post_mirror = mirror;
     post_mirror_snap = mirror_snap;
-    post_written = written;
     post_boot_due = boot_due;
     shown = active;
     pending = 0;
@@ -343,37 +350,19 @@ module tb_dly #(
     end
   endtask
 
-  // Work out the mirrors after one request. Only an apply of a written VREF
-  // slot commits it, into the copy named with the request.
-  task automatic model_mirrors(input int op, input int rank, input int group,
-                               input reg [PGW_LANES-1:0] mask, input int vref_ca, input int vref_dq,
+  // Work out the mirrors after one request. Only restore and defaults change
+  // one, and a restore only in the copy named with the request.
+  task automatic model_mirrors(input int op, input int vref_ca, input int vref_dq,
                                input int fsp);
     int r;
     int k;
     post_mirror = mirror;
     post_mirror_snap = mirror_snap;
-    post_written = written;
     post_boot_due = boot_due;
     case (op)
-      PGW_DLY_WRITE: begin
-        if (rank < NUM_RANK && mask[0] && group == int'(PGW_GRP_VREF_CA)) post_written[rank][0] = 1;
-        if (rank < NUM_RANK && mask[0] && group == int'(PGW_GRP_VREF_DQ)) post_written[rank][1] = 1;
-      end
-      PGW_DLY_APPLY, PGW_DLY_APPLY_LIMIT: begin
-        for (r = 0; r < NUM_RANK; r = r + 1) begin
-          for (k = 0; k < 2; k = k + 1) begin
-            if (written[r][k] != 0) begin
-              post_mirror[r][fsp][k] = shadow[r][k==0?PGW_SLOT_VREF_CA : PGW_SLOT_VREF_DQ];
-              mirror_commits = mirror_commits + 1;
-            end
-            post_written[r][k] = 0;
-          end
-        end
-      end
       PGW_DLY_SNAPSHOT: post_mirror_snap = mirror;
       PGW_DLY_RESTORE: begin
-        post_mirror = mirror_snap;
-        for (r = 0; r < RANKS; r = r + 1) post_written[r] = '{0, 0};
+        for (r = 0; r < RANKS; r = r + 1) post_mirror[r][fsp] = mirror_snap[r][fsp];
       end
       PGW_DLY_DEFAULTS: begin
         // The boot values load only after a device reset, which the testbench holds steady
@@ -383,12 +372,27 @@ module tb_dly #(
           end
           boot_loads = boot_loads + 1;
         end
-        for (r = 0; r < RANKS; r = r + 1) post_written[r] = '{0, 0};
         post_boot_due = dly_dev_reset ? 1 : 0;
       end
       default: begin
       end
     endcase
+  endtask
+
+  // Take a commit of the edge just passed into the copy named before it
+  task automatic model_commit();
+    int r;
+    int f;
+    int k;
+    if (!pre_commit_ca && !pre_commit_dq) return;
+    r = int'(pre_commit_rank);
+    f = pre_fsp ? 1 : 0;
+    k = pre_commit_ca ? 0 : 1;
+    if (r < NUM_RANK) begin
+      mirror[r][f][k] = int'(pre_commit_code);
+      post_mirror[r][f][k] = int'(pre_commit_code);
+      mirror_commits = mirror_commits + 1;
+    end
   endtask
 
   // Check the mirror outputs of the copy named now against the model
@@ -444,7 +448,7 @@ module tb_dly #(
     post_trained = trained;
     at_target = 1;
     sat = 0;
-    model_mirrors(op, rank, group, mask, vref_ca, vref_dq, fsp);
+    model_mirrors(op, vref_ca, vref_dq, fsp);
     case (op)
       PGW_DLY_WRITE: begin
         for (lane = 0; lane < group_lanes(group); lane = lane + 1) begin
@@ -681,7 +685,6 @@ module tb_dly #(
     snapshot = post_snapshot;
     mirror = post_mirror;
     mirror_snap = post_mirror_snap;
-    written = post_written;
     boot_due = post_boot_due;
     pending = 0;
 
@@ -719,6 +722,9 @@ module tb_dly #(
       seen_valid = 1;
       return;
     end
+
+    // Take a commit, which the testbench drives only between requests
+    model_commit();
 
     // Note a device reset held over the edge
     if (pre_dev_reset) begin
@@ -843,6 +849,10 @@ module tb_dly #(
     pre_vref_dq_boot = csr_vref_dq_boot;
     pre_hvref_boot = csr_hvref_boot;
     pre_fsp = dly_fsp;
+    pre_commit_ca = dly_commit_ca;
+    pre_commit_dq = dly_commit_dq;
+    pre_commit_rank = dly_commit_rank;
+    pre_commit_code = dly_commit_code;
     pre_dev_reset = dly_dev_reset;
     pre_taps_per_ck = dly_taps_per_ck;
     if (pre_valid && $isunknown(pre_ready)) begin
@@ -858,6 +868,19 @@ module tb_dly #(
     if (below(16) == 0) dly_fsp = ~dly_fsp;
     dly_rd_rank = NUM_RANK == 2 ? 1'(below(2)) : 1'b0;
     dly_rd_slot = PGW_SLOT_W'(below(SLOTS));
+  endtask
+
+  // Commit a VREF code now and then when allowed, and scramble the fields otherwise
+  task automatic drive_commit(input int allow);
+    dly_commit_ca = 1'b0;
+    dly_commit_dq = 1'b0;
+    dly_commit_rank = 1'(draw());
+    dly_commit_code = PGW_VCODE_W'(draw());
+    if (allow != 0 && below(3) == 0) begin
+      if (below(2) == 0) dly_commit_ca = 1'b1;
+      else dly_commit_dq = 1'b1;
+      dly_commit_rank = NUM_RANK == 2 ? 1'(below(2)) : 1'b0;
+    end
   endtask
 
   // Toggle the window in runs of random length
@@ -1073,6 +1096,7 @@ module tb_dly #(
     boot_loads = 0;
     dly_fsp = 1'b0;
     dly_dev_reset = 1'b0;
+    drive_commit(0);
     for (op = 0; op < OPS; op = op + 1) begin
       op_count[op] = 0;
     end
@@ -1134,6 +1158,7 @@ module tb_dly #(
       ) != 0)) && stuck == 0) begin
         drive_read();
         drive_window();
+        drive_commit(0);
         tick();
         if (offered == 0 && dly_req_valid) begin
           dly_req_valid = 1'b0;
@@ -1155,8 +1180,10 @@ module tb_dly #(
         )) begin
           drive_read();
           drive_window();
+          drive_commit(1);
           tick();
         end
+        drive_commit(0);
       end
 
       // Reset the unit after a failure so that the next request means something

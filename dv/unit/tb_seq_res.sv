@@ -46,6 +46,10 @@ module tb_seq_res #(
   wire cmd_rank;
   wire [5:0] cmd_addr;
   wire [7:0] cmd_data;
+  wire commit_ca;
+  wire commit_dq;
+  wire commit_rank;
+  wire [PGW_VCODE_W-1:0] commit_code;
   wire dly_valid;
   wire [PGW_DLY_OP_W-1:0] dly_op;
   wire dly_rank;
@@ -79,6 +83,10 @@ module tb_seq_res #(
       .store_cmd_rank(cmd_rank),
       .store_cmd_addr(cmd_addr),
       .store_cmd_data(cmd_data),
+      .store_commit_ca(commit_ca),
+      .store_commit_dq(commit_dq),
+      .store_commit_rank(commit_rank),
+      .store_commit_code(commit_code),
       .store_dly_valid(dly_valid),
       .dly_req_ready(dly_ready),
       .store_dly_op(dly_op),
@@ -104,6 +112,9 @@ module tb_seq_res #(
   int cmd_log_addr[$];
   int cmd_log_data[$];
   int cmd_log_rank[$];
+  int cmd_log_cyc[$];
+  int commit_log[$];
+  int commit_log_cyc[$];
   int dly_log[$];
   int dly_mask_log[$];
 
@@ -166,6 +177,12 @@ module tb_seq_res #(
         cmd_log_addr.push_back(int'(cmd_addr));
         cmd_log_data.push_back(int'(cmd_data));
         cmd_log_rank.push_back(int'(cmd_rank));
+        cmd_log_cyc.push_back(cyc);
+      end
+      if (commit_ca && commit_dq) fail("VREF(CA) and VREF(DQ) committed in one clock");
+      if (commit_ca || commit_dq) begin
+        commit_log.push_back((int'(commit_dq) << 16) | (int'(commit_rank) << 8) | int'(commit_code));
+        commit_log_cyc.push_back(cyc);
       end
       if (dly_valid && dly_ready) begin
         dly_log.push_back(
@@ -233,22 +250,55 @@ module tb_seq_res #(
     go_restore = 1'b0;
   endtask
 
+  // Start the logs of a new request
+  task automatic clear_logs();
+    cmd_log_addr.delete();
+    cmd_log_data.delete();
+    cmd_log_rank.delete();
+    cmd_log_cyc.delete();
+    commit_log.delete();
+    commit_log_cyc.delete();
+    dly_log.delete();
+    dly_mask_log.delete();
+  endtask
+
+  // Check that a VREF field write commits its code in its issue clock
+  task automatic check_commit(input int index, input int mrw, input int dq, input int rank,
+                              input int code);
+    int expected;
+    expected = (dq << 16) | (rank << 8) | code;
+    if (index >= commit_log.size()) begin
+      fail($sformatf("rank %0d: no commit for the %0s field write", rank, dq ? "VREF(DQ)" :
+                                                                        "VREF(CA)"));
+    end else if (commit_log[index] != expected || commit_log_cyc[index] != cmd_log_cyc[mrw] + 1) begin
+      fail($sformatf(
+           "rank %0d: commit %05h at cycle %0d, expected %05h at cycle %0d",
+           rank,
+           commit_log[index],
+           commit_log_cyc[index],
+           expected,
+           cmd_log_cyc[mrw] + 1
+           ));
+    end
+  endtask
+
   // Write the stored VREF fields of a set point into its FSP copy
   task automatic check_vref_copy(input int sp);
     int r;
     int ca;
     int dq;
     int k;
-    cmd_log_addr.delete();
-    cmd_log_data.delete();
-    cmd_log_rank.delete();
-    dly_log.delete();
+    clear_logs();
     for (r = 0; r < 2; r = r + 1) begin
       store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] = 16'(below(128) | (below(512) << 7));
       store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] = 16'(below(128) | (below(512) << 7));
     end
     pulse(1'b1, 1'b1, sp);
     wait_idle("VREF copy write");
+    if (commit_log.size() != 2 * NUM_RANK) begin
+      fail($sformatf("set point %0d: %0d commits, expected %0d", sp, commit_log.size(),
+                     2 * NUM_RANK));
+    end
     if (cmd_log_addr.size() != 4 * NUM_RANK || dly_log.size() != 3 * NUM_RANK) begin
       fail($sformatf(
            "set point %0d: %0d MRW and %0d delay requests, expected %0d and %0d",
@@ -264,6 +314,8 @@ module tb_seq_res #(
       ca = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F;
       dq = store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F;
       k  = 4 * r;
+      check_commit(2 * r, k + 1, 0, r, ca);
+      check_commit(2 * r + 1, k + 2, 1, r, dq);
       if (cmd_log_addr[k] != field_addr(
               PGW_F_FSP_WR
           ) || cmd_log_data[k] != field_write(
@@ -394,13 +446,13 @@ module tb_seq_res #(
     int group;
     int k;
     int code;
-    cmd_log_addr.delete();
-    cmd_log_data.delete();
-    cmd_log_rank.delete();
-    dly_log.delete();
-    dly_mask_log.delete();
+    clear_logs();
     pulse(1'b0, 1'b1, sp);
     wait_idle("restore");
+    if (commit_log.size() != 2 * NUM_RANK) begin
+      fail($sformatf("restore of set point %0d: %0d commits, expected %0d", sp,
+                     commit_log.size(), 2 * NUM_RANK));
+    end
     if (dly_log.size() != (PGW_NUM_DLY_SLOTS + 1) * NUM_RANK || cmd_log_addr.size() != 2 * NUM_RANK)
     begin
       fail($sformatf(
@@ -429,6 +481,8 @@ module tb_seq_res #(
                code
                ));
       end
+      check_commit(2 * r, 2 * r, 0, r, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F);
+      check_commit(2 * r + 1, 2 * r + 1, 1, r, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F);
       if ((dly_log[r*(PGW_NUM_DLY_SLOTS+1)+PGW_NUM_DLY_SLOTS] >> 24) != int'(PGW_DLY_APPLY))
         fail($sformatf("restore rank %0d: no apply after the codes", r));
       if (cmd_log_data[2*r] != field_write(
@@ -455,8 +509,10 @@ module tb_seq_res #(
     int r;
     int slot;
     int expected;
+    clear_logs();
     pulse(1'b1, 1'b0, sp);
     wait_idle("result set write");
+    if (commit_log.size() != 0) fail($sformatf("result set write: %0d commits", commit_log.size()));
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (slot = 0; slot < 64; slot = slot + 1) begin
         if (slot < PGW_NUM_DLY_SLOTS) expected = code_of(r, slot);

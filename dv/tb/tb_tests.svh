@@ -2580,6 +2580,66 @@ always @(negedge clk) begin : defaults_watch
   end
 end
 
+// Compare the committed VREF mirrors of every rank and FSP copy with the devices' mode
+// registers whenever a channel raises init_complete with its devices out of reset (+mirror_chk).
+// A field that no command has written since the device reset holds the device model's default
+// while its mirror holds the BOOT field, so such a pair is counted apart and not failed: the
+// test then programs a BOOT value that the initial list does not write.
+bit mirror_chk_on = 1'b0;
+integer mirror_chk_count = 0;
+integer mirror_chk_unwritten = 0;
+initial mirror_chk_on = $test$plusargs("mirror_chk");
+
+generate
+  for (genvar gm = 0; gm < NUM_CH; gm = gm + 1) begin : g_mirror_chk
+    wire [NUM_RANK*4*PGW_VCODE_W-1:0] mirrors = dut.g_chan[gm].u_chan.u_dly.dly_mirror_flat;
+    wire [PGW_VCODE_W-1:0] boot_ca = dut.g_chan[gm].u_chan.csr_vref_ca_boot;
+    wire [PGW_VCODE_W-1:0] boot_dq = dut.g_chan[gm].u_chan.csr_vref_dq_boot;
+    reg complete_q = 1'b0;
+
+    always @(negedge clk) begin : mirror_watch
+      integer r;
+      integer f;
+      integer k;
+      integer got;
+      integer want;
+      integer unwritten;
+      tb_pkg::tb_dev_state d;
+      if (mirror_chk_on && monitor_on && mc_dfi_init_complete[gm] === 1'b1 && !complete_q &&
+          phy_dfi_reset_n[gm] === 1'b1) begin
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          d = tb_pkg::dev_get(gm, r);
+          void'(d.vref_ca());
+          for (f = 0; f < 2; f = f + 1) begin
+            for (k = 0; k < 2; k = k + 1) begin
+              got = integer'(mirrors[((r*4)+(f*2)+k)*PGW_VCODE_W+:PGW_VCODE_W]);
+              want = d.field(f, k == 0 ? tb_pkg::F_VREF_CA : tb_pkg::F_VREF_DQ);
+              unwritten = (got == integer'(k == 0 ? boot_ca : boot_dq)) &&
+                  (want == (k == 0 ? d.vref_default : tb_pkg::VREF_DEFAULT));
+              if (got != want && unwritten) mirror_chk_unwritten = mirror_chk_unwritten + 1;
+              else if (got != want)
+                fail($sformatf(
+                     "ch%0d rank%0d FSP copy %0d %0s mirror 0x%02h, device 0x%02h at init_complete",
+                     gm,
+                     r,
+                     f,
+                     k == 0 ? "VREF(CA)" : "VREF(DQ)",
+                     got,
+                     want
+                     ));
+            end
+          end
+        end
+        mirror_chk_count = mirror_chk_count + 1;
+        $display(
+            "mirror_chk: ch%0d mirrors compared with the devices at cycle %0d (%0d so far, %0d unwritten boot fields)",
+            gm, cyc, mirror_chk_count, mirror_chk_unwritten);
+      end
+      complete_q <= (mc_dfi_init_complete[gm] === 1'b1);
+    end
+  end
+endgenerate
+
 // Cold start a trained set point with new defaults and restore every code from the store
 task automatic test_restore_full();
   /*verilator no_inline_task*/

@@ -260,11 +260,22 @@ seeds, one run per row.
   device initialization, and the wait for the set point 0 clock before it,
   have no watchdog of their own. A change to set point 1 after the
   device-reset fallback is not tested.
-- A restore stopped between its apply and its two VREF field writes leaves a
-  VREF mirror holding the stored value while the device keeps the old one.
-  The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
-  VREF(DQ) mirror holds the last row during a sweep. The end state is right,
-  because the cleanup and the chosen row commit the mirror again.
+- An attempt of a borrowed CBT step that is retried inside CBT takes the
+  defaults and loads the boot VREF(CA), and leaves the VREF(CA) mirror of FSP
+  copy 1 as it was. When the failed attempt had already loaded its chosen
+  row, the mirror holds that row until the next attempt commits its own or
+  the last cleanup restores the snapshot. No test stops a step in that
+  window.
+- The write of set point 1's stored VREF fields into FSP copy 1 also writes
+  them into the VREF slots 51 and 52 of `pgw_dly`, which hold set point 0's
+  codes at that time. A result set of set point 0 written later without
+  command bus training or the VREF(DQ) sweep would store set point 1's
+  values. This was found by reading the design and is not tested.
+- The testbench compares every VREF mirror with the devices' mode registers
+  at each `dfi_init_complete` only in runs with `+mirror_chk`, and no row of
+  the test list sets it. Where a test programs a `BOOT` field that the
+  initial list does not write, the check counts the field apart instead of
+  failing it.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row

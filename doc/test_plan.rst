@@ -167,7 +167,9 @@ Test                      What it shows
                           patterns, with backpressure, corruption, clears and
                           empty runs
 ``dly_unit``              ``pgw_dly`` alone against a model of every request, the
-                          window rule and the reset values
+                          window rule and the reset values, with VREF commits
+                          drawn between requests and every mirror checked in
+                          every clock
 ``eye_unit``              ``pgw_eye`` alone against the reference model: random
                           row stores (ellipses, diamonds, flat tops, islands,
                           twin eyes, empty and all-full maps, raw entries),
@@ -195,6 +197,17 @@ Test                      What it shows
                           calibration data, closed eyes, FIFO order, the settling
                           and write-latency rules and the refresh rules
 ========================  ========================================================
+
+A top-level run with ``+mirror_chk`` compares the VREF(CA) and VREF(DQ)
+mirror of every rank and FSP copy in ``pgw_dly`` with the device model's mode
+registers whenever a channel raises ``dfi_init_complete`` with its devices out
+of reset. A field that the devices still hold at their reset value while its
+mirror holds the ``BOOT`` field is counted apart, because the test then
+programs a ``BOOT`` value that the initial list does not write. The test list
+sets it on 16 small rows of ``restore``, ``restore_full``, ``dqt_restore``,
+``rel_store_abort``, ``rel_sweep_watchdog``, ``dqt_abort`` (steps 6 and 7),
+``cbt_2d``, ``rel_cold_again``, ``sp_untrained``, ``cleanup_timeout`` and
+``wl_abort``.
 
 Fault-kill tests
 ~~~~~~~~~~~~~~~~

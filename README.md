@@ -272,10 +272,12 @@ seeds, one run per row.
   command bus training or the VREF(DQ) sweep would store set point 1's
   values. This was found by reading the design and is not tested.
 - The testbench compares every VREF mirror with the devices' mode registers
-  at each `dfi_init_complete` only in runs with `+mirror_chk`, and no row of
-  the test list sets it. Where a test programs a `BOOT` field that the
-  initial list does not write, the check counts the field apart instead of
-  failing it.
+  at each `dfi_init_complete` only in runs with `+mirror_chk`, which 16 small
+  rows of restores, cleanups, aborts and cold starts set. Where a test
+  programs a `BOOT` field that the initial list does not write, the device
+  keeps its reset value while the mirror holds `BOOT`, and the check counts
+  the field apart instead of failing it. Most tests draw such `BOOT` values
+  for VREF(DQ) and for the VREF(CA) of FSP copy 1.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row

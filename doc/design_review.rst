@@ -407,3 +407,36 @@ point. The tests are listed in the test plan under the release tests.
        set must equal one whole set of the two eye placements, and the PHY
        codes after the restore must equal it. A ``dfi_init_start`` in the
        same window is not tested.
+
+Review of the refresh pull-in and the VREF commit rules
+-------------------------------------------------------
+
+A fifth review covered the refresh pull-in before every mode that blocks
+refresh, the commit of a VREF mirror by the command that sets the device, and
+the FSP copy write as a step of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The eye job picks VREF(CA) row 34 and the block sets it over DQ in
+       CBT mode, but no mode-register write carries it, so the mirror keeps
+       the boot row 20. An abort in the next warm retrain restores row 20
+       under CA codes trained at row 34.
+     - High
+     - A value is committed in the clock in which the command that sets it
+       in the devices is issued. The strobe that sets the chosen VREF(CA)
+       over DQ in CBT mode commits it, as the field writes of a restore and
+       the chosen VREF(DQ) write do, and a sweep row never commits.
+     - ``rev_vref_warm``: a warm retrain aborted in mid-sweep after a cold
+       training whose chosen row differs from the boot row, with the
+       device's VREF(CA) after the cleanup checked. ``dly_unit`` and
+       ``seq_res_unit``: commits, restores of the step's copy and boot
+       loads against a model in every clock, and each field write of a
+       restore committing in its issue clock. A restore stopped between its
+       apply and its VREF field writes is not tested, because no restore
+       bound falls there (``rev_vref_restore``, a listed known failure).

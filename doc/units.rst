@@ -338,10 +338,10 @@ Owner            Commands that commit
                  mode, the same strobe on a way back after the row was
                  chosen, and the ``F_VREF_CA`` write of the chosen row at the
                  exit
-``pgw_dqt``      the ``F_VREF_DQ`` write of every VREF(DQ) probe except
-                 the rows of the step 7 sweep, which are the middle row of
-                 step 6, the chosen row of step 7 and the saved code that a
-                 cleanup sends
+``pgw_dqt``      the ``F_VREF_DQ`` write of every VREF(DQ) probe but the
+                 rows of the step 7 sweep: the middle row of step 6, the
+                 chosen row of step 7 and the saved code that a cleanup
+                 sends
 ===============  ============================================================
 
 The commit ports are not part of the request port, so a commit can come in
@@ -436,11 +436,11 @@ the codes of a borrowed step and writes them back at the operating switch.
    registers and slots 54 to 62 into the rank's training record, the codes are
    applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
    field writes with the stored codes, which commit them to the mirrors. If
-   ``STEP_EN[8]`` is set, ``pgw_trk`` then re-acquires the set point as step 11 for rank 0 and then rank 1, under
-   the watchdog ``WDOG[8]`` and with the same retries as a training step. Then
-   go to step 5. A re-acquire that still fails ends the run as failed with the
-   failed step 8 and keeps the codes that its cleanup left. At the set point 1
-   clock, a run with ``RETRAIN`` set also restores first when
+   ``STEP_EN[8]`` is set, ``pgw_trk`` then re-acquires the set point as step
+   11 for rank 0 and then rank 1, under the watchdog ``WDOG[8]`` and with the
+   same retries as a training step. Then go to step 5. A re-acquire that
+   still fails ends the run as failed with the failed step 8 and keeps the
+   codes that its cleanup left. At the set point 1 clock, a run with ``RETRAIN`` set also restores first when
    ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
    a stopped restore, for example), and then trains as in step 3, so that no
    command goes out at that clock with codes that were not trained for it.
@@ -557,8 +557,8 @@ step in its unit ``pgw_seq_keep``, which also holds the trained-code flags. In
 the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
 them back to ``pgw_dly`` (a write of the CA group, the CS group and the
 VREF(CA) slot per rank, then one apply). The mirror of FSP copy 1 already
-holds the chosen VREF(CA), because the borrowed step committed it. With CBT disabled and set point 1
-untrained, it sends the apply alone. In the operating switch to set point 0
+holds the chosen VREF(CA), because the borrowed step committed it. With CBT
+disabled and set point 1 untrained, it sends the apply alone. In the operating switch to set point 0
 it takes the defaults request at the same point. ``seq_held`` rises when the program of a
 reset hold ends, after ``pgw_dfi`` has taken its ``RST_LO``, and stays high
 until the next device initialization starts, and

@@ -438,12 +438,13 @@ the codes of a borrowed step and writes them back at the operating switch.
    field writes with the stored codes, which commit them to the mirrors. If
    ``STEP_EN[8]`` is set, ``pgw_trk`` then re-acquires the set point as step
    11 for rank 0 and then rank 1, under the watchdog ``WDOG[8]`` and with the
-   same retries as a training step. Then go to step 5. A re-acquire that
-   still fails ends the run as failed with the failed step 8 and keeps the
-   codes that its cleanup left. At the set point 1 clock, a run with ``RETRAIN`` set also restores first when
-   ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
-   a stopped restore, for example), and then trains as in step 3, so that no
-   command goes out at that clock with codes that were not trained for it.
+   same retries as a training step. Then go to step 5. A re-acquire that still
+   fails ends the run as failed with the failed step 8 and keeps the codes
+   that its cleanup left. At the set point 1 clock, a run with ``RETRAIN`` set
+   also restores first when ``seq_ca_trained`` does not mark every rank
+   trained for set point 1 (after a stopped restore, for example), and then
+   trains as in step 3, so that no command goes out at that clock with codes
+   that were not trained for it.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
    then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
    ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that

@@ -559,12 +559,12 @@ the operating switch to set point 1, after the ``CKE_LO`` commands, it writes
 them back to ``pgw_dly`` (a write of the CA group, the CS group and the
 VREF(CA) slot per rank, then one apply). The mirror of FSP copy 1 already
 holds the chosen VREF(CA), because the borrowed step committed it. With CBT
-disabled and set point 1 untrained, it sends the apply alone. In the operating switch to set point 0
-it takes the defaults request at the same point. ``seq_held`` rises when the program of a
-reset hold ends, after ``pgw_dfi`` has taken its ``RST_LO``, and stays high
-until the next device initialization starts, and
-``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in every
-ownership state.
+disabled and set point 1 untrained, it sends the apply alone. In the operating
+switch to set point 0 it takes the defaults request at the same point.
+``seq_held`` rises when the program of a reset hold ends, after ``pgw_dfi``
+has taken its ``RST_LO``, and stays high until the next device initialization
+starts, and ``pgw_dfi`` then keeps ``phy_dfi_reset_n`` and every CKE low in
+every ownership state.
 
 The training record of each rank and set point holds slots 54 to 62. Reset
 clears it, a successful command bus training step replaces the record of the

@@ -412,8 +412,8 @@ Review of the refresh pull-in and the VREF commit rules
 -------------------------------------------------------
 
 A fifth review covered the refresh pull-in before every mode that blocks
-refresh, the commit of the VREF mirror and the FSP copy write. The rows below
-are those of the FSP copy write.
+refresh, the commit of a VREF mirror by the command that sets the device, and
+the FSP copy write as a step of its own.
 
 .. list-table::
    :header-rows: 1
@@ -431,10 +431,10 @@ are those of the FSP copy write.
      - The copy is written only for a set point with a valid stored set. An
        untrained set point keeps the values of the initial MRW list, which
        match its mirror.
-     - No row of the test list yet checks the device's FSP 1 fields before
-       the first switch of the first cold start after reset.
-       ``rel_cold_again`` covers the write for a trained set point 1 from
-       both clocks.
+     - ``rev_fsp_first``: the first cold start after reset that names set
+       point 1, with the device's FSP 1 VREF fields checked before the first
+       switch. ``rel_cold_again`` covers the write for a trained set point 1
+       from both clocks.
    * - Software aborts a channel's FSP copy step after its MR12 write. The
        cleanup restores the boot values, and the channel switches to set
        point 1 with codes trained at the stored VREF(CA).
@@ -443,9 +443,25 @@ are those of the FSP copy write.
        step 13 under ``WDOG[10]``. A channel whose copy step is aborted or
        passes its bound holds its devices in reset across the switch and
        completes with the reset held code and failed step 13.
-     - No row of the test list yet. Probes on a copy of the testbench
-       aborted the wait and the write at the set point 1 clock and the write
-       at the set point 0 clock in the small build, and let ``WDOG[10]``
-       expire in the wait and in the write in both builds. Every stopped
-       channel completed held in reset with error 9 and failed step 13, and
-       no checker fired. ``pgw_step_bound_chk`` times both parts.
+     - ``rev_fsp_copy``: an abort of the copy step in a cold start naming
+       set point 1 at the set point 1 clock, from set point 0 and through set
+       point 0, and ``WDOG[10]`` expiries, in both builds. The stopped
+       channel must complete held in reset with error 9 and failed step 13,
+       and the others normally. ``pgw_step_bound_chk`` times both parts.
+   * - The eye job picks VREF(CA) row 34 and the block sets it over DQ in
+       CBT mode, but no mode-register write carries it, so the mirror keeps
+       the boot row 20. An abort in the next warm retrain restores row 20
+       under CA codes trained at row 34.
+     - High
+     - A value is committed in the clock in which the command that sets it
+       in the devices is issued. The strobe that sets the chosen VREF(CA)
+       over DQ in CBT mode commits it, as the field writes of a restore and
+       the chosen VREF(DQ) write do, and a sweep row never commits.
+     - ``rev_vref_warm``: a warm retrain aborted in mid-sweep after a cold
+       training whose chosen row differs from the boot row, with the
+       device's VREF(CA) after the cleanup checked. ``dly_unit`` and
+       ``seq_res_unit``: commits, restores of the step's copy and boot
+       loads against a model in every clock, and each field write of a
+       restore committing in its issue clock. A restore stopped between its
+       apply and its VREF field writes is not tested, because no restore
+       bound falls there (``rev_vref_restore``, a listed known failure).

@@ -161,7 +161,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Cells and registers | 348,631 and 73,912 (large), 172,283 and 37,605 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
-| Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt`, the last of them the run status of `pgw_seq` into `pgw_seq_stat` | each proved equal to the module before it at its ports. The run status split is proved from reset with one and with two ranks, and a planted change of its failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
+| Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split and the mode control of `pgw_cbt` are proved with one and with two ranks, and a planted change of the failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
@@ -268,16 +268,30 @@ seeds, one run per row.
   points, so a change to set point 1 after it is refused with the untrained
   code, and `rev_fsp_fallback` checks the cold start that follows. No copy
   write after the fallback is reached.
-- A restore stopped between its apply and its two VREF field writes leaves a
-  VREF mirror holding the stored value while the device keeps the old one.
-  The DQ probe writes every VREF(DQ) sweep row through `pgw_dly`, so the
-  VREF(DQ) mirror holds the last row during a sweep. The end state is right,
-  because the cleanup and the chosen row commit the mirror again. No
-  restore bound stops a restore between its apply and its VREF(CA) write (a
-  bound one clock shorter stops the apply as well), so `rev_vref_restore`
-  cannot make that case and is a listed known failure. After a restore
-  stopped before its apply, it shows every device leaving the aborted CBT
-  step with the VREF(CA) that it held at its entry.
+- No restore bound stops a restore between its apply and its VREF(CA)
+  field write (a bound one clock shorter stops the apply as well), so
+  `rev_vref_restore` cannot make the case that the commit at the field write
+  fixes, and it is a listed known failure. After a restore stopped before
+  its apply, it shows every device leaving the aborted CBT step with the
+  VREF(CA) that it held at its entry.
+- An attempt of a borrowed CBT step that is retried inside CBT takes the
+  defaults and loads the boot VREF(CA), and leaves the VREF(CA) mirror of FSP
+  copy 1 as it was. When the failed attempt had already loaded its chosen
+  row, the mirror holds that row until the next attempt commits its own or
+  the last cleanup restores the snapshot. No test stops a step in that
+  window.
+- The write of set point 1's stored VREF fields into FSP copy 1 also writes
+  them into the VREF slots 51 and 52 of `pgw_dly`, which hold set point 0's
+  codes at that time. A result set of set point 0 written later without
+  command bus training or the VREF(DQ) sweep would store set point 1's
+  values. This was found by reading the design and is not tested.
+- The testbench compares every VREF mirror with the devices' mode registers
+  at each `dfi_init_complete` only in runs with `+mirror_chk`, which 16 small
+  rows of restores, cleanups, aborts and cold starts set. Where a test
+  programs a `BOOT` field that the initial list does not write, the device
+  keeps its reset value while the mirror holds `BOOT`, and the check counts
+  the field apart instead of failing it. Most tests draw such `BOOT` values
+  for VREF(DQ) and for the VREF(CA) of FSP copy 1.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row
@@ -372,9 +386,11 @@ seeds, one run per row.
   two-core CI run, on the other six cores, and was stopped after 218 of its
   534 rows, the longest first: 206 passing rows passed, and one failed,
   `tb_kill_dqt_step4_s704_large` ("ch1 device resets after the step start:
-  seen 0x1, expected 0x2"). That row fails in the same way on the tree before
-  this release's changes, and it is now a listed known failure whose cause
-  was not traced. Of the known rows that ran, four failed as listed, and seven
+  seen 0x1, expected 0x2"). The test sampled `phy_dfi_reset_n` only between
+  its register reads, which take several clocks, and missed the short high
+  time between the fallback's `RST_HI` and the device initialization's
+  `RST_LO`. It now counts the resets in every clock, and the row passes, as
+  do the other seven `kill_dqt` rows. Of the known rows that ran, four failed as listed, and seven
   passed and are now passing rows (`tb_cbt_accuracy_edge_s331_large`,
   `tb_cbt_accuracy_boot_s352_large`, `tb_rel_dqt_accuracy_boot_s524_large`,
   `tb_rel_refresh_leaves_s719_large`, `tb_rel_refresh_4x_cbt_owed_s713_large`,

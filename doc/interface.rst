@@ -758,8 +758,9 @@ Offset      Name                Access  Reset           Fields
                                                         (VREF(CA) rows swept),
                                                         [22:16] ``SEED`` (seed of CS
                                                         centering and deskew),
-                                                        [29:24] ``CS_PATTERN`` (static CA
-                                                        pattern of CS centering)
+                                                        [29:24] ``CS_PATTERN`` (CA pattern
+                                                        of CS centering, sent in turn with
+                                                        its complement)
 0x002C      ``VREF_CA_MAP``     RW      0x004D0100      [6:0] ``START`` code, [9:8] ``STEP``,
                                                         [22:16] ``BOOT`` code
 0x0030      ``VREF_DQ_MAP``     RW      0x004D0100      as ``VREF_CA_MAP``

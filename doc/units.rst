@@ -61,7 +61,12 @@ CBT pulse      0      1     pattern
 =============  =====  ====  =============================================
 
 CA bit ``i`` is bit ``i`` of the 6-bit value, so ``000110`` means CA1 and CA2
-high. ``CKE_LO`` and ``CKE_HI`` set the addressed rank's CKE on all phases from
+high. After a CBT pulse the engine keeps its pattern on CA in every phase, with
+``CS`` low, until it issues a command other than ``WAIT``. The pattern is
+therefore static over the pulse's ``T_CACD`` slot, and a CS delay that moves
+the device's sample into a later clock of the slot samples the same pattern.
+In the clocks before the pulse CA holds the previous pulse's pattern, which
+the feedback lanes already hold when the device captured it. ``CKE_LO`` and ``CKE_HI`` set the addressed rank's CKE on all phases from
 their issue clock on. ``RST_LO`` drives ``phy_dfi_reset_n`` low and every CKE
 low, and ``RST_HI`` drives ``phy_dfi_reset_n`` high. ``WAIT`` issues nothing.
 MRR and ``MPC_RD`` also drive ``phy_dfi_rddata_en`` to ``4'b1111`` in their
@@ -995,18 +1000,26 @@ the feedback lanes hold before the next one. The captured pattern is the
 pattern of the last CS pulse whose feedback differed from the reference before
 it, which is the last pulse that the device captured. The priming pulse sets
 it to ``~CS_PATTERN`` whatever its feedback. Each probe sends ``N`` scored
-pulses, and each pulse carries the complement of the captured pattern.
+pulses. Each pulse carries the complement of the captured pattern, except when
+that complement equals the reference, and then it carries the captured
+pattern itself. Every scored pulse therefore carries ``CS_PATTERN`` or its
+complement, and never the value that the lanes already hold. This matters
+after a missed priming or unscored pulse: the lanes then keep their old value,
+which can equal the complement of the captured pattern (with ``CS_PATTERN``
+0x00 and the lanes at zero, for example), and a pulse carrying that value
+would read as missed even when the device captures it.
 
-A pulse passes when each of its six feedback bits differs from the
-reference. After the feedback of a pulse has returned, the pulse's pattern
-becomes the captured pattern if the feedback differs from the reference in
-any bit, and the feedback then becomes the reference whether the pulse
-passed or not. A missed pulse leaves the lanes as they were, so it reads as a
-fail for every value of ``CS_PATTERN``, and the next pulse repeats its
-pattern. While the device captures every pulse, the pulses alternate between
-``CS_PATTERN`` and its complement, so a captured pulse passes also when the
-device captures a CA bit inverted, as it can with the CA codes outside their
-eye. The lane's count is the number of passing pulses of the probe.
+A pulse passes when its feedback differs from the reference in any bit.
+After the feedback of a pulse has returned, the pulse's pattern becomes the
+captured pattern if the pulse passed, and the feedback then becomes the
+reference whether the pulse passed or not. A missed pulse leaves the lanes as
+they were, so it reads as a fail for every value of ``CS_PATTERN``, and the
+next pulse repeats its pattern. While the device captures every pulse, the
+pulses alternate between ``CS_PATTERN`` and its complement. A captured pulse
+passes also when the device captures some CA bits inverted, as it does with
+the CA codes outside their eye, and when a CA bit at the edge of its eye
+flips from one capture to the next. The lane's count is the number of passing
+pulses of the probe.
 
 The unit sends a CS pulse only after the feedback of the pulse before it has
 returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as
@@ -1269,10 +1282,15 @@ The way back raises ``cbt_ref_hold`` and works like this.
    the CS centering and the deskew, the row being searched in the sweep, and
    row ``R`` in the re-centerings).
 3. Write the CS code and every CA code that the step has written since its
-   start, each with the value written last, and apply them. The codes that
-   the step has not written are still at their step-start values. Every CS
-   and CA code of the rank is therefore back at the value it had before the
-   leave, also for a lane whose search has already ended.
+   start, each with the value written last. Once the final codes have been
+   written, write the code of row ``R`` into the rank's VREF(CA) mirror slot
+   again, because the restore of the leave set the mirror back to its
+   snapshot. Then apply them. The codes that the step has not written are
+   still at their step-start values. Every CS and CA code of the rank and its
+   VREF(CA) mirror are therefore back at the values they had before the
+   leave, also for a lane whose search has already ended. The device holds
+   row ``R`` again from the load of step 2, and the exit writes it into the
+   device's copy.
 4. Send one unscored CBT pulse at these codes with ``~CS_PATTERN`` on the CA
    bus, as the priming pulse of a CS search does. It sets the feedback lanes
    again after the new entry, its feedback becomes the CS reference and

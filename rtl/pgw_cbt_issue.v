@@ -178,11 +178,13 @@ module pgw_cbt_issue (
   reg [PGW_LANES-1:0] dly_mask_q;
   reg [PGW_LANE_CODES_W-1:0] dly_codes_q;
 
-  // Last CS and CA codes that the searches wrote
+  // Last CS, CA and VREF(CA) codes that the searches wrote
   reg [PGW_TAP_W-1:0] last_cs_q;
   reg cs_written_q;
   reg [FINAL_CA_W-1:0] last_ca_q;
   reg [PGW_CA_W-1:0] ca_written_q;
+  reg [PGW_TAP_W-1:0] last_vref_q;
+  reg vref_written_q;
 
   // Sideband
   reg [PGW_DQ_W-1:0] dq_oe_q;
@@ -258,10 +260,17 @@ module pgw_cbt_issue (
       cs_written_q <= 1'b0;
       last_ca_q <= {FINAL_CA_W{1'b0}};
       ca_written_q <= {PGW_CA_W{1'b0}};
+      last_vref_q <= {PGW_TAP_W{1'b0}};
+      vref_written_q <= 1'b0;
     end else if (step_start) begin
       cs_written_q <= 1'b0;
       ca_written_q <= {PGW_CA_W{1'b0}};
+      vref_written_q <= 1'b0;
     end else if (sweep_dly_write) begin
+      if ((sweep_dly_group == PGW_GRP_VREF_CA) && sweep_dly_mask[0]) begin
+        last_vref_q <= sweep_dly_codes[0+:PGW_TAP_W];
+        vref_written_q <= 1'b1;
+      end
       if ((sweep_dly_group == PGW_GRP_CS) && sweep_dly_mask[0]) begin
         last_cs_q <= sweep_dly_codes[0+:PGW_TAP_W];
         cs_written_q <= 1'b1;
@@ -536,6 +545,17 @@ module pgw_cbt_issue (
               dly_group_q <= PGW_GRP_CA;
               dly_mask_q <= {{(PGW_LANES - PGW_CA_W) {1'b0}}, ca_written_q};
               dly_codes_q <= {{(PGW_LANE_CODES_W - FINAL_CA_W) {1'b0}}, last_ca_q};
+            end
+          end
+
+          PGW_CBT_S_REF_VREF: begin
+            if (issue_now) begin
+              dly_valid_q <= 1'b1;
+              dly_op_q <= PGW_DLY_WRITE;
+              dly_own_q <= 1'b1;
+              dly_group_q <= PGW_GRP_VREF_CA;
+              dly_mask_q <= {{(PGW_LANES - 1) {1'b0}}, vref_written_q};
+              dly_codes_q <= {PGW_LANES{last_vref_q}};
             end
           end
 

@@ -625,6 +625,17 @@ module pgw_cbt_mode (
             if (!act_q) begin
               act_q <= 1'b1;
             end else if (issue_dly_idle) begin
+              state_q <= PGW_CBT_S_REF_VREF;
+              act_q   <= 1'b0;
+            end
+          end
+
+          // Write the chosen VREF(CA) into the mirror slot again, because
+          // the leave restored the mirror from the snapshot
+          PGW_CBT_S_REF_VREF: begin
+            if (!act_q) begin
+              act_q <= 1'b1;
+            end else if (issue_dly_idle) begin
               state_q <= PGW_CBT_S_REF_APPLY;
               act_q   <= 1'b0;
             end

@@ -336,19 +336,23 @@ module pgw_cbt_probe (
             if (cs_mode) begin
               // Send each CS pulse once the one before has returned, with the
               // complement of the last captured pattern, so that a capture
-              // inverts every feedback bit and a missed pulse changes none
+              // inverts every feedback bit and a missed pulse changes none.
+              // Send the captured pattern itself when the lanes already hold
+              // the complement, as after a missed priming pulse, because the
+              // device could then capture every pulse unseen.
               if (!cmd_valid_q && (sent_q != cfg_trials) && (sent_q == recv_q)) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= ~captured_q;
+                cmd_ca_q <= (~captured_q == ref_q) ? captured_q : ~captured_q;
                 sent_q <= sent_q + 1'b1;
               end
+
+              // Count a pulse as passed when any lane changed, because a CA
+              // bit at the edge of its eye can flip on its own
               if (rsp_valid) begin
                 ref_q  <= fb_ca;
                 recv_q <= recv_q + 1'b1;
                 if (fb_ca != ref_q) begin
                   captured_q <= cmd_ca_q;
-                end
-                if (fb_ca == ~ref_q) begin
                   pass_q <= pass_q + 1'b1;
                 end
               end

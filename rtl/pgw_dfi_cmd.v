@@ -452,14 +452,35 @@ module pgw_dfi_cmd (
     end
   endgenerate
 
+  // Keep a CBT pulse's pattern on CA with CS low until the next command
+  // other than WAIT, so that the pattern is static over the pulse's T_CACD
+  // slot wherever the CS delay places the device's sample
+  reg cbt_hold_q;
+  reg [PGW_CA_W-1:0] cbt_hold_ca_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbt_hold_q <= 1'b0;
+      cbt_hold_ca_q <= {PGW_CA_W{1'b0}};
+    end else if (cmd_go && op_cbt) begin
+      cbt_hold_q <= 1'b1;
+      cbt_hold_ca_q <= ca_q;
+    end else if (cmd_go && !op_wait) begin
+      cbt_hold_q <= 1'b0;
+    end
+  end
+
   // Encode the command for its issue clock
   wire [  NUM_RANK-1:0] rank_hot;
   reg  [PGW_PHASES-1:0] phase_cs;
 
   always @* begin
     phase_cs = {PGW_PHASES{1'b0}};
-    eng_address = {PGW_ADDR_W{1'b0}};
+    eng_address = cbt_hold_q ? {PGW_PHASES{cbt_hold_ca_q}} : {PGW_ADDR_W{1'b0}};
     eng_rddata_en = {PGW_PHASES{rd_second_q}};
+    if (cmd_go && !op_wait) begin
+      eng_address = {PGW_ADDR_W{1'b0}};
+    end
     if (cmd_go) begin
       case (op_q)
         PGW_OP_MRW: begin

@@ -472,13 +472,21 @@ int pgw_ref_cbt_start(int id)
     return 0;
 }
 
+/* Pattern of a scored CS pulse: the inverse of the last captured pattern, or that pattern itself
+   when the lanes already hold the inverse */
+static int cs_pattern_next(const struct cbt_rank *rank)
+{
+    int next = ~rank->captured & 0x3F;
+
+    return next == rank->reference ? rank->captured : next;
+}
+
 /* Pattern the next pulse must carry */
 static int expected_pattern(const struct cbt_rank *rank)
 {
     int inverse = ~rank->cs_pattern & 0x3F;
 
-    /* Priming and unscored pulses carry the inverse, a scored CS pulse the inverse of the last
-   pattern that the device captured */
+    /* Priming and unscored pulses carry the inverse */
     if (rank->unscored)
         return inverse;
     switch (rank->phase) {
@@ -487,9 +495,9 @@ static int expected_pattern(const struct cbt_rank *rank)
     case PGW_REF_CBT_PHASE_CS_RECENTER:
         if (!rank->primed)
             return inverse;
-        return ~rank->captured & 0x3F;
+        return cs_pattern_next(rank);
     case PGW_REF_CBT_PHASE_CS:
-        return ~rank->captured & 0x3F;
+        return cs_pattern_next(rank);
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
     case PGW_REF_CBT_PHASE_RECENTER:
@@ -613,7 +621,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         switch (rank->phase) {
         case PGW_REF_CBT_PHASE_CS:
         case PGW_REF_CBT_PHASE_CS_RECENTER:
-            pass = feedback == (~rank->reference & 0x3F);
+            pass = feedback != rank->reference;
             rank->probe_code[rank->trial_in_probe][lane] = rank->codes[LANE_CS];
             break;
         case PGW_REF_CBT_PHASE_SWEEP:

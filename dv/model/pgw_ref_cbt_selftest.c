@@ -11,6 +11,7 @@
 static int failures;
 static int checks;
 static int recenter_pulses;
+static int pulse_phase;
 
 static void expect(const char *what, int seen, int expected)
 {
@@ -39,6 +40,8 @@ struct device {
     int vref_lo;
     int vref_hi;
     int lanes;
+    int flip;
+    int flips;
 };
 
 static int device_pulse(struct device *dev, long long codes, int pattern, int vref)
@@ -58,6 +61,12 @@ static int device_pulse(struct device *dev, long long codes, int pattern, int vr
 
         value |= (open ? sent : !sent) << bit;
     }
+
+    /* Flip the listed CA bits in every other capture of a CS search, as a bit at the edge of its
+       eye can */
+    if (dev->flip && (pulse_phase == PGW_REF_CBT_PHASE_CS || pulse_phase == PGW_REF_CBT_PHASE_CS_RECENTER) &&
+        (dev->flips++ & 1))
+        value ^= dev->flip;
     dev->lanes = value;
     return value;
 }
@@ -123,6 +132,7 @@ static int run_rank(int id, struct device *dev, const int *leave_after, int leav
         }
         if (phase == PGW_REF_CBT_PHASE_CS_RECENTER)
             recenter_pulses++;
+        pulse_phase = phase;
         codes = model_codes(id);
         pattern = pgw_ref_cbt_expect(id, PGW_REF_CBT_EXP_PATTERN);
         feedback = device_pulse(dev, codes, pattern, vref);
@@ -155,7 +165,7 @@ static void configure(int id, int cs_pattern)
    the scored pulses then carry, and no pulse can pass. */
 static void test_flow(int cs_pattern)
 {
-    struct device dev = {70, 110, 40, 90, 64, 72, 0};
+    struct device dev = {70, 110, 40, 90, 64, 72, 0, 0, 0};
     int leaves[4] = {5, 40, 600, 1400};
     int phase;
     int unscored;
@@ -200,7 +210,7 @@ static void test_flow(int cs_pattern)
 /* A CS window that the seed misses still centres, because a missed pulse repeats the lanes */
 static void test_missed_pulses(void)
 {
-    struct device dev = {10, 40, 40, 90, 64, 72, 0};
+    struct device dev = {10, 40, 40, 90, 64, 72, 0, 0, 0};
     int phase;
     int unscored;
 
@@ -213,12 +223,51 @@ static void test_missed_pulses(void)
                 2);
 }
 
+/* A missed priming pulse leaves the lanes at the value that CS_PATTERN itself would bring, so the
+   scored pulses must carry its inverse */
+static void test_missed_priming(int id, int cs_pattern)
+{
+    struct device dev = {20, 50, 40, 90, 64, 72, 0, 0, 0};
+    int phase;
+    int unscored;
+    char what[96];
+
+    dev.lanes = cs_pattern;
+    configure(id, cs_pattern);
+    pgw_ref_cbt_config(id, PGW_REF_CBT_CFG_START_CS, 90);
+    pgw_ref_cbt_start(id);
+    phase = run_rank(id, &dev, NULL, 0, &unscored);
+    snprintf(what, sizeof(what), "missed priming pulse, pattern 0x%02x, ends done", cs_pattern);
+    expect(what, phase, PGW_REF_CBT_PHASE_DONE);
+    snprintf(what, sizeof(what), "missed priming pulse, pattern 0x%02x, CS centred", cs_pattern);
+    expect_near(what, pgw_ref_cbt_result(id, PGW_REF_CBT_RES_FINAL, LANE_CS), 35, 2);
+}
+
+/* A CA bit that flips on its own does not fail a captured CS pulse */
+static void test_noisy_ca(void)
+{
+    struct device dev = {70, 110, 40, 90, 64, 72, 0, 0x04, 0};
+    int phase;
+    int unscored;
+
+    configure(5, 0x2A);
+    pgw_ref_cbt_config(5, PGW_REF_CBT_CFG_START_CS, 80);
+    pgw_ref_cbt_start(5);
+    phase = run_rank(5, &dev, NULL, 0, &unscored);
+    expect("flipping CA bit ends done", phase, PGW_REF_CBT_PHASE_DONE);
+    expect_near("CS centred with a flipping CA bit",
+                pgw_ref_cbt_result(5, PGW_REF_CBT_RES_FINAL, LANE_CS), 90, 2);
+}
+
 int main(void)
 {
     test_flow(0x2A);
     test_flow(0x00);
     test_flow(0x3F);
     test_missed_pulses();
+    test_missed_priming(3, 0x00);
+    test_missed_priming(4, 0x3F);
+    test_noisy_ca();
     printf("pgw_ref_cbt_selftest: %d checks, %d failures\n", checks, failures);
     if (failures) {
         printf("FAILED\n");

@@ -33,6 +33,7 @@ localparam [4:0] PGW_CBT_S_REF_CS = 5'd27;
 localparam [4:0] PGW_CBT_S_REF_CA = 5'd28;
 localparam [4:0] PGW_CBT_S_REF_APPLY = 5'd29;
 localparam [4:0] PGW_CBT_S_REF_PULSE = 5'd30;
+localparam [4:0] PGW_CBT_S_REF_VREF = 5'd31;
 
 // Mode lane levels
 localparam [1:0] PGW_CBT_MODE_OFF = 2'd0;

@@ -1000,14 +1000,7 @@ the feedback lanes hold before the next one. The captured pattern is the
 pattern of the last CS pulse whose feedback differed from the reference before
 it, which is the last pulse that the device captured. The priming pulse sets
 it to ``~CS_PATTERN`` whatever its feedback. Each probe sends ``N`` scored
-pulses. Each pulse carries the complement of the captured pattern, except when
-that complement equals the reference, and then it carries the captured
-pattern itself. Every scored pulse therefore carries ``CS_PATTERN`` or its
-complement, and never the value that the lanes already hold. This matters
-after a missed priming or unscored pulse: the lanes then keep their old value,
-which can equal the complement of the captured pattern (with ``CS_PATTERN``
-0x00 and the lanes at zero, for example), and a pulse carrying that value
-would read as missed even when the device captures it.
+pulses, and each pulse carries the complement of the captured pattern.
 
 A pulse passes when its feedback differs from the reference in any bit.
 After the feedback of a pulse has returned, the pulse's pattern becomes the
@@ -1020,6 +1013,17 @@ passes also when the device captures some CA bits inverted, as it does with
 the CA codes outside their eye, and when a CA bit at the edge of its eye
 flips from one capture to the next. The lane's count is the number of passing
 pulses of the probe.
+
+A missed priming or unscored pulse leaves the lanes at a value that the unit
+did not set, and a captured pulse can reproduce it (with ``CS_PATTERN`` 0x00
+and the lanes at zero, for example), so that the capture reads as a miss.
+Until the feedback of a scored pulse first differs from the reference after
+the last priming or unscored pulse, every scored pulse's pattern therefore
+becomes the captured pattern whether it passed or not. The pulses then
+alternate, and of any two captured pulses in a row at least one changes the
+lanes, whatever they held and whichever CA bits the device inverts. While
+the device captures each CA bit the same way every time, at most one captured
+pulse after each priming or unscored pulse reads as a fail.
 
 The unit sends a CS pulse only after the feedback of the pulse before it has
 returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as

@@ -135,6 +135,7 @@ module pgw_cbt_probe (
   // CS pulse bookkeeping
   reg [PGW_CA_W-1:0] ref_q;
   reg [PGW_CA_W-1:0] captured_q;
+  reg seen_q;
   reg [PGW_CNT_W-1:0] sent_q;
   reg [PGW_CNT_W-1:0] recv_q;
   reg [PGW_CNT_W-1:0] pass_q;
@@ -225,6 +226,7 @@ module pgw_cbt_probe (
       codes_q <= {PGW_LANE_CODES_W{1'b0}};
       ref_q <= {PGW_CA_W{1'b0}};
       captured_q <= {PGW_CA_W{1'b0}};
+      seen_q <= 1'b0;
       sent_q <= {PGW_CNT_W{1'b0}};
       recv_q <= {PGW_CNT_W{1'b0}};
       pass_q <= {PGW_CNT_W{1'b0}};
@@ -282,6 +284,7 @@ module pgw_cbt_probe (
             end else if (rsp_valid) begin
               ref_q <= fb_ca;
               captured_q <= ~cfg_cs_pattern;
+              seen_q <= 1'b0;
               prime_done_q <= 1'b1;
               state_q <= P_IDLE;
               act_q <= 1'b0;
@@ -336,24 +339,27 @@ module pgw_cbt_probe (
             if (cs_mode) begin
               // Send each CS pulse once the one before has returned, with the
               // complement of the last captured pattern, so that a capture
-              // inverts every feedback bit and a missed pulse changes none.
-              // Send the captured pattern itself when the lanes already hold
-              // the complement, as after a missed priming pulse, because the
-              // device could then capture every pulse unseen.
+              // inverts every feedback bit and a missed pulse changes none
               if (!cmd_valid_q && (sent_q != cfg_trials) && (sent_q == recv_q)) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= (~captured_q == ref_q) ? captured_q : ~captured_q;
+                cmd_ca_q <= ~captured_q;
                 sent_q <= sent_q + 1'b1;
               end
 
               // Count a pulse as passed when any lane changed, because a CA
-              // bit at the edge of its eye can flip on its own
+              // bit at the edge of its eye can flip on its own. Until the
+              // lanes first change after the priming pulse, take every pulse
+              // as captured, so that the patterns alternate even when a missed
+              // priming pulse left the lanes at what one of them reproduces.
               if (rsp_valid) begin
                 ref_q  <= fb_ca;
                 recv_q <= recv_q + 1'b1;
                 if (fb_ca != ref_q) begin
                   captured_q <= cmd_ca_q;
+                  seen_q <= 1'b1;
                   pass_q <= pass_q + 1'b1;
+                end else if (!seen_q) begin
+                  captured_q <= cmd_ca_q;
                 end
               end
               if ((recv_q == cfg_trials) && (sent_q == cfg_trials)) begin

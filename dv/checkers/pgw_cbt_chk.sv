@@ -747,7 +747,6 @@ module pgw_cbt_probe_chk #(
     input wire cmd_ready,
     input wire [CA_W-1:0] cmd_ca,
     input wire [CA_W-1:0] captured,
-    input wire [CA_W-1:0] lanes,
     input wire [CNT_W-1:0] sent,
     input wire [CNT_W-1:0] recv
 );
@@ -765,21 +764,15 @@ module pgw_cbt_probe_chk #(
 
   wire cs_issue = cs_mode && pulse_state && cmd_valid && !valid_prev;
 
-  // Send a CS pulse only with no pulse in flight, with the complement of the
-  // captured pattern, or the pattern itself when the lanes hold the complement
+  // Send a CS pulse only with no pulse in flight and the complement of the captured pattern
   a_cs_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (sent == recv + 1'b1))
   else $error("pgw_cbt_probe: CS pulse sent with %0d pulses in flight", sent - recv - 1'b1);
 
   a_cs_pattern_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cs_issue |-> (cmd_ca == ((~captured == lanes) ? captured : ~captured)))
-  else $error("pgw_cbt_probe: CS pulse %b with captured pattern %b and lanes %b",
-               cmd_ca, captured, lanes);
-
-  a_cs_pattern_differs :
-  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca != lanes))
-  else $error("pgw_cbt_probe: CS pulse %b equals the lanes before it", cmd_ca);
+  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca == ~captured))
+  else $error("pgw_cbt_probe: CS pulse %b is not the complement of the captured pattern %b",
+               cmd_ca, captured);
 
   a_cs_pulse_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -800,7 +793,6 @@ bind pgw_cbt_probe pgw_cbt_probe_chk #(
     .cmd_ready(cmd_ready),
     .cmd_ca(cmd_ca_q),
     .captured(captured_q),
-    .lanes(ref_q),
     .sent(sent_q),
     .recv(recv_q)
 );

@@ -48,6 +48,7 @@ struct cbt_rank {
     int active;
     int patterns[MAX_TRIALS];
     int reference;
+    int seen;
     int pulses;
     int mismatches;
     int unscored;
@@ -472,21 +473,13 @@ int pgw_ref_cbt_start(int id)
     return 0;
 }
 
-/* Pattern of a scored CS pulse: the inverse of the last captured pattern, or that pattern itself
-   when the lanes already hold the inverse */
-static int cs_pattern_next(const struct cbt_rank *rank)
-{
-    int next = ~rank->captured & 0x3F;
-
-    return next == rank->reference ? rank->captured : next;
-}
-
 /* Pattern the next pulse must carry */
 static int expected_pattern(const struct cbt_rank *rank)
 {
     int inverse = ~rank->cs_pattern & 0x3F;
 
-    /* Priming and unscored pulses carry the inverse */
+    /* Priming and unscored pulses carry the inverse, a scored CS pulse the inverse of the last
+   pattern that the device captured */
     if (rank->unscored)
         return inverse;
     switch (rank->phase) {
@@ -495,9 +488,9 @@ static int expected_pattern(const struct cbt_rank *rank)
     case PGW_REF_CBT_PHASE_CS_RECENTER:
         if (!rank->primed)
             return inverse;
-        return cs_pattern_next(rank);
+        return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_CS:
-        return cs_pattern_next(rank);
+        return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
     case PGW_REF_CBT_PHASE_RECENTER:
@@ -582,6 +575,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         rank->unscored = 0;
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         return result;
     }
 
@@ -591,6 +585,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
 
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         rank->primed = 1;
         rank->pulse_in_phase = 1;
         seeds[LANE_CS] = rank->codes[LANE_CS];
@@ -605,6 +600,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
 
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         rank->phase = PGW_REF_CBT_PHASE_CS;
         rank->pulse_in_phase = 1;
         seeds[0] = rank->seed;
@@ -635,9 +631,15 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         }
         rank->probe_pass[rank->trial_in_probe][lane] = pass;
     }
+    /* Until the lanes first change after a priming or unscored pulse, take every pulse as
+       captured, so that the pulses alternate and one of them changes the lanes */
     if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER) {
-        if (feedback != rank->reference)
+        if (feedback != rank->reference) {
             rank->captured = expected;
+            rank->seen = 1;
+        } else if (!rank->seen) {
+            rank->captured = expected;
+        }
         rank->reference = feedback;
     }
     memcpy(rank->written, rank->codes, sizeof(rank->written));

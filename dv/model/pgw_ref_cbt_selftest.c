@@ -259,6 +259,26 @@ static void test_noisy_ca(void)
                 pgw_ref_cbt_result(5, PGW_REF_CBT_RES_FINAL, LANE_CS), 90, 2);
 }
 
+/* With every CA bit outside its window at the step-start codes, the device captures each pulse
+   inverted, and CS still centres */
+static void test_inverted_ca(void)
+{
+    struct device dev = {70, 110, 40, 90, 64, 72, 0, 0, 0};
+    int phase;
+    int unscored;
+    int lane;
+
+    configure(6, 0x15);
+    for (lane = 0; lane < CA_BITS; lane++)
+        pgw_ref_cbt_config(6, PGW_REF_CBT_CFG_START_CA0 + lane, 20);
+    pgw_ref_cbt_config(6, PGW_REF_CBT_CFG_START_CS, 80);
+    pgw_ref_cbt_start(6);
+    phase = run_rank(6, &dev, NULL, 0, &unscored);
+    expect("inverted CA bits end done", phase, PGW_REF_CBT_PHASE_DONE);
+    expect_near("CS centred with inverted CA bits",
+                pgw_ref_cbt_result(6, PGW_REF_CBT_RES_FINAL, LANE_CS), 90, 2);
+}
+
 int main(void)
 {
     test_flow(0x2A);
@@ -268,6 +288,7 @@ int main(void)
     test_missed_priming(3, 0x00);
     test_missed_priming(4, 0x3F);
     test_noisy_ca();
+    test_inverted_ca();
     printf("pgw_ref_cbt_selftest: %d checks, %d failures\n", checks, failures);
     if (failures) {
         printf("FAILED\n");

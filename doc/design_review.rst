@@ -407,3 +407,69 @@ point. The tests are listed in the test plan under the release tests.
        set must equal one whole set of the two eye placements, and the PHY
        codes after the restore must equal it. A ``dfi_init_start`` in the
        same window is not tested.
+
+Findings of the CS probe tests
+------------------------------
+
+These findings came from top-level tests and probes of the design after the
+fourth review, not from a review. The failing cases were run on the RTL
+before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``CS_PATTERN`` 0x00 and set point 1's CS eye away from
+       ``DEFAULT_CODE`` at the boot VREF(CA). The priming pulse of the
+       borrowed step is missed, the lanes stay at zero and every scored pulse
+       carries 0x00, so each capture reads as a miss. Every attempt ends with
+       no pass, and both channels are held in reset.
+     - High
+     - Until the lanes first change after a priming or unscored pulse,
+       every scored CS pulse counts as captured for the choice of the next
+       pattern, so the pulses alternate and one of any two captured pulses
+       changes the lanes. A first rule, which sent the captured pattern
+       itself whenever its complement equalled the lanes, failed
+       ``tb_cbt_far_eye_s91_small``, whose CA eyes at set point 1 all lie
+       outside the step-start codes, so that the device captures every CA
+       bit inverted, and was replaced.
+     - ``cbt_cs_lockout_cs00`` and ``cbt_cs_lockout_cs3f`` (CS eye centred
+       at codes 34 to 36, 40 to 44 taps wide). On the RTL before the fix the
+       0x00 row fails all 8 trainings with this lock-out. The 0x3F row fails
+       5 of 8, from the flipping CA bits of the next row, because the
+       model's lanes read zero after entry and 0x3F cannot lock there. The
+       reference model's self-test misses the priming pulse with the lanes
+       at the pattern, for 0x00 and 0x3F, and runs the CS centering with
+       every CA bit captured inverted.
+   * - With 30 taps of CA skew and an eye narrow at the boot VREF(CA), a CA
+       bit at the step-start code sits at the edge of its eye and flips from
+       one capture to the next. A captured CS pulse then fails the rule that
+       every feedback bit must change, and set point 1's CS centering finds
+       no pass in 10 of 16 eyes. The lock-out above is not the cause, because
+       the priming pulse is captured there.
+     - High
+     - A CS pulse passes when its feedback differs from the lanes in any bit.
+     - ``cbt_cs_narrow_skew30``, both builds, with the CS code counted in
+       the accuracy target. The reference model's self-test flips a CA bit
+       in every other capture of the CS searches.
+   * - The command engine drives a CBT pulse's pattern in the pulse's own
+       clock only, so a CS delay that moves the device's sample into another
+       clock of the ``T_CACD`` slot samples CA zero.
+     - Medium
+     - The engine holds the pattern on CA, with CS low, until its next
+       command other than ``WAIT``.
+     - Not covered. The device model samples CA in the pulse's own phase.
+   * - A warm start leaves CBT for refresh after the final codes, in the CS
+       re-centering. The leave restores the VREF(CA) mirror from its
+       snapshot after the final codes had committed row ``R``, so the result
+       slot keeps the step-start VREF(CA) (0x60 against 0x65 in
+       ``tb_restore_s121_large``).
+     - High
+     - The way back writes row ``R`` into the mirror slot again before its
+       apply.
+     - ``tb_restore_s121_large``, whose VREF(CA) slot is checked against
+       the chosen row's code and the reference model.

@@ -813,6 +813,8 @@ training in their cold start (the          (``+trk_rows=16``), with the same see
 ``cbt_accuracy_ellipse60``                 original's testbench seed
 ``cbt_accuracy_boot``, ``cbt_cs_range``    2 iterations instead of 8, with the
 and ``cbt_cs_narrow_skew30``               original's testbench seed
+``cbt_cs_lockout_cs00`` and                1 iteration instead of 4, with the
+``cbt_cs_lockout_cs3f``                    original's testbench seed
 ``dqt_accuracy_mixed``,                    one run instead of two, with the
 ``dqt_accuracy_cbt_sp0`` and               original's testbench seed
 ``rel_dqt_accuracy_boot``
@@ -942,6 +944,10 @@ Rows of other tests:
 * ``cbt_cs_range`` draws the CS eyes anywhere between codes 20 and 107.
   Every ``cbt_accuracy`` row prints the CS codes within 2 taps of the true
   centre on their own line.
+* ``cbt_cs_lockout_cs00`` and ``cbt_cs_lockout_cs3f`` centre set point 1's
+  CS eyes at codes 34 to 36, 40 to 44 taps wide, with ``CS_PATTERN`` 0x00
+  and 0x3F. The borrowed step's priming pulse at ``DEFAULT_CODE`` is then
+  missed, and the CS search starts from lanes that it did not set.
 * ``rel_refresh_4x_cbt_owed``, ``rel_refresh_cs00`` and ``rel_refresh_cs3f``
   run ``dqt_refresh`` with command bus training at four times the nominal
   rate with the owed checker, the last two with ``CS_PATTERN`` 0x00 and
@@ -1064,16 +1070,26 @@ A run cut by that limit is neither a kill nor a survivor and fails the step.
 The faults proved equivalent or waived are planted but not run, and CI takes
 the clean runs of the named rows from its test step.
 
-The table has 107 rows: 77 killed, 28 proved equivalent and 2 waived. Four
+The table has 110 rows: 80 killed, 28 proved equivalent and 2 waived. Four
 rows came back into it in this release. M0053 and M0054 had survived before
 the training unit was rewritten, and the rewrite removed their lines, so they
-now plant their original faults on the step-start clears of ``pgw_cbt`` that
+now plant their original faults on the step-start clears of the training
+step's mode control (``pgw_cbt_mode`` since its split from ``pgw_cbt``) that
 do the same job. M0104 and M0106 had left the table when their lines of
 ``pgw_seq_clk`` moved, before they were ever run, and they now plant their
 original faults on the status line that holds both fields. M0018 and M0029
 stay out, because the rewrite removed their logic and neither had survived
 (M0018 was killed and M0029 proved equivalent). M0003 never built. No row was
 redrawn or rewritten.
+
+M0380 to M0382 are new. M0380 marks the lanes as never changed after a
+priming pulse, so that every CS pulse alternates, and
+``tb_cbt_cs_lockout_cs00_s1347_small`` kills it with a pattern that differs
+from the reference model's. M0381 puts back the rule that every feedback
+bit must change, and ``tb_cbt_cs_narrow_skew30_s1345_small`` kills it with a
+failed training. M0382 leaves out the VREF(CA) mirror write of the way back
+from a refresh leave, and ``tb_restore_s121_large`` kills it at the VREF(CA)
+result slot (0x60 against 0x65).
 
 The faults below had neither a killing test nor a proof at the start of this
 release, or came back without one.
@@ -1089,8 +1105,8 @@ M0041  ``pgw_eye_argmax``  ``prove.py M0041 lemma``, k-induction with lemmas    
 M0046  ``pgw_eye``         ``prove.py M0046``, the map word compared only with    proved equivalent
                            its acknowledge, RAM and row stores as stand-ins
 M0047  ``pgw_eye``         ``prove.py M0047``, as for M0046                       proved equivalent
-M0053  ``pgw_cbt``         ``tb_cbt_2d_s11_small``                                killed
-M0054  ``pgw_cbt``         ``tb_cbt_2d_s11_small``                                killed
+M0053  ``pgw_cbt_mode``    ``tb_cbt_2d_s11_small``                                killed
+M0054  ``pgw_cbt_mode``    ``tb_cbt_2d_s11_small``                                killed
 M0055  ``pgw_cbt_sweep``   survives ``tb_cbt_2d_s11_small``,                      waived
                            ``tb_abort_worst_s51_small`` and
                            ``tb_cleanup_timeout_w60_s103_small``

@@ -206,6 +206,7 @@ task automatic test_cbt_accuracy();
   config_defaults();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 1;
   if (!$value$plusargs("iterations=%d", iterations)) iterations = 4;
+  void'($value$plusargs("cs_pattern=%d", cfg_cs_pattern));
   accuracy_settings();
   print_eye_settings();
   config_list_vref(cfg_sp);

@@ -142,7 +142,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107). CS alone 246 of 246 at the chosen row. The listed known failure `cbt_cs_narrow_skew30` meets 6 of 16 | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107), CS alone 246 of 246 at the chosen row, on the CS pass rule before this release's change. With the changed rule the large row gives 64 of 64 and CS 64 of 64, `cbt_cs_narrow_skew30` 16 of 16 (small) and 32 of 32 (large), `cbt_cs_lockout` 8 of 8 for each pattern, and the CI twins of five of the small rows 32 of 32, while the small rows themselves were not run again | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test` and `make regress`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test` and `make regress`, `wl_accuracy` rows |
@@ -161,7 +161,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports, the mode control of `pgw_cbt` with one and with two ranks | proved equal | `tools/equiv_split.sh` |
-| Planted faults in the table (deliberate test bugs) | 107: 77 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
+| Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, and the command engine's switch with CKE low | 35 of 35 proved, 32 complete (k-induction or PDR) and 3 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
 | CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
@@ -231,16 +231,20 @@ seeds, one run per row.
   drift past 127 in 1 ms. Their write eyes are centred again on the trained
   codes, so they measure tracking after the full sequence, not write DQ
   accuracy.
-- CS is centred at the boot VREF(CA) with the CA codes of the step start and
-  centred again at the chosen VREF(CA). With 30 taps of CA skew and an eye
-  narrow at the boot VREF(CA), set point 1's CBT fails in 10 of 16 eyes and
-  the channel is held in reset (`cbt_cs_narrow_skew30_s345_small`, a listed
-  known failure whose cause has not been isolated).
-- The command engine drives a CBT pulse's CA pattern only in the pulse's own
-  clock, not over its whole tCACD slot.
-- With `CS_PATTERN` 0x00 or 0x3F, a missed priming or unscored pulse leaves
-  the feedback lanes at a value from which no later CS pulse can pass. The
-  reference model's self-test found this, and no top-level row shows it.
+- After a missed priming or unscored pulse, the first captured CS pulse can
+  reproduce the lanes' old value and read as a fail, so the first probe
+  inside the CS eye after each priming or unscored pulse can count one pass
+  short. With `N` = `T`, as in the default configuration, that probe then
+  fails. CA bits that flip between captures can stretch this to more than
+  one pulse.
+- `tb_cbt_cs_range_s344_large` is a listed known failure with 30 of 32 eyes
+  within target. Both misses are CS eyes centred near an end of the range
+  (true centres 104 and 21, trained 101 and 24). Eyes 56 to 64 taps wide
+  reach past the range there, and the edge search uses a clipped edge as it
+  is, so eyes drawn there can miss the target.
+- The command engine holds a CBT pulse's pattern on CA over its tCACD slot,
+  but the device model samples CA in the pulse's own phase, so no test can
+  see the hold.
 - A way back into CBT after a refresh leave takes about 1,050 DFI clocks
   with the default test table, longer than a quarter of tREFI at four times
   the nominal rate. The unit serves one probe after every way back before it
@@ -272,12 +276,6 @@ seeds, one run per row.
   rows still sweep from the boot value, and the "no pass at any VREF" rows of
   the two DQ sweeps run without the deskew before them. Row codes must stay
   within 7 bits.
-- `tb_restore_s121_large` is a listed known failure. In its warm start at
-  set point 0, rank 0's VREF(CA) result slot of every channel reads 0x60,
-  while the chosen row, the reference model and the device hold 0x65. Rank 0
-  is the rank whose step left CBT for refresh during the sweep and the
-  re-centering. A later restore would apply the wrong VREF(CA), so this is a
-  data fault of the result store, and it is not fixed.
 - The per-rank CBT record is kept per set point. `rel_cbt_record` also
   passed on the RTL before that change, so it does not show the old mix-up.
   `rel_store_abort` spaces its aborts about 22 clocks apart rather than one

@@ -231,12 +231,18 @@ seeds, one run per row.
   drift past 127 in 1 ms. Their write eyes are centred again on the trained
   codes, so they measure tracking after the full sequence, not write DQ
   accuracy.
-- After a missed priming or unscored pulse, the first captured CS pulse can
-  reproduce the lanes' old value and read as a fail, so the first probe
-  inside the CS eye after each priming or unscored pulse can count one pass
-  short. With `N` = `T`, as in the default configuration, that probe then
-  fails. CA bits that flip between captures can stretch this to more than
-  one pulse.
+- Until the feedback lanes first change after a priming or unscored pulse,
+  the scored CS pulses alternate between `CS_PATTERN` and its complement, so
+  while they are missed every other one carries the value that the lanes
+  hold (56 to 83 such pulses a run in top-level CS lock-out runs with a
+  check that counts them as failures). The first captured
+  pulse can then read as a fail, so the first probe inside the CS eye after
+  such a pulse can count one pass short, and with `N` = `T`, as in the
+  default configuration, that probe fails. A rule that never sends the
+  lanes' value cannot train CS when the device captures every CA bit
+  inverted, as in `cbt_far_eye`, where such a rule failed
+  `tb_cbt_far_eye_s91_small`, because the one pattern it may send then
+  reproduces the lanes.
 - `tb_cbt_cs_range_s344_large` is a listed known failure with 30 of 32 eyes
   within target. Both misses are CS eyes centred near an end of the range
   (true centres 104 and 21, trained 101 and 24). Eyes 56 to 64 taps wide

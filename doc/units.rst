@@ -66,7 +66,8 @@ high. After a CBT pulse the engine keeps its pattern on CA in every phase, with
 therefore static over the pulse's ``T_CACD`` slot, and a CS delay that moves
 the device's sample into a later clock of the slot samples the same pattern.
 In the clocks before the pulse CA holds the previous pulse's pattern, which
-the feedback lanes already hold when the device captured it. ``CKE_LO`` and ``CKE_HI`` set the addressed rank's CKE on all phases from
+the feedback lanes already hold when the device captured it. ``CKE_LO`` and
+``CKE_HI`` set the addressed rank's CKE on all phases from
 their issue clock on. ``RST_LO`` drives ``phy_dfi_reset_n`` low and every CKE
 low, and ``RST_HI`` drives ``phy_dfi_reset_n`` high. ``WAIT`` issues nothing.
 MRR and ``MPC_RD`` also drive ``phy_dfi_rddata_en`` to ``4'b1111`` in their

@@ -142,7 +142,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107), CS alone 246 of 246 at the chosen row, on the CS pass rule before this release's change. With the changed rule the large row gives 64 of 64 and CS 64 of 64, `cbt_cs_narrow_skew30` 16 of 16 (small) and 32 of 32 (large), `cbt_cs_lockout` 8 of 8 for each pattern, and the CI twins of five of the small rows 32 of 32, while the small rows themselves were not run again | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107), CS alone 246 of 246 at the chosen row, on the CS pass rule before this release's change. With the changed rule the large row gives 64 of 64 and CS 64 of 64, `cbt_cs_narrow_skew30` 16 of 16 (small) and 32 of 32 (large), `cbt_cs_lockout` 8 of 8 for each pattern, the CI twins of five of the small rows 32 of 32 and `tb_cbt_accuracy_s303_small` 48 of 48, while the other small rows were not run again | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test` and `make regress`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test` and `make regress`, `wl_accuracy` rows |

@@ -48,6 +48,7 @@ struct cbt_rank {
     int active;
     int patterns[MAX_TRIALS];
     int reference;
+    int seen;
     int pulses;
     int mismatches;
     int unscored;
@@ -574,6 +575,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         rank->unscored = 0;
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         return result;
     }
 
@@ -583,6 +585,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
 
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         rank->primed = 1;
         rank->pulse_in_phase = 1;
         seeds[LANE_CS] = rank->codes[LANE_CS];
@@ -597,6 +600,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
 
         rank->reference = feedback;
         rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->seen = 0;
         rank->phase = PGW_REF_CBT_PHASE_CS;
         rank->pulse_in_phase = 1;
         seeds[0] = rank->seed;
@@ -613,7 +617,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         switch (rank->phase) {
         case PGW_REF_CBT_PHASE_CS:
         case PGW_REF_CBT_PHASE_CS_RECENTER:
-            pass = feedback == (~rank->reference & 0x3F);
+            pass = feedback != rank->reference;
             rank->probe_code[rank->trial_in_probe][lane] = rank->codes[LANE_CS];
             break;
         case PGW_REF_CBT_PHASE_SWEEP:
@@ -627,9 +631,15 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         }
         rank->probe_pass[rank->trial_in_probe][lane] = pass;
     }
+    /* Until the lanes first change after a priming or unscored pulse, take every pulse as
+       captured, so that the pulses alternate and one of them changes the lanes */
     if (rank->phase == PGW_REF_CBT_PHASE_CS || rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER) {
-        if (feedback != rank->reference)
+        if (feedback != rank->reference) {
             rank->captured = expected;
+            rank->seen = 1;
+        } else if (!rank->seen) {
+            rank->captured = expected;
+        }
         rank->reference = feedback;
     }
     memcpy(rank->written, rank->codes, sizeof(rank->written));

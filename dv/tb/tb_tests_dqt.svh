@@ -10,6 +10,9 @@ localparam integer DQT_TOL_VREF = 1;
 localparam integer DQT_TARGET_PCT = 95;
 localparam integer DQT_FULL_LIMIT = 2000000;
 
+// Rows between the first swept row and the boot VREF in the accuracy runs
+localparam integer DQT_BOOT_BELOW = 24;
+
 // Quantities judged for accuracy
 localparam integer DQT_Q_RDQ = 0;
 localparam integer DQT_Q_WDQ = 1;
@@ -193,9 +196,10 @@ end
 
 // Configuration and starts
 
-task automatic dqt_config_values();
+task automatic dqt_config_values(input integer bracket = 0);
   /*verilator no_inline_task*/
   integer below;
+  bit ca_below;
   config_defaults();
 
   // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
@@ -229,20 +233,29 @@ task automatic dqt_config_values();
     if (dqt_wv_last > PGW_TAP_MAX - cfg_vdq_start) dqt_wv_last = PGW_TAP_MAX - cfg_vdq_start;
   if (!$value$plusargs("step=%d", dqt_step)) dqt_step = PGW_STEP_WVREF;
 
-  // Start the VREF(CA) and VREF(DQ) sweeps below their boot values when asked
+  // Start the host read VREF and VREF(DQ) sweeps below their boot values, and VREF(CA) as well
+  // when +boot_below asks
   cfg_boot_apart = 1'b0;
-  if ($value$plusargs("boot_below=%d", below)) begin
+  below = bracket;
+  ca_below = $value$plusargs("boot_below=%d", below);
+  if (below > 0) begin
     cfg_boot_apart = 1'b1;
     cfg_vca_boot = cfg_vca_start;
     cfg_vdq_boot = cfg_vdq_start;
     cfg_hv_boot = cfg_hv_start;
-    cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
+    if (ca_below) cfg_vca_start = cfg_vca_boot - below * cfg_vca_step;
     cfg_vdq_start = cfg_vdq_boot - below;
+    cfg_hv_start = cfg_hv_boot - below;
+    if (cfg_vca_start < 0 || cfg_vdq_start < 0 || cfg_hv_start < 0)
+      fail($sformatf("dqt config: %0d rows below the boot values leave a sweep start below code 0",
+                     below));
     if (cfg_row_last > PGW_TAP_MAX - cfg_vca_start) cfg_row_last = PGW_TAP_MAX - cfg_vca_start;
     if (!$value$plusargs("wv_last=%d", dqt_wv_last))
       dqt_wv_last = (PGW_TAP_MAX - cfg_vdq_start < 63) ? PGW_TAP_MAX - cfg_vdq_start : 63;
-    $display("dqt config: boot VREF(CA) %0d and VREF(DQ) %0d, sweeps from %0d and %0d",
-             cfg_vca_boot, cfg_vdq_boot, cfg_vca_start, cfg_vdq_start);
+    if (!$value$plusargs("rv_last=%d", dqt_rv_last))
+      dqt_rv_last = (PGW_TAP_MAX - cfg_hv_start < 63) ? PGW_TAP_MAX - cfg_hv_start : 63;
+    $display("dqt config: boot VREF(CA) %0d, VREF(DQ) %0d and host VREF %0d, sweeps from %0d, %0d and %0d",
+             cfg_vca_boot, cfg_vdq_boot, cfg_hv_boot, cfg_vca_start, cfg_vdq_start, cfg_hv_start);
   end
 endtask
 
@@ -450,16 +463,20 @@ task automatic dqt_eyes_wide(input integer g);
 endtask
 
 // Close every eye of a group at every VREF code
-task automatic dqt_eyes_closed(input integer g);
+task automatic dqt_eyes_closed_ch(input integer c, input integer g);
   /*verilator no_inline_task*/
-  integer c;
   integer r;
   integer s;
   integer l;
-  for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
   for (s = 0; s < 2; s = s + 1)
   for (l = 0; l < PGW_LANES; l = l + 1) tb_dq_pkg::dq_get(c, r).set_closed(g, s, l);
+endtask
+
+task automatic dqt_eyes_closed(input integer g);
+  /*verilator no_inline_task*/
+  integer c;
+  for (c = 0; c < NUM_CH; c = c + 1) dqt_eyes_closed_ch(c, g);
 endtask
 
 // Put an isolated pass island of 1 to 3 codes beside every eye of a group
@@ -488,6 +505,15 @@ endtask
 
 // Accuracy against the device model
 
+// Fail a run whose widest composite row is not strictly inside the swept rows
+task automatic dqt_check_bracket(input string who, input integer row, input integer first,
+                                 input integer last);
+  /*verilator no_inline_task*/
+  if (row <= first || row >= last)
+    fail($sformatf("%0s: the widest row %0d does not lie inside the swept rows %0d to %0d", who, row,
+                   first, last));
+endtask
+
 // Judge every trained DQ code and VREF of one rank against the true centres
 task automatic dqt_judge_rank(input integer c, input integer r, input integer sp);
   /*verilator no_inline_task*/
@@ -510,6 +536,7 @@ task automatic dqt_judge_rank(input integer c, input integer r, input integer sp
     row = tb_dq_pkg::dq_get(c, 0).true_row(tb_dq_pkg::GROUP_READ, sp, cfg_hv_start, 1,
                                            dqt_rv_first, dqt_rv_last);
     code = dqt_phy_hvref(c);
+    dqt_check_bracket($sformatf("ch%0d sp%0d host read VREF", c, sp), row, dqt_rv_first, dqt_rv_last);
     dqt_judge(DQT_Q_HVREF, $sformatf("ch%0d sp%0d row", c, sp), real'(code - cfg_hv_start),
               real'(row), DQT_TOL_VREF);
   end
@@ -517,6 +544,7 @@ task automatic dqt_judge_rank(input integer c, input integer r, input integer sp
     row = tb_dq_pkg::dq_get(c, r).true_row(tb_dq_pkg::GROUP_WRITE, sp, cfg_vdq_start, 1,
                                            dqt_wv_first, dqt_wv_last);
     code = dqt_dev_vdq(c, r, sp);
+    dqt_check_bracket({who, " VREF(DQ)"}, row, dqt_wv_first, dqt_wv_last);
     dqt_judge(DQT_Q_VDQ, $sformatf("%0s row", who), real'((code - cfg_vdq_start) & 'h7F),
               real'(row), DQT_TOL_VREF);
   end
@@ -611,6 +639,9 @@ localparam integer DQM_FAILED = 3;
 // Runs of one training in the sequencer's order, per channel
 localparam integer DQM_PLAN_MAX = 8;
 bit dqt_model_on = 1'b0;
+
+// Group whose eyes close on a channel once its last rank's deskew has passed, or -1
+integer dqt_close_group = -1;
 integer dqm_plan_step[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_rank[MAX_CH][DQM_PLAN_MAX];
 integer dqm_plan_len[MAX_CH];
@@ -770,6 +801,13 @@ task automatic dqm_end_run(input integer c);
     for (l = 0; l < PGW_LANES; l = l + 1)
       dqm_codes[c][r][g][l] = pgw_ref_dq_result(id, DQM_RES_FINAL, l);
     if (step == PGW_STEP_RDQ || step == PGW_STEP_WDQ) dqm_vref[c][r][g] = dqm_middle_code(g);
+
+    // Close the eyes before the sweep's first probe, so that it starts from the deskewed codes
+    if ((step == PGW_STEP_RDQ || step == PGW_STEP_WDQ) && g == dqt_close_group && r == NUM_RANK - 1) begin
+      dqt_eyes_closed_ch(c, g);
+      $display("dqt model: ch%0d %0s eyes closed at every VREF at cycle %0d", c,
+               g == tb_dq_pkg::GROUP_READ ? "read" : "write", cyc);
+    end
     if (step == PGW_STEP_RVREF && r == 0 || step == PGW_STEP_WVREF) begin
       dqm_vref[c][r][g] = pgw_ref_dq_result(id, DQM_RES_VREF_CODE, 0);
       dqm_eye_row[c][r][g] = pgw_ref_dq_result(id, DQM_RES_EYE_ROW, 0);
@@ -1049,7 +1087,7 @@ task automatic test_dqt_train();
   wl_misses[0] = 0;
   wl_misses[1] = 0;
   for (run = 0; run < runs; run = run + 1) begin
-    dqt_config_values();
+    dqt_config_values(judge ? DQT_BOOT_BELOW : 0);
     $display("dqt_train: run %0d of %0d at set point %0d", run + 1, runs, cfg_sp);
     wl_draw(run, cfg_sp);
     dqt_cold_start(dqt_test_steps());
@@ -1160,16 +1198,20 @@ task automatic test_dqt_corner();
   sweep = dqt_step == PGW_STEP_RVREF || dqt_step == PGW_STEP_WVREF;
   wl_draw(0, cfg_sp);
 
-  // A deskew runs at a swept row, so a sweep with no pass at any row runs without its deskew
+  // A deskew runs at a swept row, so the eyes of a sweep with no pass close only once its deskew has
+  // passed on every rank, unless +no_deskew leaves the deskew out
   step_en = dqt_steps_upto(dqt_step);
-  if (kind == "no_pass" && sweep) step_en = step_en & ~(32'h1 << (dqt_step - 1));
+  if (kind == "no_pass" && sweep && $test$plusargs("no_deskew"))
+    step_en = step_en & ~(32'h1 << (dqt_step - 1));
   $display("dqt_corner: %0s eyes in %0s at set point %0d", kind, dqt_step_name(dqt_step), cfg_sp);
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
   dqt_draw_eyes();
+  dqt_close_group = -1;
   if (kind == "wide") dqt_eyes_wide(g);
   else if (kind == "island") dqt_eyes_island(g);
+  else if (sweep && step_en[dqt_step-1]) dqt_close_group = g;
   else dqt_eyes_closed(g);
   dqt_write_config(step_en);
   load_table();
@@ -1193,6 +1235,14 @@ task automatic test_dqt_corner();
       end
       if (dqm_outcome[c][dqt_step][0] != DQM_FAILED)
         fail($sformatf("ch%0d: the model's %0s of rank 0 did not fail", c, dqt_step_name(dqt_step)));
+
+      // The sweep must have started from the codes of a passing deskew on every rank
+      if (dqt_close_group >= 0) begin
+        for (r = 0; r < NUM_RANK; r = r + 1)
+          if (dqm_outcome[c][dqt_step-1][r] != DQM_PASSED)
+            fail($sformatf("ch%0d rank%0d: the model's %0s did not pass", c, r,
+                           dqt_step_name(dqt_step - 1)));
+      end
       check_eq($sformatf("ch%0d attempts of %0s on rank 0", c, dqt_step_name(dqt_step)),
                dqm_attempts[c][dqt_step][0], cfg_retry + 1);
       dqt_check_failed_ch(c, dqt_step, PGW_ERR_NO_PASS, cfg_retry, 1'b0);
@@ -1213,6 +1263,7 @@ task automatic test_dqt_corner();
     if (kind == "island") dqt_report_accuracy(g == tb_dq_pkg::GROUP_READ ? DQT_Q_RDQ : DQT_Q_WDQ,
                                               g == tb_dq_pkg::GROUP_READ ? DQT_Q_RDQ : DQT_Q_WDQ);
   end
+  dqt_close_group = -1;
   dqt_model_on = 1'b0;
   wl_model_on = 1'b0;
 endtask

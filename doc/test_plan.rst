@@ -602,9 +602,15 @@ draws a read eye for every rank and lane in read DQ code and host VREF code,
 and the device model draws a write eye in write DQ code and VREF(DQ) code. The
 centres of the 18 lanes of a group are spread over 30 taps, as in the review's
 case for finding 7, and every trial has 5% edge noise. The eyes' VREF centres
-sit in the middle of the swept rows. ``VREF_DQ_MAP.START`` must equal the
-VREF(DQ) of the initial mode-register list, and the write rows stop below
-code 128.
+sit in the middle of the swept rows. ``VREF_DQ_MAP.BOOT`` must equal the
+VREF(DQ) of the initial mode-register list, and the rows stop below code 128.
+In the accuracy rows (``+judge``) the host read VREF and VREF(DQ) sweeps start
+24 rows below their ``BOOT`` values (host VREF code 45 and the list's
+VREF(DQ)), so the swept rows bracket every eye and the boot value lies apart
+from the first row. Such a run fails when a widest composite row is not
+strictly between the first and the last swept row. The other DQ rows sweep
+from ``BOOT``. ``+boot_below=N`` places the sweeps ``N`` rows below instead
+and moves the VREF(CA) sweep down by as many rows too.
 
 The reference model ``dv/model/pgw_ref_dq.c`` takes every read calibration
 burst and every read-FIFO burst, with the 18 codes, the VREF code and the
@@ -637,13 +643,19 @@ Test                    What it shows
                         2,000,000
 ``dqt_corner``          for each of steps 4 to 7: eyes wider than the delay range
                         (``wide``, a deskew ends with every lane at 63), no pass at
-                        any VREF (``no_pass``, every eye of the group closed, so a
-                        deskew finds no code and a sweep, which then runs without
-                        the deskew before it because a deskew runs at a swept row,
-                        finds no row. Every attempt fails with no pass and the
-                        devices keep their VREF(DQ)) and a pass island of 1 to 3
-                        codes 8 to 14 taps beside every eye (``island``, trained as
-                        the model says and within target)
+                        any VREF (``no_pass``) and a pass island of 1 to 3 codes 8
+                        to 14 taps beside every eye (``island``, trained as the
+                        model says and within target). In a ``no_pass`` deskew
+                        every eye of the group is closed, so it finds no code. A
+                        deskew runs at a swept row, so a ``no_pass`` sweep runs
+                        after its deskew (step 4 before 5, step 6 before 7) and
+                        the group's eyes close on a channel only when the model
+                        has passed the deskew of the channel's last rank. The
+                        sweep then starts from the deskewed codes and finds no
+                        row. Every attempt fails with no pass, every deskew
+                        before it passed, and the devices keep their VREF(DQ).
+                        The ``s553`` and ``s573`` rows (``+no_deskew``) run the
+                        sweep without its deskew, from the default codes
 ``dqt_stop``            a software abort of every channel in the step (``abort``)
                         and the step watchdog expiring with a retry
                         (``watchdog``), for each of steps 4 to 7 at set point 0:
@@ -688,8 +700,9 @@ Test                    What it shows
 ======================  ============================================================
 
 The accuracy rows gave these counts of eyes within target at set point 1,
-every eye with 30 taps of skew in its group and 5% edge noise. The ``mixed``
-rows draw elliptical, diamond and flat-topped eyes.
+every eye with 30 taps of skew in its group and 5% edge noise, and both DQ
+sweeps starting 24 rows below their boot values. The ``mixed`` rows draw
+elliptical, diamond and flat-topped eyes.
 
 ==================================  ==========  ==========  ==========  ========
 Row                                 Read DQ     Write DQ    Host VREF   VREF(DQ)

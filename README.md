@@ -146,7 +146,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test` and `make regress`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test` and `make regress`, `wl_accuracy` rows |
-| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew and 5% edge noise | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
+| DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
 | Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` and `rel_refresh` rows |
@@ -273,11 +273,16 @@ seeds, one run per row.
   because the cleanup and the chosen row commit the mirror again.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
-  `cbt_accuracy_edge` and `cbt_accuracy_boot` and the DQ row
-  `rel_dqt_accuracy_boot` sweep from below the boot value. The other DQ
-  rows still sweep from the boot value, and the "no pass at any VREF" rows of
-  the two DQ sweeps run without the deskew before them. Row codes must stay
-  within 7 bits.
+  `cbt_accuracy_edge` and `cbt_accuracy_boot` sweep VREF(CA) from below the
+  boot value. Every DQ accuracy row (`dqt_accuracy`, `dqt_accuracy_mixed`,
+  `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot`) sweeps the host read
+  VREF and VREF(DQ) from 24 rows below the boot value and fails when a
+  widest row is not strictly inside the swept rows. The command bus training
+  of `dqt_accuracy_cbt_sp0` still sweeps VREF(CA) from its boot value, and the
+  other DQ rows sweep from the boot value. The "no pass at any VREF" rows of
+  the two DQ sweeps run the deskew first and close the eyes once it has
+  passed, because a deskew runs at a swept row. Row codes must stay within 7
+  bits.
 - `tb_restore_s121_large` is a listed known failure. In its warm start at
   set point 0, rank 0's VREF(CA) result slot of every channel reads 0x60,
   while the chosen row, the reference model and the device hold 0x65. Rank 0

@@ -201,10 +201,18 @@ seeds, one run per row.
   abort code with set point 0 trained. The watchdog, cleanup-timeout and
   model-decided failures at set point 1 are reached only in set point 0's
   training, so set point 1's own failure paths of these steps are tested by
-  the abort alone. With an odd trial count the leveling threshold is a
-  strict majority, and the search's linear phase still lands late under
-  edge noise (gate 46 of 48 eyes in the large `wl_accuracy_cfg_sp0` row, 5
-  trials and `k` = 1).
+  the abort alone.
+- Write leveling and the read gate land late under edge noise with an odd
+  trial count (gate 46 of 48 eyes in the large `wl_accuracy_cfg_sp0` row, 5
+  trials and `k` = 1, both misses 2.5 taps late). Two causes were found and
+  neither is fixed. With an odd count the leveling threshold is a strict
+  majority, which places the pass point exactly at the edge, and the edge
+  search's left linear phase probes the binary phase's passing code again,
+  so it can only move up. On the C reference edge search with the
+  testbench's noise, 1.45% of searches end more than 2 taps late with 5
+  trials, 0.55% without the repeated probe and 0.02% with a threshold of 2
+  of 5. The rows with an even count (8 trials) and every other `wl_accuracy`
+  row meet the target.
 - The `trk_stop` rows that stop the oscillator baseline step in a cold start
   that names set point 1 stop set point 0's baseline, before the operating
   switch, and then recover through a cold start that names set point 0 and

@@ -416,9 +416,16 @@ borrowed step and writes them back at the operating switch.
    applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
    field writes with the stored codes. If ``STEP_EN[8]`` is set, ``pgw_trk``
    then re-acquires the set point as step 11 for rank 0 and then rank 1, under
-   the watchdog ``WDOG[8]`` and with the same retries as a training step. Then
-   go to step 5. A re-acquire that still fails ends the run as failed with the
-   failed step 8 and keeps the codes that its cleanup left. At the set point 1
+   the watchdog ``WDOG[8]`` and with the same retries as a training step.
+   When a re-acquire of rank ``r`` passes with bit ``r`` of ``trk_reacq_far``
+   set and ``STEP_EN[3]`` set, the read gate of that rank is retrained inside
+   the run. Read gate training (step 3) runs for rank ``r`` under ``WDOG[3]``
+   with its own retries, and rank ``r`` is then re-acquired once more from the
+   trained edge before the next rank. The gate of a rank is retrained at most
+   once in a run. Then go to step 5. A re-acquire that still fails ends the
+   run as failed with the failed step 8, and a read gate training that still
+   fails ends it with the failed step 3. Either keeps the codes that its
+   cleanup left. At the set point 1
    clock, a run with ``RETRAIN`` set also restores first when
    ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
    a stopped restore, for example), and then trains as in step 3, so that no
@@ -2326,6 +2333,8 @@ Port                       Dir    Width        Description
 ``trk_evt_retrain``        out    1            pulse that sets the retrain request interrupt
 ``trk_reacq_far``          out    R            per rank, the last re-acquire found the read DQS
                                                edge too far (step 11 item 4)
+``seq_gate_en``            in     1            ``STEP_EN[3]`` as the running initialization
+                                               sampled it
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command and ``pgw_dly`` ports to ``pgw_trk`` while
@@ -2358,7 +2367,10 @@ For each set point the unit keeps a tracked flag, each rank's baseline count,
 and each rank's and byte's kept position (gate coarse field, gate fine code and
 sampler code). Reset clears the tracked flags. A step other than 8 and 11
 that the sequencer starts at a set point clears that set point's flag, because
-training changes the codes. Step 8 sets it when it passes on the last rank.
+training changes the codes. The one exception is the read gate training of a
+rank whose bit of ``trk_reacq_far`` is set, started at the set point of that
+re-acquire, because the re-acquire that follows it takes the new edge as the
+kept position. Step 8 sets the flag when it passes on the last rank.
 
 A rank's kept position at a set point is valid from the first time it is
 taken after reset (at the end of a step 8 or 11 of the rank that passes, or
@@ -2543,12 +2555,17 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 
 1. Snapshot the codes.
 2. Write the rank's kept position into the gate, coarse and sampler shadows
-   and apply it.
+   and apply it. When read gate training of rank ``r`` at ``s`` has started
+   since the last ``mc_dfi_init_start``, skip this, so that the search starts
+   from the trained edge.
 3. Run the oscillator as in step 8 item 3, and compute the offset from that
    count and the kept baseline.
 4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
-   moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its
-   interrupt and bit ``r`` of ``trk_reacq_far``. The step still passes.
+   moved more than ``TRK_CTRL.DIST`` taps, set bit ``r`` of
+   ``trk_reacq_far``. The sequencer then retrains the rank's read gate. When
+   it will not, because ``seq_gate_en`` is low or the gate of rank ``r`` at
+   ``s`` was already trained since the last ``mc_dfi_init_start``, also set
+   ``CH_TRK.RETRAIN`` with its interrupt. The step still passes.
 5. ``MARK`` request for the rank (the restore has loaded the trained codes),
    a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
    a plain apply, so the full offset takes effect at once.
@@ -2562,4 +2579,5 @@ Bit ``r`` of ``trk_reacq_far`` is cleared when a re-acquire of rank ``r``
 starts and while ``mc_dfi_init_start`` is high. It is therefore valid from
 the ``trk_done`` of the rank's re-acquire until the next one or the next
 initialization start, so that the sequencer can retrain the rank's read gate
-after the restore.
+after the restore. With the gate retrained, the second re-acquire leaves
+``CH_TRK.RETRAIN`` clear unless it finds the edge too far again.

@@ -2568,7 +2568,10 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
    ``CH_TRK.RETRAIN`` with its interrupt. The step still passes.
 5. ``MARK`` request for the rank (the restore has loaded the trained codes),
    a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
-   a plain apply, so the full offset takes effect at once.
+   a plain apply, so the full offset takes effect at once. The re-acquire that
+   follows a gate retrain sends no ``MARK``, because the first re-acquire of
+   the rank has marked the trained codes and moved the active ones by its
+   offset.
 6. MPC with the oscillator start operand, set the run flag and take the
    kept position as in step 8.
 

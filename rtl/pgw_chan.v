@@ -453,6 +453,7 @@ module pgw_chan (
   wire [7:0] trk_rem_count;
   wire trk_evt_retrain;
   wire [NUM_RANK-1:0] trk_reacq_far;
+  wire seq_gate_en;
 
   // Command bus training wires
   wire cbt_done;
@@ -991,7 +992,9 @@ module pgw_chan (
       .seq_time(chan_time),
       .seq_evt_done(chan_evt_done),
       .seq_evt_fail(chan_evt_fail),
+      .seq_gate_en(seq_gate_en),
       .trk_eng(trk_eng),
+      .trk_reacq_far(trk_reacq_far),
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
       .clk_go(clk_go),
@@ -1474,6 +1477,7 @@ module pgw_chan (
       .seq_step_id(seq_step_id),
       .seq_step_rank(seq_step_rank),
       .seq_step_sp(seq_step_sp),
+      .seq_gate_en(seq_gate_en),
       .seq_step_abort(seq_step_abort & owner_is_trk),
       .seq_step_kill(seq_step_kill & owner_is_trk),
       .trk_done(trk_done),

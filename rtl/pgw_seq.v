@@ -71,7 +71,9 @@ module pgw_seq (
     seq_time,
     seq_evt_done,
     seq_evt_fail,
+    seq_gate_en,
     trk_eng,
+    trk_reacq_far,
     clk_sp,
     clk_sw_busy,
     clk_go,
@@ -192,6 +194,10 @@ module pgw_seq (
 
   // Tracking holds the engines inside an update window
   input wire trk_eng;
+
+  // Read gate retrain after a re-acquire that found the edge too far
+  output wire seq_gate_en;
+  input wire [NUM_RANK-1:0] trk_reacq_far;
 
   // Set-point coordinator
   input wire clk_sp;
@@ -426,6 +432,7 @@ module pgw_seq (
   wire stat_init_ok = init_drain_end && !init_stop_q;
   wire stat_init_fail = init_drain_end && init_stop_q && (why_q != WHY_RESTART);
 
+  assign seq_gate_en = en_q[PGW_STEP_GATE];
   assign seq_init_accept = (state_q == ST_IDLE) && start_req;
   assign seq_busy = busy_q || seq_init_accept;
   assign seq_step_sp = sp_q;
@@ -939,6 +946,7 @@ module pgw_seq (
       .run_en(en_q),
       .run_retry_limit(retry_limit_q),
       .run_reacq(reacq_q),
+      .run_far(trk_reacq_far),
       .run_borrow(borrow_q),
       .restart_now(restart_now),
       .restart_pre(restart_pre),

@@ -11,6 +11,7 @@ module pgw_seq_run (
     run_en,
     run_retry_limit,
     run_reacq,
+    run_far,
     run_borrow,
     restart_now,
     restart_pre,
@@ -84,6 +85,7 @@ module pgw_seq_run (
   input wire [PGW_NUM_STEPS-1:0] run_en;
   input wire [3:0] run_retry_limit;
   input wire run_reacq;
+  input wire [NUM_RANK-1:0] run_far;
   input wire run_borrow;
   input wire restart_now;
   input wire restart_pre;
@@ -170,6 +172,7 @@ module pgw_seq_run (
   reg [PGW_TIME_W-1:0] wd_rem_q;
   reg [OUT_W-1:0] out_cnt_q;
   reg dly_pend_q;
+  reg [1:0] regated_q;
 
   // Count only the responses of own requests, never those of a step unit
   wire cmd_fire = seq_cmd_valid && cmd_ready;
@@ -202,14 +205,15 @@ module pgw_seq_run (
   wire step_last_rank = (cur_rank_q == LAST_RANK);
   wire step_is_wlvl = (cur_step_q == PGW_STEP_WLVL) || (cur_step_q == PGW_STEP_GATE);
   wire step_is_dqt = (cur_step_q >= PGW_STEP_RDQ) && (cur_step_q <= PGW_STEP_WVREF);
+  wire step_is_trk = (cur_step_q == PGW_STEP_OSC) || (cur_step_q == PGW_STEP_REACQ);
   wire [PGW_OWNER_W-1:0] step_owner = (cur_step_q == PGW_STEP_CBT) ? PGW_OWNER_CBT :
-      ((cur_step_q == PGW_STEP_OSC || run_reacq) ? PGW_OWNER_TRK :
+      (step_is_trk ? PGW_OWNER_TRK :
       (step_is_wlvl ? PGW_OWNER_WLVL : (step_is_dqt ? PGW_OWNER_DQT : PGW_OWNER_SEQ)));
 
   // Select the watchdog bounds
   wire [WDOG_SEL_W-1:0] wdog_wide = {{(WDOG_SEL_W - PGW_NUM_WDOG * PGW_TIME_W) {1'b0}}, csr_wdog};
   // Time and report the re-acquire as the oscillator baseline step
-  wire [PGW_STEP_W-1:0] stat_step = run_reacq ? PGW_STEP_OSC : cur_step_q;
+  wire [PGW_STEP_W-1:0] stat_step = (cur_step_q == PGW_STEP_REACQ) ? PGW_STEP_OSC : cur_step_q;
   wire [PGW_TIME_W-1:0] wdog_step = wdog_wide[stat_step*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_init = csr_wdog[PGW_STEP_DEVINIT*PGW_TIME_W+:PGW_TIME_W];
   wire [PGW_TIME_W-1:0] wdog_cleanup = csr_wdog[PGW_STEP_CLEANUP*PGW_TIME_W+:PGW_TIME_W];
@@ -242,7 +246,15 @@ module pgw_seq_run (
       !step_enabled;
   assign run_list_end = in_next && !restart_pre && !restart_now && (cur_step_q == STEP_END);
   wire run_more = run_back && !restart_now && done_ok_q;
-  wire run_reacq_end = run_more && run_reacq && step_last_rank;
+
+  // Retrain the read gate of a rank whose re-acquire found the edge too far,
+  // once in a run, and re-acquire the rank again from the trained edge
+  wire [1:0] far_pair = {(NUM_RANK > 1) && run_far[NUM_RANK-1], run_far[0]};
+  wire regate_go = run_more && run_reacq && (cur_step_q == PGW_STEP_REACQ) &&
+      far_pair[cur_rank_q] && !regated_q[cur_rank_q] && en_wide[PGW_STEP_GATE];
+  wire regate_back = run_more && run_reacq && (cur_step_q == PGW_STEP_GATE);
+  wire rank_again = regate_go || regate_back;
+  wire run_reacq_end = run_more && run_reacq && step_last_rank && !rank_again;
   assign run_borrow_end = run_more && !run_reacq && run_borrow && step_last_rank;
   wire run_step_ok = run_more && !run_reacq && !run_borrow && step_last_rank;
   wire run_retry = run_back && !restart_now && !done_ok_q && may_retry;
@@ -293,6 +305,7 @@ module pgw_seq_run (
     if (!rst_n) begin
       cur_step_q <= PGW_STEP_IDLE;
       cur_rank_q <= 1'b0;
+      regated_q <= 2'b00;
       attempt_q <= 4'd0;
       done_ok_q <= 1'b0;
       done_err_q <= PGW_ERR_NONE;
@@ -334,7 +347,13 @@ module pgw_seq_run (
       // Take the engines back and judge the attempt
       if (run_back || run_killed) seq_owner <= PGW_OWNER_SEQ;
       if (run_back) attempt_q <= 4'd0;
-      if (run_more && !step_last_rank) cur_rank_q <= cur_rank_q + 1'b1;
+      if (run_more && !step_last_rank && !rank_again) cur_rank_q <= cur_rank_q + 1'b1;
+      if (run_clear) regated_q <= 2'b00;
+      if (regate_go) cur_step_q <= PGW_STEP_GATE;
+      if (regate_back) begin
+        cur_step_q <= PGW_STEP_REACQ;
+        regated_q[cur_rank_q] <= 1'b1;
+      end
       if (run_step_ok) begin
         cur_step_q <= cur_step_q + 1'b1;
         cur_rank_q <= 1'b0;

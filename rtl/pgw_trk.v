@@ -16,6 +16,7 @@ module pgw_trk (
     seq_step_id,
     seq_step_rank,
     seq_step_sp,
+    seq_gate_en,
     seq_step_abort,
     seq_step_kill,
     trk_done,
@@ -151,6 +152,7 @@ module pgw_trk (
   input wire [PGW_STEP_W-1:0] seq_step_id;
   input wire seq_step_rank;
   input wire seq_step_sp;
+  input wire seq_gate_en;
   input wire seq_step_abort;
   input wire seq_step_kill;
   output reg trk_done;
@@ -336,13 +338,17 @@ module pgw_trk (
   // Step starts addressed to this unit
   wire start_base = seq_step_start && (seq_step_id == PGW_STEP_OSC) && (state_q == ST_IDLE);
   wire start_reacq = seq_step_start && (seq_step_id == PGW_STEP_REACQ) && (state_q == ST_IDLE);
-  wire start_other = seq_step_start && (seq_step_id != PGW_STEP_REACQ);
   wire start_gate = seq_step_start && (seq_step_id == PGW_STEP_GATE);
   wire step_rank = (NUM_RANK > 1) && seq_step_rank;
   wire [1:0] step_sp_rank = {seq_step_sp, step_rank};
 
+  // Keep the set point tracked through the gate retrain of a far re-acquire
+  wire start_regate = start_gate && reacq_far_q[step_rank] && (seq_step_sp == sp_q);
+  wire start_other = seq_step_start && (seq_step_id != PGW_STEP_REACQ) && !start_regate;
+
   // Start a baseline from the kept position unless read gate training placed the edge
   wire base_from_keep = keep_valid_q[step_sp_rank] && !gate_trained_q[step_sp_rank];
+  wire reacq_from_keep = !gate_trained_q[step_sp_rank];
 
   // Judge tracking and the due windows
   wire own_live = (dfi_own_state == PGW_OWN_MC) || (dfi_own_state == PGW_OWN_UPD);
@@ -384,6 +390,10 @@ module pgw_trk (
   endgenerate
 
   wire [1:0] sp_rank = {sp_q, rank_q};
+
+  // Ask software for a retrain only when the sequencer retrains no gate
+  wire far_asks = !seq_gate_en || gate_trained_q[sp_rank];
+
   wire [1:0] sp_count_rank = {sp_q, count_rank};
   wire [COUNT_W-1:0] calc_count = count_q[count_rank*COUNT_W+:COUNT_W];
   wire [COUNT_W-1:0] calc_base = baseline_q[sp_count_rank*COUNT_W+:COUNT_W];
@@ -620,7 +630,7 @@ module pgw_trk (
             end else begin
               request(PGW_DLY_SNAPSHOT, PGW_GRP_CA, NO_LANES, NO_CODES);
               keep_step_q <= 2'd0;
-              after_q <= (start_reacq || base_from_keep) ? ST_KEEP : ST_OSC;
+              after_q <= ((start_reacq && reacq_from_keep) || base_from_keep) ? ST_KEEP : ST_OSC;
               state_q <= ST_DLY;
             end
           end else if (go_take) begin
@@ -732,13 +742,22 @@ module pgw_trk (
             state_q <= ST_FAIL;
           end else begin
             if (reacq_q && (acq_bound_q || |over_dist)) begin
-              trk_retrain <= 1'b1;
-              trk_evt_retrain <= !trk_retrain;
+              if (far_asks) begin
+                trk_retrain <= 1'b1;
+                trk_evt_retrain <= !trk_retrain;
+              end
               reacq_far_q[rank_q] <= 1'b1;
             end
-            request(PGW_DLY_MARK, PGW_GRP_WDQ, ALL_LANES, NO_CODES);
-            after_q <= reacq_q ? ST_OFFSET : ST_RUN;
-            state_q <= ST_DLY;
+
+            // The re-acquire after a gate retrain leaves the marks of the first
+            // one, whose offset already moved the active write codes
+            if (reacq_q && gate_trained_q[sp_rank]) begin
+              state_q <= ST_OFFSET;
+            end else begin
+              request(PGW_DLY_MARK, PGW_GRP_WDQ, ALL_LANES, NO_CODES);
+              after_q <= reacq_q ? ST_OFFSET : ST_RUN;
+              state_q <= ST_DLY;
+            end
           end
         end
 

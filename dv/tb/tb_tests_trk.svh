@@ -114,6 +114,9 @@ reg [MAX_CH-1:0] trk_model_ready = '0;
 reg [MAX_CH-1:0] trk_abandoned = '0;
 reg [MAX_CH-1:0] trk_expect_retrain = '0;
 reg [MAX_CH-1:0] trk_expect_sat = '0;
+reg [MAX_CH-1:0] trk_expect_bound = '0;
+reg [MAX_CH-1:0] trk_gate_check_on = '0;
+integer trk_gate_misses = 0;
 integer trk_init_kind[MAX_CH];
 
 // Results kept per channel
@@ -284,6 +287,11 @@ task automatic trk_write_config();
     reg_read(PGW_REG_STEP_EN, steps);
     check_eq("STEP_EN after reset, every step on", steps, 32'h1FF);
     $display("tracking config: the full sequence, STEP_EN 0x%03h", steps);
+  end else if ($test$plusargs("trk_gate_steps")) begin
+    reg_write(PGW_REG_STEP_EN, 32'h109);
+    reg_read(PGW_REG_STEP_EN, steps);
+    check_eq("STEP_EN after writing 0x109", steps, 32'h109 & 32'(PGW_STEPS_BUILT));
+    $display("tracking config: read gate training steps, STEP_EN 0x%03h", steps);
   end else if ($test$plusargs("trk_default_steps")) begin
     reg_write(PGW_REG_STEP_EN, 32'h103);
     reg_read(PGW_REG_STEP_EN, steps);
@@ -554,6 +562,36 @@ function automatic void trk_init_done(input integer c);
   end
 endfunction
 
+// At init_complete, judge each gate and tracking sampler against the device model's read DQS edge
+function automatic void trk_check_gate(input integer c);
+  integer r;
+  integer y;
+  integer p;
+  integer offset;
+  real edge_at;
+  real sampler_err;
+  real gate_err;
+  p = taps_per_ck(mc_dfi_frequency[c]);
+  offset = table_entry(PGW_TBL_GATE_OFFSET) & 'h7F;
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    for (y = 0; y < PGW_BYTES; y = y + 1) begin
+      edge_at = tb_pkg::dev_get(c, r).rdqs_edge(y);
+      sampler_err = real'(sampler_position(c, r, y)) - edge_at;
+      gate_err = real'(phy_coarse(c, r, y) * p + phy_gate(c, r, y) + offset) - edge_at;
+      $display("trk: ch%0d rank%0d byte %0d at init_complete: sampler %0d, gate %0d + offset %0d, read DQS edge %0.2f",
+               c, r, y, sampler_position(c, r, y), phy_coarse(c, r, y) * p + phy_gate(c, r, y),
+               offset, edge_at);
+      if (sampler_err > real'(RESIDUAL_TARGET) || -sampler_err > real'(RESIDUAL_TARGET) ||
+          gate_err > real'(RESIDUAL_TARGET) || -gate_err > real'(RESIDUAL_TARGET)) begin
+        trk_model_fail($sformatf(
+                       "ch%0d rank%0d byte %0d at init_complete: sampler %0.2f and gate %0.2f taps off the read DQS edge",
+                       c, r, y, sampler_err, gate_err));
+        trk_gate_misses = trk_gate_misses + 1;
+      end
+    end
+  end
+endfunction
+
 // Compare every tracking code of a channel with the reference model
 function automatic void trk_compare(input integer c, input string when);
   integer r;
@@ -701,8 +739,10 @@ always @(negedge clk) begin : trk_init_monitor
       trk_prev_complete[c] = 1'b0;
       trk_model_ready[c]   = 1'b0;
     end else begin
-      if (mc_dfi_init_complete[c] === 1'b1 && !trk_prev_complete[c] && trk_model_on[c])
+      if (mc_dfi_init_complete[c] === 1'b1 && !trk_prev_complete[c] && trk_model_on[c]) begin
         trk_init_done(c);
+        if (trk_gate_check_on[c]) trk_check_gate(c);
+      end
       trk_prev_complete[c] = (mc_dfi_init_complete[c] === 1'b1);
     end
   end
@@ -805,7 +845,7 @@ task automatic trk_report();
     end
     check_eq($sformatf("ch%0d CH_TRK.SAT", c), v[CH_TRK_SAT_BIT], trk_expect_sat[c]);
     check_eq($sformatf("ch%0d CH_TRK.RETRAIN", c), v[CH_TRK_RETRAIN_BIT], trk_expect_retrain[c]);
-    check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], 0);
+    check_eq($sformatf("ch%0d CH_TRK.BOUND", c), v[CH_TRK_BOUND_BIT], trk_expect_bound[c]);
     if (b[7:0] != 8'(win_max_reset[c] > 255 ? 255 : win_max_reset[c]))
       fail($sformatf(
            "ch%0d CH_BLACKOUT longest window %0d, the DFI monitor measured %0d since reset",

@@ -305,6 +305,121 @@ task automatic test_trk_edge_sat();
   trk_report();
 endtask
 
+// A stay at set point 0 long enough for set point 1's read DQS edges to move past
+// TRK_CTRL.DIST, so that the restore back at set point 1 retrains the read gates
+task automatic test_trk_regate();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer y;
+  integer stay;
+  integer restored_us;
+  integer moved;
+  integer moved_min;
+  integer moved_max;
+  integer left_pos[MAX_CH][MAX_RANK][PGW_BYTES];
+  integer l;
+  integer count[MAX_RANK];
+  integer seen[MAX_RANK];
+  integer slot[64];
+  integer base0[MAX_CH][MAX_RANK];
+  realtime left_at;
+  reg [31:0] v;
+  reg [31:0] irq;
+  config_defaults();
+  trk_config_defaults();
+  if (!$value$plusargs("stay_us=%d", stay)) stay = 320;
+  trk_two_sp_eyes = 1'b1;
+  trk_cold_start_begin(1);
+
+  // Take the set point 0 baselines, which the cold start reads before its first switch
+  repeat (4) @(posedge clk);
+  while (clk_sp_req !== 1'b1 && mc_init_busy != '0) @(negedge clk);
+  if (clk_sp_req !== 1'b1) fail("cold start to set point 1 requested no switch");
+  trk_drain_events();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    trk_counts(c, count, seen);
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (seen[r] != 3)
+        trk_model_fail($sformatf("ch%0d rank%0d: no set point 0 baseline read in the cold start",
+                                 c, r));
+      base0[c][r] = count[r];
+    end
+    trk_pending[c].delete();
+  end
+  wait_inits();
+
+  // Take the stored set point 0 write codes with those baselines into the model
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      read_results_set(c, r, 0, slot);
+      check_eq($sformatf("ch%0d rank%0d set point 0 valid mark after the cold start", c, r),
+               slot[PGW_SLOT_VALID], PGW_SLOT_VALID_MARK);
+      for (l = 0; l < PGW_LANES; l = l + 1)
+        trk_trained[c][0][r][l] = slot[PGW_SLOT_WDQ+l] & ((1 << PGW_TAP_W) - 1);
+      trk_baseline[c][0][r] = base0[c][r];
+    end
+    trk_has_baseline[c][0] = 1;
+  end
+  trk_gate_check_on = '1;
+
+  // Track at set point 1 while drifting
+  mc_traffic_en = '1;
+  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
+  trk_residual_on = '1;
+  trk_run_us(50);
+
+  // Leave for set point 0 and note where set point 1's samplers were left
+  trk_residual_on = '0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      for (y = 0; y < PGW_BYTES; y = y + 1) left_pos[c][r][y] = sampler_position(c, r, y);
+  $display("trk: to set point 0 for %0d us", stay);
+  left_at = $realtime;
+  trk_init_all(0, INIT_RESTORE);
+  restored_us = integer'(($realtime - left_at) / 1000.0);
+  $display("trk: set point 0 restored after %0d us of the stay", restored_us);
+  if (restored_us < stay) trk_run_us(stay - restored_us);
+
+  // Come back and judge the move from the device model's edges against DIST and BOUND
+  $display("trk: back to set point 1");
+  trk_init_all_begin(1, INIT_RESTORE);
+  trk_residual_on = '1;
+  moved_min = 1 << 20;
+  moved_max = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (y = 0; y < PGW_BYTES; y = y + 1) begin
+        moved = integer'($floor(tb_pkg::dev_get(c, r).rdqs_edge(y) + 0.5)) - left_pos[c][r][y];
+        if (moved < 0) moved = -moved;
+        if (moved < moved_min) moved_min = moved;
+        if (moved > moved_max) moved_max = moved;
+      end
+    end
+  end
+  $display("trk: read DQS edges moved %0d to %0d taps while away, distance %0d, bound %0d",
+           moved_min, moved_max, trk_dist, trk_bound);
+  if (moved_min <= trk_dist + 2) fail("the stay was too short to move every edge past the distance");
+  if (moved_min > trk_bound + 2) trk_expect_bound = '1;
+  else if (moved_max >= trk_bound - 2)
+    fail("the edges moved too close to the bound to tell whether the re-acquire reaches it");
+  wait_inits();
+
+  // The gates were retrained in the restore, so no retrain is left asked for
+  trk_expect_retrain = '0;
+  reg_read(PGW_REG_IRQ_STATUS, irq);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    check_eq($sformatf("ch%0d retrain interrupt after the restore", c),
+             irq[PGW_IRQ_RETRAIN_LSB+c], 0);
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d CH_STATE.FAILED after the restore", c), v[CH_STATE_FAILED_BIT], 0);
+  end
+  trk_gate_check_on = '0;
+  $display("trk: %0d gates or samplers off the read DQS edge at init_complete", trk_gate_misses);
+  trk_run_us(100);
+  trk_report();
+endtask
+
 // Run a test of this file by name, known low when the name is not one
 task automatic run_trk2_test(input string name, output bit known);
   /*verilator no_inline_task*/
@@ -313,6 +428,7 @@ task automatic run_trk2_test(input string name, output bit known);
     "trk_stop": test_trk_stop();
     "trk_borrow": test_trk_borrow();
     "trk_edge_sat": test_trk_edge_sat();
+    "trk_regate": test_trk_regate();
     default: known = 1'b0;
   endcase
 endtask

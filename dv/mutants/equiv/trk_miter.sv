@@ -16,6 +16,7 @@ module tb_trk_miter (
     seq_step_id,
     seq_step_rank,
     seq_step_sp,
+    seq_gate_en,
     seq_step_abort,
     seq_step_kill,
     dfi_upd_go,
@@ -55,6 +56,7 @@ module tb_trk_miter (
   input wire [PGW_STEP_W-1:0] seq_step_id;
   input wire seq_step_rank;
   input wire seq_step_sp;
+  input wire seq_gate_en;
   input wire seq_step_abort;
   input wire seq_step_kill;
   input wire dfi_upd_go;
@@ -155,6 +157,7 @@ module tb_trk_miter (
       .seq_step_id(seq_step_id),
       .seq_step_rank(seq_step_rank),
       .seq_step_sp(seq_step_sp),
+      .seq_gate_en(seq_gate_en),
       .seq_step_abort(seq_step_abort),
       .seq_step_kill(seq_step_kill),
       .dfi_upd_go(dfi_upd_go),
@@ -223,6 +226,7 @@ module tb_trk_miter (
       .seq_step_id(seq_step_id),
       .seq_step_rank(seq_step_rank),
       .seq_step_sp(seq_step_sp),
+      .seq_gate_en(seq_gate_en),
       .seq_step_abort(seq_step_abort),
       .seq_step_kill(seq_step_kill),
       .dfi_upd_go(dfi_upd_go),

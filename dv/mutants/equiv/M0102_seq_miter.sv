@@ -30,6 +30,7 @@ module tb_m0102_seq_miter (
     res_rvalid,
     res_rdata,
     trk_eng,
+    trk_reacq_far,
     clk_sp,
     clk_sw_busy,
     clk_go,
@@ -47,7 +48,7 @@ module tb_m0102_seq_miter (
   input wire [4607:0] csr_table;
   input wire [8:0] csr_step_en;
   input wire [3:0] csr_retry;
-  input wire [239:0] csr_wdog;
+  input wire [263:0] csr_wdog;
   input wire [0:0] csr_cold_start;
   input wire [0:0] csr_retrain;
   input wire [0:0] csr_abort;
@@ -71,6 +72,7 @@ module tb_m0102_seq_miter (
   input wire [0:0] res_rvalid;
   input wire [15:0] res_rdata;
   input wire [0:0] trk_eng;
+  input wire [1:0] trk_reacq_far;
   input wire [0:0] clk_sp;
   input wire [0:0] clk_sw_busy;
   input wire [0:0] clk_go;
@@ -166,12 +168,18 @@ module tb_m0102_seq_miter (
   wire [0:0] gate_seq_evt_done;
   wire [0:0] gold_seq_evt_fail;
   wire [0:0] gate_seq_evt_fail;
+  wire [0:0] gold_seq_gate_en;
+  wire [0:0] gate_seq_gate_en;
   wire [0:0] gold_seq_join;
   wire [0:0] gate_seq_join;
   wire [0:0] gold_seq_join_sp;
   wire [0:0] gate_seq_join_sp;
+  wire [0:0] gold_seq_join_cold;
+  wire [0:0] gate_seq_join_cold;
   wire [0:0] gold_seq_sw_op;
   wire [0:0] gate_seq_sw_op;
+  wire [0:0] gold_seq_sw_zero;
+  wire [0:0] gate_seq_sw_zero;
   wire [3:0] gold_seq_ca_trained;
   wire [3:0] gate_seq_ca_trained;
   wire [0:0] gold_seq_held;
@@ -217,6 +225,7 @@ module tb_m0102_seq_miter (
       .res_rvalid(res_rvalid),
       .res_rdata(res_rdata),
       .trk_eng(trk_eng),
+      .trk_reacq_far(trk_reacq_far),
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
       .clk_go(clk_go),
@@ -269,9 +278,12 @@ module tb_m0102_seq_miter (
       .seq_time(gold_seq_time),
       .seq_evt_done(gold_seq_evt_done),
       .seq_evt_fail(gold_seq_evt_fail),
+      .seq_gate_en(gold_seq_gate_en),
       .seq_join(gold_seq_join),
       .seq_join_sp(gold_seq_join_sp),
+      .seq_join_cold(gold_seq_join_cold),
       .seq_sw_op(gold_seq_sw_op),
+      .seq_sw_zero(gold_seq_sw_zero),
       .seq_ca_trained(gold_seq_ca_trained),
       .seq_held(gold_seq_held),
       .seq_warm(gold_seq_warm),
@@ -308,6 +320,7 @@ module tb_m0102_seq_miter (
       .res_rvalid(res_rvalid),
       .res_rdata(res_rdata),
       .trk_eng(trk_eng),
+      .trk_reacq_far(trk_reacq_far),
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
       .clk_go(clk_go),
@@ -360,9 +373,12 @@ module tb_m0102_seq_miter (
       .seq_time(gate_seq_time),
       .seq_evt_done(gate_seq_evt_done),
       .seq_evt_fail(gate_seq_evt_fail),
+      .seq_gate_en(gate_seq_gate_en),
       .seq_join(gate_seq_join),
       .seq_join_sp(gate_seq_join_sp),
+      .seq_join_cold(gate_seq_join_cold),
       .seq_sw_op(gate_seq_sw_op),
+      .seq_sw_zero(gate_seq_sw_zero),
       .seq_ca_trained(gate_seq_ca_trained),
       .seq_held(gate_seq_held),
       .seq_warm(gate_seq_warm),
@@ -413,9 +429,12 @@ module tb_m0102_seq_miter (
     assert (gold_seq_time == gate_seq_time);
     assert (gold_seq_evt_done == gate_seq_evt_done);
     assert (gold_seq_evt_fail == gate_seq_evt_fail);
+    assert (gold_seq_gate_en == gate_seq_gate_en);
     assert (gold_seq_join == gate_seq_join);
     assert (gold_seq_join_sp == gate_seq_join_sp);
+    assert (gold_seq_join_cold == gate_seq_join_cold);
     assert (gold_seq_sw_op == gate_seq_sw_op);
+    assert (gold_seq_sw_zero == gate_seq_sw_zero);
     assert (gold_seq_ca_trained == gate_seq_ca_trained);
     assert (gold_seq_held == gate_seq_held);
     assert (gold_seq_warm == gate_seq_warm);

@@ -964,7 +964,9 @@ Bits       Name             Meaning
                             oscillator run was started after the last
                             initialization started)
 [9]        ``RETRAIN``      an MR4 value crossed a threshold, or a re-acquire ended at
-                            its bound or moved more than ``DIST``
+                            its bound or moved more than ``DIST`` while no read gate
+                            retrain follows it (``STEP_EN[3]`` clear, or the gate
+                            already retrained in this initialization)
 [10]       ``SAT``          a write DQ target or a gate and sampler move saturated
 [11]       ``BOUND``        an edge acquisition ended at its bound
 [12]       ``REM``          a remainder window is due

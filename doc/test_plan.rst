@@ -330,6 +330,17 @@ Test                    What it shows
                         departure so that the training at set point 0 is part of it,
                         the residual checked from the first clock of traffic back at
                         set point 1
+``trk_regate``          with read gate training on (``STEP_EN`` 0x109), a stay at set
+                        point 0 that moves set point 1's read DQS edges past
+                        ``DIST``, 320 us with a bound of 12 probes in the small row
+                        and 700 us with the bound of 32 in the large one, so that
+                        the first re-acquire ends at its bound. At each
+                        ``dfi_init_complete`` every sampler and every gate plus
+                        ``GATE_OFFSET`` must lie within 2 taps of the device
+                        model's read DQS edge, the write codes must match the
+                        reference model's offset, ``CH_TRK.RETRAIN`` and the
+                        retrain interrupt must stay clear, and ``CH_TRK.BOUND``
+                        must be set exactly when the edges moved past the bound
 ``trk_gate_carry``      read DQS edges near fine tap 117 drifting past 127, so the
                         gate and sampler carry into the coarse field, and back
 ``trk_mr4``             MR4 at each threshold and one step past it, with the retrain

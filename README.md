@@ -94,7 +94,8 @@ The current release contains:
   the PHY's tracking sampler, write DQ targets from the count with a pipelined
   gain, the read gate and tracking sampler moved as one position with carry
   and borrow, a step limit per window, retrain requests on MR4 thresholds and
-  a re-acquire on every restore of a tracked set point,
+  a re-acquire on every restore of a tracked set point, with a read gate
+  retrain inside the restore when the edge has moved too far,
 - the phyupd and ctrlupd handshakes with the stagger arbiter, the fit check
   against the blackout limit, withdrawal after `T_PHYUPD_RESP`, back-off and
   the blackout meter,

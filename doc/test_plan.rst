@@ -390,12 +390,13 @@ longest row, the large ``default`` row of the killed baseline, took 175
 seconds. The ``default`` rows took 1.1 to 4.7 times as long as the plain
 ones because of command bus training.
 
-One tracking row is a listed known failure. In
-``trk_other_sp_default_s371_large`` the training of set point 0, with command
-bus training on four channels of two ranks, takes 542 us, so the channels
-are away longer than the 320 us stay. The edges drift 34 taps, the
-re-acquire ends at its bound of 32 probes, and the residual exceeds 2 taps at
-the first clock of traffic back at set point 1.
+The ``trk_other_sp`` rows restore set point 0 rather than retrain it, so the
+channels are away for the 320 us stay only. At one tap per 16 us the edges
+move about 20 taps, within the re-acquire's bound, and every ``trk_other_sp``
+row passes (``trk_other_sp_default_s371_large`` in 166 s of run time). These
+rows run without read gate training, so they check the retrain request that a
+far re-acquire raises then. The two ``trk_regate`` rows took 21 s (small) and
+106 s (large) of run time.
 
 ``CH_TRK.SAT`` is expected from the reference model, set by any full window
 whose write targets or edge moves saturated and cleared when an initialization

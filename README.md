@@ -215,16 +215,19 @@ seeds, one run per row.
   hold the same baseline and the test cannot tell which set point's kept
   baseline a re-acquire uses. A retrain of set point 0 from set point 1 takes
   longer than the stay with CBT enabled and is not part of the test.
-- A re-acquire that finds the read DQS edge moved past its distance sets the
-  retrain request and the rank's bit of `trk_reacq_far`, but the sequencer
-  does not read that bit yet, so the read gate is not retrained inside the
-  initialization. After a reset, a baseline that runs without read gate
-  training searches the read DQS edge from the default code with at most
-  `TRK_CTRL.BOUND` probes (32 by default), and without a reset it starts
-  from the set point's kept position. A return to a tracked set point after
-  more than about 500 us away at one tap per 16 us ends the re-acquire at its
-  bound, and the read edge then closes at one tap per window.
-  `trk_other_sp_default_s371_large` shows it and is a listed known failure.
+- A re-acquire that finds the read DQS edge moved past its distance retrains
+  the rank's read gate inside the restore only when `STEP_EN[3]` is set, and
+  `trk_regate` is the only test that runs it. With `STEP_EN[3]` clear, as in
+  every other tracking row that restores, it still raises the retrain
+  request instead. A return to a tracked set point after more than about
+  500 us away at one tap per 16 us then ends the re-acquire at its bound, and
+  the read edge closes at one tap per window. A stop, abort or watchdog expiry
+  inside the gate retrain of a restore, a gate retrain that fails, and a
+  second re-acquire that still finds the edge too far (which raises the
+  retrain request) are not tested.
+  After a reset no trained or restored edge exists, so a baseline that runs
+  without read gate training still searches the read DQS edge from the
+  default code with at most `TRK_CTRL.BOUND` probes (32 by default).
 - Most tracking tests run without write DQ training and place the device
   model's write DQ eye centres on the codes that training leaves. The
   `rel_trk_residual_full` rows run the full sequence with `STEP_EN` at its

@@ -334,7 +334,9 @@ Test                    What it shows
                         point 0 that moves set point 1's read DQS edges past
                         ``DIST``, 320 us with a bound of 12 probes in the small row
                         and 700 us with the bound of 32 in the large one, so that
-                        the first re-acquire ends at its bound. At each
+                        the first re-acquire ends at its bound. A regression row
+                        keeps the bound of 32 with the 320 us stay, so that the
+                        edge is past ``DIST`` but within the bound. At each
                         ``dfi_init_complete`` every sampler and every gate plus
                         ``GATE_OFFSET`` must lie within 2 taps of the device
                         model's read DQS edge, the write codes must match the

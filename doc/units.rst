@@ -445,15 +445,22 @@ borrowed step and writes them back at the operating switch.
    registers and slots 54 to 62 into the rank's training record, the codes are
    applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
    field writes with the stored codes, which commit them to the mirrors. If
-   ``STEP_EN[8]`` is set, ``pgw_trk`` then re-acquires the set point as step
-   11 for rank 0 and then rank 1, under the watchdog ``WDOG[8]`` and with the
-   same retries as a training step. Then go to step 5. A re-acquire that still
-   fails ends the run as failed with the failed step 8 and keeps the codes
-   that its cleanup left. At the set point 1 clock, a run with ``RETRAIN`` set
-   also restores first when ``seq_ca_trained`` does not mark every rank
-   trained for set point 1 (after a stopped restore, for example), and then
-   trains as in step 3, so that no command goes out at that clock with codes
-   that were not trained for it.
+   ``STEP_EN[8]`` is set, ``pgw_trk``
+   then re-acquires the set point as step 11 for rank 0 and then rank 1, under
+   the watchdog ``WDOG[8]`` and with the same retries as a training step.
+   When a re-acquire of rank ``r`` passes with bit ``r`` of ``trk_reacq_far``
+   set and ``STEP_EN[3]`` set, the read gate of that rank is retrained inside
+   the run. Read gate training (step 3) runs for rank ``r`` under ``WDOG[3]``
+   with its own retries, and rank ``r`` is then re-acquired once more from the
+   trained edge before the next rank. The gate of a rank is retrained at most
+   once in a run. Then go to step 5. A re-acquire that still fails ends the
+   run as failed with the failed step 8, and a read gate training that still
+   fails ends it with the failed step 3. Either keeps the codes that its
+   cleanup left. At the set point 1
+   clock, a run with ``RETRAIN`` set also restores first when
+   ``seq_ca_trained`` does not mark every rank trained for set point 1 (after
+   a stopped restore, for example), and then trains as in step 3, so that no
+   command goes out at that clock with codes that were not trained for it.
 3. Training: the enabled and built steps 1 to 8 in order, each for rank 0 and
    then rank 1. ``pgw_cbt`` runs step 1, ``pgw_wlvl`` steps 2 and 3,
    ``pgw_dqt`` steps 4 to 7 and ``pgw_trk`` step 8. A step that
@@ -2446,6 +2453,8 @@ Port                       Dir    Width        Description
 ``trk_evt_retrain``        out    1            pulse that sets the retrain request interrupt
 ``trk_reacq_far``          out    R            per rank, the last re-acquire found the read DQS
                                                edge too far (step 11 item 4)
+``seq_gate_en``            in     1            ``STEP_EN[3]`` as the running initialization
+                                               sampled it
 =========================  =====  ===========  ==================================================
 
 ``pgw_chan`` routes the command and ``pgw_dly`` ports to ``pgw_trk`` while
@@ -2478,7 +2487,10 @@ For each set point the unit keeps a tracked flag, each rank's baseline count,
 and each rank's and byte's kept position (gate coarse field, gate fine code and
 sampler code). Reset clears the tracked flags. A step other than 8 and 11
 that the sequencer starts at a set point clears that set point's flag, because
-training changes the codes. Step 8 sets it when it passes on the last rank.
+training changes the codes. The one exception is the read gate training of a
+rank whose bit of ``trk_reacq_far`` is set, started at the set point of that
+re-acquire, because the re-acquire that follows it takes the new edge as the
+kept position. Step 8 sets the flag when it passes on the last rank.
 
 A rank's kept position at a set point is valid from the first time it is
 taken after reset (at the end of a step 8 or 11 of the rank that passes, or
@@ -2663,15 +2675,23 @@ the step passes in the next clock and sends nothing. Otherwise, for rank ``r``:
 
 1. Snapshot the codes.
 2. Write the rank's kept position into the gate, coarse and sampler shadows
-   and apply it.
+   and apply it. When read gate training of rank ``r`` at ``s`` has started
+   since the last ``mc_dfi_init_start``, skip this, so that the search starts
+   from the trained edge.
 3. Run the oscillator as in step 8 item 3, and compute the offset from that
    count and the kept baseline.
 4. Acquire the rank's edge. If the acquisition ends at the bound, or a byte
-   moved more than ``TRK_CTRL.DIST`` taps, set ``CH_TRK.RETRAIN`` with its
-   interrupt and bit ``r`` of ``trk_reacq_far``. The step still passes.
+   moved more than ``TRK_CTRL.DIST`` taps, set bit ``r`` of
+   ``trk_reacq_far``. The sequencer then retrains the rank's read gate. When
+   it will not, because ``seq_gate_en`` is low or the gate of rank ``r`` at
+   ``s`` was already trained since the last ``mc_dfi_init_start``, also set
+   ``CH_TRK.RETRAIN`` with its interrupt. The step still passes.
 5. ``MARK`` request for the rank (the restore has loaded the trained codes),
    a ``TRACK`` request with the offset, all 18 write DQ lanes and no move, and
-   a plain apply, so the full offset takes effect at once.
+   a plain apply, so the full offset takes effect at once. The re-acquire that
+   follows a gate retrain sends no ``MARK``, because the first re-acquire of
+   the rank has marked the trained codes and moved the active ones by its
+   offset.
 6. MPC with the oscillator start operand, set the run flag and take the
    kept position as in step 8.
 
@@ -2682,4 +2702,5 @@ Bit ``r`` of ``trk_reacq_far`` is cleared when a re-acquire of rank ``r``
 starts and while ``mc_dfi_init_start`` is high. It is therefore valid from
 the ``trk_done`` of the rank's re-acquire until the next one or the next
 initialization start, so that the sequencer can retrain the rank's read gate
-after the restore.
+after the restore. With the gate retrained, the second re-acquire leaves
+``CH_TRK.RETRAIN`` clear unless it finds the edge too far again.

@@ -298,7 +298,10 @@ module pgw_seq_run_fv (
     if (past_valid && rst_n) begin
       l_next : assert ((seq_state != ST_STEP_NEXT) || (!run_reacq && (step >= PGW_STEP_CBT) &&
                                                       (step <= PGW_NUM_STEPS)));
-      l_late : assert (!in_late || (named && (run_reacq == (step == PGW_STEP_REACQ))));
+      // A re-acquire run also retrains the read gate of a rank that was found too far
+      l_late : assert (!in_late || (named && (run_reacq ? ((step == PGW_STEP_REACQ) ||
+                                                           (step == PGW_STEP_GATE)) :
+                                              (step != PGW_STEP_REACQ))));
       l_start : assert (!seq_step_start || (in_run && (seq_step_id == step) && u_dut.wd_on_q &&
                                             (rem == step_w)));
       l_abort : assert (!seq_step_abort || in_clean || in_kill);

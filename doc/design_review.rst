@@ -531,3 +531,49 @@ before the fix.
        apply.
      - ``tb_restore_s121_large``, whose VREF(CA) slot is checked against
        the chosen row's code and the reference model.
+
+Review of the release tree
+--------------------------
+
+A reading of the release tree with a CI run from a clean clone gave the
+findings below, beside those of the refresh pull-in, the FSP copy step, the
+VREF mirror and the CS lock-out, whose rows are in the sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``tb_sp_untrained_s631_large``, ``tb_sp_untrained_s632_large`` and
+       ``tb_sp_untrained_s632_small`` passed before the release changes and
+       were then listed ``known`` with no line in the known issues. At the
+       time a cold start that named set point 1 at its own clock left FSP 1
+       at the boot VREF values before the operating switch.
+     - Medium
+     - The FSP copy write, now the copy step, writes the stored fields
+       before the switch. The rows pass on the current RTL, and the small
+       row, which the earlier change of status missed, is a passing row.
+     - The three ``sp_untrained`` rows, run on the current RTL.
+   * - Rows were marked ``known`` only because they had not run on the
+       released RTL (``rel_step_en``, ``rel_cbt_record``,
+       ``rel_store_abort``, ``rel_sweep_watchdog_last_sp1``,
+       ``rel_cold_again_retrain`` and ``rel_trk_residual_full``, large).
+     - Low
+     - Every such row was run. Those that pass are passing rows.
+       ``rel_trk_residual_full_s722_large`` failed on the testbench's wait
+       for training, which was shorter than the full sequence of the large
+       build, and now waits three million clocks. Every row that stays
+       ``known`` has its own line in the known issues.
+     - The rows themselves, in ``make regress``.
+   * - ``pgw_cbt.v`` and ``pgw_seq.v`` held about 750 and 720 lines of
+       logic, past the split size of about 600.
+     - Low
+     - ``pgw_cbt_mode`` holds CBT's mode entry, exit, cleanup and refresh
+       leave, and ``pgw_seq_stat`` holds the sequencer's run status and the
+       choice of each failure's error code.
+     - Each split proved equal to the module before it at its ports with
+       the equivalence checker (``tools/equiv_split.sh``), with one and with
+       two ranks.

@@ -573,7 +573,9 @@ VREF mirror and the CS lock-out, whose rows are in the sections above.
      - Low
      - ``pgw_cbt_mode`` holds CBT's mode entry, exit, cleanup and refresh
        leave, and ``pgw_seq_stat`` holds the sequencer's run status and the
-       choice of each failure's error code.
+       choice of each failure's error code. ``pgw_seq`` keeps the step
+       order, and with the copy step and the read gate retrain it still holds
+       about 660 lines of logic, above the split size (a known issue).
      - Each split proved equal to the module before it at its ports with
        the equivalence checker (``tools/equiv_split.sh``), with one and with
        two ranks.

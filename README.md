@@ -449,3 +449,12 @@ seeds, one run per row.
   would be taken for such a leave. No test makes one.
 - A controller command that addresses both ranks in one phase gets rank 0's
   CA codes in the PHY model. The tests send commands to one rank at a time.
+- `pgw_seq` holds about 660 lines of logic after its run status moved into
+  `pgw_seq_stat`, above the split size of about 600, because the FSP copy
+  step and the read gate retrain inside a re-acquire run went into its step
+  order after the split.
+- The read gate retrain after a far re-acquire runs only where `STEP_EN[3]`
+  is set, which only the `trk_regate` rows do among the tracking rows. A
+  stop, an abort or a watchdog expiry inside that retrain, a retrain that
+  fails and a second re-acquire that is still too far are not tested, and
+  `CH_STEP_STATUS` does not show step 3 as passed after such a retrain.

@@ -196,6 +196,7 @@ end
 task automatic dqt_config_values();
   /*verilator no_inline_task*/
   integer below;
+  integer rows;
   config_defaults();
 
   // A cold start that trains every DQ step of two ranks at both set points takes over a million clocks
@@ -220,6 +221,7 @@ task automatic dqt_config_values();
   void'($value$plusargs("rv_last=%d", dqt_rv_last));
   void'($value$plusargs("wv_first=%d", dqt_wv_first));
   config_list_vref(cfg_sp);
+  if ($value$plusargs("rows=%d", rows)) cfg_row_last = cfg_row_first + rows - 1;
 
   // Keep every swept VREF code within 7 bits, as the VREF maps require
   if (cfg_row_last > PGW_TAP_MAX - cfg_vca_start) cfg_row_last = PGW_TAP_MAX - cfg_vca_start;

@@ -969,6 +969,7 @@ module tb_top #(
   `include "tb_tests_close.svh"
   `include "tb_tests_rel.svh"
   `include "tb_tests_kill.svh"
+  `include "tb_tests_ref.svh"
 
   // Run the selected test
   initial begin : main
@@ -1006,6 +1007,7 @@ module tb_top #(
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "kill_") run_close_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "rel_") run_rel_test(test_name);
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "fault_") run_fault_test(test_name);
+    else if (test_name.len() > 4 && test_name.substr(0, 3) == "ref_") run_ref_test(test_name);
     else run_test(test_name);
     finish_test();
   end

@@ -1,0 +1,252 @@
+// Refresh tests of warm runs
+
+localparam integer REF_TBL_POSTPONE = 'hB0;
+
+// Device refresh check
+
+// Arm the device model's check at every fall of init_start and end it at init_complete
+bit ref_dev_on = 1'b0;
+reg [NUM_CH-1:0] ref_start_prev = '0;
+reg [NUM_CH-1:0] ref_complete_prev = '0;
+integer ref_reset_falls[MAX_CH] = '{default: 0};
+reg [NUM_CH-1:0] ref_reset_prev = '1;
+
+always @(negedge clk) begin : ref_dev_watch
+  integer c;
+  integer r;
+  tb_dq_pkg::tb_dq_state state;
+  if (ref_dev_on && rst_n) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (ref_start_prev[c] === 1'b1 && mc_dfi_init_start[c] === 1'b0) begin
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          state = tb_dq_pkg::dq_get(c, r);
+          state.ref_arm(0.0, tb_pkg::dev_get(c, r).cycle);
+          state.ref_limit_check = 1'b1;
+        end
+      end
+      if (ref_complete_prev[c] !== 1'b1 && mc_dfi_init_complete[c] === 1'b1) begin
+        for (r = 0; r < NUM_RANK; r = r + 1) begin
+          $display("ref: ch%0d rank%0d device model at init_complete: %0d REFab, at most %0.2f owed by exact clocks",
+                   c, r, tb_dq_pkg::dq_get(c, r).ref_count, tb_dq_pkg::dq_get(c, r).ref_owed_max);
+          tb_dq_pkg::dq_get(c, r).ref_end(tb_pkg::dev_get(c, r).cycle);
+        end
+      end
+      if (ref_reset_prev[c] === 1'b1 && phy_dfi_reset_n[c] === 1'b0) begin
+        ref_reset_falls[c] = ref_reset_falls[c] + 1;
+        $display("ref: ch%0d device reset at cycle %0d", c, cyc);
+      end
+    end
+  end
+  ref_start_prev = mc_dfi_init_start;
+  ref_complete_prev = mc_dfi_init_complete;
+  ref_reset_prev = phy_dfi_reset_n;
+end
+
+// Setup
+
+// Set every device's MR4 refresh rate (+rate, 4x by default) and the postponement limit (+postpone)
+task automatic ref_set_rate();
+  /*verilator no_inline_task*/
+  integer c;
+  integer rate;
+  integer limit;
+  if (!$value$plusargs("rate=%d", rate)) rate = 5;
+  limit = table_entry(REF_TBL_POSTPONE) & 'hF;
+  if ($value$plusargs("postpone=%d", limit)) tb_pkg::tbl[REF_TBL_POSTPONE] = limit;
+  for (c = 0; c < NUM_CH; c = c + 1) set_ref_rate_all(c, rate);
+  reg_write(PGW_REG_TABLE_BASE + 16'(4 * REF_TBL_POSTPONE), 32'(limit));
+  set_table_valid();
+  $display("ref: MR4 refresh rate %0d (%0dx nominal), postponement limit %0d", rate,
+           (rate >= 5) ? 4 : (rate == 4) ? 2 : 1, limit);
+endtask
+
+// Check that the owed checker is on and return its count of judged warm runs
+task automatic ref_warm_runs(output integer runs);
+  /*verilator no_inline_task*/
+  if (!dut.u_owed_chk.enabled) fail("the owed checker is off, run the row with +owed_chk");
+  runs = dut.u_owed_chk.warm_runs;
+endtask
+
+// Restore each channel's cleanup bound to its reset value
+task automatic ref_wdog_default(input integer step);
+  /*verilator no_inline_task*/
+  cfg_wdog[step] = PGW_RST_WDOG;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * step), PGW_RST_WDOG);
+endtask
+
+// Shortest CH_TIME over the channels
+task automatic ref_shortest_time(output integer shortest);
+  /*verilator no_inline_task*/
+  integer c;
+  reg [31:0] v;
+  shortest = 32'h7FFF_FFFF;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_TIME), v);
+    if (integer'(v) < shortest) shortest = integer'(v);
+  end
+endtask
+
+// Check every channel's error code after a warm run
+task automatic ref_check_error(input integer err, input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  reg [31:0] v;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("ref: ch%0d CH_STATE 0x%08h %0s", c, v, when);
+    check_eq($sformatf("ch%0d error code %0s", c, when), (v >> 16) & 'hF, err);
+  end
+endtask
+
+// Tests
+
+// Train both set points cold, then change to set point 0 and back to 1 as warm restores at the
+// chosen refresh rate and postponement limit
+task automatic test_ref_sp_change();
+  /*verilator no_inline_task*/
+  integer runs_before;
+  integer runs_after;
+  config_random();
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+  ref_set_rate();
+  ref_dev_on = 1'b1;
+
+  // Change to set point 0
+  ref_warm_runs(runs_before);
+  $display("ref_sp_change: warm change to set point 0");
+  clk_change(0, 0);
+  clk_check_restored(0, "after the change to set point 0");
+  ref_warm_runs(runs_after);
+  check_eq("warm runs judged in the change to set point 0", runs_after - runs_before, NUM_CH);
+
+  // Change back to set point 1
+  ref_warm_runs(runs_before);
+  $display("ref_sp_change: warm change to set point 1");
+  clk_change(1, 0);
+  clk_check_restored(1, "after the change to set point 1");
+  ref_warm_runs(runs_after);
+  check_eq("warm runs judged in the change to set point 1", runs_after - runs_before, NUM_CH);
+  ref_dev_on = 1'b0;
+endtask
+
+// Stop the restore of a warm change to set point +sp with its bound, after the switch from the
+// other set point, and check that every channel still hands its ranks back with nothing owed
+task automatic test_ref_stopped();
+  /*verilator no_inline_task*/
+  integer sp;
+  integer runs_before;
+  integer runs_after;
+  integer restore_time[2];
+  config_random();
+  if (!$value$plusargs("sp=%d", sp)) sp = 1;
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+  ref_set_rate();
+  ref_dev_on = 1'b1;
+
+  // Time a restore at each clock with no change
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(1);
+  wait_inits();
+  ref_shortest_time(restore_time[1]);
+  clk_change(0, 0);
+  clk_check_restored(0, "after the change to set point 0");
+  clear_irq();
+  clear_monitor(1'b0);
+  request_init_all(0);
+  wait_inits();
+  ref_shortest_time(restore_time[0]);
+  $display("ref_stopped: restores of %0d clocks at set point 0 and %0d at set point 1",
+           restore_time[0], restore_time[1]);
+
+  // Start from the other clock
+  if (sp == 0) begin
+    clk_change(1, 0);
+    clk_check_restored(1, "after the change to set point 1");
+  end
+
+  // Change to the set point with a third of its restore time as the bound
+  cfg_wdog[PGW_STEP_CLEANUP] = (restore_time[sp] / 3 > 0) ? restore_time[sp] / 3 : 1;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
+  $display("ref_stopped: change to set point %0d with the restore stopped by WDOG[9] %0d", sp,
+           cfg_wdog[PGW_STEP_CLEANUP]);
+  ref_warm_runs(runs_before);
+  clk_change(sp, 0);
+  ref_check_error(PGW_ERR_WATCHDOG, "after the stopped restore");
+  ref_warm_runs(runs_after);
+  check_eq("warm runs judged in the stopped restore", runs_after - runs_before, NUM_CH);
+  ref_wdog_default(PGW_STEP_CLEANUP);
+  ref_dev_on = 1'b0;
+endtask
+
+// Retrain set point 0 warm with a step bound that expires in command bus training and a cleanup
+// bound shorter than any cleanup, so the run ends in the device-reset fallback
+task automatic test_ref_fallback();
+  /*verilator no_inline_task*/
+  integer c;
+  integer runs_before;
+  integer runs_after;
+  integer entry;
+  integer probe;
+  config_random();
+  cfg_sp = 0;
+  cfg_retry = 1;
+  config_list_vref(0);
+  mc_init_timeout = 32'd3000000;
+  cold_start_all(1'b1);
+  wait_inits();
+  check_trained(0, 1'b1);
+  save_results(0);
+  ref_set_rate();
+  ref_dev_on = 1'b1;
+
+  // Leave time for the pull-in ahead of the entry, then a few probes
+  entry = timing(0, PGW_T_MRD) + timing(0, PGW_T_CACKEL) + timing(0, PGW_T_CAENT) + timing(
+      0, PGW_T_DSTRAIN) + timing(0, PGW_T_DHTRAIN) + timing(0, PGW_T_VREFCA_LONG) + timing(
+      0, PGW_T_CACD) + 20;
+  probe = cfg_trials * (timing(0, PGW_T_CACD) + 1) + timing(0, PGW_T_ADR) + 10;
+  cfg_wdog[PGW_STEP_CBT] = 8 * (timing(0, PGW_T_RFCAB) + 4) + entry + (5 * probe) / 2;
+  cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(cfg_wdog[PGW_STEP_CBT]));
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
+  $display("ref_fallback: warm retrain of set point 0 with WDOG[1] %0d and WDOG[9] %0d",
+           cfg_wdog[PGW_STEP_CBT], cfg_wdog[PGW_STEP_CLEANUP]);
+
+  // Retrain and count the device resets, the fallback's and then the one of the device initialization
+  for (c = 0; c < MAX_CH; c = c + 1) ref_reset_falls[c] = 0;
+  ref_warm_runs(runs_before);
+  clear_irq();
+  clear_monitor(1'b0);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  request_init_all(0);
+  wait_inits();
+  ref_check_error(PGW_ERR_CLEANUP_TIMEOUT, "after the fallback");
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    check_eq($sformatf("ch%0d device resets in the retrain", c), ref_reset_falls[c], 2);
+    check_eq($sformatf("ch%0d phy_dfi_reset_n after the fallback", c), phy_dfi_reset_n[c], 1);
+  end
+  ref_warm_runs(runs_after);
+  check_eq("warm runs judged in the retrain", runs_after - runs_before, NUM_CH);
+  ref_wdog_default(PGW_STEP_CBT);
+  ref_wdog_default(PGW_STEP_CLEANUP);
+  ref_dev_on = 1'b0;
+endtask
+
+// Run a test of this file by name
+task automatic run_ref_test(input string name);
+  /*verilator no_inline_task*/
+  case (name)
+    "ref_sp_change": test_ref_sp_change();
+    "ref_stopped": test_ref_stopped();
+    "ref_fallback": test_ref_fallback();
+    default: fail($sformatf("unknown test '%0s'", name));
+  endcase
+endtask

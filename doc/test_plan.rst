@@ -877,10 +877,8 @@ rows of the CBT, DQ and tracking tests. The rows that name ``+owed_chk`` turn
 on ``pgw_owed_chk``, which counts the refreshes owed to each rank from the
 fall of ``dfi_init_start`` to ``dfi_init_complete`` with the quarter
 interval of the clock's set point, the weight of each device's MR4 refresh
-rate and every REFab on the PHY side. A run in which ``phy_dfi_reset_n`` is
-low is cold and must send no REFab. In a warm run no rank may owe more than
-``REF_POSTPONE`` in any clock, nor more than one at ``dfi_init_complete``.
-The checker prints the largest count of every warm run.
+rate and every REFab on the PHY side. Its rules are given under Refresh in
+warm runs below.
 
 Where a test sets the boot VREF apart (``+start_below``), the VREF maps carry
 ``BOOT`` at the initial mode-register list's value and ``START`` the given
@@ -953,6 +951,75 @@ Rows of other tests:
   row measures tracking after the full sequence and not the write DQ
   accuracy. A longer run would drift the trained write codes of the highest
   lanes past code 127.
+
+Refresh in warm runs
+--------------------
+
+A warm run starts with every rank's refresh current and must hand every rank
+back the same way. ``pgw_owed_chk``, which a row turns on with ``+owed_chk``,
+checks this from the DFI side. In the first clock in which
+``dfi_init_start`` is low after being high it sets each rank's count to zero.
+It then counts in quarters of ``T_REFI`` at the set point that the clock runs
+at, adds the weight of the device's MR4 refresh-rate field at each quarter
+tick (1 at the nominal rate or slower, 2 at twice and 4 at four times the
+nominal rate) and takes 4 off for each REFab to the rank with CKE high. A
+pulled-in REFab makes the count negative. The checker fails
+
+* in the first clock in which a rank owes more than ``REF_POSTPONE`` whole
+  refreshes,
+* in the first clock in which a rank is ahead by more than ``REF_PULLIN``
+  whole refreshes (entry 0xB3, where 0 is read as the 8 of LPDDR4),
+* when ``dfi_init_complete`` rises with a whole refresh owed or a whole
+  refresh of credit left.
+
+Whole refreshes are rounded toward zero. The block weighs its first tick as 4
+until the MR4 value has returned, so at the nominal and twice the nominal rate
+its own count can run up to three quarters above the checker's, and part of
+one REFab either way is current. A device reset clears the count, because the
+devices then hold no data. A run whose devices go into reset before the block
+has sent any command is a cold start and must send no REFab. The checker also
+keeps an exact count in clocks, which it prints but does not judge, and the
+device model's refresh check runs beside it in every row below.
+
+At the end of every warm run the checker prints one line per rank, for
+example ``owed: ch0 rank 0 worst 16/4 tREFI, most ahead 32/4 tREFI, 0/4 tREFI
+at the hand-back``. The closing line gives the worst count of the whole row.
+
+The rows cover command bus training, write leveling and a warm set-point
+change at MR4 refresh rates 3, 4 and 5 (the nominal rate, twice and four
+times the nominal rate) with ``REF_POSTPONE`` set to 2, 4 and 8 (``+rate`` and
+``+postpone``), in both builds. The seed names the row. Its first digit is the
+kind (9 CBT, 8 write leveling, 7 set-point change), the second the rate
+multiplier and the third the limit, so ``tb_ref_cbt_s942_small`` trains CBT at
+four times the nominal rate with a limit of 2. The CI set holds the small rows
+at four times the nominal rate, one small stopped restore and the small
+fallback row, and every other row is a regression row.
+
+====================  ==============================================================
+Test                  What it shows
+====================  ==============================================================
+``ref_cbt``           ``dqt_refresh`` with command bus training, write leveling
+                      and gate training at set point 0 over four VREF(CA) rows.
+                      At four times the nominal rate the warm retrain must leave
+                      CBT for refresh, and every pulse must match the reference
+                      model across the leaves
+``ref_wl``            ``dqt_refresh`` with write leveling and gate training at
+                      set point 0
+``ref_sp_change``     a cold start that names set point 1, then warm changes to
+                      set point 0 and back to 1, each a restore with every check
+                      of ``sp_change``. The owed checker must judge one warm run
+                      per channel in each change
+``ref_stopped``       a warm change to the set point that ``+sp`` names, whose
+                      restore is stopped by ``WDOG[9]`` at a third of a plain
+                      restore's time after the switch. Every channel must end
+                      with the watchdog code and hand its ranks back at zero
+``ref_fallback``      a warm retrain at set point 0 whose step bound expires in
+                      command bus training and whose cleanup bound is shorter
+                      than any cleanup, so that the run ends in the device-reset
+                      fallback with the cleanup timeout code, two device resets
+                      and the devices initialized again, and every rank handed
+                      back at zero
+====================  ==============================================================
 
 Cover points
 ------------

@@ -249,13 +249,29 @@ seeds, one run per row.
   with the table's limit of 8. A warm retrain with CBT at four times the
   nominal rate meets that limit with no margin in the small build (8 owed in
   `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
-  model's finer count).
+  model's finer count). With a limit of 2, `tb_ref_cbt_s942_small` owes 3
+  (a listed known failure).
+- A warm set-point change holds CKE low across the barrier wait and the
+  switch without pulling refresh in. At four times the nominal rate a rank
+  owes 5 to 6 refreshes after the switch (`tb_ref_sp_change_s742_small` and
+  `tb_ref_sp_change_s744_small` with limits 2 and 4, and
+  `tb_ref_stopped_s761_small` and `tb_ref_stopped_s760_small` with limit 4,
+  all listed known failures).
+- At the nominal rate and twice the nominal rate, a warm run hands ranks back
+  ahead by one to five refreshes, counted with each device's MR4 weight
+  (-4/4 tREFI in `tb_rel_refresh_leaves_s718_small`, down to -22/4 tREFI in
+  the `tb_ref_cbt`, `tb_ref_wl` and `tb_ref_sp_change` rows at rates 3 and
+  4, all listed known failures). The block weighs every tick as 4 until its
+  MR4 read has returned and does not wait out credit before
+  `dfi_init_complete`. A held-off MR4 read is the likely source of the extra
+  REFab, but this has not been confirmed.
 - After a restore stopped by its bound at the set point 1 clock, a start
   with `RETRAIN` set completes in a few hundred clocks with no command bus
   training (`rel_warm_stopped_s707_small`, a listed known failure). No
   command goes out with untrained codes and no refresh limit is passed. A
   stopped restore at that clock also completes without paying the refreshes
-  owed, because refresh is closed while a restore runs there.
+  owed, because refresh is closed while a restore runs there
+  (`tb_ref_stopped_s761_small` hands back 6 owed).
 - The write of set point 1's stored VREF fields into FSP copy 1 after a
   device initialization, and the wait for the set point 0 clock before it,
   have no watchdog of their own. A change to set point 1 after the
@@ -374,9 +390,9 @@ seeds, one run per row.
   `T_WR_GAP`, `T_ACT_GAP`, `T_PRE_GAP`), because a device cannot tell the
   block's commands from the controller's. The test `init_after_traffic`
   checks the first of them from the command stream. The device model checks
-  refresh only in the warm starts of the `dqt_refresh` rows and of the rows
-  that arm `pgw_owed_chk` (`+owed_chk`), because the controller model sends
-  no refresh of its own.
+  refresh only in the warm starts of the `dqt_refresh` and `ref_` rows,
+  because the controller model sends no refresh of its own. The other rows
+  that arm `pgw_owed_chk` (`+owed_chk`) have that checker alone.
 - The CBT replay cannot tell a retry after a cleanup from a way back after a
   refresh by the commands alone, because both follow an exit and a REFab. It
   takes such an entry as a retry when the reference model's attempt had

@@ -111,7 +111,7 @@ module pgw_owed_chk #(
       if (owed_max[c][r] > worst_quarters) worst_quarters = owed_max[c][r];
       if (ahead_max[c][r] > worst_ahead) worst_ahead = ahead_max[c][r];
 
-      // Hand back at zero: no whole refresh owed and no whole refresh of credit left
+      // Fail a hand-back with a whole refresh owed or a whole refresh of credit left
       if (complete && owed_of(count[c][r]) != 0) begin
         $error("pgw_owed_chk: ch%0d rank%0d at %0d/4 tREFI when init_complete rose at cycle %0d, not zero (%0s)",
                c, r, count[c][r], cycle, count[c][r] < 0 ? "still ahead" : "refresh owed");

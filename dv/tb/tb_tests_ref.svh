@@ -67,14 +67,14 @@ task automatic ref_warm_runs(output integer runs);
   runs = dut.u_owed_chk.warm_runs;
 endtask
 
-// Restore each channel's cleanup bound to its reset value
+// Restore a step's bound to its reset value
 task automatic ref_wdog_default(input integer step);
   /*verilator no_inline_task*/
   cfg_wdog[step] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * step), PGW_RST_WDOG);
 endtask
 
-// Shortest CH_TIME over the channels
+// Read the shortest CH_TIME of the channels
 task automatic ref_shortest_time(output integer shortest);
   /*verilator no_inline_task*/
   integer c;

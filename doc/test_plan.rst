@@ -968,7 +968,7 @@ pulled-in REFab makes the count negative. The checker fails
 * in the first clock in which a rank owes more than ``REF_POSTPONE`` whole
   refreshes,
 * in the first clock in which a rank is ahead by more than ``REF_PULLIN``
-  whole refreshes (entry 0xB3, where 0 is read as the 8 of LPDDR4),
+  whole refreshes (entry 0xB3),
 * when ``dfi_init_complete`` rises with a whole refresh owed or a whole
   refresh of credit left.
 

@@ -21,9 +21,7 @@ module pgw_owed_chk #(
   localparam integer REF_POSTPONE_ENTRY = 'hB0;
   localparam integer COUNT_MAX = 255;
 
-  // Read the pull-in limit from REF_PULLIN (entry 0xB3), where 0 stands for the 8 REFab of LPDDR4
   localparam integer REF_PULLIN_ENTRY = 'hB3;
-  localparam integer REF_PULLIN_DEFAULT = 8;
 
   bit enabled;
   initial enabled = $test$plusargs("owed_chk");
@@ -84,9 +82,7 @@ module pgw_owed_chk #(
   endfunction
 
   function automatic integer pullin();
-    integer value;
-    value = integer'(tb_pkg::tbl[REF_PULLIN_ENTRY] & 'hF);
-    return (value == 0) ? REF_PULLIN_DEFAULT : value;
+    return integer'(tb_pkg::tbl[REF_PULLIN_ENTRY] & 'hF);
   endfunction
 
   // Judge one run when it completes or starts over

@@ -972,10 +972,10 @@ pulled-in REFab makes the count negative. The checker fails
 * when ``dfi_init_complete`` rises with a whole refresh owed or a whole
   refresh of credit left.
 
-Whole refreshes are rounded toward zero. The block weighs its first tick as 4
-until the MR4 value has returned, so at the nominal and twice the nominal rate
-its own count can run up to three quarters above the checker's, and part of
-one REFab either way is current. A device reset clears the count, because the
+Whole refreshes are rounded toward zero. The block weighs every tick as 4
+until its MR4 value has returned, so at the nominal and twice the nominal rate
+its own count runs above the checker's, by three quarters when the value
+returns after the first tick, and part of one REFab either way is current. A device reset clears the count, because the
 devices then hold no data. A run whose devices go into reset before the block
 has sent any command is a cold start and must send no REFab. The checker also
 keeps an exact count in clocks, which it prints but does not judge, and the
@@ -996,29 +996,29 @@ at four times the nominal rate, one small stopped restore and the small
 fallback row, and every other row is a regression row.
 
 ====================  ==============================================================
-Test                  What it shows
+Rows                  What they show
 ====================  ==============================================================
-``ref_cbt``           ``dqt_refresh`` with command bus training, write leveling
-                      and gate training at set point 0 over four VREF(CA) rows.
-                      At four times the nominal rate the warm retrain must leave
-                      CBT for refresh, and every pulse must match the reference
-                      model across the leaves
-``ref_wl``            ``dqt_refresh`` with write leveling and gate training at
-                      set point 0
-``ref_sp_change``     a cold start that names set point 1, then warm changes to
-                      set point 0 and back to 1, each a restore with every check
-                      of ``sp_change``. The owed checker must judge one warm run
-                      per channel in each change
-``ref_stopped``       a warm change to the set point that ``+sp`` names, whose
-                      restore is stopped by ``WDOG[9]`` at a third of a plain
-                      restore's time after the switch. Every channel must end
+``tb_ref_cbt``        ``dqt_refresh`` with command bus training, write leveling and
+                      gate training at set point 0 over four VREF(CA) rows. At four
+                      times the nominal rate the warm retrain must leave CBT for
+                      refresh, and every pulse must match the reference model across
+                      the leaves
+``tb_ref_wl``         ``dqt_refresh`` with write leveling and gate training at set
+                      point 0
+``tb_ref_sp_change``  ``ref_sp_change``, a cold start that names set point 1, then
+                      warm changes to set point 0 and back to 1, each a restore with
+                      every check of ``sp_change``. The owed checker must judge one
+                      warm run per channel in each change
+``tb_ref_stopped``    ``ref_stopped``, a warm change to the set point that ``+sp``
+                      names, whose restore is stopped by ``WDOG[9]`` at a third of a
+                      plain restore's time after the switch. Every channel must end
                       with the watchdog code and hand its ranks back at zero
-``ref_fallback``      a warm retrain at set point 0 whose step bound expires in
-                      command bus training and whose cleanup bound is shorter
-                      than any cleanup, so that the run ends in the device-reset
-                      fallback with the cleanup timeout code, two device resets
-                      and the devices initialized again, and every rank handed
-                      back at zero
+``tb_ref_fallback``   ``ref_fallback``, a warm retrain at set point 0 whose step
+                      bound expires early in command bus training and whose cleanup
+                      bound is shorter than any cleanup, so that the run ends in the
+                      device-reset fallback with the cleanup timeout code, two
+                      device resets and the devices initialized again, and every
+                      rank handed back at zero
 ====================  ==============================================================
 
 Cover points

@@ -192,6 +192,8 @@ endtask
 task automatic test_ref_fallback();
   /*verilator no_inline_task*/
   integer c;
+  integer k;
+  integer n;
   integer runs_before;
   integer runs_after;
   integer entry;
@@ -208,12 +210,12 @@ task automatic test_ref_fallback();
   ref_set_rate();
   ref_dev_on = 1'b1;
 
-  // Leave time for the pull-in ahead of the entry, then a few probes
+  // Leave time for the MR4 reads and the pull-in of every rank ahead of the entry, then a few probes
   entry = timing(0, PGW_T_MRD) + timing(0, PGW_T_CACKEL) + timing(0, PGW_T_CAENT) + timing(
       0, PGW_T_DSTRAIN) + timing(0, PGW_T_DHTRAIN) + timing(0, PGW_T_VREFCA_LONG) + timing(
       0, PGW_T_CACD) + 20;
   probe = cfg_trials * (timing(0, PGW_T_CACD) + 1) + timing(0, PGW_T_ADR) + 10;
-  cfg_wdog[PGW_STEP_CBT] = 8 * (timing(0, PGW_T_RFCAB) + 4) + entry + (5 * probe) / 2;
+  cfg_wdog[PGW_STEP_CBT] = NUM_RANK * 10 * (timing(0, PGW_T_RFCAB) + 8) + entry + (5 * probe) / 2;
   cfg_wdog[PGW_STEP_CLEANUP] = $urandom_range(1, 16);
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(cfg_wdog[PGW_STEP_CBT]));
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'(cfg_wdog[PGW_STEP_CLEANUP]));
@@ -230,6 +232,10 @@ task automatic test_ref_fallback();
   wait_inits();
   ref_check_error(PGW_ERR_CLEANUP_TIMEOUT, "after the fallback");
   for (c = 0; c < NUM_CH; c = c + 1) begin
+    n = 0;
+    for (k = 0; k < pulses.size(); k = k + 1) if (integer'(pulses[k].ch) == c) n = n + 1;
+    $display("ref_fallback: ch%0d sent %0d CBT pulses before the fallback", c, n);
+    if (n == 0) fail($sformatf("ch%0d: the step bound expired before the first CBT pulse", c));
     check_eq($sformatf("ch%0d device resets in the retrain", c), ref_reset_falls[c], 2);
     check_eq($sformatf("ch%0d phy_dfi_reset_n after the fallback", c), phy_dfi_reset_n[c], 1);
   end

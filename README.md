@@ -259,7 +259,8 @@ seeds, one run per row.
   all listed known failures).
 - At the nominal rate and twice the nominal rate, a warm run hands ranks back
   ahead by one to five refreshes, counted with each device's MR4 weight
-  (-4/4 tREFI in `tb_rel_refresh_leaves_s718_small`, down to -22/4 tREFI in
+  (-4/4 tREFI in `tb_rel_refresh_leaves_s718_small` and -6/4 tREFI in
+  `tb_rel_refresh_leaves_s719_large`, down to -22/4 tREFI in
   the `tb_ref_cbt`, `tb_ref_wl` and `tb_ref_sp_change` rows at rates 3 and
   4, all listed known failures). The block weighs every tick as 4 until its
   MR4 read has returned and does not wait out credit before

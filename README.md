@@ -273,10 +273,12 @@ seeds, one run per row.
   with the table's limit of 8. A warm retrain with CBT at four times the
   nominal rate meets that limit with no margin in the small build (8 owed in
   `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
-  model's finer count).
+  model's finer count). With a limit of 2, `tb_ref_cbt_s942_small` owes 3
+  (a listed known failure).
 - A restore stopped by its bound at the set point 1 clock completes without
   paying the refreshes owed, because refresh is closed while a restore runs
-  there.
+  there (`tb_ref_stopped_s761_small` hands back 6 owed, a listed known
+  failure).
 - The watchdog rows of the FSP copy step (`rev_fsp_copy` with
   `+copy_wdog`) use a bound of 2 clocks, so no expiry falls inside a rank's
   write, and its abort rows stop one channel after rank 0's VREF(CA) write
@@ -308,6 +310,21 @@ seeds, one run per row.
   keeps its reset value while the mirror holds `BOOT`, and the check counts
   the field apart instead of failing it. Most tests draw such `BOOT` values
   for VREF(DQ) and for the VREF(CA) of FSP copy 1.
+- A warm set-point change holds CKE low across the barrier wait and the
+  switch without pulling refresh in. At four times the nominal rate a rank
+  owes 5 to 6 refreshes after the switch (`tb_ref_sp_change_s742_small` and
+  `tb_ref_sp_change_s744_small` with limits 2 and 4, and
+  `tb_ref_stopped_s761_small` and `tb_ref_stopped_s760_small` with limit 4,
+  all listed known failures).
+- At the nominal rate and twice the nominal rate, a warm run hands ranks back
+  ahead by one to five refreshes, counted with each device's MR4 weight
+  (-4/4 tREFI in `tb_rel_refresh_leaves_s718_small` and -6/4 tREFI in
+  `tb_rel_refresh_leaves_s719_large`, down to -22/4 tREFI in
+  the `tb_ref_cbt`, `tb_ref_wl` and `tb_ref_sp_change` rows at rates 3 and
+  4, all listed known failures). The block weighs every tick as 4 until its
+  MR4 read has returned and does not wait out credit before
+  `dfi_init_complete`. A held-off MR4 read is the likely source of the extra
+  REFab, but this has not been confirmed.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` sweep VREF(CA) from below the
@@ -435,9 +452,9 @@ seeds, one run per row.
   `T_WR_GAP`, `T_ACT_GAP`, `T_PRE_GAP`), because a device cannot tell the
   block's commands from the controller's. The test `init_after_traffic`
   checks the first of them from the command stream. The device model checks
-  refresh only in the warm starts of the `dqt_refresh` rows and of the rows
-  that arm `pgw_owed_chk` (`+owed_chk`), because the controller model sends
-  no refresh of its own.
+  refresh only in the warm starts of the `dqt_refresh` and `ref_` rows,
+  because the controller model sends no refresh of its own. The other rows
+  that arm `pgw_owed_chk` (`+owed_chk`) have that checker alone.
 - The CBT replay cannot tell a retry after a cleanup from a way back after a
   refresh by the commands alone, because both follow an exit and a REFab. It
   takes such an entry as a retry when the reference model's attempt had

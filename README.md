@@ -475,3 +475,43 @@ seeds, one run per row.
   stop, an abort or a watchdog expiry inside that retrain, a retrain that
   fails and a second re-acquire that is still too far are not tested, and
   `CH_STEP_STATUS` does not show step 3 as passed after such a retrain.
+- Every row that `dv/tests/tests.txt` lists as `known` runs and fails for
+  the reason given here. The refresh rows fail because the block does not
+  pull refresh in yet. It does not wait out credit before
+  `dfi_init_complete` and reads a pull-in limit of 0 from a table without
+  the `REF_PULLIN` entry, so a rank handed back ahead fails the owed checker.
+  - `tb_rel_refresh_leaves_s718_small`, `tb_rel_refresh_leaves_s719_large`:
+    a rank handed back ahead (-4/4 and -6/4 tREFI).
+  - `tb_ref_cbt_s942_small`, `tb_ref_cbt_s942_large`: 3 owed in CBT at 4x,
+    limit 2.
+  - `tb_ref_cbt_s912`, `s914`, `s918`, `s922`, `s924` and `s928`, small and
+    large (twelve rows): ranks handed back or held 1 to 5 REFab ahead at 1x
+    and 2x.
+  - `tb_ref_wl_s814`, `s818`, `s824` and `s828`, small and large (eight
+    rows): ranks 1 REFab ahead after write leveling at 1x and 2x.
+  - `tb_ref_sp_change_s742_small`, `tb_ref_sp_change_s742_large`,
+    `tb_ref_sp_change_s744_small`, `tb_ref_sp_change_s744_large`: 4 to 6
+    owed across a warm set-point change at 4x with limits 2 and 4, CKE low
+    without pull-in.
+  - `tb_ref_sp_change_s748_large`: 1 REFab owed at `dfi_init_complete`.
+  - `tb_ref_sp_change_s712`, `s714`, `s718`, `s722`, `s724` and `s728`,
+    small and large (twelve rows): ranks ahead by 1 to 2 REFab after a warm
+    change at 1x and 2x.
+  - `tb_ref_stopped_s760_small`, `tb_ref_stopped_s760_large`,
+    `tb_ref_stopped_s761_small`, `tb_ref_stopped_s761_large`: a stopped
+    restore owes 5 across the switch and hands ranks back owing.
+  - `tb_ref_fallback_s790_large`: 5 owed after the device-reset fallback in
+    the large build, against a limit of 4.
+  - `tb_cbt_cs_range_s344_large`: 30 of 32 eyes, two CS eyes near the ends
+    of the range (above).
+  - `tb_kill_trk_mrr_s803_small`, `tb_kill_trk_mrr_s804_small`: the tracking
+    window longer than the worst-case formula (above).
+  - `tb_rev_vref_restore_s737_small`, `tb_rev_vref_restore_s755_large`: no
+    restore bound falls between the apply and the VREF(CA) write (above).
+  - `tb_rev_cs_cold_s739_small`, `tb_rev_cs_cold_s740_small`,
+    `tb_rev_cs_cold_s757_large`, `tb_rev_cs_cold_s758_large`,
+    `tb_rev_cs_warm_s741_small`, `tb_rev_cs_warm_s742_small`,
+    `tb_rev_cs_warm_s759_large`, `tb_rev_cs_warm_s760_large`: 56 to 337 CS
+    pulses carry the pattern that the lanes hold (above). CS trains within 2
+    taps in each.
+  No planted fault of `dv/mutants/mutants.tsv` is listed as known.

@@ -502,6 +502,10 @@ seeds, one run per row.
     restore owes 5 across the switch and hands ranks back owing.
   - `tb_ref_fallback_s790_large`: 5 owed after the device-reset fallback in
     the large build, against a limit of 4.
+  - `tb_rel_warm_stopped_s707_small`, `tb_rel_warm_stopped_s707_large`:
+    the restore stopped at the set point 1 clock completes with one or two
+    REFab owed at `dfi_init_complete`, because refresh is closed while a
+    restore runs there. The retrain with `RETRAIN` after it now trains.
   - `tb_cbt_cs_range_s344_large`: 30 of 32 eyes, two CS eyes near the ends
     of the range (above).
   - `tb_kill_trk_mrr_s803_small`, `tb_kill_trk_mrr_s804_small`: the tracking

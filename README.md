@@ -151,7 +151,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test`, `dqt_refresh_4x` and `rel_refresh` rows |
+| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test` (the small `dqt_refresh_4x` rows) and `make regress` (`tb_dqt_refresh_4x_s611_large` and the `rel_refresh` rows) |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |

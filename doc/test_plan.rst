@@ -822,12 +822,15 @@ CBT budget                     ``tb_cbt_budget_s401_large``
 Leveling accuracy              ``tb_wl_accuracy_s401_large``
 DQ accuracy                    ``tb_dqt_accuracy_s521_large``
 Full-training budget           ``tb_dqt_budget_s531_large``
-Refresh at four times          ``tb_dqt_refresh_4x_s611_large``
+Refresh at four times          ``tb_dqt_refresh_4x_s611_small``
 Tracking residual, blackout    ``tb_trk_residual_up_s301_large``
 =============================  ==================================
 
 Every top-level run checks the blackout limit, so the blackout figure is
-checked in every tracking row of the set, not only in the row above.
+checked in every tracking row of the set, not only in the row above. The
+large refresh row ``tb_dqt_refresh_4x_s611_large`` runs in ``make regress``
+only, because it used about 8 processor-minutes of a CI run that was over
+its budget, and its figure comes from there.
 
 ``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` had a large row only.
 Each now has a small row of the same seed and plusargs

@@ -57,7 +57,8 @@ The current release contains:
 - device initialization on a cold start, and a sequencer with a cycle watchdog
   on every step, retries, software abort, cleanup and a device-reset fallback,
 - two-dimensional command bus training of every rank: CS centering with
-  pulses whose pattern differs from the held feedback, per-bit deskew of the
+  pulses that alternate a pattern and its complement, held on CA over the
+  pulse's slot, and pass on any changed feedback bit, per-bit deskew of the
   six CA bits, a VREF(CA) sweep on one composite lane at a common offset
   from rows that may start below the boot VREF(CA), the eye job, the chosen
   VREF(CA), per-bit re-centering and CS re-centering at the chosen row, with
@@ -84,8 +85,10 @@ The current release contains:
 - refresh during warm starts: an owed count per rank at the table's tREFI
   scaled by the MR4 refresh rate, REFab between probes through an arbiter in
   front of the command port, write-leveling and CBT mode left for refresh
-  when the count nears the postponement limit, and nothing owed at
-  `dfi_init_complete`,
+  when the count nears the postponement limit, and the refreshes owed paid
+  before `dfi_init_complete` (except after a restore stopped at the set
+  point 1 clock, a known issue). Refresh is not pulled in ahead of a mode
+  that blocks it,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
   per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
@@ -151,7 +154,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test` (the small `dqt_refresh_4x` rows) and `make regress` (`tb_dqt_refresh_4x_s611_large` and the `rel_refresh` rows) |
+| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test` (the small `dqt_refresh_4x` and `rel_refresh` rows) and `make regress` (`tb_dqt_refresh_4x_s611_large`) |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
@@ -164,7 +167,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split and the mode control of `pgw_cbt` are proved with one and with two ranks, and a planted change of the failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,194 of 6,476), branches 94.0% (3,073 of 3,269), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,301 of 6,588), branches 93.6% (3,148 of 3,365), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
 | CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
 

@@ -160,8 +160,8 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +73.2 ps, no failing endpoint (synthesis estimate, ideal clocks), on the input path from `mc_dfi_init_start` into the initialization sequencer's phase (9 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 10 ps to spare | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +140.5 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh counter (31 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 16 ps to spare | no negative slack | `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | +73.2 ps, no failing endpoint (synthesis estimate, ideal clocks), on the input path from `mc_dfi_init_start` into the initialization sequencer's phase (9 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 10 ps to spare. Measured on the timing changes alone, before the other units of this release were merged (known issue) | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +140.5 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh counter (31 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 16 ps to spare. Measured on the timing changes alone, before the other units of this release were merged (known issue) | no negative slack | `make synth-small` |
 | Cells and registers | 348,631 and 73,912 (large), 172,283 and 37,605 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
@@ -387,6 +387,9 @@ seeds, one run per row.
   and after the argmax and command engine changes a run without a margin
   still missed by 0.5 ps in the delay line unit. A 50 ps margin left the
   worst paths at +39.5 ps and +43.2 ps. Each figure comes from one run.
+  The figures were measured on the timing changes alone. `make synth` was
+  not run on the merged RTL, whose CBT, sequencer, VREF mirror and tracking
+  changes came in after them.
   Hold at the fast corner before layout is -48.7 ps with ideal clocks.
 - The command engine reads the table entry of a held wait in every clock
   after the take, so a wait that is held across a change of `clk_sp` counts

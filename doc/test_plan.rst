@@ -894,7 +894,7 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 252 of the 535 rows. The table was measured before
+The CI set holds 272 of the 630 rows, and in the last run of ``bash .ci/run`` its rows used 8,193 processor seconds. The table below is from an earlier run. The table was measured before
 ``tb_watchdog_worst_w4k_s65_small`` joined it, and that row took 5 processor
 seconds alone. The CI set held 262 rows and used 10,586 seconds
 before this split, on a loaded machine. In the last two runs of ``bash

@@ -169,7 +169,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,301 of 6,588), branches 93.6% (3,148 of 3,365), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 20:59 and 147:24 processor-minutes on 8 cores, test step 114:02 (known issue). 83:36 and 163:13 processor-minutes held to two cores (`taskset -c 0,1`), with `make regress` running on the other six cores, test step 126:37 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` and `taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 27:30 and 183:38 processor-minutes on 8 cores, test step 136:54, planted faults 25:33, coverage 13:51, proofs 6:39 (known issue). Not measured on two cores for this tree | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -434,20 +434,19 @@ seeds, one run per row.
   `tb_rel_refresh_leaves_s719_large`, `tb_rel_refresh_4x_cbt_owed_s713_large`,
   `tb_sp_untrained_s631_large` and `tb_sp_untrained_s632_large`). The other
   316 rows did not run on this tree.
-- The test step of a CI run misses its processor budget. Two runs of
-  `bash .ci/run` (`CI=true HOME=$(mktemp -d) bash .ci/run` in a clean clone,
-  8 cores), the first on the tree before the last change to the CI set and
-  the second on the released RTL and tests, took 21:11 and 20:59, with 145:57
-  and 147:24 processor-minutes in all (budget 170), of which the test step
-  used 110:20 and 114:02 (budget 100). The planted faults used 16:52 and 15:02,
-  coverage 12:11 and 11:48 and the proofs about 6. Held to two cores (`taskset -c 0,1 env CI=true HOME=$(mktemp -d) bash
-  .ci/run` in a clean clone), the released RTL and CI set took 83:36 and 163:13
-  processor-minutes (test step 64:29 and 126:37), while `make regress` ran on
-  the other six cores and slowed every row. The CI
-  set keeps the full row of every figure, in the large build where the figure
-  is given for it, and those seven rows alone use about 28 processor-minutes.
-  The further CI cuts tried (halving the tracking run of the tracking rows)
-  failed their window counts or saved only seconds and were dropped.
+- A CI run misses its processor budgets. `CI=true HOME=$(mktemp -d) bash
+  .ci/run` in a clean clone on 8 cores took 27:30 and 183:38
+  processor-minutes in all (budget 170), of which the test step used 136:54
+  (budget 100), the planted faults 25:33, coverage 13:51 and the proofs
+  6:39. The run before the last changes to the CI set took 30:35 and 179:49.
+  The runs of the previous release took 145:57 and 147:24, with the test
+  step at 110:20 and 114:02. The growth comes from 22 new CI rows (about 6.5
+  processor-minutes), longer planted-fault runs and slower existing rows,
+  and it was not traced row by row. Held to two cores a run of this tree
+  would take about 95 minutes by its processor time, which was not measured.
+  The CI set keeps the full row of every figure but the large refresh row
+  in the large build, and the runner keeps at least one row of every test
+  in it, so the remaining cuts are shorter rows, which were not made.
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.

@@ -654,8 +654,8 @@ module pgw_cbt_mode (
             end
           end
 
-          // Write the chosen VREF(CA) into the mirror slot again, because
-          // the leave restored the mirror from the snapshot
+          // Write the search's last VREF(CA) code into its slot again,
+          // because the leave restored the slots from the snapshot
           PGW_CBT_S_REF_VREF: begin
             if (!act_q) begin
               act_q <= 1'b1;

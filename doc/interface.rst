@@ -338,8 +338,8 @@ block asks the clock unit for the set point that the initialization names.
 1. The controller leaves every rank of the channel idle with all banks
    precharged and raises ``mc_dfi_init_start`` with ``mc_dfi_frequency`` valid
    and stable. It may do so in any state.
-2. The block accepts the request in the next clock if ``TABLE_VALID`` is set,
-   and otherwise as soon as it is set. On acceptance it drops
+2. The block accepts the request in a clock in which ``mc_dfi_init_start``
+   and ``TABLE_VALID`` are both high. On acceptance it drops
    ``mc_dfi_init_complete`` (if high) and enters INIT. If a command of its own
    is in progress (an update window), it finishes that command first and
    accepts afterwards.
@@ -384,7 +384,7 @@ starts over at step 2. A channel that takes part in a change stays in it
 until the operating switch, so that it keeps meeting every barrier. Its
 commands wait while ``mc_dfi_init_start`` is high, its run starts over after
 the operating switch, and the new initialization waits until the change has
-ended. Before the operating switch of a change to set point 1, the abort
+ended, unless the block refuses it, which it does after the operating switch. Before the operating switch of a change to set point 1, the abort
 leaves the channel with its devices in reset, as any abort there does.
 
 Set points and the clock
@@ -453,7 +453,7 @@ before any channel sends its next command.
    and CKE low. Barrier, switch to set point 1, and the channel trains the
    rank's CA bus in CBT mode (the whole step with its sweep, eye job, retries
    and re-centering). At the set point 1 clock the training starts from
-   ``DEFAULT_CODE`` for the CA and CS delays and from ``VREF_CA_MAP.START``
+   ``DEFAULT_CODE`` for the CA and CS delays and from ``VREF_CA_MAP.BOOT``
    for VREF(CA), the value that the initial MRW list leaves in FSP 1, and
    every retry starts from them again. A channel whose training fails or is
    aborted restores the CA and CS codes and VREF(CA) of its entry with CKE
@@ -571,17 +571,12 @@ retrain, a restore after an abort and a cold start at set point 0. Its CBT
 enters and exits at that clock with the codes that carried traffic, and its
 cleanup restores those codes before the exit.
 
-The block refuses two kinds of initialization at once. Each completes at the
-clock's set point without a command, with the failed interrupt.
-
-=====================================================  =================
-Initialization                                         ``CH_STATE.ERR``
-=====================================================  =================
-names an untrained set point above 0 and is not a      8, untrained
-cold start
-is a cold start that names set point 1 while the       7, clock
-clock runs at set point 1
-=====================================================  =================
+The block refuses one kind of initialization at once: one that names an
+untrained set point above 0 and is not a cold start. It completes at the
+clock's set point without a command, with ``CH_STATE.ERR`` = 8 (untrained)
+and the failed interrupt. A cold start that names set point 1 while the clock
+runs at set point 1 is not refused. It runs as a change through set point 0
+(see "Set-point changes").
 
 A refused initialization and a gathered channel of an abandoned change report
 ``FAIL_STEP`` = 12 and leave every step status at not run (or disabled).
@@ -759,7 +754,9 @@ cycle. A read of the results window takes at least two wait states, because it
 shares the results store's port with the channels. A read of the row-store
 window takes exactly two wait states. A read of the eye map window takes at
 least three wait states, because it waits for a clock in which the eye engine
-leaves its RAM free (see the eye windows below).
+leaves its RAM free (see the eye windows below). During the 256 clocks in
+which the block clears the results store after reset, a read of the results
+window waits until the clear ends.
 
 A transfer is refused with ``pslverr`` high in its last cycle in these cases,
 and a refused write changes nothing:
@@ -818,7 +815,8 @@ Offset      Name                Access  Reset           Fields
 0x0034      ``HVREF_MAP``       RW      0x004D0100      as ``VREF_CA_MAP``
 0x0038      ``DEFAULT_CODE``    RW      0x40            [6:0] default for every delay code
 0x003C      ``BLACKOUT_LIMIT``  RW      0x40            [7:0] longest allowed window in clocks
-0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window apply
+0x0040      ``STEP_LIMIT``      RW      1               [3:0] largest code change per window
+                                                        apply, must not be 0
 0x0044      ``EYE_ROW_LO``      RW      0x10181004      row-pass taps 0 to 3, tap ``k`` at
                                                         [8k+7:8k]
 0x0048      ``EYE_ROW_HI``      RW      0x00000004      [7:0] row-pass tap 4
@@ -857,7 +855,10 @@ Offset      Name                Access  Reset           Fields
 0x0104+32c  ``CH_STEP_STATUS``  RO      0               [2s+1:2s] status of step ``s``
 0x0108+32c  ``CH_BLACKOUT[c]``  RO      0               [7:0] longest window, [8] over limit,
                                                         [31:16] window count (saturating)
-0x010C+32c  ``CH_TIME[c]``      RO      0               DFI clocks of the last training run
+0x010C+32c  ``CH_TIME[c]``      RO      0               running DFI clocks from the fall of
+                                                        ``mc_dfi_init_start`` to the end of the
+                                                        run, up to one class gap before
+                                                        ``mc_dfi_init_complete``
 0x0110+32c  ``CH_EDGE[c]``      RO      0               lane 0 of the last finished CBT edge
                                                         search (CS centering and
                                                         re-centering: CS, deskew and
@@ -1009,9 +1010,8 @@ Code  Name                  Cause
 4     aborted               software abort
 5     cleanup timeout       cleanup exceeded ``WDOG[9]``, the devices were reset
 6     bound                 every searched lane hit the probe bound
-7     clock                 a set-point change gave up gathering, a switch took
-                            longer than ``T_SW_MAX``, or a cold start named set
-                            point 1 while the clock ran at set point 1
+7     clock                 a set-point change gave up gathering, or a switch
+                            took longer than ``T_SW_MAX``
 8     untrained             an initialization outside a cold start named an
                             untrained set point above 0
 9     reset held            the devices were left in reset, because the channel

@@ -231,6 +231,7 @@ module pgw_wlvl (
 
   // Command port
   reg cmd_valid_q;
+  reg cmd_level_q;
   reg [5:0] cmd_addr_q;
   reg [7:0] cmd_data_q;
   reg [PEND_W-1:0] pending_q;
@@ -425,14 +426,16 @@ module pgw_wlvl (
     end
   end
 
-  // Mark write leveling as entered once the command engine takes the MRW
+  // Follow the mode from each field write the command engine takes. The
+  // write's own value decides, not the state, because an abort can leave
+  // the state while the entry MRW is still presented.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leveling_q <= 1'b0;
     end else if (step_start || seq_step_kill) begin
       leveling_q <= 1'b0;
     end else if (ctl_cmd_hs) begin
-      leveling_q <= (state_q == S_LEVEL_ON);
+      leveling_q <= cmd_level_q && (state_q != S_KILL_DRAIN);
     end
   end
 
@@ -450,6 +453,7 @@ module pgw_wlvl (
       ok_q <= 1'b0;
       err_q <= PGW_ERR_NONE;
       cmd_valid_q <= 1'b0;
+      cmd_level_q <= 1'b0;
       cmd_addr_q <= 6'd0;
       cmd_data_q <= 8'd0;
       dly_valid_q <= 1'b0;
@@ -519,6 +523,7 @@ module pgw_wlvl (
               cmd_valid_q <= 1'b1;
               cmd_addr_q <= wrlev_ma_q;
               cmd_data_q <= level_on_data;
+              cmd_level_q <= 1'b1;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               wait_q  <= wlmrd_q;
@@ -552,6 +557,7 @@ module pgw_wlvl (
               cmd_valid_q <= 1'b1;
               cmd_addr_q <= wrlev_ma_q;
               cmd_data_q <= level_off_data;
+              cmd_level_q <= 1'b0;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q   <= 1'b0;
@@ -614,6 +620,7 @@ module pgw_wlvl (
               cmd_valid_q <= 1'b1;
               cmd_addr_q <= wrlev_ma_q;
               cmd_data_q <= level_off_data;
+              cmd_level_q <= 1'b0;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q   <= 1'b0;
@@ -730,6 +737,7 @@ module pgw_wlvl (
               cmd_valid_q <= 1'b1;
               cmd_addr_q <= wrlev_ma_q;
               cmd_data_q <= level_off_data;
+              cmd_level_q <= 1'b0;
               act_q <= 1'b1;
             end else if (cmd_idle) begin
               act_q   <= 1'b0;
@@ -849,7 +857,7 @@ module pgw_wlvl (
 
   assign wlvl_dqs = probe_dqs;
 
-  // Hold refresh off while the devices may be in write-leveling mode
-  assign wlvl_ref_hold = leveling_q || (state_q == S_LEVEL_ON);
+  // Hold refresh off from the presented entry write on
+  assign wlvl_ref_hold = leveling_q || (cmd_valid_q && cmd_level_q);
 
 endmodule

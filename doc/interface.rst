@@ -342,7 +342,7 @@ block asks the clock unit for the set point that the initialization names.
    and otherwise as soon as it is set. On acceptance it drops
    ``mc_dfi_init_complete`` (if high) and enters INIT. If a command of its own
    is in progress (an update window), it finishes that command first and
-   accepts afterwards.
+   accepts afterwards, even if ``mc_dfi_init_start`` has fallen by then.
 3. While ``mc_dfi_init_start`` stays high, the block sends no command on the
    channel.
 4. The controller lowers ``mc_dfi_init_start``. The request then reaches the

@@ -29,7 +29,7 @@ Command engine (pgw_dfi)
 The owner sends commands on a valid/ready port. An owner may withdraw a
 ``WAIT`` that has not been accepted, and holds every other command until it is
 accepted. While ``mc_dfi_init_start`` is high the engine accepts nothing, and
-an owner may then withdraw any command. Each command has an operation, a rank, a mode-register address or MPC
+in the clock after a clock with it high an owner may withdraw any command. Each command has an operation, a rank, a mode-register address or MPC
 operand, data, a CA pattern and a wait index. The engine issues every command
 in one DFI clock, in the clock after it is accepted, on all four phases as
 below. ``CS`` is raised for the addressed rank only. Phases not listed carry
@@ -2517,8 +2517,11 @@ flag, so runs started before the stop are never read, and drops
 ``trk_upd_due``. A window program in progress is abandoned. The unit sends no
 new command or request, withdraws a command that is presented but not accepted
 (the engine accepts nothing while ``mc_dfi_init_start`` is high), waits for
-the responses in flight and then drops ``trk_eng``. An abandoned window does
-not change the kept positions. The sticky status bits ``RETRAIN``, ``SAT`` and
+the responses in flight and then drops ``trk_eng``. It sends no
+``trk_upd_done`` for an abandoned window, which ends when ``pgw_dfi`` accepts
+the initialization, and it does not take a window that ``dfi_upd_go`` hands
+over in a clock with ``mc_dfi_init_start`` high. An abandoned window does not
+change the kept positions. The sticky status bits ``RETRAIN``, ``SAT`` and
 ``BOUND`` are cleared when the channel enters INIT.
 
 Period and due

@@ -202,6 +202,7 @@ module pgw_dfi (
   reg [1:0] own_q;
   reg [1:0] own_next;
   reg init_hold_q;
+  reg init_kept_q;
   reg init_req_q;
   reg init_restart_q;
   reg init_end_q;
@@ -238,14 +239,17 @@ module pgw_dfi (
   wire [PGW_DATA_W-1:0] eng_wrdata;
   wire [PGW_MASK_W-1:0] eng_wrdata_mask;
 
-  // Accept an initialization once the window's commands have finished
+  // Ownership states
   wire own_reset = (own_q == PGW_OWN_RESET);
   wire own_init = (own_q == PGW_OWN_INIT);
   wire own_mc = (own_q == PGW_OWN_MC);
   wire own_upd = (own_q == PGW_OWN_UPD);
 
+  // Accept an initialization once the window's commands have finished. A
+  // start seen inside the window is kept, because the controller may lower
+  // it before then.
   wire init_open = own_reset | own_mc | (own_upd & cmd_idle);
-  wire init_accept = mc_dfi_init_start & csr_table_valid & init_open;
+  wire init_accept = (mc_dfi_init_start | init_kept_q) & csr_table_valid & init_open;
 
   // Hold INIT after the sequencer's done until the block is quiet, so that
   // the controller's first command keeps the gaps of the block's last ones.
@@ -256,7 +260,7 @@ module pgw_dfi (
   // MC one clock after the finish instead of restarting a finished run.
   wire init_rise = own_init & ~init_hold_q & ~init_end_q & mc_dfi_init_start & ~seq_init_done;
   wire init_fall = own_init & init_hold_q & ~mc_dfi_init_start;
-  wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q));
+  wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q) | own_upd);
 
   // Window check and back-off state
   reg ctl_chk1_q;
@@ -343,6 +347,7 @@ module pgw_dfi (
     if (!rst_n) begin
       own_q <= PGW_OWN_RESET;
       init_hold_q <= 1'b0;
+      init_kept_q <= 1'b0;
       init_req_q <= 1'b0;
       init_restart_q <= 1'b0;
       init_end_q <= 1'b0;
@@ -354,6 +359,8 @@ module pgw_dfi (
       init_restart_q <= init_rise;
       if (init_accept || init_rise) init_hold_q <= 1'b1;
       else if (init_fall) init_hold_q <= 1'b0;
+      if (init_accept) init_kept_q <= 1'b0;
+      else if (own_upd & mc_dfi_init_start) init_kept_q <= 1'b1;
       if (init_done) init_end_q <= 1'b1;
       else if (init_finish) init_end_q <= 1'b0;
       if (init_accept) init_complete_q <= 1'b0;

@@ -359,7 +359,7 @@ module pgw_trk (
   wire full_due = active && (timer_q >= period) && (run_age_q >= t_osc_run);
   wire rem_due = active && rem_q;
   wire due_rise = !due_q && (state_q == ST_IDLE) && !step_q && (full_due || rem_due);
-  wire go_take = dfi_upd_go && due_q && (state_q == ST_IDLE);
+  wire go_take = dfi_upd_go && due_q && (state_q == ST_IDLE) && !mc_dfi_init_start;
   wire stop_window = window_q && mc_dfi_init_start && (state_q != ST_DRAIN);
   wire step_ending = (state_q == ST_FINISH) || (state_q == ST_FAIL) || (state_q == ST_ABORTED);
   wire abort_step = step_q && seq_step_abort && !kill_q && !clean_q && !step_ending &&

@@ -565,10 +565,12 @@ module pgw_dfi_chk (
   else $error("pgw_dfi_chk: command ready while the block does not own the bus");
 
   // Hold a command until it is taken. A WAIT puts nothing on the bus, so its
-  // owner may withdraw it instead, but never change it.
+  // owner may withdraw it instead, but never change it. The owner reacts to a
+  // clock with the start high in the next clock, so any command may drop then.
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready && (cmd_op != PGW_OP_WAIT) |=> mc_dfi_init_start || cmd_valid &&
+    cmd_valid && !cmd_ready && (cmd_op != PGW_OP_WAIT) && !mc_dfi_init_start |=>
+        mc_dfi_init_start || cmd_valid &&
         $stable(
       {cmd_op, cmd_rank, cmd_addr, cmd_data, cmd_ca, cmd_wait_idx}
   ))
@@ -651,13 +653,29 @@ module pgw_dfi_chk (
   ))
   else $error("pgw_dfi_chk: UPD entered without a granted request");
 
+  // Keep a start seen inside a window until INIT, because the block accepts
+  // it once the window's commands have returned, even after it has fallen
+  reg start_kept;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_kept <= 1'b0;
+    else if (own_init) start_kept <= 1'b0;
+    else if (own_upd && mc_dfi_init_start) start_kept <= 1'b1;
+  end
+
   a_enter_init :
   assert property (@(posedge clk) disable iff (!rst_n) own_init && !$past(
       own_init
   ) |-> $past(
-      mc_dfi_init_start && csr_table_valid
+      (mc_dfi_init_start || start_kept) && csr_table_valid
   ))
   else $error("pgw_dfi_chk: INIT entered without an accepted start");
+
+  a_accept_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (own_mc || (own_upd && dfi_cmd_idle)) && (mc_dfi_init_start || start_kept) &&
+        csr_table_valid |=> own_init)
+  else $error("pgw_dfi_chk: initialization start not accepted");
 
   a_enter_init_upd :
   assert property (@(posedge clk) disable iff (!rst_n) own_init && $past(

@@ -2605,9 +2605,10 @@ Worst-case length
 ~~~~~~~~~~~~~~~~~
 
 With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
-``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
+``h = max(T_MPC, 2)``, ``k = max(T_MPC, 4)`` and ``n = R*(2 + N) + 1``
+reads. Then
 
-* full: ``W = (n - 1)*g + max(T_RDLAT + 11, g + R*h) + 6``,
+* full: ``W = (n - 1)*g + max(T_RDLAT + 11, g + (R - 1)*h + k) + 6``,
 * remainder: ``W = 12``,
 
 each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release
@@ -2620,6 +2621,13 @@ the pending class-gap wait at the acknowledge and compares the sum with
 while fewer than eight responses are pending, that ``T_RDLAT + 3`` is at most
 ``8*g``, and that the controller's reads have returned when the first command
 can issue, because the engine holds the unit's first MRR until they have.
+
+The last MPC is counted with ``k`` rather than ``h``, because the apply
+waits for its response, and the program then ends 6 clocks after that MPC.
+The write offset of a rank leaves the offset pipeline 6 clocks after its
+count, and at least ``R*N + 1`` reads follow the rank's last count read, so
+the offset never ends the program later than the term ``T_RDLAT + 11``
+allows.
 
 Edge acquisition
 ~~~~~~~~~~~~~~~~

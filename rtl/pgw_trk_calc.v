@@ -23,24 +23,21 @@ module pgw_trk_calc (
   localparam integer COUNT_W = 16;
   localparam integer GAIN_W = 16;
   localparam integer FRAC_W = 8;
-  localparam integer DIFF_W = COUNT_W + 1;
-  localparam integer PROD_W = DIFF_W + GAIN_W;
-  localparam integer ROUND_W = PROD_W + 1;
   localparam integer OFFSET_W = 8;
   localparam integer TIME_W = 24;
   localparam integer LEN_W = 8;
   localparam integer SUM_W = 12;
   localparam integer READS_W = 4;
 
-  // Half of one tap in the product's fraction
-  localparam signed [ROUND_W-1:0] ROUND_HALF = 1 <<< (FRAC_W - 1);
-  localparam signed [ROUND_W-FRAC_W-1:0] OFFSET_HI = (1 <<< (OFFSET_W - 1)) - 1;
-  localparam signed [ROUND_W-FRAC_W-1:0] OFFSET_LO = -(1 <<< (OFFSET_W - 1));
+  // Ends of the offset field
+  localparam [OFFSET_W-1:0] OFFSET_HI = (1 << (OFFSET_W - 1)) - 1;
+  localparam [OFFSET_W-1:0] OFFSET_LO = 1 << (OFFSET_W - 1);
 
   // Fixed clocks of a full window around its reads
   localparam [SUM_W-1:0] LEN_RETURN = 11;
   localparam [SUM_W-1:0] LEN_EDGES = 6;
   localparam [LEN_W-1:0] GAP_MIN = 2;
+  localparam [LEN_W-1:0] LAST_MPC_MIN = 4;
 
   input wire clk;
   input wire rst_n;
@@ -64,45 +61,20 @@ module pgw_trk_calc (
   input wire [TIME_W-1:0] len_t_rdlat;
   output wire [LEN_W-1:0] len_full;
 
-  // Take the magnitudes and the sign of the product. Synthesis builds a
-  // multiplier from a slow encoder and a long ripple adder, so the product is
-  // formed below from gated rows of the difference in an add tree of four
-  // registered levels.
-  // Register the operands
-  reg in_valid_q;
-  reg in_rank_q;
-  reg [COUNT_W-1:0] in_count_q;
-  reg [COUNT_W-1:0] in_base_q;
-  reg [GAIN_W-1:0] in_gain_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_rank_q  <= 1'b0;
-      in_count_q <= {COUNT_W{1'b0}};
-      in_base_q  <= {COUNT_W{1'b0}};
-      in_gain_q  <= {GAIN_W{1'b0}};
-    end else begin
-      in_valid_q <= calc_in_valid;
-      if (calc_in_valid) begin
-        in_rank_q  <= calc_in_rank;
-        in_count_q <= calc_count;
-        in_base_q  <= calc_baseline;
-        in_gain_q  <= calc_gain;
-      end
-    end
-  end
-
+  // Take the magnitudes and the sign of the product straight from the count
+  // and baseline registers. Synthesis builds a multiplier from a slow encoder
+  // and a long ripple adder, so the product is formed below from gated rows
+  // of the difference in an add tree of four registered levels.
   reg mag_valid_q;
   reg mag_rank_q;
   reg mag_neg_q;
   reg [COUNT_W-1:0] diff_mag_q;
   reg [GAIN_W-1:0] gain_mag_q;
 
-  wire count_low = (in_count_q < in_base_q);
-  wire [COUNT_W-1:0] count_up = in_count_q - in_base_q;
-  wire [COUNT_W-1:0] count_down = in_base_q - in_count_q;
-  wire [GAIN_W-1:0] gain_abs = in_gain_q[GAIN_W-1] ? -in_gain_q : in_gain_q;
+  wire count_low = (calc_count < calc_baseline);
+  wire [COUNT_W-1:0] count_up = calc_count - calc_baseline;
+  wire [COUNT_W-1:0] count_down = calc_baseline - calc_count;
+  wire [GAIN_W-1:0] gain_abs = calc_gain[GAIN_W-1] ? -calc_gain : calc_gain;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,22 +84,28 @@ module pgw_trk_calc (
       diff_mag_q  <= {COUNT_W{1'b0}};
       gain_mag_q  <= {GAIN_W{1'b0}};
     end else begin
-      mag_valid_q <= in_valid_q;
-      if (in_valid_q) begin
-        mag_rank_q <= in_rank_q;
-        mag_neg_q  <= count_low ^ in_gain_q[GAIN_W-1];
+      mag_valid_q <= calc_in_valid;
+      if (calc_in_valid) begin
+        mag_rank_q <= calc_in_rank;
+        mag_neg_q  <= count_low ^ calc_gain[GAIN_W-1];
         diff_mag_q <= count_low ? count_down : count_up;
         gain_mag_q <= gain_abs;
       end
     end
   end
 
-  // Add the gated rows in pairs, then the pair sums in pairs, and so on
+  // Add the gated rows in pairs, then the pair sums in pairs, and so on. The
+  // first pair also takes the rounding term, so the tree gives the magnitude
+  // P + 128 of a positive product and P + 127 of a negative one. Shifting
+  // those right by 8 gives floor((P + 128) / 256) and, negated,
+  // floor((128 - P) / 256), which is the rounded offset in both cases.
   localparam integer PAIRS = GAIN_W / 2;
   localparam integer SUM1_W = COUNT_W + 2;
   localparam integer SUM2_W = COUNT_W + 4;
   localparam integer SUM3_W = COUNT_W + 8;
   localparam integer MAG_PROD_W = COUNT_W + GAIN_W;
+  localparam [SUM1_W-1:0] ROUND_POS = 128;
+  localparam [SUM1_W-1:0] ROUND_NEG = 127;
 
   reg [3:0] tree_valid_q;
   reg [3:0] tree_rank_q;
@@ -135,7 +113,12 @@ module pgw_trk_calc (
   reg [PAIRS*SUM1_W-1:0] sum1_q;
   reg [PAIRS/2*SUM2_W-1:0] sum2_q;
   reg [PAIRS/4*SUM3_W-1:0] sum3_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fraction is dropped once the rounding term is in
   reg [MAG_PROD_W-1:0] prod_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SUM1_W-1:0] round_term = mag_neg_q ? ROUND_NEG : ROUND_POS;
 
   integer k;
 
@@ -155,7 +138,8 @@ module pgw_trk_calc (
       for (k = 0; k < PAIRS; k = k + 1) begin
         sum1_q[k*SUM1_W+:SUM1_W] <=
             ({2'b00, diff_mag_q} & {SUM1_W{gain_mag_q[2*k]}}) +
-            ({1'b0, diff_mag_q, 1'b0} & {SUM1_W{gain_mag_q[2*k+1]}});
+            ({1'b0, diff_mag_q, 1'b0} & {SUM1_W{gain_mag_q[2*k+1]}}) +
+            ((k == 0) ? round_term : {SUM1_W{1'b0}});
       end
       for (k = 0; k < PAIRS / 2; k = k + 1) begin
         sum2_q[k*SUM2_W+:SUM2_W] <= {2'b00, sum1_q[2*k*SUM1_W+:SUM1_W]} +
@@ -173,37 +157,14 @@ module pgw_trk_calc (
   wire prod_rank = tree_rank_q[3];
   wire prod_neg = tree_neg_q[3];
 
-  // Apply the sign and add half a tap in one add, so that the shift rounds
-  // halves up. A negative product -P is ~P + 1, so it takes the half plus one.
-  reg round_valid_q;
-  reg round_rank_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fraction is dropped once the half tap is added
-  reg signed [ROUND_W-1:0] round_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Drop the fraction, hold the magnitude within the field and apply the sign
+  localparam integer TAPS_W = MAG_PROD_W - FRAC_W;
 
-  wire [ROUND_W-1:0] prod_wide = {{(ROUND_W - MAG_PROD_W) {1'b0}}, prod_q};
-  wire [ROUND_W-1:0] prod_signed = prod_neg ? ~prod_wide : prod_wide;
-  wire [ROUND_W-1:0] round_add = prod_neg ? ROUND_HALF + 1'b1 : ROUND_HALF;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_valid_q <= 1'b0;
-      round_rank_q <= 1'b0;
-      round_q <= {ROUND_W{1'b0}};
-    end else begin
-      round_valid_q <= prod_valid;
-      if (prod_valid) begin
-        round_rank_q <= prod_rank;
-        round_q <= $signed(prod_signed + round_add);
-      end
-    end
-  end
-
-  // Drop the fraction and hold the offset within its field
-  wire signed [ROUND_W-FRAC_W-1:0] taps = round_q[ROUND_W-1:FRAC_W];
-  wire over = (taps > OFFSET_HI);
-  wire under = (taps < OFFSET_LO);
+  wire [TAPS_W-1:0] taps_mag = prod_q[MAG_PROD_W-1:FRAC_W];
+  wire taps_high = |taps_mag[TAPS_W-1:OFFSET_W];
+  wire over = !prod_neg && (taps_high || taps_mag[OFFSET_W-1]);
+  wire under = prod_neg && (taps_high || (taps_mag[OFFSET_W-1] && |taps_mag[OFFSET_W-2:0]));
+  wire [OFFSET_W-1:0] taps_low = taps_mag[OFFSET_W-1:0];
 
   reg out_valid_q;
   reg out_rank_q;
@@ -217,13 +178,14 @@ module pgw_trk_calc (
       offset_q <= {OFFSET_W{1'b0}};
       clamped_q <= 1'b0;
     end else begin
-      out_valid_q <= round_valid_q;
-      if (round_valid_q) begin
-        out_rank_q <= round_rank_q;
+      out_valid_q <= prod_valid;
+      if (prod_valid) begin
+        out_rank_q <= prod_rank;
         clamped_q  <= over || under;
-        if (over) offset_q <= OFFSET_HI[OFFSET_W-1:0];
-        else if (under) offset_q <= OFFSET_LO[OFFSET_W-1:0];
-        else offset_q <= taps[OFFSET_W-1:0];
+        if (over) offset_q <= OFFSET_HI;
+        else if (under) offset_q <= OFFSET_LO;
+        else if (prod_neg) offset_q <= -taps_low;
+        else offset_q <= taps_low;
       end
     end
   end
@@ -244,6 +206,7 @@ module pgw_trk_calc (
   // Take the read and MPC spacing
   reg [LEN_W-1:0] gap_read_q;
   reg [LEN_W-1:0] gap_mpc_q;
+  reg [LEN_W-1:0] last_mpc_q;
   reg [LEN_W-1:0] rdlat_q;
   reg [READS_W-1:0] reads_q;
 
@@ -256,11 +219,13 @@ module pgw_trk_calc (
     if (!rst_n) begin
       gap_read_q <= GAP_MIN;
       gap_mpc_q <= GAP_MIN;
+      last_mpc_q <= LAST_MPC_MIN;
       rdlat_q <= {LEN_W{1'b0}};
       reads_q <= {READS_W{1'b0}};
     end else begin
       gap_read_q <= (mrr_clip > GAP_MIN) ? mrr_clip : GAP_MIN;
       gap_mpc_q <= (mpc_clip > GAP_MIN) ? mpc_clip : GAP_MIN;
+      last_mpc_q <= (mpc_clip > LAST_MPC_MIN) ? mpc_clip : LAST_MPC_MIN;
       rdlat_q <= clip(len_t_rdlat);
       reads_q <= (len_num_rank == 2'd2) ? {reads_per_rank[READS_W-2:0], 1'b0} : reads_per_rank;
     end
@@ -270,8 +235,10 @@ module pgw_trk_calc (
   reg [SUM_W-1:0] span_q;
   reg [SUM_W-1:0] tail_q;
 
-  wire [SUM_W-1:0] mpc_span = (len_num_rank == 2'd2) ? {{(SUM_W - LEN_W - 1) {1'b0}}, gap_mpc_q, 1'b0} :
-      {{(SUM_W - LEN_W) {1'b0}}, gap_mpc_q};
+  // Allow at least 4 clocks after the last MPC for its response and the apply
+  wire [SUM_W-1:0] mpc_first = (len_num_rank == 2'd2) ? {{(SUM_W - LEN_W) {1'b0}}, gap_mpc_q} :
+      {SUM_W{1'b0}};
+  wire [SUM_W-1:0] mpc_span = mpc_first + {{(SUM_W - LEN_W) {1'b0}}, last_mpc_q};
   wire [SUM_W-1:0] tail_mpc = {{(SUM_W - LEN_W) {1'b0}}, gap_read_q} + mpc_span;
   wire [SUM_W-1:0] tail_read = {{(SUM_W - LEN_W) {1'b0}}, rdlat_q} + LEN_RETURN;
 

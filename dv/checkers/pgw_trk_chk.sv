@@ -65,16 +65,20 @@ module pgw_trk_chk #(
   function automatic int full_length(input int mrr, input int mpc, input int rdlat, input int n);
     int g;
     int h;
+    int h_last;
     int reads;
+    int tail_mpc;
     int tail;
     int len;
     g = (mrr > 2) ? mrr : 2;
     h = (mpc > 2) ? mpc : 2;
     g = (g > 255) ? 255 : g;
     h = (h > 255) ? 255 : h;
+    h_last = (h > 4) ? h : 4;
     rdlat = (rdlat > 255) ? 255 : rdlat;
     reads = NUM_RANK * (2 + n);
-    tail = ((rdlat + 11) > (g + NUM_RANK * h)) ? rdlat + 11 : g + NUM_RANK * h;
+    tail_mpc = g + (NUM_RANK - 1) * h + h_last;
+    tail = ((rdlat + 11) > tail_mpc) ? rdlat + 11 : tail_mpc;
     len = reads * g + tail + 6;
     return (len > 255) ? 255 : len;
   endfunction

@@ -1232,6 +1232,64 @@ Rows                  What they show
                       rank handed back at zero
 ====================  ==============================================================
 
+Race tests
+----------
+
+These tests place a legal request on the clock at which it meets another one.
+They are the tasks of ``dv/tb/tb_tests_race.svh`` (``race_`` rows). The
+initializations are started by raising ``mc_dfi_init_start`` on every channel
+at once, so that a single write of ``ABORT`` meets every channel at the same
+clock after the fall of ``mc_dfi_init_start``. At every rise of
+``mc_dfi_init_complete`` in the leveling tests each rank of the device model
+must be out of write leveling with ``F_WRLEV`` clear in both FSP copies, and
+the device model fails every command other than MRW that reaches a rank in
+write leveling.
+
+=====================  ===========================================================
+Test                   What it shows
+=====================  ===========================================================
+``race_wl_abort``      a cold start with write leveling and read gate training
+                       (``STEP_EN`` 0xD) at the set point that ``+sp`` names (0
+                       unless given), then ``+runs`` warm retrains with
+                       ``RETRAIN``, each aborted one clock later than the last,
+                       from ``+abort_lo`` to ``+abort_hi`` clocks after the fall
+                       of ``mc_dfi_init_start``. The first leveling MRW of rank 0
+                       issues in this range. A run in which a rank entered write
+                       leveling before the abort must end aborted in step 2 with
+                       the aborted code, and a run in which none did must end
+                       aborted or, when no step ran yet, passed. The test fails
+                       unless aborts land both before and after the first entry
+``race_wl_reentry``    the same cold start, then retrains with MR4 at four times
+                       the nominal refresh rate, so that write leveling leaves the
+                       mode for refresh and enters it again. A whole retrain gives
+                       the clock of rank 0's re-entry, and each further retrain is
+                       aborted at a random clock from ``T_RFCAB`` plus 8 clocks
+                       before that re-entry to 8 clocks after it, while the
+                       re-entry MRW waits out the gap of the last REFab
+``race_upd_start``     tracking (``STEP_EN`` 0x101) at the set point that ``+sp``
+                       names (1 unless given), with ``+starts`` starts that cycle
+                       through ``mc_dfi_init_start`` held for 1, 3 and 60 clocks,
+                       raised 2 to 10 clocks into a phyupd window and then into a
+                       ctrlupd window, naming the set point that the clock runs
+                       at. ``mc_dfi_init_complete`` must fall within 2,000 clocks,
+                       the window must be closed a clock later, and the
+                       initialization must complete without failure
+``race_trk_len``       tracking at set point 0 with ``TRK_CTRL.BURSTS`` from
+                       ``+trk_bursts`` and ``T_RDLAT`` from ``+t_rdlat`` when
+                       given. Every window program is timed at the window
+                       handshake of ``pgw_trk``, a full one from the acceptance
+                       of its first command and a remainder one from
+                       ``dfi_upd_go``, to ``trk_upd_done``. It must end within
+                       ``W - 4`` clocks, with ``W`` computed in the test from the
+                       worst-case length formula of the drift tracking unit and
+                       the table, and the ``W`` that the unit reports must equal
+                       it. At least one full program per 10 us of the run must
+                       be timed on every channel
+=====================  ===========================================================
+
+Every row also runs the usual checks of a top-level run, among them the
+blackout limit of 64 clocks for every window and the bound checkers.
+
 Cover points
 ------------
 

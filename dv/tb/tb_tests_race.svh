@@ -235,6 +235,7 @@ task automatic test_race_wl_reentry();
   integer written;
   integer met;
   integer spread;
+  integer aborted_runs;
   bit done;
   bit aborted;
   if (!$value$plusargs("runs=%d", runs)) runs = 6;
@@ -269,6 +270,7 @@ task automatic test_race_wl_reentry();
 
   // Abort around the re-entry
   met = 0;
+  aborted_runs = 0;
   for (run = 1; run < runs; run = run + 1) begin
     target = reentry + $urandom_range(0, spread + 8) - spread;
     clear_irq();
@@ -281,7 +283,10 @@ task automatic test_race_wl_reentry();
              run, written - fall, written - fall - reentry);
     race_wait_complete(done);
     if (!done) break;
-    for (c = 0; c < NUM_CH; c = c + 1) race_wl_judge(c, run, written, fall, 1'b1, aborted);
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      race_wl_judge(c, run, written, fall, 1'b1, aborted);
+      if (aborted) aborted_runs = aborted_runs + 1;
+    end
     if (race_entries[0][0] > 0 && race_entry_cycle[0][0] >= written - 4) begin
       met = met + 1;
       $display("race: run %0d rank 0 of ch0 entered leveling again at cycle %0d, %0d clocks after the abort was written",
@@ -290,6 +295,7 @@ task automatic test_race_wl_reentry();
   end
   $display("race: %0d of %0d aborted runs saw rank 0 of ch0 enter leveling within 4 clocks of the abort or after it",
            met, runs - 1);
+  if (runs > 1 && aborted_runs == 0) fail("no retrain ended aborted");
 endtask
 
 // init_start inside an update window

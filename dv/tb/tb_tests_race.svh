@@ -13,13 +13,11 @@ integer race_refs[MAX_CH][MAX_RANK];
 bit race_verbose = 1'b0;
 reg race_prev_leveling[MAX_CH][MAX_RANK];
 reg [MAX_CH-1:0] race_prev_complete = '0;
-integer race_wl_left[MAX_CH];
 
 initial begin : race_watch_init
   integer c;
   integer r;
   for (c = 0; c < MAX_CH; c = c + 1) begin
-    race_wl_left[c] = 0;
     for (r = 0; r < MAX_RANK; r = r + 1) begin
       race_entry_cycle[c][r] = -1;
       race_entries[c][r] = 0;
@@ -54,10 +52,8 @@ always @(negedge clk) begin : race_wl_watch
 
       if (mc_dfi_init_complete[c] === 1'b1 && !race_prev_complete[c]) begin
         for (r = 0; r < NUM_RANK; r = r + 1) begin
-          if (tb_wl_pkg::wl_get(c, r).leveling) begin
+          if (tb_wl_pkg::wl_get(c, r).leveling)
             fail($sformatf("ch%0d rank%0d still in write leveling at init_complete", c, r));
-            race_wl_left[c] = race_wl_left[c] + 1;
-          end
           for (f = 0; f < 2; f = f + 1)
             if (tb_pkg::dev_get(c, r).field(f, tb_pkg::F_WRLEV) != 0)
               fail($sformatf("ch%0d rank%0d F_WRLEV of FSP copy %0d set at init_complete", c, r, f));
@@ -195,7 +191,7 @@ task automatic test_race_wl_abort();
     reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
     race_start_all(cfg_sp, 2, fall);
 
-    // The write lands in the clock after reg_write returns
+    // Start the APB write two clocks early, so that it returns about delay clocks after the fall
     race_wait_cycle(fall + delay - 2);
     reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
     written = cyc;

@@ -1271,7 +1271,8 @@ Test                   What it shows
                        through ``mc_dfi_init_start`` held for 1, 3 and 60 clocks,
                        raised 2 to 10 clocks into a phyupd window and then into a
                        ctrlupd window, naming the set point that the clock runs
-                       at. ``mc_dfi_init_complete`` must fall within 2,000 clocks,
+                       at (``+start_len`` fixes the length and ``+upd_kind`` the
+                       kind). ``mc_dfi_init_complete`` must fall within 2,000 clocks,
                        the window must be closed a clock later, and the
                        initialization must complete without failure
 ``race_trk_len``       tracking at set point 0 with ``TRK_CTRL.BURSTS`` from
@@ -1284,7 +1285,10 @@ Test                   What it shows
                        worst-case length formula of the drift tracking unit and
                        the table, and the ``W`` that the unit reports must equal
                        it. At least one full program per 10 us of the run must
-                       be timed on every channel
+                       be timed on every channel. With ``+trk_step`` the drift
+                       steps by that many taps instead of drifting, so that
+                       remainder windows follow, and every channel must time at
+                       least one remainder program
 =====================  ===========================================================
 
 Every row also runs the usual checks of a top-level run, among them the

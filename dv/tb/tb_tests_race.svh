@@ -330,6 +330,7 @@ task automatic test_race_upd_start();
   integer fell;
   integer rose;
   integer lens[3];
+  string kinds;
   bit ctrl;
   bit found;
   reg [31:0] v;
@@ -340,6 +341,7 @@ task automatic test_race_upd_start();
   trk_config_defaults();
   if (!$value$plusargs("starts=%d", starts)) starts = 6;
   if (!$value$plusargs("sp=%d", sp)) sp = 1;
+  if (!$value$plusargs("upd_kind=%s", kinds)) kinds = "both";
   trk_cold_start(sp);
 
   // Judge the windows and the initializations here, not the tracking codes
@@ -347,6 +349,8 @@ task automatic test_race_upd_start();
   for (it = 0; it < starts; it = it + 1) begin
     c = it % NUM_CH;
     ctrl = (it / 3) % 2;
+    if (kinds == "phyupd") ctrl = 1'b0;
+    if (kinds == "ctrlupd") ctrl = 1'b1;
     len = lens[it % 3];
     void'($value$plusargs("start_len=%d", len));
     into = $urandom_range(2, 10);
@@ -512,6 +516,8 @@ task automatic test_race_trk_len();
   integer us;
   integer sp;
   integer rdlat;
+  real taps;
+  taps = 0.0;
   config_defaults();
   trk_config_defaults();
   if (!$value$plusargs("run_us=%d", us)) us = 100;
@@ -525,8 +531,16 @@ task automatic test_race_trk_len();
   race_len_on = 1'b1;
   trk_cold_start(sp);
   mc_traffic_en = $test$plusargs("traffic") ? '1 : '0;
-  for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
-  trk_residual_on = '1;
+
+  // A drift step past the step limit (+trk_step, in taps) brings remainder windows, and the
+  // residual is then not judged
+  if ($value$plusargs("trk_step=%f", taps)) begin
+    for (c = 0; c < NUM_CH; c = c + 1) step_channel(c, taps);
+    $display("race: drift stepped by %0.1f taps", taps);
+  end else begin
+    for (c = 0; c < NUM_CH; c = c + 1) drift_channel(c, DRIFT_MAX);
+    trk_residual_on = '1;
+  end
   trk_run_us(us);
   trk_require_windows(us / 10);
   for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -535,6 +549,8 @@ task automatic test_race_trk_len();
     if (race_len_full[c] < us / 10)
       fail($sformatf("ch%0d timed %0d full programs, at least %0d expected", c, race_len_full[c],
                      us / 10));
+    if (taps != 0.0 && race_len_rem[c] == 0)
+      fail($sformatf("ch%0d timed no remainder program after the drift step", c));
   end
   trk_report();
   race_len_on = 1'b0;

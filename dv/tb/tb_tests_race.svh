@@ -420,17 +420,19 @@ endtask
 function automatic integer race_full_w(input integer sp, input integer bursts);
   integer g;
   integer h;
+  integer k;
   integer n;
   integer tail;
   integer w;
   g = timing(sp, PGW_T_MRR);
   if (g < 2) g = 2;
   h = timing(sp, PGW_T_MPC);
+  k = (h > 4) ? h : 4;
   if (h < 2) h = 2;
   if (bursts == 0) bursts = 1;
   n = NUM_RANK * (2 + bursts) + 1;
   tail = timing(sp, PGW_T_RDLAT) + 11;
-  if (g + NUM_RANK * h > tail) tail = g + NUM_RANK * h;
+  if (g + (NUM_RANK - 1) * h + k > tail) tail = g + (NUM_RANK - 1) * h + k;
   w = (n - 1) * g + tail + 6;
   return (w > 255) ? 255 : w;
 endfunction

@@ -203,6 +203,7 @@ module pgw_dfi (
   reg [1:0] own_next;
   reg init_hold_q;
   reg init_kept_q;
+  reg init_kept_sp_q;
   reg init_req_q;
   reg init_restart_q;
   reg init_end_q;
@@ -260,7 +261,7 @@ module pgw_dfi (
   // MC one clock after the finish instead of restarting a finished run.
   wire init_rise = own_init & ~init_hold_q & ~init_end_q & mc_dfi_init_start & ~seq_init_done;
   wire init_fall = own_init & init_hold_q & ~mc_dfi_init_start;
-  wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q) | own_upd);
+  wire sp_take = mc_dfi_init_start & (init_accept | init_rise | (own_init & init_hold_q));
 
   // Window check and back-off state
   reg ctl_chk1_q;
@@ -348,6 +349,7 @@ module pgw_dfi (
       own_q <= PGW_OWN_RESET;
       init_hold_q <= 1'b0;
       init_kept_q <= 1'b0;
+      init_kept_sp_q <= 1'b0;
       init_req_q <= 1'b0;
       init_restart_q <= 1'b0;
       init_end_q <= 1'b0;
@@ -359,13 +361,18 @@ module pgw_dfi (
       init_restart_q <= init_rise;
       if (init_accept || init_rise) init_hold_q <= 1'b1;
       else if (init_fall) init_hold_q <= 1'b0;
+
+      // Keep a start seen in a window and its set point until accepted
       if (init_accept) init_kept_q <= 1'b0;
       else if (own_upd & mc_dfi_init_start) init_kept_q <= 1'b1;
+      if (own_upd & mc_dfi_init_start) init_kept_sp_q <= mc_dfi_frequency;
+
       if (init_done) init_end_q <= 1'b1;
       else if (init_finish) init_end_q <= 1'b0;
       if (init_accept) init_complete_q <= 1'b0;
       else if (init_finish) init_complete_q <= 1'b1;
       if (sp_take) sp_q <= mc_dfi_frequency;
+      else if (init_accept) sp_q <= init_kept_sp_q;
     end
   end
 

@@ -29,7 +29,7 @@ Command engine (pgw_dfi)
 The owner sends commands on a valid/ready port. An owner may withdraw a
 ``WAIT`` that has not been accepted, and holds every other command until it is
 accepted. While ``mc_dfi_init_start`` is high the engine accepts nothing, and
-an owner may then withdraw any command. Each command has an operation, a rank, a mode-register address or MPC
+in the clock after a clock with it high an owner may withdraw any command. Each command has an operation, a rank, a mode-register address or MPC
 operand, data, a CA pattern and a wait index. The engine issues every command
 in one DFI clock, in the clock after it is accepted, on all four phases as
 below. ``CS`` is raised for the addressed rank only. Phases not listed carry
@@ -2517,8 +2517,11 @@ flag, so runs started before the stop are never read, and drops
 ``trk_upd_due``. A window program in progress is abandoned. The unit sends no
 new command or request, withdraws a command that is presented but not accepted
 (the engine accepts nothing while ``mc_dfi_init_start`` is high), waits for
-the responses in flight and then drops ``trk_eng``. An abandoned window does
-not change the kept positions. The sticky status bits ``RETRAIN``, ``SAT`` and
+the responses in flight and then drops ``trk_eng``. It sends no
+``trk_upd_done`` for an abandoned window, which ends when ``pgw_dfi`` accepts
+the initialization, and it does not take a window that ``dfi_upd_go`` hands
+over in a clock with ``mc_dfi_init_start`` high. An abandoned window does not
+change the kept positions. The sticky status bits ``RETRAIN``, ``SAT`` and
 ``BOUND`` are cleared when the channel enters INIT.
 
 Period and due
@@ -2602,9 +2605,10 @@ Worst-case length
 ~~~~~~~~~~~~~~~~~
 
 With the timing block of set point ``s``, let ``g = max(T_MRR, 2)``,
-``h = max(T_MPC, 2)`` and ``n = R*(2 + N) + 1`` reads. Then
+``h = max(T_MPC, 2)``, ``k = max(T_MPC, 4)`` and ``n = R*(2 + N) + 1``
+reads. Then
 
-* full: ``W = (n - 1)*g + max(T_RDLAT + 11, g + R*h) + 6``,
+* full: ``W = (n - 1)*g + max(T_RDLAT + 11, g + (R - 1)*h + k) + 6``,
 * remainder: ``W = 12``,
 
 each held at 255. ``W`` bounds the clocks from ``dfi_upd_go`` to the release
@@ -2617,6 +2621,13 @@ the pending class-gap wait at the acknowledge and compares the sum with
 while fewer than eight responses are pending, that ``T_RDLAT + 3`` is at most
 ``8*g``, and that the controller's reads have returned when the first command
 can issue, because the engine holds the unit's first MRR until they have.
+
+The last MPC is counted with ``k`` rather than ``h``, because the apply
+waits for its response, and the program then ends 6 clocks after that MPC.
+The write offset of a rank leaves the offset pipeline 6 clocks after its
+count, and at least ``R*N + 1`` reads follow the rank's last count read, so
+the offset never ends the program later than the term ``T_RDLAT + 11``
+allows.
 
 Edge acquisition
 ~~~~~~~~~~~~~~~~

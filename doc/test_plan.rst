@@ -1292,7 +1292,32 @@ Test                   What it shows
 =====================  ===========================================================
 
 Every row also runs the usual checks of a top-level run, among them the
-blackout limit of 64 clocks for every window and the bound checkers.
+blackout limit of 64 clocks for every window and the bound checkers. At set
+point 1 the default table gives write leveling no leave for refresh in the
+small build, and the re-entry test then fails for want of a re-entry, so its
+rows run at set point 0.
+
+The runs below were made on the RTL of this release, and every row passes.
+
+===============================  ===============================================================
+Rows                             What was seen
+===============================  ===============================================================
+``race_wl_abort``, s951 small    rank 0 enters write leveling 18 clocks after the fall of
+and large                        ``mc_dfi_init_start``. With the abort written 6 to 31 clocks
+                                 after the fall, one clock apart, every run ended with each
+                                 rank out of write leveling
+``race_wl_reentry``, s953 small  rank 0 enters write leveling again 1,993 (small) and 2,713
+and large                        (large) clocks after the fall. In 4 of 5 and 8 of 11 aborted
+                                 retrains the re-entry MRW went out within 4 clocks of the
+                                 abort or after it, and the devices still left the mode
+``race_upd_start``, s955 small   every start was accepted 1 to 16 clocks after it rose and
+and large                        every initialization completed. The longest window was 45
+                                 clocks (large)
+``race_trk_len``, s961 to s965   the longest full program took exactly ``W - 4`` clocks in the
+small and large                  small rows with one burst (27) and with ``T_RDLAT`` 2 (21). The
+                                 other rows ended 2 to 4 clocks inside the bound, for example
+                                 37 of 41 clocks in the large row with three bursts
+===============================  ===============================================================
 
 Cover points
 ------------

@@ -1265,7 +1265,10 @@ Test                   What it shows
                        the clock of rank 0's re-entry, and each further retrain is
                        aborted at a random clock from ``T_RFCAB`` plus 8 clocks
                        before that re-entry to 8 clocks after it, while the
-                       re-entry MRW waits out the gap of the last REFab
+                       re-entry MRW waits out the gap of the last REFab. At least
+                       one retrain must end aborted, and in at least one the
+                       re-entry must come no earlier than 4 clocks before the
+                       abort
 ``race_upd_start``     tracking (``STEP_EN`` 0x101) at the set point that ``+sp``
                        names (1 unless given), with ``+starts`` starts that cycle
                        through ``mc_dfi_init_start`` held for 1, 3 and 60 clocks,
@@ -1274,7 +1277,9 @@ Test                   What it shows
                        at (``+start_len`` fixes the length and ``+upd_kind`` the
                        kind). ``mc_dfi_init_complete`` must fall within 2,000 clocks,
                        the window must be closed a clock later, and the
-                       initialization must complete without failure
+                       initialization must complete without failure. At least
+                       one start must wait for the window's commands, that is,
+                       be accepted more than 2 clocks after it rose
 ``race_trk_len``       tracking at set point 0 with ``TRK_CTRL.BURSTS`` from
                        ``+trk_bursts`` and ``T_RDLAT`` from ``+t_rdlat`` when
                        given. Every window program is timed at the window

@@ -292,6 +292,7 @@ task automatic test_race_wl_reentry();
   $display("race: %0d of %0d aborted runs saw rank 0 of ch0 enter leveling within 4 clocks of the abort or after it",
            met, runs - 1);
   if (runs > 1 && aborted_runs == 0) fail("no retrain ended aborted");
+  if (runs > 1 && met == 0) fail("no abort came near the re-entry of rank 0 of ch0");
 endtask
 
 // init_start inside an update window
@@ -329,6 +330,7 @@ task automatic test_race_upd_start();
   integer n;
   integer fell;
   integer rose;
+  integer held_back;
   integer lens[3];
   string kinds;
   bit ctrl;
@@ -346,6 +348,7 @@ task automatic test_race_upd_start();
 
   // Judge the windows and the initializations here, not the tracking codes
   trk_model_on = '0;
+  held_back = 0;
   for (it = 0; it < starts; it = it + 1) begin
     c = it % NUM_CH;
     ctrl = (it / 3) % 2;
@@ -376,6 +379,7 @@ task automatic test_race_upd_start();
       if (fell < 0 && mc_dfi_init_complete[c] === 1'b0) begin
         fell = n;
         $display("race: ch%0d init_complete fell %0d clocks after init_start rose", c, n);
+        if (n > 2) held_back = held_back + 1;
       end
       if (fell >= 0 && n == fell + 1 && window_open(c))
         fail($sformatf("ch%0d update window still open a clock after init_complete fell", c));
@@ -412,6 +416,10 @@ task automatic test_race_upd_start();
   mc_ctrlupd_en = '0;
   for (c = 0; c < NUM_CH; c = c + 1)
     $display("race: ch%0d %0d windows, longest %0d clocks", c, win_count[c], win_max[c]);
+
+  // A start taken within 2 clocks met no command of the window in flight
+  $display("race: %0d of %0d starts waited for the window's commands", held_back, starts);
+  if (held_back == 0) fail("no start met a window with its commands in flight");
 endtask
 
 // Window program length

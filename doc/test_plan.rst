@@ -1258,7 +1258,10 @@ Test                   What it shows
                        leveling before the abort must end aborted in step 2 with
                        the aborted code, and a run in which none did must end
                        aborted or, when no step ran yet, passed. The test fails
-                       unless aborts land both before and after the first entry
+                       unless aborts land both before and after the first entry.
+                       With ``+state_first`` a read of ch0's ``CH_STATE`` goes
+                       right before each abort, and a run whose read shows step
+                       2 running must end aborted
 ``race_wl_reentry``    the same cold start, then retrains with MR4 at four times
                        the nominal refresh rate, so that write leveling leaves the
                        mode for refresh and enters it again. A whole retrain gives

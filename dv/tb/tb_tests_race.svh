@@ -175,11 +175,15 @@ task automatic test_race_wl_abort();
   integer c;
   integer hits_before;
   integer hits_after;
+  reg [31:0] state;
+  bit state_first;
+  bit step_seen;
   bit done;
   bit aborted;
   if (!$value$plusargs("runs=%d", runs)) runs = 6;
   if (!$value$plusargs("abort_lo=%d", lo)) lo = 5;
   if (!$value$plusargs("abort_hi=%d", hi)) hi = 30;
+  state_first = $test$plusargs("state_first");
   race_wl_setup();
   hits_before = 0;
   hits_after = 0;
@@ -191,17 +195,31 @@ task automatic test_race_wl_abort();
     reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
     race_start_all(cfg_sp, 2, fall);
 
-    // Start the APB write two clocks early, so that it returns about delay clocks after the fall
+    // Start the APB write two clocks early, so that it returns about delay clocks after the fall.
+    // With +state_first a read of ch0's CH_STATE goes right before it, and a step 2 that the read
+    // shows running must end aborted.
+    step_seen = 1'b0;
+    if (state_first) begin
+      race_wait_cycle(fall + delay - 5);
+      reg_read(ch_reg(0, PGW_REG_CH_STATE), state);
+      step_seen = state[8] && state[7:4] == PGW_STEP_WLVL;
+      $display("race: run %0d ch0 CH_STATE 0x%08h read at cycle %0d, %0d clocks after the fall",
+               run, state, cyc, cyc - fall);
+    end
     race_wait_cycle(fall + delay - 2);
     reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
     written = cyc;
-    $display("race: run %0d abort written at cycle %0d, %0d clocks after the fall, rank 0 of ch0 entered leveling %0s",
-             run, written, written - fall, race_entry_cycle[0][0] >= fall ?
+    reg_read(ch_reg(0, PGW_REG_CH_STATE), state);
+    $display("race: run %0d abort written at cycle %0d, %0d clocks after the fall, ch0 CH_STATE then 0x%08h, rank 0 of ch0 entered leveling %0s",
+             run, written, written - fall, state, race_entry_cycle[0][0] >= fall ?
              $sformatf("%0d clocks after the fall", race_entry_cycle[0][0] - fall) : "not yet");
     race_wait_complete(done);
     if (!done) break;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       race_wl_judge(c, run, written, fall, 1'b0, aborted);
+      if (c == 0 && step_seen && !aborted)
+        fail($sformatf("run %0d ch0 showed step 2 running before the abort, and the run ended without it",
+                       run));
       if (aborted && race_entry_cycle[c][0] >= fall && race_entry_cycle[c][0] < written)
         hits_after = hits_after + 1;
       if (aborted && (race_entry_cycle[c][0] < fall || race_entry_cycle[c][0] >= written))

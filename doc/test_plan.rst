@@ -1311,9 +1311,12 @@ The runs below were made on the RTL of this release, and every row passes.
 Rows                             What was seen
 ===============================  ===============================================================
 ``race_wl_abort``, s951 small    rank 0 enters write leveling 18 clocks after the fall of
-and large                        ``mc_dfi_init_start``. With the abort written 6 to 31 clocks
+and large, s952 small            ``mc_dfi_init_start``. With the abort written 6 to 31 clocks
                                  after the fall, one clock apart, every run ended with each
-                                 rank out of write leveling
+                                 rank out of write leveling. Aborts written 5 and 6 clocks
+                                 after the fall are ignored and the retrain passes, while
+                                 ``CH_STATE`` still shows no step before them. In s952 every
+                                 run whose read showed step 2 running ended aborted
 ``race_wl_reentry``, s953 small  rank 0 enters write leveling again 1,993 (small) and 2,713
 and large                        (large) clocks after the fall. In 4 of 5 and 8 of 11 aborted
                                  retrains the re-entry MRW went out within 4 clocks of the

@@ -367,7 +367,9 @@ module pgw_seq (
   wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;
   wire start_sp = dfi_init_req ? dfi_init_sp : req_pend_sp_q;
   wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
-  wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
+  // Initialize the devices whatever STEP_EN holds until a device initialization has completed
+  // since their last reset
+  wire cold_run = need_init_q || (csr_cold_start && en_run[PGW_STEP_DEVINIT]);
   // Hold a restart of a change's run until the operating switch, so that the channel stays at every barrier
   wire restart_now = (restart_q || dfi_init_restart) && !(chg_q && !op_done_q);
   // Before the operating switch a restart stops the training and holds the devices in reset
@@ -532,8 +534,6 @@ module pgw_seq (
               en_q <= en_run;
               retry_limit_q <= csr_retry;
               run_fail_q <= 1'b0;
-              // A cold start stays due until a device initialization completes
-              need_init_q <= cold_run;
               target_q <= start_sp;
               cold_q <= cold_run;
               chg_q <= 1'b0;
@@ -579,6 +579,7 @@ module pgw_seq (
           // Hold the devices in reset and move the clock to set point 0 for the device init
           ST_ZERO: begin
             zero_stop_q <= 1'b0;
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_HOLD;
             init_stop_q <= 1'b0;
@@ -608,6 +609,7 @@ module pgw_seq (
           // Start the device initialization
           ST_COLD: begin
             held_q <= 1'b0;
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
             init_stop_q <= 1'b0;
@@ -694,6 +696,7 @@ module pgw_seq (
 
           // Drive the devices into reset and keep them there
           ST_HOLD: begin
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_HOLD;
             init_stop_q <= 1'b0;
@@ -854,6 +857,7 @@ module pgw_seq (
               end
             end else begin
               held_q <= 1'b0;
+              need_init_q <= 1'b1;
               init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_FALLBACK;
               init_stop_q <= 1'b0;

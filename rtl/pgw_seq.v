@@ -412,7 +412,12 @@ module pgw_seq (
       !run_fail_q;
   wire drain_train = drain_go && train_after_q;
   wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC];
-  wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
+  // Hold the devices in reset after a failure that leaves them without codes that decode: before
+  // the operating switch, before their device initialization has completed, or at the set point 1
+  // clock with no stored set, where the defaults do not decode
+  wire fail_hold = (state_q == ST_FAIL) && !restart_now &&
+      (pre_op || need_init_q || (clk_sp && !trained_q[sp_q]));
+  wire fail_restore = (state_q == ST_FAIL) && !restart_now && !fail_hold && trained_q[sp_q];
   wire end_now = restart_now || ref_idle || !ref_codes_ok;
 
   // Stop the FSP copy step on an abort or its own bound
@@ -900,10 +905,10 @@ module pgw_seq (
           ST_FAIL: begin
             if (restart_now) begin
               state_q <= ST_END;
-            end else if (pre_op) begin
-              // A channel that cannot reach the target keeps its devices in reset
+            end else if (fail_hold) begin
+              // Keep the devices in reset, and meet the operating switch when it is still ahead
               pre_zero_q <= 1'b0;
-              hold_next_q <= 1'b1;
+              hold_next_q <= pre_op;
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_HOLD;
@@ -1057,6 +1062,7 @@ module pgw_seq (
       .stat_init_fail(stat_init_fail),
       .stat_run_fail(run_fail_q),
       .stat_pre_op(pre_op),
+      .stat_hold(fail_hold),
       .stat_held(held_q),
       .stat_chg(chg_q),
       .stat_store_write(store_write_q),

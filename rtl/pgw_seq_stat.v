@@ -12,6 +12,7 @@ module pgw_seq_stat (
     stat_init_fail,
     stat_run_fail,
     stat_pre_op,
+    stat_hold,
     stat_held,
     stat_chg,
     stat_store_write,
@@ -57,6 +58,7 @@ module pgw_seq_stat (
   input wire stat_init_fail;
   input wire stat_run_fail;
   input wire stat_pre_op;
+  input wire stat_hold;
   input wire stat_held;
   input wire stat_chg;
   input wire stat_store_write;
@@ -111,12 +113,12 @@ module pgw_seq_stat (
   wire fail = fail_untrained || fail_join || fail_init || fail_held || fail_step || fail_restore ||
       fail_copy;
 
-  // Mark a channel held in reset across the switch
+  // Mark a channel held in reset
   wire hold_fallback = act && (seq_state == ST_FALLBACK) && (stat_chg || clk_sp);
-  wire hold_target = act && (seq_state == ST_FAIL) && !restart_now && stat_pre_op;
+  wire hold_fail = act && stat_hold;
 
   // Choose the error code and the failing step
-  wire err_we = fail || hold_fallback || hold_target;
+  wire err_we = fail || hold_fallback || hold_fail;
   wire [PGW_ERR_W-1:0] err = fail_untrained ? PGW_ERR_UNTRAINED :
       (fail_join ? PGW_ERR_CLOCK :
       (fail_init ? ((seq_why == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :

@@ -367,7 +367,9 @@ that has a complete result set in the store (slot 63 holds the valid mark) is
 restored instead of trained, unless ``CTRL.RETRAIN`` is set. A channel whose
 training fails still raises ``mc_dfi_init_complete``, with its default codes
 restored, a failure status and the interrupt, so the controller is never left
-waiting.
+waiting. At the set point 1 clock the default codes do not decode, so a
+failed run there with no stored set of set point 1 holds the devices in reset
+instead.
 
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
@@ -385,7 +387,9 @@ until the operating switch, so that it keeps meeting every barrier. Its
 commands wait while ``mc_dfi_init_start`` is high, its run starts over after
 the operating switch, and the new initialization waits until the change has
 ended. Before the operating switch of a change to set point 1, the abort
-leaves the channel with its devices in reset, as any abort there does.
+leaves the channel with its devices in reset, as any abort there does. A
+restart before the device initialization has completed makes the new run a
+cold start again.
 
 Set points and the clock
 ------------------------
@@ -588,7 +592,11 @@ A refused initialization and a gathered channel of an abandoned change report
 ``CH_STATE.SP`` always shows the set point that the initialization named. A
 channel whose devices are left in reset because a step failed reports the
 reset held code with that step as ``FAIL_STEP``, and ``ABORTED`` when the
-failure was a software abort. A channel that only waited at a switch
+failure was a software abort. This happens when a software abort or the
+watchdog ``WDOG[0]`` stops the device initialization, and when a run at the
+set point 1 clock fails while set point 1 has no stored set. The channel then
+takes the defaults, drives its devices into reset and completes. A channel
+that only waited at a switch
 that exceeded ``T_SW_MAX`` reports ``FAIL_STEP`` = 12.
 
 The first training of a set point above 0 therefore happens only in a cold
@@ -886,7 +894,10 @@ initialization. The bit reads as one while any channel still holds the mark.
 Writing 0 to either bit withdraws nothing. ``TABLE_VALID`` stays set until reset or until
 software clears it. Every bit of ``STEP_EN`` is writable, and every built
 step is enabled after reset, so a start after reset runs the full sequence.
-To train fewer steps, clear their bits before the first start. In a build
+To train fewer steps, clear their bits before the first start. Bit 0 clear
+skips the device initialization of a start that ``CTRL.COLD_START`` marked.
+The first start after a reset or a reset hold always runs it, and so does the
+next start after a device initialization that did not complete. In a build
 that leaves out a step, its bit reads as zero. Read DQ training (steps 4 and 5) needs a trained
 read gate, and write DQ training (steps 6 and 7) needs trained read DQ codes,
 because the read-FIFO bursts are captured with them. A step that is disabled
@@ -1015,8 +1026,11 @@ Code  Name                  Cause
 8     untrained             an initialization outside a cold start named an
                             untrained set point above 0
 9     reset held            the devices were left in reset, because the channel
-                            could not train the target of a change or because a
-                            cleanup timed out while the fallback was not allowed
+                            could not train the target of a change, because its
+                            device initialization was stopped, because a run at
+                            the set point 1 clock failed with no stored set, or
+                            because a cleanup timed out while the fallback was
+                            not allowed
 ====  ====================  ===================================================
 
 Update handshake errors (a withdrawn phyupd request or a late acknowledge) do
@@ -1356,6 +1370,9 @@ Software abort during an update window         Ignored. The window runs to its r
 Software abort in the same clock as the        The step's completion wins and the abort is
 step's completion                              ignored. An abort with no running step is
                                                ignored
+Software abort or ``WDOG[0]`` expiry during    The initialization stops, the devices are
+the device initialization                      driven into reset, and the run completes
+                                               with the reset held code
 Software abort or ``mc_dfi_init_start``        The write runs to the last valid mark first.
 while a channel writes its result set          The abort is ignored, and the initialization
                                                is handled after the set point is marked

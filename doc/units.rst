@@ -439,7 +439,8 @@ borrowed step and writes them back at the operating switch.
    for each rank in turn, every valid entry of the set point's initial MRW list
    in index order, an MPC with the ZQ start operand, wait ``T_ZQCAL``, an MPC
    with the ZQ latch operand and wait ``T_ZQLAT``. Then the defaults request to
-   ``pgw_dly``.
+   ``pgw_dly``. A software abort or the expiry of ``WDOG[0]`` stops the
+   program before its next command, and the run fails as in step 4.
 2. If the set point is trained and ``RETRAIN`` was not set: restore. For each
    rank, slots 0 to 53 are read from the results store into the shadow
    registers and slots 54 to 62 into the rank's training record, the codes are
@@ -472,7 +473,11 @@ borrowed step and writes them back at the operating switch.
    and the valid mark in 63 last) is written to the results store, and the
    set point is marked trained. On failure, the set point's stored set is
    restored as in step 2 when it is trained, without the re-acquire, and the
-   defaults request is used when it is not.
+   defaults request is used when it is not. When the device initialization
+   has not completed, or when ``clk_sp`` is 1 and the set point is not
+   trained, the sequencer instead takes the defaults request, drives the
+   devices into reset with ``RST_LO`` and ends the run with the reset held
+   code, keeping the failed step.
 5. ``mc_dfi_init_complete`` rises and the status and interrupt are updated.
 
 Trained flags are cleared by reset, so the first start of each set point after
@@ -480,6 +485,13 @@ reset trains it.
 
 Starts and the set-point clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A start is a cold start when ``csr_cold_start`` is high at its acceptance
+and ``STEP_EN[0]`` is set, and also, whatever ``STEP_EN[0]`` holds, when the
+devices have not completed a device initialization since their last reset.
+That holds from reset, and from the start of every device initialization and
+every reset hold until a device initialization (the fallback's included)
+completes.
 
 Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run

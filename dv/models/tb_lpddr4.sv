@@ -25,6 +25,7 @@ module tb_lpddr4 #(
 
   localparam longint NEVER = -(64'sd1 <<< 40);
   localparam integer CODE_SET_W = 42;
+  localparam integer CMD_LOG_MAX = 256;
 
   // Command parts by their first cycle
   localparam int P_MPC = 0;
@@ -317,6 +318,7 @@ module tb_lpddr4 #(
     st.in_reset = 1'b1;
     st.reset_registers();
     st.cbt = 1'b0;
+    st.cmd_log.delete();
     st.reads.delete();
     dq.fifo_reset();
     dq.ref_armed = 1'b0;
@@ -633,6 +635,13 @@ module tb_lpddr4 #(
       end
     end
     want_init5 = 1'b0;
+
+    // Log the first commands after reset
+    if (st.cmd_log.size() < CMD_LOG_MAX) begin
+      if (p == P_MRW1) st.cmd_log.push_back((1 << 16) | (int'(a2) << 8) | int'({a1[5], b1[5], b2}));
+      else if (p == P_MPC) st.cmd_log.push_back((2 << 16) | op);
+      else st.cmd_log.push_back((3 << 16) | p);
+    end
     case (p)
       P_MRW1: begin
         ma = int'(a2);

@@ -484,6 +484,10 @@ package tb_pkg;
     bit cke;
     bit in_reset;
 
+    // MRW and MPC commands since the last reset, MRW as 1 << 16 | MA << 8 | OP, MPC as
+    // 2 << 16 | OP and any other command as 3 << 16 | its first part
+    int cmd_log[$];
+
     // Latched VREF(CA) waiting to take effect
     bit vref_pending;
     int vref_pending_code;

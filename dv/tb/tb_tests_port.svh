@@ -477,35 +477,106 @@ task automatic test_port_cold_mark();
   if (sp == 1) check_results_saved(1, "at the end");
 endtask
 
-// Run the device initialization on the first start after reset whatever STEP_EN[0] holds
+// Hold every channel in reset with an abort of set point 0's command bus training in a cold
+// start naming set point 1
+task automatic port_make_hold();
+  /*verilator no_inline_task*/
+  integer c;
+  integer n;
+  mc_init_timeout = 32'd3000000;
+  cfg_sp = 1;
+  write_config();
+  reg_write(PGW_REG_STEP_EN, 32'h3);
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  clear_monitor(1'b1);
+  $display("port_cold_first: cold start naming set point 1, aborted in the set point 0 CBT");
+  request_init_all(1);
+  n = 0;
+  while (pulses.size() < 8 && n < 200000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  if (pulses.size() < 8) fail("no CBT pulses at the set point 0 clock");
+  check_eq("clk_sp_cur at the abort", clk_sp_cur, 0);
+  reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
+  $display("port_cold_first: ABORT of every channel at cycle %0d after %0d CBT pulses", cyc,
+           pulses.size());
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1)
+    rev_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_CBT, 1'b1, "after the aborted cold start");
+  select_sp(0);
+  cfg_sp = 0;
+endtask
+
+// Raise init_start again a while after the first RST_HI of channel 0
+task automatic port_restart_in_devinit();
+  /*verilator no_inline_task*/
+  integer n;
+  integer wait_clocks;
+  n = 0;
+  while (port_rst_hi[0] == 0 && n < 5000) begin
+    @(posedge clk);
+    n = n + 1;
+  end
+  if (port_rst_hi[0] == 0) fail("ch0 sent no RST_HI within 5000 clocks of the start");
+  wait_clocks = $urandom_range(1, 600);
+  repeat (wait_clocks) @(posedge clk);
+  $display("port_cold_first: init_start raised again at cycle %0d, %0d clocks after the RST_HI of ch0",
+           cyc, wait_clocks);
+  mc_force_start <= '1;
+  repeat ($urandom_range(2, 20)) @(posedge clk);
+  mc_force_start <= '0;
+
+  // Count RST_HI from the restart on
+  for (n = 0; n < MAX_CH; n = n + 1) begin
+    port_rst_hi[n] = 0;
+    port_first_hi[n] = -1;
+  end
+endtask
+
+// Run the device initialization on a start whose devices were never initialized since their
+// last reset, whatever STEP_EN[0] holds: the first start after reset, a restart inside the device
+// initialization (+restart) and a start after a reset hold (+after_hold)
 task automatic test_port_cold_first();
   /*verilator no_inline_task*/
   integer c;
   integer r;
   integer step_en;
+  bit after_hold;
+  bit restart;
   reg [31:0] v;
   config_random();
   cfg_sp = 0;
   if (!$value$plusargs("step_en=%d", step_en)) step_en = 2;
+  after_hold = $test$plusargs("after_hold");
+  restart = $test$plusargs("restart");
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
+  if (after_hold) port_make_hold();
   write_config();
   reg_write(PGW_REG_STEP_EN, 32'(step_en));
-  load_table();
-  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
-  set_table_valid();
+  if (!after_hold) begin
+    load_table();
+    reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+    set_table_valid();
+  end
+  clear_irq();
   clear_monitor(1'b1);
   port_clear();
-  $display("port_cold_first: first start after reset naming set point 0 with STEP_EN 0x%03h", step_en);
+  $display("port_cold_first: %0s naming set point 0 with STEP_EN 0x%03h",
+           after_hold ? "start after the reset hold" : "first start after reset", step_en);
   request_init_all(0);
+  if (restart) port_restart_in_devinit();
   wait_inits();
-  port_check_no_cmd_in_reset("in the first start");
+  port_check_no_cmd_in_reset("in the start");
   for (c = 0; c < NUM_CH; c = c + 1) begin
     $display("port: ch%0d %0d RST_LO, %0d RST_HI (first at %0d), first command with RESET_n low at %0d",
              c, port_rst_lo[c], port_rst_hi[c], port_first_hi[c], port_first_cmd_in_reset[c]);
-    check_eq($sformatf("ch%0d RST_HI in the first start", c), port_rst_hi[c] > 0, 1);
-    port_check_initialized(c, "after the first start");
+    check_eq($sformatf("ch%0d RST_HI in the start", c), port_rst_hi[c] > 0, 1);
+    port_check_initialized(c, "after the start");
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("port: ch%0d CH_STATE 0x%08h", c, v);
     check_eq($sformatf("ch%0d done", c), v[9], 1);
@@ -521,7 +592,7 @@ task automatic test_port_cold_first();
         check_eq($sformatf("ch%0d rank%0d sp0 valid mark", c, r), v, PGW_SLOT_VALID_MARK);
     end
   end
-  port_check_device_rules("after the first start");
+  port_check_device_rules("after the start");
 endtask
 
 // Place every set point 1 CA eye clear of the default code

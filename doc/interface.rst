@@ -474,7 +474,9 @@ before any channel sends its next command.
    changes to set point 0, writes FSP-OP = ``s`` and FSP-WR = ``s`` to every
    rank at the clock it runs at, which decodes its commands, and drives CKE
    low. A channel that could not train ``s`` drives its devices into reset and
-   keeps them there. Barrier, switch to ``s``, and each channel raises CKE on
+   keeps them there. So does a channel that changes to set point 0 while its
+   CA and CS codes are not trained for set point 1 (after a restore stopped
+   at the set point 1 clock), because its commands would not decode. Barrier, switch to ``s``, and each channel raises CKE on
    its ranks that are not in reset. With CKE low and before the barrier, a
    channel that trained set point 1 in phase 3 writes the kept CA and CS
    codes back, and a channel that changes to set point 0 takes the defaults
@@ -1027,10 +1029,10 @@ Code  Name                  Cause
                             untrained set point above 0
 9     reset held            the devices were left in reset, because the channel
                             could not train the target of a change, because its
-                            device initialization was stopped, because a run at
-                            the set point 1 clock failed with no stored set, or
-                            because a cleanup timed out while the fallback was
-                            not allowed
+                            device initialization was stopped, because its codes
+                            did not decode at the set point 1 clock, or because
+                            a cleanup timed out while the fallback was not
+                            allowed
 ====  ====================  ===================================================
 
 Update handshake errors (a withdrawn phyupd request or a late acknowledge) do

@@ -637,7 +637,11 @@ those field writes committed. At the set point
 1 clock, refresh is closed from the start of a restore until it has ended,
 because the codes in ``pgw_dly`` are those of set point 1 only once the
 restore has applied them. A stopped restore therefore takes the defaults at
-once, and its run ends without waiting for ``ref_idle``.
+once, and its run ends without waiting for ``ref_idle``. When a later run
+changes to set point 0 while ``keep_sp1_all`` is low and the devices are out
+of reset, the sequencer drives them into reset with ``RST_LO`` at ``clk_go``
+and meets the operating switch held, instead of sending the MRW of the
+switch.
 
 Step runner
 ~~~~~~~~~~~

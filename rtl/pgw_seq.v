@@ -571,6 +571,11 @@ module pgw_seq (
               seq_step <= PGW_STEP_IDLE;
               if (clk_chg && cold_q && target_q && clk_sp) begin
                 state_q <= ST_ZERO;
+              end else if (clk_chg && !target_q && !held_q && !keep_sp1_all) begin
+                // Hold the devices in reset instead of writing FSP-OP, because after a
+                // stopped restore no command decodes at the set point 1 clock
+                hold_next_q <= 1'b1;
+                state_q <= ST_HOLD;
               end else if (clk_chg && !target_q) begin
                 state_q <= ST_OP_ENTER;
               end else if (cold_q) begin

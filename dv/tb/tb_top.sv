@@ -974,6 +974,7 @@ module tb_top #(
   `include "tb_tests_rev.svh"
   `include "tb_tests_ref.svh"
   `include "tb_tests_port.svh"
+  `include "tb_tests_port_seq.svh"
 
   // Run the selected test
   initial begin : main
@@ -1011,6 +1012,7 @@ module tb_top #(
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "kill_") run_close_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "rel_") run_rel_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "rev_") run_rev_test(test_name);
+    else if (test_name.len() > 9 && test_name.substr(0, 8) == "port_seq_") run_port_seq_test(test_name);
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "port_") run_port_test(test_name);
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "fault_") run_fault_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "ref_") run_ref_test(test_name);

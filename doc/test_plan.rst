@@ -1232,6 +1232,19 @@ Rows                  What they show
                       rank handed back at zero
 ====================  ==============================================================
 
+Sequencer hold tests
+--------------------
+
+The task ``port_seq_restore_stop`` of ``dv/tb/tb_tests_port_seq.svh`` trains
+both set points with the CA eyes of set point 1 away from the default codes,
+stops a restore at the set point 1 clock with a third of its measured time as
+``WDOG[9]`` and then starts every channel warm naming set point 0. No channel
+may send a command at the set point 1 clock, the device model must decode
+every command, and every channel must complete with the reset held code,
+``FAIL_STEP`` 12 and its devices in reset. A cold start naming set point 0
+must then initialize every device. The rows are
+``tb_port_seq_restore_stop_s991_small`` (CI) and its large row (regression).
+
 Cover points
 ------------
 

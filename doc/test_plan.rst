@@ -1241,8 +1241,8 @@ stops a restore at the set point 1 clock with a third of its measured time as
 ``WDOG[9]`` and then starts every channel warm naming set point 0. No channel
 may send a command at the set point 1 clock, the device model must decode
 every command, and every channel must complete with the reset held code,
-``FAIL_STEP`` 12 and its devices in reset. A cold start naming set point 0
-must then initialize every device. The rows are
+``FAIL_STEP`` 12 and its devices in reset. The next start naming set point
+0, without ``CTRL.COLD_START``, must then initialize every device. The rows are
 ``tb_port_seq_restore_stop_s991_small`` (CI) and its large row (regression).
 
 Cover points

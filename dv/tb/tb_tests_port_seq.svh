@@ -78,11 +78,11 @@ task automatic test_port_seq_restore_stop();
                    "after the change to set point 0");
   end
 
-  // Recover with a cold start naming set point 0
+  // Recover with a start naming set point 0, which the hold makes a cold start
   clear_irq();
   clear_monitor(1'b0);
   port_clear();
-  $display("port_seq_restore_stop: cold start naming set point 0");
+  $display("port_seq_restore_stop: start naming set point 0 after the hold");
   request_init_all(0);
   wait_inits();
   port_check_device_rules("in the recovering cold start");

@@ -1163,6 +1163,115 @@ trains within 2 taps, so the lock-out itself is not shown for 0x3F with a
 device model that clears its lanes at every entry. ``rev_vref_warm`` passes
 on this RTL, so it does not show the fault of the chosen row that is not
 committed.
+
+Sequencer start and stop tests
+------------------------------
+
+These tests cover how a run starts and how it ends when it is stopped early:
+a stop inside the device initialization, the consumption of the
+``CTRL.COLD_START`` mark, the device initialization of a start whose devices
+were never initialized since their last reset, and the codes that a channel
+keeps at the set point 1 clock after a failure. They are the tasks of
+``dv/tb/tb_tests_port.svh`` (``port_`` rows).
+
+The device model logs the first commands that each device receives after its
+reset. A device counts as initialized when it is out of reset with CKE high and
+its log begins with the whole device initialization, built from the table:
+``F_FSP_WR`` = 1, the list of set point 1, ``F_FSP_WR`` = 0, the list of set
+point 0, ZQ start and ZQ latch. A monitor at the PHY side counts ``RST_LO``
+and ``RST_HI``, the rises of ``phy_dfi_reset_n`` in MC and every clock with a
+CS bit high while ``phy_dfi_reset_n`` is low. The device model flags the same
+commands itself (rule ``RESET``, CS or CKE high while ``RESET_n`` is low), and
+its ``CMD_EYE`` rule flags a command that it cannot decode through the CA eye
+of the clock's set point. Every test fails on a hit of either rule.
+
+=====================  ===========================================================
+Test                   What it shows
+=====================  ===========================================================
+``port_devinit_stop``  the first start after reset naming set point 0 with
+                       ``STEP_EN`` = 0x1. With ``+stop=abort`` ch0 is aborted
+                       ``+at`` clocks after the fall of its ``mc_dfi_init_start``
+                       (drawn from 1 to 1,100), and with ``+stop=wdog``
+                       ``WDOG[0]`` is set to ``+wdog_bound`` clocks (drawn from
+                       5 to 1,000). With ``+again`` a cold start first trains
+                       and stores set point 0, and the abort hits the second
+                       cold start 5 to 190 clocks after the fall, before its
+                       ``RST_HI``. A stopped channel must either hold its
+                       devices in reset (reset held code, ``FAIL_STEP`` 0,
+                       ``ABORTED`` for an abort, ``phy_dfi_reset_n`` and CKE
+                       low, still low 500 clocks into MC) or have initialized
+                       devices, completed without failure or with the stop's
+                       code and ``FAIL_STEP`` 0. ``+expect=held`` or
+                       ``+expect=init`` allows one outcome alone. A cold start
+                       then must initialize every channel and consume every
+                       mark
+``port_cold_mark``     two set points trained (``+sp=1``) or set point 0 alone
+                       (``+sp=0``), the clock at ``+sp``. After ``CTRL`` = 3,
+                       ch1 alone names set point 1, and the gather gives up with
+                       the clock code. ``CTRL`` must still read 3. A start of
+                       ch1 naming the clock's set point must then be warm: no
+                       ``RST_LO``, no CBT pulse, no switch, the stored codes
+                       and VREF(CA) restored and no step run. At set point 0
+                       the other channels then start cold, which must
+                       initialize their devices and clear ``COLD_START``
+``port_cold_first``    a start with ``STEP_EN`` = ``+step_en`` (0x2 in the
+                       rows) whose devices were never initialized: the first
+                       start after reset, the same with ``mc_dfi_init_start``
+                       raised again 1 to 600 clocks after ch0's ``RST_HI``
+                       (``+restart``), or a start without the mark after a
+                       cold start naming set point 1 that was aborted in set
+                       point 0's command bus training and left every channel
+                       held in reset (``+after_hold``). Every channel must send
+                       ``RST_HI``, initialize its devices, train set point 0
+                       and store it
+``port_sp1_codes``     a cold start naming set point 1 with ``STEP_EN`` = 0x7,
+                       ``DEFAULT_CODE`` 64 and set point 1 CA eyes 40 to 46
+                       taps wide whose centres lie 6 to 10 taps beyond the eye
+                       edge from code 64. Every channel is aborted 30 clocks
+                       (``+at``) into write leveling at the set point 1 clock.
+                       Each channel must complete failed and aborted with
+                       ``FAIL_STEP`` 2, and either hold its devices in reset
+                       with the reset held code or keep CA and CS codes inside
+                       the set point 1 eyes with the abort code. A cold start
+                       naming set point 0 must then complete at set point 0
+                       with initialized devices
+=====================  ===========================================================
+
+The runs below were made on the RTL of this release. Every failing row is a
+listed known issue (status ``known``).
+
+=================================  ======  ====================================================
+Rows                               Result  What was seen
+=================================  ======  ====================================================
+``port_devinit_stop``, abort,      fail    ch0 completed failed with ``ERR`` 4 and
+s951 small and large                       ``FAIL_STEP`` 0 and no hold, so its devices came out
+                                           of reset without the device initialization
+``port_devinit_stop``, abort with  fail    ch0 sent no ``RST_HI`` and sent an MRW with
+``+again``, s952 small                     ``phy_dfi_reset_n`` low, then completed with
+                                           ``ERR`` 4, and the controller's ``RESET_n``
+                                           released the uninitialized devices in MC
+``port_devinit_stop``, watchdog,   fail    every channel completed with ``ERR`` 1 and
+s953 small and large                       ``FAIL_STEP`` 0, and the controller's ``RESET_n``
+                                           released the uninitialized devices in MC
+``port_cold_mark``, s961 small     fail    at set point 0 the warm start of ch1 sent
+and large                                  ``RST_LO`` and ran the device initialization
+``port_cold_mark``, s962 small     fail    at set point 1 the warm start of ch1 waited for a
+and large                                  change again and gave up with ``ERR`` 7 and
+                                           ``FAIL_STEP`` 12, without a switch
+``port_cold_first``, s971 small    fail    no ``RST_HI``, and the CBT entry MRW went out with
+and large                                  ``phy_dfi_reset_n`` low
+``port_cold_first``, restart,      fail    as s971
+s972 small
+``port_cold_first``, after a       fail    the start completed with the reset held
+hold, s973 small and large                 code and ``FAIL_STEP`` 0 and left the devices in
+                                           reset
+``port_sp1_codes``, s981 small     fail    both channels completed with ``ERR`` 4 in MC at the
+                                           set point 1 clock with every CA and CS code at 64,
+                                           and the cold start naming set point 0 sent its
+                                           first commands there, which the device model could
+                                           not decode
+=================================  ======  ====================================================
+
 Refresh in warm runs
 --------------------
 

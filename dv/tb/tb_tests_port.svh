@@ -261,12 +261,15 @@ task automatic test_port_devinit_stop();
   integer fall;
   integer bound;
   integer err;
+  integer r;
+  integer i;
   bit again;
   bit held;
   bit abort;
   string stop;
   string outcome;
   reg [NUM_CH-1:0] stopped;
+  reg [NUM_CH-1:0] held_ch;
   reg [31:0] v;
   config_random();
   cfg_sp = 0;
@@ -331,22 +334,40 @@ task automatic test_port_devinit_stop();
       fail($sformatf("ch%0d sent no RST_LO in the second cold start", c));
   end
   port_check_no_cmd_in_reset("in the stopped run");
+  held_ch = '0;
+  expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (stopped[c]) begin
       port_judge_stopped(c, err, abort, outcome, held);
+      held_ch[c] = held;
     end else begin
       reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
       $display("port: ch%0d CH_STATE 0x%08h", c, v);
       check_eq($sformatf("ch%0d failed", c), v[10], 0);
       port_check_initialized(c, "after the cold start");
     end
+
+    // A second cold start that initialized the devices restores the stored set point 0
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    if (again && !held_ch[c] && !v[10]) begin
+      for (r = 0; r < NUM_RANK; r = r + 1) begin
+        for (i = 0; i < 64; i = i + 1) slot_buf[i] = saved_set[c][r][0][i];
+        expect_slots(c, r, slot_buf);
+      end
+      check_phy_codes(c);
+    end
   end
 
   // Keep the held devices in reset in MC while the controller drives RESET_n high
   repeat (500) @(posedge clk);
   for (c = 0; c < NUM_CH; c = c + 1) begin
-    if (port_rise_in_mc[c] != 0 && port_rst_lo[c] != 0 && !port_initialized(c, 1'b0))
+    if (port_rise_in_mc[c] != 0 && !port_initialized(c, 1'b0))
       fail($sformatf("ch%0d phy_dfi_reset_n rose in MC with uninitialized devices", c));
+    if (held_ch[c]) begin
+      check_eq($sformatf("ch%0d phy_dfi_reset_n of a held channel 500 clocks into MC", c),
+               phy_dfi_reset_n[c], 0);
+      check_eq($sformatf("ch%0d phy_dfi_reset_n rises in MC while held", c), port_rise_in_mc[c], 0);
+    end
   end
   port_check_device_rules("after the stopped run");
 

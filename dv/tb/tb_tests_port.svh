@@ -672,12 +672,14 @@ task automatic test_port_sp1_codes();
   integer at;
   integer entry[MAX_CH];
   integer n;
+  string outcome;
   reg [NUM_CH-1:0] aborted;
   reg [31:0] v;
   config_random();
   cfg_sp = 1;
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   if (!$value$plusargs("at=%d", at)) at = 30;
+  if (!$value$plusargs("expect=%s", outcome)) outcome = "either";
   wl_draw(0, 1);
   port_eyes_off_default();
 
@@ -732,6 +734,8 @@ task automatic test_port_sp1_codes();
     check_eq($sformatf("ch%0d failed", c), v[10], 1);
     check_eq($sformatf("ch%0d aborted", c), v[11], 1);
     check_eq($sformatf("ch%0d failed step", c), v[23:20], PGW_STEP_WLVL);
+    if (outcome == "held" && phy_dfi_reset_n[c] === 1'b1) fail($sformatf("ch%0d not held in reset", c));
+    if (outcome == "kept" && phy_dfi_reset_n[c] !== 1'b1) fail($sformatf("ch%0d held in reset", c));
     if (phy_dfi_reset_n[c] === 1'b1) begin
       check_eq($sformatf("ch%0d error", c), v[19:16], PGW_ERR_ABORTED);
       port_check_codes_decode(c, 1, "in MC after the abort");

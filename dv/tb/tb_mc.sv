@@ -550,6 +550,10 @@ module tb_mc #(
   reg                      prev_phy_reset_n;
   reg                      reset_seen = 1'b0;
 
+  // Set by a test to take a run that completes with RESET_n low as a hold too, for a hold whose
+  // RST_LO finds the devices already in reset and so shows no edge at the port
+  reg                      hold_if_low = 1'b0;
+
   assign rd_owed_count = outstanding_seen;
 
   initial begin
@@ -583,7 +587,8 @@ module tb_mc #(
       end else if (prev_phy_reset_n === 1'b1 && mc_dfi_init_complete !== 1'b1) begin
         reset_dropped = 1'b1;
       end
-      if (mc_dfi_init_complete === 1'b1 && !prev_complete && reset_dropped) begin
+      if (mc_dfi_init_complete === 1'b1 && !prev_complete &&
+          (reset_dropped || (hold_if_low && phy_dfi_reset_n !== 1'b1))) begin
         reset_held = 1'b1;
         reset_dropped = 1'b0;
         $display(

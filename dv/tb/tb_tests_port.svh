@@ -41,6 +41,24 @@ endtask
 
 initial port_clear();
 
+// Tell the controller model which channels may complete into a hold without a visible RST_LO
+reg [MAX_CH-1:0] port_hold_if_low = '0;
+event port_hold_ev;
+
+genvar port_g;
+generate
+  for (port_g = 0; port_g < NUM_CH; port_g = port_g + 1) begin : g_port
+    always @(port_hold_ev) g_ch[port_g].mc.hold_if_low = port_hold_if_low[port_g];
+  end
+endgenerate
+
+task automatic port_set_hold_if_low(input [MAX_CH-1:0] mask);
+  /*verilator no_inline_task*/
+  port_hold_if_low = mask;
+  ->port_hold_ev;
+  #(0.01);
+endtask
+
 // Watch RESET_n, commands and the fall of init_start on every channel
 always @(negedge clk) begin : port_monitor
   integer c;
@@ -313,8 +331,9 @@ task automatic test_port_devinit_stop();
   port_clear();
   $display("port_devinit_stop: %0s start naming set point 0, %0s",
            again ? "second cold" : "first", abort ? $sformatf("ABORT of ch0 %0d clocks after the fall of init_start", at) : "watchdog of step 0");
-  request_init_all(0);
   stopped = abort ? 1 : '1;
+  port_set_hold_if_low(MAX_CH'(stopped));
+  request_init_all(0);
   if (abort) begin
     port_wait_fall(0, fall);
     $display("port_devinit_stop: ch0 init_start fell at cycle %0d", fall);
@@ -372,6 +391,7 @@ task automatic test_port_devinit_stop();
   port_check_device_rules("after the stopped run");
 
   // Recover every channel with a cold start
+  port_set_hold_if_low('0);
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_DEVINIT), PGW_RST_WDOG);
   clear_irq();
   clear_monitor(1'b0);
@@ -385,7 +405,7 @@ task automatic test_port_devinit_stop();
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("port: ch%0d CH_STATE 0x%08h after the recovering cold start", c, v);
     check_eq($sformatf("ch%0d failed after the recovering cold start", c), v[10], 0);
-    check_eq($sformatf("ch%0d RST_LO in the recovering cold start", c), port_rst_lo[c] > 0, 1);
+    check_eq($sformatf("ch%0d RST_HI in the recovering cold start", c), port_rst_hi[c] > 0, 1);
     port_check_initialized(c, "after the recovering cold start");
   end
   port_check_device_rules("after the recovering cold start");

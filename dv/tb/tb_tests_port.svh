@@ -10,6 +10,7 @@ integer port_first_cmd_in_reset[MAX_CH];
 integer port_rise_in_mc[MAX_CH];
 integer port_cmds[MAX_CH];
 integer port_cmds_at_sp1[MAX_CH];
+integer port_last_cmd_at[MAX_CH];
 reg port_prev_reset_n[MAX_CH];
 reg port_prev_start[MAX_CH];
 integer port_fall_at[MAX_CH];
@@ -35,6 +36,7 @@ task automatic port_clear();
     port_rise_in_mc[c] = 0;
     port_cmds[c] = 0;
     port_cmds_at_sp1[c] = 0;
+    port_last_cmd_at[c] = -1;
     port_fall_at[c] = -1;
   end
 endtask
@@ -90,6 +92,7 @@ always @(negedge clk) begin : port_monitor
       end
       if (cmd_now) begin
         port_cmds[c] = port_cmds[c] + 1;
+        port_last_cmd_at[c] = cyc;
         if (clk_sp_cur === 1'b1) port_cmds_at_sp1[c] = port_cmds_at_sp1[c] + 1;
       end
       if (port_prev_start[c] && mc_dfi_init_start[c] !== 1'b1) port_fall_at[c] = cyc;
@@ -228,16 +231,20 @@ task automatic port_check_held(input integer c, input bit aborted, input string 
 endtask
 
 // Judge a channel whose device initialization was stopped: either the devices are held in reset
-// with the reset held code, or they are initialized and usable
+// with the reset held code, or they are initialized and usable. A stop that came after the last
+// command of the device initialization (late) may also leave a run that completes without failure.
 task automatic port_judge_stopped(input integer c, input integer err, input bit aborted,
-                                  input string expect_outcome, output bit held);
+                                  input string expect_outcome, input bit late, output bit held);
   /*verilator no_inline_task*/
   reg [31:0] v;
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   held = (phy_dfi_reset_n[c] !== 1'b1);
   $display("port: ch%0d CH_STATE 0x%08h after the stop (done %0d failed %0d aborted %0d ERR %0d FAIL_STEP %0d), phy_dfi_reset_n %b",
            c, v, v[9], v[10], v[11], v[19:16], v[23:20], phy_dfi_reset_n[c]);
-  if (expect_outcome == "held" && !held) fail($sformatf("ch%0d not held in reset", c));
+  if (late && !held && !v[10])
+    $display("port: ch%0d the stop came after the last command of the device initialization at cycle %0d, and the run completed",
+             c, port_last_cmd_at[c]);
+  else if (expect_outcome == "held" && !held) fail($sformatf("ch%0d not held in reset", c));
   if (expect_outcome == "init" && held) fail($sformatf("ch%0d held in reset", c));
   if (held) begin
     $display("port: ch%0d outcome: devices held in reset", c);
@@ -256,6 +263,8 @@ task automatic port_judge_stopped(input integer c, input integer err, input bit 
     check_eq($sformatf("ch%0d aborted", c), v[11], 0);
   end
 endtask
+
+localparam integer START_SLACK = 8;
 
 // Wait for the next fall of init_start on a channel
 task automatic port_wait_fall(input integer c, output integer fall);
@@ -281,8 +290,10 @@ task automatic test_port_devinit_stop();
   integer err;
   integer r;
   integer i;
+  integer abort_at;
   bit again;
   bit held;
+  bit late;
   bit abort;
   string stop;
   string outcome;
@@ -340,8 +351,12 @@ task automatic test_port_devinit_stop();
     while (cyc < fall + at - 1) @(posedge clk);
     if (again && port_rst_hi[0] != 0) fail("ch0 sent RST_HI before the abort");
     reg_write(PGW_REG_ABORT, 32'h1);
+    abort_at = cyc;
     $display("port_devinit_stop: ABORT written at cycle %0d, %0d clocks after the fall, RST_LO %0d RST_HI %0d so far",
              cyc, cyc - fall, port_rst_lo[0], port_rst_hi[0]);
+    reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+    $display("port_devinit_stop: ch0 CH_STATE 0x%08h (busy %0d, step %0d) after the abort", v, v[8],
+             v[7:4]);
   end
   wait_inits();
 
@@ -357,7 +372,12 @@ task automatic test_port_devinit_stop();
   expect_defaults();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     if (stopped[c]) begin
-      port_judge_stopped(c, err, abort, outcome, held);
+      // The watchdog counts from the step's start, which follows the fall by a few clocks that the
+      // ports do not show, so allow START_SLACK clocks there
+      late = !again && port_last_cmd_at[c] >= 0 &&
+          (abort ? abort_at > port_last_cmd_at[c] :
+                   port_fall_at[c] + bound + START_SLACK > port_last_cmd_at[c]);
+      port_judge_stopped(c, err, abort, outcome, late, held);
       held_ch[c] = held;
     end else begin
       reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
@@ -692,11 +712,15 @@ task automatic test_port_sp1_codes();
   integer at;
   integer entry[MAX_CH];
   integer n;
+  integer r;
+  integer i;
   string outcome;
+  bit stored;
   reg [NUM_CH-1:0] aborted;
   reg [31:0] v;
   config_random();
   cfg_sp = 1;
+  stored = $test$plusargs("stored");
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   if (!$value$plusargs("at=%d", at)) at = 30;
   if (!$value$plusargs("expect=%s", outcome)) outcome = "either";
@@ -718,6 +742,25 @@ task automatic test_port_sp1_codes();
   $display("port_sp1_codes: cold start naming set point 1 with STEP_EN 0x007, default code %0d",
            cfg_default_code);
   request_init_all(1);
+
+  // Store both set points first when asked, then retrain set point 1 warm
+  if (stored) begin
+    wait_inits();
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+      $display("port: ch%0d CH_STATE 0x%08h after the first cold start", c, v);
+      check_eq($sformatf("ch%0d failed in the first cold start", c), v[10], 0);
+      check_eq($sformatf("ch%0d trained set points", c), v[25:24], 3);
+    end
+    save_results(1);
+    clear_irq();
+    clear_monitor(1'b0);
+    clk_log_clear();
+    port_clear();
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+    $display("port_sp1_codes: warm retrain of set point 1 at the set point 1 clock");
+    request_init_all(1);
+  end
 
   // Abort each channel a few clocks into its write leveling at the set point 1 clock
   for (c = 0; c < MAX_CH; c = c + 1) entry[c] = -1;
@@ -759,6 +802,15 @@ task automatic test_port_sp1_codes();
     if (phy_dfi_reset_n[c] === 1'b1) begin
       check_eq($sformatf("ch%0d error", c), v[19:16], PGW_ERR_ABORTED);
       port_check_codes_decode(c, 1, "in MC after the abort");
+
+      // A stored set point 1 is restored after the failure
+      for (r = 0; r < NUM_RANK && stored; r = r + 1) begin
+        for (i = 0; i < PGW_CA_W; i = i + 1)
+          check_eq($sformatf("ch%0d rank%0d phy_ca_code bit %0d after the abort", c, r, i),
+                   phy_ca_code[((c*NUM_RANK+r)*PGW_CA_W+i)*7+:7], saved_set[c][r][1][PGW_SLOT_CA+i]);
+        check_eq($sformatf("ch%0d rank%0d phy_cs_code after the abort", c, r),
+                 phy_cs_code[(c*NUM_RANK+r)*7+:7], saved_set[c][r][1][PGW_SLOT_CS]);
+      end
     end else begin
       check_eq($sformatf("ch%0d error of a held channel", c), v[19:16], PGW_ERR_RESET_HELD);
     end

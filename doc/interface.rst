@@ -1374,7 +1374,10 @@ step's completion                              ignored. An abort with no running
                                                ignored
 Software abort or ``WDOG[0]`` expiry during    The initialization stops, the devices are
 the device initialization                      driven into reset, and the run completes
-                                               with the reset held code
+                                               with the reset held code. An abort counts
+                                               from the clock in which the initialization
+                                               starts, one clock before ``CH_STATE.STEP``
+                                               shows 0
 Software abort or ``mc_dfi_init_start``        The write runs to the last valid mark first.
 while a channel writes its result set          The abort is ignored, and the initialization
                                                is handled after the set point is marked

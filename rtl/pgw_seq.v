@@ -616,14 +616,14 @@ module pgw_seq (
             end
           end
 
-          // Start the device initialization
+          // Start the device initialization, already stopped by an abort of this clock
           ST_COLD: begin
             held_q <= 1'b0;
             need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
-            init_stop_q <= 1'b0;
-            why_q <= WHY_NONE;
+            init_stop_q <= csr_abort;
+            why_q <= csr_abort ? WHY_SOFT : WHY_NONE;
             seq_step <= PGW_STEP_DEVINIT;
             state_q <= ST_INIT;
           end

@@ -1351,8 +1351,12 @@ stops a restore at the set point 1 clock with a third of its measured time as
 may send a command at the set point 1 clock, the device model must decode
 every command, and every channel must complete with the reset held code,
 ``FAIL_STEP`` 12 and its devices in reset. The next start naming set point
-0, without ``CTRL.COLD_START``, must then initialize every device. The rows are
-``tb_port_seq_restore_stop_s991_small`` (CI) and its large row (regression).
+0, without ``CTRL.COLD_START``, must then initialize every device. With
+``+cold`` the start naming set point 0 is a cold start, which must complete
+without a failure and initialize every device. The rows are
+``tb_port_seq_restore_stop_s991_small`` and
+``tb_port_seq_restore_stop_cold_s992_small`` (CI) and the large row of the
+first (regression).
 
 Cover points
 ------------

@@ -1,15 +1,17 @@
 // Sequencer hold tests
 
 // Stop a restore at the set point 1 clock, then change to set point 0 with a warm start and
-// recover with a cold start naming set point 0
+// recover with a start naming set point 0, or change with a cold start (+cold)
 task automatic test_port_seq_restore_stop();
   /*verilator no_inline_task*/
   integer c;
   integer r;
   integer b;
   integer shortest;
+  bit cold;
   reg [31:0] v;
   config_random();
+  cold = $test$plusargs("cold");
   cfg_sp = 1;
   cfg_seed_code = cfg_default_code;
 
@@ -58,13 +60,16 @@ task automatic test_port_seq_restore_stop();
              PGW_ERR_WATCHDOG);
   end
 
-  // Change to set point 0 with a warm start
+  // Change to set point 0
   cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
+  if (cold)
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   clear_irq();
   clear_monitor(1'b0);
   port_clear();
-  $display("port_seq_restore_stop: warm start naming set point 0 at the set point 1 clock");
+  $display("port_seq_restore_stop: %0s start naming set point 0 at the set point 1 clock",
+           cold ? "cold" : "warm");
   request_init_all(0);
   wait_inits();
   port_check_device_rules("in the change to set point 0");
@@ -74,9 +79,17 @@ task automatic test_port_seq_restore_stop();
              port_cmds_at_sp1[c]);
     check_eq($sformatf("ch%0d command clocks at the set point 1 clock", c), port_cmds_at_sp1[c],
              0);
-    rev_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_CLK_WAIT, 1'b0,
-                   "after the change to set point 0");
+    if (cold) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+      $display("port_seq_restore_stop: ch%0d CH_STATE 0x%08h after the cold start", c, v);
+      check_eq($sformatf("ch%0d failed after the cold start", c), v[10], 0);
+      port_check_initialized(c, "after the cold start");
+    end else begin
+      rev_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_CLK_WAIT, 1'b0,
+                     "after the change to set point 0");
+    end
   end
+  if (cold) return;
 
   // Recover with a start naming set point 0, which the hold makes a cold start
   clear_irq();

@@ -474,14 +474,15 @@ before any channel sends its next command.
    changes to set point 0, writes FSP-OP = ``s`` and FSP-WR = ``s`` to every
    rank at the clock it runs at, which decodes its commands, and drives CKE
    low. A channel that could not train ``s`` drives its devices into reset and
-   keeps them there. So does a channel that changes to set point 0 while its
-   CA and CS codes are not trained for set point 1 (after a restore stopped
-   at the set point 1 clock), because its commands would not decode. Barrier, switch to ``s``, and each channel raises CKE on
+   keeps them there. Barrier, switch to ``s``, and each channel raises CKE on
    its ranks that are not in reset. With CKE low and before the barrier, a
    channel that trained set point 1 in phase 3 writes the kept CA and CS
    codes back, and a channel that changes to set point 0 takes the defaults
    (``DEFAULT_CODE`` for every delay), so its first commands at the new clock
-   carry codes that decode there.
+   carry codes that decode there. A channel that changes to set point 0 while
+   its CA and CS codes are not trained for set point 1 (after a restore
+   stopped at the set point 1 clock) drives its devices into reset instead of
+   writing FSP-OP, because its commands would not decode.
 5. Work at ``s``. Each channel restores ``s`` (and retrains it when
    ``RETRAIN`` is set), or runs its remaining training steps, or, in a cold
    start to set point 0, initializes its devices and trains. It then raises

@@ -482,7 +482,8 @@ before any channel sends its next command.
    carry codes that decode there. A channel that changes to set point 0 while
    its CA and CS codes are not trained for set point 1 (after a restore
    stopped at the set point 1 clock) drives its devices into reset instead of
-   writing FSP-OP, because its commands would not decode.
+   writing FSP-OP, because its commands would not decode. A warm start then
+   completes with the reset held code and ``FAIL_STEP`` = 12.
 5. Work at ``s``. Each channel restores ``s`` (and retrains it when
    ``RETRAIN`` is set), or runs its remaining training steps, or, in a cold
    start to set point 0, initializes its devices and trains. It then raises

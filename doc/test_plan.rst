@@ -377,8 +377,9 @@ Test                    What it shows
                         rises, and an APB read of ``CH_STATE`` follows right
                         behind and must show INIT and busy. The first baseline of
                         the cold start is set point 0's, so the stop leaves the
-                        devices in reset and the restarted run is refused with the
-                        untrained code. Every channel then recovers with a cold
+                        devices in reset. The restarted run is then a cold start
+                        naming set point 1 at its clock, whose gather gives up with
+                        the clock code. Every channel then recovers with a cold
                         start that names set point 0 and one that names set point
                         1. After a stopped re-acquire the restarted run must pass
                         with its write codes matched to the reference model.
@@ -388,9 +389,9 @@ Test                    What it shows
                         point 0's baseline on every channel. Each channel must end
                         with the reset held code at step 8, its devices in reset
                         and no trained set point, a ``dfi_init_start`` in the
-                        first clock after ``dfi_init_complete`` must be refused
-                        with the untrained code, and with the bounds restored every
-                        channel must recover, train and track
+                        first clock after ``dfi_init_complete`` must end with the
+                        clock code as such a cold start, and with the bounds
+                        restored every channel must recover, train and track
 ``trk_borrow``          at set point 0, with 85 taps per CK, read DQS edges at fine
                         taps 128 and 129 that the baseline carries into the coarse
                         field, then 800 us of falling drift until every gate and
@@ -560,7 +561,9 @@ Test                    What it shows
                         clear in both FSP copies, no feedback lane driven and
                         every code at its default. The ``at1`` rows abort set
                         point 1's own step after the operating switch, so set
-                        point 0 stays trained and the devices run
+                        point 0 stays trained, and with no stored set of set
+                        point 1 the devices are held in reset as in the rows at
+                        set point 0
 ``wl_watchdog``         the step watchdog expiring mid-search with retries, with
                         the same checks and the watchdog code. With a cleanup
                         bound of 2 clocks (``cleanup_timeout``) the cleanup runs

@@ -136,8 +136,9 @@ task automatic trk_kill_baseline(input integer target);
   for (c = 0; c < NUM_CH; c = c + 1)
     trk_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_OSC, "after the kill");
 
-  // Start again in the first clock after the target's init_complete. The request is no cold
-  // start and names untrained set point 1, so it is refused without a command.
+  // Start again in the first clock after the target's init_complete. The devices are held in
+  // reset, so the request is a cold start naming set point 1 at its clock, a change through set
+  // point 0 whose gather gives up while the other channels stay in MC.
   mc_force_start[target] <= 1'b1;
   apb.read(ch_reg(target, PGW_REG_CH_STATE), v, err);
   if (err) fail("first-clock read of CH_STATE refused");
@@ -147,7 +148,7 @@ task automatic trk_kill_baseline(input integer target);
   $display("trk: ch%0d init_start for %0d clocks, CH_STATE 0x%08h", target, hold, v);
   @(posedge clk);
   trk_wait_complete(target, 2000000);
-  trk_check_held(target, PGW_ERR_UNTRAINED, PGW_STEP_CLK_WAIT, "after the refused start");
+  trk_check_held(target, PGW_ERR_CLOCK, PGW_STEP_CLK_WAIT, "after the refused start");
 
   // Restore the bounds and recover every channel
   cfg_wdog[PGW_STEP_OSC] = PGW_RST_WDOG;
@@ -181,9 +182,9 @@ task automatic test_trk_stop();
     trk_kill_baseline(target);
   end else if (step == "baseline") begin
     // The first baseline is set point 0's, before the operating switch of the change to set
-    // point 1. The stop leaves the devices in reset, and the start that follows it is refused
-    // as an untrained set point once the change has ended, so the channel recovers with cold
-    // starts.
+    // point 1. The stop leaves the devices in reset, so the start that follows it is a cold
+    // start naming set point 1 at its clock, whose gather gives up once the change has ended
+    // because the other channels stay in MC. The channel then recovers with cold starts.
     trk_cold_start_begin(1);
     trk_model_on[target] = 1'b0;
     trk_wait_step(target, PGW_STEP_OSC, 16, 2000000);
@@ -191,7 +192,7 @@ task automatic test_trk_stop();
     repeat (into) @(posedge clk);
     trk_stop_step(target, how);
     wait_inits();
-    trk_check_held(target, PGW_ERR_UNTRAINED, PGW_STEP_CLK_WAIT, "after the stop");
+    trk_check_held(target, PGW_ERR_CLOCK, PGW_STEP_CLK_WAIT, "after the stop");
     trk_model_on[target] = 1'b1;
     trk_recover_cold();
   end else begin

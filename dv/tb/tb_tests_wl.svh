@@ -601,7 +601,9 @@ task automatic wl_check_failed_ch(input integer c, input integer step, input int
   integer r;
   integer code;
   bit held;
-  held = cfg_sp == 1 && fail_sp == 0;
+  // A run that names set point 1 has no stored set point 1 here, so it fails into a reset hold
+  // at either clock
+  held = cfg_sp == 1;
   code = held ? PGW_ERR_RESET_HELD : err;
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   check_eq($sformatf("ch%0d CH_STATE", c), v, ch_state_value(

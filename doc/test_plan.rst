@@ -583,9 +583,10 @@ Test                    What it shows
 ======================  ============================================================
 
 In the rows at set point 1 the cold start trains set point 0 first, and the
-failure that a row provokes happens there. Such a run ends with the reset
-held code, the failed step and the devices in reset, and the retry count
-covers the retries of both set points.
+failure that a row provokes usually happens there. A failure at set point 1's
+own clock (``gate_far`` and the ``at1`` rows) finds no stored set of set point
+1. Either run ends with the reset held code, the failed step and the devices
+in reset, and the retry count covers the retries of both set points.
 
 The device model draws write DQS skews over the whole delay range for
 ``wl_accuracy`` and read DQS edges from 8 taps to 15 CK periods. The other

@@ -456,17 +456,18 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
   integer retries;
   integer step_sp;
   bit held;
+  bit held_sp0;
   reg [31:0] v;
 
   // A step that fails in set point 0's training of a cold start that names set point 1 leaves
   // the devices in reset, and the run ends with the reset held code before set point 1 runs
-  held = 1'b0;
+  held_sp0 = 1'b0;
   for (k = 0; k < 2; k = k + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
   if (sp == 1 && wl_steps[c][r][k] > 0 && wl_step_sp[c][r][k] == 0 &&
       wl_last_state[c][r][k] == WL_FAILED)
-    held = 1'b1;
-  step_sp = held ? 0 : sp;
+    held_sp0 = 1'b1;
+  step_sp = held_sp0 ? 0 : sp;
 
   // Find the step the model expects to fail, if any, the last attempt of each rank deciding
   fail_step = -1;
@@ -493,6 +494,9 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
                  pgw_ref_wl_mismatches(k == 0 ? wl_id(c, r) : wl_id(c, r) + 8), wl_step_name(k));
     end
   end
+  // Every caller checks the first cold start after reset, so set point 1 has no stored set and a
+  // failure at its clock holds the devices in reset as well
+  held = held_sp0 || (sp == 1 && fail_step >= 0);
   reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
   if (fail_step < 0) begin
     if (v[10]) fail($sformatf("ch%0d failed (CH_STATE 0x%08h), the model passed both steps", c, v));
@@ -504,7 +508,7 @@ task automatic wl_check_trained_ch(input integer c, input integer sp, input bit 
   end else begin
     $display("ch%0d: the model expects %0s to fail with error %0d after %0d attempts%0s", c,
              wl_step_name(wl_kind(fail_step)), fail_err, attempts,
-             held ? " at set point 0, leaving the devices in reset" : "");
+             held ? $sformatf(" at set point %0d, leaving the devices in reset", step_sp) : "");
     check_eq($sformatf("ch%0d CH_STATE failed", c), v[10], 1);
     check_eq($sformatf("ch%0d CH_STATE.ERR", c), (v >> 16) & 'hF,
              held ? PGW_ERR_RESET_HELD : fail_err);

@@ -1185,6 +1185,12 @@ commands itself (rule ``RESET``, CS or CKE high while ``RESET_n`` is low), and
 its ``CMD_EYE`` rule flags a command that it cannot decode through the CA eye
 of the clock's set point. Every test fails on a hit of either rule.
 
+The controller model takes a run that drops ``phy_dfi_reset_n`` and completes
+with it low as a reset hold, and then checks that RESET_n and CKE stay low in
+MC. A hold that starts while the devices are still in reset from the block's
+reset shows no ``RST_LO`` at the port, so ``port_devinit_stop`` tells the
+model which channels may complete into a hold with ``phy_dfi_reset_n`` low.
+
 =====================  ===========================================================
 Test                   What it shows
 =====================  ===========================================================
@@ -1202,7 +1208,10 @@ Test                   What it shows
                        low, still low 500 clocks into MC) or have initialized
                        devices, completed without failure or with the stop's
                        code and ``FAIL_STEP`` 0. ``+expect=held`` or
-                       ``+expect=init`` allows one outcome alone. A cold start
+                       ``+expect=init`` allows one outcome alone, except that a
+                       run may complete without failure when the abort, or
+                       the watchdog's expiry counted from the fall, comes after
+                       the device initialization's last command. A cold start
                        then must initialize every channel and consume every
                        mark
 ``port_cold_mark``     two set points trained (``+sp=1``) or set point 0 alone
@@ -1229,12 +1238,16 @@ Test                   What it shows
                        taps wide whose centres lie 6 to 10 taps beyond the eye
                        edge from code 64. Every channel is aborted 30 clocks
                        (``+at``) into write leveling at the set point 1 clock.
-                       Each channel must complete failed and aborted with
-                       ``FAIL_STEP`` 2, and either hold its devices in reset
-                       with the reset held code or keep CA and CS codes inside
-                       the set point 1 eyes with the abort code. A cold start
-                       naming set point 0 must then complete at set point 0
-                       with initialized devices
+                       With ``+stored`` the cold start runs to its end first
+                       and a warm retrain of set point 1 with ``RETRAIN`` is
+                       aborted instead. Each channel must complete failed and
+                       aborted with ``FAIL_STEP`` 2, and either hold its
+                       devices in reset with the reset held code
+                       (``+expect=held``) or keep CA and CS codes inside the set
+                       point 1 eyes with the abort code (``+expect=kept``),
+                       which with ``+stored`` are the stored codes. A cold
+                       start naming set point 0 must then complete at set
+                       point 0 with initialized devices
 =====================  ===========================================================
 
 The runs below were made on the RTL of this release. Every failing row is a
@@ -1243,33 +1256,33 @@ listed known issue (status ``known``).
 =================================  ======  ====================================================
 Rows                               Result  What was seen
 =================================  ======  ====================================================
-``port_devinit_stop``, abort,      fail    ch0 completed failed with ``ERR`` 4 and
-s951 small and large                       ``FAIL_STEP`` 0 and no hold, so its devices came out
-                                           of reset without the device initialization
-``port_devinit_stop``, abort with  fail    ch0 sent no ``RST_HI`` and sent an MRW with
-``+again``, s952 small                     ``phy_dfi_reset_n`` low, then completed with
-                                           ``ERR`` 4, and the controller's ``RESET_n``
-                                           released the uninitialized devices in MC
-``port_devinit_stop``, watchdog,   fail    every channel completed with ``ERR`` 1 and
-s953 small and large                       ``FAIL_STEP`` 0, and the controller's ``RESET_n``
-                                           released the uninitialized devices in MC
-``port_cold_mark``, s961 small     fail    at set point 0 the warm start of ch1 sent
-and large                                  ``RST_LO`` and ran the device initialization
-``port_cold_mark``, s962 small     fail    at set point 1 the warm start of ch1 waited for a
-and large                                  change again and gave up with ``ERR`` 7 and
-                                           ``FAIL_STEP`` 12, without a switch
-``port_cold_first``, s971 small    fail    no ``RST_HI``, and the CBT entry MRW went out with
-and large                                  ``phy_dfi_reset_n`` low
-``port_cold_first``, restart,      fail    as s971
-s972 small
-``port_cold_first``, after a       fail    the start completed with the reset held
-hold, s973 small and large                 code and ``FAIL_STEP`` 0 and left the devices in
-                                           reset
-``port_sp1_codes``, s981 small     fail    both channels completed with ``ERR`` 4 in MC at the
-                                           set point 1 clock with every CA and CS code at 64,
-                                           and the cold start naming set point 0 sent its
-                                           first commands there, which the device model could
-                                           not decode
+``port_devinit_stop``, abort,      pass    ch0 completed with the reset held code,
+s951 small and large                       ``FAIL_STEP`` 0 and ``ABORTED``, and its devices
+                                           stayed in reset in MC until the next cold start
+``port_devinit_stop``, abort with  pass    the abort came 36 clocks after the fall, after
+``+again``, s952 small                     ``RST_LO`` and before ``RST_HI``. No command went
+                                           out in reset, and ch0 was held
+``port_devinit_stop``, watchdog,   pass    ``WDOG[0]`` of 72 clocks expired before any
+s953 small and large                       command, and every channel was held
+``port_devinit_stop``, abort at    fail    the ``ABORT`` write completed 3 clocks after the
+``+at=1``, s954 small                      fall while ``CH_STATE`` read busy with step 0, and
+                                           the abort was ignored. The device initialization
+                                           ran to its end and the run completed with
+                                           ``ERR`` 0. A write completing 4 clocks after the
+                                           fall or later holds the devices
+``port_cold_mark``, s961 and s962  pass    the start after the abandoned one was warm at
+small and large                            either set point, and ``COLD_START`` read 1 while
+                                           any channel held its mark
+``port_cold_first``, s971 small    pass    every channel ran the device initialization
+and large, s972 small, s973 small          before set point 0's command bus training, also
+and large                                  after a restart and after a reset hold
+``port_sp1_codes``, s981 small     pass    both channels were held in reset with the reset
+                                           held code and ``FAIL_STEP`` 2, and the cold start
+                                           naming set point 0 sent no command at the set
+                                           point 1 clock
+``port_sp1_codes``, ``+stored``,   pass    both channels completed with ``ERR`` 4 and the
+s982 small                                 stored set point 1 codes, which the devices
+                                           decoded in the change to set point 0
 =================================  ======  ====================================================
 
 Refresh in warm runs

@@ -1230,7 +1230,11 @@ Test                   What it shows
                        (``+restart``), or a start without the mark after a
                        cold start naming set point 1 that was aborted in set
                        point 0's command bus training and left every channel
-                       held in reset (``+after_hold``). Every channel must send
+                       held in reset (``+after_hold``), or a start without the
+                       mark at the set point 1 clock after a warm retrain of
+                       set point 1 that ended in the device-reset fallback
+                       (``+after_fallback``, with the bounds of
+                       ``rev_fsp_fallback``). Every channel must send
                        ``RST_HI``, initialize its devices, train set point 0
                        and store it
 ``port_sp1_codes``     a cold start naming set point 1 with ``STEP_EN`` = 0x7,
@@ -1275,7 +1279,8 @@ small and large                            either set point, and ``COLD_START`` 
                                            any channel held its mark
 ``port_cold_first``, s971 small    pass    every channel ran the device initialization
 and large, s972 small, s973 small          before set point 0's command bus training, also
-and large                                  after a restart and after a reset hold
+and large, s974 small                      after a restart, after a reset hold and after the
+                                           fallback
 ``port_sp1_codes``, s981 small     pass    both channels were held in reset with the reset
                                            held code and ``FAIL_STEP`` 2, and the cold start
                                            naming set point 0 sent no command at the set

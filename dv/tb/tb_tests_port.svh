@@ -571,6 +571,52 @@ task automatic port_make_hold();
   cfg_sp = 0;
 endtask
 
+// Hold every channel in reset through the device-reset fallback of a warm retrain at the set point
+// 1 clock, whose CBT bound expires inside the search and whose cleanup bound is a few clocks
+task automatic port_make_fallback_hold();
+  /*verilator no_inline_task*/
+  integer c;
+  integer entry;
+  integer probe;
+  reg [31:0] v;
+  mc_init_timeout = 32'd3000000;
+  cfg_sp = 1;
+  write_config();
+  reg_write(PGW_REG_STEP_EN, 32'h3);
+  load_table();
+  reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
+  set_table_valid();
+  clear_monitor(1'b1);
+  $display("port_cold_first: cold start naming set point 1");
+  request_init_all(1);
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    check_eq($sformatf("ch%0d failed in the cold start naming set point 1", c), v[10], 0);
+  end
+
+  // Retrain set point 1 with bounds that end in the fallback
+  entry = timing(1, PGW_T_MRD) + timing(1, PGW_T_CACKEL) + timing(1, PGW_T_CAENT) + timing(
+      1, PGW_T_DSTRAIN) + timing(1, PGW_T_DHTRAIN) + timing(1, PGW_T_VREFCA_LONG) +
+      timing(1, PGW_T_CACD) + 20;
+  probe = cfg_trials * (timing(1, PGW_T_CACD) + 1) + timing(1, PGW_T_ADR) + 10;
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), 32'(entry + (5 * probe) / 2));
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), 32'($urandom_range(1, 4)));
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  clear_irq();
+  clear_monitor(1'b0);
+  $display("port_cold_first: warm retrain of set point 1 with WDOG[1] %0d and a cleanup bound of a few clocks",
+           entry + (5 * probe) / 2);
+  request_init_all(1);
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1)
+    rev_check_held(c, PGW_ERR_RESET_HELD, -1, 1'b0, "after the fallback at the set point 1 clock");
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CBT), PGW_RST_WDOG);
+  reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
+  select_sp(0);
+  cfg_sp = 0;
+endtask
+
 // Raise init_start again a while after the first RST_HI of channel 0
 task automatic port_restart_in_devinit();
   /*verilator no_inline_task*/
@@ -599,27 +645,31 @@ endtask
 
 // Run the device initialization on a start whose devices were never initialized since their
 // last reset, whatever STEP_EN[0] holds: the first start after reset, a restart inside the device
-// initialization (+restart) and a start after a reset hold (+after_hold)
+// initialization (+restart), a start after a reset hold (+after_hold) and a start after the
+// fallback left the devices in reset (+after_fallback)
 task automatic test_port_cold_first();
   /*verilator no_inline_task*/
   integer c;
   integer r;
   integer step_en;
   bit after_hold;
+  bit after_fallback;
   bit restart;
   reg [31:0] v;
   config_random();
   cfg_sp = 0;
   if (!$value$plusargs("step_en=%d", step_en)) step_en = 2;
   after_hold = $test$plusargs("after_hold");
+  after_fallback = $test$plusargs("after_fallback");
   restart = $test$plusargs("restart");
   do_reset(8);
   record_power_on_vref();
   eyes_normal();
   if (after_hold) port_make_hold();
+  if (after_fallback) port_make_fallback_hold();
   write_config();
   reg_write(PGW_REG_STEP_EN, 32'(step_en));
-  if (!after_hold) begin
+  if (!after_hold && !after_fallback) begin
     load_table();
     reg_write(PGW_REG_IRQ_MASK, apb.group_mask());
     set_table_valid();
@@ -628,7 +678,8 @@ task automatic test_port_cold_first();
   clear_monitor(1'b1);
   port_clear();
   $display("port_cold_first: %0s naming set point 0 with STEP_EN 0x%03h",
-           after_hold ? "start after the reset hold" : "first start after reset", step_en);
+           after_hold ? "start after the reset hold" :
+           after_fallback ? "start after the fallback" : "first start after reset", step_en);
   request_init_all(0);
   if (restart) port_restart_in_devinit();
   wait_inits();

@@ -571,6 +571,11 @@ module pgw_seq (
               seq_step <= PGW_STEP_IDLE;
               if (clk_chg && cold_q && target_q && clk_sp) begin
                 state_q <= ST_ZERO;
+              end else if (clk_chg && !target_q && !held_q && !keep_sp1_all) begin
+                // Hold the devices in reset instead of writing FSP-OP, because after a
+                // stopped restore no command decodes at the set point 1 clock
+                hold_next_q <= 1'b1;
+                state_q <= ST_HOLD;
               end else if (clk_chg && !target_q) begin
                 state_q <= ST_OP_ENTER;
               end else if (cold_q) begin
@@ -611,14 +616,14 @@ module pgw_seq (
             end
           end
 
-          // Start the device initialization
+          // Start the device initialization, already stopped by an abort of this clock
           ST_COLD: begin
             held_q <= 1'b0;
             need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
-            init_stop_q <= 1'b0;
-            why_q <= WHY_NONE;
+            init_stop_q <= csr_abort;
+            why_q <= csr_abort ? WHY_SOFT : WHY_NONE;
             seq_step <= PGW_STEP_DEVINIT;
             state_q <= ST_INIT;
           end

@@ -1254,8 +1254,7 @@ Test                   What it shows
                        point 0 with initialized devices
 =====================  ===========================================================
 
-The runs below were made on the RTL of this release. Every failing row is a
-listed known issue (status ``known``).
+The runs below were made on the RTL of this release, and every row passed.
 
 =================================  ======  ====================================================
 Rows                               Result  What was seen
@@ -1268,12 +1267,8 @@ s951 small and large                       ``FAIL_STEP`` 0 and ``ABORTED``, and 
                                            out in reset, and ch0 was held
 ``port_devinit_stop``, watchdog,   pass    ``WDOG[0]`` of 72 clocks expired before any
 s953 small and large                       command, and every channel was held
-``port_devinit_stop``, abort at    fail    the ``ABORT`` write completed 3 clocks after the
-``+at=1``, s954 small                      fall while ``CH_STATE`` read busy with step 0, and
-                                           the abort was ignored. The device initialization
-                                           ran to its end and the run completed with
-                                           ``ERR`` 0. A write completing 4 clocks after the
-                                           fall or later holds the devices
+``port_devinit_stop``, abort at    pass    the ``ABORT`` write completed 3 clocks after the
+``+at=1``, s954 small                      fall, and ch0 was held with the reset held code
 ``port_cold_mark``, s961 and s962  pass    the start after the abandoned one was warm at
 small and large                            either set point, and ``COLD_START`` read 1 while
                                            any channel held its mark

@@ -377,8 +377,9 @@ Test                    What it shows
                         rises, and an APB read of ``CH_STATE`` follows right
                         behind and must show INIT and busy. The first baseline of
                         the cold start is set point 0's, so the stop leaves the
-                        devices in reset and the restarted run is refused with the
-                        untrained code. Every channel then recovers with a cold
+                        devices in reset. The restarted run is then a cold start
+                        naming set point 1 at its clock, whose gather gives up with
+                        the clock code. Every channel then recovers with a cold
                         start that names set point 0 and one that names set point
                         1. After a stopped re-acquire the restarted run must pass
                         with its write codes matched to the reference model.
@@ -388,9 +389,9 @@ Test                    What it shows
                         point 0's baseline on every channel. Each channel must end
                         with the reset held code at step 8, its devices in reset
                         and no trained set point, a ``dfi_init_start`` in the
-                        first clock after ``dfi_init_complete`` must be refused
-                        with the untrained code, and with the bounds restored every
-                        channel must recover, train and track
+                        first clock after ``dfi_init_complete`` must end with the
+                        clock code as such a cold start, and with the bounds
+                        restored every channel must recover, train and track
 ``trk_borrow``          at set point 0, with 85 taps per CK, read DQS edges at fine
                         taps 128 and 129 that the baseline carries into the coarse
                         field, then 800 us of falling drift until every gate and
@@ -560,7 +561,9 @@ Test                    What it shows
                         clear in both FSP copies, no feedback lane driven and
                         every code at its default. The ``at1`` rows abort set
                         point 1's own step after the operating switch, so set
-                        point 0 stays trained and the devices run
+                        point 0 stays trained, and with no stored set of set
+                        point 1 the devices are held in reset as in the rows at
+                        set point 0
 ``wl_watchdog``         the step watchdog expiring mid-search with retries, with
                         the same checks and the watchdog code. With a cleanup
                         bound of 2 clocks (``cleanup_timeout``) the cleanup runs
@@ -580,9 +583,10 @@ Test                    What it shows
 ======================  ============================================================
 
 In the rows at set point 1 the cold start trains set point 0 first, and the
-failure that a row provokes happens there. Such a run ends with the reset
-held code, the failed step and the devices in reset, and the retry count
-covers the retries of both set points.
+failure that a row provokes usually happens there. A failure at set point 1's
+own clock (``gate_far`` and the ``at1`` rows) finds no stored set of set point
+1. Either run ends with the reset held code, the failed step and the devices
+in reset, and the retry count covers the retries of both set points.
 
 The device model draws write DQS skews over the whole delay range for
 ``wl_accuracy`` and read DQS edges from 8 taps to 15 CK periods. The other
@@ -1163,6 +1167,128 @@ trains within 2 taps, so the lock-out itself is not shown for 0x3F with a
 device model that clears its lanes at every entry. ``rev_vref_warm`` passes
 on this RTL, so it does not show the fault of the chosen row that is not
 committed.
+
+Sequencer start and stop tests
+------------------------------
+
+These tests cover how a run starts and how it ends when it is stopped early:
+a stop inside the device initialization, the consumption of the
+``CTRL.COLD_START`` mark, the device initialization of a start whose devices
+were never initialized since their last reset, and the codes that a channel
+keeps at the set point 1 clock after a failure. They are the tasks of
+``dv/tb/tb_tests_port.svh`` (``port_`` rows).
+
+The device model logs the first commands that each device receives after its
+reset. A device counts as initialized when it is out of reset with CKE high and
+its log begins with the whole device initialization, built from the table:
+``F_FSP_WR`` = 1, the list of set point 1, ``F_FSP_WR`` = 0, the list of set
+point 0, ZQ start and ZQ latch. A monitor at the PHY side counts ``RST_LO``
+and ``RST_HI``, the rises of ``phy_dfi_reset_n`` in MC and every clock with a
+CS bit high while ``phy_dfi_reset_n`` is low. The device model flags the same
+commands itself (rule ``RESET``, CS or CKE high while ``RESET_n`` is low), and
+its ``CMD_EYE`` rule flags a command that it cannot decode through the CA eye
+of the clock's set point. Every test fails on a hit of either rule.
+
+The controller model takes a run that drops ``phy_dfi_reset_n`` and completes
+with it low as a reset hold, and then checks that RESET_n and CKE stay low in
+MC. A hold that starts while the devices are still in reset from the block's
+reset shows no ``RST_LO`` at the port, so ``port_devinit_stop`` tells the
+model which channels may complete into a hold with ``phy_dfi_reset_n`` low.
+
+=====================  ===========================================================
+Test                   What it shows
+=====================  ===========================================================
+``port_devinit_stop``  the first start after reset naming set point 0 with
+                       ``STEP_EN`` = 0x1. With ``+stop=abort`` ch0 is aborted
+                       ``+at`` clocks after the fall of its ``mc_dfi_init_start``
+                       (drawn from 1 to 1,100), and with ``+stop=wdog``
+                       ``WDOG[0]`` is set to ``+wdog_bound`` clocks (drawn from
+                       5 to 1,000). With ``+again`` a cold start first trains
+                       and stores set point 0, and the abort hits the second
+                       cold start 5 to 190 clocks after the fall, before its
+                       ``RST_HI``. A stopped channel must either hold its
+                       devices in reset (reset held code, ``FAIL_STEP`` 0,
+                       ``ABORTED`` for an abort, ``phy_dfi_reset_n`` and CKE
+                       low, still low 500 clocks into MC) or have initialized
+                       devices, completed without failure or with the stop's
+                       code and ``FAIL_STEP`` 0. ``+expect=held`` or
+                       ``+expect=init`` allows one outcome alone, except that a
+                       run may complete without failure when the abort, or
+                       the watchdog's expiry counted from the fall, comes after
+                       the device initialization's last command. A cold start
+                       then must initialize every channel and consume every
+                       mark
+``port_cold_mark``     two set points trained (``+sp=1``) or set point 0 alone
+                       (``+sp=0``), the clock at ``+sp``. After ``CTRL`` = 3,
+                       ch1 alone names set point 1, and the gather gives up with
+                       the clock code. ``CTRL`` must still read 3. A start of
+                       ch1 naming the clock's set point must then be warm: no
+                       ``RST_LO``, no CBT pulse, no switch, the stored codes
+                       and VREF(CA) restored and no step run. At set point 0
+                       the other channels then start cold, which must
+                       initialize their devices and clear ``COLD_START``
+``port_cold_first``    a start with ``STEP_EN`` = ``+step_en`` (0x2 in the
+                       rows) whose devices were never initialized: the first
+                       start after reset, the same with ``mc_dfi_init_start``
+                       raised again 1 to 600 clocks after ch0's ``RST_HI``
+                       (``+restart``), or a start without the mark after a
+                       cold start naming set point 1 that was aborted in set
+                       point 0's command bus training and left every channel
+                       held in reset (``+after_hold``), or a start without the
+                       mark at the set point 1 clock after a warm retrain of
+                       set point 1 that ended in the device-reset fallback
+                       (``+after_fallback``, with the bounds of
+                       ``rev_fsp_fallback``). Every channel must send
+                       ``RST_HI``, initialize its devices, train set point 0
+                       and store it
+``port_sp1_codes``     a cold start naming set point 1 with ``STEP_EN`` = 0x7,
+                       ``DEFAULT_CODE`` 64 and set point 1 CA eyes 40 to 46
+                       taps wide whose centres lie 6 to 10 taps beyond the eye
+                       edge from code 64. Every channel is aborted 30 clocks
+                       (``+at``) into write leveling at the set point 1 clock.
+                       With ``+stored`` the cold start runs to its end first
+                       and a warm retrain of set point 1 with ``RETRAIN`` is
+                       aborted instead. Each channel must complete failed and
+                       aborted with ``FAIL_STEP`` 2, and either hold its
+                       devices in reset with the reset held code
+                       (``+expect=held``) or keep CA and CS codes inside the set
+                       point 1 eyes with the abort code (``+expect=kept``),
+                       which with ``+stored`` are the stored codes. A cold
+                       start naming set point 0 must then complete at set
+                       point 0 with initialized devices
+=====================  ===========================================================
+
+The runs below were made on the RTL of this release, and every row passed.
+
+=================================  ======  ====================================================
+Rows                               Result  What was seen
+=================================  ======  ====================================================
+``port_devinit_stop``, abort,      pass    ch0 completed with the reset held code,
+s951 small and large                       ``FAIL_STEP`` 0 and ``ABORTED``, and its devices
+                                           stayed in reset in MC until the next cold start
+``port_devinit_stop``, abort with  pass    the abort came 36 clocks after the fall, after
+``+again``, s952 small                     ``RST_LO`` and before ``RST_HI``. No command went
+                                           out in reset, and ch0 was held
+``port_devinit_stop``, watchdog,   pass    ``WDOG[0]`` of 72 clocks expired before any
+s953 small and large                       command, and every channel was held
+``port_devinit_stop``, abort at    pass    the ``ABORT`` write completed 3 clocks after the
+``+at=1``, s954 small                      fall, and ch0 was held with the reset held code
+``port_cold_mark``, s961 and s962  pass    the start after the abandoned one was warm at
+small and large                            either set point, and ``COLD_START`` read 1 while
+                                           any channel held its mark
+``port_cold_first``, s971 small    pass    every channel ran the device initialization
+and large, s972 small, s973 small          before set point 0's command bus training, also
+and large, s974 small                      after a restart, after a reset hold and after the
+                                           fallback
+``port_sp1_codes``, s981 small     pass    both channels were held in reset with the reset
+                                           held code and ``FAIL_STEP`` 2, and the cold start
+                                           naming set point 0 sent no command at the set
+                                           point 1 clock
+``port_sp1_codes``, ``+stored``,   pass    both channels completed with ``ERR`` 4 and the
+s982 small                                 stored set point 1 codes, which the devices
+                                           decoded in the change to set point 0
+=================================  ======  ====================================================
+
 Refresh in warm runs
 --------------------
 
@@ -1245,7 +1371,7 @@ must be out of write leveling with ``F_WRLEV`` clear in both FSP copies, and
 the device model fails every command other than MRW that reaches a rank in
 write leveling.
 
-=====================  ===========================================================
+=====================  ====================================================
 Test                   What it shows
 =====================  ===========================================================
 ``race_wl_abort``      a cold start with write leveling and read gate training
@@ -1329,6 +1455,23 @@ small and large                  small rows with one burst (27) and with ``T_RDL
                                  other rows ended 2 to 4 clocks inside the bound, for example
                                  37 of 41 clocks in the large row with three bursts
 ===============================  ===============================================================
+=======
+Sequencer hold tests
+--------------------
+
+The task ``port_seq_restore_stop`` of ``dv/tb/tb_tests_port_seq.svh`` trains
+both set points with the CA eyes of set point 1 away from the default codes,
+stops a restore at the set point 1 clock with a third of its measured time as
+``WDOG[9]`` and then starts every channel warm naming set point 0. No channel
+may send a command at the set point 1 clock, the device model must decode
+every command, and every channel must complete with the reset held code,
+``FAIL_STEP`` 12 and its devices in reset. The next start naming set point
+0, without ``CTRL.COLD_START``, must then initialize every device. With
+``+cold`` the start naming set point 0 is a cold start, which must complete
+without a failure and initialize every device. The rows are
+``tb_port_seq_restore_stop_s991_small`` and
+``tb_port_seq_restore_stop_cold_s992_small`` (CI) and the large row of the
+first (regression).
 
 Cover points
 ------------

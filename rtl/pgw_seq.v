@@ -367,7 +367,9 @@ module pgw_seq (
   wire start_req = (dfi_init_req || req_pend_q) && !trk_eng;
   wire start_sp = dfi_init_req ? dfi_init_sp : req_pend_sp_q;
   wire [PGW_NUM_STEPS-1:0] en_run = csr_step_en & PGW_STEPS_BUILT;
-  wire cold_run = (need_init_q || csr_cold_start) && en_run[PGW_STEP_DEVINIT];
+  // Initialize the devices whatever STEP_EN holds until a device initialization has completed
+  // since their last reset
+  wire cold_run = need_init_q || (csr_cold_start && en_run[PGW_STEP_DEVINIT]);
   // Hold a restart of a change's run until the operating switch, so that the channel stays at every barrier
   wire restart_now = (restart_q || dfi_init_restart) && !(chg_q && !op_done_q);
   // Before the operating switch a restart stops the training and holds the devices in reset
@@ -410,7 +412,12 @@ module pgw_seq (
       !run_fail_q;
   wire drain_train = drain_go && train_after_q;
   wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC];
-  wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
+  // Hold the devices in reset after a failure that leaves them without codes that decode: before
+  // the operating switch, before their device initialization has completed, or at the set point 1
+  // clock with no stored set, where the defaults do not decode
+  wire fail_hold = (state_q == ST_FAIL) && !restart_now &&
+      (pre_op || need_init_q || (clk_sp && !trained_q[sp_q]));
+  wire fail_restore = (state_q == ST_FAIL) && !restart_now && !fail_hold && trained_q[sp_q];
   wire end_now = restart_now || ref_idle || !ref_codes_ok;
 
   // Stop the FSP copy step on an abort or its own bound
@@ -532,8 +539,6 @@ module pgw_seq (
               en_q <= en_run;
               retry_limit_q <= csr_retry;
               run_fail_q <= 1'b0;
-              // A cold start stays due until a device initialization completes
-              need_init_q <= cold_run;
               target_q <= start_sp;
               cold_q <= cold_run;
               chg_q <= 1'b0;
@@ -566,6 +571,11 @@ module pgw_seq (
               seq_step <= PGW_STEP_IDLE;
               if (clk_chg && cold_q && target_q && clk_sp) begin
                 state_q <= ST_ZERO;
+              end else if (clk_chg && !target_q && !held_q && !keep_sp1_all) begin
+                // Hold the devices in reset instead of writing FSP-OP, because after a
+                // stopped restore no command decodes at the set point 1 clock
+                hold_next_q <= 1'b1;
+                state_q <= ST_HOLD;
               end else if (clk_chg && !target_q) begin
                 state_q <= ST_OP_ENTER;
               end else if (cold_q) begin
@@ -579,6 +589,7 @@ module pgw_seq (
           // Hold the devices in reset and move the clock to set point 0 for the device init
           ST_ZERO: begin
             zero_stop_q <= 1'b0;
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_HOLD;
             init_stop_q <= 1'b0;
@@ -605,13 +616,14 @@ module pgw_seq (
             end
           end
 
-          // Start the device initialization
+          // Start the device initialization, already stopped by an abort of this clock
           ST_COLD: begin
             held_q <= 1'b0;
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
-            init_stop_q <= 1'b0;
-            why_q <= WHY_NONE;
+            init_stop_q <= csr_abort;
+            why_q <= csr_abort ? WHY_SOFT : WHY_NONE;
             seq_step <= PGW_STEP_DEVINIT;
             state_q <= ST_INIT;
           end
@@ -694,6 +706,7 @@ module pgw_seq (
 
           // Drive the devices into reset and keep them there
           ST_HOLD: begin
+            need_init_q <= 1'b1;
             init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_HOLD;
             init_stop_q <= 1'b0;
@@ -854,6 +867,7 @@ module pgw_seq (
               end
             end else begin
               held_q <= 1'b0;
+              need_init_q <= 1'b1;
               init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_FALLBACK;
               init_stop_q <= 1'b0;
@@ -896,10 +910,10 @@ module pgw_seq (
           ST_FAIL: begin
             if (restart_now) begin
               state_q <= ST_END;
-            end else if (pre_op) begin
-              // A channel that cannot reach the target keeps its devices in reset
+            end else if (fail_hold) begin
+              // Keep the devices in reset, and meet the operating switch when it is still ahead
               pre_zero_q <= 1'b0;
-              hold_next_q <= 1'b1;
+              hold_next_q <= pre_op;
               own_dly_valid_q <= 1'b1;
               own_dly_op_q <= PGW_DLY_DEFAULTS;
               after_q <= ST_HOLD;
@@ -1053,6 +1067,7 @@ module pgw_seq (
       .stat_init_fail(stat_init_fail),
       .stat_run_fail(run_fail_q),
       .stat_pre_op(pre_op),
+      .stat_hold(fail_hold),
       .stat_held(held_q),
       .stat_chg(chg_q),
       .stat_store_write(store_write_q),

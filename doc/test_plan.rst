@@ -1258,14 +1258,20 @@ Test                   What it shows
                        leveling before the abort must end aborted in step 2 with
                        the aborted code, and a run in which none did must end
                        aborted or, when no step ran yet, passed. The test fails
-                       unless aborts land both before and after the first entry
+                       unless aborts land both before and after the first entry.
+                       With ``+state_first`` a read of ch0's ``CH_STATE`` goes
+                       right before each abort, and a run whose read shows step
+                       2 running must end aborted
 ``race_wl_reentry``    the same cold start, then retrains with MR4 at four times
                        the nominal refresh rate, so that write leveling leaves the
                        mode for refresh and enters it again. A whole retrain gives
                        the clock of rank 0's re-entry, and each further retrain is
                        aborted at a random clock from ``T_RFCAB`` plus 8 clocks
                        before that re-entry to 8 clocks after it, while the
-                       re-entry MRW waits out the gap of the last REFab
+                       re-entry MRW waits out the gap of the last REFab. At least
+                       one retrain must end aborted, and in at least one the
+                       re-entry must come no earlier than 4 clocks before the
+                       abort
 ``race_upd_start``     tracking (``STEP_EN`` 0x101) at the set point that ``+sp``
                        names (1 unless given), with ``+starts`` starts that cycle
                        through ``mc_dfi_init_start`` held for 1, 3 and 60 clocks,
@@ -1274,7 +1280,9 @@ Test                   What it shows
                        at (``+start_len`` fixes the length and ``+upd_kind`` the
                        kind). ``mc_dfi_init_complete`` must fall within 2,000 clocks,
                        the window must be closed a clock later, and the
-                       initialization must complete without failure
+                       initialization must complete without failure. At least
+                       one start must wait for the window's commands, that is,
+                       be accepted more than 2 clocks after it rose
 ``race_trk_len``       tracking at set point 0 with ``TRK_CTRL.BURSTS`` from
                        ``+trk_bursts`` and ``T_RDLAT`` from ``+t_rdlat`` when
                        given. Every window program is timed at the window
@@ -1292,7 +1300,35 @@ Test                   What it shows
 =====================  ===========================================================
 
 Every row also runs the usual checks of a top-level run, among them the
-blackout limit of 64 clocks for every window and the bound checkers.
+blackout limit of 64 clocks for every window and the bound checkers. At set
+point 1 the default table gives write leveling no leave for refresh in the
+small build, and the re-entry test then fails for want of a re-entry, so its
+rows run at set point 0.
+
+The runs below were made on the RTL of this release, and every row passes.
+
+===============================  ===============================================================
+Rows                             What was seen
+===============================  ===============================================================
+``race_wl_abort``, s951 small    rank 0 enters write leveling 18 clocks after the fall of
+and large, s952 small            ``mc_dfi_init_start``. With the abort written 6 to 31 clocks
+                                 after the fall, one clock apart, every run ended with each
+                                 rank out of write leveling. Aborts written 5 and 6 clocks
+                                 after the fall are ignored and the retrain passes, while
+                                 ``CH_STATE`` still shows no step before them. In s952 every
+                                 run whose read showed step 2 running ended aborted
+``race_wl_reentry``, s953 small  rank 0 enters write leveling again 1,993 (small) and 2,713
+and large                        (large) clocks after the fall. In 4 of 5 and 8 of 11 aborted
+                                 retrains the re-entry MRW went out within 4 clocks of the
+                                 abort or after it, and the devices still left the mode
+``race_upd_start``, s955 small   every start was accepted 1 to 16 clocks after it rose and
+and large                        every initialization completed. The longest window was 45
+                                 clocks (large)
+``race_trk_len``, s961 to s965   the longest full program took exactly ``W - 4`` clocks in the
+small and large                  small rows with one burst (27) and with ``T_RDLAT`` 2 (21). The
+                                 other rows ended 2 to 4 clocks inside the bound, for example
+                                 37 of 41 clocks in the large row with three bursts
+===============================  ===============================================================
 
 Cover points
 ------------

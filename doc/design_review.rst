@@ -579,3 +579,86 @@ VREF mirror and the CS lock-out, whose rows are in the sections above.
      - Each split proved equal to the module before it at its ports with
        the equivalence checker (``tools/equiv_split.sh``), with one and with
        two ranks.
+
+Findings at the ports
+---------------------
+
+Top-level runs of legal inputs at the ports, in both builds with the default
+test table, gave the findings below. Each failing case was run on the RTL
+before its fix, and each test fails there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An abort or a ``WDOG[0]`` expiry inside the device initialization
+       ended the run with the devices still in reset or without their
+       mode-register list, and no hold followed, so the controller's
+       ``dfi_reset_n`` released devices that nobody initialized. After a
+       trained first start, the restore then sent an MRW with ``RESET_n``
+       low.
+     - High
+     - A stopped device initialization takes the defaults, drives the
+       devices into reset and completes with the reset held code, failed
+       step 0 and, for an abort, ``ABORTED``. An abort in the clock in which
+       the initialization starts is taken too.
+     - ``port_devinit_stop`` (abort from 1 to 1,100 clocks after the fall,
+       after a trained start, and ``WDOG[0]`` expiries), both builds.
+   * - The software cold-start mark and the devices' need of an
+       initialization were one flag. A start abandoned without a command
+       kept the mark, so a later warm start reset the devices, and
+       ``STEP_EN[0]`` clear made the first start after reset run warm with
+       the devices in reset.
+     - High
+     - The devices' need is its own flag, set by reset, a reset hold and
+       the start of every device initialization and cleared when one
+       completes, and it forces the initialization. The software mark is
+       consumed at the acceptance, and ``STEP_EN[0]`` clear skips only a
+       marked start.
+     - ``port_cold_mark`` (both clocks) and ``port_cold_first`` (first start,
+       restart inside the initialization, after a hold and after the
+       fallback), both builds.
+   * - A write-leveling failure at the set point 1 clock with no stored set
+       entered MC with the default codes, and the next initialization sent
+       its MR13 write at that clock with codes that do not decode there. A
+       change to set point 0 after a restore stopped at the set point 1 clock
+       did the same.
+     - High
+     - After the operating switch a failure with no stored set holds the
+       devices in reset, and a change to set point 0 with codes untrained
+       for set point 1 holds the devices instead of writing FSP-OP.
+     - ``port_sp1_codes`` and ``port_seq_restore_stop``, with set point 1
+       eyes away from the default code.
+   * - An abort met the MRW that enters write leveling while the command
+       engine still held it. The MRW went out, the cleanup skipped the exit
+       write, and MR4 reads and REFab reached the rank in write leveling.
+     - High
+     - The mode follows the value of each field write that the engine
+       takes, and the refresh hold starts in the clock in which the entry
+       write is presented.
+     - ``race_wl_abort`` (aborts 5 to 30 clocks after the fall, one clock
+       apart) and ``race_wl_reentry`` (aborts at the re-entry after a
+       refresh leave at four times the rate), both builds.
+   * - ``mc_dfi_init_start`` high for one to three clocks inside an update
+       window with reads in flight was never accepted, and the channel stayed
+       in UPD with its phyupd request high.
+     - High
+     - A start seen in a window is kept with its set point and accepted once
+       the window's commands have returned. Tracking takes no window handed
+       over while the start is high, and an owner may withdraw a command in
+       the clock after a clock with the start high.
+     - ``race_upd_start`` (starts of 1, 3 and 60 clocks in phyupd and
+       ctrlupd windows), both builds.
+   * - A full tracking program with one rank and one burst ended 29 clocks
+       after its first command against ``W - 4`` = 27, because the write
+       offset left an eight-clock pipeline late, and with ``T_MPC`` below 4
+       the last MPC's response outlasted the formula's term.
+     - High
+     - The offset pipeline takes six clocks, and ``W`` counts the last MPC
+       with ``max(T_MPC, 4)``.
+     - ``race_trk_len`` (one to three bursts, ``T_RDLAT`` 2, remainder
+       windows), both builds, and ``kill_trk_mrr`` s803 and s804.

@@ -2,14 +2,8 @@
 
 lint_off -rule UNUSEDPARAM -file "*" -match "*'PGW_*"  // shared include files: each module uses only some of their definitions
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_ram_sp.v" -match "*'rst_n'*"  // the RAM macro has no reset, so only the flop branch reads rst_n
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'csr_vref_dq_step'*"  // read by the DRAM DQ VREF sweep, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'csr_hvref_step'*"  // read by the host read VREF sweep, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'phy_gate_dqs'*"  // read gate training input, unit not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dfi_upd_open'*"  // window-open level, read only by the bound checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'dly_vref_dq'*"  // VREF(DQ) mirror for the DRAM DQ VREF sweep, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'res_all_count'*"  // composite count for the 2-D sweeps, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'rec_len_m1'*"  // the run middle halves the length, so bit 0 drops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_eye_argmax.v" -match "*'tie_sum'*"  // the chosen row halves the sum, so bit 0 drops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_top.v" -match "*'ch_ca_trained'*"  // trained-code flags, read only by the bound checker
 lint_off -rule UNUSEDPARAM -file "*rtl/include/pgw_seq_states.vh" -match "*"  // the sequencer, its step runner and its status unit share the states, and each uses only some. Without the match Verilator waives only the first two files that include it
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pgw_chan.v" -match "*'trk_reacq_far'*"  // far edges of the re-acquire, for the sequencer's gate retrain, not yet connected

@@ -4,6 +4,7 @@ dv/tb/tb_apb.sv
 dv/tb/tb_mc.sv
 dv/tb/tb_top.sv
 -f dv/models.f
+dv/checkers/pgw_owed_chk.sv
 dv/model/pgw_ref.c
 dv/model/pgw_ref_cbt.c
 dv/model/pgw_ref_eye.c

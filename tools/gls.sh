@@ -29,6 +29,12 @@ fi
 case " $plusargs " in
   *" verilator "*) plusargs=${plusargs/verilator/} ;;
 esac
+case " $plusargs " in
+  *" +mirror_chk "*)
+    echo "ERROR: $test turns on the mirror check, which reads channel nets that the netlist does not keep"
+    exit 2
+    ;;
+esac
 
 netlist=build/synth/$build/pgw_top.v
 out=$PWD/build/gls/$test

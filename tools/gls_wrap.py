@@ -21,6 +21,47 @@ WATCHED_NETS = (
     "eye_res_max",
     "eye_res_no_eye",
 )
+# The testbench's mirror check reads these channel nets, which the flat netlist
+# does not keep. The wrapper declares them undriven so that the testbench
+# builds, and gls.sh refuses a row that turns the mirror check on.
+MIRROR_STUB = [
+    "  // Channel nets of the mirror check, left undriven",
+    "  genvar ch;",
+    "  generate",
+    "    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_chan",
+    "      pgw_gls_chan_nets #(",
+    "          .NUM_RANK(NUM_RANK)",
+    "      ) u_chan ();",
+    "    end",
+    "  endgenerate",
+]
+MIRROR_STUB_MODULES = [
+    "module pgw_gls_chan_nets #(",
+    "    parameter integer NUM_RANK = 1",
+    ") ();",
+    "",
+    '  `include "pgw_defs.vh"',
+    "",
+    "  wire [PGW_VCODE_W-1:0] csr_vref_ca_boot;",
+    "  wire [PGW_VCODE_W-1:0] csr_vref_dq_boot;",
+    "",
+    "  pgw_gls_dly_nets #(",
+    "      .NUM_RANK(NUM_RANK)",
+    "  ) u_dly ();",
+    "",
+    "endmodule",
+    "",
+    "module pgw_gls_dly_nets #(",
+    "    parameter integer NUM_RANK = 1",
+    ") ();",
+    "",
+    '  `include "pgw_defs.vh"',
+    "",
+    "  wire [NUM_RANK*4*PGW_VCODE_W-1:0] dly_mirror_flat;",
+    "",
+    "endmodule",
+    "",
+]
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(\[\d+:\d+\]\s+)?(\w+)\s*;")
 
 
@@ -116,7 +157,10 @@ def main():
     lines += ["  // Nets that the testbench reads by name"]
     for name, expression, width in watched:
         lines.append(f"  wire [{width - 1}:0] {name} = {expression};")
+    lines += [""]
+    lines += MIRROR_STUB
     lines += ["", "endmodule", ""]
+    lines += MIRROR_STUB_MODULES
     with open(args.wrapper, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     print(f"gls_wrap.py: {len(ports)} ports, {len(watched)} watched nets, wrapper {args.wrapper}")

@@ -59,6 +59,7 @@ make -f "$FLOW_HOME/Makefile" \
   WORK_HOME="$work" \
   SYNTH_NETLIST_FILES="$netlist" \
   OPENROAD_EXE="$laypnr_exe" \
+  POST_DETAIL_ROUTE_TCL="$PWD/tools/route_repair.tcl" \
   NUM_CORES="$cores" \
   finish >"$work/flow.log" 2>&1
 rc=$?

@@ -12,5 +12,12 @@ export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT = 100
 
+# Repair on the extracted wires after detailed route
+# Routed wires cost the large build's input paths about 30 ps of setup against
+# the global route estimate. Fill and the final extraction move slack by under
+# a picosecond, so 5 ps is kept in hand.
+export ROUTED_SETUP_MARGIN ?= 5
+export ROUTED_HOLD_MARGIN ?= 5
+
 # Per-corner figures and wiring checks after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl

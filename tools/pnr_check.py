@@ -13,6 +13,7 @@ CORNER_LINE = re.compile(
 )
 COUNT_LINE = re.compile(r"^(signal_nets|unrouted_nets|instances|core_cells) (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
+REPAIR_LINE = re.compile(r"^route_repair\.tcl: corner (\S+) setup (-?[\d.]+) ps hold (-?[\d.]+) ps$")
 DRC_METRICS = ("detailedroute__route__drc_errors", "detailedroute__route__drc_errors_not_counted")
 FINAL_METRICS = {
     "area": "finish__design__instance__area",
@@ -100,6 +101,25 @@ def main():
     drc = count_drc(os.path.join(reports, "5_route_drc.rpt"), failures)
     if drc is not None and drc != 0:
         failures.append(f"5_route_drc.rpt lists {drc} violations")
+
+    # Check that the repair on the routed wires ran
+    try:
+        with open(os.path.join(logs, "5_2_route.log"), encoding="utf-8", errors="replace") as handle:
+            repaired = {}
+            for line in handle:
+                match = REPAIR_LINE.match(line.strip())
+                if match:
+                    repaired[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+        for name in CORNERS:
+            if name not in repaired:
+                failures.append(f"5_2_route.log has no slack of corner {name} after the routed repair")
+            else:
+                figures.append(
+                    f"corner {name} after the routed repair: setup {repaired[name][0]:.1f} ps, "
+                    f"hold {repaired[name][1]:.1f} ps"
+                )
+    except OSError as error:
+        failures.append(f"cannot read 5_2_route.log: {error}")
 
     # Check the slack of each corner and the wiring
     corners, counts = read_corners(os.path.join(reports, "6_corners.rpt"), failures)

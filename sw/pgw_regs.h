@@ -488,6 +488,13 @@
 #define PGW_TBL_MPC_WR_FIFO         0xADu
 #define PGW_TBL_MPC_RD_DQCAL        0xAEu
 
+/* Refresh entries */
+#define PGW_TBL_REF_POSTPONE        0xB0u
+#define PGW_TBL_REF_PULLIN          0xB3u
+#define PGW_TBL_REF_BACK_CBT        0xB4u
+#define PGW_TBL_REF_BACK_WL         0xB5u
+#define PGW_REF_LIMIT_MASK          0x0000000Fu
+
 /* DQ training entries */
 #define PGW_TBL_WR_FIFO_BURSTS      0xB1u
 #define PGW_TBL_T_HVREF             0xB2u

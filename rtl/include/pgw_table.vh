@@ -122,3 +122,8 @@ localparam integer PGW_TBL_REF_POSTPONE = 'hB0;
 // DQ training entries
 localparam integer PGW_TBL_WR_FIFO_BURSTS = 'hB1;
 localparam integer PGW_TBL_T_HVREF = 'hB2;
+
+// Refresh pull-in limit and way-back lengths
+localparam integer PGW_TBL_REF_PULLIN = 'hB3;
+localparam integer PGW_TBL_REF_BACK_CBT = 'hB4;
+localparam integer PGW_TBL_REF_BACK_WL = 'hB5;

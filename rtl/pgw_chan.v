@@ -136,6 +136,8 @@ module pgw_chan (
     chan_sw_ask,
     chan_sw_sp,
     chan_sw_op,
+    chan_sw_wait,
+    clk_sw_drop,
     clk_go,
     clk_fail,
     clk_chg,
@@ -319,6 +321,8 @@ module pgw_chan (
   output wire chan_sw_ask;
   output wire chan_sw_sp;
   output wire chan_sw_op;
+  output wire chan_sw_wait;
+  input wire clk_sw_drop;
   input wire clk_go;
   input wire clk_fail;
   input wire clk_chg;
@@ -361,6 +365,7 @@ module pgw_chan (
   wire [7*PGW_TAP_W+PGW_VCODE_W-1:0] cbt_final_codes;
   wire seq_sw_op;
   wire seq_sw_zero;
+  wire seq_sw_wait;
   wire seq_held;
   wire dfi_window_open;
 
@@ -782,11 +787,13 @@ module pgw_chan (
   assign chan_sw_ask = cbt_sw_ask | seq_sw_zero;
   assign chan_sw_sp = cbt_sw_sp & !seq_sw_zero;
   assign chan_sw_op = seq_sw_op;
+  assign chan_sw_wait = seq_sw_wait;
   assign chan_edge = cbt_edge_info;
 
   // Refresh in a warm start, in front of the command port
   wire seq_warm;
   wire seq_ref_open;
+  wire seq_ref_pull;
   wire wlvl_ref_hold;
   wire ref_cmd_valid;
   wire [PGW_OP_W-1:0] ref_cmd_op;
@@ -802,6 +809,7 @@ module pgw_chan (
   wire ref_due;
   wire ref_urgent;
   wire ref_idle;
+  wire ref_pulled;
   wire ref_busy;
   wire cbt_ref_hold;
   wire own_ref_hold = (owner_is_cbt & cbt_ref_hold) | (owner_is_wlvl & wlvl_ref_hold) |
@@ -819,7 +827,9 @@ module pgw_chan (
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
       .seq_own_eng(seq_owner == PGW_OWNER_SEQ),
+      .seq_ref_pull(seq_ref_pull),
       .own_ref_hold(own_ref_hold),
+      .own_wlvl(owner_is_wlvl),
       .own_cmd_valid(cmd_valid),
       .own_cmd_op(cmd_op),
       .own_cmd_rank(cmd_rank),
@@ -850,6 +860,7 @@ module pgw_chan (
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
       .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled),
       .ref_busy(ref_busy)
   );
 
@@ -1021,6 +1032,8 @@ module pgw_chan (
       .seq_join_cold(chan_join_cold),
       .seq_sw_op(seq_sw_op),
       .seq_sw_zero(seq_sw_zero),
+      .seq_sw_wait(seq_sw_wait),
+      .clk_sw_drop(clk_sw_drop),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .seq_ca_trained(chan_ca_trained),
@@ -1028,7 +1041,9 @@ module pgw_chan (
       .seq_held(seq_held),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
-      .ref_idle(ref_idle)
+      .seq_ref_pull(seq_ref_pull),
+      .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled)
   );
 
   pgw_cbt #(

@@ -89,6 +89,8 @@ module pgw_seq (
     seq_join_cold,
     seq_sw_op,
     seq_sw_zero,
+    seq_sw_wait,
+    clk_sw_drop,
     cbt_retry,
     cbt_sw_wait,
     seq_ca_trained,
@@ -96,7 +98,9 @@ module pgw_seq (
     seq_held,
     seq_warm,
     seq_ref_open,
-    ref_idle
+    seq_ref_pull,
+    ref_idle,
+    ref_pulled
 );
 
   parameter integer NUM_RANK = 2;
@@ -219,6 +223,8 @@ module pgw_seq (
   output wire seq_join_cold;
   output wire seq_sw_op;
   output wire seq_sw_zero;
+  output wire seq_sw_wait;
+  input wire clk_sw_drop;
 
   // Command bus training at a borrowed clock
   input wire cbt_retry;
@@ -236,7 +242,9 @@ module pgw_seq (
   // Refresh in a warm run
   output wire seq_warm;
   output wire seq_ref_open;
+  output wire seq_ref_pull;
   input wire ref_idle;
+  input wire ref_pulled;
 
 
   reg [ST_W-1:0] state_q;
@@ -386,12 +394,18 @@ module pgw_seq (
   wire restoring = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q;
   wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend && !restoring);
 
-  // Allow refresh in a warm run outside the operating switch and the reset fallback
-  wire ref_shut = (state_q == ST_OP_ENTER) || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
+  // Allow refresh in a warm run outside the operating switch and the reset fallback.
+  // The wait for the operating switch keeps CKE high and refreshes, and pulls
+  // refresh in once every channel of the change has arrived.
+  wire op_program = (state_q == ST_PROG) && (init_prog_q == PGW_PROG_OP_ENTER);
+  wire op_arrived = (state_q == ST_OP_ENTER) && !held_q;
+  wire ref_shut = op_program || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
       (state_q == ST_FSP_VREF) ||
       (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
   assign seq_warm = busy_q && !cold_q;
   assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
+  assign seq_ref_pull = op_arrived && clk_sw_drop;
+  assign seq_sw_wait = op_arrived;
 
   // Choose the next part of the run
   wire branch_go = (state_q == ST_BRANCH) && !restart_stop && !restart_now;
@@ -411,7 +425,7 @@ module pgw_seq (
   wire drain_train = drain_go && train_after_q;
   wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC];
   wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
-  wire end_now = restart_now || ref_idle || !ref_codes_ok;
+  wire end_now = restart_now || ref_idle;
 
   // Stop the FSP copy step on an abort or its own bound
   wire copy_stop = csr_abort || wd_expired;
@@ -626,11 +640,12 @@ module pgw_seq (
             end
           end
 
-          // Write FSP-OP and FSP-WR and drop CKE for the operating switch
+          // Write FSP-OP and FSP-WR and drop CKE for the operating switch, once
+          // every channel has arrived and refresh is pulled in
           ST_OP_ENTER: begin
             if (held_q) begin
               state_q <= ST_OP_WAIT;
-            end else begin
+            end else if (clk_sw_drop && ref_pulled) begin
               init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_OP_ENTER;
               init_stop_q <= 1'b0;
@@ -918,7 +933,7 @@ module pgw_seq (
             end
           end
 
-          // Complete the run once no refresh is owed or refresh is closed, or wait for the restarted request
+          // Complete the run once every rank is back at zero, or wait for the restarted request
           ST_END:
           if (end_now) begin
             busy_q   <= 1'b0;

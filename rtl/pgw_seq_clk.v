@@ -12,6 +12,7 @@ module pgw_seq_clk (
     clk_sw_busy,
     clk_chg,
     clk_op_done,
+    clk_sw_drop,
     clk_upd_block,
     clk_go,
     clk_fail,
@@ -24,6 +25,7 @@ module pgw_seq_clk (
     chan_sw_ask,
     chan_sw_sp,
     chan_sw_op,
+    chan_sw_wait,
     clk_status,
     clk_count
 );
@@ -54,6 +56,7 @@ module pgw_seq_clk (
   output wire clk_sw_busy;
   output wire clk_chg;
   output wire clk_op_done;
+  output reg clk_sw_drop;
   output wire clk_upd_block;
   output reg [NUM_CH-1:0] clk_go;
   output reg [NUM_CH-1:0] clk_fail;
@@ -68,6 +71,7 @@ module pgw_seq_clk (
   input wire [NUM_CH-1:0] chan_sw_ask;
   input wire [NUM_CH-1:0] chan_sw_sp;
   input wire [NUM_CH-1:0] chan_sw_op;
+  input wire [NUM_CH-1:0] chan_sw_wait;
 
   // Status
   output wire [31:0] clk_status;
@@ -129,6 +133,7 @@ module pgw_seq_clk (
   // A gathered channel that waits to join again has ended its run of the change
   wire [NUM_CH-1:0] part = gathered_q & chan_busy & ~join_live;
   wire all_ready = &(chan_sw_ready | ~part);
+  wire all_arrived = &(chan_sw_ready | chan_sw_wait | ~part);
   wire ask_any = |(part & chan_sw_ask & (chan_sw_sp ^{NUM_CH{clk_sp}}));
   wire ask_none = ~|(part & chan_sw_ask);
   wire op_all = &(chan_sw_op | ~part);
@@ -196,6 +201,15 @@ module pgw_seq_clk (
   always @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) clk_sp_req <= 1'b0;
     else clk_sp_req <= req_next;
+  end
+
+  // Let the channels that wait with CKE high drop it once every channel has
+  // arrived. Keep the release until the barrier passes, because a released
+  // channel is neither waiting nor ready while it pulls refresh in.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clk_sw_drop <= 1'b0;
+    else if (!in_barrier || barrier_pass || (part == 0)) clk_sw_drop <= 1'b0;
+    else if (all_arrived) clk_sw_drop <= 1'b1;
   end
 
   // Run the change phases

@@ -10,7 +10,9 @@ module pgw_seq_ref (
     seq_warm,
     seq_ref_open,
     seq_own_eng,
+    seq_ref_pull,
     own_ref_hold,
+    own_wlvl,
     own_cmd_valid,
     own_cmd_op,
     own_cmd_rank,
@@ -41,6 +43,7 @@ module pgw_seq_ref (
     ref_due,
     ref_urgent,
     ref_idle,
+    ref_pulled,
     ref_busy
 );
 
@@ -60,7 +63,9 @@ module pgw_seq_ref (
   input wire seq_warm;
   input wire seq_ref_open;
   input wire seq_own_eng;
+  input wire seq_ref_pull;
   input wire own_ref_hold;
+  input wire own_wlvl;
 
   // Owner's command, after the owner multiplexer
   input wire own_cmd_valid;
@@ -101,22 +106,30 @@ module pgw_seq_ref (
   output wire ref_due;
   output wire ref_urgent;
   output wire ref_idle;
+  output wire ref_pulled;
   output wire ref_busy;
 
   localparam integer QTR_W = PGW_TBL_W - 2;
-  localparam integer COUNT_W = 8;
+  localparam integer COUNT_W = 10;
+  localparam integer SUM_W = COUNT_W + 1;
   localparam integer WEIGHT_W = 3;
   localparam integer POST_W = 4;
-  localparam [COUNT_W-1:0] COUNT_MAX = 8'd255;
-  localparam [COUNT_W-1:0] ONE_REF = 8'd4;
+  localparam signed [COUNT_W-1:0] COUNT_MAX = 10'sd255;
+  localparam signed [COUNT_W-1:0] ONE_REF = 10'sd4;
   localparam [WEIGHT_W-1:0] WEIGHT_1X = 3'd1;
   localparam [WEIGHT_W-1:0] WEIGHT_2X = 3'd2;
   localparam [WEIGHT_W-1:0] WEIGHT_4X = 3'd4;
   localparam integer IDX_REFI0 = PGW_TBL_TIMING_SP0 + {27'd0, PGW_T_REFI};
   localparam integer IDX_REFI1 = PGW_TBL_TIMING_SP1 + {27'd0, PGW_T_REFI};
+  localparam integer IDX_RFCAB0 = PGW_TBL_TIMING_SP0 + {27'd0, PGW_T_RFCAB};
+  localparam integer IDX_RFCAB1 = PGW_TBL_TIMING_SP1 + {27'd0, PGW_T_RFCAB};
+  localparam [QTR_W+1:0] HAND_GUARD = 16;
   localparam integer IDX_RATE_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_REF_RATE};
   localparam integer RATE_DESC_LSB = IDX_RATE_DESC * PGW_TBL_W;
-  localparam integer IDX_POSTPONE = 'hB0;
+  localparam integer IDX_CBT_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_CBT};
+  localparam integer IDX_WRLEV_DESC = PGW_TBL_FIELD + {28'd0, PGW_F_WRLEV};
+  localparam integer CBT_DESC_LSB = IDX_CBT_DESC * PGW_TBL_W;
+  localparam integer WRLEV_DESC_LSB = IDX_WRLEV_DESC * PGW_TBL_W;
 
   // Arbiter states
   localparam integer ARB_W = 2;
@@ -130,16 +143,26 @@ module pgw_seq_ref (
   wire [PGW_TBL_W-1:0] refi = clk_sp ? refi_sp1 : refi_sp0;
   wire [QTR_W-1:0] quarter_raw = refi[PGW_TBL_W-1:2];
   wire [QTR_W-1:0] quarter = (|quarter_raw) ? quarter_raw : {{(QTR_W - 1) {1'b0}}, 1'b1};
+  wire [PGW_TBL_W-1:0] rfcab_sp0 = csr_table[IDX_RFCAB0*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] rfcab_sp1 = csr_table[IDX_RFCAB1*PGW_TBL_W+:PGW_TBL_W];
+  wire [PGW_TBL_W-1:0] rfcab = clk_sp ? rfcab_sp1 : rfcab_sp0;
   wire [PGW_FD_MA_W-1:0] rate_ma = csr_table[RATE_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
   wire [PGW_FD_OFS_W-1:0] rate_lowest = csr_table[RATE_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
   wire [PGW_FD_WID_W-1:0] rate_width = csr_table[RATE_DESC_LSB+PGW_FD_WID_LSB+:PGW_FD_WID_W];
-  wire [POST_W-1:0] postpone = csr_table[IDX_POSTPONE*PGW_TBL_W+:POST_W];
+  wire [POST_W-1:0] postpone = csr_table[PGW_TBL_REF_POSTPONE*PGW_TBL_W+:POST_W];
+  wire [POST_W-1:0] pullin = csr_table[PGW_TBL_REF_PULLIN*PGW_TBL_W+:POST_W];
+  wire [POST_W-1:0] back_cbt = csr_table[PGW_TBL_REF_BACK_CBT*PGW_TBL_W+:POST_W];
+  wire [POST_W-1:0] back_wl = csr_table[PGW_TBL_REF_BACK_WL*PGW_TBL_W+:POST_W];
+  wire [POST_W-1:0] back = own_wlvl ? back_wl : back_cbt;
+  wire [PGW_FD_MA_W-1:0] cbt_ma = csr_table[CBT_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] cbt_lowest = csr_table[CBT_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
+  wire [PGW_FD_MA_W-1:0] wrlev_ma = csr_table[WRLEV_DESC_LSB+PGW_FD_MA_LSB+:PGW_FD_MA_W];
+  wire [PGW_FD_OFS_W-1:0] wrlev_lowest = csr_table[WRLEV_DESC_LSB+PGW_FD_OFS_LSB+:PGW_FD_OFS_W];
 
-  // Leave a training mode at max(P - R, 1) owed, so that every rank gets its
-  // first REFab before another interval ends
-  localparam [POST_W-1:0] RANKS = NUM_RANK[POST_W-1:0];
-  wire [POST_W-1:0] urgent_refs = (postpone > RANKS) ? postpone - RANKS : 4'd1;
-  wire [COUNT_W-1:0] urgent_count = {2'd0, urgent_refs, 2'd0};
+  // Scale the limits to quarters
+  wire signed [SUM_W-1:0] limit_quarters = $signed({5'd0, postpone, 2'd0});
+  wire signed [COUNT_W-1:0] pull_floor = -$signed({4'd0, pullin, 2'd0});
+  wire signed [COUNT_W-1:0] pull_short = pull_floor + ONE_REF;
 
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
@@ -149,6 +172,8 @@ module pgw_seq_ref (
   reg sel_read_q;
   reg sel_rank_q;
   reg [NUM_RANK*COUNT_W-1:0] count_q;
+  reg own_sent_q;
+  reg tick_near_q;
   reg [NUM_RANK*WEIGHT_W-1:0] weight_q;
   reg [NUM_RANK-1:0] read_due_q;
   reg [NUM_RANK*COUNT_W-1:0] count_next;
@@ -159,12 +184,23 @@ module pgw_seq_ref (
   wire init_fall = init_start_q & ~mc_dfi_init_start;
   wire tick = ~init_fall & (timer_q >= quarter);
 
+  // Find a tick that would fall before the controller gets the channel back.
+  // The hand-back waits past it, because the last class gap (at most T_RFCAB)
+  // still runs after the sequencer ends and a tick there would leave a refresh
+  // owed. A quarter too short for the gap gets no such wait.
+  wire [QTR_W+1:0] span = {2'b00, rfcab[QTR_W-1:0]} + HAND_GUARD;
+  wire [QTR_W+1:0] near_end = {2'b00, timer_q} + span;
+  wire window = {2'b00, quarter} > span + HAND_GUARD;
+  wire tick_near = window & (near_end >= {2'b00, quarter});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_start_q <= 1'b0;
       asked_q <= 1'b0;
       timer_q <= {QTR_W{1'b0}};
+      tick_near_q <= 1'b0;
     end else begin
+      tick_near_q <= tick_near;
       init_start_q <= mc_dfi_init_start;
       if (init_fall || !seq_warm) asked_q <= 1'b0;
       else if (tick) asked_q <= 1'b1;
@@ -173,38 +209,65 @@ module pgw_seq_ref (
     end
   end
 
+  // Find an owner's write that puts a device into CBT or write-leveling mode
+  wire own_mrw = own_cmd_valid & (own_cmd_op == PGW_OP_MRW);
+  wire [7:0] cbt_bits = own_cmd_data >> cbt_lowest;
+  wire [7:0] wrlev_bits = own_cmd_data >> wrlev_lowest;
+  wire cbt_entry = (own_cmd_addr == cbt_ma) & cbt_bits[0];
+  wire wrlev_entry = (own_cmd_addr == wrlev_ma) & wrlev_bits[0];
+  wire own_entry = own_mrw & (cbt_entry | wrlev_entry) & ~own_sent_q & seq_warm;
+
   // Decode the ranks that may take a command
   wire arb_idle = (arb_q == ARB_IDLE);
+  wire arb_send = (arb_q == ARB_SEND);
+  wire pulling = own_entry | seq_ref_pull;
   wire [NUM_RANK-1:0] cke_high;
   wire [NUM_RANK-1:0] owes;
+  wire [NUM_RANK-1:0] short;
+  wire [NUM_RANK-1:0] ahead;
   wire [NUM_RANK-1:0] urgent;
   wire [NUM_RANK-1:0] want_read;
   wire [NUM_RANK-1:0] want_ref;
   genvar r;
   generate
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_rank
+      wire signed [COUNT_W-1:0] count = $signed(count_q[r*COUNT_W+:COUNT_W]);
+      wire [WEIGHT_W-1:0] weight = weight_q[r*WEIGHT_W+:WEIGHT_W];
+      wire [6:0] back_quarters = {3'd0, back} * {4'd0, weight};
+      wire signed [SUM_W-1:0] way_back = $signed({2'd0, back_quarters, 2'd0});
+      wire signed [SUM_W-1:0] at_return = count + way_back;
       assign cke_high[r] = phy_dfi_cke[r];
-      assign owes[r] = (count_q[r*COUNT_W+:COUNT_W] >= ONE_REF);
-      assign urgent[r] = (count_q[r*COUNT_W+:COUNT_W] >= urgent_count);
+      assign owes[r] = (count >= ONE_REF);
+      assign short[r] = (count >= pull_short);
+      assign ahead[r] = (count < 0) & cke_high[r];
+      assign urgent[r] = seq_warm & (at_return >= limit_quarters);
       assign want_read[r] = read_due_q[r] & cke_high[r];
-      assign want_ref[r] = owes[r] & cke_high[r];
+      assign want_ref[r] = (pulling ? short[r] : owes[r]) & cke_high[r];
     end
   endgenerate
 
-  // Pick MR4 reads first, lowest rank first, then REFab to the rank that owes most
+  // Pick MR4 reads first, lowest rank first, then REFab to the rank that owes most.
+  // A held mode entry frees the port and lifts the owner's hold, because the
+  // device is still in normal mode until the entry goes out.
   wire any_read = |want_read;
   wire [NUM_RANK-1:0] want_any = any_read ? want_read : want_ref;
-  wire [COUNT_W-1:0] count_top = count_q[NUM_RANK*COUNT_W-1-:COUNT_W];
-  wire top_first = ~any_read & (count_top > count_q[COUNT_W-1:0]);
+  wire signed [COUNT_W-1:0] count_top = $signed(count_q[NUM_RANK*COUNT_W-1-:COUNT_W]);
+  wire signed [COUNT_W-1:0] count_bottom = $signed(count_q[COUNT_W-1:0]);
+  wire top_first = ~any_read & (count_top > count_bottom);
   wire pick_rank = (NUM_RANK > 1) && want_any[NUM_RANK-1] && (!want_any[0] || top_first);
-  wire may_take = seq_ref_open & dfi_cmd_idle & ~own_cmd_valid & ~prb_flight_q & ~own_ref_hold &
-      ~clk_sw_busy & phy_dfi_reset_n & ~mc_dfi_init_start;
+  wire own_free = (~own_cmd_valid & ~own_ref_hold) | own_entry;
+  wire may_take = seq_ref_open & dfi_cmd_idle & own_free & ~prb_flight_q & ~clk_sw_busy &
+      phy_dfi_reset_n & ~mc_dfi_init_start;
   wire take = arb_idle & may_take & (|want_any);
+
+  // Hold the entry while the arbiter works or a rank still falls short
+  wire entry_hold = own_entry & seq_ref_open & phy_dfi_reset_n & ~prb_flight_q & (~arb_idle | (|want_any));
 
   // Hide probe requests from the clock of the take on. An owner that takes a
   // request with a registered ready holds refresh off from the next clock, so
   // a request that it saw is never hidden before its handshake.
   wire prb_pass = arb_idle & ~take;
+  wire own_pass = arb_idle & ~entry_hold;
   wire prb_take = edge_prb_req_valid & own_prb_req_ready & prb_pass;
 
   // Run the arbiter
@@ -217,6 +280,7 @@ module pgw_seq_ref (
       sel_read_q <= 1'b0;
       sel_rank_q <= 1'b0;
       prb_flight_q <= 1'b0;
+      own_sent_q <= 1'b0;
     end else begin
       case (arb_q)
         ARB_IDLE: begin
@@ -241,6 +305,9 @@ module pgw_seq_ref (
       if (!seq_ref_open || seq_own_eng) prb_flight_q <= 1'b0;
       else if (prb_take) prb_flight_q <= 1'b1;
       else if (prb_rsp_valid) prb_flight_q <= 1'b0;
+
+      // Keep a command that has reached pgw_dfi there until it is taken
+      own_sent_q <= ref_cmd_valid & ~arb_send & ~eng_cmd_ready;
     end
   end
 
@@ -254,20 +321,20 @@ module pgw_seq_ref (
   wire ref_sent = send_go & ~sel_read_q;
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
-  reg [COUNT_W:0] grown;
-  reg [COUNT_W-1:0] held;
+  reg signed [COUNT_W-1:0] held;
   reg mine;
   integer k;
 
   always @* begin
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
-      grown = {1'b0, count_q[k*COUNT_W+:COUNT_W]} + {{(COUNT_W - WEIGHT_W + 1) {1'b0}}, weight_q[k*WEIGHT_W+:WEIGHT_W]};
-      held = count_q[k*COUNT_W+:COUNT_W];
-      if (grow) held = grown[COUNT_W] ? COUNT_MAX : grown[COUNT_W-1:0];
+      held = $signed(count_q[k*COUNT_W+:COUNT_W]);
 
-      // Pay one refresh, never below zero
-      if (ref_sent && mine) held = (held >= ONE_REF) ? held - ONE_REF : {COUNT_W{1'b0}};
+      // Grow by the rank's weight up to the ceiling
+      if (grow) held = (held > COUNT_MAX - 10'sd4) ? COUNT_MAX : held + $signed({7'd0, weight_q[k*WEIGHT_W+:WEIGHT_W]});
+
+      // Pay one refresh, never past the pull-in limit
+      if (ref_sent && mine) held = (held - ONE_REF < pull_floor) ? pull_floor : held - ONE_REF;
       if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
 
@@ -296,29 +363,32 @@ module pgw_seq_ref (
   end
 
   // Drive the command port
-  wire arb_send = (arb_q == ARB_SEND);
-  assign ref_cmd_valid = arb_send | (arb_idle & own_cmd_valid);
+  assign ref_cmd_valid = arb_send | (own_pass & own_cmd_valid);
   assign ref_cmd_op = arb_send ? (sel_read_q ? PGW_OP_MRR : PGW_OP_REFAB) : own_cmd_op;
   assign ref_cmd_rank = arb_send ? sel_rank_q : own_cmd_rank;
   assign ref_cmd_addr = arb_send ? (sel_read_q ? rate_ma : 6'd0) : own_cmd_addr;
   assign ref_cmd_data = arb_send ? 8'd0 : own_cmd_data;
   assign ref_cmd_ca = arb_send ? {PGW_CA_W{1'b0}} : own_cmd_ca;
   assign ref_cmd_wait_idx = arb_send ? PGW_T_XP : own_cmd_wait_idx;
-  assign own_cmd_ready = eng_cmd_ready & arb_idle;
+  assign own_cmd_ready = eng_cmd_ready & own_pass;
   assign own_rsp_valid = eng_rsp_valid & ~(arb_q == ARB_RSP);
 
   // Hold probe requests while the port is taken
   assign ref_prb_req_valid = edge_prb_req_valid & prb_pass;
   assign ref_prb_req_ready = own_prb_req_ready & prb_pass;
 
-  // Report the refresh state
+  // Report the refresh state. The hand-back waits out any credit also while
+  // refresh is closed, because waiting needs no command.
   wire [NUM_RANK-1:0] pending = want_read | want_ref;
+  wire settled = arb_idle & (~seq_ref_open | ~|pending);
   assign ref_due = |owes;
   assign ref_urgent = |urgent;
-  assign ref_idle = ~seq_warm | ~phy_dfi_reset_n | (arb_idle & ~|pending);
+  assign ref_idle = ~seq_warm | ~phy_dfi_reset_n | (settled & ~|ahead & ~tick_near_q);
+  assign ref_pulled = ~seq_warm | ~phy_dfi_reset_n | settled;
   assign ref_busy = ~arb_idle;
 
   // Most table entries and the upper CKE phases are read by other units
-  wire unused_ref = &{1'b0, csr_table, refi[1:0], rate_shifted[7:3], eng_rsp_data[15:8], phy_dfi_cke};
+  wire unused_ref = &{1'b0, csr_table, refi[1:0], rfcab[PGW_TBL_W-1:QTR_W], rate_shifted[7:3], eng_rsp_data[15:8], phy_dfi_cke, cbt_bits[7:1],
+      wrlev_bits[7:1]};
 
 endmodule

@@ -269,6 +269,7 @@ module pgw_top (
   wire clk_sw_busy;
   wire clk_chg;
   wire clk_op_done;
+  wire clk_sw_drop;
   wire clk_upd_block;
   wire [NUM_CH-1:0] clk_go;
   wire [NUM_CH-1:0] clk_fail;
@@ -276,6 +277,7 @@ module pgw_top (
   wire [NUM_CH-1:0] ch_sw_ask;
   wire [NUM_CH-1:0] ch_sw_sp;
   wire [NUM_CH-1:0] ch_sw_op;
+  wire [NUM_CH-1:0] ch_sw_wait;
   wire [NUM_CH-1:0] ch_join;
   wire [NUM_CH-1:0] ch_join_sp;
   wire [NUM_CH-1:0] ch_join_cold;
@@ -455,6 +457,7 @@ module pgw_top (
       .clk_sw_busy(clk_sw_busy),
       .clk_chg(clk_chg),
       .clk_op_done(clk_op_done),
+      .clk_sw_drop(clk_sw_drop),
       .clk_upd_block(clk_upd_block),
       .clk_go(clk_go),
       .clk_fail(clk_fail),
@@ -467,6 +470,7 @@ module pgw_top (
       .chan_sw_ask(ch_sw_ask),
       .chan_sw_sp(ch_sw_sp),
       .chan_sw_op(ch_sw_op),
+      .chan_sw_wait(ch_sw_wait),
       .clk_status(clk_status),
       .clk_count(clk_count)
   );
@@ -612,6 +616,8 @@ module pgw_top (
           .chan_sw_ask(ch_sw_ask[ch]),
           .chan_sw_sp(ch_sw_sp[ch]),
           .chan_sw_op(ch_sw_op[ch]),
+          .chan_sw_wait(ch_sw_wait[ch]),
+          .clk_sw_drop(clk_sw_drop),
           .clk_go(clk_go[ch]),
           .clk_fail(clk_fail[ch]),
           .clk_chg(clk_chg),

@@ -10,6 +10,7 @@ package tb_dq_pkg;
   localparam int T_WRLAT = 31;
   localparam int TBL_REF_POSTPONE = 'hB0;
   localparam int REF_POSTPONE_DEFAULT = 8;
+  localparam int TBL_REF_PULLIN = 'hB3;
   localparam int TBL_WR_FIFO_BURSTS = 'hB1;
   localparam int TBL_T_HVREF = 'hB2;
 
@@ -93,6 +94,11 @@ package tb_dq_pkg;
     int value;
     value = int'(tbl[TBL_REF_POSTPONE] & 'hF);
     return value == 0 ? REF_POSTPONE_DEFAULT : value;
+  endfunction
+
+  // Refreshes that a rank may be ahead, as entry REF_PULLIN gives them
+  function automatic int ref_pullin();
+    return int'(tbl[TBL_REF_PULLIN] & 'hF);
   endfunction
 
   // Calibration data of one beat on 18 lanes: MR32 for beats 0 to 7 and MR40 for 8 to 15,
@@ -638,7 +644,7 @@ package tb_dq_pkg;
       end
     endfunction
 
-    // Take one REFab, which may be pulled in up to the postponement limit
+    // Take one REFab, which may be pulled in up to the pull-in limit
     function void ref_command(longint cycle);
       if (!ref_armed) begin
         return;
@@ -653,8 +659,8 @@ package tb_dq_pkg;
       if (ref_guarantee_owed() <= ref_postpone()) begin
         ref_limit_over = 1'b0;
       end
-      if (ref_owed < -real'(ref_postpone())) begin
-        ref_owed = -real'(ref_postpone());
+      if (ref_owed < -real'(ref_pullin())) begin
+        ref_owed = -real'(ref_pullin());
       end
       if (ref_owed <= real'(ref_postpone() + 1)) begin
         ref_over = 1'b0;

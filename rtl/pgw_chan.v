@@ -810,6 +810,7 @@ module pgw_chan (
   wire ref_urgent;
   wire ref_idle;
   wire ref_pulled;
+  wire ref_entry_wait;
   wire ref_busy;
   wire cbt_ref_hold;
   wire own_ref_hold = (owner_is_cbt & cbt_ref_hold) | (owner_is_wlvl & wlvl_ref_hold) |
@@ -861,6 +862,7 @@ module pgw_chan (
       .ref_urgent(ref_urgent),
       .ref_idle(ref_idle),
       .ref_pulled(ref_pulled),
+      .ref_entry_wait(ref_entry_wait),
       .ref_busy(ref_busy)
   );
 
@@ -940,6 +942,10 @@ module pgw_chan (
       .dfi_rd_trial_valid(dfi_rd_trial_valid),
       .dfi_rd_trial_data(dfi_rd_trial_data)
   );
+
+  // Hold the CBT step's bound while the step waits at a barrier or for refresh
+  // to be pulled in ahead of its first entry, because neither wait is its own work
+  wire cbt_step_wait = cbt_sw_wait | (owner_is_cbt & ref_entry_wait);
 
   pgw_seq #(
       .NUM_RANK(NUM_RANK)
@@ -1035,7 +1041,7 @@ module pgw_chan (
       .seq_sw_wait(seq_sw_wait),
       .clk_sw_drop(clk_sw_drop),
       .cbt_retry(cbt_retry),
-      .cbt_sw_wait(cbt_sw_wait),
+      .cbt_sw_wait(cbt_step_wait),
       .seq_ca_trained(chan_ca_trained),
       .cbt_final_codes(cbt_final_codes),
       .seq_held(seq_held),

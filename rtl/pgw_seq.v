@@ -423,7 +423,10 @@ module pgw_seq (
   wire drain_go = (state_q == ST_STORE_DRAIN) && engines_idle && !store_write_q && !store_stop_q &&
       !run_fail_q;
   wire drain_train = drain_go && train_after_q;
-  wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC];
+  // Wait out refresh credit before the re-acquire, so that it measures the
+  // devices as the controller gets them
+  wire reacq_wait = drain_go && !train_after_q && en_q[PGW_STEP_OSC] && !ref_idle;
+  wire drain_reacq = drain_go && !train_after_q && en_q[PGW_STEP_OSC] && ref_idle;
   wire fail_restore = (state_q == ST_FAIL) && !restart_now && !pre_op && trained_q[sp_q];
   wire end_now = restart_now || ref_idle;
 
@@ -883,7 +886,7 @@ module pgw_seq (
           end
 
           ST_STORE_DRAIN: begin
-            if (engines_idle) begin
+            if (engines_idle && !reacq_wait) begin
               seq_step <= PGW_STEP_IDLE;
               if (store_write_q) begin
                 trained_q[sp_q] <= 1'b1;

@@ -44,6 +44,7 @@ module pgw_seq_ref (
     ref_urgent,
     ref_idle,
     ref_pulled,
+    ref_entry_wait,
     ref_busy
 );
 
@@ -107,6 +108,7 @@ module pgw_seq_ref (
   output wire ref_urgent;
   output wire ref_idle;
   output wire ref_pulled;
+  output wire ref_entry_wait;
   output wire ref_busy;
 
   localparam integer QTR_W = PGW_TBL_W - 2;
@@ -173,6 +175,7 @@ module pgw_seq_ref (
   reg sel_rank_q;
   reg [NUM_RANK*COUNT_W-1:0] count_q;
   reg own_sent_q;
+  reg entered_q;
   reg tick_near_q;
   reg [NUM_RANK*WEIGHT_W-1:0] weight_q;
   reg [NUM_RANK-1:0] read_due_q;
@@ -281,6 +284,7 @@ module pgw_seq_ref (
       sel_rank_q <= 1'b0;
       prb_flight_q <= 1'b0;
       own_sent_q <= 1'b0;
+      entered_q <= 1'b0;
     end else begin
       case (arb_q)
         ARB_IDLE: begin
@@ -308,6 +312,10 @@ module pgw_seq_ref (
 
       // Keep a command that has reached pgw_dfi there until it is taken
       own_sent_q <= ref_cmd_valid & ~arb_send & ~eng_cmd_ready;
+
+      // Note the first mode entry of each step
+      if (seq_own_eng) entered_q <= 1'b0;
+      else if (own_mrw & (cbt_entry | wrlev_entry) & own_cmd_ready) entered_q <= 1'b1;
     end
   end
 
@@ -385,6 +393,7 @@ module pgw_seq_ref (
   assign ref_urgent = |urgent;
   assign ref_idle = ~seq_warm | ~phy_dfi_reset_n | (settled & ~|ahead & ~tick_near_q);
   assign ref_pulled = ~seq_warm | ~phy_dfi_reset_n | settled;
+  assign ref_entry_wait = entry_hold & ~entered_q;
   assign ref_busy = ~arb_idle;
 
   // Most table entries and the upper CKE phases are read by other units

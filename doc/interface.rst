@@ -372,11 +372,17 @@ waiting.
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
 rate that it reads from MR4 at the start, as the unit specification describes.
-It counts from zero at the fall of ``mc_dfi_init_start``, so issue every
-refresh that you have postponed before you raise it. The block raises
-``mc_dfi_init_complete`` with no refresh owed, and you take over the refresh
-schedule from that clock. It does not count the time for which the clock is
-stopped in a switch.
+You hand each rank over at the fall of ``mc_dfi_init_start`` with its refresh
+current, with no refresh postponed or pulled in, because the block counts from
+zero there. Before the block puts a rank into CBT or write-leveling mode, and
+before it drops CKE for the operating switch of a change, it pulls refresh in
+until the rank is ``REF_PULLIN`` REFab ahead. It hands every rank back the
+same way. It raises ``mc_dfi_init_complete`` only when no rank owes a refresh
+and no rank is still ahead, so after a pull-in it waits until the credit has
+run out, which takes at most ``REF_PULLIN`` refresh intervals. You take over
+the refresh schedule from that clock. A device reset clears the count, because
+the devices then hold no data. The block does not count the time for which the
+clock is stopped in a switch.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
@@ -430,7 +436,10 @@ after the change has gathered. A change runs in these phases, with a barrier
 before every switch. At a barrier the block waits until every channel of the
 change has stopped sending commands with CKE low, waits ``T_SW_CKEL``, changes
 ``clk_sp_req``, waits until ``clk_sp_cur`` matches, and waits ``T_SW_CKEH``
-before any channel sends its next command.
+before any channel sends its next command. A channel that waits for the
+operating switch keeps CKE high and refreshes a warm start's devices until
+every channel of the change has arrived at the barrier. Only then does it pull
+refresh in, write FSP-OP and drop CKE.
 
 1. Gather. From the start of the change, no channel opens a new update window
    (a window that is already open runs to its release). The block waits until
@@ -1121,6 +1130,12 @@ Index        Entries                    Format
                                         probe, 0 acts as 1 and above 4 as 4
 0xB2         ``T_HVREF``                [7:0] clocks from a change of the host VREF
                                         code to the next burst
+0xB3         ``REF_PULLIN``             [3:0] most REFab that a rank may be ahead in a
+                                        warm start (8 for LPDDR4)
+0xB4         ``REF_BACK_CBT``           [3:0] way back of a leave of CBT for refresh,
+                                        in ``T_REFI``
+0xB5         ``REF_BACK_WL``            [3:0] way back of a leave of write leveling
+                                        for refresh, in ``T_REFI``
 ===========  =========================  ==================================================
 
 All other indices below 192 are reserved, read back what was written and are

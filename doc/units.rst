@@ -516,10 +516,14 @@ A change to set point 1 runs these parts.
    and the codes at hand count as trained for set point 1 from the apply
    request of the operating switch. The sequencer stops the step watchdog while
    ``cbt_sw_wait`` is high and starts it again from its bound when it falls.
+   ``pgw_chan`` raises that input also while the refresh unit holds the first
+   CBT entry of a step to pull refresh in (``ref_entry_wait``).
    Each ``cbt_retry`` pulse counts as a retry and also restarts the watchdog.
-3. The operating switch. With its devices out of reset, the channel sends one
-   MRW per rank with ``F_FSP_OP`` = 1 and ``F_FSP_WR`` = 1, then ``CKE_LO``
-   on every rank. It raises ``seq_sw_op`` until ``clk_op_done`` is high and
+3. The operating switch. With its devices out of reset, the channel first
+   waits with CKE high and refresh open, raising ``seq_sw_wait``, until the
+   coordinator raises ``clk_sw_drop``. It then raises ``seq_ref_pull`` until
+   ``ref_pulled`` is high, and sends one MRW per rank with ``F_FSP_OP`` = 1
+   and ``F_FSP_WR`` = 1, then ``CKE_LO`` on every rank. It raises ``seq_sw_op`` until ``clk_op_done`` is high and
    ``clk_sw_busy`` is low, and then sends ``CKE_HI`` on every rank with its
    devices out of reset.
 4. The work at set point 1. When part 2 trained the command bus, the enabled
@@ -625,7 +629,8 @@ those field writes committed. At the set point
 1 clock, refresh is closed from the start of a restore until it has ended,
 because the codes in ``pgw_dly`` are those of set point 1 only once the
 restore has applied them. A stopped restore therefore takes the defaults at
-once, and its run ends without waiting for ``ref_idle``.
+once, and its run pays no refresh before it ends. It still waits until no rank
+is ahead, as the refresh section describes.
 
 Step runner
 ~~~~~~~~~~~
@@ -737,6 +742,10 @@ Signal              Dir    Width  Meaning
                                   for ``clk_sp`` to become ``chan_sw_sp``
 ``chan_sw_sp``      out    1      set point asked for by ``chan_sw_ask``
 ``chan_sw_op``      out    1      the sequencer waits for the operating switch
+``chan_sw_wait``    out    1      the sequencer waits for the operating switch
+                                  with CKE high
+``clk_sw_drop``     in     1      every channel of the change has arrived, and a
+                                  waiting channel may pull refresh in and drop CKE
 ``chan_own_state``  out    2      ownership state of ``pgw_dfi``
 ``chan_init_sp``    out    1      set point named by the accepted initialization
 ==================  =====  =====  ===============================================
@@ -755,6 +764,14 @@ The coordinator switches the clock to a borrowed set point ``X`` when every
 gathered channel is ready and at least one asks for ``X``, with ``X``
 different from ``clk_sp``. It makes the operating switch when every gathered
 channel is ready with ``chan_sw_op`` and none asks.
+
+A channel that arrives for the operating switch first waits with CKE high and
+raises ``chan_sw_wait`` (the sequencer's ``seq_sw_wait``), so that a warm run
+keeps refreshing while the other channels of the change work. In the barrier
+phase, once every gathered channel is ready or waits, the coordinator raises
+``clk_sw_drop``. It keeps it high until the barrier passes or the phase
+changes, because a released channel is neither ready nor waiting while it
+pulls refresh in and drops CKE.
 
 The sequencer of each channel meets the coordinator before its run starts and
 at the operating switch through these further signals.
@@ -803,7 +820,8 @@ Phase  Name          Work
 1      gather        wait until every channel joins naming the target or is in RESET
                      with no join, then pulse ``clk_go`` to every joined channel with
                      ``clk_chg`` high and record them as gathered
-2      barrier       wait until every gathered channel is ready, then request a
+2      barrier       raise ``clk_sw_drop`` once every gathered channel is ready or
+                     waits, wait until every gathered channel is ready, then request a
                      borrowed switch to the set point that a channel asks for, or the
                      operating switch to the target when every gathered channel
                      raises ``chan_sw_op`` and none asks
@@ -854,12 +872,13 @@ while it trains or restores. ``pgw_seq_ref`` counts the refreshes that each
 rank is owed and sends REFab between probes through an arbiter in front of the
 command port of ``pgw_dfi``. A warm start is an initialization that runs no
 device initialization. A cold start sends no refresh, because the devices hold
-no data yet.
+no data yet. The controller hands each rank over with its refresh current, and
+the unit hands it back the same way.
 
 Owed count
 ~~~~~~~~~~
 
-The unit keeps one quarter timer per channel and one count per rank, in
+The unit keeps one quarter timer per channel and one signed count per rank, in
 quarters of a refresh interval. A quarter is ``Q = floor(T_REFI / 4)`` clocks
 (0 acts as 1), with ``T_REFI`` of the set point that the clock runs at. In the
 first clock in which ``mc_dfi_init_start`` is low after being high, the timer
@@ -869,9 +888,12 @@ zero. Clocks for which the DFI clock is stopped in a switch are not counted.
 
 At each tick of a warm run the count of every rank grows by the weight of the
 rank's refresh rate, and each REFab sent to the rank lowers it by 4. The rank
-owes ``floor(count / 4)`` refreshes. The count saturates at 255 and is held at
-zero while ``phy_dfi_reset_n`` is low. The weight follows the value ``f`` of
-the MR4 refresh-rate field ``F_REF_RATE``.
+owes ``floor(count / 4)`` refreshes while the count is positive and is ahead
+while it is negative. The count saturates at 255, never falls below
+``-4*A``, where ``A`` is ``REF_PULLIN`` (entry 0xB3, 8 for LPDDR4), and is held
+at zero while ``phy_dfi_reset_n`` is low, because a device reset leaves no
+data to refresh. The weight follows the value ``f`` of the MR4 refresh-rate
+field ``F_REF_RATE``.
 
 ==========  ================================  ======  ===========
 ``f[2:0]``  Device state                      Weight  Interval
@@ -899,67 +921,105 @@ MR4 or a REFab, in a clock in which all of these hold.
 
 * The run is warm, the sequencer is outside the operating switch of a
   change, and the codes fit the clock (``seq_ref_open``).
-* The owner presents no command and ``pgw_dfi`` owes no response.
+* ``pgw_dfi`` owes no response, and either the owner presents no command and
+  does not hold refresh off, or the owner presents a mode entry that the
+  arbiter holds (see below). ``pgw_cbt`` holds refresh off for the whole
+  step except while it has left CBT for refresh, ``pgw_wlvl`` while
+  write-leveling mode is on, and ``pgw_dqt`` while ``dqt_probe_gap`` is low.
 * No probe is in flight, that is, no probe request taken from ``pgw_edge``
   is waiting for its answer. A probe in flight is forgotten while
   ``seq_ref_open`` is low, because a killed step unit never answers it.
-* The owner does not hold refresh off. ``pgw_cbt`` holds it off for the whole
-  step except while it has left CBT for refresh, ``pgw_wlvl`` while
-  write-leveling mode is on, and ``pgw_dqt`` while ``dqt_probe_gap`` is low.
-* ``clk_sw_busy`` is low and ``phy_dfi_reset_n`` is high.
-* A rank with its CKE high still has its MR4 value to read or owes at least
-  one refresh.
+* ``clk_sw_busy`` is low, ``phy_dfi_reset_n`` is high and
+  ``mc_dfi_init_start`` is low.
+* A rank with its CKE high still has its MR4 value to read or needs a REFab.
+  A rank needs one while it owes at least one refresh, and during a pull-in
+  while one more REFab leaves it at most ``A`` ahead.
 
-MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank that
-owes more, rank 0 on a tie. Both commands use wait index ``T_XP``, so a REFab
-right after a ``CKE_HI`` keeps its exit time.
+MR4 reads go first, rank 0 before rank 1. A REFab then goes to the rank with
+the higher count, rank 0 on a tie. Both commands use wait index ``T_XP``, so a
+REFab right after a ``CKE_HI`` keeps its exit time.
 From the clock in which the arbiter takes the port until it lets it go, the
 owner's commands and the probe requests of ``pgw_edge`` wait, and the response
 to the arbiter's command does not reach the owner. An owner that takes a probe
 request with a registered ready must hold refresh off from the clock after it
-saw the request, so that a request it has seen is never hidden. The arbiter lets the port go in the clock after that response, and
-the class gap ``T_RFCAB`` then holds the owner's next command. A REFab
-therefore always falls between two probes.
+saw the request, so that a request it has seen is never hidden. The arbiter
+lets the port go in the clock after that response, and the class gap
+``T_RFCAB`` then holds the owner's next command. A REFab therefore always falls
+between two probes.
+
+Pull-in
+~~~~~~~
+
+A device in CBT or write-leveling mode or with CKE low cannot take REFab, so
+the unit pulls refresh in before each of these. A pull-in runs until no rank
+with CKE high needs a REFab under the pull-in rule above, so every such rank
+ends between ``A - 1`` and ``A`` refreshes ahead.
+
+* Mode entries. An owner's MRW whose address is that of ``F_CBT`` with the
+  ``F_CBT`` bit set, or that of ``F_WRLEV`` with the ``F_WRLEV`` bit set, is a
+  mode entry. In a warm run with refresh open, the arbiter holds a mode entry
+  (``own_cmd_ready`` and the command to ``pgw_dfi`` stay low) while it has a
+  command of its own in flight or a rank needs a REFab, and it takes the port
+  for the pull-in although the owner holds refresh off, because the device is
+  in normal mode until the entry goes out. This covers the first entry of a
+  step and every way back into the mode. Once the owner's command has reached
+  ``pgw_dfi``, it is never held back again.
+* The operating switch. The sequencer raises ``seq_ref_pull`` once the
+  coordinator lets it drop CKE, and waits for ``ref_pulled`` before it writes
+  FSP-OP and drops CKE.
+
+``ref_entry_wait`` is high while the arbiter holds the first mode entry of a
+step, from a clock in which the sequencer owns the engines to the first entry
+that goes out. ``pgw_chan`` holds the CBT step's bound there, as at a barrier.
 
 Training modes
 ~~~~~~~~~~~~~~
 
-A device in CBT or write-leveling mode cannot take REFab. Let ``P`` be
-``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4), ``R`` be ``NUM_RANK`` and
-``U = max(P - R, 1)``. The margin of ``R`` lets every rank get its first REFab
-before another interval ends, because each REFab holds the channel's next
-command for ``T_RFCAB``. The unit raises ``ref_due`` while any rank owes a
-refresh and ``ref_urgent`` while any rank owes at least ``U``. A step that holds a device in a training mode
-returns it to normal mode at its next probe or row boundary once
-``ref_urgent`` is high, lowers its hold until ``ref_due`` falls, enters the
-mode again and goes on where it stopped. ``pgw_wlvl`` does this as described
-in its section.
-
-``pgw_cbt`` leaves CBT in the same way before a probe or a VREF(CA) load,
-and also while its eye job waits, as described in its section.
+A step that holds a device in a training mode leaves it for refresh. Let ``P``
+be ``REF_POSTPONE`` (entry 0xB0, 8 for LPDDR4) and ``B`` the way back of the
+owner, ``REF_BACK_WL`` (entry 0xB5) while ``pgw_wlvl`` owns the engines and
+``REF_BACK_CBT`` (entry 0xB4) otherwise. ``B`` is the longest time, in
+``T_REFI``, from a probe or row boundary at which the step does not leave,
+through its next probe, the leave and one REFab to every rank. The unit raises
+``ref_due`` while any rank owes a refresh and ``ref_urgent`` in a warm run
+while any rank's count plus ``4*B*w`` reaches ``4*P``, with ``w`` the rank's
+weight. A step returns the device to normal mode at its next probe or row
+boundary once ``ref_urgent`` is high, lowers its hold until ``ref_due`` falls,
+enters the mode again, which pulls refresh in, and goes on where it stopped.
+``pgw_wlvl`` does this as described in its section. ``pgw_cbt`` leaves CBT in
+the same way before a probe or a VREF(CA) load, and also while its eye job
+waits, as described in its section. Give ``4*B`` less than ``P + A``, because
+a step would otherwise leave again at its first boundary after every way back.
 
 End of a run
 ~~~~~~~~~~~~
 
 Before ``mc_dfi_init_complete`` rises, the sequencer waits until
-``ref_idle`` is high, which means that no rank with its CKE high owes a
-refresh or still has its MR4 value to read, and the arbiter no longer holds
-the port. It does not wait while the codes do not fit the clock, because
-refresh is then closed. The controller thus gets
-the devices back with nothing owed. A run that starts over because
-``mc_dfi_init_start`` rose again does not wait, and its refresh count starts
-again from zero at the next fall.
+``ref_idle`` is high. ``ref_idle`` is high when the arbiter no longer holds
+the port, no rank with its CKE high owes a refresh or still has its MR4 value
+to read, no such rank is ahead, and no tick falls within ``T_RFCAB + 16``
+clocks. The last condition keeps a tick out of the class gap that still runs
+after the sequencer has ended, and it is left out when ``Q`` is at most
+``T_RFCAB + 32``. While the codes do not fit the clock, refresh is closed and
+the sequencer pays nothing, but it still waits until no rank is ahead, because
+that needs no command. A restore with re-acquire waits for ``ref_idle`` before
+the re-acquire, so that the offset is measured on the devices as the
+controller gets them. The controller thus gets the devices back at zero. A
+run that starts over because ``mc_dfi_init_start`` rose again does not wait,
+and its refresh count starts again from zero at the next fall.
 
 Guarantee
 ~~~~~~~~~
 
 Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
 each rank's weight taken from its MR4 field at each tick. A rank then owes at
-most ``P`` refreshes in every clock of the run, and at most one when
-``mc_dfi_init_complete`` rises. The first bound holds as long as a probe of
-a step in a training mode takes fewer than ``Q`` clocks and a leave of CBT
-takes fewer than ``Q`` clocks. The device model checks both bounds on every
-warm start.
+most ``P`` refreshes and is at most ``A`` ahead in every clock of the run, and
+its count lies between -3 and 3 quarters when ``mc_dfi_init_complete`` rises.
+The first bound holds as long as the table's ``B`` covers the way backs and a
+leave of CBT takes fewer than ``Q`` clocks. The last holds unless a restore at
+the set point 1 clock is stopped after the count has passed zero, because
+refresh is closed there. The testbench checks these bounds on every warm
+start of the refresh tests.
 
 Ports
 ~~~~~
@@ -974,7 +1034,9 @@ Port                       Dir    Width        Description
 ``seq_warm``               in     1            a warm run is in progress
 ``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
 ``seq_own_eng``            in     1            the sequencer holds the engines itself
+``seq_ref_pull``           in     1            the sequencer asks for a pull-in
 ``own_ref_hold``           in     1            the owner holds refresh off
+``own_wlvl``               in     1            ``pgw_wlvl`` owns the engines
 ``own_cmd_valid``          in     1            owner's command, after the owner multiplexer
 ``own_cmd_op``             in     4            operation
 ``own_cmd_rank``           in     1            rank
@@ -1003,17 +1065,22 @@ Port                       Dir    Width        Description
 ``phy_dfi_cke``            in     4*R          CKE of every phase and rank
 ``phy_dfi_reset_n``        in     1            device reset
 ``ref_due``                out    1            a rank owes at least one refresh
-``ref_urgent``             out    1            a rank owes at least ``U`` refreshes
-``ref_idle``               out    1            nothing owed on a rank with CKE high, port free
+``ref_urgent``             out    1            a rank nears the postponement limit
+``ref_idle``               out    1            every rank with CKE high at zero, port free
+``ref_pulled``             out    1            the pull-in asked for has ended
+``ref_entry_wait``         out    1            the first mode entry of a step is held
 ``ref_busy``               out    1            the arbiter holds the port
 =========================  =====  ===========  ==================================================
 
 ``pgw_seq`` drives ``seq_warm`` from the start of a run that is not a cold
 start until its end, and ``seq_ref_open`` while ``seq_warm`` is high and it is
-outside the operating switch, a kill and the reset fallback, and while the
-codes fit the clock. The codes fit at the set point 0 clock, and at the set
-point 1 clock while ``seq_ca_trained`` marks every rank trained for set point
-1, no defaults request of the sequencer is pending and no restore runs.
+outside the operating switch (from the start of its MRW program until it
+raises CKE again), the FSP copy write, a kill and the reset fallback, and
+while the codes fit the clock.
+The codes fit at the set point 0 clock, and at the set point 1 clock while
+``seq_ca_trained`` marks every rank trained for set point 1, no defaults
+request of the sequencer is pending and no restore runs. ``ref_idle`` and
+``ref_pulled`` are high while ``seq_warm`` is low or the devices are in reset.
 ``pgw_seq_ref`` forgets
 a probe in flight while ``seq_own_eng`` is high, that is, while the sequencer
 holds the engines itself, because a step unit that was aborted in the middle
@@ -1382,7 +1449,9 @@ probe and never end.
 
 A cold start never leaves CBT, because ``ref_due`` and ``ref_urgent`` stay
 low in it, and a step at a borrowed clock never leaves CBT, because it runs
-only in a cold start. The step's watchdog keeps running while CBT is left.
+only in a cold start. The step's watchdog keeps running while CBT is left and
+while the way back pulls refresh in. It is held only while the first entry of
+the step waits for its pull-in, as the refresh section describes.
 
 The leave follows the cleanup order, so that the exit commands decode.
 

@@ -13,7 +13,8 @@ module pgw_seq_clk_fv (
     chan_sw_ready,
     chan_sw_ask,
     chan_sw_sp,
-    chan_sw_op
+    chan_sw_op,
+    chan_sw_wait
 );
 
   parameter integer NUM_CH = 2;
@@ -43,12 +44,14 @@ module pgw_seq_clk_fv (
   input wire [NUM_CH-1:0] chan_sw_ask;
   input wire [NUM_CH-1:0] chan_sw_sp;
   input wire [NUM_CH-1:0] chan_sw_op;
+  input wire [NUM_CH-1:0] chan_sw_wait;
 
   wire clk_sp_req;
   wire clk_sp;
   wire clk_sw_busy;
   wire clk_chg;
   wire clk_op_done;
+  wire clk_sw_drop;
   wire clk_upd_block;
   wire [NUM_CH-1:0] clk_go;
   wire [NUM_CH-1:0] clk_fail;
@@ -69,6 +72,7 @@ module pgw_seq_clk_fv (
       .clk_sw_busy(clk_sw_busy),
       .clk_chg(clk_chg),
       .clk_op_done(clk_op_done),
+      .clk_sw_drop(clk_sw_drop),
       .clk_upd_block(clk_upd_block),
       .clk_go(clk_go),
       .clk_fail(clk_fail),
@@ -80,6 +84,7 @@ module pgw_seq_clk_fv (
       .chan_sw_ask(chan_sw_ask),
       .chan_sw_sp(chan_sw_sp),
       .chan_sw_op(chan_sw_op),
+      .chan_sw_wait(chan_sw_wait),
       .clk_status(clk_status),
       .clk_count(clk_count)
   );
@@ -290,6 +295,7 @@ module pgw_seq_clk_fv (
       assert (!change || ((gathered & ~past_gathered & ~(clk_go &{NUM_CH{clk_chg}})) == '0));
       a_go_gathered : assert (!clk_chg || ((clk_go & ~gathered) == '0));
       a_op_target : assert (!clk_op_done || (clk_sp == target));
+      a_drop_barrier : assert (!clk_sw_drop || (phase == PHASE_BARRIER));
     end
   end
 

@@ -39,7 +39,9 @@ module pgw_seq_fv (
     cbt_retry,
     cbt_sw_wait,
     cbt_final_codes,
-    ref_idle
+    ref_idle,
+    ref_pulled,
+    clk_sw_drop
 );
 
   parameter integer NUM_RANK = 1;
@@ -87,6 +89,8 @@ module pgw_seq_fv (
   input wire cbt_sw_wait;
   input wire [PGW_FINAL_W-1:0] cbt_final_codes;
   input wire ref_idle;
+  input wire ref_pulled;
+  input wire clk_sw_drop;
 
   wire seq_init_done;
   wire seq_init_accept;
@@ -139,6 +143,8 @@ module pgw_seq_fv (
   wire seq_held;
   wire seq_warm;
   wire seq_ref_open;
+  wire seq_ref_pull;
+  wire seq_sw_wait;
 
   pgw_seq #(
       .NUM_RANK(NUM_RANK)
@@ -225,6 +231,8 @@ module pgw_seq_fv (
       .seq_join_cold(seq_join_cold),
       .seq_sw_op(seq_sw_op),
       .seq_sw_zero(seq_sw_zero),
+      .seq_sw_wait(seq_sw_wait),
+      .clk_sw_drop(clk_sw_drop),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .seq_ca_trained(seq_ca_trained),
@@ -232,7 +240,9 @@ module pgw_seq_fv (
       .seq_held(seq_held),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
-      .ref_idle(ref_idle)
+      .seq_ref_pull(seq_ref_pull),
+      .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled)
   );
   reg past_valid = 1'b0;
 

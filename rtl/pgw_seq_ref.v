@@ -116,6 +116,7 @@ module pgw_seq_ref (
   localparam integer SUM_W = COUNT_W + 1;
   localparam integer WEIGHT_W = 3;
   localparam integer POST_W = 4;
+  localparam integer UNREAD_W = 6;
   localparam signed [COUNT_W-1:0] COUNT_MAX = 10'sd255;
   localparam signed [COUNT_W-1:0] ONE_REF = 10'sd4;
   localparam [WEIGHT_W-1:0] WEIGHT_1X = 3'd1;
@@ -182,6 +183,10 @@ module pgw_seq_ref (
   reg [NUM_RANK*COUNT_W-1:0] count_next;
   reg [NUM_RANK*WEIGHT_W-1:0] weight_next;
   reg [NUM_RANK-1:0] read_due_next;
+  reg [NUM_RANK*UNREAD_W-1:0] unread_q;
+  reg [NUM_RANK*UNREAD_W-1:0] unread_next;
+  reg [NUM_RANK-1:0] known_q;
+  reg [NUM_RANK-1:0] known_next;
 
   // Find the start of a run and the ticks
   wire init_fall = init_start_q & ~mc_dfi_init_start;
@@ -203,7 +208,7 @@ module pgw_seq_ref (
       timer_q <= {QTR_W{1'b0}};
       tick_near_q <= 1'b0;
     end else begin
-      tick_near_q <= tick_near;
+      tick_near_q  <= tick_near;
       init_start_q <= mc_dfi_init_start;
       if (init_fall || !seq_warm) asked_q <= 1'b0;
       else if (tick) asked_q <= 1'b1;
@@ -236,8 +241,8 @@ module pgw_seq_ref (
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_rank
       wire signed [COUNT_W-1:0] count = $signed(count_q[r*COUNT_W+:COUNT_W]);
       wire [WEIGHT_W-1:0] weight = weight_q[r*WEIGHT_W+:WEIGHT_W];
-      wire [6:0] back_quarters = {3'd0, back} * {4'd0, weight};
-      wire signed [SUM_W-1:0] way_back = $signed({2'd0, back_quarters, 2'd0});
+      wire [6:0] back_refs = {3'd0, back} * {4'd0, weight};
+      wire signed [SUM_W-1:0] way_back = $signed({2'd0, back_refs, 2'd0});
       wire signed [SUM_W-1:0] at_return = count + way_back;
       assign cke_high[r] = phy_dfi_cke[r];
       assign owes[r] = (count >= ONE_REF);
@@ -330,6 +335,9 @@ module pgw_seq_ref (
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
   reg signed [COUNT_W-1:0] held;
+  reg [UNREAD_W-1:0] unread;
+  reg [WEIGHT_W-1:0] excess;
+  reg [UNREAD_W+WEIGHT_W-1:0] surplus;
   reg mine;
   integer k;
 
@@ -343,8 +351,30 @@ module pgw_seq_ref (
 
       // Pay one refresh, never past the pull-in limit
       if (ref_sent && mine) held = (held - ONE_REF < pull_floor) ? pull_floor : held - ONE_REF;
+
+      // Take back the surplus of the ticks weighed as 4 before MR4 returned
+      unread = unread_q[k*UNREAD_W+:UNREAD_W];
+      if (grow && !known_q[k] && !(&unread)) unread = unread + 1'b1;
+      excess  = WEIGHT_4X - rate_weight;
+      surplus = {{WEIGHT_W{1'b0}}, unread} * {{UNREAD_W{1'b0}}, excess};
+      if (read_back && mine) begin
+        held = (held - $signed({1'b0, surplus}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus});
+      end
       if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
+
+      // Count the ticks weighed before MR4 returned
+      known_next[k] = known_q[k];
+      unread_next[k*UNREAD_W+:UNREAD_W] = unread;
+      if (init_fall) begin
+        known_next[k] = 1'b0;
+        unread_next[k*UNREAD_W+:UNREAD_W] = {UNREAD_W{1'b0}};
+      end else if (read_back && mine) begin
+        known_next[k] = 1'b1;
+        unread_next[k*UNREAD_W+:UNREAD_W] = {UNREAD_W{1'b0}};
+      end else if (!phy_dfi_reset_n) begin
+        unread_next[k*UNREAD_W+:UNREAD_W] = {UNREAD_W{1'b0}};
+      end
 
       weight_next[k*WEIGHT_W+:WEIGHT_W] = weight_q[k*WEIGHT_W+:WEIGHT_W];
       if (init_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
@@ -363,10 +393,14 @@ module pgw_seq_ref (
       count_q <= {NUM_RANK * COUNT_W{1'b0}};
       weight_q <= {NUM_RANK{WEIGHT_4X}};
       read_due_q <= {NUM_RANK{1'b0}};
+      unread_q <= {NUM_RANK * UNREAD_W{1'b0}};
+      known_q <= {NUM_RANK{1'b0}};
     end else begin
       count_q <= count_next;
       weight_q <= weight_next;
       read_due_q <= read_due_next;
+      unread_q <= unread_next;
+      known_q <= known_next;
     end
   end
 

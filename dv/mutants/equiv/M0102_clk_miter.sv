@@ -9,12 +9,14 @@ module tb_m0102_clk_miter (
     clk_sp_cur,
     chan_join,
     chan_join_sp,
+    chan_join_cold,
     chan_own,
     chan_busy,
     chan_sw_ready,
     chan_sw_ask,
     chan_sw_sp,
-    chan_sw_op
+    chan_sw_op,
+    chan_sw_wait
 );
 
   input wire [0:0] clk;
@@ -25,12 +27,14 @@ module tb_m0102_clk_miter (
   input wire [0:0] clk_sp_cur;
   input wire [3:0] chan_join;
   input wire [3:0] chan_join_sp;
+  input wire [3:0] chan_join_cold;
   input wire [7:0] chan_own;
   input wire [3:0] chan_busy;
   input wire [3:0] chan_sw_ready;
   input wire [3:0] chan_sw_ask;
   input wire [3:0] chan_sw_sp;
   input wire [3:0] chan_sw_op;
+  input wire [3:0] chan_sw_wait;
 
   wire [0:0] gold_clk_sp_req;
   wire [0:0] gate_clk_sp_req;
@@ -42,6 +46,8 @@ module tb_m0102_clk_miter (
   wire [0:0] gate_clk_chg;
   wire [0:0] gold_clk_op_done;
   wire [0:0] gate_clk_op_done;
+  wire [0:0] gold_clk_sw_drop;
+  wire [0:0] gate_clk_sw_drop;
   wire [0:0] gold_clk_upd_block;
   wire [0:0] gate_clk_upd_block;
   wire [3:0] gold_clk_go;
@@ -70,17 +76,20 @@ module tb_m0102_clk_miter (
       .clk_sp_cur(clk_sp_cur),
       .chan_join(chan_join),
       .chan_join_sp(chan_join_sp),
+      .chan_join_cold(chan_join_cold),
       .chan_own(chan_own),
       .chan_busy(chan_busy),
       .chan_sw_ready(chan_sw_ready),
       .chan_sw_ask(chan_sw_ask),
       .chan_sw_sp(chan_sw_sp),
       .chan_sw_op(chan_sw_op),
+      .chan_sw_wait(chan_sw_wait),
       .clk_sp_req(gold_clk_sp_req),
       .clk_sp(gold_clk_sp),
       .clk_sw_busy(gold_clk_sw_busy),
       .clk_chg(gold_clk_chg),
       .clk_op_done(gold_clk_op_done),
+      .clk_sw_drop(gold_clk_sw_drop),
       .clk_upd_block(gold_clk_upd_block),
       .clk_go(gold_clk_go),
       .clk_fail(gold_clk_fail),
@@ -97,17 +106,20 @@ module tb_m0102_clk_miter (
       .clk_sp_cur(clk_sp_cur),
       .chan_join(chan_join),
       .chan_join_sp(chan_join_sp),
+      .chan_join_cold(chan_join_cold),
       .chan_own(chan_own),
       .chan_busy(chan_busy),
       .chan_sw_ready(chan_sw_ready),
       .chan_sw_ask(chan_sw_ask),
       .chan_sw_sp(chan_sw_sp),
       .chan_sw_op(chan_sw_op),
+      .chan_sw_wait(chan_sw_wait),
       .clk_sp_req(gate_clk_sp_req),
       .clk_sp(gate_clk_sp),
       .clk_sw_busy(gate_clk_sw_busy),
       .clk_chg(gate_clk_chg),
       .clk_op_done(gate_clk_op_done),
+      .clk_sw_drop(gate_clk_sw_drop),
       .clk_upd_block(gate_clk_upd_block),
       .clk_go(gate_clk_go),
       .clk_fail(gate_clk_fail),
@@ -122,6 +134,7 @@ module tb_m0102_clk_miter (
     assert (gold_clk_sw_busy == gate_clk_sw_busy);
     assert (gold_clk_chg == gate_clk_chg);
     assert (gold_clk_op_done == gate_clk_op_done);
+    assert (gold_clk_sw_drop == gate_clk_sw_drop);
     assert (gold_clk_upd_block == gate_clk_upd_block);
     assert (gold_clk_go == gate_clk_go);
     assert (gold_first_clk_fail == gate_clk_fail);

@@ -37,10 +37,12 @@ module tb_m0102_seq_miter (
     clk_fail,
     clk_chg,
     clk_op_done,
+    clk_sw_drop,
     cbt_retry,
     cbt_sw_wait,
     cbt_final_codes,
-    ref_idle
+    ref_idle,
+    ref_pulled
 );
 
   input wire [0:0] clk;
@@ -79,10 +81,12 @@ module tb_m0102_seq_miter (
   input wire [0:0] clk_fail;
   input wire [0:0] clk_chg;
   input wire [0:0] clk_op_done;
+  input wire [0:0] clk_sw_drop;
   input wire [0:0] cbt_retry;
   input wire [0:0] cbt_sw_wait;
   input wire [55:0] cbt_final_codes;
   input wire [0:0] ref_idle;
+  input wire [0:0] ref_pulled;
 
   wire [0:0] gold_seq_init_done;
   wire [0:0] gate_seq_init_done;
@@ -128,6 +132,14 @@ module tb_m0102_seq_miter (
   wire [17:0] gate_seq_dly_req_mask;
   wire [125:0] gold_seq_dly_req_codes;
   wire [125:0] gate_seq_dly_req_codes;
+  wire [0:0] gold_seq_commit_ca;
+  wire [0:0] gate_seq_commit_ca;
+  wire [0:0] gold_seq_commit_dq;
+  wire [0:0] gate_seq_commit_dq;
+  wire [0:0] gold_seq_commit_rank;
+  wire [0:0] gate_seq_commit_rank;
+  wire [6:0] gold_seq_commit_code;
+  wire [6:0] gate_seq_commit_code;
   wire [0:0] gold_seq_dly_rd_rank;
   wire [0:0] gate_seq_dly_rd_rank;
   wire [5:0] gold_seq_dly_rd_slot;
@@ -180,6 +192,8 @@ module tb_m0102_seq_miter (
   wire [0:0] gate_seq_sw_op;
   wire [0:0] gold_seq_sw_zero;
   wire [0:0] gate_seq_sw_zero;
+  wire [0:0] gold_seq_sw_wait;
+  wire [0:0] gate_seq_sw_wait;
   wire [3:0] gold_seq_ca_trained;
   wire [3:0] gate_seq_ca_trained;
   wire [0:0] gold_seq_held;
@@ -188,6 +202,8 @@ module tb_m0102_seq_miter (
   wire [0:0] gate_seq_warm;
   wire [0:0] gold_seq_ref_open;
   wire [0:0] gate_seq_ref_open;
+  wire [0:0] gold_seq_ref_pull;
+  wire [0:0] gate_seq_ref_pull;
 
   reg first_q;
   always @(posedge clk or negedge rst_n) begin
@@ -232,10 +248,12 @@ module tb_m0102_seq_miter (
       .clk_fail(clk_fail),
       .clk_chg(clk_chg),
       .clk_op_done(clk_op_done),
+      .clk_sw_drop(clk_sw_drop),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .cbt_final_codes(cbt_final_codes),
       .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled),
       .seq_init_done(gold_seq_init_done),
       .seq_init_accept(gold_seq_init_accept),
       .seq_owner(gold_seq_owner),
@@ -258,6 +276,10 @@ module tb_m0102_seq_miter (
       .seq_dly_req_group(gold_seq_dly_req_group),
       .seq_dly_req_mask(gold_seq_dly_req_mask),
       .seq_dly_req_codes(gold_seq_dly_req_codes),
+      .seq_commit_ca(gold_seq_commit_ca),
+      .seq_commit_dq(gold_seq_commit_dq),
+      .seq_commit_rank(gold_seq_commit_rank),
+      .seq_commit_code(gold_seq_commit_code),
       .seq_dly_rd_rank(gold_seq_dly_rd_rank),
       .seq_dly_rd_slot(gold_seq_dly_rd_slot),
       .seq_res_valid(gold_seq_res_valid),
@@ -284,10 +306,12 @@ module tb_m0102_seq_miter (
       .seq_join_cold(gold_seq_join_cold),
       .seq_sw_op(gold_seq_sw_op),
       .seq_sw_zero(gold_seq_sw_zero),
+      .seq_sw_wait(gold_seq_sw_wait),
       .seq_ca_trained(gold_seq_ca_trained),
       .seq_held(gold_seq_held),
       .seq_warm(gold_seq_warm),
-      .seq_ref_open(gold_seq_ref_open)
+      .seq_ref_open(gold_seq_ref_open),
+      .seq_ref_pull(gold_seq_ref_pull)
   );
 
   pgw_seq u_gate (
@@ -327,10 +351,12 @@ module tb_m0102_seq_miter (
       .clk_fail(clk_fail | {1{first_q}}),
       .clk_chg(clk_chg),
       .clk_op_done(clk_op_done),
+      .clk_sw_drop(clk_sw_drop),
       .cbt_retry(cbt_retry),
       .cbt_sw_wait(cbt_sw_wait),
       .cbt_final_codes(cbt_final_codes),
       .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled),
       .seq_init_done(gate_seq_init_done),
       .seq_init_accept(gate_seq_init_accept),
       .seq_owner(gate_seq_owner),
@@ -353,6 +379,10 @@ module tb_m0102_seq_miter (
       .seq_dly_req_group(gate_seq_dly_req_group),
       .seq_dly_req_mask(gate_seq_dly_req_mask),
       .seq_dly_req_codes(gate_seq_dly_req_codes),
+      .seq_commit_ca(gate_seq_commit_ca),
+      .seq_commit_dq(gate_seq_commit_dq),
+      .seq_commit_rank(gate_seq_commit_rank),
+      .seq_commit_code(gate_seq_commit_code),
       .seq_dly_rd_rank(gate_seq_dly_rd_rank),
       .seq_dly_rd_slot(gate_seq_dly_rd_slot),
       .seq_res_valid(gate_seq_res_valid),
@@ -379,10 +409,12 @@ module tb_m0102_seq_miter (
       .seq_join_cold(gate_seq_join_cold),
       .seq_sw_op(gate_seq_sw_op),
       .seq_sw_zero(gate_seq_sw_zero),
+      .seq_sw_wait(gate_seq_sw_wait),
       .seq_ca_trained(gate_seq_ca_trained),
       .seq_held(gate_seq_held),
       .seq_warm(gate_seq_warm),
-      .seq_ref_open(gate_seq_ref_open)
+      .seq_ref_open(gate_seq_ref_open),
+      .seq_ref_pull(gate_seq_ref_pull)
   );
 
   always @(*) begin
@@ -409,6 +441,10 @@ module tb_m0102_seq_miter (
     assert (gold_seq_dly_req_group == gate_seq_dly_req_group);
     assert (gold_seq_dly_req_mask == gate_seq_dly_req_mask);
     assert (gold_seq_dly_req_codes == gate_seq_dly_req_codes);
+    assert (gold_seq_commit_ca == gate_seq_commit_ca);
+    assert (gold_seq_commit_dq == gate_seq_commit_dq);
+    assert (gold_seq_commit_rank == gate_seq_commit_rank);
+    assert (gold_seq_commit_code == gate_seq_commit_code);
     assert (gold_seq_dly_rd_rank == gate_seq_dly_rd_rank);
     assert (gold_seq_dly_rd_slot == gate_seq_dly_rd_slot);
     assert (gold_seq_res_valid == gate_seq_res_valid);
@@ -435,10 +471,12 @@ module tb_m0102_seq_miter (
     assert (gold_seq_join_cold == gate_seq_join_cold);
     assert (gold_seq_sw_op == gate_seq_sw_op);
     assert (gold_seq_sw_zero == gate_seq_sw_zero);
+    assert (gold_seq_sw_wait == gate_seq_sw_wait);
     assert (gold_seq_ca_trained == gate_seq_ca_trained);
     assert (gold_seq_held == gate_seq_held);
     assert (gold_seq_warm == gate_seq_warm);
     assert (gold_seq_ref_open == gate_seq_ref_open);
+    assert (gold_seq_ref_pull == gate_seq_ref_pull);
   end
 
 endmodule

@@ -246,6 +246,64 @@ task automatic test_ref_fallback();
   ref_dev_on = 1'b0;
 endtask
 
+// Hold set point 0 with channel 0 warm while channel 1 initializes its devices and trains set
+// point 1 at the borrowed clock, so that channel 0 waits through both with CKE low
+task automatic test_ref_borrowed();
+  /*verilator no_inline_task*/
+  integer c;
+  integer rows;
+  integer runs_before;
+  integer runs_after;
+  reg [31:0] v;
+  config_random();
+  if (!$value$plusargs("rows=%d", rows)) rows = 17;
+  cfg_row_first = $urandom_range(0, 10);
+  cfg_row_last = cfg_row_first + rows - 1;
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+  ref_set_rate();
+  ref_dev_on = 1'b1;
+
+  // Bring the clock back to set point 0
+  $display("ref_borrowed: warm change to set point 0");
+  clk_change(0, 0);
+  clk_check_restored(0, "after the change to set point 0");
+
+  // Cold start channel 0 alone, which leaves the cold mark of every other channel
+  $display("ref_borrowed: cold start of ch0 alone at set point 0");
+  clear_irq();
+  clear_monitor(1'b0);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  request_init(0, 0);
+  wait_inits();
+  reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+  $display("ref_borrowed: ch0 CH_STATE 0x%08h after its cold start", v);
+  check_eq("ch0 error code after its cold start", (v >> 16) & 'hF, PGW_ERR_NONE);
+  reg_read(PGW_REG_CTRL, v);
+  if (NUM_CH > 1) check_eq("CTRL.COLD_START with the other channels' marks held",
+                           v[PGW_CTRL_COLD_START], 1);
+
+  // Change to set point 1 with retraining, channel 0 warm and the others cold
+  $display("ref_borrowed: change to set point 1 with RETRAIN, ch0 warm and the others cold");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  ref_warm_runs(runs_before);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  request_init_all(1);
+  wait_inits();
+  ref_warm_runs(runs_after);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the change", c, v);
+  end
+  check_eq("warm runs judged in the change", runs_after - runs_before, 1);
+  ref_dev_on = 1'b0;
+endtask
+
 // Run a test of this file by name
 task automatic run_ref_test(input string name);
   /*verilator no_inline_task*/
@@ -253,6 +311,7 @@ task automatic run_ref_test(input string name);
     "ref_sp_change": test_ref_sp_change();
     "ref_stopped": test_ref_stopped();
     "ref_fallback": test_ref_fallback();
+    "ref_borrowed": test_ref_borrowed();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

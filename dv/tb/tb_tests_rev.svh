@@ -471,11 +471,13 @@ integer rev_vca_before[MAX_CH][MAX_RANK];
 integer rev_entry_fsp = -1;
 reg rev_entry_seen[MAX_CH][MAX_RANK];
 reg rev_exit_seen[MAX_CH][MAX_RANK];
+integer rev_exits[MAX_CH][MAX_RANK];
 integer rev_vca_exit[MAX_CH][MAX_RANK];
 reg rev_prev_cbt[MAX_CH][MAX_RANK];
 
 // Take each device's VREF(CA) at its first CBT entry of the run, because a run can restore the
-// set point before its CBT step and so change the field before the step starts
+// set point before its CBT step and so change the field before the step starts. Keep the field at
+// the last exit, because a refresh leave exits CBT before the cleanup does.
 always @(posedge clk) begin : rev_entry_watch
   integer c;
   integer r;
@@ -492,12 +494,12 @@ always @(posedge clk) begin : rev_entry_watch
         $display("rev: ch%0d rank%0d enters CBT at cycle %0d with FSP %0d VREF(CA) %0d", c, r, cyc,
                  rev_entry_fsp, rev_vca_before[c][r]);
       end
-      if (rev_entry_fsp >= 0 && !now && rev_prev_cbt[c][r] === 1'b1 && rev_entry_seen[c][r] &&
-          !rev_exit_seen[c][r]) begin
+      if (rev_entry_fsp >= 0 && !now && rev_prev_cbt[c][r] === 1'b1 && rev_entry_seen[c][r]) begin
         rev_exit_seen[c][r] = 1'b1;
+        rev_exits[c][r] = rev_exits[c][r] + 1;
         rev_vca_exit[c][r] = clk_dev_field(c, r, rev_entry_fsp, tb_pkg::F_VREF_CA);
-        $display("rev: ch%0d rank%0d leaves CBT at cycle %0d with FSP %0d VREF(CA) %0d", c, r, cyc,
-                 rev_entry_fsp, rev_vca_exit[c][r]);
+        $display("rev: ch%0d rank%0d leaves CBT at cycle %0d with FSP %0d VREF(CA) %0d (exit %0d)", c,
+                 r, cyc, rev_entry_fsp, rev_vca_exit[c][r], rev_exits[c][r]);
       end
       rev_prev_cbt[c][r] = now;
     end
@@ -512,6 +514,7 @@ task automatic rev_keep_vca(input integer fsp);
   for (r = 0; r < NUM_RANK; r = r + 1) begin
     rev_entry_seen[c][r] = 1'b0;
     rev_exit_seen[c][r] = 1'b0;
+    rev_exits[c][r] = 0;
     rev_vca_before[c][r] = clk_dev_field(c, r, fsp, tb_pkg::F_VREF_CA);
     $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d at the start request", c, r, fsp,
              rev_vca_before[c][r]);
@@ -522,19 +525,26 @@ endtask
 // Abort a warm retrain in mid-sweep
 task automatic rev_abort_in_sweep(input integer sp, input string when);
   /*verilator no_inline_task*/
+  rev_keep_vca(sp);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  clear_irq();
+  clear_monitor(1'b0);
+  $display("rev: warm retrain of set point %0d %0s, abort at the VREF(CA) of row 3 (code %0d)", sp,
+           when, row_code(3));
+  request_init_all(sp);
+  rev_abort_at_row(sp);
+endtask
+
+// Abort every channel once ch0 rank 0 is at the VREF(CA) of row 3 and check the VREF(CA) that
+// each device leaves CBT with
+task automatic rev_abort_at_row(input integer sp);
+  /*verilator no_inline_task*/
   integer c;
   integer r;
   integer row;
   integer clocks;
   reg [31:0] v;
   row = 3;
-  rev_keep_vca(sp);
-  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
-  clear_irq();
-  clear_monitor(1'b0);
-  $display("rev: warm retrain of set point %0d %0s, abort at the VREF(CA) of row %0d (code %0d)", sp,
-           when, row, row_code(row));
-  request_init_all(sp);
   rel_time_row(row_code(row), clocks);
   $display("rev: ch0 rank0 at row %0d %0d clocks after its CBT entry, abort at cycle %0d", row,
            clocks, cyc);
@@ -557,8 +567,8 @@ task automatic rev_abort_in_sweep(input integer sp, input string when);
         fail($sformatf("ch%0d rank%0d never left CBT after the abort", c, r));
         continue;
       end
-      $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d at the CBT exit, %0d at the entry, %0d at the end",
-               c, r, sp, rev_vca_exit[c][r], rev_vca_before[c][r],
+      $display("rev: ch%0d rank%0d FSP %0d VREF(CA) %0d at the last of %0d CBT exits, %0d at the entry, %0d at the end",
+               c, r, sp, rev_vca_exit[c][r], rev_exits[c][r], rev_vca_before[c][r],
                clk_dev_field(c, r, sp, tb_pkg::F_VREF_CA));
       check_eq($sformatf("ch%0d rank%0d FSP %0d VREF(CA) at the CBT exit after the cleanup", c, r,
                          sp), rev_vca_exit[c][r], rev_vca_before[c][r]);
@@ -625,6 +635,122 @@ task automatic rev_stopped_restore(input integer bound, output reg [MAX_CH-1:0] 
            applied, written);
 endtask
 
+// Start cold with the stored set of set point 0 and watch rank 0 of every channel take the
+// defaults, then the stored codes, then the stored VREF(CA). With offset zero or more, abort every
+// channel from that many clocks after ch0 took the defaults.
+task automatic rev_restore_abort(input integer offset, output integer applied_at[MAX_CH],
+                                 output integer written_at[MAX_CH]);
+  /*verilator no_inline_task*/
+  integer c;
+  integer i;
+  integer k;
+  integer code_state[MAX_CH];
+  integer defaults_at;
+  integer aborted_at;
+  reg [31:0] v;
+  bit same;
+  bit done;
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  clear_irq();
+  clear_monitor(1'b0);
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    code_state[c] = 0;
+    applied_at[c] = -1;
+    written_at[c] = -1;
+  end
+  defaults_at = -1;
+  aborted_at = -1;
+  done = 1'b0;
+  request_init_all(0);
+  repeat (4) @(posedge clk);
+
+  fork
+    // Watch rank 0 of every channel
+    begin
+      while (mc_init_busy != '0) begin
+        @(negedge clk);
+        for (c = 0; c < NUM_CH; c = c + 1) begin
+          k = c * NUM_RANK;
+          same = (phy_cs_code[k*7+:7] == 7'(saved_set[c][0][0][PGW_SLOT_CS]));
+          for (i = 0; i < PGW_CA_W; i = i + 1)
+          if (phy_ca_code[(k*6+i)*7+:7] != 7'(saved_set[c][0][0][PGW_SLOT_CA+i])) same = 1'b0;
+          if (code_state[c] == 0 && phy_dfi_reset_n[c] !== 1'b1) code_state[c] = 1;
+          if (code_state[c] == 1 && phy_dfi_reset_n[c] === 1'b1 && !same) begin
+            code_state[c] = 2;
+            if (c == 0) defaults_at = cyc;
+          end
+          if (code_state[c] == 2 && same) begin
+            code_state[c] = 3;
+            applied_at[c] = cyc;
+          end
+          if (code_state[c] >= 1 && phy_dfi_reset_n[c] === 1'b1 && written_at[c] < 0 &&
+              clk_dev_field(c, 0, 0, tb_pkg::F_VREF_CA) == saved_set[c][0][0][PGW_SLOT_VREF_CA])
+            written_at[c] = cyc;
+        end
+      end
+      done = 1'b1;
+    end
+
+    // Abort every channel at the offset
+    begin
+      while (!done && aborted_at < 0) begin
+        @(negedge clk);
+        if (offset >= 0 && defaults_at >= 0 && cyc >= defaults_at + offset) begin
+          aborted_at = cyc;
+          reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
+          reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+          $display("rev_vref_restore: ch0 CH_STATE 0x%08h at cycle %0d, after the abort written from cycle %0d",
+                   v, cyc, aborted_at);
+        end
+      end
+    end
+  join
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("rev_vref_restore: ch%0d took the stored codes at cycle %0d and the stored VREF(CA) at cycle %0d, ch0 took the defaults at cycle %0d, abort from cycle %0d, CH_STATE 0x%08h",
+             c, applied_at[c], written_at[c], defaults_at, aborted_at, v);
+  end
+  if (defaults_at < 0 || applied_at[0] < 0 && offset < 0)
+    fail("ch0 never left the stored codes or never took them again in the cold start");
+  if (applied_at[0] >= 0) applied_at[0] = applied_at[0] - defaults_at;
+  if (written_at[0] >= 0) written_at[0] = written_at[0] - defaults_at;
+endtask
+
+// Land an abort between the apply of ch0's stored codes and its VREF field writes, stepping the
+// abort one clock earlier per cold start from the apply clock of a first run without abort
+task automatic rev_abort_in_gap(output reg [MAX_CH-1:0] reached);
+  /*verilator no_inline_task*/
+  integer c;
+  integer k;
+  integer offset;
+  integer apply;
+  integer applied_at[MAX_CH];
+  integer written_at[MAX_CH];
+  reached = '0;
+  rev_restore_abort(-1, applied_at, written_at);
+  apply = applied_at[0];
+  $display("rev_vref_restore: ch0 took the stored codes %0d clocks and the stored VREF(CA) %0d clocks after the defaults",
+           apply, written_at[0]);
+  for (k = 0; k <= 16 && apply >= 0; k = k + 1) begin
+    offset = (apply - k > 0) ? apply - k : 0;
+    rev_restore_abort(offset, applied_at, written_at);
+    $display("rev_vref_restore: abort %0d clocks after the defaults, stored codes at %0d, stored VREF(CA) at %0d",
+             offset, applied_at[0], written_at[0]);
+    for (c = 0; c < NUM_CH; c = c + 1) reached[c] = (applied_at[c] >= 0) && (written_at[c] < 0);
+    if (reached[0] || applied_at[0] < 0 || offset == 0) break;
+  end
+  for (c = 0; c < NUM_CH; c = c + 1)
+  if (reached[c])
+    $display("rev_vref_restore: ch%0d reached the gap, stopped after its apply and before its VREF field writes",
+             c);
+  else
+    $display("rev_vref_restore: ch%0d not stopped between its apply and its VREF(CA) write", c);
+  if (!reached[0])
+    fail($sformatf("no abort lands between the apply and the VREF(CA) write of ch0 in %0d cold starts",
+                   k + 2));
+endtask
+
 // Stopped restore, then aborted CBT
 task automatic test_rev_vref_restore();
   /*verilator no_inline_task*/
@@ -639,7 +765,11 @@ task automatic test_rev_vref_restore();
   bit apart;
   reg [MAX_CH-1:0] applied;
   reg [MAX_CH-1:0] written;
+  reg [MAX_CH-1:0] reached;
   reg [31:0] v;
+  string stop;
+  if (!$value$plusargs("stop=%s", stop)) stop = "abort";
+
   // Train set point 0 cold
   rev_vref_config(0);
   cold_start_all(1'b0);
@@ -653,6 +783,26 @@ task automatic test_rev_vref_restore();
     if (saved_set[c][0][0][PGW_SLOT_CA+i] != cfg_default_code) apart = 1'b1;
     if (saved_set[c][0][0][PGW_SLOT_CS] != cfg_default_code) apart = 1'b1;
     if (!apart) fail($sformatf("ch%0d rank0 stores the default codes, the apply would not show", c));
+  end
+
+  // Stop by a software abort, then abort the retrain
+  if (stop == "abort") begin
+    rev_abort_in_gap(reached);
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+      $display("rev_vref_restore: ch%0d CH_STATE 0x%08h after the stopped restore", c, v);
+      if (!reached[c]) continue;
+      check_eq($sformatf("ch%0d aborted", c), v[11], 1);
+      check_eq($sformatf("ch%0d error of the stopped restore", c), (v >> 16) & 'hF, PGW_ERR_ABORTED);
+      check_eq($sformatf("ch%0d failed step of the stopped restore", c), (v >> 20) & 'hF,
+               PGW_STEP_RESTORE);
+      for (r = 0; r < NUM_RANK; r = r + 1)
+      check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(CA) after the stopped restore", c, r),
+               clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA), cfg_vca_boot);
+    end
+    rev_abort_in_sweep(0, "after the stopped restore");
+    cfg_boot_apart = 1'b0;
+    return;
   end
 
   // Halve the restore bound

@@ -1056,16 +1056,24 @@ Test                   What it shows
                        and no switch, and a cold start naming set point 1 must
                        keep the initial fields up to its first switch
 ``rev_vref_restore``   a cold start naming set point 0 with its stored set,
-                       whose restore is stopped by ``WDOG[9]`` after it applied
-                       the stored codes and before the devices took the stored
-                       VREF(CA). The bound is found by halving, one cold start
-                       a try, from ch0 rank 0. When no bound falls between,
-                       the test fails and goes on from the longest bound that
-                       stops the restore before its apply. The next start
-                       retrains with ``RETRAIN`` and every channel is aborted
-                       while ch0 rank 0 is in CBT at the VREF(CA) of row 3.
-                       Every device must leave CBT with the VREF(CA) field that
-                       it held at its CBT entry
+                       whose restore is stopped after it applied the stored
+                       codes and before the devices took the stored VREF(CA),
+                       judged on ch0 rank 0. With ``+stop=abort`` (the
+                       default) a first cold start without a stop measures the
+                       clocks from the rank's defaults to its stored codes on
+                       the PHY code outputs, and each later cold start writes
+                       ``ABORT`` for every channel one clock earlier, from that
+                       apply clock back by up to 16 clocks, until ch0 takes
+                       the stored codes and not the stored VREF(CA). With
+                       ``+stop=wdog`` the stop is ``WDOG[9]``, whose bound is
+                       found by halving, one cold start a try. The test prints
+                       each channel that reached the gap and fails when ch0
+                       did not. A channel that reached it must then hold the
+                       boot VREF(CA). The next start retrains with
+                       ``RETRAIN`` and every channel is aborted while ch0 rank
+                       0 is in CBT at the VREF(CA) of row 3. Every device must
+                       leave CBT with the VREF(CA) field that it held at its
+                       CBT entry
 ``rev_vref_warm``      a cold training whose chosen VREF(CA) row differs from
                        the boot row, then a warm retrain of the same set point
                        (``+sp``) aborted at row 3. Every device must leave CBT
@@ -1088,9 +1096,11 @@ Test                   What it shows
 =====================  ===========================================================
 
 Both VREF tests read the field of the step's FSP copy in the clock in which a
-device enters CBT and in the clock in which it leaves, and not at the end of
-the run, because a failed training is followed by a restore of the stored
-set, which writes the stored VREF(CA) again.
+device first enters CBT in the run and in the clock of its last exit, which is
+the exit of the cleanup, and not at the end of the run, because a failed
+training is followed by a restore of the stored set, which writes the stored
+VREF(CA) again. A warm retrain can leave CBT for refresh before the abort, so
+the earlier exits are printed and not judged.
 
 Both CS tests judge every CS code against the device model's true centre
 within 2 taps and walk every CS pulse: the priming pulse, the pulses of CS
@@ -1129,15 +1139,24 @@ and s754 large                             points, so the change was refused wit
                                            untrained code, and the cold start after it kept
                                            FSP 1 at the initial fields. The warm change into a
                                            trained set point 1 is not reached on this RTL
-``rev_vref_restore``, s737 small   fail    no restore bound falls between the apply and the
-and s755 large                             VREF(CA) write: ``WDOG[9]`` 538 stops both and 539
-                                           lets both through (s737, ch0), and 733 and 734 do
-                                           the same in s755. After a restore stopped before
-                                           its apply, every device left CBT with the boot
+``rev_vref_restore``, abort, s737  fail    no abort lands between the apply and the VREF(CA)
+small and s755 large                       write. Every abort, written from the apply clock
+                                           back to 16 clocks before it while ``CH_STATE``
+                                           showed the restore (step 10) running, was
+                                           ignored. The run completed without ``ABORTED``
+                                           and ch0 took the stored VREF(CA) 4 clocks after
+                                           the stored codes. The aborted retrain that
+                                           follows left every device with the stored
                                            VREF(CA) that it held at its entry
-``rev_vref_warm``, s738 and s743   pass    every device left CBT with the chosen VREF(CA) of
-small (set point 0 and 1), s756            before the step, because this RTL commits the
-large (set point 1)                        chosen row at the apply of the final codes
+``rev_vref_restore``, watchdog,    fail    no restore bound falls between the apply and the
+s747 small                                 VREF(CA) write: ``WDOG[9]`` 535 stops both and 536
+                                           lets both through (ch0). After a restore stopped
+                                           before its apply, every device left CBT with the
+                                           boot VREF(CA) that it held at its entry
+``rev_vref_warm``, s738 and s743   pass    every device left CBT at its last exit with the
+small (set point 0 and 1), s756            chosen VREF(CA) of before the step, because this
+large (set point 1)                        RTL commits the chosen row at the apply of the
+                                           final codes
 ``rev_cs_cold``, 0x00, s739 small  fail    every channel failed set point 1 CBT with no pass.
 and s757 large                             1,728 of 1,740 CS pulses (s757) carried 0x00 while
                                            the lanes held 0x00, after 12 missed priming
@@ -1200,11 +1219,12 @@ The rows cover command bus training, write leveling and a warm set-point
 change at MR4 refresh rates 3, 4 and 5 (the nominal rate, twice and four
 times the nominal rate) with ``REF_POSTPONE`` set to 2, 4 and 8 (``+rate`` and
 ``+postpone``), in both builds. The seed names the row. Its first digit is the
-kind (9 CBT, 8 write leveling, 7 set-point change), the second the rate
-multiplier and the third the limit, so ``tb_ref_cbt_s942_small`` trains CBT at
-four times the nominal rate with a limit of 2. The CI set holds the small rows
-at four times the nominal rate, one small stopped restore and the small
-fallback row, and every other row is a regression row.
+kind (9 CBT, 8 write leveling, 7 set-point change, 6 a warm channel held
+through a borrowed training), the second the rate multiplier and the third the
+limit, so ``tb_ref_cbt_s942_small`` trains CBT at four times the nominal rate
+with a limit of 2. The CI set holds the small rows at four times the nominal
+rate, one small stopped restore, the small fallback row and the small
+borrowed row at the nominal rate, and every other row is a regression row.
 
 ====================  ==============================================================
 Rows                  What they show
@@ -1230,6 +1250,17 @@ Rows                  What they show
                       device-reset fallback with the cleanup timeout code, two
                       device resets and the devices initialized again, and every
                       rank handed back at zero
+``tb_ref_borrowed``   ``ref_borrowed``, with 17 VREF(CA) rows (``+rows``). A cold
+                      start names set point 1 and a warm change brings the clock
+                      back to set point 0. A cold start of ch0 alone then takes
+                      its cold mark, and ``CTRL.COLD_START`` must still read 1
+                      for the other channels. A change to set point 1 with
+                      ``RETRAIN`` follows, in which ch0 is warm and every other
+                      channel initializes its devices and trains set point 1 at
+                      the borrowed clock while ch0 waits. The owed checker is
+                      off for the first two runs, which other rows judge, and
+                      must judge exactly one warm run in the change. No rank of
+                      ch0 may owe more than ``REF_POSTPONE`` in any clock
 ====================  ==============================================================
 
 Cover points

@@ -265,10 +265,12 @@ task automatic test_ref_borrowed();
   save_results(0);
   save_results(1);
   ref_set_rate();
-  ref_dev_on = 1'b1;
 
-  // Bring the clock back to set point 0
-  $display("ref_borrowed: warm change to set point 0");
+  // Bring the clock back to set point 0 with the owed checker off, because the ref_sp_change rows
+  // judge this change
+  ref_warm_runs(runs_before);
+  dut.u_owed_chk.enabled = 1'b0;
+  $display("ref_borrowed: warm change to set point 0, owed checker off");
   clk_change(0, 0);
   clk_check_restored(0, "after the change to set point 0");
 
@@ -287,10 +289,12 @@ task automatic test_ref_borrowed();
                            v[PGW_CTRL_COLD_START], 1);
 
   // Change to set point 1 with retraining, channel 0 warm and the others cold
-  $display("ref_borrowed: change to set point 1 with RETRAIN, ch0 warm and the others cold");
+  $display("ref_borrowed: change to set point 1 with RETRAIN, ch0 warm and the others cold, owed checker on");
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
+  dut.u_owed_chk.enabled = 1'b1;
+  ref_dev_on = 1'b1;
   ref_warm_runs(runs_before);
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   request_init_all(1);

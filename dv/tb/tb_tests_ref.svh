@@ -1,6 +1,7 @@
 // Refresh tests of warm runs
 
 localparam integer REF_TBL_POSTPONE = 'hB0;
+localparam integer REF_TBL_PULLIN = 'hB3;
 
 // Device refresh check
 
@@ -44,20 +45,25 @@ end
 
 // Setup
 
-// Set every device's MR4 refresh rate (+rate, 4x by default) and the postponement limit (+postpone)
+// Set every device's MR4 refresh rate (+rate, 4x by default), the postponement limit
+// (+postpone) and the pull-in limit (+pullin)
 task automatic ref_set_rate();
   /*verilator no_inline_task*/
   integer c;
   integer rate;
   integer limit;
+  integer pullin;
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
   limit = table_entry(REF_TBL_POSTPONE) & 'hF;
+  pullin = table_entry(REF_TBL_PULLIN) & 'hF;
   if ($value$plusargs("postpone=%d", limit)) tb_pkg::tbl[REF_TBL_POSTPONE] = limit;
+  if ($value$plusargs("pullin=%d", pullin)) tb_pkg::tbl[REF_TBL_PULLIN] = pullin;
   for (c = 0; c < NUM_CH; c = c + 1) set_ref_rate_all(c, rate);
   reg_write(PGW_REG_TABLE_BASE + 16'(4 * REF_TBL_POSTPONE), 32'(limit));
+  reg_write(PGW_REG_TABLE_BASE + 16'(4 * REF_TBL_PULLIN), 32'(pullin));
   set_table_valid();
-  $display("ref: MR4 refresh rate %0d (%0dx nominal), postponement limit %0d", rate,
-           (rate >= 5) ? 4 : (rate == 4) ? 2 : 1, limit);
+  $display("ref: MR4 refresh rate %0d (%0dx nominal), postponement limit %0d, pull-in limit %0d",
+           rate, (rate >= 5) ? 4 : (rate == 4) ? 2 : 1, limit, pullin);
 endtask
 
 // Check that the owed checker is on and return its count of judged warm runs

@@ -1222,7 +1222,8 @@ times the nominal rate) with ``REF_POSTPONE`` set to 2, 4 and 8 (``+rate`` and
 kind (9 CBT, 8 write leveling, 7 set-point change, 6 a warm channel held
 through a borrowed training), the second the rate multiplier and the third the
 limit, so ``tb_ref_cbt_s942_small`` trains CBT at four times the nominal rate
-with a limit of 2. The CI set holds the small rows at four times the nominal
+with a limit of 2. A fourth digit gives ``REF_PULLIN`` (``+pullin``) where the
+row writes it, otherwise the table's value holds. The CI set holds the small rows at four times the nominal
 rate, one small stopped restore, the small fallback row and the small
 borrowed row at the nominal rate, and every other row is a regression row.
 

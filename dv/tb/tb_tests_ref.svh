@@ -252,8 +252,8 @@ task automatic test_ref_fallback();
   ref_dev_on = 1'b0;
 endtask
 
-// Hold set point 0 with channel 0 warm while channel 1 initializes its devices and trains set
-// point 1 at the borrowed clock, so that channel 0 waits through both with CKE low
+// Change to set point 1 with channel 0 warm while every other channel initializes its devices and
+// trains set point 1 at the borrowed clock, so that channel 0 waits through both
 task automatic test_ref_borrowed();
   /*verilator no_inline_task*/
   integer c;

@@ -1261,7 +1261,9 @@ Rows                  What they show
                       the borrowed clock while ch0 waits. The owed checker is
                       off for the first two runs, which other rows judge, and
                       must judge exactly one warm run in the change. No rank of
-                      ch0 may owe more than ``REF_POSTPONE`` in any clock
+                      ch0 may owe more than ``REF_POSTPONE`` in any clock, and
+                      every other channel must complete at set point 1 without
+                      error, with set point 1 trained
 ====================  ==============================================================
 
 Cover points

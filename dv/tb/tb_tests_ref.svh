@@ -309,6 +309,12 @@ task automatic test_ref_borrowed();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the change", c, v);
+
+    // Check that every cold channel trained set point 1
+    if (c == 0) continue;
+    check_eq($sformatf("ch%0d error code after its cold start", c), (v >> 16) & 'hF, PGW_ERR_NONE);
+    check_eq($sformatf("ch%0d set point after its cold start", c), v[26], 1);
+    check_eq($sformatf("ch%0d set point 1 trained after its cold start", c), v[25], 1);
   end
   check_eq("warm runs judged in the change", runs_after - runs_before, 1);
   ref_dev_on = 1'b0;

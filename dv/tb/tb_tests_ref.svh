@@ -1,6 +1,7 @@
 // Refresh tests of warm runs
 
 localparam integer REF_TBL_POSTPONE = 'hB0;
+localparam integer REF_TBL_PULLIN = 'hB3;
 
 // Device refresh check
 
@@ -44,20 +45,25 @@ end
 
 // Setup
 
-// Set every device's MR4 refresh rate (+rate, 4x by default) and the postponement limit (+postpone)
+// Set every device's MR4 refresh rate (+rate, 4x by default), the postponement limit
+// (+postpone) and the pull-in limit (+pullin)
 task automatic ref_set_rate();
   /*verilator no_inline_task*/
   integer c;
   integer rate;
   integer limit;
+  integer pullin;
   if (!$value$plusargs("rate=%d", rate)) rate = 5;
   limit = table_entry(REF_TBL_POSTPONE) & 'hF;
+  pullin = table_entry(REF_TBL_PULLIN) & 'hF;
   if ($value$plusargs("postpone=%d", limit)) tb_pkg::tbl[REF_TBL_POSTPONE] = limit;
+  if ($value$plusargs("pullin=%d", pullin)) tb_pkg::tbl[REF_TBL_PULLIN] = pullin;
   for (c = 0; c < NUM_CH; c = c + 1) set_ref_rate_all(c, rate);
   reg_write(PGW_REG_TABLE_BASE + 16'(4 * REF_TBL_POSTPONE), 32'(limit));
+  reg_write(PGW_REG_TABLE_BASE + 16'(4 * REF_TBL_PULLIN), 32'(pullin));
   set_table_valid();
-  $display("ref: MR4 refresh rate %0d (%0dx nominal), postponement limit %0d", rate,
-           (rate >= 5) ? 4 : (rate == 4) ? 2 : 1, limit);
+  $display("ref: MR4 refresh rate %0d (%0dx nominal), postponement limit %0d, pull-in limit %0d",
+           rate, (rate >= 5) ? 4 : (rate == 4) ? 2 : 1, limit, pullin);
 endtask
 
 // Check that the owed checker is on and return its count of judged warm runs
@@ -246,6 +252,74 @@ task automatic test_ref_fallback();
   ref_dev_on = 1'b0;
 endtask
 
+// Change to set point 1 with channel 0 warm while every other channel initializes its devices and
+// trains set point 1 at the borrowed clock, so that channel 0 waits through both
+task automatic test_ref_borrowed();
+  /*verilator no_inline_task*/
+  integer c;
+  integer rows;
+  integer runs_before;
+  integer runs_after;
+  reg [31:0] v;
+  config_random();
+  if (!$value$plusargs("rows=%d", rows)) rows = 17;
+  cfg_row_first = $urandom_range(0, 10);
+  cfg_row_last = cfg_row_first + rows - 1;
+  clk_eyes(0, 10);
+  clk_cold_start_sp1();
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
+  save_results(0);
+  save_results(1);
+  ref_set_rate();
+
+  // Bring the clock back to set point 0 with the owed checker off, because the ref_sp_change rows
+  // judge this change
+  ref_warm_runs(runs_before);
+  dut.u_owed_chk.enabled = 1'b0;
+  $display("ref_borrowed: warm change to set point 0, owed checker off");
+  clk_change(0, 0);
+  clk_check_restored(0, "after the change to set point 0");
+
+  // Cold start channel 0 alone, which leaves the cold mark of every other channel
+  $display("ref_borrowed: cold start of ch0 alone at set point 0");
+  clear_irq();
+  clear_monitor(1'b0);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  request_init(0, 0);
+  wait_inits();
+  reg_read(ch_reg(0, PGW_REG_CH_STATE), v);
+  $display("ref_borrowed: ch0 CH_STATE 0x%08h after its cold start", v);
+  check_eq("ch0 error code after its cold start", (v >> 16) & 'hF, PGW_ERR_NONE);
+  reg_read(PGW_REG_CTRL, v);
+  if (NUM_CH > 1) check_eq("CTRL.COLD_START with the other channels' marks held",
+                           v[PGW_CTRL_COLD_START], 1);
+
+  // Change to set point 1 with retraining, channel 0 warm and the others cold
+  $display("ref_borrowed: change to set point 1 with RETRAIN, ch0 warm and the others cold, owed checker on");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  dut.u_owed_chk.enabled = 1'b1;
+  ref_dev_on = 1'b1;
+  ref_warm_runs(runs_before);
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  request_init_all(1);
+  wait_inits();
+  ref_warm_runs(runs_after);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the change", c, v);
+
+    // Check that every cold channel trained set point 1
+    if (c == 0) continue;
+    check_eq($sformatf("ch%0d error code after its cold start", c), (v >> 16) & 'hF, PGW_ERR_NONE);
+    check_eq($sformatf("ch%0d set point after its cold start", c), v[26], 1);
+    check_eq($sformatf("ch%0d set point 1 trained after its cold start", c), v[25], 1);
+  end
+  check_eq("warm runs judged in the change", runs_after - runs_before, 1);
+  ref_dev_on = 1'b0;
+endtask
+
 // Run a test of this file by name
 task automatic run_ref_test(input string name);
   /*verilator no_inline_task*/
@@ -253,6 +327,7 @@ task automatic run_ref_test(input string name);
     "ref_sp_change": test_ref_sp_change();
     "ref_stopped": test_ref_stopped();
     "ref_fallback": test_ref_fallback();
+    "ref_borrowed": test_ref_borrowed();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

@@ -54,8 +54,11 @@ The current release contains:
 - a command engine for MRW, MRR, MPC (read-calibration bursts included), CBT
   pulses, CKE and RESET, timed by the table and by the controller's own last
   commands,
-- device initialization on a cold start, and a sequencer with a cycle watchdog
-  on every step, retries, software abort, cleanup and a device-reset fallback,
+- device initialization on a cold start and on every start whose devices
+  have not completed one since their last reset, and a sequencer with a cycle
+  watchdog on every step, retries, software abort, cleanup and a device-reset
+  fallback. A stopped device initialization, and a failure after the
+  operating switch with no stored set to restore, hold the devices in reset,
 - two-dimensional command bus training of every rank: CS centering with
   pulses that alternate a pattern and its complement, held on CA over the
   pulse's slot, and pass on any changed feedback bit, per-bit deskew of the
@@ -82,13 +85,14 @@ The current release contains:
   the deskew of its 18 bits and sweeps a common offset on one composite lane.
   Every trained code and VREF is stored and restored. Every step is enabled
   in `STEP_EN` after reset,
-- refresh during warm starts: an owed count per rank at the table's tREFI
-  scaled by the MR4 refresh rate, REFab between probes through an arbiter in
-  front of the command port, write-leveling and CBT mode left for refresh
-  when the count nears the postponement limit, and the refreshes owed paid
-  before `dfi_init_complete` (except after a restore stopped at the set
-  point 1 clock, a known issue). Refresh is not pulled in ahead of a mode
-  that blocks it,
+- refresh during warm starts: a signed owed count per rank at the table's
+  tREFI scaled by the MR4 refresh rate, REFab between probes through an
+  arbiter in front of the command port, refresh pulled in up to the table's
+  `REF_PULLIN` before every entry into CBT or write-leveling mode and before
+  the operating switch, the mode left for refresh when the owed count plus
+  the way back would reach `REF_POSTPONE`, channels that wait at a barrier of
+  a warm change with CKE high and refreshing, and each rank handed back at
+  zero before `dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
   per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
@@ -102,7 +106,8 @@ The current release contains:
   retrain inside the restore when the edge has moved too far,
 - the phyupd and ctrlupd handshakes with the stagger arbiter, the fit check
   against the blackout limit, withdrawal after `T_PHYUPD_RESP`, back-off and
-  the blackout meter,
+  the blackout meter. A `dfi_init_start` that rises inside a window is kept
+  and accepted once the window's commands have returned,
 - shadow, active, trained and snapshot delay registers that change only in
   initialization or granted windows, and a committed VREF mirror per rank and
   FSP copy that starts at the boot value of its map register,

@@ -275,18 +275,20 @@ seeds, one run per row.
   see the hold.
 - A way back into CBT after a refresh leave takes about 1,050 DFI clocks
   with the default test table, longer than a quarter of tREFI at four times
-  the nominal rate. The unit serves one probe after every way back before it
-  can leave again, so with a postponement limit of 2 the owed count reaches
-  3 and the step can outrun its watchdog. The refresh rows therefore run
-  with the table's limit of 8. A warm retrain with CBT at four times the
-  nominal rate meets that limit with no margin in the small build (8 owed in
-  `dqt_refresh_4x_cbt` and `rel_refresh_cs00`, and 8.04 by the device
-  model's finer count). With a limit of 2, `tb_ref_cbt_s942_small` owes 3
-  (a listed known failure).
-- A restore stopped by its bound at the set point 1 clock completes without
-  paying the refreshes owed, because refresh is closed while a restore runs
-  there (`tb_ref_stopped_s761_small` hands back 6 owed, a listed known
-  failure).
+  the nominal rate. The pull-in before every way back covers it, and the
+  table's `REF_BACK_CBT` and `REF_BACK_WL` give the way back's length in
+  tREFI for the leave rule. The table must keep `4*REF_BACK` below
+  `REF_POSTPONE + REF_PULLIN`, or a step leaves its mode at every boundary.
+- Refresh stays closed while a restore runs at the set point 1 clock, and
+  such a restore has no pull-in of its own. A restore stopped by its bound
+  there pays nothing owed before it ends and relies on the credit that the
+  change's pull-in left. With `REF_PULLIN` 2 the credit runs out and
+  `tb_ref_stopped_s7612_small` hands two REFab back owed (a listed known
+  failure). The interface promises a hand-back at zero, and the unit
+  specification's refresh guarantee leaves this case out, so the two
+  documents disagree here. After such a stopped restore the channel also
+  enters MC at the set point 1 clock with the default codes, which need not
+  decode there.
 - The watchdog rows of the FSP copy step (`rev_fsp_copy` with
   `+copy_wdog`) use a bound of 2 clocks, so no expiry falls inside a rank's
   write, and its abort rows stop one channel after rank 0's VREF(CA) write
@@ -294,12 +296,14 @@ seeds, one run per row.
   points, so a change to set point 1 after it is refused with the untrained
   code, and `rev_fsp_fallback` checks the cold start that follows. No copy
   write after the fallback is reached.
-- No restore bound stops a restore between its apply and its VREF(CA)
-  field write (a bound one clock shorter stops the apply as well), so
+- No stop lands between a restore's apply and its VREF(CA) field write. A
+  restore bound ends the restore only before its next slot read (a bound one
+  clock shorter stops the apply as well), an `ABORT` written while
+  `CH_STATE` shows the restore step is ignored, and a new
+  `mc_dfi_init_start` lets the field write out before the run restarts. So
   `rev_vref_restore` cannot make the case that the commit at the field write
-  fixes, and it is a listed known failure. After a restore stopped before
-  its apply, it shows every device leaving the aborted CBT step with the
-  VREF(CA) that it held at its entry.
+  fixes, and its rows are listed known failures. The interface does not say
+  whether `ABORT` stops a restore.
 - An attempt of a borrowed CBT step that is retried inside CBT takes the
   defaults and loads the boot VREF(CA), and leaves the VREF(CA) mirror of FSP
   copy 1 as it was. When the failed attempt had already loaded its chosen
@@ -318,21 +322,15 @@ seeds, one run per row.
   keeps its reset value while the mirror holds `BOOT`, and the check counts
   the field apart instead of failing it. Most tests draw such `BOOT` values
   for VREF(DQ) and for the VREF(CA) of FSP copy 1.
-- A warm set-point change holds CKE low across the barrier wait and the
-  switch without pulling refresh in. At four times the nominal rate a rank
-  owes 5 to 6 refreshes after the switch (`tb_ref_sp_change_s742_small` and
-  `tb_ref_sp_change_s744_small` with limits 2 and 4, and
-  `tb_ref_stopped_s761_small` and `tb_ref_stopped_s760_small` with limit 4,
-  all listed known failures).
-- At the nominal rate and twice the nominal rate, a warm run hands ranks back
-  ahead by one to five refreshes, counted with each device's MR4 weight
-  (-4/4 tREFI in `tb_rel_refresh_leaves_s718_small` and -6/4 tREFI in
-  `tb_rel_refresh_leaves_s719_large`, down to -22/4 tREFI in
-  the `tb_ref_cbt`, `tb_ref_wl` and `tb_ref_sp_change` rows at rates 3 and
-  4, all listed known failures). The block weighs every tick as 4 until its
-  MR4 read has returned and does not wait out credit before
-  `dfi_init_complete`. A held-off MR4 read is the likely source of the extra
-  REFab, but this has not been confirmed.
+- A warm set-point change waits at each barrier with CKE high and pulls in
+  once every gathered channel has arrived. At four times the nominal rate
+  with a limit of 2, the large build's switch and restore at set point 1
+  still use up the credit, and ranks owe 3 (`tb_ref_sp_change_s742_large`,
+  a listed known failure).
+- The pull-in at a CBT entry now covers the coarse part of the CS search,
+  so no refresh leave falls there, and `rel_refresh_leaves`, which asks for
+  a way back inside the coarse part of a CS search, is a listed known
+  failure in both builds.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` sweep VREF(CA) from below the
@@ -356,14 +354,6 @@ seeds, one run per row.
   the ports, so no proof of equivalence can hold. The proofs of the other
   faults that no test kills, and their assumptions, are in
   `dv/mutants/equiv/README.rst`.
-- The tracking window program can take longer than the worst-case window
-  length that the drift-tracking section of the unit specification gives.
-  With `T_RDLAT` 2 at set point 0 in the small build it took 55 clocks
-  against 53 with one calibration burst and `T_MRR` 12, and 57 against 55
-  with two bursts and `T_MRR` 10, and the bound checkers flag both
-  (`tb_kill_trk_mrr_s803_small` and `tb_kill_trk_mrr_s804_small`, listed
-  known failures of `make regress`). Whether the formula or the design is
-  wrong was not decided.
 - The tracking residual and blackout figures come from one fixed seed per
   test. A gate or sampler move past the top of the combined range (coarse
   field 15) is checked only by the reference model's self-test, because no
@@ -476,52 +466,36 @@ seeds, one run per row.
   would be taken for such a leave. No test makes one.
 - A controller command that addresses both ranks in one phase gets rank 0's
   CA codes in the PHY model. The tests send commands to one rank at a time.
-- `pgw_seq` holds about 660 lines of logic after its run status moved into
+- `pgw_seq` holds about 680 lines of logic after its run status moved into
   `pgw_seq_stat`, above the split size of about 600, because the FSP copy
-  step and the read gate retrain inside a re-acquire run went into its step
-  order after the split.
+  step, the read gate retrain inside a re-acquire run, the reset holds of a
+  stopped initialization and the barrier wait of a warm change went into its
+  step order after the split. It was not split again.
+- An `ABORT` written in the first clocks after the fall of
+  `mc_dfi_init_start`, before the first step of a warm run has started, is
+  ignored and the run goes on (seen 5 and 6 clocks after the fall in
+  `race_wl_abort`), while `CH_STATE` already shows the channel busy. The
+  interface does not say what an abort does before a step runs.
 - The read gate retrain after a far re-acquire runs only where `STEP_EN[3]`
   is set, which only the `trk_regate` rows do among the tracking rows. A
   stop, an abort or a watchdog expiry inside that retrain, a retrain that
   fails and a second re-acquire that is still too far are not tested, and
   `CH_STEP_STATUS` does not show step 3 as passed after such a retrain.
 - Every row that `dv/tests/tests.txt` lists as `known` runs and fails for
-  the reason given here. The refresh rows fail because the block does not
-  pull refresh in yet. It does not wait out credit before
-  `dfi_init_complete` and reads a pull-in limit of 0 from a table without
-  the `REF_PULLIN` entry, so a rank handed back ahead fails the owed checker.
+  the reason given here.
   - `tb_rel_refresh_leaves_s718_small`, `tb_rel_refresh_leaves_s719_large`:
-    a rank handed back ahead (-4/4 and -6/4 tREFI).
-  - `tb_ref_cbt_s942_small`, `tb_ref_cbt_s942_large`: 3 owed in CBT at 4x,
-    limit 2.
-  - `tb_ref_cbt_s912`, `s914`, `s918`, `s922`, `s924` and `s928`, small and
-    large (twelve rows): ranks handed back or held 1 to 5 REFab ahead at 1x
-    and 2x.
-  - `tb_ref_wl_s814`, `s818`, `s824` and `s828`, small and large (eight
-    rows): ranks 1 REFab ahead after write leveling at 1x and 2x.
-  - `tb_ref_sp_change_s742_small`, `tb_ref_sp_change_s742_large`,
-    `tb_ref_sp_change_s744_small`, `tb_ref_sp_change_s744_large`: 4 to 6
-    owed across a warm set-point change at 4x with limits 2 and 4, CKE low
-    without pull-in.
-  - `tb_ref_sp_change_s748_large`: 1 REFab owed at `dfi_init_complete`.
-  - `tb_ref_sp_change_s712`, `s714`, `s718`, `s722`, `s724` and `s728`,
-    small and large (twelve rows): ranks ahead by 1 to 2 REFab after a warm
-    change at 1x and 2x.
-  - `tb_ref_stopped_s760_small`, `tb_ref_stopped_s760_large`,
-    `tb_ref_stopped_s761_small`, `tb_ref_stopped_s761_large`: a stopped
-    restore owes 5 across the switch and hands ranks back owing.
-  - `tb_ref_fallback_s790_large`: 5 owed after the device-reset fallback in
-    the large build, against a limit of 4.
-  - `tb_rel_warm_stopped_s707_small`, `tb_rel_warm_stopped_s707_large`:
-    the restore stopped at the set point 1 clock completes with one or two
-    REFab owed at `dfi_init_complete`, because refresh is closed while a
-    restore runs there. The retrain with `RETRAIN` after it now trains.
+    no way back falls inside the coarse part of a CS search (above).
+  - `tb_ref_sp_change_s742_large`: 3 owed at set point 1 at four times the
+    rate, limit 2 (above).
+  - `tb_ref_stopped_s7612_small`: two REFab owed at the hand-back after a
+    restore stopped at the set point 1 clock with `REF_PULLIN` 2 (above).
+  - `tb_ref_borrowed_s618_small`, `tb_ref_borrowed_s618_large`,
+    `tb_ref_borrowed_s648_small`: BORROWED_REASON
   - `tb_cbt_cs_range_s344_large`: 30 of 32 eyes, two CS eyes near the ends
     of the range (above).
-  - `tb_kill_trk_mrr_s803_small`, `tb_kill_trk_mrr_s804_small`: the tracking
-    window longer than the worst-case formula (above).
-  - `tb_rev_vref_restore_s737_small`, `tb_rev_vref_restore_s755_large`: no
-    restore bound falls between the apply and the VREF(CA) write (above).
+  - `tb_rev_vref_restore_s737_small`, `tb_rev_vref_restore_s747_small`,
+    `tb_rev_vref_restore_s755_large`: no stop lands between the apply and
+    the VREF(CA) write (above).
   - `tb_rev_cs_cold_s739_small`, `tb_rev_cs_cold_s740_small`,
     `tb_rev_cs_cold_s757_large`, `tb_rev_cs_cold_s758_large`,
     `tb_rev_cs_warm_s741_small`, `tb_rev_cs_warm_s742_small`,

@@ -35,6 +35,12 @@ case " $plusargs " in
     exit 2
     ;;
 esac
+case " $plusargs " in
+  *" +test=race_trk_len "*)
+    echo "ERROR: $test times the tracking windows inside a channel, which the netlist does not keep"
+    exit 2
+    ;;
+esac
 
 netlist=build/synth/$build/pgw_top.v
 out=$PWD/build/gls/$test

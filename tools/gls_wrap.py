@@ -21,9 +21,10 @@ WATCHED_NETS = (
     "eye_res_max",
     "eye_res_no_eye",
 )
-# The testbench's mirror check reads these channel nets, which the flat netlist
-# does not keep. The wrapper declares them undriven so that the testbench
-# builds, and gls.sh refuses a row that turns the mirror check on.
+# The testbench's mirror check and the race tests' window timer read these
+# channel nets, which the flat netlist does not keep. The wrapper declares them
+# undriven so that the testbench builds, and gls.sh refuses a row that turns the
+# mirror check on or times the tracking windows.
 MIRROR_STUB = [
     "  // Channel nets of the mirror check, left undriven",
     "  genvar ch;",
@@ -48,6 +49,18 @@ MIRROR_STUB_MODULES = [
     "  pgw_gls_dly_nets #(",
     "      .NUM_RANK(NUM_RANK)",
     "  ) u_dly ();",
+    "",
+    "  pgw_gls_trk_nets u_trk ();",
+    "",
+    "endmodule",
+    "",
+    "module pgw_gls_trk_nets ();",
+    "",
+    "  wire dfi_upd_go;",
+    "  wire [7:0] trk_upd_len;",
+    "  wire trk_cmd_valid;",
+    "  wire cmd_ready;",
+    "  wire trk_upd_done;",
     "",
     "endmodule",
     "",

@@ -187,6 +187,10 @@ module pgw_seq_ref (
   reg [NUM_RANK*UNREAD_W-1:0] unread_next;
   reg [NUM_RANK-1:0] known_q;
   reg [NUM_RANK-1:0] known_next;
+  reg [NUM_RANK-1:0] give_back_q;
+  reg [NUM_RANK-1:0] give_back_next;
+  reg [UNREAD_W+WEIGHT_W-1:0] surplus_q;
+  reg [UNREAD_W+WEIGHT_W-1:0] surplus_next;
 
   // Find the start of a run and the ticks
   wire init_fall = init_start_q & ~mc_dfi_init_start;
@@ -330,7 +334,10 @@ module pgw_seq_ref (
   wire [2:0] rate = rate_shifted[2:0] & rate_mask;
   wire [WEIGHT_W-1:0] rate_weight = (rate <= 3'd3) ? WEIGHT_1X : ((rate == 3'd4) ? WEIGHT_2X : WEIGHT_4X);
 
-  // Keep each rank's owed count in quarters
+  // Keep each rank's owed count in quarters. The surplus of an MR4 read is
+  // taken back a clock after the read returns, because the read data comes
+  // straight from the PHY's samples and the count's adders would follow it in
+  // one clock.
   wire ref_sent = send_go & ~sel_read_q;
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
@@ -342,6 +349,7 @@ module pgw_seq_ref (
   integer k;
 
   always @* begin
+    surplus_next = surplus_q;
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
       held = $signed(count_q[k*COUNT_W+:COUNT_W]);
@@ -357,9 +365,11 @@ module pgw_seq_ref (
       if (grow && !known_q[k] && !(&unread)) unread = unread + 1'b1;
       excess  = WEIGHT_4X - rate_weight;
       surplus = {{WEIGHT_W{1'b0}}, unread} * {{UNREAD_W{1'b0}}, excess};
-      if (read_back && mine) begin
-        held = (held - $signed({1'b0, surplus}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus});
+      if (read_back && mine) surplus_next = surplus;
+      if (give_back_q[k]) begin
+        held = (held - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus_q});
       end
+      give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
       if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
 
@@ -395,12 +405,16 @@ module pgw_seq_ref (
       read_due_q <= {NUM_RANK{1'b0}};
       unread_q <= {NUM_RANK * UNREAD_W{1'b0}};
       known_q <= {NUM_RANK{1'b0}};
+      give_back_q <= {NUM_RANK{1'b0}};
+      surplus_q <= {(UNREAD_W + WEIGHT_W) {1'b0}};
     end else begin
       count_q <= count_next;
       weight_q <= weight_next;
       read_due_q <= read_due_next;
       unread_q <= unread_next;
       known_q <= known_next;
+      give_back_q <= give_back_next;
+      surplus_q <= surplus_next;
     end
   end
 

@@ -145,6 +145,7 @@ module pgw_chan (
     chan_join,
     chan_join_sp,
     chan_join_cold,
+    chan_join_borrow,
     chan_ca_trained,
     csr_rdq_cfg,
     csr_rvref_cfg,
@@ -330,6 +331,7 @@ module pgw_chan (
   output wire chan_join;
   output wire chan_join_sp;
   output wire chan_join_cold;
+  output wire chan_join_borrow;
   output wire [2*NUM_RANK-1:0] chan_ca_trained;
 
   // DQ training configuration
@@ -1036,6 +1038,7 @@ module pgw_chan (
       .seq_join(chan_join),
       .seq_join_sp(chan_join_sp),
       .seq_join_cold(chan_join_cold),
+      .seq_join_borrow(chan_join_borrow),
       .seq_sw_op(seq_sw_op),
       .seq_sw_zero(seq_sw_zero),
       .seq_sw_wait(seq_sw_wait),

@@ -87,6 +87,7 @@ module pgw_seq (
     seq_join,
     seq_join_sp,
     seq_join_cold,
+    seq_join_borrow,
     seq_sw_op,
     seq_sw_zero,
     seq_sw_wait,
@@ -221,6 +222,7 @@ module pgw_seq (
   output wire seq_join;
   output wire seq_join_sp;
   output wire seq_join_cold;
+  output wire seq_join_borrow;
   output wire seq_sw_op;
   output wire seq_sw_zero;
   output wire seq_sw_wait;
@@ -472,6 +474,7 @@ module pgw_seq (
   assign seq_join = (state_q == ST_JOIN);
   assign seq_join_sp = target_q;
   assign seq_join_cold = cold_q;
+  assign seq_join_borrow = seq_join && target_q && want_borrow;
   assign seq_sw_op = (state_q == ST_OP_WAIT);
   assign seq_sw_zero = (state_q == ST_ZERO_WAIT) && clk_sp;
 

@@ -19,6 +19,7 @@ module pgw_seq_clk (
     chan_join,
     chan_join_sp,
     chan_join_cold,
+    chan_join_borrow,
     chan_own,
     chan_busy,
     chan_sw_ready,
@@ -65,6 +66,7 @@ module pgw_seq_clk (
   input wire [NUM_CH-1:0] chan_join;
   input wire [NUM_CH-1:0] chan_join_sp;
   input wire [NUM_CH-1:0] chan_join_cold;
+  input wire [NUM_CH-1:0] chan_join_borrow;
   input wire [NUM_CH*2-1:0] chan_own;
   input wire [NUM_CH-1:0] chan_busy;
   input wire [NUM_CH-1:0] chan_sw_ready;
@@ -145,7 +147,11 @@ module pgw_seq_clk (
   wire in_work = (phase_q == PGW_CK_PHASE_WORK);
 
   wire gather_expired = in_gather && (gather_rem_q == 0);
-  wire gather_done = in_gather && !clk_sw_busy && (&gather_ok) && (|join_target);
+  // Give up a change that gathers a warm channel with one that needs the borrowed CBT,
+  // because the warm channel would wait with CKE low and no refresh through that step.
+  wire join_clash = (|(join_target & ~chan_join_cold)) && (|(join_target & chan_join_borrow));
+  wire gather_done = in_gather && !clk_sw_busy && (&gather_ok) && (|join_target) && !join_clash;
+  wire gather_clash = in_gather && (&gather_ok) && join_clash;
   wire sw_arrived = in_switch && (clk_sp == clk_sp_req);
   wire sw_overdue = in_switch && !sw_arrived && !late_q && (sw_time_q == t_sw_max);
 
@@ -257,7 +263,7 @@ module pgw_seq_clk (
             clk_go <= join_target;
             gathered_q <= join_target;
             phase_q <= PGW_CK_PHASE_BARRIER;
-          end else if (gather_expired) begin
+          end else if (gather_expired || gather_clash) begin
             clk_fail <= join_target;
             gathered_q <= join_target;
             err_q <= 1'b1;

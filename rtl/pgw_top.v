@@ -281,6 +281,7 @@ module pgw_top (
   wire [NUM_CH-1:0] ch_join;
   wire [NUM_CH-1:0] ch_join_sp;
   wire [NUM_CH-1:0] ch_join_cold;
+  wire [NUM_CH-1:0] ch_join_borrow;
   wire [NUM_CH*NUM_RANK*2-1:0] ch_ca_trained;
   wire [31:0] clk_status;
   wire [31:0] clk_count;
@@ -464,6 +465,7 @@ module pgw_top (
       .chan_join(ch_join),
       .chan_join_sp(ch_join_sp),
       .chan_join_cold(ch_join_cold),
+      .chan_join_borrow(ch_join_borrow),
       .chan_own(ch_own),
       .chan_busy(ch_busy),
       .chan_sw_ready(ch_sw_ready),
@@ -625,6 +627,7 @@ module pgw_top (
           .chan_join(ch_join[ch]),
           .chan_join_sp(ch_join_sp[ch]),
           .chan_join_cold(ch_join_cold[ch]),
+          .chan_join_borrow(ch_join_borrow[ch]),
           .chan_ca_trained(ch_ca_trained[ch*NUM_RANK*2+:NUM_RANK*2]),
           .csr_rdq_cfg(csr_rdq_cfg),
           .csr_rvref_cfg(csr_rvref_cfg),

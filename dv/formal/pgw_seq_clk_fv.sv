@@ -8,6 +8,7 @@ module pgw_seq_clk_fv (
     clk_sp_cur,
     chan_join,
     chan_join_sp,
+    chan_join_borrow,
     chan_own,
     chan_busy,
     chan_sw_ready,
@@ -38,6 +39,7 @@ module pgw_seq_clk_fv (
   input wire clk_sp_cur;
   input wire [NUM_CH-1:0] chan_join;
   input wire [NUM_CH-1:0] chan_join_sp;
+  input wire [NUM_CH-1:0] chan_join_borrow;
   input wire [NUM_CH*2-1:0] chan_own;
   input wire [NUM_CH-1:0] chan_busy;
   input wire [NUM_CH-1:0] chan_sw_ready;
@@ -78,6 +80,7 @@ module pgw_seq_clk_fv (
       .clk_fail(clk_fail),
       .chan_join(chan_join),
       .chan_join_sp(chan_join_sp),
+      .chan_join_borrow(chan_join_borrow),
       .chan_own(chan_own),
       .chan_busy(chan_busy),
       .chan_sw_ready(chan_sw_ready),

@@ -137,6 +137,7 @@ module pgw_seq_fv (
   wire seq_join;
   wire seq_join_sp;
   wire seq_join_cold;
+  wire seq_join_borrow;
   wire seq_sw_op;
   wire seq_sw_zero;
   wire [NUM_RANK*2-1:0] seq_ca_trained;
@@ -229,6 +230,7 @@ module pgw_seq_fv (
       .seq_join(seq_join),
       .seq_join_sp(seq_join_sp),
       .seq_join_cold(seq_join_cold),
+      .seq_join_borrow(seq_join_borrow),
       .seq_sw_op(seq_sw_op),
       .seq_sw_zero(seq_sw_zero),
       .seq_sw_wait(seq_sw_wait),

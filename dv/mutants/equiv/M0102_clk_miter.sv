@@ -10,6 +10,7 @@ module tb_m0102_clk_miter (
     chan_join,
     chan_join_sp,
     chan_join_cold,
+    chan_join_borrow,
     chan_own,
     chan_busy,
     chan_sw_ready,
@@ -28,6 +29,7 @@ module tb_m0102_clk_miter (
   input wire [3:0] chan_join;
   input wire [3:0] chan_join_sp;
   input wire [3:0] chan_join_cold;
+  input wire [3:0] chan_join_borrow;
   input wire [7:0] chan_own;
   input wire [3:0] chan_busy;
   input wire [3:0] chan_sw_ready;
@@ -77,6 +79,7 @@ module tb_m0102_clk_miter (
       .chan_join(chan_join),
       .chan_join_sp(chan_join_sp),
       .chan_join_cold(chan_join_cold),
+      .chan_join_borrow(chan_join_borrow),
       .chan_own(chan_own),
       .chan_busy(chan_busy),
       .chan_sw_ready(chan_sw_ready),
@@ -107,6 +110,7 @@ module tb_m0102_clk_miter (
       .chan_join(chan_join),
       .chan_join_sp(chan_join_sp),
       .chan_join_cold(chan_join_cold),
+      .chan_join_borrow(chan_join_borrow),
       .chan_own(chan_own),
       .chan_busy(chan_busy),
       .chan_sw_ready(chan_sw_ready),

@@ -188,6 +188,8 @@ module tb_m0102_seq_miter (
   wire [0:0] gate_seq_join_sp;
   wire [0:0] gold_seq_join_cold;
   wire [0:0] gate_seq_join_cold;
+  wire [0:0] gold_seq_join_borrow;
+  wire [0:0] gate_seq_join_borrow;
   wire [0:0] gold_seq_sw_op;
   wire [0:0] gate_seq_sw_op;
   wire [0:0] gold_seq_sw_zero;
@@ -304,6 +306,7 @@ module tb_m0102_seq_miter (
       .seq_join(gold_seq_join),
       .seq_join_sp(gold_seq_join_sp),
       .seq_join_cold(gold_seq_join_cold),
+      .seq_join_borrow(gold_seq_join_borrow),
       .seq_sw_op(gold_seq_sw_op),
       .seq_sw_zero(gold_seq_sw_zero),
       .seq_sw_wait(gold_seq_sw_wait),
@@ -407,6 +410,7 @@ module tb_m0102_seq_miter (
       .seq_join(gate_seq_join),
       .seq_join_sp(gate_seq_join_sp),
       .seq_join_cold(gate_seq_join_cold),
+      .seq_join_borrow(gate_seq_join_borrow),
       .seq_sw_op(gate_seq_sw_op),
       .seq_sw_zero(gate_seq_sw_zero),
       .seq_sw_wait(gate_seq_sw_wait),
@@ -469,6 +473,7 @@ module tb_m0102_seq_miter (
     assert (gold_seq_join == gate_seq_join);
     assert (gold_seq_join_sp == gate_seq_join_sp);
     assert (gold_seq_join_cold == gate_seq_join_cold);
+    assert (gold_seq_join_borrow == gate_seq_join_borrow);
     assert (gold_seq_sw_op == gate_seq_sw_op);
     assert (gold_seq_sw_zero == gate_seq_sw_zero);
     assert (gold_seq_sw_wait == gate_seq_sw_wait);

@@ -452,7 +452,17 @@ refresh in, write FSP-OP and drop CKE.
    than ``T_SKEW`` plus ``T_PHYUPD_RESP`` plus ``BLACKOUT_LIMIT`` clocks from
    the start of the change, the change is abandoned. Every gathered channel
    then completes at once at the old set point, without a command, with the
-   clock error code and the failed interrupt.
+   clock error code and the failed interrupt. A change to set point 1 is also
+   abandoned in this way, once every channel is gathered or in RESET, when it
+   gathers a warm start together with a channel that needs the borrowed
+   command bus training of phase 3. The warm channel could not refresh its
+   devices through that phase, which lasts far longer than the refresh
+   interval. Each channel consumed its ``CTRL.COLD_START`` and
+   ``CTRL.RETRAIN`` marks when it accepted the initialization, so the
+   abandoned change leaves no mark behind. To train set point 1 at the
+   borrowed clock, you mark a cold start again (with ``RETRAIN`` if set point
+   1 is already trained) and start every channel that is not in RESET with a
+   cold start that names set point 1.
 2. Device initialization. Each channel with a cold start initializes its
    devices at the set point 0 clock, when the change is to set point 1. When
    set point 0 is not yet trained, it then trains set point 0 completely and

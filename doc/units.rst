@@ -497,7 +497,8 @@ Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run
 at once with the untrained code, without a command. Every other request raises
 ``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
-shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start.
+shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start,
+and ``seq_join_borrow`` with a join whose run needs the borrowed CBT step.
 A ``clk_fail`` pulse while it waits completes the run at once with the clock
 code.
 
@@ -773,7 +774,8 @@ has just been passed never looks like a new request.
 
 Inside the channel, ``chan_sw_ask`` is also high, with ``chan_sw_sp`` 0,
 while the sequencer raises ``seq_sw_zero``, and that wait counts as ready.
-``chan_join_cold`` is the sequencer's ``seq_join_cold``.
+``chan_join_cold`` is the sequencer's ``seq_join_cold``, and
+``chan_join_borrow`` its ``seq_join_borrow``.
 
 The coordinator switches the clock to a borrowed set point ``X`` when every
 gathered channel is ready and at least one asks for ``X``, with ``X``
@@ -791,20 +793,22 @@ pulls refresh in and drops CKE.
 The sequencer of each channel meets the coordinator before its run starts and
 at the operating switch through these further signals.
 
-==================  =====  =====  ===============================================
-Signal              Dir    Width  Meaning
-==================  =====  =====  ===============================================
-``chan_join``       out    1      the sequencer holds an accepted request and
-                                  waits for ``clk_go``
-``chan_join_sp``    out    1      set point that the request names
-``chan_join_cold``  out    1      the request is a cold start
-``clk_go``          in     1      one-clock pulse, the run may start
-``clk_fail``        in     1      one-clock pulse, the change gave up or a switch
-                                  exceeded ``T_SW_MAX``
-``clk_chg``         in     1      a change is running, sampled with ``clk_go``
-``clk_op_done``     in     1      the running change has made its operating
-                                  switch
-==================  =====  =====  ===============================================
+====================  =====  =====  ===============================================
+Signal                Dir    Width  Meaning
+====================  =====  =====  ===============================================
+``chan_join``         out    1      the sequencer holds an accepted request and
+                                    waits for ``clk_go``
+``chan_join_sp``      out    1      set point that the request names
+``chan_join_cold``    out    1      the request is a cold start
+``chan_join_borrow``  out    1      the request names set point 1 and its run
+                                    needs the borrowed CBT step
+``clk_go``            in     1      one-clock pulse, the run may start
+``clk_fail``          in     1      one-clock pulse, the change gave up or a switch
+                                    exceeded ``T_SW_MAX``
+``clk_chg``           in     1      a change is running, sampled with ``clk_go``
+``clk_op_done``       in     1      the running change has made its operating
+                                    switch
+====================  =====  =====  ===============================================
 
 Set-point coordinator (pgw_seq_clk)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -859,6 +863,15 @@ clocks. On expiry the coordinator pulses ``clk_fail`` to every joined channel
 of the target, sets ``CLK_STATE.ERR``, counts the change as abandoned and
 returns to phase 0. Each of those channels completes at once without a
 command.
+
+A sequencer raises ``chan_join_borrow`` while it joins for set point 1 with a
+cold start that will run the borrowed CBT step. When every channel has joined
+or rests in RESET, and the joins of the target include a warm one
+(``chan_join_cold`` low) and one with ``chan_join_borrow`` high, the
+coordinator gives the change up exactly as on expiry instead of pulsing
+``clk_go``. A warm channel would otherwise wait with CKE low and without
+refresh through every borrowed switch, and no refresh interval bounds that
+wait.
 
 The switch timer counts the clocks of the switch phase. When it passes
 ``T_SW_MAX``, the coordinator sets ``CLK_STATE.ERR`` and pulses ``clk_fail``
@@ -1037,7 +1050,8 @@ its count lies between -3 and 3 quarters when ``mc_dfi_init_complete`` rises.
 The first bound holds as long as the table's ``B`` covers the way backs and a
 leave of CBT takes fewer than ``Q`` clocks. The last holds unless a restore at
 the set point 1 clock is stopped after the count has passed zero, because
-refresh is closed there. The testbench checks these bounds on every warm
+refresh is closed there. A warm run never waits through a borrowed CBT step,
+because the coordinator gives up a change that would gather it with one. The testbench checks these bounds on every warm
 start of the refresh tests.
 
 Ports

@@ -974,12 +974,16 @@ Test                      What it shows
                           noise. Every device must leave CBT with the committed
                           VREF(CA) of the copy that the step writes, and at set
                           point 1 the other copy must keep its value
-``rel_store_abort``       aborts of every channel spread over the last clocks of
-                          a retrain at set point 0, alternating between two eye
-                          placements, each followed by a restore. Every rank's
-                          stored set equals one whole set of a clean run, the
-                          PHY codes after the restore equal it, and the aborts
-                          must land on both sides of the write
+``rel_store_abort``       aborts of every channel spread over a retrain at set
+                          point 0 around the end of its steps, alternating between
+                          two eye placements, each followed by a restore. The clean
+                          runs poll ``CH_STATE.STEP`` of every channel to find
+                          where the channels leave their last step, and the aborts
+                          then run from ``+span`` clocks before the earliest end
+                          to ``+span`` clocks after the latest, ``+stride`` apart.
+                          Every rank's stored set equals one whole set of a clean
+                          run, the PHY codes after the restore equal it, and the
+                          aborts must land on both sides of the write
 ========================  ========================================================
 
 Rows of other tests:
@@ -1383,13 +1387,18 @@ Rows                  What they show
                       its cold mark, and ``CTRL.COLD_START`` must still read 1
                       for the other channels. A change to set point 1 with
                       ``RETRAIN`` follows, in which ch0 is warm and every other
-                      channel initializes its devices and trains set point 1 at
-                      the borrowed clock while ch0 waits. The owed checker is
-                      off for the first two runs, which other rows judge, and
-                      must judge exactly one warm run in the change. No rank of
-                      ch0 may owe more than ``REF_POSTPONE`` in any clock, and
-                      every other channel must complete at set point 1 without
-                      error, with set point 1 trained
+                      channel needs the borrowed CBT step. The block must abandon
+                      it at the gather. Every channel completes at set point 0
+                      with the clock error code, the failed interrupt, no step
+                      run, no CBT pulse and no device reset, and both stored sets
+                      stay as they were. The owed checker is off for the first
+                      two runs, which other rows judge. In the change it judges
+                      the run of every channel, because no channel resets its
+                      devices, and no rank may owe more than ``REF_POSTPONE`` in
+                      any clock. A cold start with ``RETRAIN`` of every channel
+                      naming set point 1 then recovers, and every channel must
+                      complete at set point 1 without error, with set point 1
+                      trained and the clock at set point 1
 ====================  ==============================================================
 
 Race tests

@@ -252,8 +252,8 @@ task automatic test_ref_fallback();
   ref_dev_on = 1'b0;
 endtask
 
-// Change to set point 1 with channel 0 warm while every other channel initializes its devices and
-// trains set point 1 at the borrowed clock, so that channel 0 waits through both
+// Change to set point 1 with channel 0 warm while every other channel needs the borrowed CBT step,
+// which the block abandons at the gather, then recover with a cold start of every channel
 task automatic test_ref_borrowed();
   /*verilator no_inline_task*/
   integer c;
@@ -261,6 +261,7 @@ task automatic test_ref_borrowed();
   integer runs_before;
   integer runs_after;
   reg [31:0] v;
+  reg [31:0] irq_status;
   config_random();
   if (!$value$plusargs("rows=%d", rows)) rows = 17;
   cfg_row_first = $urandom_range(0, 10);
@@ -299,6 +300,7 @@ task automatic test_ref_borrowed();
   clear_irq();
   clear_monitor(1'b0);
   clk_log_clear();
+  for (c = 0; c < MAX_CH; c = c + 1) ref_reset_falls[c] = 0;
   dut.u_owed_chk.enabled = 1'b1;
   ref_dev_on = 1'b1;
   ref_warm_runs(runs_before);
@@ -306,17 +308,57 @@ task automatic test_ref_borrowed();
   request_init_all(1);
   wait_inits();
   ref_warm_runs(runs_after);
+
+  // The change is abandoned at the gather without a command
+  clk_check_switches(0, 0);
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the change", c, v);
-
-    // Check that every cold channel trained set point 1
-    if (c == 0) continue;
-    check_eq($sformatf("ch%0d error code after its cold start", c), (v >> 16) & 'hF, PGW_ERR_NONE);
-    check_eq($sformatf("ch%0d set point after its cold start", c), v[26], 1);
-    check_eq($sformatf("ch%0d set point 1 trained after its cold start", c), v[25], 1);
+    $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the abandoned change", c, v);
+    clk_check_state(c, 1, 0, PGW_ERR_CLOCK, PGW_STEP_CLK_WAIT, 3, 1);
+    clk_check_not_run(c);
+    check_eq($sformatf("ch%0d device resets in the abandoned change", c), ref_reset_falls[c], 0);
   end
-  check_eq("warm runs judged in the change", runs_after - runs_before, 1);
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses in the abandoned change", pulses.size()));
+  clk_check_devices(0, '0);
+  reg_read(PGW_REG_CLK_STATE, v);
+  $display("ref_borrowed: CLK_STATE 0x%08h after the abandoned change", v);
+  check_eq("CLK_STATE.ERR after the abandoned change", v[PGW_CK_ERR_BIT], 1);
+  check_eq("CLK_STATE.CUR after the abandoned change", v[PGW_CK_CUR_BIT], 0);
+  check_eq("CLK_STATE.GATHERED after the abandoned change", (v >> PGW_CK_GATHERED_LSB) & 'hF,
+           (1 << NUM_CH) - 1);
+  // No channel resets its devices in the abandoned change, so the owed checker judges the run of
+  // every channel as warm, the cold channels' runs included
+  check_eq("warm runs judged in the abandoned change", runs_after - runs_before, NUM_CH);
+  check_results_saved(0, "after the abandoned change");
+  check_results_saved(1, "after the abandoned change");
+
+  // Recover with a cold start of every channel naming set point 1
+  $display("ref_borrowed: recovery, cold start with RETRAIN of every channel naming set point 1");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START) |
+            (32'h1 << PGW_CTRL_RETRAIN));
+  request_init_all(1);
+  wait_inits();
+  reg_read(PGW_REG_IRQ_STATUS, irq_status);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    $display("ref_borrowed: ch%0d CH_STATE 0x%08h after the recovery", c, v);
+    check_eq($sformatf("ch%0d error code after the recovery", c), (v >> 16) & 'hF, PGW_ERR_NONE);
+    check_eq($sformatf("ch%0d failed after the recovery", c), v[10], 0);
+    check_eq($sformatf("ch%0d set point after the recovery", c), v[26], 1);
+    check_eq($sformatf("ch%0d set point 1 trained after the recovery", c), v[25], 1);
+    check_eq($sformatf("ch%0d IRQ_STATUS done bit after the recovery", c),
+             irq_status[PGW_IRQ_DONE_LSB+c], 1);
+    check_eq($sformatf("ch%0d IRQ_STATUS failed bit after the recovery", c),
+             irq_status[PGW_IRQ_FAIL_LSB+c], 0);
+  end
+  clk_check_devices(1, '0);
+  reg_read(PGW_REG_CLK_STATE, v);
+  $display("ref_borrowed: CLK_STATE 0x%08h after the recovery", v);
+  check_eq("CLK_STATE.CUR after the recovery", v[PGW_CK_CUR_BIT], 1);
+  check_eq("CLK_STATE.ERR after the recovery", v[PGW_CK_ERR_BIT], 0);
   ref_dev_on = 1'b0;
 endtask
 

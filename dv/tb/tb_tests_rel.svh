@@ -447,6 +447,11 @@ task automatic rel_place_eyes(input integer which);
   apply_eyes();
 endtask
 
+// Clocks from the fall of init_start to the first CH_STATE read of each channel that no longer
+// shows a training step, taken by rel_retrain when rel_poll is set
+bit rel_poll = 1'b0;
+integer rel_steps_end[MAX_CH];
+
 // Retrain warm and return the clocks from the fall of init_start to the rise of ch0's init_complete,
 // with an abort written abort_at clocks after the fall when abort_at is not negative
 task automatic rel_retrain(input integer abort_at, output integer length);
@@ -454,6 +459,11 @@ task automatic rel_retrain(input integer abort_at, output integer length);
   integer fall;
   integer c;
   reg [31:0] state;
+  bit in_step[MAX_CH];
+  for (c = 0; c < MAX_CH; c = c + 1) begin
+    rel_steps_end[c] = -1;
+    in_step[c] = 1'b0;
+  end
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   clear_irq();
   clear_monitor(1'b0);
@@ -467,6 +477,13 @@ task automatic rel_retrain(input integer abort_at, output integer length);
                cyc - fall);
       reg_write(PGW_REG_ABORT, 32'((1 << NUM_CH) - 1));
       abort_at = -1;
+    end else if (rel_poll) begin
+      // Poll every channel's running step
+      for (c = 0; c < NUM_CH; c = c + 1) begin
+        reg_read(ch_reg(c, PGW_REG_CH_STATE), state);
+        if (((state >> 4) & 'hF) <= 8) in_step[c] = 1'b1;
+        else if (in_step[c] && rel_steps_end[c] < 0) rel_steps_end[c] = cyc - fall;
+      end
     end else @(posedge clk);
   end
   length = cyc - fall;
@@ -520,6 +537,19 @@ function automatic integer rel_set_match(input integer c, input integer r);
   return -1;
 endfunction
 
+// Return the earliest and latest end of the steps over the channels of the last polled retrain
+task automatic rel_steps_range(output integer first, output integer last);
+  /*verilator no_inline_task*/
+  integer c;
+  first = 32'h7FFF_FFFF;
+  last = -1;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (rel_steps_end[c] < 0) fail($sformatf("ch%0d never left a training step before init_complete", c));
+    if (rel_steps_end[c] < first) first = rel_steps_end[c];
+    if (rel_steps_end[c] > last) last = rel_steps_end[c];
+  end
+endtask
+
 // Aborts timed across the end of training, each followed by a restore, never leave a mixed set
 task automatic test_rel_store_abort();
   /*verilator no_inline_task*/
@@ -538,12 +568,16 @@ task automatic test_rel_store_abort();
   integer counts[3];
   integer checked;
   integer distinct;
+  integer first_end[2];
+  integer last_end[2];
+  integer from;
   bit settled;
   config_random();
   cfg_sp = 0;
   cfg_row_last = cfg_row_first + 1;
   if (!$value$plusargs("span=%d", span)) span = 128 * NUM_CH * NUM_RANK + 100;
   if (!$value$plusargs("stride=%d", stride)) stride = span / 16;
+  rel_poll = 1'b1;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
   for (b = 0; b < EYE_BITS; b = b + 1) begin
@@ -563,15 +597,18 @@ task automatic test_rel_store_abort();
   for (k = 0; k < 4 && !settled; k = k + 1) begin
     rel_place_eyes(1);
     rel_retrain(-1, length[1]);
+    rel_steps_range(first_end[1], last_end[1]);
     save_results(cfg_sp);
     settled = (k > 0 && rel_match_all(1));
     rel_keep_set(1);
     rel_place_eyes(0);
     rel_retrain(-1, length[0]);
+    rel_steps_range(first_end[0], last_end[0]);
     save_results(cfg_sp);
     settled = settled && rel_match_all(0);
     rel_keep_set(0);
   end
+  rel_poll = 1'b0;
   if (!settled) fail("clean retrains of the two placements never stored the same set twice");
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)
@@ -580,29 +617,35 @@ task automatic test_rel_store_abort();
                    rel_set[0][c][r][PGW_SLOT_CA]));
   $display("rel_store_abort: a retrain takes %0d clocks to placement 0 and %0d to placement 1",
            length[0], length[1]);
+  for (k = 0; k < 2; k = k + 1)
+    $display("rel_store_abort: the channels leave their last step %0d to %0d clocks after the fall of init_start for placement %0d",
+             first_end[k], last_end[k], k);
 
-  // Abort every channel at one clock after another across the store write
+  // Abort every channel at clocks spread from span before the end of the steps to span after,
+  // because the result store write starts when a channel's training completes, whichever step
+  // CH_STATE shows during the write
   stored = 0;
   counts[0] = 0;
   counts[1] = 0;
   counts[2] = 0;
-  for (k = 0; k <= span; k = k + stride) begin
+  for (k = -span; k <= span; k = k + stride) begin
     target = 1 - stored;
     rel_place_eyes(target);
-    rel_retrain(length[target] - k, seen);
+    from = (k < 0) ? first_end[target] : last_end[target];
+    rel_retrain(from + k, seen);
     save_results(cfg_sp);
     for (c = 0; c < NUM_CH; c = c + 1) begin
       for (r = 0; r < NUM_RANK; r = r + 1) begin
         match = rel_set_match(c, r);
         if (match < 0) begin
-          fail($sformatf("ch%0d rank%0d: abort %0d clocks before the end left a set that is neither placement", c, r, k));
+          fail($sformatf("ch%0d rank%0d: abort %0d clocks from the end of the steps left a set that is neither placement", c, r, k));
           counts[2] = counts[2] + 1;
         end else counts[match == target ? 1 : 0] = counts[match == target ? 1 : 0] + 1;
         if (r > 0 && rel_set_match(c, r) != rel_set_match(c, 0))
           fail($sformatf("ch%0d: ranks hold sets of different trainings after abort %0d", c, k));
       end
     end
-    $display("rel_store_abort: abort %0d clocks before the end of training to placement %0d: ch0 rank0 holds placement %0d",
+    $display("rel_store_abort: abort %0d clocks from the end of the steps, training to placement %0d: ch0 rank0 holds placement %0d",
              k, target, rel_set_match(0, 0));
 
     // A restore loads exactly the stored set

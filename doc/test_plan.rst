@@ -160,7 +160,10 @@ Test                      What it shows
                           set point 1, and no command may go out at that clock
                           once the codes are the defaults
 ``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
-                          READ as the last command before an initialization
+                          READ as the last command before a warm retrain. The
+                          block's first command must be an MRW, an MRR or a
+                          REFab of the pull-in, and it must keep the class gap
+                          of every last command class of the controller
 ``edge_unit``             ``pgw_edge`` alone against the reference model on random
                           eyes with noise, islands, clipping and probe bounds
 ``pat_unit``              ``pgw_pat`` alone against the reference model's
@@ -1410,11 +1413,14 @@ Test                   What it shows
 =====================  ===========================================================
 ``race_wl_abort``      a cold start with write leveling and read gate training
                        (``STEP_EN`` 0xD) at the set point that ``+sp`` names (0
-                       unless given), then ``+runs`` warm retrains with
-                       ``RETRAIN``, each aborted one clock later than the last,
-                       from ``+abort_lo`` to ``+abort_hi`` clocks after the fall
-                       of ``mc_dfi_init_start``. The first leveling MRW of rank 0
-                       issues in this range. A run in which a rank entered write
+                       unless given). A whole warm retrain with ``RETRAIN``
+                       gives the clock of rank 0's first leveling MRW after the
+                       fall of ``mc_dfi_init_start``, which the pull-in of
+                       refresh moves, and must pass. Then ``+runs`` retrains
+                       are each aborted one clock later than the last, from
+                       ``+abort_lo`` to ``+abort_hi`` clocks from that entry.
+                       The test fails when the first abort would come less than
+                       5 clocks after the fall. A run in which a rank entered write
                        leveling before the abort must end aborted in step 2 with
                        the aborted code, and a run in which none did must end
                        aborted or, when no step ran yet, passed. The test fails
@@ -1470,13 +1476,15 @@ The runs below were made on the RTL of this release, and every row passes.
 ===============================  ===============================================================
 Rows                             What was seen
 ===============================  ===============================================================
-``race_wl_abort``, s951 small    rank 0 enters write leveling 18 clocks after the fall of
-and large, s952 small            ``mc_dfi_init_start``. With the abort written 6 to 31 clocks
-                                 after the fall, one clock apart, every run ended with each
-                                 rank out of write leveling. Aborts written 5 and 6 clocks
-                                 after the fall are ignored and the retrain passes, while
-                                 ``CH_STATE`` still shows no step before them. In s952 every
-                                 run whose read showed step 2 running ended aborted
+``race_wl_abort``, s951 small    after the pull-in, rank 0 enters write leveling 480 (small)
+and large, s952 small            and 1,053 (large) clocks after the fall of
+                                 ``mc_dfi_init_start``. The aborts were written from 11
+                                 clocks before that entry to 14 clocks after it in s951 and
+                                 from 5 before to 9 after it in s952, one clock apart. Every
+                                 run ended aborted in step 2 with each rank out of write
+                                 leveling. The entry MRW went out in every run, even when
+                                 the abort was written 11 clocks before it. In s952 every
+                                 read showed step 2 running, and every run ended aborted
 ``race_wl_reentry``, s953 small  rank 0 enters write leveling again 1,993 (small) and 2,713
 and large                        (large) clocks after the fall. In 4 of 5 and 8 of 11 aborted
                                  retrains the re-entry MRW went out within 4 clocks of the

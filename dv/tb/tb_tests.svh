@@ -2844,6 +2844,15 @@ function automatic string tail_kind_name(input integer kind);
   endcase
 endfunction
 
+// A warm retrain opens with a step's MRW or MRR, the MRR of MR4, or a REFab of the pull-in
+function automatic bit tail_first_legal(input [5:0] ca);
+  case (tail_kind(ca))
+    TAIL_KIND_MRW, TAIL_KIND_MRR: return 1'b1;
+    TAIL_KIND_REF: return ca == (PGW_CA_REF_A | 6'b100000);
+    default: return 1'b0;
+  endcase
+endfunction
+
 // Class gap of the controller's command classes
 function automatic integer tail_gap_entry(input integer kind);
   case (kind)
@@ -3260,9 +3269,8 @@ task automatic test_init_after_traffic();
            ));
     if (tail_first_cycle[c] < 0) begin
       fail($sformatf("ch%0d the block sent no command in the retrain", c));
-    end else if (tail_kind(tail_first_ca[c]) != TAIL_KIND_MRW &&
-                 tail_kind(tail_first_ca[c]) != TAIL_KIND_MRR) begin
-      fail($sformatf("ch%0d first command of the block has CA %b, expected MRW or MRR", c,
+    end else if (!tail_first_legal(tail_first_ca[c])) begin
+      fail($sformatf("ch%0d first command of the block has CA %b, expected MRW, MRR or REFab", c,
                      tail_first_ca[c]));
     end
   end

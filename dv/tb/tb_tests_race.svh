@@ -161,8 +161,10 @@ task automatic race_wl_judge(input integer c, input integer run, input integer a
   wl_check_devices(c);
 endtask
 
-// Abort warm retrains of write leveling at a clock swept from +abort_lo to +abort_hi clocks after
-// the fall of init_start, around the first leveling MRW of rank 0
+// Abort warm retrains of write leveling one clock apart around the first leveling MRW of rank 0.
+// A first retrain runs whole and gives the clock of that entry after the fall of init_start, which
+// moves with the pull-in of refresh before it. The aborts then go from +abort_lo to +abort_hi
+// clocks from that entry.
 task automatic test_race_wl_abort();
   /*verilator no_inline_task*/
   integer runs;
@@ -170,6 +172,7 @@ task automatic test_race_wl_abort();
   integer hi;
   integer run;
   integer delay;
+  integer entry;
   integer fall;
   integer written;
   integer c;
@@ -181,16 +184,41 @@ task automatic test_race_wl_abort();
   bit done;
   bit aborted;
   if (!$value$plusargs("runs=%d", runs)) runs = 6;
-  if (!$value$plusargs("abort_lo=%d", lo)) lo = 5;
-  if (!$value$plusargs("abort_hi=%d", hi)) hi = 30;
+  if (!$value$plusargs("abort_lo=%d", lo)) lo = -12;
+  if (!$value$plusargs("abort_hi=%d", hi)) hi = 13;
   state_first = $test$plusargs("state_first");
   race_wl_setup();
+
+  // Time the first entry of rank 0 of ch0 in a whole retrain
+  $display("race: whole warm retrain at set point %0d to time the first entry", cfg_sp);
+  clear_irq();
+  reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
+  race_start_all(cfg_sp, 2, fall);
+  race_wait_complete(done);
+  if (!done) return;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    race_wl_judge(c, 0, fall, fall, 1'b0, aborted);
+    if (aborted) fail($sformatf("ch%0d whole retrain ended aborted", c));
+  end
+  if (race_entry_cycle[0][0] < fall) begin
+    fail("rank 0 of ch0 never entered write leveling in the whole retrain");
+    return;
+  end
+  entry = race_entry_cycle[0][0] - fall;
+  $display("race: whole retrain, rank 0 of ch0 enters leveling %0d clocks after the fall", entry);
+
+  // The CH_STATE read and the early APB write need 5 clocks after the fall
+  if (entry + lo < 5) begin
+    fail($sformatf("first abort %0d clocks after the fall is too early to write", entry + lo));
+    return;
+  end
+
   hits_before = 0;
   hits_after = 0;
-  for (run = 0; run < runs; run = run + 1) begin
-    delay = (runs > 1) ? lo + (run * (hi - lo)) / (runs - 1) : lo;
-    $display("race: run %0d, warm retrain at set point %0d, abort %0d clocks after the fall of init_start",
-             run, cfg_sp, delay);
+  for (run = 1; run <= runs; run = run + 1) begin
+    delay = entry + ((runs > 1) ? lo + ((run - 1) * (hi - lo)) / (runs - 1) : lo);
+    $display("race: run %0d, warm retrain at set point %0d, abort %0d clocks after the fall of init_start, %0d from the timed entry",
+             run, cfg_sp, delay, delay - entry);
     clear_irq();
     reg_write(PGW_REG_CTRL, 32'((1 << PGW_CTRL_TABLE_VALID) | (1 << PGW_CTRL_RETRAIN)));
     race_start_all(cfg_sp, 2, fall);

@@ -983,7 +983,10 @@ Test                      What it shows
                           to ``+span`` clocks after the latest, ``+stride`` apart.
                           Every rank's stored set equals one whole set of a clean
                           run, the PHY codes after the restore equal it, and the
-                          aborts must land on both sides of the write
+                          aborts must land on both sides of the write. The aborts
+                          go to every channel at once, and the channels end their
+                          steps far apart, so no abort falls inside a channel's
+                          write
 ========================  ========================================================
 
 Rows of other tests:

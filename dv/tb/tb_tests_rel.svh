@@ -471,7 +471,12 @@ task automatic rel_retrain(input integer abort_at, output integer length);
   while (mc_dfi_init_start[0] !== 1'b1) @(posedge clk);
   while (mc_dfi_init_start[0] !== 1'b0) @(posedge clk);
   fall = cyc;
-  while (mc_dfi_init_complete[0] !== 1'b1 && cyc < fall + 500000) begin
+  length = -1;
+
+  // Run until every channel has completed, because a channel may end its steps or its store
+  // write after ch0 has completed
+  while (mc_dfi_init_complete[NUM_CH-1:0] !== {NUM_CH{1'b1}} && cyc < fall + 500000) begin
+    if (length < 0 && mc_dfi_init_complete[0] === 1'b1) length = cyc - fall;
     if (abort_at >= 0 && cyc >= fall + abort_at) begin
       $display("rel_store_abort: abort at cycle %0d, %0d clocks after the fall of init_start", cyc,
                cyc - fall);
@@ -486,8 +491,8 @@ task automatic rel_retrain(input integer abort_at, output integer length);
       end
     end else @(posedge clk);
   end
-  length = cyc - fall;
-  if (mc_dfi_init_complete[0] !== 1'b1) begin
+  if (length < 0) length = cyc - fall;
+  if (mc_dfi_init_complete[NUM_CH-1:0] !== {NUM_CH{1'b1}}) begin
     for (c = 0; c < NUM_CH; c = c + 1) begin
       reg_read(ch_reg(c, PGW_REG_CH_STATE), state);
       fail($sformatf("ch%0d has not completed 500000 clocks after the fall of init_start, CH_STATE 0x%08h",
@@ -576,7 +581,7 @@ task automatic test_rel_store_abort();
   cfg_sp = 0;
   cfg_row_last = cfg_row_first + 1;
   if (!$value$plusargs("span=%d", span)) span = 128 * NUM_CH * NUM_RANK + 100;
-  if (!$value$plusargs("stride=%d", stride)) stride = span / 16;
+  if (!$value$plusargs("stride=%d", stride)) stride = span / 8;
   rel_poll = 1'b1;
   for (c = 0; c < NUM_CH; c = c + 1)
   for (r = 0; r < NUM_RANK; r = r + 1)

@@ -985,8 +985,10 @@ Test                      What it shows
                           run, the PHY codes after the restore equal it, and the
                           aborts must land on both sides of the write. The aborts
                           go to every channel at once, and the channels end their
-                          steps far apart, so no abort falls inside a channel's
-                          write
+                          steps far apart, so the sweep skips the clocks between
+                          the earliest and the latest end. It does not show that
+                          an abort fell inside a write, because an abort there
+                          leaves the same set as one after it
 ========================  ========================================================
 
 Rows of other tests:

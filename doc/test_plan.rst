@@ -986,7 +986,12 @@ Test                      What it shows
                           to ``+span`` clocks after the latest, ``+stride`` apart.
                           Every rank's stored set equals one whole set of a clean
                           run, the PHY codes after the restore equal it, and the
-                          aborts must land on both sides of the write
+                          aborts must land on both sides of the write. The aborts
+                          go to every channel at once, and the channels end their
+                          steps far apart, so the sweep skips the clocks between
+                          the earliest and the latest end. It does not show that
+                          an abort fell inside a write, because an abort there
+                          leaves the same set as one after it
 ========================  ========================================================
 
 Rows of other tests:

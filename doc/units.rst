@@ -936,9 +936,9 @@ state allows. At the first tick of a warm run, before any REFab, the unit
 reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
 weights for the run. A run shorter than ``Q``, such as a plain restore,
 therefore sends no command of the unit. Until a rank's value has returned,
-its weight is 4, so the first tick always makes one refresh owed. When the
-value returns, the unit takes back the surplus of every tick that it weighed
-as 4 before (up to 63 ticks), so the count then follows the rank's weight from
+its weight is 4, so the first tick always makes one refresh owed. In the
+clock after the value returns, the unit takes back the surplus of every tick
+that it weighed as 4 before (up to 63 ticks), so the count then follows the rank's weight from
 the start of the run. A device reset drops the ticks before it from that
 surplus, because the count was cleared. The
 value is taken from the response as ``f = (data >> lowest) & mask``, with

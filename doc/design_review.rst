@@ -423,6 +423,32 @@ the FSP copy write as a step of its own.
      - Severity
      - Fix
      - Covered by
+   * - At four times the refresh rate the controller has postponed 8
+       refreshes when it raises ``dfi_init_start``. The block counts from
+       0, pulls in and leaves CBT at its own count, so the true count passes
+       the limit. A warm retrain that ends in the device-reset fallback owes
+       refreshes that can never be paid.
+     - High
+     - The interface asks for each rank's refresh to be current at
+       ``dfi_init_start``. The block pulls in up to ``REF_PULLIN`` before
+       every entry into CBT or write-leveling mode and every way back,
+       leaves the mode when the count plus the way back would reach
+       ``REF_POSTPONE``, and hands every rank back at zero, waiting out
+       credit. A device reset clears the count.
+     - ``ref_cbt`` and ``ref_wl`` at 1x, 2x and 4x with limits 2, 4 and 8,
+       ``ref_fallback`` and ``ref_stopped``, both builds, with the owed
+       checker failing past either limit and on anything but zero at
+       ``dfi_init_complete``. ``ref_stopped_s7612`` (pull-in limit 2) still
+       hands back two owed after a restore stopped at the set point 1 clock,
+       and ``ref_sp_change_s742_large`` owes 3 against 2 (known issues).
+   * - A warm change from set point 0 to 1 at four times the rate with a
+       limit of 4. Each channel dropped CKE at count 0, and the barrier wait
+       and switch took about 5.2 tREFI.
+     - High
+     - Channels wait at a barrier with CKE high and refreshing, and pull in
+       and drop CKE only once every gathered channel has arrived.
+     - ``ref_sp_change`` at 1x, 2x and 4x with limits 2, 4 and 8, both
+       builds.
    * - The first cold start after power-up names set point 1. Device
        initialization marks both FSP copies, and the switch into the
        untrained set point 1 first writes its stored VREF fields, which were
@@ -463,8 +489,9 @@ the FSP copy write as a step of its own.
        ``seq_res_unit``: commits, restores of the step's copy and boot
        loads against a model in every clock, and each field write of a
        restore committing in its issue clock. A restore stopped between its
-       apply and its VREF field writes is not tested, because no restore
-       bound falls there (``rev_vref_restore``, a listed known failure).
+       apply and its VREF field writes is not tested, because neither a
+       restore bound nor an abort stops it there (``rev_vref_restore``, a
+       listed known failure).
 
 Findings of the CS probe tests
 ------------------------------
@@ -662,3 +689,13 @@ before its fix, and each test fails there.
        with ``max(T_MPC, 4)``.
      - ``race_trk_len`` (one to three bursts, ``T_RDLAT`` 2, remainder
        windows), both builds, and ``kill_trk_mrr`` s803 and s804.
+   * - A warm channel gathered in a change to set point 1 with a cold channel
+       that needs the borrowed CBT step waited with CKE low and no REFab
+       through that step (190,000 to 300,000 clocks a rank) and owed 9 to 29
+       refreshes against 8.
+     - High
+     - The coordinator gives up such a change at the gather, with the clock
+       error, the failed interrupt and no command. Software then runs a cold
+       start on every channel.
+     - ``ref_borrowed``, both builds, at 1x and 4x, with the owed checker
+       armed and the recovering cold start checked.

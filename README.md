@@ -45,7 +45,9 @@ The current release contains:
   initialization of both FSP copies at set point 0, command bus training of
   set point 1 at a borrowed clock between an entry and an exit at set point
   0, the operating switch with FSP-OP and FSP-WR, the refusals and the reset
-  hold of a channel that cannot train the target. A cold start that names
+  hold of a channel that cannot train the target. A change that would keep
+  a warm channel waiting through a borrowed CBT step is given up at the
+  gather. A cold start that names
   set point 1 while the clock runs at set point 1 holds the devices in reset
   and moves the clock to set point 0 for their initialization. After every
   device initialization the stored VREF fields of a trained set point are
@@ -471,6 +473,14 @@ seeds, one run per row.
   step, the read gate retrain inside a re-acquire run, the reset holds of a
   stopped initialization and the barrier wait of a warm change went into its
   step order after the split. It was not split again.
+- `rel_store_abort` writes `ABORT` for every channel at once, around the
+  earliest and the latest end of the channels' steps, 44 clocks apart in the
+  small build and 140 in the large. Each restore after it equals one whole
+  stored set, but the test does not show that an abort fell inside a
+  channel's result store write.
+- A change to set point 1 that gathers a warm channel and a cold channel
+  that needs the borrowed CBT step is given up at the gather. No proof
+  covers that rule, which `ref_borrowed` tests in simulation.
 - An `ABORT` written in the first clocks after the fall of
   `mc_dfi_init_start`, before the first step of a warm run has started, is
   ignored and the run goes on (seen 5 and 6 clocks after the fall in
@@ -489,8 +499,6 @@ seeds, one run per row.
     rate, limit 2 (above).
   - `tb_ref_stopped_s7612_small`: two REFab owed at the hand-back after a
     restore stopped at the set point 1 clock with `REF_PULLIN` 2 (above).
-  - `tb_ref_borrowed_s618_small`, `tb_ref_borrowed_s618_large`,
-    `tb_ref_borrowed_s648_small`: BORROWED_REASON
   - `tb_cbt_cs_range_s344_large`: 30 of 32 eyes, two CS eyes near the ends
     of the range (above).
   - `tb_rev_vref_restore_s737_small`, `tb_rev_vref_restore_s747_small`,

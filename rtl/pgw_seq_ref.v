@@ -194,7 +194,11 @@ module pgw_seq_ref (
 
   // Find the start of a run and the ticks
   wire init_fall = init_start_q & ~mc_dfi_init_start;
-  wire tick = ~init_fall & (timer_q >= quarter);
+
+  // Leave the fall out of the tick, because every register that a tick moves
+  // gives the fall priority, and the controller's input would otherwise run
+  // through the count's adders
+  wire tick = (timer_q >= quarter);
 
   // Find a tick that would fall before the controller gets the channel back.
   // The hand-back waits past it, because the last class gap (at most T_RFCAB)

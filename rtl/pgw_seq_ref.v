@@ -273,7 +273,7 @@ module pgw_seq_ref (
   wire pick_rank = (NUM_RANK > 1) && want_any[NUM_RANK-1] && (!want_any[0] || top_first);
   wire own_free = (~own_cmd_valid & ~own_ref_hold) | own_entry;
   wire may_take = seq_ref_open & dfi_cmd_idle & own_free & ~prb_flight_q & ~clk_sw_busy &
-      phy_dfi_reset_n & ~mc_dfi_init_start;
+      phy_dfi_reset_n & ~mc_dfi_init_start & ~(|give_back_q);
   wire take = arb_idle & may_take & (|want_any);
 
   // Hold the entry while the arbiter works or a rank still falls short

@@ -32,7 +32,9 @@ module tb_seq_ref #(
   reg mc_init_start;
   reg seq_warm;
   reg seq_ref_open;
+  reg seq_ref_pull;
   reg own_hold;
+  reg own_wlvl;
   reg own_valid;
   reg [PGW_OP_W-1:0] own_op;
   reg eng_ready;
@@ -61,6 +63,8 @@ module tb_seq_ref #(
   wire ref_due;
   wire ref_urgent;
   wire ref_idle;
+  wire ref_pulled;
+  wire ref_entry_wait;
   wire ref_busy;
 
   pgw_seq_ref #(
@@ -75,7 +79,9 @@ module tb_seq_ref #(
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
       .seq_own_eng(1'b0),
+      .seq_ref_pull(seq_ref_pull),
       .own_ref_hold(own_hold),
+      .own_wlvl(own_wlvl),
       .own_cmd_valid(own_valid),
       .own_cmd_op(own_op),
       .own_cmd_rank(1'b0),
@@ -106,6 +112,8 @@ module tb_seq_ref #(
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
       .ref_idle(ref_idle),
+      .ref_pulled(ref_pulled),
+      .ref_entry_wait(ref_entry_wait),
       .ref_busy(ref_busy)
   );
 
@@ -124,6 +132,9 @@ module tb_seq_ref #(
   // Run parameters
   int rate[NUM_RANK];
   int postpone;
+  int pullin;
+  int back_cbt;
+  int back_wl;
   int refi[2];
   bit warm_run;
 
@@ -158,6 +169,10 @@ module tb_seq_ref #(
   // Reference count, kept from the rules of the specification
   int ref_count[NUM_RANK];
   bit known[NUM_RANK];
+  int weight[NUM_RANK];
+  int surplus[NUM_RANK];
+  int mr4_stage[NUM_RANK];
+  int owed_min;
   int timer;
   bit init_prev;
   int owed_max;
@@ -177,6 +192,24 @@ module tb_seq_ref #(
     if (rst_n) begin
       init_fall = init_prev && !mc_init_start;
       tick = !init_fall && (timer >= quarter());
+
+      // Take in the MR4 value
+      for (k = 0; k < NUM_RANK; k++) begin
+        // The value is on the response bus in the clock after it is popped,
+        // and the surplus goes in the clock after that
+        case (mr4_stage[k])
+          1: begin
+            known[k] = 1'b1;
+            weight[k] = weight_of(rate[k]);
+            mr4_stage[k] = 2;
+          end
+          2: begin
+            ref_count[k] -= surplus[k] * (4 - weight[k]);
+            mr4_stage[k] = 3;
+          end
+          default: ;
+        endcase
+      end
 
       // Accept a command
       if (ref_valid && eng_ready) begin
@@ -211,19 +244,33 @@ module tb_seq_ref #(
         eng_rsp <= 1'b1;
         eng_rsp_mine <= r.mine;
         if (r.mrr) eng_data <= 16'((rate[r.rank] << RATE_LOWEST) | 16'h0001);
-        if (r.mrr && r.mine) known[r.rank] = 1'b1;
+        if (r.mrr && r.mine) mr4_stage[r.rank] = 1;
       end
 
       // Keep the reference count
       timer = (init_fall || tick) ? 1 : timer + 1;
       for (k = 0; k < NUM_RANK; k++) begin
-        if (tick && seq_warm) ref_count[k] += known[k] ? weight_of(rate[k]) : 4;
-        if (ref_count[k] > 255) ref_count[k] = 255;
+        if (tick && seq_warm) begin
+          ref_count[k] += weight[k];
+          if (weight[k] == 4 && mr4_stage[k] < 3 && surplus[k] < 63) surplus[k]++;
+        end
         if (ref_valid && eng_ready && ref_busy && ref_op == PGW_OP_REFAB && ref_rank == k)
-          ref_count[k] = ref_count[k] >= 4 ? ref_count[k] - 4 : 0;
-        if (init_fall || !reset_pin) ref_count[k] = 0;
-        if (init_fall) known[k] = 1'b0;
+          ref_count[k] -= 4;
+        if (ref_count[k] > 255) ref_count[k] = 255;
+        if (ref_count[k] < -4 * pullin) ref_count[k] = -4 * pullin;
+        if (!reset_pin) begin
+          ref_count[k] = 0;
+          surplus[k] = 0;
+        end
+        if (init_fall) begin
+          ref_count[k] = 0;
+          known[k] = 1'b0;
+          weight[k] = 4;
+          surplus[k] = 0;
+          mr4_stage[k] = 0;
+        end
         if (ref_count[k] / 4 > owed_max) owed_max = ref_count[k] / 4;
+        if (ref_count[k] < owed_min) owed_min = ref_count[k];
       end
       init_prev = mc_init_start;
     end
@@ -235,22 +282,41 @@ module tb_seq_ref #(
   end
 
   // Compare the unit's refresh state with the reference count
+  function automatic int back_of();
+    return own_wlvl ? back_wl : back_cbt;
+  endfunction
+
   always @(negedge clk) begin
     int k;
-    bit due;
-    bit urgent;
-    int limit;
+    int low;
+    int high;
+    bit due_low;
+    bit due_high;
+    bit urgent_low;
+    bit urgent_high;
     if (rst_n) begin
-      due = 1'b0;
-      urgent = 1'b0;
-      limit = postpone > NUM_RANK ? postpone - NUM_RANK : 1;
+      due_low = 1'b0;
+      due_high = 1'b0;
+      urgent_low = 1'b0;
+      urgent_high = 1'b0;
       for (k = 0; k < NUM_RANK; k++) begin
-        due = due || (ref_count[k] >= 4);
-        urgent = urgent || (ref_count[k] >= 4 * limit);
+        // In the clock after the MR4 value returns the surplus may or may not
+        // be taken back yet, so either count is right there
+        high = ref_count[k];
+        low = mr4_stage[k] == 2 ? ref_count[k] - surplus[k] * (4 - weight_of(rate[k])) : high;
+        due_low = due_low || (low >= 4);
+        due_high = due_high || (high >= 4);
+        urgent_low = urgent_low || (seq_warm &&
+            low + 4 * back_of() * (mr4_stage[k] == 2 ? weight_of(rate[k]) : weight[k]) >= 4 * postpone);
+        urgent_high = urgent_high || (seq_warm && high + 4 * back_of() * weight[k] >= 4 * postpone);
       end
-      if (ref_due !== due) fail($sformatf("ref_due %0d, reference %0d", ref_due, due));
-      if (ref_urgent !== urgent)
-        fail($sformatf("ref_urgent %0d, reference %0d", ref_urgent, urgent));
+      if (ref_due !== due_low && ref_due !== due_high)
+        fail($sformatf("ref_due %0d, reference %0d", ref_due, due_high));
+      if (ref_urgent !== urgent_low && ref_urgent !== urgent_high)
+        fail($sformatf("ref_urgent %0d, reference %0d", ref_urgent, urgent_high));
+      if (!seq_warm && ref_idle !== 1'b1) fail("ref_idle low outside a warm run");
+      if (!seq_warm && ref_pulled !== 1'b1) fail("ref_pulled low outside a warm run");
+      if (!seq_warm && ref_entry_wait !== 1'b0) fail("ref_entry_wait high outside a warm run");
       if (own_rsp !== (eng_rsp && !eng_rsp_mine))
         fail($sformatf(
              "owner response %0d, engine response %0d of the arbiter %0d",
@@ -323,13 +389,22 @@ module tb_seq_ref #(
       refs[k] = 0;
       mrrs[k] = 0;
     end
-    postpone = between(2, 8);
+    // The way back must stay under P + A quarters of four, so P is drawn from what A allows
+    pullin = between(1, 4);
+    postpone = between(pullin >= 3 ? 2 : 5 - pullin, 8);
+    back_cbt = 1;
+    back_wl = postpone + pullin > 8 ? 2 : 1;
     clk_sp = below(2);
-    table_bus[8'hB0*PGW_TBL_W+:PGW_TBL_W] = postpone;
+    own_wlvl <= below(2);
+    table_bus[PGW_TBL_REF_POSTPONE*PGW_TBL_W+:PGW_TBL_W] = postpone;
+    table_bus[PGW_TBL_REF_PULLIN*PGW_TBL_W+:PGW_TBL_W] = pullin;
+    table_bus[PGW_TBL_REF_BACK_CBT*PGW_TBL_W+:PGW_TBL_W] = back_cbt;
+    table_bus[PGW_TBL_REF_BACK_WL*PGW_TBL_W+:PGW_TBL_W] = back_wl;
     owed_max = 0;
+    owed_min = 0;
     arb_cmds = 0;
-    $display("run: %0s, %0d clocks, set point %0d, P %0d, MR4 rates %p, training mode %0d",
-             warm ? "warm" : "cold", clocks, clk_sp, postpone, rate, modes);
+    $display("run: %0s, %0d clocks, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d",
+             warm ? "warm" : "cold", clocks, clk_sp, postpone, pullin, back_cbt, back_wl, rate, modes);
     mc_init_start <= 1'b1;
     repeat (3) @(posedge clk);
     mc_init_start <= 1'b0;
@@ -355,6 +430,8 @@ module tb_seq_ref #(
     for (k = 0; k < NUM_RANK; k++) begin
       if (ref_count[k] >= 8)
         fail($sformatf("rank %0d owes %0d at the end of the run", k, ref_count[k] / 4));
+      if (ref_count[k] < 0 || ref_count[k] >= 4)
+        fail($sformatf("rank %0d count %0d quarters with ref_idle high", k, ref_count[k]));
     end
     seq_warm <= 1'b0;
     seq_ref_open <= 1'b0;
@@ -369,6 +446,8 @@ module tb_seq_ref #(
         fail($sformatf("rank %0d: MR4 read in a run shorter than a quarter", k));
     end
     if (owed_max > postpone) fail($sformatf("%0d refreshes owed, limit %0d", owed_max, postpone));
+    if (owed_min < -4 * pullin)
+      fail($sformatf("%0d quarters ahead, limit %0d", -owed_min, 4 * pullin));
     if (owner_answered != owner_sent)
       fail($sformatf("owner sent %0d commands and got %0d responses", owner_sent, owner_answered));
     $display("run: REFab %p, MR4 reads %p, most owed %0d, arbiter commands %0d", refs, mrrs,
@@ -393,7 +472,9 @@ module tb_seq_ref #(
     mc_init_start = 1'b0;
     seq_warm = 1'b0;
     seq_ref_open = 1'b0;
+    seq_ref_pull = 1'b0;
     own_hold = 1'b0;
+    own_wlvl = 1'b0;
     own_valid = 1'b0;
     own_op = PGW_OP_MPC;
     eng_ready = 1'b0;
@@ -416,7 +497,14 @@ module tb_seq_ref #(
     for (k = 0; k < NUM_RANK; k++) begin
       ref_count[k] = 0;
       known[k] = 1'b0;
+      weight[k] = 4;
+      surplus[k] = 0;
+      mr4_stage[k] = 0;
     end
+    pullin = 0;
+    postpone = 8;
+    back_cbt = 1;
+    back_wl = 1;
     $display("tb_seq_ref: NUM_RANK=%0d, tREFI %0d and %0d clocks, seed %0d", NUM_RANK, refi[0],
              refi[1], rng_state);
     repeat (4) @(posedge clk);

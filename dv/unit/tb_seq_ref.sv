@@ -17,6 +17,11 @@ module tb_seq_ref #(
   localparam integer PROBE_MAX = 60;
   localparam integer MAX_PRINTED_ERRORS = 30;
   localparam integer RATE_LOWEST = 1;
+  localparam integer CBT_ADDR = 13;
+  localparam integer CBT_BIT = 0;
+  localparam integer WRLEV_ADDR = 2;
+  localparam integer WRLEV_BIT = 7;
+  localparam integer PULL_TIMEOUT = 20000;
 
   reg clk;
   reg rst_n;
@@ -33,10 +38,13 @@ module tb_seq_ref #(
   reg seq_warm;
   reg seq_ref_open;
   reg seq_ref_pull;
+  reg seq_own_eng;
   reg own_hold;
   reg own_wlvl;
   reg own_valid;
   reg [PGW_OP_W-1:0] own_op;
+  reg [5:0] own_addr;
+  reg [7:0] own_data;
   reg eng_ready;
   reg eng_rsp;
   reg [15:0] eng_data;
@@ -78,15 +86,15 @@ module tb_seq_ref #(
       .mc_dfi_init_start(mc_init_start),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
-      .seq_own_eng(1'b0),
+      .seq_own_eng(seq_own_eng),
       .seq_ref_pull(seq_ref_pull),
       .own_ref_hold(own_hold),
       .own_wlvl(own_wlvl),
       .own_cmd_valid(own_valid),
       .own_cmd_op(own_op),
       .own_cmd_rank(1'b0),
-      .own_cmd_addr(6'd0),
-      .own_cmd_data(8'd0),
+      .own_cmd_addr(own_addr),
+      .own_cmd_data(own_data),
       .own_cmd_ca({PGW_CA_W{1'b0}}),
       .own_cmd_wait_idx(PGW_T_NONE),
       .own_cmd_ready(own_ready),
@@ -166,16 +174,46 @@ module tb_seq_ref #(
   int mrrs[NUM_RANK];
   int arb_cmds;
 
-  // Reference count, kept from the rules of the specification
+  // Reference count
   int ref_count[NUM_RANK];
-  bit known[NUM_RANK];
   int weight[NUM_RANK];
   int surplus[NUM_RANK];
   int mr4_stage[NUM_RANK];
+  bit capture_tick[NUM_RANK];
+  bit entry_shown;
+  bit entry_armed;
+  int entries;
   int owed_min;
   int timer;
   bit init_prev;
   int owed_max;
+
+  // Mode entry from the field descriptors
+  function automatic bit mode_entry(input [PGW_OP_W-1:0] op, input [5:0] addr, input [7:0] data);
+    reg [PGW_TBL_W-1:0] cbt;
+    reg [PGW_TBL_W-1:0] wrlev;
+    cbt = table_bus[(PGW_TBL_FIELD+PGW_F_CBT)*PGW_TBL_W+:PGW_TBL_W];
+    wrlev = table_bus[(PGW_TBL_FIELD+PGW_F_WRLEV)*PGW_TBL_W+:PGW_TBL_W];
+    if (op != PGW_OP_MRW) return 1'b0;
+    return (addr == cbt[5:0] && data[cbt[10:8]]) || (addr == wrlev[5:0] && data[wrlev[10:8]]);
+  endfunction
+
+  // Count after the MR4 surplus is taken back, where the clock leaves it open
+  function automatic int count_low(input int k);
+    if (mr4_stage[k] != 2) return ref_count[k];
+    return ref_count[k] - surplus[k] * (4 - weight[k]);
+  endfunction
+
+  function automatic int count_high(input int k);
+    if (mr4_stage[k] != 2 || !capture_tick[k]) return ref_count[k];
+    return ref_count[k] + 4 - weight[k];
+  endfunction
+
+  // Owner's mode entry presented and not yet passed on
+  function automatic bit entry_held();
+    if (!own_valid || !mode_entry(own_op, own_addr, own_data)) return 1'b0;
+    return !(ref_valid && !ref_busy && mode_entry(ref_op, ref_addr, ref_data));
+  endfunction
 
   wire ref_take = ref_valid && eng_ready && ref_busy;
   wire own_take = own_valid && own_ready;
@@ -193,13 +231,30 @@ module tb_seq_ref #(
       init_fall = init_prev && !mc_init_start;
       tick = !init_fall && (timer >= quarter());
 
+      // A mode entry reaches the engine only once no rank needs a REFab of the
+      // pull-in; a tick after that does not call it back
+      if (ref_valid && !ref_busy && !entry_shown && mode_entry(ref_op, ref_addr, ref_data) &&
+          seq_warm && seq_ref_open && reset_pin && !mc_init_start) begin
+        entries++;
+        for (k = 0; k < NUM_RANK; k++) begin
+          if (cke[k] === 1'b1 && count_low(k) - 4 >= -4 * pullin)
+            fail($sformatf("mode entry passed on with rank %0d at %0d quarters, pull-in limit %0d", k,
+                           count_low(k), pullin));
+        end
+      end
+      entry_shown = ref_valid && !ref_busy && !eng_ready && mode_entry(ref_op, ref_addr, ref_data);
+
+      // First mode entry of a step
+      if (ref_valid && !ref_busy && mode_entry(ref_op, ref_addr, ref_data)) entry_armed = 1'b0;
+      else if (seq_own_eng) entry_armed = 1'b1;
+
       // Take in the MR4 value
       for (k = 0; k < NUM_RANK; k++) begin
         // The value is on the response bus in the clock after it is popped,
         // and the surplus goes in the clock after that
         case (mr4_stage[k])
           1: begin
-            known[k] = 1'b1;
+            capture_tick[k] = tick && seq_warm;
             weight[k] = weight_of(rate[k]);
             mr4_stage[k] = 2;
           end
@@ -264,7 +319,6 @@ module tb_seq_ref #(
         end
         if (init_fall) begin
           ref_count[k] = 0;
-          known[k] = 1'b0;
           weight[k] = 4;
           surplus[k] = 0;
           mr4_stage[k] = 0;
@@ -301,14 +355,16 @@ module tb_seq_ref #(
       urgent_high = 1'b0;
       for (k = 0; k < NUM_RANK; k++) begin
         // In the clock after the MR4 value returns the surplus may or may not
-        // be taken back yet, so either count is right there
-        high = ref_count[k];
-        low = mr4_stage[k] == 2 ? ref_count[k] - surplus[k] * (4 - weight_of(rate[k])) : high;
+        // be taken back yet, and a tick of the return clock may be weighed
+        // either way, so any count between the two is right there
+        high = count_high(k);
+        low = count_low(k);
         due_low = due_low || (low >= 4);
         due_high = due_high || (high >= 4);
         urgent_low = urgent_low || (seq_warm &&
             low + 4 * back_of() * (mr4_stage[k] == 2 ? weight_of(rate[k]) : weight[k]) >= 4 * postpone);
-        urgent_high = urgent_high || (seq_warm && high + 4 * back_of() * weight[k] >= 4 * postpone);
+        urgent_high = urgent_high || (seq_warm &&
+            high + 4 * back_of() * (mr4_stage[k] == 2 ? 4 : weight[k]) >= 4 * postpone);
       end
       if (ref_due !== due_low && ref_due !== due_high)
         fail($sformatf("ref_due %0d, reference %0d", ref_due, due_high));
@@ -317,6 +373,9 @@ module tb_seq_ref #(
       if (!seq_warm && ref_idle !== 1'b1) fail("ref_idle low outside a warm run");
       if (!seq_warm && ref_pulled !== 1'b1) fail("ref_pulled low outside a warm run");
       if (!seq_warm && ref_entry_wait !== 1'b0) fail("ref_entry_wait high outside a warm run");
+      if (ref_entry_wait !== (seq_warm && seq_ref_open && (entry_armed || seq_own_eng) &&
+                              entry_held()))
+        fail($sformatf("ref_entry_wait %0d, reference %0d", ref_entry_wait, !ref_entry_wait));
       if (own_rsp !== (eng_rsp && !eng_rsp_mine))
         fail($sformatf(
              "owner response %0d, engine response %0d of the arbiter %0d",
@@ -331,12 +390,25 @@ module tb_seq_ref #(
     if (rst_n && own_rsp) owner_answered++;
   end
 
-  // Owner model: commands and probes, and a training mode that it leaves when
-  // refresh is urgent, as the step units do
+  // Owner model: commands and probes, and a training mode that it enters and
+  // leaves with an MRW of its mode field, leaving when refresh is urgent, as the
+  // step units do
   int probe_left;
   bit probe_open;
   bit owner_on;
   bit mode_left;
+  // MRW to the mode field of the owning unit, or an MPC
+  task automatic owner_command(input [PGW_OP_W-1:0] op, input bit mode_on);
+    own_valid <= 1'b1;
+    own_op <= op;
+    own_addr <= 6'd0;
+    own_data <= 8'd0;
+    if (op == PGW_OP_MRW) begin
+      own_addr <= own_wlvl ? WRLEV_ADDR : CBT_ADDR;
+      own_data <= 8'(mode_on) << (own_wlvl ? WRLEV_BIT : CBT_BIT);
+    end
+  endtask
+
   task automatic owner_step();
     if (own_valid && own_ready) own_valid <= 1'b0;
     prb_rsp <= 1'b0;
@@ -354,20 +426,20 @@ module tb_seq_ref #(
           probe_open = 1'b0;
         end
       end else if (!own_valid && below(8) == 0) begin
-        own_valid <= 1'b1;
-        own_op <= PGW_OP_MPC;
+        owner_command(PGW_OP_MPC, 1'b0);
       end
     end else if (owner_on && !edge_valid && !own_valid) begin
       // Leave the mode at a probe boundary once refresh is urgent, come back when nothing is owed
       if (own_hold && ref_urgent) begin
+        owner_command(PGW_OP_MRW, 1'b0);
         own_hold <= 1'b0;
         mode_left = 1'b1;
       end else if (mode_left && !ref_due) begin
+        owner_command(PGW_OP_MRW, 1'b1);
         own_hold <= 1'b1;
         mode_left = 1'b0;
       end else if (below(4) == 0) begin
-        own_valid <= 1'b1;
-        own_op <= PGW_OP_MPC;
+        owner_command(PGW_OP_MPC, 1'b0);
       end else if (below(3) == 0) begin
         edge_valid <= 1'b1;
       end
@@ -402,18 +474,24 @@ module tb_seq_ref #(
     table_bus[PGW_TBL_REF_BACK_WL*PGW_TBL_W+:PGW_TBL_W] = back_wl;
     owed_max = 0;
     owed_min = 0;
+    entries = 0;
     arb_cmds = 0;
     $display("run: %0s, %0d clocks, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d",
              warm ? "warm" : "cold", clocks, clk_sp, postpone, pullin, back_cbt, back_wl, rate, modes);
     mc_init_start <= 1'b1;
+    seq_own_eng <= 1'b1;
     repeat (3) @(posedge clk);
     mc_init_start <= 1'b0;
     repeat (2) @(posedge clk);
     seq_warm <= warm;
     seq_ref_open <= warm;
+    repeat (2) @(posedge clk);
+
+    // Hand the engines to a step
+    seq_own_eng <= 1'b0;
     owner_on = 1'b1;
-    own_hold <= modes;
-    mode_left = 1'b0;
+    own_hold <= 1'b0;
+    mode_left = modes;
     repeat (clocks) @(posedge clk);
 
     // Finish as the sequencer does, then wait until the owner is quiet
@@ -426,6 +504,27 @@ module tb_seq_ref #(
     end
     @(posedge clk);
     prb_rsp <= 1'b0;
+    seq_own_eng <= 1'b1;
+
+    // Pull refresh in as before an operating switch. What ref_pulled shows in a
+    // warm run without a pull request is left open, so it is checked only here
+    if (warm && clocks > quarter() && below(2) == 0) begin
+      seq_ref_pull <= 1'b1;
+      @(posedge clk);
+      k = 0;
+      while (ref_pulled !== 1'b1 && k < PULL_TIMEOUT) begin
+        @(posedge clk);
+        k++;
+      end
+      if (k >= PULL_TIMEOUT) fail("ref_pulled stays low");
+      for (k = 0; k < NUM_RANK; k++) begin
+        if (count_low(k) - 4 >= -4 * pullin)
+          fail($sformatf("ref_pulled with rank %0d at %0d quarters, pull-in limit %0d", k,
+                         count_low(k), pullin));
+      end
+      $display("run: pulled in to %p quarters", ref_count);
+      seq_ref_pull <= 1'b0;
+    end
     while (!ref_idle) @(posedge clk);
     for (k = 0; k < NUM_RANK; k++) begin
       if (ref_count[k] >= 8)
@@ -450,8 +549,9 @@ module tb_seq_ref #(
       fail($sformatf("%0d quarters ahead, limit %0d", -owed_min, 4 * pullin));
     if (owner_answered != owner_sent)
       fail($sformatf("owner sent %0d commands and got %0d responses", owner_sent, owner_answered));
-    $display("run: REFab %p, MR4 reads %p, most owed %0d, arbiter commands %0d", refs, mrrs,
-             owed_max, arb_cmds);
+    if (modes && warm && clocks > 4 * quarter() && entries == 0) fail("no mode entry in a training run");
+    $display("run: REFab %p, MR4 reads %p, most owed %0d, most ahead %0d, mode entries %0d, arbiter commands %0d",
+             refs, mrrs, owed_max, -owed_min, entries, arb_cmds);
   endtask
 
   initial begin
@@ -468,15 +568,20 @@ module tb_seq_ref #(
     table_bus[(PGW_TBL_TIMING_SP0+PGW_T_REFI)*PGW_TBL_W+:PGW_TBL_W] = refi[0];
     table_bus[(PGW_TBL_TIMING_SP1+PGW_T_REFI)*PGW_TBL_W+:PGW_TBL_W] = refi[1];
     table_bus[(PGW_TBL_FIELD+PGW_F_REF_RATE)*PGW_TBL_W+:PGW_TBL_W] = 24'h002004 | (RATE_LOWEST << 8);
+    table_bus[(PGW_TBL_FIELD+PGW_F_CBT)*PGW_TBL_W+:PGW_TBL_W] = 24'h001000 | (CBT_BIT << 8) | CBT_ADDR;
+    table_bus[(PGW_TBL_FIELD+PGW_F_WRLEV)*PGW_TBL_W+:PGW_TBL_W] = 24'h001000 | (WRLEV_BIT << 8) | WRLEV_ADDR;
     clk_sp = 1'b0;
     mc_init_start = 1'b0;
     seq_warm = 1'b0;
     seq_ref_open = 1'b0;
     seq_ref_pull = 1'b0;
+    seq_own_eng = 1'b0;
     own_hold = 1'b0;
     own_wlvl = 1'b0;
     own_valid = 1'b0;
     own_op = PGW_OP_MPC;
+    own_addr = 6'd0;
+    own_data = 8'd0;
     eng_ready = 1'b0;
     eng_rsp = 1'b0;
     eng_data = 16'd0;
@@ -496,11 +601,13 @@ module tb_seq_ref #(
     probe_open = 1'b0;
     for (k = 0; k < NUM_RANK; k++) begin
       ref_count[k] = 0;
-      known[k] = 1'b0;
       weight[k] = 4;
       surplus[k] = 0;
       mr4_stage[k] = 0;
+      capture_tick[k] = 1'b0;
     end
+    entry_shown = 1'b0;
+    entry_armed = 1'b0;
     pullin = 0;
     postpone = 8;
     back_cbt = 1;

@@ -277,7 +277,8 @@ module pgw_seq_ref (
   wire take = arb_idle & may_take & (|want_any);
 
   // Hold the entry while the arbiter works or a rank still falls short
-  wire entry_hold = own_entry & seq_ref_open & phy_dfi_reset_n & ~prb_flight_q & (~arb_idle | (|want_any));
+  wire pull_due = any_read | (|(short & cke_high));
+  wire entry_hold = own_entry & seq_ref_open & phy_dfi_reset_n & ~prb_flight_q & (~arb_idle | pull_due);
 
   // Hide probe requests from the clock of the take on. An owner that takes a
   // request with a registered ready holds refresh off from the next clock, so
@@ -346,6 +347,7 @@ module pgw_seq_ref (
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
   reg signed [COUNT_W-1:0] held;
+  reg signed [COUNT_W-1:0] paid;
   reg [UNREAD_W-1:0] unread;
   reg [WEIGHT_W-1:0] excess;
   reg [UNREAD_W+WEIGHT_W-1:0] surplus;
@@ -361,8 +363,9 @@ module pgw_seq_ref (
       // Grow by the rank's weight up to the ceiling
       if (grow) held = (held > COUNT_MAX - 10'sd4) ? COUNT_MAX : held + $signed({7'd0, weight_q[k*WEIGHT_W+:WEIGHT_W]});
 
-      // Pay one refresh, never past the pull-in limit
-      if (ref_sent && mine) held = (held - ONE_REF < pull_floor) ? pull_floor : held - ONE_REF;
+      // Pay one refresh, never past the pull-in limit. Both counts are formed
+      // and the sent REFab picks one last, because the engine's ready comes late.
+      paid = (held - ONE_REF < pull_floor) ? pull_floor : held - ONE_REF;
 
       // Take back the surplus of the ticks weighed as 4 before MR4 returned
       unread = unread_q[k*UNREAD_W+:UNREAD_W];
@@ -372,7 +375,9 @@ module pgw_seq_ref (
       if (read_back && mine) surplus_next = surplus;
       if (give_back_q[k]) begin
         held = (held - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus_q});
+        paid = (paid - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : paid - $signed({1'b0, surplus_q});
       end
+      if (ref_sent && mine) held = paid;
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
       if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;

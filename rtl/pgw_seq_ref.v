@@ -169,6 +169,8 @@ module pgw_seq_ref (
 
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
+  reg init_fall_q;
+  wire [NUM_RANK*COUNT_W-1:0] count_view;
   reg asked_q;
   reg [QTR_W-1:0] timer_q;
   reg prb_flight_q;
@@ -212,12 +214,14 @@ module pgw_seq_ref (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_start_q <= 1'b0;
+      init_fall_q <= 1'b0;
       asked_q <= 1'b0;
       timer_q <= {QTR_W{1'b0}};
       tick_near_q <= 1'b0;
     end else begin
       tick_near_q  <= tick_near;
       init_start_q <= mc_dfi_init_start;
+      init_fall_q  <= init_fall;
       if (init_fall || !seq_warm) asked_q <= 1'b0;
       else if (tick) asked_q <= 1'b1;
       if (init_fall || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
@@ -247,7 +251,7 @@ module pgw_seq_ref (
   genvar r;
   generate
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_rank
-      wire signed [COUNT_W-1:0] count = $signed(count_q[r*COUNT_W+:COUNT_W]);
+      wire signed [COUNT_W-1:0] count = $signed(count_view[r*COUNT_W+:COUNT_W]);
       wire [WEIGHT_W-1:0] weight = weight_q[r*WEIGHT_W+:WEIGHT_W];
       wire [6:0] back_refs = {3'd0, back} * {4'd0, weight};
       wire signed [SUM_W-1:0] way_back = $signed({2'd0, back_refs, 2'd0});
@@ -267,8 +271,8 @@ module pgw_seq_ref (
   // device is still in normal mode until the entry goes out.
   wire any_read = |want_read;
   wire [NUM_RANK-1:0] want_any = any_read ? want_read : want_ref;
-  wire signed [COUNT_W-1:0] count_top = $signed(count_q[NUM_RANK*COUNT_W-1-:COUNT_W]);
-  wire signed [COUNT_W-1:0] count_bottom = $signed(count_q[COUNT_W-1:0]);
+  wire signed [COUNT_W-1:0] count_top = $signed(count_view[NUM_RANK*COUNT_W-1-:COUNT_W]);
+  wire signed [COUNT_W-1:0] count_bottom = $signed(count_view[COUNT_W-1:0]);
   wire top_first = ~any_read & (count_top > count_bottom);
   wire pick_rank = (NUM_RANK > 1) && want_any[NUM_RANK-1] && (!want_any[0] || top_first);
   wire own_free = (~own_cmd_valid & ~own_ref_hold) | own_entry;
@@ -339,6 +343,10 @@ module pgw_seq_ref (
   wire [2:0] rate = rate_shifted[2:0] & rate_mask;
   wire [WEIGHT_W-1:0] rate_weight = (rate <= 3'd3) ? WEIGHT_1X : ((rate == 3'd4) ? WEIGHT_2X : WEIGHT_4X);
 
+  // Read every count as zero in the clock after the fall instead of clearing
+  // it at the fall, to keep the controller's input out of the count's adders
+  assign count_view = init_fall_q ? {NUM_RANK * COUNT_W{1'b0}} : count_q;
+
   // Keep each rank's owed count in quarters. The surplus of an MR4 read is
   // taken back a clock after the read returns, because the read data comes
   // straight from the PHY's samples and the count's adders would follow it in
@@ -358,7 +366,7 @@ module pgw_seq_ref (
     surplus_next = surplus_q;
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
-      held = $signed(count_q[k*COUNT_W+:COUNT_W]);
+      held = $signed(count_view[k*COUNT_W+:COUNT_W]);
 
       // Grow by the rank's weight up to the ceiling
       if (grow) held = (held > COUNT_MAX - 10'sd4) ? COUNT_MAX : held + $signed({7'd0, weight_q[k*WEIGHT_W+:WEIGHT_W]});
@@ -379,7 +387,7 @@ module pgw_seq_ref (
       end
       if (ref_sent && mine) held = paid;
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
-      if (init_fall || !phy_dfi_reset_n) held = {COUNT_W{1'b0}};
+      if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
 
       // Count the ticks weighed before MR4 returned

@@ -170,6 +170,8 @@ module pgw_seq_ref (
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
   reg init_fall_q;
+  reg [NUM_RANK-1:0] pay_q;
+  reg [NUM_RANK-1:0] pay_next;
   wire [NUM_RANK*COUNT_W-1:0] count_view;
   reg asked_q;
   reg [QTR_W-1:0] timer_q;
@@ -344,8 +346,17 @@ module pgw_seq_ref (
   wire [WEIGHT_W-1:0] rate_weight = (rate <= 3'd3) ? WEIGHT_1X : ((rate == 3'd4) ? WEIGHT_2X : WEIGHT_4X);
 
   // Read every count as zero in the clock after the fall instead of clearing
-  // it at the fall, to keep the controller's input out of the count's adders
-  assign count_view = init_fall_q ? {NUM_RANK * COUNT_W{1'b0}} : count_q;
+  // it at the fall, and take a sent REFab off in the clock after it is sent,
+  // to keep the controller's input and the engine's ready out of the count's
+  // adders. Every reader sees the same count as with both applied at once.
+  genvar v;
+  generate
+    for (v = 0; v < NUM_RANK; v = v + 1) begin : g_view
+      wire signed [COUNT_W-1:0] stored = $signed(count_q[v*COUNT_W+:COUNT_W]);
+      wire signed [COUNT_W-1:0] paid = (stored - ONE_REF < pull_floor) ? pull_floor : stored - ONE_REF;
+      assign count_view[v*COUNT_W+:COUNT_W] = init_fall_q ? {COUNT_W{1'b0}} : (pay_q[v] ? paid : stored);
+    end
+  endgenerate
 
   // Keep each rank's owed count in quarters. The surplus of an MR4 read is
   // taken back a clock after the read returns, because the read data comes
@@ -355,7 +366,6 @@ module pgw_seq_ref (
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
   reg signed [COUNT_W-1:0] held;
-  reg signed [COUNT_W-1:0] paid;
   reg [UNREAD_W-1:0] unread;
   reg [WEIGHT_W-1:0] excess;
   reg [UNREAD_W+WEIGHT_W-1:0] surplus;
@@ -371,9 +381,8 @@ module pgw_seq_ref (
       // Grow by the rank's weight up to the ceiling
       if (grow) held = (held > COUNT_MAX - 10'sd4) ? COUNT_MAX : held + $signed({7'd0, weight_q[k*WEIGHT_W+:WEIGHT_W]});
 
-      // Pay one refresh, never past the pull-in limit. Both counts are formed
-      // and the sent REFab picks one last, because the engine's ready comes late.
-      paid = (held - ONE_REF < pull_floor) ? pull_floor : held - ONE_REF;
+      // Pay one refresh in the next clock's view, never past the pull-in limit
+      pay_next[k] = ref_sent && mine && phy_dfi_reset_n;
 
       // Take back the surplus of the ticks weighed as 4 before MR4 returned
       unread = unread_q[k*UNREAD_W+:UNREAD_W];
@@ -383,9 +392,7 @@ module pgw_seq_ref (
       if (read_back && mine) surplus_next = surplus;
       if (give_back_q[k]) begin
         held = (held - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus_q});
-        paid = (paid - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : paid - $signed({1'b0, surplus_q});
       end
-      if (ref_sent && mine) held = paid;
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
       if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
@@ -424,6 +431,7 @@ module pgw_seq_ref (
       known_q <= {NUM_RANK{1'b0}};
       give_back_q <= {NUM_RANK{1'b0}};
       surplus_q <= {(UNREAD_W + WEIGHT_W) {1'b0}};
+      pay_q <= {NUM_RANK{1'b0}};
     end else begin
       count_q <= count_next;
       weight_q <= weight_next;
@@ -432,6 +440,7 @@ module pgw_seq_ref (
       known_q <= known_next;
       give_back_q <= give_back_next;
       surplus_q <= surplus_next;
+      pay_q <= pay_next;
     end
   end
 

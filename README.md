@@ -161,15 +161,15 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate | at most 6 REFab owed per rank at set point 1 (large) and 7 at set point 0 (small) for steps 2 to 7. With command bus training as well, at most 8 (small, limit 8), none owed at `dfi_init_complete` | at most `REF_POSTPONE` owed in every clock | `make test` (the small `dqt_refresh_4x` and `rel_refresh` rows) and `make regress` (`tb_dqt_refresh_4x_s611_large`) |
+| Warm retrain at four times the nominal refresh rate, and the refresh rows at 1x, 2x and 4x with `REF_POSTPONE` 2, 4 and 8 | at most 24/4 tREFI owed (small) and 26/4 (large) over the passing refresh rows, at most 35/4 ahead against a pull-in limit of 8, and every rank between -3/4 and 3/4 at `dfi_init_complete` (owed checker, in quarters of tREFI) | at most `REF_POSTPONE` owed in every clock, none owed at `dfi_init_complete` | `make test` (the small `dqt_refresh_4x`, `rel_refresh`, `ref_cbt`, `ref_wl` and `ref_sp_change` rows) and `make regress` (the other `ref_` rows and `tb_dqt_refresh_4x_s611_large`) |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
-| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row) | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured before this release's change of the window program. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +73.2 ps, no failing endpoint (synthesis estimate, ideal clocks), on the input path from `mc_dfi_init_start` into the initialization sequencer's phase (9 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 10 ps to spare. Measured on the timing changes alone, before the other units of this release were merged (known issue) | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +140.5 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh counter (31 cells). Synthesis aimed at an 80 ps margin, and its layout estimate met that margin with 16 ps to spare. Measured on the timing changes alone, before the other units of this release were merged (known issue) | no negative slack | `make synth-small` |
-| Cells and registers | 348,631 and 73,912 (large), 172,283 and 37,605 (small) | | `make synth-large`, `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | -8.5 ps on 14 endpoints (synthesis estimate, ideal clocks), from the tracking command unit's rank select into the first stage of the tracking offset pipeline (26 cells), a known issue. The run before the last two changes of the refresh unit gave +101.5 ps | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +46.0 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh unit's hand-back timer (32 cells) | no negative slack | `make synth-small` |
+| Cells and registers | 350,301 and 73,837 (large), 172,696 and 37,556 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split and the mode control of `pgw_cbt` are proved with one and with two ranks, and a planted change of the failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
@@ -376,17 +376,20 @@ seeds, one run per row.
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
   ready rule, and the command engine proofs leave out the reset hold.
-- The setup slack of synthesis depends on the 80 ps margin that synthesis
-  aims at ("Tools and flow", section "Synthesis"). Synthesis trades all slack
-  that it is given for area, so without a margin the worst paths end within
-  a few picoseconds of the clock and move with small edits of unrelated RTL.
-  The released RTL missed by 88.9 ps in the large build without a margin,
-  and after the argmax and command engine changes a run without a margin
-  still missed by 0.5 ps in the delay line unit. A 50 ps margin left the
-  worst paths at +39.5 ps and +43.2 ps. Each figure comes from one run.
-  The figures were measured on the timing changes alone. `make synth` was
-  not run on the merged RTL, whose CBT, sequencer, VREF mirror and tracking
-  changes came in after them.
+- The large build misses setup in synthesis by 8.5 ps on 14 endpoints, from
+  the tracking command unit's rank select into the first stage of the
+  tracking offset pipeline, which now takes the count and baseline without
+  an operand register so that a window program ends within its worst-case
+  length. The small build meets the clock (+46.0 ps). Two attempts were made
+  on the paths of this release: the owed counts of the refresh unit first
+  missed by 129.4 ps in the large build, then by 9.6 ps after the MR4
+  surplus moved a clock later, and met the clock (+101.5 ps) once the fall
+  of `mc_dfi_init_start` and the sent REFab were taken out of the count's
+  adders, but the small build then missed by 93.9 ps on the same paths, and
+  the last change, which closed the small build, moved the large build's
+  worst path to the tracking pipeline. Synthesis aims at an 80 ps margin and
+  trades all slack it is given for area, so the worst paths move with small
+  edits of unrelated RTL. Each figure comes from one run of `make synth`.
   Hold at the fast corner before layout is -48.7 ps with ideal clocks.
 - The command engine reads the table entry of a held wait in every clock
   after the take, so a wait that is held across a change of `clk_sp` counts

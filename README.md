@@ -513,4 +513,10 @@ seeds, one run per row.
     `tb_rev_cs_warm_s759_large`, `tb_rev_cs_warm_s760_large`: 56 to 337 CS
     pulses carry the pattern that the lanes hold (above). CS trains within 2
     taps in each.
-  No planted fault of `dv/mutants/mutants.tsv` is listed as known.
+  One planted fault of `dv/mutants/mutants.tsv` is listed as known. M0382
+  (the way back from a refresh leave writes the VREF(CA) slot back with a
+  mask of 0) survives `tb_restore_s121_large`, which killed it before the
+  pull-in, because the pull-in before every CBT entry leaves no refresh leave
+  after the search has written that slot in that row. Sixteen refresh rows
+  with CBT leaves in both builds pass with the fault too. No test kills it
+  and no proof was tried.

@@ -170,13 +170,13 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Worst setup slack at 1876 ps, slow corner, large build | -8.5 ps on 14 endpoints (synthesis estimate, ideal clocks), from the tracking command unit's rank select into the first stage of the tracking offset pipeline (26 cells), a known issue. The run before the last two changes of the refresh unit gave +101.5 ps | no negative slack | `make synth-large` |
 | Worst setup slack at 1876 ps, slow corner, small build | +46.0 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh unit's hand-back timer (32 cells) | no negative slack | `make synth-small` |
 | Cells and registers | 350,301 and 73,837 (large), 172,696 and 37,556 (small) | | `make synth-large`, `make synth-small` |
-| Layout at 1876 ps, WC and BC, whole build, on the RTL from before this release's unit changes (known issue) | small: every net routed, no router DRC violation, worst setup +197.3 ps (WC) and +484.5 ps (BC), worst hold +68.7 ps (WC) and +6.0 ps (BC), die 240.3 by 240.3 um, 58.9% utilization. Large: every net routed, no violation, setup -30.1 ps at WC, hold -6.8 ps at BC, die 332.2 by 332.2 um, 61.4% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
-| Routed small netlist against its RTL, and the small synthesized netlist from unknown values, on the same RTL | equivalent (macros compared at their pins). `tb_cbt_2d_sp0_s14_small` and `tb_cbt_2d_s11_small` pass on the netlist with every control output known after reset | proved equal, test passes | `make equiv-small`, `make gls` |
+| Layout at 1876 ps, WC and BC, whole build | small, released RTL: every net routed (242,305), no router DRC violation, worst setup +96.9 ps (WC) and +493.5 ps (BC), worst hold +71.5 ps (WC) and +7.9 ps (BC), 59.5% utilization. Large: not laid out on the released RTL, because its synthesis misses setup (known issue). On the RTL before this release's mends, with the same scripts, the large build routed every net with no violation, setup +5.8 ps (WC) and +468.7 ps (BC), hold +61.4 ps (WC) and +7.9 ps (BC), 62.2% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
+| Routed netlists against their RTL, and the small synthesized netlist from unknown values | small, released RTL: equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the netlist with every control output known in all 56,836 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included. Large: equivalent on the RTL before this release's mends, not run on the released RTL | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split and the mode control of `pgw_cbt` are proved with one and with two ranks, and a planted change of the failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
-| Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.6% (6,301 of 6,588), branches 93.6% (3,148 of 3,365), 58 of 58 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
+| Planted faults in the table (deliberate test bugs) | 110: 79 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free), 1 known survivor (M0382, known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.7% (6,340 of 6,628), branches 93.7% (3,176 of 3,391), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 27:30 and 183:38 processor-minutes on 8 cores, test step 136:54, planted faults 25:33, coverage 13:51, proofs 6:39 (known issue). Not measured on two cores for this tree | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 13:47 and 82:15 processor-minutes on 8 cores, test step 59:51 (287 passed, 0 failed, 4 known rows ran and failed as listed), planted faults 9:48, coverage 9:09, proofs 3:04. Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -403,50 +403,27 @@ seeds, one run per row.
   version before it found none in 4.5 million clocks and about 1.15 million
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
-- The layout, the netlist equivalence and the netlist simulation were run
-  on the RTL from before this release's unit changes, not on the released
-  RTL. The small build passed layout, its routed netlist is equal to its
-  RTL, and its synthesized netlist passed `tb_cbt_2d_sp0_s14_small` and
-  `tb_cbt_2d_s11_small` from unknown values with every control output known
-  after reset. The large build routed with no violation but missed setup by
-  30.1 ps at WC on input paths such as `phy_dfi_rddata_valid` and hold by
-  6.8 ps at BC at the results store macro's pins, after one attempt. The
-  clock tree adds about 460 ps at WC, so hold repair against the 40 ps
-  minimum input delay adds buffer chains on the input paths, and the stock
-  flow repairs nothing after detailed route. The large routed netlist was
-  not checked for equivalence. The equivalence job runs with the control
-  rule off, because the checker finds no partner for the reset
-  synchronizer's register under it, so glitches on the clock and reset trees
-  are not checked, and it takes the RTL's unknown values as free. The
-  netlist simulation is untimed and leaves out the checkers bound into RTL
-  modules.
-- `make regress` did not finish on the released tree. It ran beside the
-  two-core CI run, on the other six cores, and was stopped after 218 of its
-  534 rows, the longest first: 206 passing rows passed, and one failed,
-  `tb_kill_dqt_step4_s704_large` ("ch1 device resets after the step start:
-  seen 0x1, expected 0x2"). The test sampled `phy_dfi_reset_n` only between
-  its register reads, which take several clocks, and missed the short high
-  time between the fallback's `RST_HI` and the device initialization's
-  `RST_LO`. It now counts the resets in every clock, and the row passes, as
-  do the other seven `kill_dqt` rows. Of the known rows that ran, four failed as listed, and seven
-  passed and are now passing rows (`tb_cbt_accuracy_edge_s331_large`,
-  `tb_cbt_accuracy_boot_s352_large`, `tb_rel_dqt_accuracy_boot_s524_large`,
-  `tb_rel_refresh_leaves_s719_large`, `tb_rel_refresh_4x_cbt_owed_s713_large`,
-  `tb_sp_untrained_s631_large` and `tb_sp_untrained_s632_large`). The other
-  316 rows did not run on this tree.
-- A CI run misses its processor budgets. `CI=true HOME=$(mktemp -d) bash
-  .ci/run` in a clean clone on 8 cores took 27:30 and 183:38
-  processor-minutes in all (budget 170), of which the test step used 136:54
-  (budget 100), the planted faults 25:33, coverage 13:51 and the proofs
-  6:39. The run before the last changes to the CI set took 30:35 and 179:49.
-  The runs of the previous release took 145:57 and 147:24, with the test
-  step at 110:20 and 114:02. The growth comes from 22 new CI rows (about 6.5
-  processor-minutes), longer planted-fault runs and slower existing rows,
-  and it was not traced row by row. Held to two cores a run of this tree
-  would take about 95 minutes by its processor time, which was not measured.
-  The CI set keeps the full row of every figure but the large refresh row
-  in the large build, and the runner keeps at least one row of every test
-  in it, so the remaining cuts are shorter rows, which were not made.
+- The large build was not laid out, checked for equivalence or simulated as
+  a netlist on the released RTL, because its synthesis misses setup (above).
+  On the RTL before this release's mends it routed and met setup and hold at
+  both corners, once the router's timing repair after detailed route was
+  added, and its routed netlist was proved equal to that RTL. The clock tree
+  adds about 470 ps at WC, so hold repair against the 40 ps minimum input
+  delay puts buffer chains of up to about 870 ps on the input paths. The
+  equivalence job runs with the control rule off, because the checker finds
+  no partner for the reset synchronizer's register under it, so glitches on
+  the clock and reset trees are not checked, and it takes the RTL's unknown
+  values as free. The netlist simulation is untimed, leaves out the checkers
+  bound into RTL modules, and refuses rows that read nets inside a channel
+  (`+mirror_chk` and `race_trk_len`). It checks every control output, and
+  leaves out the data outputs that a valid, enable, select or `pready`
+  qualifies.
+- `make regress` was not run in full on the released tree. The rows run on
+  it or on the merged branches before the last refresh-unit timing changes
+  are the CI set (in the CI run above), the small rows of every refresh,
+  restore, port, race, write-leveling, cleanup and set-point test after
+  those changes, and, on the branches, the large rows of the port, race and
+  refresh tests and the rows that each mend touched.
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.

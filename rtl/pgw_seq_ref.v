@@ -237,7 +237,8 @@ module pgw_seq_ref (
   wire [7:0] wrlev_bits = own_cmd_data >> wrlev_lowest;
   wire cbt_entry = (own_cmd_addr == cbt_ma) & cbt_bits[0];
   wire wrlev_entry = (own_cmd_addr == wrlev_ma) & wrlev_bits[0];
-  wire own_entry = own_mrw & (cbt_entry | wrlev_entry) & ~own_sent_q & seq_warm;
+  wire mode_mrw = own_mrw & (cbt_entry | wrlev_entry);
+  wire own_entry = mode_mrw & ~own_sent_q & seq_warm;
 
   // Decode the ranks that may take a command
   wire arb_idle = (arb_q == ARB_IDLE);
@@ -335,7 +336,7 @@ module pgw_seq_ref (
 
       // Note the first mode entry of each step
       if (seq_own_eng) entered_q <= 1'b0;
-      else if (own_mrw & (cbt_entry | wrlev_entry) & own_cmd_ready) entered_q <= 1'b1;
+      else if (mode_mrw & own_cmd_ready) entered_q <= 1'b1;
     end
   end
 

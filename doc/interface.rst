@@ -365,11 +365,18 @@ initialization (reset, CKE, the initial mode registers of both set points and
 ZQ calibration) before training, always at the set point 0 clock. A set point
 that has a complete result set in the store (slot 63 holds the valid mark) is
 restored instead of trained, unless ``CTRL.RETRAIN`` is set. A channel whose
-training fails still raises ``mc_dfi_init_complete``, with its default codes
-restored, a failure status and the interrupt, so the controller is never left
-waiting. At the set point 1 clock the default codes do not decode, so a
-failed run there with no stored set of set point 1 holds the devices in reset
-instead.
+training fails still raises ``mc_dfi_init_complete``, with its stored set
+restored (or its default codes when the set point has no stored set), a
+failure status and the interrupt, so the controller is never left waiting.
+
+At the set point 1 clock the default codes do not decode, so a run there never
+hands them over. Wherever a run at that clock that fails or is stopped would
+take the defaults, it drives the devices into reset instead and completes with
+the reset held code. This covers a failed run with no stored set of set point
+1, and a restore of set point 1 that is stopped by its bound ``WDOG[9]`` or by a
+software abort, whether it is the restore of a start without a change, of the
+work after a change, or of a failed training. The stored set and the trained
+flag stay valid, so you recover the channel with a cold start.
 
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
@@ -612,9 +619,9 @@ A refused initialization and a gathered channel of an abandoned change report
 channel whose devices are left in reset because a step failed reports the
 reset held code with that step as ``FAIL_STEP``, and ``ABORTED`` when the
 failure was a software abort. This happens when a software abort or the
-watchdog ``WDOG[0]`` stops the device initialization, and when a run at the
-set point 1 clock fails while set point 1 has no stored set. The channel then
-takes the defaults, drives its devices into reset and completes. A channel
+watchdog ``WDOG[0]`` stops the device initialization, and at the set point 1
+clock as described under "Initialization and frequency change". The channel
+then takes the defaults, drives its devices into reset and completes. A channel
 that only waited at a switch
 that exceeded ``T_SW_MAX`` reports ``FAIL_STEP`` = 12.
 
@@ -1398,8 +1405,12 @@ Software abort during an update window         Ignored. The window runs to its r
 ``mc_dfi_init_start`` during a step            The step is aborted with cleanup, then the
                                                sequence restarts
 Software abort in the same clock as the        The step's completion wins and the abort is
-step's completion                              ignored. An abort with no running step is
-                                               ignored
+step's completion                              ignored. An abort while ``CH_STATE.STEP``
+                                               shows 12 or 15 (no step runs) is ignored
+Software abort during a restore                The restore stops before its next command or
+(``CH_STATE.STEP`` = 10)                       delay request, as at the expiry of
+                                               ``WDOG[9]``, and the run completes failed with
+                                               ``ABORTED`` set
 Software abort or ``WDOG[0]`` expiry during    The initialization stops, the devices are
 the device initialization                      driven into reset, and the run completes
                                                with the reset held code. An abort counts

@@ -1239,9 +1239,22 @@ the CA codes outside their eye, and when a CA bit at the edge of its eye
 flips from one capture to the next. The lane's count is the number of passing
 pulses of the probe.
 
+No CS pulse carries the value that the feedback lanes hold. Before every CS
+pulse (the priming pulse, the unscored pulse of a way back and every scored
+pulse) the unit reads the lanes' value ``L`` from ``phy_dq_sample``, once the
+feedback of the pulse before it has returned. When the pattern chosen above
+(``~CS_PATTERN`` for a priming or unscored pulse, the complement of the
+captured pattern for a scored pulse) equals ``L``, the pulse carries that
+pattern XOR a mask instead. The mask is 0x15 for the first such pulse after
+each priming or unscored pulse and then alternates between 0x2A and 0x15, so
+that of two masked pulses in a row at least one changes the lanes whichever
+CA bits the device inverts. The pattern that a pulse carries is the one that
+becomes the captured pattern, and a priming or unscored pulse sets the
+captured pattern to its own pattern.
+
 A missed priming or unscored pulse leaves the lanes at a value that the unit
-did not set, and a captured pulse can reproduce it (with ``CS_PATTERN`` 0x00
-and the lanes at zero, for example), so that the capture reads as a miss.
+did not set, and a captured pulse can reproduce it when the device inverts
+some CA bits, so that the capture reads as a miss.
 Until the feedback of a scored pulse first differs from the reference after
 the last priming or unscored pulse, every scored pulse's pattern therefore
 becomes the captured pattern whether it passed or not. The pulses then

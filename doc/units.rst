@@ -423,16 +423,20 @@ The sequencer starts when ``pgw_dfi`` reports an accepted initialization whose
 ``mc_dfi_init_start`` has fallen and ``pgw_trk`` no longer holds the engines.
 It samples the configuration, records the set point and takes these steps.
 
-The sequencer is built from six units. ``pgw_seq`` runs the start, the
-device initialization, the set-point change and the end of a run. Its step
-runner ``pgw_seq_run`` steps through the enabled steps, hands the engines to
-the step unit and takes them back, counts retries, runs the cycle watchdog and
-keeps the step status. ``pgw_seq_stat`` keeps the status of the run (done,
-failed, aborted, the error code, the failed step, the set point and the run
-timer) and chooses the error code of each failure from the state in which it
-happens. ``pgw_seq_init`` sends the short command programs, ``pgw_seq_res``
-writes and restores the result sets, and ``pgw_seq_keep`` keeps the codes of a
-borrowed step and writes them back at the operating switch.
+The sequencer is built from seven units. Its step order ``pgw_seq_ctl`` runs
+the start, the device initialization, the set-point change and the end of a
+run. Its step runner ``pgw_seq_run`` steps through the enabled steps, hands
+the engines to the step unit and takes them back, counts retries, runs the
+cycle watchdog and keeps the step status. ``pgw_seq_stat`` keeps the status of
+the run (done, failed, aborted, the error code, the failed step, the set point
+and the run timer) and chooses the error code of each failure from the state
+in which it happens. ``pgw_seq_init`` sends the short command programs,
+``pgw_seq_res`` writes and restores the result sets, and ``pgw_seq_keep``
+keeps the codes of a borrowed step and writes them back at the operating
+switch. ``pgw_seq`` holds these six units. It merges the commands of the
+command programs and the result store onto its command port, and the delay
+register requests of the result store and the step order onto its delay
+register port, with the code keeper's codes in a write of the step order.
 
 1. Device initialization, on a cold start only: ``RST_LO``, wait ``T_INIT1``,
    ``RST_HI``, wait ``T_INIT3``, ``CKE_HI`` on every rank, wait ``T_INIT5``. Then

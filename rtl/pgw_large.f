@@ -16,6 +16,7 @@ rtl/pgw_seq_keep.v
 rtl/pgw_seq_ref.v
 rtl/pgw_seq_run.v
 rtl/pgw_seq_stat.v
+rtl/pgw_seq_ctl.v
 rtl/pgw_seq.v
 rtl/pgw_seq_arb.v
 rtl/pgw_seq_clk.v

@@ -376,7 +376,7 @@ bind pgw_seq pgw_seq_chk #(
     .step_busy(step_busy),
     .step_done(step_done),
     .step_ok(step_ok),
-    .record_we_q(record_we_q),
+    .record_we_q(u_ctl.record_we_q),
     .seq_cmd_valid(seq_cmd_valid),
     .cmd_ready(cmd_ready),
     .seq_cmd_op(seq_cmd_op),
@@ -405,7 +405,7 @@ bind pgw_seq pgw_seq_chk #(
     .cbt_retry(cbt_retry),
     .seq_join(seq_join),
     .seq_sw_op(seq_sw_op),
-    .chg_q(chg_q),
-    .op_done_q(op_done_q),
-    .held_q(held_q)
+    .chg_q(u_ctl.chg_q),
+    .op_done_q(u_ctl.op_done_q),
+    .held_q(u_ctl.held_q)
 );

@@ -12,8 +12,8 @@ rules: abc pdr
 entry: smtbmc yices
 
 [script]
-rules: read_slang -I . pgw_seq_run.v pgw_seq_keep.v pgw_seq_init.v pgw_seq_res.v pgw_seq_stat.v pgw_seq.v pgw_seq_run_rules_fv.sv pgw_seq_fv.sv --top pgw_seq_fv -G NUM_RANK=1
-entry: read_slang -DPGW_FV_ENTRY -I . pgw_seq_run.v pgw_seq_keep.v pgw_seq_init.v pgw_seq_res.v pgw_seq_stat.v pgw_seq.v pgw_seq_run_rules_fv.sv pgw_seq_fv.sv --top pgw_seq_fv -G NUM_RANK=1
+rules: read_slang -I . pgw_seq_run.v pgw_seq_keep.v pgw_seq_init.v pgw_seq_res.v pgw_seq_stat.v pgw_seq_ctl.v pgw_seq.v pgw_seq_run_rules_fv.sv pgw_seq_fv.sv --top pgw_seq_fv -G NUM_RANK=1
+entry: read_slang -DPGW_FV_ENTRY -I . pgw_seq_run.v pgw_seq_keep.v pgw_seq_init.v pgw_seq_res.v pgw_seq_stat.v pgw_seq_ctl.v pgw_seq.v pgw_seq_run_rules_fv.sv pgw_seq_fv.sv --top pgw_seq_fv -G NUM_RANK=1
 prep -top pgw_seq_fv
 # Cut the outputs of the command programs, the result store and the code keeper, which become free
 cutpoint w:u_dut.u_init.init_busy w:u_dut.u_init.init_cmd_valid w:u_dut.u_init.init_cmd_op w:u_dut.u_init.init_cmd_rank w:u_dut.u_init.init_cmd_addr w:u_dut.u_init.init_cmd_data w:u_dut.u_init.init_cmd_wait_idx
@@ -37,3 +37,4 @@ pgw_seq_run_rules_fv.sv
 ../../rtl/pgw_seq_init.v
 ../../rtl/pgw_seq_res.v
 ../../rtl/pgw_seq_stat.v
+../../rtl/pgw_seq_ctl.v

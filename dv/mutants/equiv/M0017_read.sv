@@ -40,15 +40,7 @@ module tb_m0017_init_read (
 
 endmodule
 
-bind pgw_seq tb_m0017_seq_read u_m0017_seq_read (
-    .state_q(state_q),
-    .after_q(after_q),
-    .init_go_q(init_go_q),
-    .init_stop_q(init_stop_q),
-    .stop_read()
-);
-
-bind pgw_seq_mut tb_m0017_seq_read u_m0017_seq_read (
+bind pgw_seq_ctl tb_m0017_seq_read u_m0017_seq_read (
     .state_q(state_q),
     .after_q(after_q),
     .init_go_q(init_go_q),

@@ -20,6 +20,7 @@ seq: read_verilog -I . pgw_seq_keep.v
 seq: read_verilog -I . pgw_seq_res.v
 seq: read_verilog -I . pgw_seq_run.v
 seq: read_verilog -I . pgw_seq_stat.v
+seq: read_verilog -I . pgw_seq_ctl.v
 seq: read_verilog -I . pgw_seq.v
 seq: read_verilog -I . -formal M0102_seq_miter.sv
 seq: prep -top tb_m0102_seq_miter
@@ -41,5 +42,6 @@ M0102_seq_miter.sv
 ../../../rtl/pgw_seq_res.v
 ../../../rtl/pgw_seq_run.v
 ../../../rtl/pgw_seq_stat.v
+../../../rtl/pgw_seq_ctl.v
 ../../../rtl/pgw_seq.v
 $PGW_EQUIV_PLANT/rtl/pgw_seq_clk_mut.v

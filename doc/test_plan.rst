@@ -1409,6 +1409,114 @@ Rows                  What they show
                       trained and the clock at set point 1
 ====================  ==============================================================
 
+Refresh leave and store write tests
+-----------------------------------
+
+These tests are the tasks of ``dv/tb/tb_tests_leave.svh`` (``leave_`` rows).
+
+``leave_search`` trains cold with the VREF(CA) eyes centred at the first swept
+row, moves the eyes to the last row and retrains warm at four times the
+nominal refresh rate, so that the warm step chooses a row other than the
+VREF(CA) it starts from. The sweep has six rows one code apart (``+rows``),
+starting two codes below the boot VREF(CA), because the device initialization
+must decode at the boot value inside every eye (``+height``, 8 by default).
+``+postpone``, ``+pullin`` and ``+back_cbt`` write ``REF_POSTPONE``,
+``REF_PULLIN`` and ``REF_BACK_CBT``. With ``REF_PULLIN`` 1, ``REF_POSTPONE`` 2
+and the table's ``REF_BACK_CBT`` of 1, ``4*B`` is not less than ``P + A``, so
+the unit leaves CBT again after the one probe that follows each way back and
+every search phase gets its leaves. With ``REF_PULLIN`` 3 the rule holds and
+the unit leaves every few probes.
+
+Every pulse of the retrain is replayed through the reference model, which
+starts from the codes and the VREF(CA) that the cold start stored. The log
+names the model's phase and search part at every way back (``back in CBT at
+cycle N in deskew, binary search``) and closes with a count per rank and part.
+The row fails unless ways back fall inside the coarse, binary and linear
+parts of a CS search and of a CA search. It checks the PHY codes, every record
+slot against the model, the chosen VREF(CA) in slot 51 and in the device's
+copy of the set point, and after a restore the device's VREF(CA) again and
+every PHY code against the stored set. With ``+need_late`` the row also fails
+unless a rank left CBT during its CS re-centering with a chosen row whose code
+differs from the VREF(CA) of the step start, because only such a way back has
+to write the chosen code back into the VREF(CA) slot. That is what kills
+M0382.
+
+=====================================  ============================================
+Row                                    Settings
+=====================================  ============================================
+``tb_leave_search_s771_small``         set point 0, ``REF_PULLIN`` 1,
+                                       ``REF_POSTPONE`` 2, CI set
+``tb_leave_search_s772_small``         set point 0, ``REF_PULLIN`` 3,
+                                       ``REF_POSTPONE`` 2
+``tb_leave_search_s773_large``         set point 0, ``REF_PULLIN`` 1,
+                                       ``REF_POSTPONE`` 2
+``tb_leave_search_sp1_s775_small``     set point 1, ``REF_PULLIN`` 1,
+                                       ``REF_POSTPONE`` 2, CI set
+``tb_leave_search_sp1_s776_large``     set point 1, ``REF_PULLIN`` 3,
+                                       ``REF_POSTPONE`` 2, known issue
+``tb_leave_search_sp1_s777_large``     set point 1, ``REF_PULLIN`` 1,
+                                       ``REF_POSTPONE`` 4
+=====================================  ============================================
+
+Every row turns on the owed checker and ``+mirror_chk``. In
+``tb_leave_search_sp1_s776_large`` the retrain passes every check, but the
+restore after it owes 3 refreshes against a limit of 2, because refresh is
+closed in a restore at the set point 1 clock. This is the known issue of
+``tb_ref_sp_change_s742_large``. The rows ``tb_rel_refresh_leaves_s718_small``
+and ``tb_rel_refresh_leaves_s719_large`` stay known and unchanged. They run
+at the nominal rate with the table's ``REF_PULLIN`` of 8, so the pull-in at
+every entry leaves no way back inside the coarse part of a CS search.
+
+``leave_store_abort`` aborts or restarts one channel (``+ch``) at chosen clocks
+of its result set write. Its eyes alternate between two placements as in
+``rel_store_abort``, and the other channels stay in MC, so that no other
+channel's eye job moves the channel's timing. Clean retrains to each placement
+repeat until both directions give the same write clocks and the same sets
+twice. The write's clocks come from ``store_go_write`` and ``store_busy`` of
+the channel's ``pgw_seq_res``, which the test reads by hierarchical reference.
+The first write clock is the one in which ``store_go_write`` is high without
+``store_go_restore``, and the last is the final clock with ``store_busy``
+high. In the small build the write takes 257 clocks and in the large build
+513.
+
+Each run retrains toward the placement that is not stored and then either
+writes ``ABORT`` for the channel or raises its ``dfi_init_start`` for 1 to
+twice the write's length in clocks, so that the block samples it at the
+chosen clock after the fall of ``dfi_init_start``. The clock at which the
+event lands is measured in the same run and printed as a write clock. After
+every run each rank stores one whole placement set, and both ranks the same
+one. For an event inside the write:
+
+* the new placement is stored,
+* after an abort the channel has neither failed nor been aborted,
+* after a rise of ``dfi_init_start``, ``CH_TIME`` is no longer than the time
+  from the rise to ``dfi_init_complete``, so a new run followed the write.
+
+A restore follows every abort, and the run that a rise starts is itself a
+restore. The PHY codes after it must equal the stored set. The row fails when
+an aimed clock inside the write was not hit. Events up to three clocks before
+and after the write are placed too but are judged only by the whole-set
+check. In the runs so far an abort one or two clocks before the first write
+clock and a rise one clock before it also left the new set, because the block
+ignores an abort with no running step, and a rise two clocks before it left
+the old one.
+
+=====================================  ============================================
+Row                                    Clocks
+=====================================  ============================================
+``tb_leave_store_abort_s781_small``    ch0, 9 clocks spread over the write and 2
+                                       on each side, both kinds, CI set
+``tb_leave_store_abort_s783_small``    ch0, every clock and 3 on each side,
+                                       aborts
+``tb_leave_store_abort_s784_small``    ch0, every clock and 3 on each side,
+                                       rises of ``dfi_init_start``
+``tb_leave_store_abort_s785_small``    ch1, 17 clocks spread, both kinds
+``tb_leave_store_abort_s786_large``    ch3, 9 clocks spread, both kinds
+=====================================  ============================================
+
+The large build's write is not run at every clock, because its 1,030 runs
+would take about 8 processor seconds each.
+
 Race tests
 ----------
 
@@ -1656,9 +1764,12 @@ priming pulse, so that every CS pulse alternates, and
 ``tb_cbt_cs_lockout_cs00_s1347_small`` kills it with a pattern that differs
 from the reference model's. M0381 puts back the rule that every feedback
 bit must change, and ``tb_cbt_cs_narrow_skew30_s1345_small`` kills it with a
-failed training. M0382 leaves out the VREF(CA) mirror write of the way back
-from a refresh leave, and ``tb_restore_s121_large`` kills it at the VREF(CA)
-result slot (0x60 against 0x65).
+failed training. M0382 leaves out the VREF(CA) slot write of the way back
+from a refresh leave. It survived ``tb_restore_s121_large`` once the pull-in
+before every CBT entry came in, because no leave then fell after the final
+codes. ``tb_leave_search_s771_small`` kills it at the VREF(CA) result slot
+(0x4D against 0x4E), and the devices' VREF(CA) after the restore differs from
+the model's chosen code in the same way.
 
 The faults below had neither a killing test nor a proof at the start of this
 release, or came back without one.

@@ -16,6 +16,7 @@ task automatic leave_set_refresh();
   $display("leave: REF_BACK_CBT %0d", back);
 endtask
 
+// Clear the ways back of every rank
 task automatic leave_clear();
   /*verilator no_inline_task*/
   integer c;
@@ -56,13 +57,15 @@ task automatic leave_print_rank(input integer c, input integer r);
   for (p = 0; p < 9; p = p + 1)
   for (s = 0; s < 9; s = s + 1)
   if (leave_rank[c][r][p][s] != 0)
-    $display("leave_search: ch%0d rank%0d %0d ways back in %0s, %0s search", c, r,
-             leave_rank[c][r][p][s], cbt2d_phase_name(p), cbt2d_search_name(s));
+    $display("leave_search: ch%0d rank%0d %0d ways back in %0s, %0s%0s search", c, r,
+             leave_rank[c][r][p][s], cbt2d_phase_name(p),
+             (s >= 2 && s <= 4) ? "right " : (s >= 5 && s <= 7) ? "left " : "",
+             cbt2d_search_name(s));
 endtask
 
 // Train cold with the VREF(CA) eye at one row, move the eye to another row and retrain warm at
 // four times the nominal refresh rate. Every pulse is replayed through the reference model, a
-// way back must fall in_write the coarse, binary and linear parts of a CS and a CA search, and
+// way back must fall inside the coarse, binary and linear parts of a CS and a CA search, and
 // the VREF(CA) that the retrain chose must reach the results store, the devices and a restore.
 task automatic test_leave_search();
   /*verilator no_inline_task*/
@@ -83,7 +86,7 @@ task automatic test_leave_search();
   cbt2d_t m;
 
   // Configure a short sweep from just below the boot VREF(CA), which the device initialization
-  // needs in_write every eye, with the two eye rows at its ends
+  // needs inside every eye, with the two eye rows at its ends
   config_random();
   if (!$value$plusargs("sp=%d", cfg_sp)) cfg_sp = 0;
   if (!$value$plusargs("rows=%d", rows)) rows = 6;
@@ -225,7 +228,6 @@ localparam integer LEAVE_START = 2;
 // rises and an APB write lands, all as cyc at the rising edge that samples them
 integer leave_write_start[MAX_CH];
 integer leave_write_end[MAX_CH];
-integer leave_writes[MAX_CH];
 integer leave_fall[MAX_CH];
 integer leave_rise[MAX_CH];
 integer leave_done[MAX_CH];
@@ -245,7 +247,6 @@ generate
       if (!writing && go_write === 1'b1 && go_restore === 1'b0) begin
         writing = 1'b1;
         leave_write_start[gw] = cyc;
-        leave_writes[gw] = leave_writes[gw] + 1;
       end else if (writing && busy !== 1'b1) begin
         writing = 1'b0;
         leave_write_end[gw] = cyc - 1;
@@ -271,7 +272,6 @@ initial begin : leave_store_init
   for (c = 0; c < MAX_CH; c = c + 1) begin
     leave_write_start[c] = -1;
     leave_write_end[c] = -1;
-    leave_writes[c] = 0;
     leave_fall[c] = -1;
     leave_rise[c] = -1;
     leave_done[c] = -1;
@@ -532,7 +532,7 @@ task automatic test_leave_store_abort();
                                      c, r, name, at), leave_set_match(c, r), target);
     end
 
-    // An abort in_write the write is ignored, and a rise there starts a restore after it
+    // An abort inside the write is ignored, and a rise there starts a restore after it
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     if (in_write && kind == LEAVE_ABORT) begin
       check_eq($sformatf("ch%0d failed after the abort at write clock %0d", c, at), v[10], 0);
@@ -558,7 +558,7 @@ task automatic test_leave_store_abort();
     if (leave_set_match(c, 0) >= 0) stored = leave_set_match(c, 0);
   end
 
-  // Every aimed clock in_write the write was hit by both kinds
+  // Every aimed clock inside the write was hit by both kinds
   for (kind = LEAVE_ABORT; kind <= LEAVE_START; kind = kind + 1) begin
     name = (kind == LEAVE_ABORT) ? "abort" : "init_start rise";
     for (i = 0; i < aims.size(); i = i + 1) begin

@@ -362,7 +362,9 @@ block asks the clock unit for the set point that the initialization names.
 The first initialization after reset is a cold start. Software can ask for
 another cold start with ``CTRL.COLD_START``. A cold start runs the device
 initialization (reset, CKE, the initial mode registers of both set points and
-ZQ calibration) before training, always at the set point 0 clock. A set point
+ZQ calibration) before training, always at the set point 0 clock and with the
+default codes (``DEFAULT_CODE`` for every delay), which it takes when the
+initialization starts, because only those are sure to decode there. A set point
 that has a complete result set in the store (slot 63 holds the valid mark) is
 restored instead of trained, unless ``CTRL.RETRAIN`` is set. A channel whose
 training fails still raises ``mc_dfi_init_complete``, with its stored set
@@ -507,8 +509,8 @@ refresh in, write FSP-OP and drop CKE.
    codes back, and a channel that changes to set point 0 takes the defaults
    (``DEFAULT_CODE`` for every delay), so its first commands at the new clock
    carry codes that decode there. A channel that changes to set point 0 while
-   its CA and CS codes are not trained for set point 1 (after a restore
-   stopped at the set point 1 clock) drives its devices into reset instead of
+   its CA and CS codes are not all trained for set point 1 drives its devices
+   into reset instead of
    writing FSP-OP, because its commands would not decode. A warm start then
    completes with the reset held code and ``FAIL_STEP`` = 12.
 5. Work at ``s``. Each channel restores ``s`` (and retrains it when

@@ -312,6 +312,8 @@ module pgw_trk (
   wire run_start;
   wire count_valid;
   wire count_rank;
+  wire count_rank_next;
+  wire [COUNT_W-1:0] count_value;
   wire temp_valid;
   wire [FIELD_W-1:0] temp_value;
   wire [RANK_SLOTS*BYTE_MOVES_W-1:0] moves_now;
@@ -394,10 +396,28 @@ module pgw_trk (
   // Ask software for a retrain only when the sequencer retrains no gate
   wire far_asks = !seq_gate_en || gate_trained_q[sp_rank];
 
-  wire [1:0] sp_count_rank = {sp_q, count_rank};
-  wire [COUNT_W-1:0] calc_count = count_q[count_rank*COUNT_W+:COUNT_W];
-  wire [COUNT_W-1:0] calc_base = baseline_q[sp_count_rank*COUNT_W+:COUNT_W];
   wire [RANK_KEEP_W-1:0] kept_rank = keep_q[sp_rank*RANK_KEEP_W+:RANK_KEEP_W];
+
+  // Select the counted rank's baseline a clock ahead, so that the offset
+  // pipeline starts at flops. The register follows the set point, the counted
+  // rank and a baseline write in the clock they change, and the checker
+  // compares it with the selected baseline every clock.
+  reg [COUNT_W-1:0] calc_base_q;
+
+  wire sp_next = (start_base || start_reacq) ? seq_step_sp : sp_q;
+  wire [1:0] base_slot_next = {sp_next, count_rank_next};
+  wire base_write = (state_q == ST_OSC_DONE) && !reacq_q;
+  wire base_bypass = base_write && (base_slot_next == sp_rank);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_base_q <= {COUNT_W{1'b0}};
+    end else if (base_bypass) begin
+      calc_base_q <= count_q[rank_q*COUNT_W+:COUNT_W];
+    end else begin
+      calc_base_q <= baseline_q[base_slot_next*COUNT_W+:COUNT_W];
+    end
+  end
 
   // Decide the acquisition of each byte at this probe
   reg [PGW_BYTES-1:0] found_next;
@@ -998,6 +1018,8 @@ module pgw_trk (
       .cmd_run_start(run_start),
       .count_valid(count_valid),
       .count_rank(count_rank),
+      .count_rank_next(count_rank_next),
+      .count_value(count_value),
       .count_all(count_q),
       .temp_valid(temp_valid),
       .temp_value(temp_value),
@@ -1010,8 +1032,8 @@ module pgw_trk (
       .rst_n(rst_n),
       .calc_in_valid(count_valid),
       .calc_in_rank(count_rank),
-      .calc_count(calc_count),
-      .calc_baseline(calc_base),
+      .calc_count(count_value),
+      .calc_baseline(calc_base_q),
       .calc_gain(csr_trk_gain),
       .calc_out_valid(calc_out_valid),
       .calc_out_rank(calc_out_rank),

@@ -37,6 +37,8 @@ module pgw_trk_cmd (
     cmd_run_start,
     count_valid,
     count_rank,
+    count_rank_next,
+    count_value,
     count_all,
     temp_valid,
     temp_value,
@@ -137,6 +139,8 @@ module pgw_trk_cmd (
   output wire cmd_run_start;
   output reg count_valid;
   output reg count_rank;
+  output wire count_rank_next;
+  output reg [COUNT_W-1:0] count_value;
   output reg [RANK_SLOTS*COUNT_W-1:0] count_all;
   output reg temp_valid;
   output reg [FIELD_W-1:0] temp_value;
@@ -361,23 +365,33 @@ module pgw_trk_cmd (
   wire [FIELD_W-1:0] lsb_field = field_value(rsp_byte, cfg_lsb_lowest, cfg_lsb_width);
   wire [FIELD_W-1:0] msb_field = field_value(rsp_byte, cfg_msb_lowest, cfg_msb_width);
   wire [FIELD_W-1:0] temp_field = field_value(rsp_byte, cfg_temp_lowest, cfg_temp_width);
+  wire count_take = rsp_take && (rsp_kind == KIND_MSB);
+  wire [COUNT_W-1:0] count_new = {msb_field, lsb_q[rsp_rank*FIELD_W+:FIELD_W]};
+
+  // Give the counted rank of the next clock, for a register that selects by it
+  assign count_rank_next = count_take ? rsp_rank : count_rank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lsb_q <= {RANK_SLOTS * FIELD_W{1'b0}};
       count_all <= {RANK_SLOTS * COUNT_W{1'b0}};
+      count_value <= {COUNT_W{1'b0}};
       count_valid <= 1'b0;
       count_rank <= 1'b0;
       temp_valid <= 1'b0;
       temp_value <= {FIELD_W{1'b0}};
     end else begin
-      count_valid <= rsp_take && (rsp_kind == KIND_MSB);
+      count_valid <= count_take;
       temp_valid  <= rsp_take && (rsp_kind == KIND_TEMP);
       if (rsp_take && rsp_kind == KIND_LSB) begin
         lsb_q[rsp_rank*FIELD_W+:FIELD_W] <= lsb_field;
       end
-      if (rsp_take && rsp_kind == KIND_MSB) begin
-        count_all[rsp_rank*COUNT_W+:COUNT_W] <= {msb_field, lsb_q[rsp_rank*FIELD_W+:FIELD_W]};
+
+      // Keep the newest count apart from the per-rank copies, so that the
+      // offset pipeline reads it without a rank select
+      if (count_take) begin
+        count_all[rsp_rank*COUNT_W+:COUNT_W] <= count_new;
+        count_value <= count_new;
         count_rank <= rsp_rank;
       end
       if (rsp_take && rsp_kind == KIND_TEMP) temp_value <= temp_field;

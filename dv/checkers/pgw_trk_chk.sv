@@ -50,7 +50,11 @@ module pgw_trk_chk #(
     input wire [TBL_W-1:0] t_mpc,
     input wire [TBL_W-1:0] t_rdlat,
     input wire [TBL_W-1:0] t_osc_run,
-    input wire [1:0] bursts
+    input wire [1:0] bursts,
+    input wire [15:0] calc_count,
+    input wire [15:0] count_selected,
+    input wire [15:0] calc_base,
+    input wire [15:0] base_selected
 );
 
   localparam integer REMAINDER_LEN = 12;
@@ -279,6 +283,14 @@ module pgw_trk_chk #(
     end
   endgenerate
 
+  // Feed the offset pipeline the counted rank's count and baseline
+  a_calc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) calc_count == count_selected)
+  else $error("pgw_trk: offset count %0h, not %0h", $sampled(calc_count), $sampled(count_selected));
+
+  a_calc_base :
+  assert property (@(posedge clk) disable iff (!rst_n) calc_base == base_selected)
+  else $error("pgw_trk: offset base %0h, not %0h", $sampled(calc_base), $sampled(base_selected));
 
   // Cover updates, a late acknowledge and an init start during tracking
   c_upd_go :
@@ -342,5 +354,9 @@ bind pgw_trk pgw_trk_chk #(
     .t_mpc(t_mpc),
     .t_rdlat(t_rdlat),
     .t_osc_run(t_osc_run),
-    .bursts(bursts)
+    .bursts(bursts),
+    .calc_count(count_value),
+    .count_selected(count_q[count_rank*COUNT_W+:COUNT_W]),
+    .calc_base(calc_base_q),
+    .base_selected(baseline_q[{sp_q, count_rank}*COUNT_W+:COUNT_W])
 );

@@ -118,6 +118,17 @@ int pgw_ref_pat_count(int id, int lane);
 #define PGW_REF_CBT_EXP_ERROR 13
 #define PGW_REF_CBT_EXP_PULSES 14
 #define PGW_REF_CBT_EXP_MISMATCHES 15
+#define PGW_REF_CBT_EXP_LANES 16
+#define PGW_REF_CBT_EXP_MASK 17
+#define PGW_REF_CBT_EXP_MASKS_FIRST 18
+#define PGW_REF_CBT_EXP_MASKS_SECOND 19
+#define PGW_REF_CBT_EXP_KIND 20
+
+/* Kinds of pulse, as EXP_KIND names the next one */
+#define PGW_REF_CBT_KIND_SCORED 0
+#define PGW_REF_CBT_KIND_PRIMING 1
+#define PGW_REF_CBT_KIND_UNSCORED 2
+#define PGW_REF_CBT_KIND_CA 3
 
 /* Answer of a pulse: mismatch bits and events */
 #define PGW_REF_CBT_MISS_CA 0x1
@@ -163,6 +174,14 @@ int pgw_ref_pat_count(int id, int lane);
  * when the rank comes back to CBT after a leave for refresh: the next pulse is
  * then the unscored one and the probe that was due is sent again from its
  * first trial.
+ *
+ * No CS pulse carries the value of the feedback lanes. The model takes that
+ * value from the feedback of each pulse; call pgw_ref_cbt_lanes with the
+ * lanes' value before a priming pulse that follows a start and before the
+ * unscored pulse that follows a way back. EXP_LANES is the value the model
+ * holds, EXP_MASK the mask of the next pulse (0 when it carries none),
+ * EXP_KIND its kind, and EXP_MASKS_FIRST and EXP_MASKS_SECOND count the
+ * masked pulses of the run.
  */
 int pgw_ref_cbt_config(int id, int item, int value);
 int pgw_ref_cbt_start(int id);
@@ -170,6 +189,7 @@ int pgw_ref_cbt_expect(int id, int what);
 int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedback);
 int pgw_ref_cbt_eye(int id, int row, int col, int max, int no_eye);
 int pgw_ref_cbt_way_back(int id);
+int pgw_ref_cbt_lanes(int id, int value);
 int pgw_ref_cbt_result(int id, int what, int index);
 int pgw_ref_cbt_slot(int id, int slot);
 

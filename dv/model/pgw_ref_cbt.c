@@ -17,6 +17,10 @@
 #define EDGE_ID_BASE 256
 #define PAT_ID_BASE 256
 
+/* Masks of a CS pulse whose pattern would equal the feedback lanes */
+#define MASK_FIRST 0x15
+#define MASK_SECOND 0x2A
+
 struct cbt_rank {
     int used;
     int cfg[PGW_REF_CBT_CFG_ITEMS];
@@ -56,6 +60,10 @@ struct cbt_rank {
     int written[CODE_BITS];
     int primed;
     int ways_back;
+    int lanes;
+    int mask_second;
+    int masks_first;
+    int masks_second;
     int probe_code[MAX_TRIALS][LANES_PER_RANK];
     int probe_pass[MAX_TRIALS][LANES_PER_RANK];
 
@@ -473,23 +481,30 @@ int pgw_ref_cbt_start(int id)
     return 0;
 }
 
-/* Pattern the next pulse must carry */
-static int expected_pattern(const struct cbt_rank *rank)
+/* Set the lanes' value before the next pulse */
+int pgw_ref_cbt_lanes(int id, int value)
 {
-    int inverse = ~rank->cs_pattern & 0x3F;
+    if (!cbt_valid(id) || !cbt_ranks[id].used)
+        return -1;
+    cbt_ranks[id].lanes = value & 0x3F;
+    return 0;
+}
 
-    /* Priming and unscored pulses carry the inverse, a scored CS pulse the inverse of the last
-   pattern that the device captured */
-    if (rank->unscored)
-        return inverse;
+/* Tell whether the next pulse is a priming or an unscored pulse */
+static int resetting_pulse(const struct cbt_rank *rank)
+{
+    return rank->unscored || rank->phase == PGW_REF_CBT_PHASE_PRIME ||
+           (rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER && !rank->primed);
+}
+
+/* Pattern of the next pulse by the rules that come before the mask */
+static int chosen_pattern(const struct cbt_rank *rank)
+{
+    if (resetting_pulse(rank))
+        return ~rank->cs_pattern & 0x3F;
     switch (rank->phase) {
-    case PGW_REF_CBT_PHASE_PRIME:
-        return inverse;
-    case PGW_REF_CBT_PHASE_CS_RECENTER:
-        if (!rank->primed)
-            return inverse;
-        return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_CS:
+    case PGW_REF_CBT_PHASE_CS_RECENTER:
         return ~rank->captured & 0x3F;
     case PGW_REF_CBT_PHASE_DESKEW:
     case PGW_REF_CBT_PHASE_SWEEP:
@@ -498,6 +513,32 @@ static int expected_pattern(const struct cbt_rank *rank)
     default:
         return -1;
     }
+}
+
+/* Tell whether the next pulse is a CS pulse, which never carries the lanes' value */
+static int cs_pulse(const struct cbt_rank *rank)
+{
+    return resetting_pulse(rank) || rank->phase == PGW_REF_CBT_PHASE_CS ||
+           rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER;
+}
+
+/* Mask that the next pulse carries, or 0. A masked priming or unscored pulse takes the mask whose
+   turn it is (0x15 at the step start), and the turn then goes back to 0x15. */
+static int pulse_mask(const struct cbt_rank *rank)
+{
+    if (!cs_pulse(rank) || chosen_pattern(rank) != rank->lanes)
+        return 0;
+    return rank->mask_second ? MASK_SECOND : MASK_FIRST;
+}
+
+/* Pattern the next pulse must carry */
+static int expected_pattern(const struct cbt_rank *rank)
+{
+    int pattern = chosen_pattern(rank);
+
+    if (pattern < 0)
+        return -1;
+    return pattern ^ pulse_mask(rank);
 }
 
 int pgw_ref_cbt_expect(int id, int what)
@@ -528,6 +569,20 @@ int pgw_ref_cbt_expect(int id, int what)
         return rank->pulses;
     case PGW_REF_CBT_EXP_MISMATCHES:
         return rank->mismatches;
+    case PGW_REF_CBT_EXP_LANES:
+        return rank->lanes;
+    case PGW_REF_CBT_EXP_MASK:
+        return pulse_mask(rank);
+    case PGW_REF_CBT_EXP_MASKS_FIRST:
+        return rank->masks_first;
+    case PGW_REF_CBT_EXP_MASKS_SECOND:
+        return rank->masks_second;
+    case PGW_REF_CBT_EXP_KIND:
+        if (rank->unscored)
+            return PGW_REF_CBT_KIND_UNSCORED;
+        if (resetting_pulse(rank))
+            return PGW_REF_CBT_KIND_PRIMING;
+        return cs_pulse(rank) ? PGW_REF_CBT_KIND_SCORED : PGW_REF_CBT_KIND_CA;
     default:
         return -1;
     }
@@ -540,6 +595,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     int lane;
     int seen;
     int expected;
+    int mask;
     int pass;
 
     if (!cbt_valid(id) || !cbt_ranks[id].used)
@@ -563,6 +619,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if ((int)((codes >> (7 * LANE_CS)) & 0x7F) != pgw_ref_cbt_expect(id, LANE_CS))
         result |= PGW_REF_CBT_MISS_CS;
     expected = expected_pattern(rank);
+    mask = pulse_mask(rank);
     if (pattern != expected)
         result |= PGW_REF_CBT_MISS_PATTERN;
     if (vref >= 0 && vref != rank->vref)
@@ -570,11 +627,22 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if (result)
         rank->mismatches++;
 
+    /* Alternate the mask, starting again at the first after every priming or unscored pulse */
+    if (mask == MASK_FIRST)
+        rank->masks_first++;
+    if (mask == MASK_SECOND)
+        rank->masks_second++;
+    if (mask)
+        rank->mask_second = !rank->mask_second;
+    if (resetting_pulse(rank))
+        rank->mask_second = 0;
+    rank->lanes = feedback;
+
     /* Set the feedback lanes with the unscored pulse of a way back */
     if (rank->unscored) {
         rank->unscored = 0;
         rank->reference = feedback;
-        rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->captured = expected;
         rank->seen = 0;
         return result;
     }
@@ -584,7 +652,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         int seeds[LANES_PER_RANK] = {0};
 
         rank->reference = feedback;
-        rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->captured = expected;
         rank->seen = 0;
         rank->primed = 1;
         rank->pulse_in_phase = 1;
@@ -599,7 +667,7 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
         int seeds[LANES_PER_RANK] = {0};
 
         rank->reference = feedback;
-        rank->captured = ~rank->cs_pattern & 0x3F;
+        rank->captured = expected;
         rank->seen = 0;
         rank->phase = PGW_REF_CBT_PHASE_CS;
         rank->pulse_in_phase = 1;

@@ -20,6 +20,8 @@ typedef struct {
   int flags;
   int slot[64];
   int returns;
+  int masks_first;
+  int masks_second;
 } cbt2d_t;
 
 // Reference model over DPI
@@ -49,6 +51,10 @@ import "DPI-C" function int pgw_ref_cbt_eye(
   input int no_eye
 );
 import "DPI-C" function int pgw_ref_cbt_way_back(input int id);
+import "DPI-C" function int pgw_ref_cbt_lanes(
+  input int id,
+  input int value
+);
 import "DPI-C" function int pgw_ref_cbt_result(
   input int id,
   input int what,
@@ -102,6 +108,15 @@ localparam integer CBT2D_EXP_PROBE = 11;
 localparam integer CBT2D_EXP_TRIAL = 12;
 localparam integer CBT2D_EXP_ERROR = 13;
 localparam integer CBT2D_EXP_PULSES = 14;
+localparam integer CBT2D_EXP_LANES = 16;
+localparam integer CBT2D_EXP_MASK = 17;
+localparam integer CBT2D_EXP_MASKS_FIRST = 18;
+localparam integer CBT2D_EXP_MASKS_SECOND = 19;
+localparam integer CBT2D_EXP_KIND = 20;
+localparam integer CBT2D_KIND_SCORED = 0;
+localparam integer CBT2D_KIND_PRIMING = 1;
+localparam integer CBT2D_KIND_UNSCORED = 2;
+localparam integer CBT2D_KIND_CA = 3;
 localparam integer CBT2D_PHASE_PRIME = 0;
 localparam integer CBT2D_PHASE_CS = 1;
 localparam integer CBT2D_PHASE_DESKEW = 2;
@@ -153,8 +168,10 @@ integer cbt2d_ch_edge[MAX_CH][MAX_RANK];
 integer cbt2d_deskew[MAX_CH][MAX_RANK][PGW_CA_W];
 integer cbt2d_eye_session[MAX_CH][MAX_RANK];
 
-// Model phase of each replayed pulse, by its index in pulses
+// Model phase, kind and mask of each replayed pulse, by its index in pulses
 integer cbt2d_pulse_phase[int];
+integer cbt2d_pulse_kind[int];
+integer cbt2d_pulse_mask[int];
 
 // Expect every rank to start from the reset codes and the boot VREF(CA), as after a cold start
 task automatic cbt2d_expect_cold_start();
@@ -254,6 +271,7 @@ task automatic cbt2d_model_start(input integer c, input integer r, input pulse_t
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_START_CS, start[PGW_CA_W]));
   void'(pgw_ref_cbt_config(id, CBT2D_CFG_ENTRY_VREF, entry));
   void'(pgw_ref_cbt_start(id));
+  void'(pgw_ref_cbt_lanes(id, cbt2d_feedback(pl.lanes)));
 endtask
 
 function automatic string cbt2d_phase_name(input integer phase);
@@ -419,12 +437,18 @@ function automatic string cbt2d_expected_text(input integer id);
   text = {
     text,
     $sformatf(
-        " CS %0d pattern %b VREF(CA) %0d",
+        " CS %0d pattern %b (lanes %b, mask %b) VREF(CA) %0d",
         pgw_ref_cbt_expect(
             id, PGW_CA_W
         ),
         6'(pgw_ref_cbt_expect(
             id, CBT2D_EXP_PATTERN
+        )),
+        6'(pgw_ref_cbt_expect(
+            id, CBT2D_EXP_LANES
+        )),
+        6'(pgw_ref_cbt_expect(
+            id, CBT2D_EXP_MASK
         )),
         pgw_ref_cbt_expect(
             id, CBT2D_EXP_VREF
@@ -695,6 +719,8 @@ task automatic cbt2d_end_session(input integer c, input integer r, input integer
       ))
     cbt2d_model_eye(c, r, session_num);
   cbt2d_collect(c, r, res);
+  res.masks_first  = res.masks_first + pgw_ref_cbt_expect(id, CBT2D_EXP_MASKS_FIRST);
+  res.masks_second = res.masks_second + pgw_ref_cbt_expect(id, CBT2D_EXP_MASKS_SECOND);
   cbt2d_check_eye_traffic(c, r, session_num, from_cyc, to_cyc, res);
   $display("cbt2d: ch%0d rank%0d session %0d attempt %0d ended in %0s after %0d pulses", c, r,
            session_num, res.attempts, cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)),
@@ -721,6 +747,7 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
   integer phase;
   integer noted;
   integer attempt_from;
+  integer kind;
   longint codes;
   pulse_t pl;
   tb_pkg::cbt_trial_t trial;
@@ -873,12 +900,35 @@ task automatic cbt2d_analyse(input integer c, input integer r, output cbt2d_t re
                        c, r, integer'(pl.cyc)));
         res.mismatches = res.mismatches + 1;
       end
+      void'(pgw_ref_cbt_lanes(id, cbt2d_feedback(pl.lanes)));
       res.returns = res.returns + 1;
     end
 
-    // Compare the pulse with the model's expectation and feed it
+    // Check that the lanes before a CS pulse hold the feedback of the pulse before it
     phase = pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE);
+    kind  = pgw_ref_cbt_expect(id, CBT2D_EXP_KIND);
+    if (kind != CBT2D_KIND_CA &&
+        pgw_ref_cbt_expect(id, CBT2D_EXP_LANES) != cbt2d_feedback(pl.lanes)) begin
+      fail($sformatf(
+           "ch%0d rank%0d pulse %0d at cycle %0d: the lanes read %b before the pulse, the model holds %b",
+           c,
+           r,
+           k,
+           integer'(pl.cyc),
+           6'(cbt2d_feedback(
+               pl.lanes
+           )),
+           6'(pgw_ref_cbt_expect(
+               id, CBT2D_EXP_LANES
+           ))
+           ));
+      res.mismatches = res.mismatches + 1;
+    end
+
+    // Compare the pulse with the model's expectation and feed it
     cbt2d_pulse_phase[idx[k]] = phase;
+    cbt2d_pulse_kind[idx[k]] = kind;
+    cbt2d_pulse_mask[idx[k]] = pgw_ref_cbt_expect(id, CBT2D_EXP_MASK);
     if (printed < CBT2D_PRINT_LIMIT) begin
       string expected;
       expected = cbt2d_expected_text(id);

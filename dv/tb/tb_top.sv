@@ -567,6 +567,7 @@ module tb_top #(
     logic [31:0] cyc;
     logic [31:0] due;
     logic [6:0]  cs_code;
+    logic [15:0] lanes;
   } pulse_t;
 
   pulse_t pulses[$];
@@ -679,6 +680,7 @@ module tb_top #(
           pl.cs_code = phy_cs_code[(c*NUM_RANK+r)*7+:7];
           pl.cyc = 32'(cyc);
           pl.due = 32'(cyc + timing(tb_pkg::clk_sp, PGW_T_ADR));
+          pl.lanes = phy_dq_sample[c*16+:16];
           for (p = 1; p < PGW_PHASES; p = p + 1) begin
             if (phy_dfi_address[c*PGW_ADDR_W+p*6+:6] !== pl.pattern) begin
               $display("ERROR ch%0d rank%0d CBT pulse phase %0d carries CA %b, phase 0 %b at %0t",

@@ -956,8 +956,10 @@ task automatic rev_cs_clear();
   rev_slot_broken.delete();
 endtask
 
-// Walk one rank's CS pulses. Run cbt2d_analyse first, because it names each pulse's phase. The
-// lanes are rebuilt from the device model, which clears them at every CBT entry and return.
+// Walk one rank's CS pulses. Run cbt2d_analyse first, because it names each pulse's phase. Each
+// CS pulse is judged against the lanes as the PHY presents them at the pulse's clock, and those are
+// checked against the lanes rebuilt from the device model, which clears them at every CBT entry
+// and return and keeps them on a missed pulse.
 task automatic rev_cs_walk(input integer c, input integer r);
   /*verilator no_inline_task*/
   integer idx[$];
@@ -968,8 +970,10 @@ task automatic rev_cs_walk(input integer c, input integer r);
   integer n;
   integer rp;
   integer lanes;
+  integer rebuilt;
   integer session_now;
   integer phase;
+  integer kind;
   integer printed;
   bit returned;
   bit cs_pulse;
@@ -987,7 +991,7 @@ task automatic rev_cs_walk(input integer c, input integer r);
   if (idx.size() != tix.size())
     fail($sformatf("ch%0d rank%0d: %0d pulses at the PHY, %0d seen by the device", c, r,
                    idx.size(), tix.size()));
-  lanes = 0;
+  rebuilt = 0;
   session_now = -1;
   rp = 0;
   printed = 0;
@@ -999,34 +1003,41 @@ task automatic rev_cs_walk(input integer c, input integer r);
       returned = 1'b1;
       rp = rp + 1;
     end
-    if (integer'(pl.session) != session_now || returned) lanes = 0;
+    if (integer'(pl.session) != session_now || returned) rebuilt = 0;
     if (integer'(pl.session) != session_now) session_now = integer'(pl.session);
+    lanes = cbt2d_feedback(pl.lanes);
 
     // Cross-check the rebuilt lanes
-    if (!trial.cs_pass && trial.captured != lanes) begin
-      fail($sformatf("ch%0d rank%0d pulse %0d: lanes taken as %b, the device holds %b", c, r, k,
-                     6'(lanes), 6'(trial.captured)));
-      lanes = trial.captured;
+    if (!trial.cs_pass && trial.captured != rebuilt) begin
+      fail($sformatf("ch%0d rank%0d pulse %0d: lanes rebuilt as %b, the device holds %b", c, r, k,
+                     6'(rebuilt), 6'(trial.captured)));
+      rebuilt = trial.captured;
     end
     phase = cbt2d_pulse_phase.exists(idx[k]) ? cbt2d_pulse_phase[idx[k]] : -1;
-    cs_pulse = returned || phase == CBT2D_PHASE_PRIME || phase == CBT2D_PHASE_CS ||
-        phase == CBT2D_PHASE_CS_RECENTER;
-    if (phase < 0) fail($sformatf("ch%0d rank%0d pulse %0d has no phase from the model", c, r, k));
+    kind = cbt2d_pulse_kind.exists(idx[k]) ? cbt2d_pulse_kind[idx[k]] : -1;
+    cs_pulse = returned || kind == CBT2D_KIND_SCORED || kind == CBT2D_KIND_PRIMING ||
+        kind == CBT2D_KIND_UNSCORED;
+    if (phase < 0 || kind < 0)
+      fail($sformatf("ch%0d rank%0d pulse %0d has no phase from the model", c, r, k));
+    if (cs_pulse && lanes != rebuilt)
+      fail($sformatf("ch%0d rank%0d pulse %0d at cycle %0d: the PHY presents lanes %b, the device model holds %b",
+                     c, r, k, integer'(pl.cyc), 6'(lanes), 6'(rebuilt)));
     if (cs_pulse) begin
       rev_cs_pulses = rev_cs_pulses + 1;
-      if (returned) begin
+      if (kind == CBT2D_KIND_UNSCORED) begin
         rev_cs_unscored = rev_cs_unscored + 1;
         if (!trial.cs_pass) rev_cs_unscored_missed = rev_cs_unscored_missed + 1;
       end
-      if (phase == CBT2D_PHASE_PRIME && !returned && !trial.cs_pass)
+      if (phase == CBT2D_PHASE_PRIME && kind == CBT2D_KIND_PRIMING && !trial.cs_pass)
         rev_cs_primes_missed = rev_cs_primes_missed + 1;
       if (integer'(pl.pattern) == lanes) begin
         rev_cs_locked = rev_cs_locked + 1;
-        if (!returned && phase != CBT2D_PHASE_PRIME) rev_cs_locked_scored = rev_cs_locked_scored + 1;
+        if (kind == CBT2D_KIND_SCORED) rev_cs_locked_scored = rev_cs_locked_scored + 1;
         if (printed < 8)
           $display("rev_cs: ch%0d rank%0d pulse %0d at cycle %0d (%0s%0s) carries %b, the lanes hold %b from pulse %0d (%0s)",
                    c, r, k, integer'(pl.cyc), cbt2d_phase_name(phase),
-                   returned ? ", unscored" : "", pl.pattern, 6'(lanes), k - 1,
+                   kind == CBT2D_KIND_UNSCORED ? ", unscored" :
+                   kind == CBT2D_KIND_PRIMING ? ", priming" : "", pl.pattern, 6'(lanes), k - 1,
                    (k > 0 && cbt2d_pulse_phase.exists(idx[k-1])) ?
                    cbt2d_phase_name(cbt2d_pulse_phase[idx[k-1]]) : "none");
         printed = printed + 1;
@@ -1034,7 +1045,7 @@ task automatic rev_cs_walk(input integer c, input integer r);
       if (rev_slot_broken.exists(rev_pulse_key(c, r, integer'(pl.cyc))))
         rev_cs_slot_broken = rev_cs_slot_broken + 1;
     end
-    lanes = trial.captured;
+    rebuilt = trial.captured;
   end
 endtask
 
@@ -1131,6 +1142,8 @@ task automatic test_rev_cs_cold();
   clk_expect_start_sp1();
   clk_pulses_keep(1);
   cbt2d_pulse_phase.delete();
+  cbt2d_pulse_kind.delete();
+  cbt2d_pulse_mask.delete();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       cbt2d_analyse(c, r, m);
@@ -1210,6 +1223,8 @@ task automatic test_rev_cs_warm();
   // Replay and walk the warm pulses
   cbt2d_expect_from_pulses();
   cbt2d_pulse_phase.delete();
+  cbt2d_pulse_kind.delete();
+  cbt2d_pulse_mask.delete();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       cbt2d_analyse(c, r, m);

@@ -978,6 +978,7 @@ module tb_top #(
   `include "tb_tests_race.svh"
   `include "tb_tests_port.svh"
   `include "tb_tests_port_seq.svh"
+  `include "tb_tests_csp.svh"
 
   // Run the selected test
   initial begin : main
@@ -1020,6 +1021,7 @@ module tb_top #(
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "port_") run_port_test(test_name);
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "fault_") run_fault_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "ref_") run_ref_test(test_name);
+    else if (test_name.len() > 4 && test_name.substr(0, 3) == "csp_") run_csp_test(test_name);
     else run_test(test_name);
     finish_test();
   end

@@ -1119,12 +1119,13 @@ VREF(CA) again. A warm retrain can leave CBT for refresh before the abort, so
 the earlier exits are printed and not judged.
 
 Both CS tests judge every CS code against the device model's true centre
-within 2 taps and walk every CS pulse: the priming pulse, the pulses of CS
-centering and CS re-centering (named by the reference model's phase) and the
-unscored pulse of every way back. The feedback lanes that each pulse meets are
-rebuilt from the device model, which clears them at every CBT entry and every
-return after a refresh leave and keeps them on a missed pulse. Every CS pulse
-must carry a pattern other than the one that the lanes hold (the scored
+within 2 taps and walk every CS pulse: the priming pulses, the scored pulses
+of CS centering and CS re-centering and the unscored pulse of every way back,
+each named by the reference model. The feedback lanes that each pulse meets
+are read from ``phy_dq_sample`` at the pulse's clock, and they must equal the
+lanes rebuilt from the device model, which clears them at every CBT entry and
+every return after a refresh leave and keeps them on a missed pulse. Every CS
+pulse must carry a pattern other than the one that the lanes hold (the scored
 pulses and the priming and unscored pulses are counted apart), and its CA bus
 must keep that pattern on every phase from the pulse's clock for ``T_CACD``
 clocks. The ``cs_cold`` rows must also miss a priming pulse.
@@ -1198,6 +1199,71 @@ trains within 2 taps, so the lock-out itself is not shown for 0x3F with a
 device model that clears its lanes at every entry. ``rev_vref_warm`` passes
 on this RTL, so it does not show the fault of the chosen row that is not
 committed.
+
+CS pattern tests
+----------------
+
+No CS pulse may carry the value that the feedback lanes hold (see the CS
+centering of the unit specification). The CBT monitor records the lanes of
+``phy_dq_sample`` at the clock of every pulse, and every replay of a rank's
+pulses hands the reference model that value before the first pulse of each
+start or retry and before the unscored pulse of each way back. For every
+other pulse the model takes the feedback of the pulse before it, and the
+replay fails when the recorded lanes before a CS pulse differ from it. The
+model then expects the pattern chosen by the earlier rules XOR a mask when
+that pattern equals the lanes, and the replay compares every pulse bit for
+bit as before.
+
+The specification gives the mask of a masked priming or unscored pulse only
+as part of the alternation. The model reads it as the mask whose turn it is,
+0x15 at the step start, after which the turn goes back to 0x15. The
+reference model's self-test feeds hand-worked sequences of masked pulses with
+7 and 8 trials per probe, so that the unscored pulse of a way back meets
+either mask, and whole runs with a missed priming pulse, inverted CA bits and
+four leaves for five values of ``CS_PATTERN``.
+
+``csp_patterns`` is in ``dv/tb/tb_tests_csp.svh``. It draws a configuration
+with three or four VREF(CA) rows and makes one cold start naming set point 1
+for each value of ``CS_PATTERN`` in 0x00, 0x3F, 0x15, 0x2A and ``+random``
+drawn values (2 unless given). Set point 0 keeps every eye around
+``DEFAULT_CODE``. At set point 1 each start takes one of three cases in turn,
+or all three with ``+every_case``.
+
+=======================  ===========================================================
+Case                     Set point 1 eyes
+=======================  ===========================================================
+missed priming           the CS eye (36 to 44 taps wide) lies 8 to 14 taps beyond
+                         ``DEFAULT_CODE`` on either side
+inverted CA              the eyes of some CA bits lie as far off, so that the device
+                         captures those bits inverted at the step-start codes. Every
+                         other inverted case inverts all six bits, and the rest a
+                         drawn set
+both                     both of the above
+=======================  ===========================================================
+
+After each start the test replays the pulses of both set points in the
+reference model, which must match every pulse and complete every rank. It
+walks every CS pulse against the lanes that the PHY presents before it and
+fails on each pulse that carries the lanes' value. A missed pulse must find
+the device's last capture on the lanes. The checks of a cold start naming set
+point 1 then run, and every rank's CS code at both set points must lie
+within 2 taps of the device model's true centre. The test fails when set
+point 1 shows no missed priming pulse in a missed-priming case or no CS
+pulse captured with inverted CA bits in an inverted case. It prints the
+masked pulses that the model expected with each mask.
+
+===========================  ================================================
+Rows                         Runs
+===========================  ================================================
+``csp_patterns``, s771       six patterns, one case each, in the CI set
+small
+``csp_patterns``, s772       seven patterns, every case
+small
+``csp_patterns``, s773       six patterns, one case each
+large
+``csp_patterns``, s774       six patterns, every case
+large
+===========================  ================================================
 
 Sequencer start and stop tests
 ------------------------------

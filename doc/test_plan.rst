@@ -1214,13 +1214,12 @@ model then expects the pattern chosen by the earlier rules XOR a mask when
 that pattern equals the lanes, and the replay compares every pulse bit for
 bit as before.
 
-The specification gives the mask of a masked priming or unscored pulse only
-as part of the alternation. The model reads it as the mask whose turn it is,
-0x15 at the step start, after which the turn goes back to 0x15. The
-reference model's self-test feeds hand-worked sequences of masked pulses with
-7 and 8 trials per probe, so that the unscored pulse of a way back meets
-either mask, and whole runs with a missed priming pulse, inverted CA bits and
-four leaves for five values of ``CS_PATTERN``.
+The reference model's self-test feeds hand-worked sequences of masked pulses
+with 7 and 8 trials per probe, so that the unscored pulse of a way back
+follows an odd and an even number of masked scored pulses and must take 0x15
+after both. It also runs whole searches with a missed priming pulse, inverted
+CA bits and four leaves for five values of ``CS_PATTERN``, and every run must
+centre CS within 2 taps with no CS pulse on the lanes' value.
 
 ``csp_patterns`` is in ``dv/tb/tb_tests_csp.svh``. It draws a configuration
 with three or four VREF(CA) rows and makes one cold start naming set point 1

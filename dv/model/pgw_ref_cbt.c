@@ -522,12 +522,13 @@ static int cs_pulse(const struct cbt_rank *rank)
            rank->phase == PGW_REF_CBT_PHASE_CS_RECENTER;
 }
 
-/* Mask that the next pulse carries, or 0. A masked priming or unscored pulse takes the mask whose
-   turn it is (0x15 at the step start), and the turn then goes back to 0x15. */
+/* Mask that the next pulse carries, or 0 */
 static int pulse_mask(const struct cbt_rank *rank)
 {
     if (!cs_pulse(rank) || chosen_pattern(rank) != rank->lanes)
         return 0;
+    if (resetting_pulse(rank))
+        return MASK_FIRST;
     return rank->mask_second ? MASK_SECOND : MASK_FIRST;
 }
 
@@ -627,15 +628,15 @@ int pgw_ref_cbt_pulse(int id, long long codes, int pattern, int vref, int feedba
     if (result)
         rank->mismatches++;
 
-    /* Alternate the mask, starting again at the first after every priming or unscored pulse */
+    /* Alternate the masks of scored pulses, starting again after every priming or unscored pulse */
     if (mask == MASK_FIRST)
         rank->masks_first++;
     if (mask == MASK_SECOND)
         rank->masks_second++;
-    if (mask)
-        rank->mask_second = !rank->mask_second;
     if (resetting_pulse(rank))
         rank->mask_second = 0;
+    else if (mask)
+        rank->mask_second = !rank->mask_second;
     rank->lanes = feedback;
 
     /* Set the feedback lanes with the unscored pulse of a way back */

@@ -40,6 +40,7 @@ module pgw_cbt (
     cbt_cmd_wait_idx,
     rsp_valid,
     rsp_data,
+    phy_dq_sample,
     cbt_dly_req_valid,
     dly_req_ready,
     cbt_dly_req_op,
@@ -173,6 +174,7 @@ module pgw_cbt (
   output wire [PGW_TIDX_W-1:0] cbt_cmd_wait_idx;
   input wire rsp_valid;
   input wire [15:0] rsp_data;
+  input wire [PGW_DQ_W-1:0] phy_dq_sample;
 
   // Delay register port
   output wire cbt_dly_req_valid;
@@ -685,6 +687,7 @@ module pgw_cbt (
       .sweep_cmd_ca(sweep_cmd_ca),
       .rsp_valid(rsp_valid),
       .rsp_data(rsp_data),
+      .phy_dq_sample(phy_dq_sample),
       .sweep_dly_valid(sweep_dly_valid),
       .dly_req_ready(sweep_dly_ready),
       .sweep_dly_op(sweep_dly_op),

@@ -35,6 +35,7 @@ module pgw_cbt_probe (
     probe_cmd_ca,
     rsp_valid,
     rsp_data,
+    phy_dq_sample,
     probe_dly_valid,
     dly_req_ready,
     probe_dly_op,
@@ -57,6 +58,8 @@ module pgw_cbt_probe (
   localparam [SUM_W-1:0] OFFSET_ZERO = 8'd64;
   localparam [SUM_W-1:0] OFFSET_TOP = 8'd191;
   localparam [PGW_TAP_W-1:0] CODE_MAX = 7'd127;
+  localparam [PGW_CA_W-1:0] LANE_MASK_FIRST = 6'h15;
+  localparam [PGW_CA_W-1:0] LANE_MASK_SECOND = 6'h2A;
 
   input wire clk;
   input wire rst_n;
@@ -105,6 +108,7 @@ module pgw_cbt_probe (
   output wire [PGW_CA_W-1:0] probe_cmd_ca;
   input wire rsp_valid;
   input wire [15:0] rsp_data;
+  input wire [PGW_DQ_W-1:0] phy_dq_sample;
 
   // Code writes on the delay register port
   output wire probe_dly_valid;
@@ -136,6 +140,8 @@ module pgw_cbt_probe (
   reg [PGW_CA_W-1:0] ref_q;
   reg [PGW_CA_W-1:0] captured_q;
   reg seen_q;
+  reg [PGW_CA_W-1:0] lanes_q;
+  reg mask_second_q;
   reg [PGW_CNT_W-1:0] sent_q;
   reg [PGW_CNT_W-1:0] recv_q;
   reg [PGW_CNT_W-1:0] pass_q;
@@ -172,6 +178,30 @@ module pgw_cbt_probe (
       fb_ca[i] = rsp_data[cfg_fb_lanes[i*PGW_LANE_IDX_W+:PGW_LANE_IDX_W]];
     end
   end
+
+  // Keep the feedback lanes' level
+  reg [PGW_CA_W-1:0] lanes_ca;
+  always @(*) begin
+    for (i = 0; i < PGW_CA_W; i = i + 1) begin
+      lanes_ca[i] = phy_dq_sample[cfg_fb_lanes[i*PGW_LANE_IDX_W+:PGW_LANE_IDX_W]];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_q <= {PGW_CA_W{1'b0}};
+    end else begin
+      lanes_q <= lanes_ca;
+    end
+  end
+
+  // Pick each CS pulse's pattern away from the lanes' level
+  wire [PGW_CA_W-1:0] prime_base = ~cfg_cs_pattern;
+  wire [PGW_CA_W-1:0] prime_ca = (prime_base == lanes_q) ? (prime_base ^ LANE_MASK_FIRST) : prime_base;
+  wire [PGW_CA_W-1:0] scored_base = ~captured_q;
+  wire scored_masked = (scored_base == ref_q);
+  wire [PGW_CA_W-1:0] scored_mask = mask_second_q ? LANE_MASK_SECOND : LANE_MASK_FIRST;
+  wire [PGW_CA_W-1:0] scored_ca = scored_masked ? (scored_base ^ scored_mask) : scored_base;
 
   // Turn a column into the six CA codes, each held at the ends
   wire [PGW_TAP_W-1:0] column = codes_q[PGW_TAP_W-1:0];
@@ -227,6 +257,7 @@ module pgw_cbt_probe (
       ref_q <= {PGW_CA_W{1'b0}};
       captured_q <= {PGW_CA_W{1'b0}};
       seen_q <= 1'b0;
+      mask_second_q <= 1'b0;
       sent_q <= {PGW_CNT_W{1'b0}};
       recv_q <= {PGW_CNT_W{1'b0}};
       pass_q <= {PGW_CNT_W{1'b0}};
@@ -279,12 +310,13 @@ module pgw_cbt_probe (
           P_PRIME: begin
             if (!act_q) begin
               cmd_valid_q <= 1'b1;
-              cmd_ca_q <= ~cfg_cs_pattern;
+              cmd_ca_q <= prime_ca;
               act_q <= 1'b1;
             end else if (rsp_valid) begin
               ref_q <= fb_ca;
-              captured_q <= ~cfg_cs_pattern;
+              captured_q <= cmd_ca_q;
               seen_q <= 1'b0;
+              mask_second_q <= 1'b0;
               prime_done_q <= 1'b1;
               state_q <= P_IDLE;
               act_q <= 1'b0;
@@ -339,11 +371,17 @@ module pgw_cbt_probe (
             if (cs_mode) begin
               // Send each CS pulse once the one before has returned, with the
               // complement of the last captured pattern, so that a capture
-              // inverts every feedback bit and a missed pulse changes none
+              // inverts every feedback bit and a missed pulse changes none.
+              // A complement equal to the lanes' level goes out with
+              // alternate bits flipped, 0x15 and 0x2A in turn, so that a
+              // device that inverts every CA bit still changes the lanes.
               if (!cmd_valid_q && (sent_q != cfg_trials) && (sent_q == recv_q)) begin
                 cmd_valid_q <= 1'b1;
-                cmd_ca_q <= ~captured_q;
+                cmd_ca_q <= scored_ca;
                 sent_q <= sent_q + 1'b1;
+                if (scored_masked) begin
+                  mask_second_q <= !mask_second_q;
+                end
               end
 
               // Count a pulse as passed when any lane changed, because a CA

@@ -30,6 +30,7 @@ module pgw_cbt_sweep (
     sweep_cmd_ca,
     rsp_valid,
     rsp_data,
+    phy_dq_sample,
     sweep_dly_valid,
     dly_req_ready,
     sweep_dly_op,
@@ -134,6 +135,7 @@ module pgw_cbt_sweep (
   output wire [PGW_CA_W-1:0] sweep_cmd_ca;
   input wire rsp_valid;
   input wire [15:0] rsp_data;
+  input wire [PGW_DQ_W-1:0] phy_dq_sample;
 
   // Delay register port
   output wire sweep_dly_valid;
@@ -747,6 +749,7 @@ module pgw_cbt_sweep (
       .probe_cmd_ca(sweep_cmd_ca),
       .rsp_valid(rsp_valid),
       .rsp_data(rsp_data),
+      .phy_dq_sample(phy_dq_sample),
       .probe_dly_valid(probe_dly_valid),
       .dly_req_ready(dly_req_ready && !dly_valid_q),
       .probe_dly_op(probe_dly_op),

@@ -1097,6 +1097,7 @@ module pgw_chan (
       .cbt_cmd_wait_idx(cbt_cmd_wait_idx),
       .rsp_valid(rsp_valid & owner_is_cbt),
       .rsp_data(rsp_data),
+      .phy_dq_sample(phy_dq_sample),
       .cbt_dly_req_valid(cbt_dly_req_valid),
       .dly_req_ready(dly_req_ready & owner_is_cbt),
       .cbt_dly_req_op(cbt_dly_req_op),

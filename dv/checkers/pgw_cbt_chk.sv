@@ -747,6 +747,7 @@ module pgw_cbt_probe_chk #(
     input wire cmd_ready,
     input wire [CA_W-1:0] cmd_ca,
     input wire [CA_W-1:0] captured,
+    input wire [CA_W-1:0] reference,
     input wire [CNT_W-1:0] sent,
     input wire [CNT_W-1:0] recv
 );
@@ -764,15 +765,23 @@ module pgw_cbt_probe_chk #(
 
   wire cs_issue = cs_mode && pulse_state && cmd_valid && !valid_prev;
 
-  // Send a CS pulse only with no pulse in flight and the complement of the captured pattern
+  // Send a CS pulse only with no pulse in flight, with the complement of the captured pattern
+  // unless the lanes hold it, and then with alternate bits of it flipped
   a_cs_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (sent == recv + 1'b1))
   else $error("pgw_cbt_probe: CS pulse sent with %0d pulses in flight", sent - recv - 1'b1);
 
   a_cs_pattern_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca == ~captured))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_issue |-> (cmd_ca == ~captured) ||
+      ((~captured == reference) &&
+       ((cmd_ca == (~captured ^ 6'h15)) || (cmd_ca == (~captured ^ 6'h2A)))))
   else $error("pgw_cbt_probe: CS pulse %b is not the complement of the captured pattern %b",
                cmd_ca, captured);
+
+  a_cs_pattern_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_issue |-> (cmd_ca != reference))
+  else $error("pgw_cbt_probe: CS pulse %b carries the lanes' level", cmd_ca);
 
   a_cs_pulse_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -793,6 +802,7 @@ bind pgw_cbt_probe pgw_cbt_probe_chk #(
     .cmd_ready(cmd_ready),
     .cmd_ca(cmd_ca_q),
     .captured(captured_q),
+    .reference(ref_q),
     .sent(sent_q),
     .recv(recv_q)
 );

@@ -1217,51 +1217,62 @@ CS centering
 The search uses lane 0 alone, seeded at ``CBT_CFG.SEED``, and a probe's code
 of lane 0 is written as the CS delay. The CA delays keep their codes from the
 step start. Before its first probe the unit sends one priming pulse at the
-codes of the step start, with ``~CS_PATTERN`` on the CA bus. It is not
-scored, and its feedback is the first reference.
+codes of the step start. It is not scored, and its feedback is the first
+reference. Each probe then sends ``N`` scored pulses.
 
 The reference always holds the feedback of the last CS pulse, which is what
 the feedback lanes hold before the next one. The captured pattern is the
 pattern of the last CS pulse whose feedback differed from the reference before
-it, which is the last pulse that the device captured. The priming pulse sets
-it to ``~CS_PATTERN`` whatever its feedback. Each probe sends ``N`` scored
-pulses, and each pulse carries the complement of the captured pattern.
+it, which is the last pulse that the device captured. A priming or unscored
+pulse sets it to its own pattern whatever its feedback.
+
+No CS pulse carries the value that the feedback lanes hold. Every CS pulse
+(the priming pulse, the unscored pulse of a way back and every scored pulse)
+has a base pattern, which is ``~CS_PATTERN`` for a priming or unscored pulse
+and the complement of the captured pattern for a scored pulse. Before the
+pulse the unit reads the lanes' value ``L`` from ``phy_dq_sample``, once the
+feedback of the pulse before it has returned, and before a scored pulse ``L``
+is the reference. The pulse carries its base pattern when that differs from
+``L``, and otherwise the base pattern XOR a mask. A priming or unscored pulse
+always uses the mask 0x15. The scored pulses that need a mask after it use
+0x15, 0x2A, 0x15 and so on, and the sequence starts again at 0x15 after the
+next priming or unscored pulse. Of two masked pulses in a row that the device
+captures with the same CA bits inverted, at least one therefore changes the
+lanes.
 
 A pulse passes when its feedback differs from the reference in any bit.
 After the feedback of a pulse has returned, the pulse's pattern becomes the
 captured pattern if the pulse passed, and the feedback then becomes the
 reference whether the pulse passed or not. A missed pulse leaves the lanes as
-they were, so it reads as a fail for every value of ``CS_PATTERN``, and the
-next pulse repeats its pattern. While the device captures every pulse, the
-pulses alternate between ``CS_PATTERN`` and its complement. A captured pulse
-passes also when the device captures some CA bits inverted, as it does with
-the CA codes outside their eye, and when a CA bit at the edge of its eye
-flips from one capture to the next. The lane's count is the number of passing
-pulses of the probe.
-
-No CS pulse carries the value that the feedback lanes hold. Before every CS
-pulse (the priming pulse, the unscored pulse of a way back and every scored
-pulse) the unit reads the lanes' value ``L`` from ``phy_dq_sample``, once the
-feedback of the pulse before it has returned. When the pattern chosen above
-(``~CS_PATTERN`` for a priming or unscored pulse, the complement of the
-captured pattern for a scored pulse) equals ``L``, the pulse carries that
-pattern XOR a mask instead. The mask is 0x15 for the first such pulse after
-each priming or unscored pulse and then alternates between 0x2A and 0x15, so
-that of two masked pulses in a row at least one changes the lanes whichever
-CA bits the device inverts. The pattern that a pulse carries is the one that
-becomes the captured pattern, and a priming or unscored pulse sets the
-captured pattern to its own pattern.
+they were, so it reads as a fail whatever it carries. A captured pulse passes
+also when the device captures some CA bits inverted, as it does with the CA
+codes outside their eye, and when a CA bit at the edge of its eye flips from
+one capture to the next. The lane's count is the number of passing pulses of
+the probe.
 
 A missed priming or unscored pulse leaves the lanes at a value that the unit
 did not set, and a captured pulse can reproduce it when the device inverts
-some CA bits, so that the capture reads as a miss.
-Until the feedback of a scored pulse first differs from the reference after
-the last priming or unscored pulse, every scored pulse's pattern therefore
-becomes the captured pattern whether it passed or not. The pulses then
-alternate, and of any two captured pulses in a row at least one changes the
-lanes, whatever they held and whichever CA bits the device inverts. While
-the device captures each CA bit the same way every time, at most one captured
-pulse after each priming or unscored pulse reads as a fail.
+some CA bits, so that the capture reads as a miss. Until the feedback of a
+scored pulse first differs from the reference after the last priming or
+unscored pulse, every scored pulse's pattern therefore becomes the captured
+pattern whether it passed or not.
+
+While the device captures each CA bit the same way every time, either as sent
+or inverted, these rules give the following.
+
+* Of two pulses in a row that the device captures, at least one passes,
+  whatever the lanes held.
+* After the first pass, every captured pulse passes. When the device inverts
+  every CA bit, every scored pulse after a captured one is masked, and it
+  passes because no mask is all ones.
+* Unless the device misses a pulse between two captured ones before the first
+  pass, at most one captured pulse after each priming or unscored pulse reads
+  as a fail. At a CS code where the device captures only some pulses, more
+  can.
+
+While the device captures every pulse with no CA bit inverted, the scored
+pulses alternate between the priming pulse's pattern and its complement. That
+pattern is ``~CS_PATTERN`` unless the lanes held it before the priming pulse.
 
 The unit sends a CS pulse only after the feedback of the pulse before it has
 returned, so CS pulses are at least ``T_ADR`` plus two clocks apart as well as
@@ -1539,10 +1550,10 @@ The way back raises ``cbt_ref_hold`` and works like this.
    leave, also for a lane whose search has already ended. The device holds
    row ``R`` again from the load of step 2, and the exit writes it into the
    device's copy.
-4. Send one unscored CBT pulse at these codes with ``~CS_PATTERN`` on the CA
-   bus, as the priming pulse of a CS search does. It sets the feedback lanes
-   again after the new entry, its feedback becomes the CS reference and
-   ``~CS_PATTERN`` the captured pattern.
+4. Send one unscored CBT pulse at these codes with the pattern of a priming
+   pulse, ``~CS_PATTERN`` unless the lanes hold it (see CS centering). It sets
+   the feedback lanes again after the new entry, its feedback becomes the CS
+   reference and its pattern the captured pattern.
 5. Serve the probe request or end the VREF(CA) load, and go on.
 
 Every search keeps its state across a leave: the edge search of each lane,

@@ -1236,9 +1236,9 @@ is the reference. The pulse carries its base pattern when that differs from
 ``L``, and otherwise the base pattern XOR a mask. A priming or unscored pulse
 always uses the mask 0x15. The scored pulses that need a mask after it use
 0x15, 0x2A, 0x15 and so on, and the sequence starts again at 0x15 after the
-next priming or unscored pulse. Of two masked pulses in a row that the device
-captures with the same CA bits inverted, at least one therefore changes the
-lanes.
+next priming or unscored pulse. Of two masked scored pulses in a row that the
+device captures with the same CA bits inverted, at least one therefore changes
+the lanes.
 
 A pulse passes when its feedback differs from the reference in any bit.
 After the feedback of a pulse has returned, the pulse's pattern becomes the

@@ -1101,14 +1101,15 @@ Test                   What it shows
                        ``DEFAULT_CODE``, where CS centering starts, so that the
                        priming pulse is missed. ``+cs_pattern`` sets
                        ``CS_PATTERN``
-``rev_cs_warm``        a cold start at set point 0 with CS eyes 24 taps wide,
-                       then a warm retrain with CS centering seeded 22 taps
-                       above ``DEFAULT_CODE`` and refresh leaves of CBT
-                       (``+rate`` 3 and ``+postpone`` 2 unless given), so that
-                       the unscored pulse of a way back can go out at a missed
-                       CS code. The retrain must leave CBT for refresh, miss at
-                       least one unscored pulse, keep one CBT session per rank
-                       and match every pulse to the reference model
+``rev_cs_warm``        a cold start at set point 0 with CS eyes ``+width`` taps
+                       wide (24 unless given), then a warm retrain with CS
+                       centering seeded 10 taps beyond the eye above
+                       ``DEFAULT_CODE`` and refresh leaves of CBT (``+rate`` 3
+                       and ``+postpone`` 2 unless given), so that the unscored
+                       pulse of a way back can go out at a missed CS code. The
+                       retrain must leave CBT for refresh, miss at least one
+                       unscored pulse, keep one CBT session per rank and match
+                       every pulse to the reference model
 =====================  ===========================================================
 
 Both VREF tests read the field of the step's FSP copy in the clock in which a
@@ -1174,29 +1175,23 @@ s747 small                                 VREF(CA) write: ``WDOG[9]`` 535 stops
 small (set point 0 and 1), s756            chosen VREF(CA) of before the step, because this
 large (set point 1)                        RTL commits the chosen row at the apply of the
                                            final codes
-``rev_cs_cold``, 0x00, s739 small  fail    every channel failed set point 1 CBT with no pass.
-and s757 large                             1,728 of 1,740 CS pulses (s757) carried 0x00 while
-                                           the lanes held 0x00, after 12 missed priming
-                                           pulses
-``rev_cs_cold``, 0x3F, s740 small  fail    CS of every rank within 2 taps. Each missed priming
-and s758 large                             pulse carried 0x00 on lanes holding 0x00 (8 in
-                                           s758), and 1,794 of 2,984 CS pulses lost their
-                                           pattern within ``T_CACD``
-``rev_cs_warm``, 0x00, s741 small  fail    33 of 284 unscored pulses missed (s759). 1,096 of
-and s759 large                             3,692 CS pulses carried the lanes' pattern, and
-                                           ranks needed a second attempt after their CS
-                                           search locked out, so the model saw two sessions.
-                                           CS ended within 2 taps
-``rev_cs_warm``, 0x3F, s742 small  fail    CS of every rank within 2 taps and one session per
-and s760 large                             rank. 265 of 3,001 CS pulses (s760), the unscored
-                                           pulses on cleared lanes among them, carried 0x00 on
-                                           lanes holding 0x00, and 1,777 lost their pattern
-                                           within ``T_CACD``
+``rev_cs_cold``, 0x00 and 0x3F,    pass    CS of every rank within 2 taps, and no CS pulse on
+s739 and s740 small, s757 and              the lanes' value. Every rank missed its priming
+s758 large                                 pulse (8 in each large row)
+``rev_cs_warm``, 0x00 and 0x3F,    fail    no unscored pulse went out at a missed CS code
+s741 and s742 small, s759 and              (s759 and s760: 16 ways back, none in CS
+s760 large                                 centering), so the lock-out case is not reached.
+                                           CS of every rank within 2 taps, one session per
+                                           rank, no CS pulse on the lanes' value
+``rev_cs_warm``, 0x00 and 0x3F,    pass    CS of every rank within 2 taps and no CS pulse on
+``+rate`` 5, ``+postpone`` 1,              the lanes' value. 30 ways back in each small row
+``+width`` 12 or 16, s775 to               with 2 to 4 unscored pulses missed, and 120 in each
+s778 small, s779 and s780 large            large row with 15 and 16 missed
 =================================  ======  ====================================================
 
-With ``CS_PATTERN`` 0x3F the rows fail only on the pulse checks, and CS
-trains within 2 taps, so the lock-out itself is not shown for 0x3F with a
-device model that clears its lanes at every entry. ``rev_vref_warm`` passes
+The ``rev_cs`` rows were run again on the RTL that masks CS pulses, and
+the table gives those runs. On the RTL before it, s739 to s742 failed on CS
+pulses that carried the lanes' value. ``rev_vref_warm`` passes
 on this RTL, so it does not show the fault of the chosen row that is not
 committed.
 

@@ -240,7 +240,6 @@ task automatic test_csp_patterns();
   integer i;
   integer cases;
   integer invert;
-  integer turn;
   bit every_case;
   config_random();
   if ($value$plusargs("rows=%d", i)) cfg_row_last = cfg_row_first + i - 1;
@@ -250,17 +249,13 @@ task automatic test_csp_patterns();
   for (i = 0; i < extra; i = i + 1) patterns.push_back($urandom_range(0, 63));
   $display("csp_patterns: %0d patterns, rows %0d to %0d, %0s", patterns.size(), cfg_row_first,
            cfg_row_last, every_case ? "every case" : "one case each");
-  turn = 0;
   foreach (patterns[i]) begin
     for (cases = 1; cases <= 3; cases = cases + 1) begin
       if (!every_case && cases != i % 3 + 1) continue;
 
-      // Invert every CA bit in every other inverted case, and a drawn set of bits in the rest
+      // Invert every CA bit or a drawn set of bits, taking turns so that both eye cases get both
       invert = 'h3F;
-      if ((cases & CSP_INVERT_CA) != 0) begin
-        if (turn % 2 == 1) invert = $urandom_range(1, 62);
-        turn = turn + 1;
-      end
+      if ((i + cases) % 2 == 1) invert = $urandom_range(1, 62);
       csp_train(patterns[i], cases, invert);
     end
   end

@@ -20,8 +20,6 @@ typedef struct {
   int flags;
   int slot[64];
   int returns;
-  int masks_first;
-  int masks_second;
 } cbt2d_t;
 
 // Reference model over DPI
@@ -110,8 +108,6 @@ localparam integer CBT2D_EXP_ERROR = 13;
 localparam integer CBT2D_EXP_PULSES = 14;
 localparam integer CBT2D_EXP_LANES = 16;
 localparam integer CBT2D_EXP_MASK = 17;
-localparam integer CBT2D_EXP_MASKS_FIRST = 18;
-localparam integer CBT2D_EXP_MASKS_SECOND = 19;
 localparam integer CBT2D_EXP_KIND = 20;
 localparam integer CBT2D_KIND_SCORED = 0;
 localparam integer CBT2D_KIND_PRIMING = 1;
@@ -719,8 +715,6 @@ task automatic cbt2d_end_session(input integer c, input integer r, input integer
       ))
     cbt2d_model_eye(c, r, session_num);
   cbt2d_collect(c, r, res);
-  res.masks_first  = res.masks_first + pgw_ref_cbt_expect(id, CBT2D_EXP_MASKS_FIRST);
-  res.masks_second = res.masks_second + pgw_ref_cbt_expect(id, CBT2D_EXP_MASKS_SECOND);
   cbt2d_check_eye_traffic(c, r, session_num, from_cyc, to_cyc, res);
   $display("cbt2d: ch%0d rank%0d session %0d attempt %0d ended in %0s after %0d pulses", c, r,
            session_num, res.attempts, cbt2d_phase_name(pgw_ref_cbt_expect(id, CBT2D_EXP_PHASE)),

@@ -1229,9 +1229,9 @@ Case                     Set point 1 eyes
 missed priming           the CS eye (36 to 44 taps wide) lies 8 to 14 taps beyond
                          ``DEFAULT_CODE`` on either side
 inverted CA              the eyes of some CA bits lie as far off, so that the device
-                         captures those bits inverted at the step-start codes. Every
-                         other inverted case inverts all six bits, and the rest a
-                         drawn set
+                         captures those bits inverted at the step-start codes. The
+                         bits are all six or a drawn set, in turns that give both
+                         to this case and the next
 both                     both of the above
 =======================  ===========================================================
 
@@ -1246,18 +1246,31 @@ point 1 shows no missed priming pulse in a missed-priming case or no CS
 pulse captured with inverted CA bits in an inverted case. It prints the
 masked pulses that the model expected with each mask.
 
-===========================  ================================================
-Rows                         Runs
-===========================  ================================================
-``csp_patterns``, s771       six patterns, one case each, in the CI set
-small
-``csp_patterns``, s772       seven patterns, every case
-small
-``csp_patterns``, s773       six patterns, one case each
-large
-``csp_patterns``, s774       six patterns, every case
-large
-===========================  ================================================
+The rows below were run on the RTL that masks CS pulses. On the RTL before
+it, s771 and s773 failed with an earlier draw of the inverted bits, on CS
+pulses that carried the lanes' value: ``CS_PATTERN`` 0x00 after a missed
+priming pulse, 0x3F on lanes at zero, and every pattern with all six CA bits
+inverted.
+
+===========================  ===============================  ======  ===================================
+Rows                         Runs                             Result  What was seen
+===========================  ===============================  ======  ===================================
+``csp_patterns``, s771       six patterns, one case each, in  pass    about 55 processor seconds. 398
+small                        the CI set                               pulses masked with 0x15 and 393
+                                                                      with 0x2A at set point 1
+``csp_patterns``, s772       seven patterns, every case       pass    1,426 pulses masked with 0x15 and
+small                                                                 1,403 with 0x2A at set point 1
+``csp_patterns``, s773       six patterns, one case each      pass    CS of every rank within 2 taps at
+large                                                                 both set points
+``csp_patterns``, s774       six patterns, every case, with   S774R   S774W
+large                        ``+max_cycles`` 8,000,000
+===========================  ===============================  ======  ===================================
+
+Only the starts in which the device inverts every CA bit mask scored pulses
+twice in a row, so only they show 0x2A. The tests make no refresh leave, so
+a masked unscored pulse is shown only by the ``rev_cs_warm`` rows with
+``CS_PATTERN`` 0x3F, where the device model has cleared its lanes at the
+return.
 
 Sequencer start and stop tests
 ------------------------------

@@ -1226,8 +1226,8 @@ or all three with ``+every_case``.
 =======================  ===========================================================
 Case                     Set point 1 eyes
 =======================  ===========================================================
-missed priming           the CS eye (36 to 44 taps wide) lies 8 to 14 taps beyond
-                         ``DEFAULT_CODE`` on either side
+missed priming           the nearer edge of the CS eye (36 to 44 taps wide) lies 8
+                         to 14 taps from ``DEFAULT_CODE``, on either side
 inverted CA              the eyes of some CA bits lie as far off, so that the device
                          captures those bits inverted at the step-start codes. The
                          bits are all six or a drawn set, in turns that give both
@@ -1262,12 +1262,13 @@ small                        the CI set                               pulses mas
 small                                                                 1,403 with 0x2A at set point 1
 ``csp_patterns``, s773       six patterns, one case each      pass    CS of every rank within 2 taps at
 large                                                                 both set points
-``csp_patterns``, s774       six patterns, every case, with   S774R   S774W
-large                        ``+max_cycles`` 8,000,000
+``csp_patterns``, s774       six patterns, every case, with   pass    18 starts in about 740 processor
+large                        ``+max_cycles`` 8,000,000                seconds, CS of every rank within 2
+                                                                      taps
 ===========================  ===============================  ======  ===================================
 
-Only the starts in which the device inverts every CA bit mask scored pulses
-twice in a row, so only they show 0x2A. The tests make no refresh leave, so
+In these runs only the starts in which the device inverts every CA bit show
+0x2A, because only there do scored pulses need a mask twice in a row. The tests make no refresh leave, so
 a masked unscored pulse is shown only by the ``rev_cs_warm`` rows with
 ``CS_PATTERN`` 0x3F, where the device model has cleared its lanes at the
 return.

@@ -445,11 +445,13 @@ register port, with the code keeper's codes in a write of the step order.
    with the ZQ latch operand and wait ``T_ZQLAT``. Then the defaults request to
    ``pgw_dly``. A software abort or the expiry of ``WDOG[0]`` stops the
    program before its next command, and the run fails as in step 4.
-2. If the set point is trained and ``RETRAIN`` was not set: restore. For each
-   rank, slots 0 to 53 are read from the results store into the shadow
-   registers and slots 54 to 62 into the rank's training record, the codes are
-   applied, then VREF(CA) and VREF(DQ) are written to the rank's devices as
-   field writes with the stored codes, which commit them to the mirrors. If
+2. If the set point is trained and ``RETRAIN`` was not set: restore. The CA
+   and CS slots (0 to 6) of every rank are read from the results store into
+   the shadow registers and applied first. Then for each rank, slots 7 to 53
+   are read into the shadow registers and slots 54 to 62 into the rank's
+   training record, the codes are applied, then VREF(CA) and VREF(DQ) are
+   written to the rank's devices as field writes with the stored codes, which
+   commit them to the mirrors. If
    ``STEP_EN[8]`` is set, ``pgw_trk``
    then re-acquires the set point as step 11 for rank 0 and then rank 1, under
    the watchdog ``WDOG[8]`` and with the same retries as a training step.
@@ -481,7 +483,8 @@ register port, with the code keeper's codes in a write of the step order.
    has not completed, or when ``clk_sp`` is 1 and the set point is not
    trained, the sequencer instead takes the defaults request, drives the
    devices into reset with ``RST_LO`` and ends the run with the reset held
-   code, keeping the failed step.
+   code, keeping the failed step. It does the same when a restore at the set
+   point 1 clock is stopped.
 5. ``mc_dfi_init_complete`` rises and the status and interrupt are updated.
 
 Trained flags are cleared by reset, so the first start of each set point after
@@ -610,7 +613,8 @@ it, and never the record of the other set point.
 The sequencer writes the result sets and runs the restores through its result
 store unit ``pgw_seq_res``, which takes one request at a time:
 ``store_go_write`` alone writes the result set of ``store_sp``,
-``store_go_restore`` alone restores it, and both in one clock write the
+``store_go_restore`` alone restores it (and pulses ``store_lead_done`` at the
+answer to the apply of the CA and CS slots), and both in one clock write the
 stored VREF fields of ``store_sp`` into that FSP copy of every rank. For each
 rank, the last request reads slots 51 and 52 of the set and sends four MRW
 commands: ``F_FSP_WR`` = ``store_sp`` with the set point 0 base, the VREF(CA)
@@ -634,23 +638,37 @@ code.
 The FSP copy step runs under ``WDOG[10]`` as described below.
 
 A restore runs under the cleanup bound ``WDOG[9]``, counted from its start.
-When the bound expires, the restore ends before it reads its next slot, the
-sequencer takes the defaults request and the run ends as failed with the
-watchdog code and step 10 (restore) as the failed step. A restore that follows
-a failed training keeps that training's error code and failed step instead.
-The sequencer does not retry a restore, and the stored set and the trained
-flag stay as they were, so the next start of the set point restores again.
-The devices keep any VREF(CA) and VREF(DQ) field that the restore wrote before
-it ended, and the mirrors in ``pgw_dly`` hold the same values, because only
-those field writes committed. At the set point
-1 clock, refresh is closed from the start of a restore until it has ended,
-because the codes in ``pgw_dly`` are those of set point 1 only once the
-restore has applied them. A stopped restore therefore takes the defaults at
-once, and its run pays no refresh before it ends. It still waits until no rank
-is ahead, as the refresh section describes. When a later run changes to set
-point 0 while ``keep_sp1_all`` is low and the devices are out of reset, the
-sequencer drives them into reset with ``RST_LO`` at ``clk_go`` and meets the
-operating switch held, instead of sending the MRW of the switch.
+When the bound expires, or software aborts while ``CH_STATE.STEP`` shows 10,
+the sequencer raises ``store_stop`` and the restore ends before its next
+delay request or field write. This includes the clocks between the apply of a
+rank and its two VREF field writes and between those writes. The sequencer
+then takes the defaults request and the run ends as failed with step 10
+(restore) as the failed step, and with the watchdog code, or the abort code
+and ``ABORTED`` for an abort. An abort after the last field write, while the
+sequencer still waits for the engines or for ``ref_idle`` ahead of the
+re-acquire, stops the run in the same way. A restore that follows a failed
+training keeps that training's error code and failed step instead, and an
+abort still sets ``ABORTED``.
+
+At the set point 1 clock the defaults do not decode, so after the defaults
+request the sequencer drives the devices into reset with ``RST_LO`` and ends
+the run with the reset held code, keeping the failed step. The device reset
+clears the refresh count, so such a run hands every rank back at zero. The
+sequencer does not retry a restore, and the stored set and the trained flag
+stay as they were, so the next start of the set point restores again (after
+a cold start when the devices are held in reset). The devices keep any
+VREF(CA) and VREF(DQ) field that the restore wrote before it ended, and the
+mirrors in ``pgw_dly`` hold the same values, because only those field writes
+committed.
+
+At the set point 1 clock, refresh is open only while ``keep_sp1_all`` is high
+and no defaults request is pending. A restore marks the codes of every rank
+trained for its set point at the answer to the apply of the CA and CS slots,
+so after a change to set point 1 refresh opens early in the restore. When a
+run changes to set point 0 while ``keep_sp1_all`` is low and the devices are
+out of reset, the sequencer drives them into reset with ``RST_LO`` at
+``clk_go`` and meets the operating switch held, instead of sending the MRW of
+the switch.
 
 Step runner
 ~~~~~~~~~~~
@@ -890,7 +908,8 @@ For the bound checkers, ``pgw_top`` carries ``clk_sp`` and ``ch_ca_trained``
 (``C*R*2`` bits, bit ``(c*R + r)*2 + s``). That bit is high while the CA and
 CS codes in ``pgw_dly`` of rank ``r`` of channel ``c`` are the trained codes of
 set point ``s``. It is set when a command bus training step of the rank at
-``s`` succeeds at the clock of ``s``, when a restore of ``s`` starts, and by
+``s`` succeeds at the clock of ``s``, when a restore of ``s`` has applied the
+CA and CS slots of every rank, and by
 the apply of the operating switch to set point 1 (for ``s`` = 1). It is cleared
 when the codes take the defaults and when another set point is set. A failed
 training restores the codes of the step start and leaves the bits as they
@@ -938,7 +957,9 @@ field ``F_REF_RATE``.
 The block never stretches the interval beyond ``4*Q``, which every device
 state allows. At the first tick of a warm run, before any REFab, the unit
 reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
-weights for the run. A run shorter than ``Q``, such as a plain restore,
+weights for the run. The pull-in of an operating switch reads them as well
+when the first tick has not yet come, because after a change to set point 1
+refresh opens before the restore has applied the read codes. A run shorter than ``Q``, such as a plain restore,
 therefore sends no command of the unit. Until a rank's value has returned,
 its weight is 4, so the first tick always makes one refresh owed. In the
 clock after the value returns, the unit takes back the surplus of every tick
@@ -1052,9 +1073,7 @@ each rank's weight taken from its MR4 field at each tick. A rank then owes at
 most ``P`` refreshes and is at most ``A`` ahead in every clock of the run, and
 its count lies between -3 and 3 quarters when ``mc_dfi_init_complete`` rises.
 The first bound holds as long as the table's ``B`` covers the way backs and a
-leave of CBT takes fewer than ``Q`` clocks. The last holds unless a restore at
-the set point 1 clock is stopped after the count has passed zero, because
-refresh is closed there. A warm run never waits through a borrowed CBT step,
+leave of CBT takes fewer than ``Q`` clocks. A warm run never waits through a borrowed CBT step,
 because the coordinator gives up a change that would gather it with one. The testbench checks these bounds on every warm
 start of the refresh tests.
 

@@ -257,6 +257,7 @@ module pgw_seq (
   wire [PGW_TIDX_W-1:0] init_cmd_wait_idx;
 
   wire store_busy;
+  wire store_lead_done;
   wire store_cmd_valid;
   wire [PGW_OP_W-1:0] store_cmd_op;
   wire store_cmd_rank;
@@ -316,7 +317,7 @@ module pgw_seq (
   wire back_skip;
   wire defaults_fire;
   wire back_apply_fire;
-  wire flag_restore;
+  wire restore_hold;
   wire flag_record;
 
   // Code keeper
@@ -461,7 +462,7 @@ module pgw_seq (
       .back_done(back_done),
       .defaults_fire(defaults_fire),
       .back_apply_fire(back_apply_fire),
-      .flag_restore(flag_restore),
+      .restore_hold(restore_hold),
       .flag_record(flag_record),
       .keep_sp1_all(keep_sp1_all),
       .clk_sp(clk_sp),
@@ -577,7 +578,7 @@ module pgw_seq (
       .back_mask(back_mask),
       .back_group(back_group),
       .flag_defaults(defaults_fire),
-      .flag_restore(flag_restore),
+      .flag_restore(store_lead_done),
       .flag_record(flag_record),
       .flag_apply(back_apply_fire),
       .flag_rank(run_rank),
@@ -598,7 +599,7 @@ module pgw_seq (
       .stat_init_fail(stat_init_fail),
       .stat_run_fail(stat_run_fail),
       .stat_pre_op(pre_op),
-      .stat_hold(fail_hold),
+      .stat_hold(fail_hold || restore_hold),
       .stat_held(seq_held),
       .stat_chg(stat_chg),
       .stat_store_write(store_write),
@@ -659,6 +660,7 @@ module pgw_seq (
       .store_go_restore(store_go_restore),
       .store_sp(seq_step_sp),
       .store_stop(store_stop),
+      .store_lead_done(store_lead_done),
       .record_we(record_we),
       .record_rank(run_rank),
       .record_data(cbt_record),

@@ -88,7 +88,7 @@ module pgw_seq_ctl (
     back_done,
     defaults_fire,
     back_apply_fire,
-    flag_restore,
+    restore_hold,
     flag_record,
     keep_sp1_all,
     clk_sp,
@@ -220,7 +220,7 @@ module pgw_seq_ctl (
   input wire back_done;
   output wire defaults_fire;
   output wire back_apply_fire;
-  output wire flag_restore;
+  output wire restore_hold;
   output wire flag_record;
   input wire keep_sp1_all;
 
@@ -322,8 +322,7 @@ module pgw_seq_ctl (
   // Close refresh at the set point 1 clock from a defaults request on, because
   // no command may go out there with untrained codes
   wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
-  wire restoring = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q;
-  wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend && !restoring);
+  wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend);
 
   // Allow refresh in a warm run outside the operating switch and the reset fallback.
   // The wait for the operating switch keeps CKE high and refreshes, and pulls
@@ -364,6 +363,11 @@ module pgw_seq_ctl (
   assign fail_hold = (state_q == ST_FAIL) && !restart_now &&
       (pre_op || need_init_q || (clk_sp && !trained_q[sp_q]));
   wire fail_restore = (state_q == ST_FAIL) && !restart_now && !fail_hold && trained_q[sp_q];
+  // Stop a restore on an abort or its own bound while CH_STATE shows the restore
+  wire restore_stop = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q &&
+      !store_stop_q && (csr_abort || wd_expired);
+  assign restore_hold = (state_q == ST_STORE_DRAIN) && engines_idle && !store_write_q &&
+      store_stop_q && clk_sp;
   assign end_now = restart_now || ref_idle;
 
   // Stop the FSP copy step on an abort or its own bound
@@ -825,11 +829,18 @@ module pgw_seq_ctl (
 
           // Write the result set or restore the stored one
           ST_STORE: begin
-            if (!store_write_q && wd_expired) store_stop_q <= 1'b1;
+            if (restore_stop) begin
+              store_stop_q <= 1'b1;
+              why_q <= csr_abort ? WHY_SOFT : WHY_WDOG;
+            end
             if (!store_busy) state_q <= ST_STORE_DRAIN;
           end
 
           ST_STORE_DRAIN: begin
+            if (restore_stop) begin
+              store_stop_q <= 1'b1;
+              why_q <= csr_abort ? WHY_SOFT : WHY_WDOG;
+            end
             if (engines_idle && !reacq_wait) begin
               seq_step <= PGW_STEP_IDLE;
               if (store_write_q) begin
@@ -837,10 +848,13 @@ module pgw_seq_ctl (
                 pre_zero_q <= 1'b0;
                 state_q <= pre_zero_q ? ST_BRANCH : ST_END;
               end else if (store_stop_q) begin
+                // Hold the devices in reset after the defaults at the set point 1
+                // clock, because no command decodes there with the defaults
                 run_fail_q <= 1'b1;
+                hold_next_q <= 1'b0;
                 own_dly_valid_q <= 1'b1;
                 own_dly_op_q <= PGW_DLY_DEFAULTS;
-                after_q <= ST_END;
+                after_q <= clk_sp ? ST_HOLD : ST_END;
                 state_q <= ST_DLY;
               end else if (drain_train) begin
                 train_after_q <= 1'b0;
@@ -928,7 +942,6 @@ module pgw_seq_ctl (
   assign back_step = (state_q == ST_OP_CODES);
   assign back_cbt = cbt_trained_q;
   assign back_skip = target_q && !cbt_trained_q && trained_q[1];
-  assign flag_restore = store_go_restore_q && !store_go_write_q;
   assign flag_record = record_we_q && !borrow_q;
 
 endmodule

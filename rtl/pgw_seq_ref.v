@@ -225,7 +225,7 @@ module pgw_seq_ref (
       init_start_q <= mc_dfi_init_start;
       init_fall_q  <= init_fall;
       if (init_fall || !seq_warm) asked_q <= 1'b0;
-      else if (tick) asked_q <= 1'b1;
+      else if (tick || seq_ref_pull) asked_q <= 1'b1;
       if (init_fall || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
       else timer_q <= timer_q + 1'b1;
     end
@@ -368,7 +368,8 @@ module pgw_seq_ref (
   wire grow = tick & seq_warm;
   reg signed [COUNT_W-1:0] held;
   reg [UNREAD_W-1:0] unread;
-  reg [WEIGHT_W-1:0] excess;
+  reg [UNREAD_W+WEIGHT_W-1:0] unread_x2;
+  reg [UNREAD_W+WEIGHT_W-1:0] unread_x3;
   reg [UNREAD_W+WEIGHT_W-1:0] surplus;
   reg mine;
   integer k;
@@ -385,11 +386,15 @@ module pgw_seq_ref (
       // Pay one refresh in the next clock's view, never past the pull-in limit
       pay_next[k] = ref_sent && mine && phy_dfi_reset_n;
 
-      // Take back the surplus of the ticks weighed as 4 before MR4 returned
+      // Take back the surplus of the ticks weighed as 4 before MR4 returned.
+      // Form the surplus of a 1x and a 2x rate ahead of the read data, which
+      // then only selects one, because that data arrives late in the clock.
       unread = unread_q[k*UNREAD_W+:UNREAD_W];
       if (grow && !known_q[k] && !(&unread)) unread = unread + 1'b1;
-      excess  = WEIGHT_4X - rate_weight;
-      surplus = {{WEIGHT_W{1'b0}}, unread} * {{UNREAD_W{1'b0}}, excess};
+      unread_x2 = {{(WEIGHT_W - 1) {1'b0}}, unread, 1'b0};
+      unread_x3 = unread_x2 + {{WEIGHT_W{1'b0}}, unread};
+      surplus = (rate_weight == WEIGHT_1X) ? unread_x3 :
+          ((rate_weight == WEIGHT_2X) ? unread_x2 : {(UNREAD_W + WEIGHT_W) {1'b0}});
       if (read_back && mine) surplus_next = surplus;
       if (give_back_q[k]) begin
         held = (held - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus_q});
@@ -415,10 +420,13 @@ module pgw_seq_ref (
       if (init_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
       else if (read_back && mine) weight_next[k*WEIGHT_W+:WEIGHT_W] = rate_weight;
 
-      // Ask for MR4 at the first tick, so that a short restore sends nothing
+      // Ask for MR4 at the first tick, so that a short restore sends nothing.
+      // The pull-in of the operating switch asks for it too, because after a
+      // change to set point 1 refresh opens before the restore has applied
+      // the read codes.
       read_due_next[k] = read_due_q[k];
       if (init_fall || !seq_warm) read_due_next[k] = 1'b0;
-      else if (grow && !asked_q) read_due_next[k] = 1'b1;
+      else if ((grow || seq_ref_pull) && !asked_q) read_due_next[k] = 1'b1;
       else if (read_back && mine) read_due_next[k] = 1'b0;
     end
   end

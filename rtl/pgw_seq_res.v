@@ -8,6 +8,7 @@ module pgw_seq_res (
     store_go_restore,
     store_sp,
     store_stop,
+    store_lead_done,
     record_we,
     record_rank,
     record_data,
@@ -64,6 +65,7 @@ module pgw_seq_res (
   input wire store_go_restore;
   input wire store_sp;
   input wire store_stop;
+  output wire store_lead_done;
 
   // Training record of slots 54 to 62, for the set point of store_sp
   input wire record_we;
@@ -158,6 +160,7 @@ module pgw_seq_res (
   localparam integer LANE_W = PGW_SLOT_W;
 
   reg [ST_W-1:0] state_q;
+  reg lead_q;
   reg sp_q;
   reg rank_q;
   reg [PGW_SLOT_W-1:0] slot_q;
@@ -338,6 +341,7 @@ module pgw_seq_res (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      lead_q <= 1'b0;
       sp_q <= 1'b0;
       rank_q <= 1'b0;
       slot_q <= {PGW_SLOT_W{1'b0}};
@@ -355,6 +359,7 @@ module pgw_seq_res (
     end else begin
       case (state_q)
         ST_IDLE: begin
+          lead_q <= 1'b0;
           rank_q <= 1'b0;
           slot_q <= {PGW_SLOT_W{1'b0}};
           sp_q   <= store_sp;
@@ -365,6 +370,7 @@ module pgw_seq_res (
           end else if (store_go_write) begin
             state_q <= ST_W_READ;
           end else if (store_go_restore) begin
+            lead_q  <= 1'b1;
             state_q <= ST_R_NEXT;
           end
         end
@@ -389,7 +395,10 @@ module pgw_seq_res (
           end
         end
 
-        // Read one slot back into the shadow codes
+        // Read one slot back into the shadow codes. A restore first takes the
+        // CA and CS slots of every rank and applies them, so that commands
+        // decode at the clock of the set point early, then the other slots
+        // rank by rank.
         ST_R_NEXT: begin
           if (store_stop) begin
             state_q <= ST_IDLE;
@@ -405,8 +414,11 @@ module pgw_seq_res (
             state_q <= ST_R_RDATA;
           end
         end
+        // Stop before every delay request and field write of a restore
         ST_R_RDATA: begin
-          if (res_rvalid && (slot_q > SLOT_LAST_CODE)) begin
+          if (res_rvalid && store_stop) begin
+            state_q <= ST_IDLE;
+          end else if (res_rvalid && (slot_q > SLOT_LAST_CODE)) begin
             if (slot_q == SLOT_RECORD_LAST) begin
               store_dly_valid <= 1'b1;
               store_dly_op <= PGW_DLY_APPLY;
@@ -431,7 +443,18 @@ module pgw_seq_res (
           end
         end
         ST_R_WRSP: begin
-          if (dly_rsp_valid) begin
+          if (dly_rsp_valid && lead_q && (slot_q == SLOT_CS)) begin
+            slot_q  <= {PGW_SLOT_W{1'b0}};
+            rank_q  <= last_rank ? 1'b0 : rank_q + 1'b1;
+            state_q <= ST_R_NEXT;
+            if (last_rank && store_stop) begin
+              state_q <= ST_IDLE;
+            end else if (last_rank) begin
+              store_dly_valid <= 1'b1;
+              store_dly_op <= PGW_DLY_APPLY;
+              state_q <= ST_R_APPLY;
+            end
+          end else if (dly_rsp_valid) begin
             slot_q  <= slot_q + 1'b1;
             state_q <= ST_R_NEXT;
           end
@@ -445,7 +468,13 @@ module pgw_seq_res (
           end
         end
         ST_R_ARSP: begin
-          if (dly_rsp_valid) begin
+          if (dly_rsp_valid && store_stop) begin
+            state_q <= ST_IDLE;
+          end else if (dly_rsp_valid && lead_q) begin
+            lead_q  <= 1'b0;
+            slot_q  <= SLOT_WDQS;
+            state_q <= ST_R_NEXT;
+          end else if (dly_rsp_valid) begin
             store_cmd_valid <= 1'b1;
             store_cmd_addr <= ma_ca;
             store_cmd_data <= vref_ca_data;
@@ -453,7 +482,10 @@ module pgw_seq_res (
           end
         end
         ST_R_MRW_CA: begin
-          if (cmd_ready) begin
+          if (cmd_ready && store_stop) begin
+            store_cmd_valid <= 1'b0;
+            state_q <= ST_IDLE;
+          end else if (cmd_ready) begin
             store_cmd_addr <= ma_dq;
             store_cmd_data <= vref_dq_data;
             state_q <= ST_R_MRW_DQ;
@@ -462,7 +494,7 @@ module pgw_seq_res (
         ST_R_MRW_DQ: begin
           if (cmd_ready) begin
             store_cmd_valid <= 1'b0;
-            slot_q <= {PGW_SLOT_W{1'b0}};
+            slot_q <= SLOT_WDQS;
             rank_q <= rank_q + 1'b1;
             state_q <= last_rank ? ST_IDLE : ST_R_NEXT;
           end
@@ -594,6 +626,9 @@ module pgw_seq_res (
       store_commit_code <= taken_ca ? vref_ca_q : vref_dq_q;
     end
   end
+
+  // Mark the CA and CS codes of every rank applied
+  assign store_lead_done = (state_q == ST_R_ARSP) && dly_rsp_valid && lead_q;
 
   assign store_busy = store_go_write || store_go_restore || (state_q != ST_IDLE);
 

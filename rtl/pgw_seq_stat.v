@@ -107,8 +107,9 @@ module pgw_seq_stat (
   wire fail_init = act && stat_init_fail;
   wire fail_held = act && (seq_state == ST_BRANCH) && !restart_now && !stat_pre_op && stat_held;
   wire fail_step = act && in_steps && (run_failed || run_kill);
-  wire fail_restore = act && (seq_state == ST_STORE_DRAIN) && engines_idle && !stat_store_write &&
-      stat_store_stop && !stat_run_fail;
+  wire stop_restore = act && (seq_state == ST_STORE_DRAIN) && engines_idle && !stat_store_write &&
+      stat_store_stop;
+  wire fail_restore = stop_restore && !stat_run_fail;
   wire fail_copy = act && stat_copy_fail;
   wire fail = fail_untrained || fail_join || fail_init || fail_held || fail_step || fail_restore ||
       fail_copy;
@@ -124,13 +125,15 @@ module pgw_seq_stat (
       (fail_init ? ((seq_why == WHY_SOFT) ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :
       (fail_copy ? (stat_copy_soft ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :
       (fail_step ? (run_kill ? PGW_ERR_CLEANUP_TIMEOUT : run_err) :
-      (fail_restore ? PGW_ERR_WATCHDOG : PGW_ERR_RESET_HELD)))));
+      ((fail_restore && !hold_fail) ? (run_soft ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG) :
+      PGW_ERR_RESET_HELD)))));
   // A channel held in reset names the switch only when nothing failed before
   wire step_we = fail_untrained || fail_join || fail_init || (fail_held && !stat_run_fail) ||
       fail_step || fail_restore || fail_copy;
   wire [PGW_STEP_W-1:0] step = fail_init ? PGW_STEP_DEVINIT : (fail_copy ? PGW_STEP_COPY :
       (fail_step ? run_stat_step : (fail_restore ? PGW_STEP_RESTORE : PGW_STEP_CLK_WAIT)));
-  wire abort_we = fail_init || fail_step || fail_copy;
+  // Mark a restore stopped by an abort as aborted, also after a failed training
+  wire abort_we = fail_init || fail_step || fail_copy || (stop_restore && run_soft);
   wire abort = fail_init ? (seq_why == WHY_SOFT) : (fail_copy ? stat_copy_soft : run_soft);
   wire finish = act && (seq_state == ST_END) && end_now && !restart_now;
 

@@ -452,9 +452,10 @@ module tb_seq_ref #(
   end
 
   // One run from the fall of the initialization request to the completion
-  task automatic run(input bit warm, input int clocks, input bit modes);
+  task automatic run(input bit warm, input int clocks, input bit modes, input bit force_pull);
     int k;
     int sent;
+    bit pulled;
     warm_run = warm;
     for (k = 0; k < NUM_RANK; k++) begin
       rate[k] = below(8);
@@ -476,8 +477,9 @@ module tb_seq_ref #(
     owed_min = 0;
     entries = 0;
     arb_cmds = 0;
-    $display("run: %0s, %0d clocks, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d",
-             warm ? "warm" : "cold", clocks, clk_sp, postpone, pullin, back_cbt, back_wl, rate, modes);
+    $display("run: %0s, %0d clocks, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d, pull-in %0d",
+             warm ? "warm" : "cold", clocks, clk_sp, postpone, pullin, back_cbt, back_wl, rate, modes,
+             force_pull);
     mc_init_start <= 1'b1;
     seq_own_eng <= 1'b1;
     repeat (3) @(posedge clk);
@@ -508,7 +510,8 @@ module tb_seq_ref #(
 
     // Pull refresh in as before an operating switch. What ref_pulled shows in a
     // warm run without a pull request is left open, so it is checked only here
-    if (warm && clocks > quarter() && below(2) == 0) begin
+    pulled = warm && (force_pull || (clocks > quarter() && below(2) == 0));
+    if (pulled) begin
       seq_ref_pull <= 1'b1;
       @(posedge clk);
       k = 0;
@@ -521,6 +524,8 @@ module tb_seq_ref #(
         if (count_low(k) - 4 >= -4 * pullin)
           fail($sformatf("ref_pulled with rank %0d at %0d quarters, pull-in limit %0d", k,
                          count_low(k), pullin));
+        if (mrrs[k] != 1)
+          fail($sformatf("ref_pulled with rank %0d after %0d MR4 reads", k, mrrs[k]));
       end
       $display("run: pulled in to %p quarters", ref_count);
       seq_ref_pull <= 1'b0;
@@ -539,9 +544,9 @@ module tb_seq_ref #(
     sent = 0;
     for (k = 0; k < NUM_RANK; k++) begin
       sent = sent + refs[k];
-      if (warm && clocks > quarter() && mrrs[k] != 1)
+      if (warm && (clocks > quarter() || pulled) && mrrs[k] != 1)
         fail($sformatf("rank %0d: %0d MR4 reads in a warm run", k, mrrs[k]));
-      if (clocks < quarter() / 2 && mrrs[k] != 0)
+      if (clocks < quarter() / 2 && !pulled && mrrs[k] != 0)
         fail($sformatf("rank %0d: MR4 read in a run shorter than a quarter", k));
     end
     if (owed_max > postpone) fail($sformatf("%0d refreshes owed, limit %0d", owed_max, postpone));
@@ -617,11 +622,13 @@ module tb_seq_ref #(
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    // A cold run sends nothing, nor does a warm run shorter than a quarter
-    run(1'b0, RUN_CLOCKS / 4, 1'b0);
-    run(1'b1, 20, 1'b0);
+    // A cold run sends nothing, nor does a warm run shorter than a quarter. A
+    // pull-in ahead of the first tick reads MR4 first.
+    run(1'b0, RUN_CLOCKS / 4, 1'b0, 1'b0);
+    run(1'b1, 20, 1'b0, 1'b0);
+    run(1'b1, 20, 1'b0, 1'b1);
     for (n = 0; n < RUNS; n++) begin
-      run(1'b1, between(RUN_CLOCKS / 2, RUN_CLOCKS), n % 2 == 1);
+      run(1'b1, between(RUN_CLOCKS / 2, RUN_CLOCKS), n % 2 == 1, 1'b0);
     end
 
     if (errors == 0) begin

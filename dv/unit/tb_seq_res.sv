@@ -28,6 +28,7 @@ module tb_seq_res #(
   reg go_write;
   reg go_restore;
   reg store_sp;
+  reg store_stop;
   reg record_we;
   reg record_rank;
   reg [RECORD_W-1:0] record_data;
@@ -41,6 +42,7 @@ module tb_seq_res #(
 
   // Outputs of the unit
   wire busy;
+  wire lead_done;
   wire cmd_valid;
   wire [PGW_OP_W-1:0] cmd_op;
   wire cmd_rank;
@@ -72,7 +74,8 @@ module tb_seq_res #(
       .store_go_write(go_write),
       .store_go_restore(go_restore),
       .store_sp(store_sp),
-      .store_stop(1'b0),
+      .store_stop(store_stop),
+      .store_lead_done(lead_done),
       .record_we(record_we),
       .record_rank(record_rank),
       .record_data(record_data),
@@ -117,6 +120,8 @@ module tb_seq_res #(
   int commit_log_cyc[$];
   int dly_log[$];
   int dly_mask_log[$];
+  int read_log[$];
+  int lead_log[$];
 
   // Training record that the unit should hold, per rank and set point
   reg [RECORD_W-1:0] record[2][2];
@@ -180,6 +185,7 @@ module tb_seq_res #(
         cmd_log_cyc.push_back(cyc);
       end
       if (commit_ca && commit_dq) fail("VREF(CA) and VREF(DQ) committed in one clock");
+      if (lead_done) lead_log.push_back(dly_log.size());
       if (commit_ca || commit_dq) begin
         commit_log.push_back((int'(commit_dq) << 16) | (int'(commit_rank) << 8) | int'(commit_code));
         commit_log_cyc.push_back(cyc);
@@ -206,6 +212,7 @@ module tb_seq_res #(
         if (rd_wait == 1) begin
           res_rvalid <= 1'b1;
           res_rdata  <= store[rd_addr];
+          read_log.push_back(rd_addr);
         end
       end
       cmd_ready <= below(3) != 0;
@@ -260,6 +267,8 @@ module tb_seq_res #(
     commit_log_cyc.delete();
     dly_log.delete();
     dly_mask_log.delete();
+    read_log.delete();
+    lead_log.delete();
   endtask
 
   // Check that a VREF field write commits its code in its issue clock
@@ -438,6 +447,17 @@ module tb_seq_res #(
     return -1;
   endfunction
 
+  // Index of a slot's write in the delay log of a restore. The CA and CS slots
+  // of every rank come first with one apply, then the other slots and the apply
+  // of each rank in turn.
+  localparam integer LEAD_SLOTS = PGW_SLOT_WDQS;
+  localparam integer REST_SLOTS = PGW_NUM_DLY_SLOTS - LEAD_SLOTS;
+
+  function automatic int restore_index(input int rank, input int slot);
+    if (slot < LEAD_SLOTS) return rank * LEAD_SLOTS + slot;
+    return NUM_RANK * LEAD_SLOTS + 1 + rank * (REST_SLOTS + 1) + slot - LEAD_SLOTS;
+  endfunction
+
   // Restore a stored set and compare every code write and the VREF field writes
   task automatic check_restore(input int sp);
     int r;
@@ -453,8 +473,8 @@ module tb_seq_res #(
       fail($sformatf("restore of set point %0d: %0d commits, expected %0d", sp,
                      commit_log.size(), 2 * NUM_RANK));
     end
-    if (dly_log.size() != (PGW_NUM_DLY_SLOTS + 1) * NUM_RANK || cmd_log_addr.size() != 2 * NUM_RANK)
-    begin
+    if (dly_log.size() != (PGW_NUM_DLY_SLOTS + 1) * NUM_RANK + 1 ||
+        cmd_log_addr.size() != 2 * NUM_RANK) begin
       fail($sformatf(
            "restore of set point %0d: %0d delay requests and %0d MRW",
            sp,
@@ -465,7 +485,7 @@ module tb_seq_res #(
     end
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       for (slot = 0; slot < PGW_NUM_DLY_SLOTS; slot = slot + 1) begin
-        k = r * (PGW_NUM_DLY_SLOTS + 1) + slot;
+        k = restore_index(r, slot);
         group = slot_group(slot, lane);
         code = store[{1'(r), 1'(sp), 6'(slot)}] & 16'h7F;
         if (dly_log[k] != ((int'(PGW_DLY_WRITE) << 24) | (r << 20) | (group << 16) |
@@ -483,7 +503,7 @@ module tb_seq_res #(
       end
       check_commit(2 * r, 2 * r, 0, r, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F);
       check_commit(2 * r + 1, 2 * r + 1, 1, r, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_DQ)}] & 16'h7F);
-      if ((dly_log[r*(PGW_NUM_DLY_SLOTS+1)+PGW_NUM_DLY_SLOTS] >> 24) != int'(PGW_DLY_APPLY))
+      if ((dly_log[restore_index(r, PGW_NUM_DLY_SLOTS)] >> 24) != int'(PGW_DLY_APPLY))
         fail($sformatf("restore rank %0d: no apply after the codes", r));
       if (cmd_log_data[2*r] != field_write(
               PGW_F_VREF_CA, sp, store[{1'(r), 1'(sp), 6'(PGW_SLOT_VREF_CA)}] & 16'h7F
@@ -501,7 +521,73 @@ module tb_seq_res #(
       for (slot = PGW_NUM_DLY_SLOTS; slot < 63; slot = slot + 1)
       record[r][sp][(slot-PGW_NUM_DLY_SLOTS)*16+:16] = store[{1'(r), 1'(sp), 6'(slot)}];
     end
+    if ((dly_log[NUM_RANK*LEAD_SLOTS] >> 24) != int'(PGW_DLY_APPLY))
+      fail("restore: no apply after the CA and CS codes of every rank");
+    if (lead_log.size() != 1 || lead_log[0] != NUM_RANK * LEAD_SLOTS + 1)
+      fail($sformatf("restore: %0d marks of the applied CA and CS codes, the first after %0d requests",
+                     lead_log.size(), lead_log.size() > 0 ? lead_log[0] : -1));
     $display("tb_seq_res: restore of set point %0d checked, %0d code writes", sp, dly_log.size());
+  endtask
+
+  // Stop a restore at a random clock. A request or command that is already
+  // presented may still be taken, but none may be presented after the stop.
+  task automatic check_restore_stop(input int sp);
+    int after;
+    int n;
+    int slot;
+    int dly_taken;
+    int cmd_taken;
+    bit dly_open;
+    bit cmd_open;
+    clear_logs();
+    after = between(1, 600 * NUM_RANK);
+    pulse(1'b0, 1'b1, sp);
+    n = 0;
+    if (below(2) == 0) begin
+      // Aim at the few clocks from the apply of a rank to its VREF field writes
+      while (busy && !(dly_valid && dly_ready && dly_op == PGW_DLY_APPLY) && n < WAIT_LIMIT) begin
+        @(posedge clk);
+        n = n + 1;
+      end
+      after = n + below(8);
+    end
+    while (busy && n < after) begin
+      @(posedge clk);
+      n = n + 1;
+    end
+    @(negedge clk);
+    store_stop = 1'b1;
+    @(posedge clk);
+    dly_open = dly_valid;
+    cmd_open = cmd_valid;
+    dly_taken = dly_log.size();
+    cmd_taken = cmd_log_addr.size();
+    wait_idle("stopped restore");
+    if (dly_log.size() > dly_taken + (dly_open ? 1 : 0) ||
+        cmd_log_addr.size() > cmd_taken + (cmd_open ? 1 : 0))
+      fail($sformatf(
+           "restore of set point %0d stopped after %0d clocks: %0d delay requests and %0d MRW after the stop, %0d and %0d were presented",
+           sp,
+           n,
+           dly_log.size() - dly_taken,
+           cmd_log_addr.size() - cmd_taken,
+           dly_open,
+           cmd_open
+           ));
+    if (commit_log.size() != cmd_log_addr.size())
+      fail($sformatf("stopped restore: %0d commits for %0d VREF field writes", commit_log.size(),
+                     cmd_log_addr.size()));
+    $display("tb_seq_res: restore of set point %0d stopped after %0d clocks, %0d delay requests, %0d MRW",
+             sp, n, dly_log.size(), cmd_log_addr.size());
+
+    // Follow the record words that the stopped restore read back
+    foreach (read_log[i]) begin
+      slot = read_log[i] & 63;
+      if (slot >= PGW_NUM_DLY_SLOTS && slot < 63)
+        record[(read_log[i]>>7)&1][sp][(slot-PGW_NUM_DLY_SLOTS)*16+:16] = store[read_log[i]];
+    end
+    @(negedge clk);
+    store_stop = 1'b0;
   endtask
 
   // Write a result set and compare every slot
@@ -551,6 +637,7 @@ module tb_seq_res #(
     go_write = 1'b0;
     go_restore = 1'b0;
     store_sp = 1'b0;
+    store_stop = 1'b0;
     record_we = 1'b0;
     record_rank = 1'b0;
     record_data = '0;
@@ -586,6 +673,7 @@ module tb_seq_res #(
       check_write(below(2));
       check_vref_copy(below(2));
       check_restore(below(2));
+      check_restore_stop(below(2));
     end
 
     if (errors == 0) begin

@@ -1000,7 +1000,10 @@ module tb_lpddr4 #(
         st.violation("RESET", "CKE high while RESET_n is low");
         reset_cke_reported = 1'b1;
       end
-      if (cs != 4'd0 && !reset_cs_reported) begin
+      if (cs != 4'd0) begin
+        st.reset_cs_clocks++;
+      end
+      if (cs != 4'd0 && !st.reset_cs_ok && !reset_cs_reported) begin
         st.violation("RESET", "CS high while RESET_n is low");
         reset_cs_reported = 1'b1;
       end

@@ -459,6 +459,11 @@ package tb_pkg;
     bit cmd_eye_check;
     bit expect_violations;
 
+    // A test that sends controller commands to devices held in reset sets reset_cs_ok, and the
+    // clocks with CS high in reset are then counted instead of reported
+    bit reset_cs_ok;
+    int reset_cs_clocks;
+
     // Eye of each set point and bit, CS last
     real eye_c0[NUM_SP][EYE_BITS];
     real eye_w[NUM_SP][EYE_BITS];
@@ -544,6 +549,8 @@ package tb_pkg;
       sp = clk_sp;
       cmd_eye_check = !$test$plusargs("no_cmd_eye_check");
       expect_violations = 1'b0;
+      reset_cs_ok = 1'b0;
+      reset_cs_clocks = 0;
       if (!$value$plusargs("eye_shape=%s", shape_arg)) begin
         shape_arg = "ellipse";
       end

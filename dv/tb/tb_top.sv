@@ -978,11 +978,9 @@ module tb_top #(
   `include "tb_tests_race.svh"
   `include "tb_tests_port.svh"
   `include "tb_tests_port_seq.svh"
-<<<<<<< HEAD
   `include "tb_tests_leave.svh"
-=======
   `include "tb_tests_csp.svh"
->>>>>>> cbt
+  `include "tb_tests_stop.svh"
 
   // Run the selected test
   initial begin : main
@@ -1025,11 +1023,9 @@ module tb_top #(
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "port_") run_port_test(test_name);
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "fault_") run_fault_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "ref_") run_ref_test(test_name);
-<<<<<<< HEAD
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "leave_") run_leave_test(test_name);
-=======
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "csp_") run_csp_test(test_name);
->>>>>>> cbt
+    else if (test_name.len() > 5 && test_name.substr(0, 4) == "stop_") run_stop_test(test_name);
     else run_test(test_name);
     finish_test();
   end

@@ -180,8 +180,18 @@ endtask
 
 // Starts
 
-// Raise init_start for a number of clocks on the channels of a mask, naming a set point, and
-// return the clock of the fall
+// Lower init_start when the count of a start runs out
+integer stop_force_left = 0;
+
+always @(posedge clk) begin : stop_force_timer
+  if (stop_force_left > 0) begin
+    stop_force_left = stop_force_left - 1;
+    if (stop_force_left == 0) mc_force_start <= '0;
+  end
+end
+
+// Raise init_start for a number of clocks on the channels of a mask, naming a set point. Return
+// in the first clock with init_start high, with the clock of the fall.
 task automatic stop_start(input [NUM_CH-1:0] mask, input integer sp, input integer hold,
                           output integer fall);
   /*verilator no_inline_task*/
@@ -190,11 +200,16 @@ task automatic stop_start(input [NUM_CH-1:0] mask, input integer sp, input integ
   repeat (2) @(posedge clk);
   #(STOP_DRIVE_DELAY);
   mc_force_start <= NUM_CH'(mask);
-  repeat (hold) @(posedge clk);
-  #(STOP_DRIVE_DELAY);
-  mc_force_start <= '0;
+  stop_force_left = hold;
   @(negedge clk);
-  fall = cyc;
+  fall = cyc + hold;
+endtask
+
+// Wait for the falling edge of a clock
+task automatic stop_wait_until(input integer at);
+  /*verilator no_inline_task*/
+  if (cyc > at) fail($sformatf("clock %0d already passed at cycle %0d", at, cyc));
+  while (cyc < at) @(negedge clk);
 endtask
 
 // Wait until every channel of a mask has raised init_complete again
@@ -317,9 +332,12 @@ task automatic stop_eyes_off_default();
   apply_eyes();
 endtask
 
-// Set up with the default code of the reset value and 17 VREF(CA) rows, then train both set
-// points with a cold start naming set point 1 and keep the stored sets
-task automatic stop_train_both(input string name);
+// Set up with the default code of the reset value and 17 VREF(CA) rows from row_first (drawn when
+// negative, and moved clear of the initial FSP 1 VREF(CA) when off_init), then train both set
+// points with a cold start naming set point 1 and keep the stored sets. With far set, every set
+// point 1 CA and CS eye is clear of the default code, else within 6 to 14 taps of it.
+task automatic stop_train_both(input string name, input integer row_first, input bit off_init,
+                               input bit far);
   /*verilator no_inline_task*/
   integer c;
   integer r;
@@ -328,18 +346,20 @@ task automatic stop_train_both(input string name);
   cfg_sp = 1;
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   cfg_seed_code = cfg_default_code;
-  cfg_row_first = $urandom_range(0, 10);
+  cfg_row_first = (row_first < 0) ? $urandom_range(0, 10) : row_first;
   cfg_row_last = cfg_row_first + 16;
-  stop_eyes_off_default();
-  $display("%0s: cold start naming set point 1, default code %0d, %0d VREF(CA) rows", name,
-           cfg_default_code, row_count());
+  if (off_init) rev_rows_off_init();
+  if (far) stop_eyes_off_default();
+  else clk_eyes(6, 14);
+  $display("%0s: cold start naming set point 1, default code %0d, %0d VREF(CA) rows from row %0d",
+           name, cfg_default_code, row_count(), cfg_row_first);
   clk_cold_start_sp1();
   clk_check_cold_sp1({NUM_CH{1'b1}}, 0);
   save_results(0);
   save_results(1);
 
   // The stored set point 1 codes must differ from the default code, or a hold would not matter
-  for (c = 0; c < NUM_CH; c = c + 1)
+  for (c = 0; c < NUM_CH && far; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1)
       for (b = 0; b < EYE_BITS; b = b + 1)
         if (saved_set[c][r][1][(b < PGW_CA_W) ? PGW_SLOT_CA + b : PGW_SLOT_CS] == cfg_default_code)
@@ -375,7 +395,7 @@ task automatic test_stop_sp1_restore();
   integer c;
   integer fall;
   integer bound;
-  stop_train_both("stop_sp1_restore");
+  stop_train_both("stop_sp1_restore", -1, 1'b0, 1'b1);
   if (!$value$plusargs("bound=%d", bound)) bound = 19;
 
   // Restore with no change, stopped by WDOG[9]
@@ -385,6 +405,7 @@ task automatic test_stop_sp1_restore();
   clk_log_clear();
   port_clear();
   stop_start({NUM_CH{1'b1}}, 1, 3, fall);
+  stop_wait_until(fall);
   $display("stop_sp1_restore: init_start naming set point 1 high for 3 clocks, fell at cycle %0d, WDOG[9] %0d",
            fall, bound);
   stop_wait_complete({NUM_CH{1'b1}}, "after the stopped restore");
@@ -412,11 +433,669 @@ task automatic test_stop_sp1_restore();
   stop_check_recovered(1, "after the cold start naming set point 1");
 endtask
 
+// Commands of each rank up to the first RST_LO after an RST_HI of the run
+
+int stop_log[MAX_CH][MAX_RANK][$];
+integer stop_rst_hi[MAX_CH];
+bit stop_log_taken[MAX_CH];
+reg [MAX_CH-1:0] stop_prev_reset_n = '0;
+
+task automatic stop_log_clear();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    stop_rst_hi[c] = 0;
+    stop_log_taken[c] = 1'b0;
+    for (r = 0; r < NUM_RANK; r = r + 1) stop_log[c][r].delete();
+  end
+endtask
+
+// Copy the log at the RST_LO, before the device model clears it at the next rising edge
+always @(negedge clk) begin : stop_log_watch
+  integer c;
+  integer r;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (monitor_on && stop_prev_reset_n[c] !== 1'b1 && phy_dfi_reset_n[c] === 1'b1)
+      stop_rst_hi[c] = stop_rst_hi[c] + 1;
+    if (monitor_on && stop_prev_reset_n[c] === 1'b1 && phy_dfi_reset_n[c] !== 1'b1 &&
+        stop_rst_hi[c] > 0 && !stop_log_taken[c]) begin
+      stop_log_taken[c] = 1'b1;
+      for (r = 0; r < NUM_RANK; r = r + 1) stop_log[c][r] = tb_pkg::dev_get(c, r).cmd_log;
+    end
+    stop_prev_reset_n[c] = phy_dfi_reset_n[c];
+  end
+end
+
+// Check that each rank of a channel held after a stopped copy step got no copy MRW or all four,
+// the last naming copy 0. Devices that never left reset in the run got none.
+task automatic stop_check_copy_mrws(input integer c, input string when);
+  /*verilator no_inline_task*/
+  integer r;
+  integer i;
+  integer from;
+  integer seq[$];
+  integer want[4];
+  integer n;
+  if (stop_rst_hi[c] == 0) begin
+    $display("stop: ch%0d devices stayed in reset through the run %0s, no copy write", c, when);
+    return;
+  end
+  if (!stop_log_taken[c]) begin
+    fail($sformatf("ch%0d no RST_LO of the hold after the RST_HI of the run %0s", c, when));
+    return;
+  end
+  port_init_sequence(seq);
+  from = seq.size();
+  for (r = 0; r < NUM_RANK; r = r + 1) begin
+    want[0] = (1 << 16) | (tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR) << 8) |
+        tb_pkg::tbl_field_write(0, tb_pkg::F_FSP_WR, 1);
+    want[1] = (1 << 16) | (tb_pkg::tbl_field_ma(tb_pkg::F_VREF_CA) << 8) |
+        tb_pkg::tbl_field_write(1, tb_pkg::F_VREF_CA, saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+    want[2] = (1 << 16) | (tb_pkg::tbl_field_ma(tb_pkg::F_VREF_DQ) << 8) |
+        tb_pkg::tbl_field_write(1, tb_pkg::F_VREF_DQ, saved_set[c][r][1][PGW_SLOT_VREF_DQ]);
+    want[3] = (1 << 16) | (tb_pkg::tbl_field_ma(tb_pkg::F_FSP_WR) << 8) |
+        tb_pkg::tbl_field_write(0, tb_pkg::F_FSP_WR, 0);
+    n = stop_log[c][r].size() - from;
+    $display("stop: ch%0d rank%0d %0d commands after the device initialization and before the hold %0s",
+             c, r, n, when);
+    for (i = 0; i < from && i < stop_log[c][r].size(); i = i + 1)
+      if (stop_log[c][r][i] != seq[i])
+        fail($sformatf("ch%0d rank%0d command %0d after RST_HI is %0s, the device initialization sends %0s",
+                       c, r, i, port_cmd_text(stop_log[c][r][i]), port_cmd_text(seq[i])));
+    if (n != 0 && n != 4) begin
+      fail($sformatf("ch%0d rank%0d got %0d commands of the copy write before the hold %0s", c, r,
+                     n, when));
+      for (i = from; i < stop_log[c][r].size(); i = i + 1)
+        $display("stop: ch%0d rank%0d command %0s", c, r, port_cmd_text(stop_log[c][r][i]));
+      continue;
+    end
+    for (i = 0; i < n; i = i + 1)
+      if (stop_log[c][r][from+i] != want[i])
+        fail($sformatf("ch%0d rank%0d copy command %0d is %0s, expected %0s %0s", c, r, i,
+                       port_cmd_text(stop_log[c][r][from+i]), port_cmd_text(want[i]), when));
+  end
+endtask
+
+// Check the channels that a copy step stop left out: each completes at set point 1 with the
+// stored set, its FSP 1 fields stored before the first switch, while every held channel was held
+// at the last request of the set point 1 clock
+task automatic stop_copy_others(input [NUM_CH-1:0] held, input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (rev_sw_count == 0) begin
+      fail($sformatf("no request of the set point 1 clock %0s", when));
+      return;
+    end
+    check_eq($sformatf("ch%0d held in reset at the last set point 1 request %0s", c, when),
+             rev_sw_held_last[c], held[c]);
+    if (held[c]) continue;
+    stop_check_restored(c, 1, when);
+    port_check_initialized(c, when);
+  end
+  rev_check_first_switch({NUM_CH{1'b1}}, when);
+  check_eq($sformatf("clk_sp_cur %0s", when), clk_sp_cur, 1);
+  check_results_saved(0, when);
+  check_results_saved(1, when);
+endtask
+
+// Offset runs
+
+// A run is one initialization of every channel, timed from an anchor: the fall of init_start, or
+// the first clock after it in which phy_dfi_reset_n of the target channel rises. Runs without a stop are alike from their
+// anchor, so CH_STATE.STEP read in four such runs, each a clock later than the last, gives the step
+// of every clock. A stop run writes ABORT (or sets a bound) at one offset from the anchor.
+localparam integer STOP_ANCHOR_FALL = 0;
+localparam integer STOP_ANCHOR_RSTHI = 1;
+localparam integer STOP_TL_MAX = 8192;
+localparam integer STOP_POLL_PERIOD = 4;
+
+integer stop_run_sp = 1;
+integer stop_target = 0;
+bit stop_run_cold = 1'b0;
+bit stop_run_from0 = 1'b0;
+integer stop_tl[2][MAX_CH][STOP_TL_MAX];
+integer stop_done_rel[2][MAX_CH];
+integer stop_tl_sw[MAX_CH][16];
+integer stop_sp0_min;
+integer stop_sp0_max;
+bit stop_measured[2];
+
+// Clocks of a run at which clk_sp_req falls after the start, clk_sp_cur follows it, clk_sp_req
+// rises again and clk_sp_cur follows that, or -1
+integer stop_req0_at = -1;
+integer stop_sp0_at = -1;
+integer stop_req1_at = -1;
+integer stop_sp1_at = -1;
+bit stop_sw_armed = 1'b0;
+reg stop_prev_req = 1'b0;
+reg stop_prev_cur = 1'b0;
+
+always @(negedge clk) begin : stop_switch_watch
+  if (stop_sw_armed) begin
+    if (stop_req0_at < 0 && stop_prev_req === 1'b1 && clk_sp_req === 1'b0) stop_req0_at = cyc;
+    if (stop_sp0_at < 0 && stop_prev_cur === 1'b1 && clk_sp_cur === 1'b0) stop_sp0_at = cyc;
+    if (stop_sp0_at >= 0 && stop_req1_at < 0 && stop_prev_req === 1'b0 && clk_sp_req === 1'b1)
+      stop_req1_at = cyc;
+    if (stop_sp0_at >= 0 && stop_sp1_at < 0 && stop_prev_cur === 1'b0 && clk_sp_cur === 1'b1)
+      stop_sp1_at = cyc;
+  end
+  stop_prev_req = clk_sp_req;
+  stop_prev_cur = clk_sp_cur;
+end
+
+// Start a run and return at its anchor
+task automatic stop_run_begin(input integer kind, output integer fall, output integer anchor);
+  /*verilator no_inline_task*/
+  integer n;
+  if (stop_run_from0 && clk_sp_cur !== 1'b0) begin
+    $display("stop: cold start naming set point 0 before the run");
+    stop_cold_start(0);
+  end
+  stop_req0_at = -1;
+  stop_sp0_at = -1;
+  stop_req1_at = -1;
+  stop_sp1_at = -1;
+  stop_sw_armed = 1'b1;
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  port_clear();
+  rev_watch_clear();
+  stop_log_clear();
+  if (stop_run_cold)
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
+  stop_start({NUM_CH{1'b1}}, stop_run_sp, 3, fall);
+  anchor = fall;
+  if (kind == STOP_ANCHOR_RSTHI) begin
+    stop_wait_until(fall);
+    n = 0;
+    while (phy_dfi_reset_n[stop_target] === 1'b1 && n < STOP_TIMEOUT) begin
+      @(negedge clk);
+      n = n + 1;
+    end
+    while (phy_dfi_reset_n[stop_target] !== 1'b1 && n < STOP_TIMEOUT) begin
+      @(negedge clk);
+      n = n + 1;
+    end
+    if (n >= STOP_TIMEOUT) fail($sformatf("ch%0d RST_HI never came in the run", stop_target));
+    anchor = cyc;
+  end
+endtask
+
+// Read CH_STATE of one channel every STOP_POLL_PERIOD clocks through a run without a stop. The
+// clock unit shows a new set point zero to two clocks after the restart, so a run is alike from
+// the fall only up to its first switch and from the switch to set point 0 only up to the next.
+// Reads outside that span are dropped, and the runs are compared by the clock of the next
+// request of the clock, or of the completion when there is none.
+task automatic stop_poll(input integer kind, input integer c, input integer phase);
+  /*verilator no_inline_task*/
+  integer fall;
+  integer anchor;
+  integer t;
+  integer after;
+  integer ch;
+  integer mark;
+  string what;
+  reg [31:0] v;
+  stop_run_begin(kind, fall, anchor);
+  stop_wait_until((kind == STOP_ANCHOR_FALL) ? anchor - 3 + phase : anchor + 1 + phase);
+  after = 0;
+  while (after < 3) begin
+    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+    @(negedge clk);
+    t = cyc - 1 - anchor;
+    if (t >= STOP_TL_MAX) begin
+      fail($sformatf("run longer than %0d clocks from its anchor", STOP_TL_MAX));
+      break;
+    end
+    if (t >= 0 && (kind == STOP_ANCHOR_RSTHI ? (stop_sp1_at < 0 || anchor + t < stop_sp1_at) :
+                   (stop_sp0_at < 0 || anchor + t < stop_sp0_at)))
+      stop_tl[kind][c][t] = integer'(v[7:4]);
+
+    // Keep the first reads after the switch by their distance from it
+    if (kind == STOP_ANCHOR_FALL && stop_sp0_at >= 0 && anchor + t >= stop_sp0_at &&
+        anchor + t < stop_sp0_at + 16)
+      stop_tl_sw[c][anchor+t-stop_sp0_at] = integer'(v[7:4]);
+    if (mc_dfi_init_complete == {NUM_CH{1'b1}}) after = after + 1;
+  end
+  stop_wait_complete({NUM_CH{1'b1}}, "in a run without a stop");
+  if (kind == STOP_ANCHOR_FALL && stop_sp0_at >= 0) begin
+    if (!stop_measured[kind] || stop_sp0_at - fall < stop_sp0_min) stop_sp0_min = stop_sp0_at - fall;
+    if (!stop_measured[kind] || stop_sp0_at - fall > stop_sp0_max) stop_sp0_max = stop_sp0_at - fall;
+  end
+
+  // Every run must be alike and end without failure
+  for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+    reg_read(ch_reg(ch, PGW_REG_CH_STATE), v);
+    if (v[10]) fail($sformatf("ch%0d failed a run without a stop: CH_STATE 0x%08h", ch, v));
+    if (kind == STOP_ANCHOR_RSTHI) begin
+      mark = stop_req1_at;
+      what = "request of the set point 1 clock";
+    end else if (stop_req0_at >= 0) begin
+      mark = stop_req0_at;
+      what = "request of the set point 0 clock";
+    end else begin
+      mark = clk_complete_at[ch];
+      what = "completion";
+    end
+    if (mark < 0) fail($sformatf("no %0s in a run without a stop", what));
+    if (!stop_measured[kind]) stop_done_rel[kind][ch] = mark - anchor;
+    else if (mark - anchor != stop_done_rel[kind][ch])
+      fail($sformatf("ch%0d %0s %0d clocks after the anchor, %0d in the first run", ch, what,
+                     mark - anchor, stop_done_rel[kind][ch]));
+  end
+  stop_measured[kind] = 1'b1;
+endtask
+
+// Last clock with a step read
+function automatic integer stop_known(input integer kind, input integer c);
+  integer t;
+  for (t = STOP_TL_MAX - 1; t >= 0; t = t - 1) if (stop_tl[kind][c][t] >= 0) return t;
+  return -1;
+endfunction
+
+// Print the steps of a channel as runs of equal values
+task automatic stop_print_steps(input integer kind, input integer c);
+  /*verilator no_inline_task*/
+  integer t;
+  integer from;
+  integer last;
+  from = 0;
+  last = stop_known(kind, c);
+  for (t = 1; t <= last + 1; t = t + 1) begin
+    if (t > last || stop_tl[kind][c][t] != stop_tl[kind][c][from]) begin
+      $display("stop: ch%0d CH_STATE.STEP %0d from clock %0d to %0d after the %0s", c,
+               stop_tl[kind][c][from], from, t - 1,
+               (kind == STOP_ANCHOR_FALL) ? "fall of init_start" : "RST_HI");
+      from = t;
+    end
+  end
+endtask
+
+// Read the steps of every channel of a mask in four runs
+task automatic stop_measure(input integer kind, input [NUM_CH-1:0] mask);
+  /*verilator no_inline_task*/
+  integer c;
+  integer t;
+  integer phase;
+  integer lo;
+  integer hi;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (t = 0; t < STOP_TL_MAX; t = t + 1) stop_tl[kind][c][t] = -1;
+    for (t = 0; t < 16; t = t + 1) stop_tl_sw[c][t] = -1;
+  end
+  stop_measured[kind] = 1'b0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (!mask[c]) continue;
+    for (phase = 0; phase < STOP_POLL_PERIOD; phase = phase + 1) stop_poll(kind, c, phase);
+    lo = (kind == STOP_ANCHOR_RSTHI) ? 4 : 0;
+    hi = stop_known(kind, c) - STOP_POLL_PERIOD;
+    for (t = lo; t <= hi; t = t + 1)
+      if (stop_tl[kind][c][t] < 0) fail($sformatf("ch%0d clock %0d has no step read", c, t));
+    stop_print_steps(kind, c);
+  end
+endtask
+
+// First and last clock at which a channel shows a step
+function automatic integer stop_first(input integer kind, input integer c, input integer step);
+  integer t;
+  for (t = 0; t < STOP_TL_MAX; t = t + 1) if (stop_tl[kind][c][t] == step) return t;
+  return -1;
+endfunction
+
+// Last clock of the run of equal steps that holds a clock
+function automatic integer stop_run_end(input integer kind, input integer c, input integer from);
+  integer t;
+  if (from < 0) return -1;
+  for (t = from; t + 1 < STOP_TL_MAX; t = t + 1)
+    if (stop_tl[kind][c][t+1] != stop_tl[kind][c][from]) return t;
+  return STOP_TL_MAX - 1;
+endfunction
+
+function automatic integer stop_last(input integer kind, input integer c, input integer step);
+  integer t;
+  for (t = STOP_TL_MAX - 1; t >= 0; t = t - 1) if (stop_tl[kind][c][t] == step) return t;
+  return -1;
+endfunction
+
+// Return 1 when a channel shows a step where an ABORT written in access clock t acts. The write
+// takes effect in clock t + 1, and CH_STATE.STEP shows a step one clock after the clock in which
+// an abort counts for it, so the step is the one shown at t + 2. One clock either side is
+// accepted as well, and judge_near prints where only a neighbour matched.
+function automatic bit stop_near(input integer kind, input integer c, input integer t,
+                                 input integer step);
+  integer d;
+  for (d = 1; d <= 3; d = d + 1)
+    if (t + d >= 0 && t + d < STOP_TL_MAX && stop_tl[kind][c][t+d] == step) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Step shown where an ABORT written in access clock t acts
+function automatic integer stop_shown(input integer kind, input integer c, input integer t);
+  return (t + 2 < STOP_TL_MAX) ? stop_tl[kind][c][t+2] : -1;
+endfunction
+
+// Offsets to run, every clock from lo to hi, or with +spread=N the offsets whose ABORT acts within
+// two clocks of a change of a channel's step and N more spread between lo and hi
+task automatic stop_offsets(input integer kind, input integer c, input integer lo,
+                            input integer hi, output integer list[$]);
+  /*verilator no_inline_task*/
+  integer spread;
+  integer t;
+  integer d;
+  bit pick;
+  list.delete();
+  if (!$value$plusargs("spread=%d", spread)) spread = 0;
+  for (t = lo; t <= hi; t = t + 1) begin
+    pick = (spread == 0);
+    for (d = 0; d <= 4 && !pick; d = d + 1)
+      if (t + d > 0 && t + d < STOP_TL_MAX && stop_tl[kind][c][t+d] != stop_tl[kind][c][t+d-1])
+        pick = 1'b1;
+    if (!pick && spread > 0 && hi > lo && ((t - lo) * spread) / (hi - lo + 1) !=
+                                          ((t - lo + 1) * spread) / (hi - lo + 1))
+      pick = 1'b1;
+    if (pick) list.push_back(t);
+  end
+  $display("stop: %0d offsets from %0d to %0d", list.size(), lo, hi);
+endtask
+
+// Write ABORT for the channels of a mask so that the write's access clock is anchor + k
+task automatic stop_abort_at(input integer anchor, input integer k, input [NUM_CH-1:0] mask);
+  /*verilator no_inline_task*/
+  stop_wait_until(anchor + k - 2);
+  reg_write(PGW_REG_ABORT, 32'(mask));
+  @(negedge clk);
+  check_eq($sformatf("access clock of the ABORT write at offset %0d", k), cyc - 1 - anchor, k);
+endtask
+
+// Judge one channel after a stop run. A run that completes without failure is an ignored stop,
+// which the step at the stop's clock must allow (12 or 15). A failed run must name the step that
+// was running as FAIL_STEP. A restore stopped at the set point 0 clock takes the defaults, and
+// every other stop holds the devices in reset.
+task automatic stop_judge(input integer kind, input integer c, input integer k, input bit aborted,
+                          input string when, output integer outcome);
+  /*verilator no_inline_task*/
+  integer f;
+  reg [31:0] v;
+  reg [31:0] irq_status;
+  reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+  f = integer'(v[23:20]);
+  outcome = v[10] ? f : PGW_STEP_IDLE;
+  if (!v[10]) begin
+    if (!stop_near(kind, c, k, PGW_STEP_IDLE) && !stop_near(kind, c, k, PGW_STEP_CLK_WAIT))
+      fail($sformatf("ch%0d %0s: the stop was ignored while CH_STATE.STEP read %0d", c, when,
+                     stop_shown(kind, c, k)));
+    stop_check_restored(c, stop_run_sp, when);
+    if (stop_run_cold) port_check_initialized(c, when);
+    return;
+  end
+  if (f == PGW_STEP_IDLE || f == PGW_STEP_CLK_WAIT || !stop_near(kind, c, k, f))
+    fail($sformatf("ch%0d %0s: the run failed step %0d while CH_STATE.STEP read %0d", c, when, f,
+                   stop_shown(kind, c, k)));
+  else if (stop_shown(kind, c, k) != f)
+    $display("stop: ch%0d %0s: failed step %0d matches a neighbouring clock only", c, when, f);
+  if (f == PGW_STEP_RESTORE && clk_sp_cur === 1'b0) begin
+    reg_read(PGW_REG_IRQ_STATUS, irq_status);
+    $display("stop: ch%0d CH_STATE 0x%08h (%0s) %0s", c, v, stop_state_text(v), when);
+    check_eq($sformatf("ch%0d done %0s", c, when), v[9], 1);
+    check_eq($sformatf("ch%0d aborted %0s", c, when), v[11], aborted);
+    check_eq($sformatf("ch%0d error %0s", c, when), v[19:16],
+             aborted ? PGW_ERR_ABORTED : PGW_ERR_WATCHDOG);
+    check_eq($sformatf("ch%0d trained set points %0s", c, when), v[25:24], 3);
+    check_eq($sformatf("ch%0d set point %0s", c, when), v[26], 0);
+    check_eq($sformatf("ch%0d IRQ_STATUS failed bit %0s", c, when),
+             irq_status[PGW_IRQ_FAIL_LSB+c], 1);
+    check_eq($sformatf("ch%0d phy_dfi_reset_n %0s", c, when), phy_dfi_reset_n[c], 1);
+    expect_defaults();
+    check_phy_codes(c);
+  end else begin
+    stop_check_held(c, stop_run_sp, f, aborted, when);
+  end
+endtask
+
+// Stopped restores
+
+// Abort a warm retrain at set point 0 in mid-sweep and check the VREF(CA) of every device
+task automatic stop_sweep_abort(input string when);
+  /*verilator no_inline_task*/
+  check_eq($sformatf("clk_sp_cur before the aborted retrain %0s", when), clk_sp_cur, 0);
+  rev_abort_in_sweep(0, when);
+endtask
+
+// Stop the restore of a start with no change by ABORT at every offset from the fall of init_start
+// to the completion, at the set point +sp clock
+task automatic test_stop_restore_abort();
+  /*verilator no_inline_task*/
+  integer c;
+  integer i;
+  integer k;
+  integer sp;
+  integer fall;
+  integer anchor;
+  integer last;
+  integer outcome;
+  integer mirrors;
+  integer offsets[$];
+  integer stopped;
+  integer ignored;
+  bit any_stop;
+  string when;
+  string line;
+  if (!$value$plusargs("sp=%d", sp)) sp = 1;
+  if (!mirror_chk_on) fail("the mirror check is off, run the row with +mirror_chk");
+  clku.set_delay(16, 64);
+  stop_train_both("stop_restore_abort", 0, 1'b0, 1'b1);
+  if (sp == 0) begin
+    $display("stop_restore_abort: warm change to set point 0");
+    clk_change(0, 0);
+    clk_check_restored(0, "after the change to set point 0");
+  end
+
+  // Read the steps of every channel in runs without a stop
+  stop_run_sp = sp;
+  stop_run_cold = 1'b0;
+  stop_measure(STOP_ANCHOR_FALL, {NUM_CH{1'b1}});
+  last = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    $display("stop_restore_abort: ch%0d restore shown from clock %0d to %0d, completion at %0d", c,
+             stop_first(STOP_ANCHOR_FALL, c, PGW_STEP_RESTORE),
+             stop_last(STOP_ANCHOR_FALL, c, PGW_STEP_RESTORE), stop_done_rel[STOP_ANCHOR_FALL][c]);
+    if (stop_first(STOP_ANCHOR_FALL, c, PGW_STEP_RESTORE) < 0)
+      fail($sformatf("ch%0d never showed the restore step", c));
+    if (stop_done_rel[STOP_ANCHOR_FALL][c] > last) last = stop_done_rel[STOP_ANCHOR_FALL][c];
+  end
+  stop_offsets(STOP_ANCHOR_FALL, 0, 0, last + 2, offsets);
+
+  // Abort every channel at each offset
+  stopped = 0;
+  ignored = 0;
+  for (i = 0; i < offsets.size(); i = i + 1) begin
+    k = offsets[i];
+    when = $sformatf("after an abort %0d clocks after the fall", k);
+    mirrors = mirror_chk_count;
+    stop_run_begin(STOP_ANCHOR_FALL, fall, anchor);
+    stop_abort_at(anchor, k, {NUM_CH{1'b1}});
+    stop_wait_complete({NUM_CH{1'b1}}, when);
+    any_stop = 1'b0;
+    line = "";
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      stop_judge(STOP_ANCHOR_FALL, c, k, 1'b1, when, outcome);
+      line = {line, $sformatf(" ch%0d step %0d %0s", c, stop_shown(STOP_ANCHOR_FALL, c, k),
+                              (outcome == PGW_STEP_IDLE) ? "ignored" :
+                              $sformatf("stopped (FAIL_STEP %0d)", outcome))};
+      if (outcome != PGW_STEP_IDLE) any_stop = 1'b1;
+    end
+    $display("stop_restore_abort: offset %0d:%0s", k, line);
+    if (any_stop) stopped = stopped + 1;
+    else ignored = ignored + 1;
+
+    // Mirrors of the channels out of reset, compared at their completion
+    if (sp == 0)
+      check_eq($sformatf("mirror comparisons %0s", when), mirror_chk_count - mirrors, NUM_CH);
+    if (!any_stop) continue;
+
+    // Recover the held channels, then abort a retrain at set point 0 in mid-sweep
+    if (sp == 1) begin
+      stop_hold_on = {NUM_CH{1'b1}};
+      repeat (50) @(posedge clk);
+      stop_hold_end(when);
+      stop_cold_start(0);
+      stop_check_recovered(0, {"in the cold start naming set point 0 ", when});
+    end
+    stop_sweep_abort(when);
+    if (sp == 1) begin
+      stop_cold_start(1);
+      stop_check_recovered(1, {"in the cold start naming set point 1 ", when});
+    end
+  end
+  $display("stop_restore_abort: %0d runs with a stop, %0d with every abort ignored", stopped,
+           ignored);
+  if (stopped == 0) fail("no abort stopped a restore");
+endtask
+
+// Stop the FSP copy step by ABORT of one channel or by WDOG[10] at each clock of the step
+task automatic test_stop_copy_step();
+  /*verilator no_inline_task*/
+  integer c;
+  integer i;
+  integer k;
+  integer b;
+  integer fall;
+  integer anchor;
+  integer target;
+  integer outcome;
+  integer first;
+  integer last;
+  integer len;
+  integer tol;
+  integer part_len[MAX_CH];
+  integer t;
+  integer offsets[$];
+  integer kind;
+  integer pass;
+  string mode;
+  string part;
+  string when;
+  reg [NUM_CH-1:0] held;
+  reg [31:0] v;
+  if (!$value$plusargs("mode=%s", mode)) mode = "abort";
+  if (!$value$plusargs("part=%s", part)) part = "wait";
+  if (!$value$plusargs("ch=%d", target)) target = 0;
+  stop_target = target;
+  clku.set_delay(24, 24);
+  stop_train_both("stop_copy_step", -1, 1'b1, 1'b0);
+  if (rev_stored_apart() == 0)
+    fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
+  stop_run_sp = 1;
+  stop_run_cold = 1'b1;
+
+  if (mode == "abort") begin
+    // Read the steps of the target from the fall and from the RST_HI of the device initialization
+    stop_measure(STOP_ANCHOR_FALL, NUM_CH'(1 << target));
+    stop_measure(STOP_ANCHOR_RSTHI, NUM_CH'(1 << target));
+    $display("stop_copy_step: the clock reached set point 0 %0d to %0d clocks after the fall",
+             stop_sp0_min, stop_sp0_max);
+    for (pass = 0; pass < 2; pass = pass + 1) begin
+      kind = (pass == 0) ? STOP_ANCHOR_FALL : STOP_ANCHOR_RSTHI;
+      first = stop_first(kind, target, PGW_STEP_COPY);
+      last = (pass == 0) ? stop_sp0_min - 4 : stop_run_end(kind, target, first);
+      $display("stop_copy_step: ch%0d copy step shown from clock %0d to %0d after the %0s", target,
+               first, stop_run_end(kind, target, first), (pass == 0) ? "fall" : "RST_HI");
+      if (first < 0) begin
+        fail($sformatf("ch%0d never showed the copy step after the %0s", target,
+                       (pass == 0) ? "fall" : "RST_HI"));
+        continue;
+      end
+      first = (first > 4) ? first - 4 : 0;
+      if (pass == 1) last = last + 1;
+      stop_offsets(kind, target, first, last, offsets);
+      for (i = 0; i < offsets.size(); i = i + 1) begin
+        k = offsets[i];
+        when = $sformatf("after an abort of ch%0d %0d clocks after the %0s", target, k,
+                         (pass == 0) ? "fall" : "RST_HI");
+        stop_run_begin(kind, fall, anchor);
+        stop_abort_at(anchor, k, NUM_CH'(1 << target));
+        stop_wait_complete({NUM_CH{1'b1}}, when);
+        stop_judge(kind, target, k, 1'b1, when, outcome);
+        $display("stop_copy_step: offset %0d after the %0s: ch%0d step %0d %0s", k,
+                 (pass == 0) ? "fall" : "RST_HI", target, stop_shown(kind, target, k),
+                 (outcome == PGW_STEP_IDLE) ? "ignored" :
+                 $sformatf("stopped (FAIL_STEP %0d)", outcome));
+        held = '0;
+        if (outcome != PGW_STEP_IDLE) held[target] = 1'b1;
+        if (outcome == PGW_STEP_COPY) stop_check_copy_mrws(target, when);
+        stop_copy_others(held, when);
+      end
+    end
+    return;
+  end
+
+  // Bound the wait at the set point 1 clock, or the write from a start at the set point 0 clock.
+  // The wait ends at the switch, which the clock unit shows up to two clocks late and after which
+  // the steps are not read, so its length is known to within three clocks.
+  stop_run_from0 = (part == "write");
+  stop_measure(STOP_ANCHOR_FALL, {NUM_CH{1'b1}});
+  tol = (part == "wait") ? 3 : 1;
+  len = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    first = stop_first(STOP_ANCHOR_FALL, c, PGW_STEP_COPY);
+    last = stop_run_end(STOP_ANCHOR_FALL, c, first);
+    part_len[c] = last - first + 1;
+
+    // Add the clocks of the wait that CH_STATE shows after the switch
+    if (part == "wait" && last + 1 >= stop_sp0_min) begin
+      for (t = 0; t < 16; t = t + 1)
+        $display("stop_copy_step: ch%0d CH_STATE.STEP %0d at %0d clocks after the switch", c,
+                 stop_tl_sw[c][t], t);
+      t = 0;
+      while (t < 16 && (stop_tl_sw[c][t] == PGW_STEP_COPY || stop_tl_sw[c][t] < 0)) t = t + 1;
+      part_len[c] = stop_sp0_min - first + t;
+    end
+    $display("stop_copy_step: ch%0d %0s part from clock %0d after the fall, %0d clocks", c, part,
+             first, part_len[c]);
+    if (first < 0) fail($sformatf("ch%0d never showed the copy step", c));
+    if (part_len[c] > len) len = part_len[c];
+  end
+  stop_offsets(STOP_ANCHOR_FALL, 0, 1, len + tol + 4, offsets);
+  for (i = 0; i < offsets.size(); i = i + 1) begin
+    b = offsets[i];
+    when = $sformatf("with WDOG[10] %0d", b);
+    stop_wdog(PGW_WDOG_COPY, b);
+    stop_run_begin(STOP_ANCHOR_FALL, fall, anchor);
+    stop_wait_until(fall);
+    stop_wait_complete({NUM_CH{1'b1}}, when);
+    stop_wdog(PGW_WDOG_COPY, PGW_RST_WDOG);
+    held = '0;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
+      $display("stop_copy_step: WDOG[10] %0d, ch%0d part of %0d clocks, CH_STATE 0x%08h (%0s)", b,
+               c, part_len[c], v, stop_state_text(v));
+      if (v[10]) begin
+        held[c] = 1'b1;
+        if (b > part_len[c] + tol)
+          fail($sformatf("ch%0d stopped by a bound of %0d clocks on a part of %0d", c, b,
+                         part_len[c]));
+        stop_check_held(c, 1, PGW_STEP_COPY, 1'b0, when);
+        stop_check_copy_mrws(c, when);
+      end else if (b < part_len[c] - tol) begin
+        fail($sformatf("ch%0d not stopped by a bound of %0d clocks on a part of %0d", c, b,
+                       part_len[c]));
+      end
+    end
+    stop_copy_others(held, when);
+  end
+  stop_run_from0 = 1'b0;
+endtask
+
 // Run a test of this file by name
 task automatic run_stop_test(input string name);
   /*verilator no_inline_task*/
   case (name)
     "stop_sp1_restore": test_stop_sp1_restore();
+    "stop_restore_abort": test_stop_restore_abort();
+    "stop_copy_step": test_stop_copy_step();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

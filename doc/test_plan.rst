@@ -1711,6 +1711,103 @@ without a failure and initialize every device. The rows are
 ``tb_port_seq_restore_stop_cold_s992_small`` (CI) and the large row of the
 first (regression).
 
+Stop tests
+----------
+
+The tasks of ``dv/tb/tb_tests_stop.svh`` stop restores and the FSP copy step
+at chosen clocks and judge the result against "Initialization and frequency
+change", "FSP copy step" and the table of meeting requests in the interface
+specification. Each trains both set points first with a cold start naming set
+point 1, with ``DEFAULT_CODE`` at its reset value (64), ``STEP_EN`` = 0x3 and
+17 VREF(CA) rows.
+
+``stop_sp1_restore`` keeps every set point 1 CA and CS eye at least 6 taps
+clear of code 64 and the set point 0 eyes around it. It writes 19 into
+``WDOG[9]`` and raises ``mc_dfi_init_start`` for three clocks naming set point
+1, a restore with no change. Every channel must complete with ``ERR`` 9,
+``FAIL_STEP`` 10, ``ABORTED`` clear, both ``TRAINED`` bits and its devices in
+reset. From then on ``phy_dfi_reset_n`` and every ``phy_dfi_cke`` bit must
+stay low in MC while the controller model drives them high, and an ACT, a WR,
+a PRE and a REFab of every rank must pass to the PHY without a decode fault in
+the device model. The devices count the CS clocks that reach them in reset
+(``reset_cs_ok``) instead of reporting them, because the interface lets every
+signal but RESET_n and CKE pass during a hold. A cold start naming set point 0
+and then one naming set point 1 must each complete without failure, with the
+whole device initialization, no CBT pulse, the PHY codes and both VREF fields
+of the stored set and both stored sets unchanged.
+
+The other two tasks time every stop from an anchor. Four runs without a stop
+read ``CH_STATE`` of a channel every four clocks, each one clock later than
+the last, which gives ``CH_STATE.STEP`` at every clock. The runs must be
+alike: each channel must complete, or request the next clock, at the same
+clock from the anchor in every run. An ``ABORT`` whose APB access cycle is
+clock ``k`` acts on the step that ``CH_STATE.STEP`` shows at ``k + 2``, because
+the write takes effect in the next clock and the field shows a step one clock
+after the clock in which an abort counts for it. The shown steps at ``k + 1``
+and ``k + 3`` are accepted as well, and the log says where only those matched.
+A stop that is ignored needs 12 or 15 there, and a failed run must report the
+shown step as ``FAIL_STEP``. Without ``+spread`` a row runs every offset, and
+with ``+spread=N`` it runs the offsets within two clocks of a change of the
+shown step and ``N`` more spread over the range.
+
+``stop_restore_abort`` raises ``mc_dfi_init_start`` for three clocks naming
+the set point that the clock runs at (``+sp``, set point 0 after a warm change)
+and writes ``ABORT`` for every channel at each offset from the fall to two
+clocks past the last completion. A run that is not stopped must restore the
+stored set. A restore stopped at the set point 1 clock must hold the devices
+in reset with ``ERR`` 9, ``FAIL_STEP`` 10 and ``ABORTED`` set, and the hold
+must last 50 clocks. At the set point 0 clock it must complete with ``ERR`` 4,
+``FAIL_STEP`` 10, ``ABORTED`` set, its devices out of reset and every PHY code
+at its default. The rows run with ``+mirror_chk``, and at set point 0 every
+channel's mirrors must be compared at each completion. After each stop a warm
+retrain of set point 0 is aborted while ch0 rank 0 is at the VREF(CA) of row
+3, and every device must leave CBT with the VREF(CA) that it held at its
+entry. At set point 1 a cold start naming set point 0 comes first and one
+naming set point 1 follows, both judged as in ``stop_sp1_restore``.
+
+``stop_copy_step`` starts cold naming set point 1 with both set points
+stored, the set point 1 eyes within 6 to 14 taps of the default code and a
+clock switch of 24 clocks. With ``+mode=abort`` it writes ``ABORT`` for one
+channel (``+ch``) at each offset from four clocks before the copy step to its
+end, timed from the fall for the wait at the set point 1 clock and from the
+RST_HI of the device initialization for the write. The last three clocks
+before the switch are not run, because the clock unit shows the new set point
+up to two clocks late. With ``+mode=wdog`` it sets ``WDOG[10]`` to every bound
+from 1 to 7 clocks past the longest part, for the wait (``+part=wait``) or for
+the write of a start at the set point 0 clock (``+part=write``). A channel
+must be stopped by a bound shorter than its part and not by a longer one,
+within one clock for the write and three for the wait. A stopped channel must
+complete with ``ERR`` 9, ``FAIL_STEP`` 13, ``ABORTED`` per cause and its
+devices in reset at the last switch. A rank whose devices left reset in the
+run must have received the device initialization and then either no command or
+exactly the four MRWs of the copy (``F_FSP_WR`` = 1, both VREF fields with the
+stored codes, ``F_FSP_WR`` = 0) before the RST_LO of the hold. Every other
+channel must complete at set point 1 with the stored set, and FSP 1 of its
+devices must hold the stored VREF fields at the first request of the set point
+1 clock.
+
+The rows are ``tb_stop_sp1_restore_s1001_small`` (CI) and its large row,
+``tb_stop_restore_abort_sp1_s1002_small`` and
+``tb_stop_restore_abort_sp0_s1003_small`` (CI, ``+spread=6``) with the rows
+s1004 and s1005 of every offset, ``tb_stop_copy_step_abort_s1006_small``,
+``tb_stop_copy_step_wait_s1008_small`` and
+``tb_stop_copy_step_write_s1010_small`` (CI, spread) with the rows s1007,
+s1009 and s1011 of every offset or bound.
+
+The wait rows of ``stop_copy_step`` (s1008 and s1009) are listed known
+issues. In a change from the set point 1 clock ``CH_STATE.STEP`` shows 12 from
+3 to 5 clocks after the fall, 15 up to clock 13 and 13 from clock 14 until
+about one clock after the switch, a wait of 25 or 26 clocks, but every
+``WDOG[10]`` up to 35 still stops it (s1008). The bound runs from about the
+start of the gather, not from the start of the part.
+
+The set point 1 eyes of ``stop_copy_step`` lie near the default code because
+the block sends the device initialization of a cold start at the set point 1
+clock with the set point 1 codes still applied. With the eyes of
+``stop_sp1_restore`` the device model could not decode those commands at the
+set point 0 clock. The interface does not say which codes such a device
+initialization uses, so no row judges it.
+
 Cover points
 ------------
 

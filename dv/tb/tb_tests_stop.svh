@@ -938,7 +938,7 @@ task automatic test_stop_restore_abort();
 
     // Recover the held channels, then abort a retrain at set point 0 in mid-sweep
     if (sp == 1) begin
-      stop_hold_on = {NUM_CH{1'b1}};
+      for (c = 0; c < NUM_CH; c = c + 1) stop_hold_on[c] = (phy_dfi_reset_n[c] !== 1'b1);
       repeat (50) @(posedge clk);
       stop_hold_end(when);
       stop_cold_start(0);
@@ -1058,7 +1058,8 @@ task automatic test_stop_copy_step();
     if (first < 0) fail($sformatf("ch%0d never showed the copy step", c));
     if (part_len[c] > len) len = part_len[c];
   end
-  stop_offsets(STOP_ANCHOR_FALL, 0, 1, len + tol + 4, offsets);
+  if (!$value$plusargs("wdog_hi=%d", b)) b = len + tol + 4;
+  stop_offsets(STOP_ANCHOR_FALL, 0, 1, b, offsets);
   for (i = 0; i < offsets.size(); i = i + 1) begin
     b = offsets[i];
     when = $sformatf("with WDOG[10] %0d", b);

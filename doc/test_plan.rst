@@ -1776,7 +1776,10 @@ up to two clocks late. With ``+mode=wdog`` it sets ``WDOG[10]`` to every bound
 from 1 to 7 clocks past the longest part, for the wait (``+part=wait``) or for
 the write of a start at the set point 0 clock (``+part=write``). A channel
 must be stopped by a bound shorter than its part and not by a longer one,
-within one clock for the write and three for the wait. A stopped channel must
+within three clocks, because the switch is shown up to two clocks late and
+because the channels' writes share the results store's port, so one
+channel's stop moves the end of another's write by up to two clocks (seen in
+s1011). A stopped channel must
 complete with ``ERR`` 9, ``FAIL_STEP`` 13, ``ABORTED`` per cause and its
 devices in reset at the last switch. A rank whose devices left reset in the
 run must have received the device initialization and then either no command or

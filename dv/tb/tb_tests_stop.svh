@@ -1033,11 +1033,12 @@ task automatic test_stop_copy_step();
   end
 
   // Bound the wait at the set point 1 clock, or the write from a start at the set point 0 clock.
-  // The wait ends at the switch, which the clock unit shows up to two clocks late and after which
-  // the steps are not read, so its length is known to within three clocks.
+  // The wait ends at the switch, which the clock unit shows up to two clocks late. The writes of
+  // the channels share the results store's port, so a stopped channel moves the end of another
+  // channel's write by up to two clocks. Each length is therefore judged within three clocks.
   stop_run_from0 = (part == "write");
   stop_measure(STOP_ANCHOR_FALL, {NUM_CH{1'b1}});
-  tol = (part == "wait") ? 3 : 1;
+  tol = 3;
   len = 0;
   for (c = 0; c < NUM_CH; c = c + 1) begin
     first = stop_first(STOP_ANCHOR_FALL, c, PGW_STEP_COPY);

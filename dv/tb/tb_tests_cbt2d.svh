@@ -1143,7 +1143,8 @@ task automatic test_cbt_borrow_watchdog();
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
 endtask
 
-// Stop a restore with the cleanup bound, then restore again
+// Stop a restore with the cleanup bound, then restore again. At the set point 1 clock the stopped
+// restore holds the devices in reset, and the next start is a cold start that restores the set.
 task automatic test_restore_watchdog();
   /*verilator no_inline_task*/
   integer c;
@@ -1151,11 +1152,13 @@ task automatic test_restore_watchdog();
   integer shortest;
   integer checked;
   integer distinct;
+  bit held;
   reg [31:0] v;
   reg [31:0] irq_status;
   config_random();
   pick_sp();
   config_list_vref(cfg_sp);
+  held = (cfg_sp == 1);
 
   // Train, then time one restore
   $display("restore_watchdog: train set point %0d", cfg_sp);
@@ -1183,10 +1186,11 @@ task automatic test_restore_watchdog();
   $display("restore_watchdog: restore with WDOG[9] %0d clocks", cfg_wdog[PGW_STEP_CLEANUP]);
   clear_irq();
   clear_monitor(1'b0);
+  port_clear();
   request_init_all(cfg_sp);
   wait_inits();
 
-  // Failed with the watchdog code in the restore, defaults in place, store untouched
+  // Failed in the restore with the defaults in place and the store untouched, held at set point 1
   phy_query();
   expect_defaults();
   reg_read(PGW_REG_IRQ_STATUS, irq_status);
@@ -1201,7 +1205,7 @@ task automatic test_restore_watchdog();
              1,
              0,
              0,
-             PGW_ERR_WATCHDOG,
+             held ? PGW_ERR_RESET_HELD : PGW_ERR_WATCHDOG,
              PGW_STEP_RESTORE,
              trained_sp[c],
              cfg_sp
@@ -1210,25 +1214,40 @@ task automatic test_restore_watchdog();
     $display("ch%0d: CH_STEP_STATUS 0x%08h after the stopped restore", c, v);
     if (irq_status[PGW_IRQ_DONE_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS done bit set", c));
     if (!irq_status[PGW_IRQ_FAIL_LSB+c]) fail($sformatf("ch%0d IRQ_STATUS failed bit clear", c));
+    check_eq($sformatf("ch%0d phy_dfi_reset_n after the stopped restore", c), phy_dfi_reset_n[c],
+             !held);
+    if (held)
+      check_eq($sformatf("ch%0d phy_dfi_cke after the stopped restore", c),
+               phy_dfi_cke[c*CMD_W+:CMD_W], 0);
     for (r = 0; r < NUM_RANK; r = r + 1) begin
       check_eq($sformatf("ch%0d rank%0d device in CBT", c, r), q_in_cbt[c][r], 0);
-      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
 
-      // The earlier restore and this one write the same stored VREF(CA)
+      // A device reset clears the mode registers, so VREF(CA) is compared only out of reset,
+      // where the earlier restore and this one write the same stored value
+      if (held) begin
+        check_eq($sformatf("ch%0d rank%0d device in reset", c, r), tb_pkg::dev_get(c, r).in_reset,
+                 1);
+        continue;
+      end
+      check_eq($sformatf("ch%0d rank%0d device CKE", c, r), q_cke[c][r], 1);
       check_eq($sformatf("ch%0d rank%0d device VREF(CA)", c, r), q_vref_ca[c][r],
                saved_set[c][r][cfg_sp][PGW_SLOT_VREF_CA]);
     end
     check_phy_codes(c);
   end
   if (irq !== 1'b1) fail("irq low with failed bits set and unmasked");
+  port_check_no_cmd_in_reset("in the stopped restore");
+  port_check_device_rules("in the stopped restore");
   check_results_saved(cfg_sp, "after the stopped restore");
 
-  // The next start restores again
+  // The next start restores again, as a cold start when the devices are held
   cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
-  $display("restore_watchdog: restore again with the reset bound");
+  $display("restore_watchdog: restore again with the reset bound%0s",
+           held ? ", a cold start through the set point 0 clock" : "");
   clear_irq();
   clear_monitor(1'b0);
+  port_clear();
   request_init_all(cfg_sp);
   wait_inits();
   if (pulses.size() != 0) fail($sformatf("%0d CBT pulses during the restore", pulses.size()));
@@ -1236,7 +1255,11 @@ task automatic test_restore_watchdog();
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     check_eq($sformatf("ch%0d CH_STATE after the second restore", c), v, ch_state_value(
              PGW_OWN_MC, PGW_STEP_IDLE, 0, 1, 0, 0, 0, 0, 0, trained_sp[c], cfg_sp));
+    if (held) port_check_initialized(c, "after the second restore");
   end
+  check_eq("clk_sp_cur after the second restore", clk_sp_cur, cfg_sp);
+  port_check_no_cmd_in_reset("in the second restore");
+  port_check_device_rules("in the second restore");
   check_codes_stored(cfg_sp, cfg_default_code, cfg_hv_start, "after the second restore", checked,
                      distinct);
   $display(

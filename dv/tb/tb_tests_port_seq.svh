@@ -1,7 +1,7 @@
 // Sequencer hold tests
 
-// Stop a restore at the set point 1 clock, then change to set point 0 with a warm start and
-// recover with a start naming set point 0, or change with a cold start (+cold)
+// Stop a restore at the set point 1 clock, which holds the devices in reset, then recover with a
+// start naming set point 0, warm or cold (+cold), and a cold start naming set point 1
 task automatic test_port_seq_restore_stop();
   /*verilator no_inline_task*/
   integer c;
@@ -51,62 +51,46 @@ task automatic test_port_seq_restore_stop();
   $display("port_seq_restore_stop: restore of %0d clocks stopped with WDOG[9] %0d", shortest,
            cfg_wdog[PGW_STEP_CLEANUP]);
   clear_irq();
+  port_clear();
   request_init_all(1);
   wait_inits();
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    $display("port_seq_restore_stop: ch%0d CH_STATE 0x%08h after the stopped restore", c, v);
-    check_eq($sformatf("ch%0d error of the stopped restore", c), (v >> 16) & 'hF,
-             PGW_ERR_WATCHDOG);
-  end
 
-  // Change to set point 0
+  // The stopped restore must hold the devices rather than leave them with the default codes
+  for (c = 0; c < NUM_CH; c = c + 1)
+    stop_check_held(c, 1, PGW_STEP_RESTORE, 1'b0, "after the stopped restore");
+  check_eq("clk_sp_cur after the stopped restore", clk_sp_cur, 1);
+  port_check_device_rules("in the stopped restore");
+  port_check_no_cmd_in_reset("in the stopped restore");
+  stop_hold_on = {NUM_CH{1'b1}};
+  stop_send_traffic({NUM_CH{1'b1}}, "after the stopped restore");
+  repeat (200) @(posedge clk);
+  stop_hold_end("after the stopped restore");
+
+  // Change to set point 0, a cold start either way because of the hold
   cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
   if (cold)
     reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_COLD_START));
   clear_irq();
   clear_monitor(1'b0);
+  clk_log_clear();
   port_clear();
   $display("port_seq_restore_stop: %0s start naming set point 0 at the set point 1 clock",
            cold ? "cold" : "warm");
   request_init_all(0);
   wait_inits();
-  port_check_device_rules("in the change to set point 0");
-  port_check_no_cmd_in_reset("in the change to set point 0");
   for (c = 0; c < NUM_CH; c = c + 1) begin
     $display("port_seq_restore_stop: ch%0d %0d command clocks at the set point 1 clock", c,
              port_cmds_at_sp1[c]);
     check_eq($sformatf("ch%0d command clocks at the set point 1 clock", c), port_cmds_at_sp1[c],
              0);
-    if (cold) begin
-      reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-      $display("port_seq_restore_stop: ch%0d CH_STATE 0x%08h after the cold start", c, v);
-      check_eq($sformatf("ch%0d failed after the cold start", c), v[10], 0);
-      port_check_initialized(c, "after the cold start");
-    end else begin
-      rev_check_held(c, PGW_ERR_RESET_HELD, PGW_STEP_CLK_WAIT, 1'b0,
-                     "after the change to set point 0");
-    end
   end
-  if (cold) return;
+  stop_check_recovered(0, "after the recovering start naming set point 0");
 
-  // Recover with a start naming set point 0, which the hold makes a cold start
-  clear_irq();
-  clear_monitor(1'b0);
-  port_clear();
-  $display("port_seq_restore_stop: start naming set point 0 after the hold");
-  request_init_all(0);
-  wait_inits();
-  port_check_device_rules("in the recovering cold start");
-  port_check_no_cmd_in_reset("in the recovering cold start");
-  for (c = 0; c < NUM_CH; c = c + 1) begin
-    reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
-    $display("port_seq_restore_stop: ch%0d CH_STATE 0x%08h after the recovering cold start", c,
-             v);
-    check_eq($sformatf("ch%0d failed after the recovering cold start", c), v[10], 0);
-    port_check_initialized(c, "after the recovering cold start");
-  end
+  // Back to set point 1 with a cold start
+  $display("port_seq_restore_stop: cold start naming set point 1");
+  stop_cold_start(1);
+  stop_check_recovered(1, "after the cold start naming set point 1");
 endtask
 
 task automatic run_port_seq_test(input string name);

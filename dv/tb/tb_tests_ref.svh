@@ -140,9 +140,11 @@ task automatic test_ref_sp_change();
 endtask
 
 // Stop the restore of a warm change to set point +sp with its bound, after the switch from the
-// other set point, and check that every channel still hands its ranks back with nothing owed
+// other set point, and check that every channel still hands its ranks back with nothing owed. At
+// set point 1 the stopped restore holds the devices in reset.
 task automatic test_ref_stopped();
   /*verilator no_inline_task*/
+  integer c;
   integer sp;
   integer runs_before;
   integer runs_after;
@@ -185,10 +187,18 @@ task automatic test_ref_stopped();
   $display("ref_stopped: change to set point %0d with the restore stopped by WDOG[9] %0d", sp,
            cfg_wdog[PGW_STEP_CLEANUP]);
   ref_warm_runs(runs_before);
+  for (c = 0; c < MAX_CH; c = c + 1) ref_reset_falls[c] = 0;
   clk_change(sp, 0);
-  ref_check_error(PGW_ERR_WATCHDOG, "after the stopped restore");
+  ref_check_error((sp == 1) ? PGW_ERR_RESET_HELD : PGW_ERR_WATCHDOG, "after the stopped restore");
   ref_warm_runs(runs_after);
   check_eq("warm runs judged in the stopped restore", runs_after - runs_before, NUM_CH);
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (sp == 1) stop_check_held(c, 1, PGW_STEP_RESTORE, 1'b0, "after the stopped restore");
+    else
+      check_eq($sformatf("ch%0d phy_dfi_reset_n after the stopped restore", c), phy_dfi_reset_n[c],
+               1);
+    check_eq($sformatf("ch%0d device resets in the stopped restore", c), ref_reset_falls[c], sp);
+  end
   ref_wdog_default(PGW_STEP_CLEANUP);
   ref_dev_on = 1'b0;
 endtask

@@ -338,8 +338,8 @@ task automatic test_rel_cold_again();
   rel_check_cold_again($test$plusargs("from0") ? 0 : 1, retrain);
 endtask
 
-// A warm retrain of set point 1 after a restore stopped by its bound, at four times the nominal
-// refresh rate
+// A warm retrain of set point 1 after a restore stopped by its bound and the two cold starts that
+// recover the held devices, at four times the nominal refresh rate
 task automatic test_rel_warm_stopped();
   /*verilator no_inline_task*/
   integer c;
@@ -385,18 +385,28 @@ task automatic test_rel_warm_stopped();
   $display("rel_warm_stopped: restore of %0d clocks stopped with WDOG[9] %0d", shortest,
            cfg_wdog[PGW_STEP_CLEANUP]);
   clear_irq();
+  port_clear();
   request_init_all(1);
   wait_inits();
   for (c = 0; c < NUM_CH; c = c + 1) begin
     reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
     $display("rel_warm_stopped: ch%0d CH_STATE 0x%08h after the stopped restore", c, v);
-    check_eq($sformatf("ch%0d error of the stopped restore", c), (v >> 16) & 'hF,
-             PGW_ERR_WATCHDOG);
+    stop_check_held(c, 1, PGW_STEP_RESTORE, 1'b0, "after the stopped restore");
   end
+  port_check_device_rules("in the stopped restore");
+  port_check_no_cmd_in_reset("in the stopped restore");
 
-  // Retrain set point 1 warm at four times the nominal refresh rate
+  // Recover at set point 0, then at set point 1
   cfg_wdog[PGW_STEP_CLEANUP] = PGW_RST_WDOG;
   reg_write(PGW_REG_WDOG_BASE + 16'(4 * PGW_STEP_CLEANUP), PGW_RST_WDOG);
+  $display("rel_warm_stopped: cold start naming set point 0");
+  stop_cold_start(0);
+  stop_check_recovered(0, "after the cold start naming set point 0");
+  $display("rel_warm_stopped: cold start naming set point 1");
+  stop_cold_start(1);
+  stop_check_recovered(1, "after the cold start naming set point 1");
+
+  // Retrain set point 1 warm at four times the nominal refresh rate
   for (c = 0; c < NUM_CH; c = c + 1) set_ref_rate_all(c, 5);
   reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
   clear_irq();

@@ -153,12 +153,16 @@ Test                      What it shows
 ``restore_full``          every PHY code after a cold start and restore equals the
                           stored set, not the new defaults
 ``restore_watchdog``      a restore stopped by the cleanup bound ``WDOG[9]`` fails
-                          with the watchdog code and step 10, takes the defaults
-                          and leaves the stored set and the trained flag alone,
-                          so the next start restores every code again. In the
-                          large build a refresh falls due inside the restore at
-                          set point 1, and no command may go out at that clock
-                          once the codes are the defaults
+                          with step 10, takes the defaults and leaves the stored
+                          set and the trained flag alone. At set point 0 it ends
+                          with the watchdog code and the devices out of reset.
+                          At set point 1 (the default) it ends with the reset
+                          held code and the devices in reset, and no command may
+                          go out at that clock once the codes are the defaults.
+                          The next start restores every code again, at set point
+                          1 as a cold start that initializes every device. In
+                          the large build a refresh falls due inside the restore
+                          at set point 1
 ``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
                           READ as the last command before a warm retrain. The
                           block's first command must be an MRW, an MRR or a
@@ -964,7 +968,10 @@ Test                      What it shows
                           ``+reset_mid`` resets the block at the set point 0
                           clock with ``dfi_init_start`` held, after which the
                           start trains both set points
-``rel_warm_stopped``      a restore at set point 1 stopped by ``WDOG[9]``, then a
+``rel_warm_stopped``      a restore at set point 1 stopped by ``WDOG[9]``, which
+                          must hold the devices with the reset held code and
+                          step 10, then cold starts naming set point 0 and set
+                          point 1 that must restore both stored sets, then a
                           warm retrain at four times the nominal refresh rate.
                           The CA eyes of set point 1 exclude the default codes,
                           so a command with untrained codes fails the device
@@ -1157,15 +1164,14 @@ and s754 large                             points, so the change was refused wit
                                            untrained code, and the cold start after it kept
                                            FSP 1 at the initial fields. The warm change into a
                                            trained set point 1 is not reached on this RTL
-``rev_vref_restore``, abort, s737  fail    no abort lands between the apply and the VREF(CA)
-small and s755 large                       write. Every abort, written from the apply clock
-                                           back to 16 clocks before it while ``CH_STATE``
-                                           showed the restore (step 10) running, was
-                                           ignored. The run completed without ``ABORTED``
-                                           and ch0 took the stored VREF(CA) 4 clocks after
-                                           the stored codes. The aborted retrain that
-                                           follows left every device with the stored
-                                           VREF(CA) that it held at its entry
+``rev_vref_restore``, abort, s737  pass    ch0 stopped after its apply and before its VREF
+small and s755 large                       field writes, with the abort written 1 clock
+                                           (s737) and 3 clocks (s755) before ch0 took the
+                                           stored codes. Every channel completed with the
+                                           abort code, ``FAIL_STEP`` 10 and ``ABORTED``.
+                                           The aborted retrain that follows left every
+                                           device with the boot VREF(CA) that it held at
+                                           its entry
 ``rev_vref_restore``, watchdog,    fail    no restore bound falls between the apply and the
 s747 small                                 VREF(CA) write: ``WDOG[9]`` 535 stops both and 536
                                            lets both through (ch0). After a restore stopped
@@ -1455,8 +1461,11 @@ Rows                  What they show
                       warm run per channel in each change
 ``tb_ref_stopped``    ``ref_stopped``, a warm change to the set point that ``+sp``
                       names, whose restore is stopped by ``WDOG[9]`` at a third of a
-                      plain restore's time after the switch. Every channel must end
-                      with the watchdog code and hand its ranks back at zero
+                      plain restore's time after the switch. Every channel must hand
+                      its ranks back at zero. At set point 0 it must end with the
+                      watchdog code and its devices out of reset. At set point 1 it
+                      must end with the reset held code, step 10 and its devices in
+                      reset after exactly one device reset
 ``tb_ref_fallback``   ``ref_fallback``, a warm retrain at set point 0 whose step
                       bound expires early in command bus training and whose cleanup
                       bound is shorter than any cleanup, so that the run ends in the
@@ -1527,16 +1536,13 @@ Row                                    Settings
 ``tb_leave_search_sp1_s775_small``     set point 1, ``REF_PULLIN`` 1,
                                        ``REF_POSTPONE`` 2, CI set
 ``tb_leave_search_sp1_s776_large``     set point 1, ``REF_PULLIN`` 3,
-                                       ``REF_POSTPONE`` 2, known issue
+                                       ``REF_POSTPONE`` 2
 ``tb_leave_search_sp1_s777_large``     set point 1, ``REF_PULLIN`` 1,
                                        ``REF_POSTPONE`` 4
 =====================================  ============================================
 
-Every row turns on the owed checker and ``+mirror_chk``. In
-``tb_leave_search_sp1_s776_large`` the retrain passes every check, but the
-restore after it owes 3 refreshes against a limit of 2, because refresh is
-closed in a restore at the set point 1 clock. This is the known issue of
-``tb_ref_sp_change_s742_large``. The rows ``tb_rel_refresh_leaves_s718_small``
+Every row turns on the owed checker and ``+mirror_chk``. The rows
+``tb_rel_refresh_leaves_s718_small``
 and ``tb_rel_refresh_leaves_s719_large`` stay known and unchanged. They run
 at the nominal rate with the table's ``REF_PULLIN`` of 8, so the pull-in at
 every entry leaves no way back inside the coarse part of a CS search.
@@ -1698,15 +1704,17 @@ Sequencer hold tests
 --------------------
 
 The task ``port_seq_restore_stop`` of ``dv/tb/tb_tests_port_seq.svh`` trains
-both set points with the CA eyes of set point 1 away from the default codes,
-stops a restore at the set point 1 clock with a third of its measured time as
-``WDOG[9]`` and then starts every channel warm naming set point 0. No channel
-may send a command at the set point 1 clock, the device model must decode
-every command, and every channel must complete with the reset held code,
-``FAIL_STEP`` 12 and its devices in reset. The next start naming set point
-0, without ``CTRL.COLD_START``, must then initialize every device. With
-``+cold`` the start naming set point 0 is a cold start, which must complete
-without a failure and initialize every device. The rows are
+both set points with the CA eyes of set point 1 away from the default codes
+and stops a restore at the set point 1 clock with a third of its measured
+time as ``WDOG[9]``. Every channel must complete with the reset held code,
+``FAIL_STEP`` 10 and its devices in reset, the device model must decode every
+command, and no command may go out with ``phy_dfi_reset_n`` low. The devices
+must stay in reset while controller traffic passes in MC. Every channel then
+starts naming set point 0, without ``CTRL.COLD_START`` (the hold makes it a
+cold start) or with it (``+cold``). No channel may send a command at the set
+point 1 clock, and every channel must initialize its devices and complete
+with the stored set of set point 0. A cold start naming set point 1 must then
+restore the stored set of set point 1. The rows are
 ``tb_port_seq_restore_stop_s991_small`` and
 ``tb_port_seq_restore_stop_cold_s992_small`` (CI) and the large row of the
 first (regression).

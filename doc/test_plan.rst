@@ -154,8 +154,9 @@ Test                      What it shows
                           stored set, not the new defaults
 ``restore_watchdog``      a restore stopped by the cleanup bound ``WDOG[9]`` fails
                           with step 10, takes the defaults and leaves the stored
-                          set and the trained flag alone. At set point 0 it ends
-                          with the watchdog code and the devices out of reset.
+                          set and the trained flag alone. At set point 0
+                          (``+sp=0``) it ends with the watchdog code and the
+                          devices out of reset.
                           At set point 1 (the default) it ends with the reset
                           held code and the devices in reset, and no command may
                           go out at that clock once the codes are the defaults.

@@ -156,14 +156,13 @@ Test                      What it shows
                           with step 10, takes the defaults and leaves the stored
                           set and the trained flag alone. At set point 0
                           (``+sp=0``) it ends with the watchdog code and the
-                          devices out of reset.
-                          At set point 1 (the default) it ends with the reset
-                          held code and the devices in reset, and no command may
-                          go out at that clock once the codes are the defaults.
-                          The next start restores every code again, at set point
-                          1 as a cold start that initializes every device. In
-                          the large build a refresh falls due inside the restore
-                          at set point 1
+                          devices out of reset. At set point 1 (the default) it
+                          ends with the reset held code and the devices in
+                          reset, and no command may go out at that clock once
+                          the codes are the defaults. The next start restores
+                          every code again, at set point 1 as a cold start that
+                          initializes every device. In the large build a refresh
+                          falls due inside the restore at set point 1
 ``init_after_traffic``    controller reads still in flight and a REFab, WRITE or
                           READ as the last command before a warm retrain. The
                           block's first command must be an MRW, an MRR or a

@@ -1610,7 +1610,7 @@ must be out of write leveling with ``F_WRLEV`` clear in both FSP copies, and
 the device model fails every command other than MRW that reaches a rank in
 write leveling.
 
-=====================  ====================================================
+=====================  ===========================================================
 Test                   What it shows
 =====================  ===========================================================
 ``race_wl_abort``      a cold start with write leveling and read gate training
@@ -1678,28 +1678,30 @@ The runs below were made on the RTL of this release, and every row passes.
 ===============================  ===============================================================
 Rows                             What was seen
 ===============================  ===============================================================
-``race_wl_abort``, s951 small    after the pull-in, rank 0 enters write leveling 480 (small)
-and large, s952 small            and 1,053 (large) clocks after the fall of
-                                 ``mc_dfi_init_start``. The aborts were written from 11
-                                 clocks before that entry to 14 clocks after it in s951 and
-                                 from 5 before to 9 after it in s952, one clock apart. Every
-                                 run ended aborted in step 2 with each rank out of write
-                                 leveling. The entry MRW went out in every run, even when
-                                 the abort was written 11 clocks before it. In s952 every
+``race_wl_abort``                s951 small and large, s952 small. After the pull-in, rank 0
+                                 enters write leveling 480 (small) and 1,053 (large) clocks
+                                 after the fall of ``mc_dfi_init_start``. The aborts were
+                                 written from 11 clocks before that entry to 14 clocks after
+                                 it in s951 and from 5 before to 9 after it in s952, one clock
+                                 apart. Every run ended aborted in step 2 with each rank out
+                                 of write leveling. The entry MRW went out in every run, even
+                                 when the abort was written 11 clocks before it. In s952 every
                                  read showed step 2 running, and every run ended aborted
-``race_wl_reentry``, s953 small  rank 0 enters write leveling again 1,993 (small) and 2,713
-and large                        (large) clocks after the fall. In 4 of 5 and 8 of 11 aborted
-                                 retrains the re-entry MRW went out within 4 clocks of the
-                                 abort or after it, and the devices still left the mode
-``race_upd_start``, s955 small   every start was accepted 1 to 16 clocks after it rose and
-and large                        every initialization completed. The longest window was 45
-                                 clocks (large)
-``race_trk_len``, s961 to s965   the longest full program took exactly ``W - 4`` clocks in the
-small and large                  small rows with one burst (27) and with ``T_RDLAT`` 2 (21). The
-                                 other rows ended 2 to 4 clocks inside the bound, for example
-                                 37 of 41 clocks in the large row with three bursts
+``race_wl_reentry``              s953 small and large. Rank 0 enters write leveling again
+                                 1,993 (small) and 2,713 (large) clocks after the fall. In 4
+                                 of 5 and 8 of 11 aborted retrains the re-entry MRW went out
+                                 within 4 clocks of the abort or after it, and the devices
+                                 still left the mode
+``race_upd_start``               s955 small and large. Every start was accepted 1 to 16
+                                 clocks after it rose and every initialization completed.
+                                 The longest window was 45 clocks (large)
+``race_trk_len``                 s961 to s965, small and large. The longest full program took
+                                 exactly ``W - 4`` clocks in the small rows with one burst
+                                 (27) and with ``T_RDLAT`` 2 (21). The other rows ended 2 to 4
+                                 clocks inside the bound, for example 37 of 41 clocks in the
+                                 large row with three bursts
 ===============================  ===============================================================
-=======
+
 Sequencer hold tests
 --------------------
 

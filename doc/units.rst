@@ -737,7 +737,10 @@ which ``seq_step_sp`` also names until the store unit and the engines are
 idle. The write does not change ``ch_ca_trained``. ``CH_STATE.STEP`` shows 13
 during the wait and the write.
 
-Each part starts the step watchdog from ``WDOG[10]``. When it expires or
+Each part starts the step watchdog from ``WDOG[10]`` in the first clock in
+which ``seq_step`` shows 13 for it, so a part that shows 13 for ``n`` clocks
+passes a bound of ``n`` or more. The wait shows 13 from its second clock, so
+its watchdog starts one clock after the wait. When the watchdog expires or
 software aborts, the step stops.
 
 * In the wait, the sequencer marks the step stopped and still leaves the

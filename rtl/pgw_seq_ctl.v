@@ -282,6 +282,7 @@ module pgw_seq_ctl (
   reg train_after_q;
   reg hold_next_q;
   reg zero_stop_q;
+  reg copy_wait_load_q;
 
   // Step progress
   reg [WHY_W-1:0] why_q;
@@ -443,6 +444,7 @@ module pgw_seq_ctl (
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
       zero_stop_q <= 1'b0;
+      copy_wait_load_q <= 1'b0;
       why_q <= WHY_NONE;
       record_we_q <= 1'b0;
       own_dly_valid_q <= 1'b0;
@@ -460,6 +462,9 @@ module pgw_seq_ctl (
       init_go_q <= 1'b0;
       store_go_write_q <= 1'b0;
       store_go_restore_q <= 1'b0;
+
+      // Delay the load of the wait's bound by a clock
+      copy_wait_load_q <= copy_wait_start;
 
       // Remember requests that arrive while busy or while tracking drains
       if (state_q != ST_IDLE || trk_eng) begin
@@ -924,7 +929,9 @@ module pgw_seq_ctl (
   assign run_retry_limit = retry_limit_q;
   assign run_reacq = reacq_q;
   assign run_borrow = borrow_q;
-  assign wd_copy = copy_wait_start || (branch_go && branch_vref);
+  // Load the bound of the wait in its second clock, the first in which STEP
+  // shows the copy step, so that both parts count from their own STEP
+  assign wd_copy = copy_wait_load_q || (branch_go && branch_vref);
   assign stat_busy = busy_q;
   assign stat_run_fail = run_fail_q;
   assign stat_chg = chg_q;

@@ -438,13 +438,20 @@ command programs and the result store onto its command port, and the delay
 register requests of the result store and the step order onto its delay
 register port, with the code keeper's codes in a write of the step order.
 
-1. Device initialization, on a cold start only: ``RST_LO``, wait ``T_INIT1``,
-   ``RST_HI``, wait ``T_INIT3``, ``CKE_HI`` on every rank, wait ``T_INIT5``. Then
-   for each rank in turn, every valid entry of the set point's initial MRW list
-   in index order, an MPC with the ZQ start operand, wait ``T_ZQCAL``, an MPC
-   with the ZQ latch operand and wait ``T_ZQLAT``. Then the defaults request to
-   ``pgw_dly``. A software abort or the expiry of ``WDOG[0]`` stops the
-   program before its next command, and the run fails as in step 4.
+1. Device initialization, on a cold start only. It starts with the defaults
+   request to ``pgw_dly``, and its first command waits for the answer, because
+   only the default codes are sure to decode at the set point 0 clock. The
+   request also resets every other code and clears the trained-code flags. The
+   program is ``RST_LO``, wait ``T_INIT1``, ``RST_HI``, wait ``T_INIT3``,
+   ``CKE_HI`` on every rank, wait ``T_INIT5``. Then for each rank in turn,
+   every valid entry of the set point's initial MRW list in index order, an
+   MPC with the ZQ start operand, wait ``T_ZQCAL``, an MPC with the ZQ latch
+   operand and wait ``T_ZQLAT``. Then a second defaults request, which loads
+   the ``BOOT`` values into the mirrors after the device reset. A software
+   abort or the expiry of ``WDOG[0]`` stops the initialization before its next
+   command, and the run fails as in step 4. The abort and the watchdog count
+   from the clock in which the initialization starts, the defaults request
+   included.
 2. If the set point is trained and ``RETRAIN`` was not set: restore. The CA
    and CS slots (0 to 6) of every rank are read from the results store into
    the shadow registers and applied first. Then for each rank, slots 7 to 53
@@ -630,10 +637,10 @@ sequencer asks the step unit to abort, and the step unit runs its cleanup under
 the bound ``WDOG[9]``. If the cleanup does not end in time, the sequencer kills
 the step. It takes the engines back only once the step unit is no longer busy
 and ``pgw_dfi`` owes no response, and it ignores every response meant for the
-killed unit. Then it restores the snapshot, drives ``RST_LO`` for ``T_INIT1``
-and ``RST_HI``, runs the device initialization of step 1, clears the trained
-flags of both set points and ends the run as failed with the cleanup timeout
-code.
+killed unit. Then it restores the snapshot and runs the device
+initialization of step 1, whose program here begins with an extra ``RST_LO``
+for ``T_INIT1`` and ``RST_HI``. It clears the trained flags of both set points
+and ends the run as failed with the cleanup timeout code.
 
 The FSP copy step runs under ``WDOG[10]`` as described below.
 
@@ -695,7 +702,7 @@ Value  State              Meaning
 15     ``ST_END``         end of the run
 =====  =================  ==============================================================
 
-The other values (1, 2, 11, 13 and 16 to 26) belong to ``pgw_seq`` alone. The
+The other values (1, 2, 11, 13 and 16 to 27) belong to ``pgw_seq`` alone. The
 runner relies on these rules of its inputs, which ``pgw_seq`` must keep:
 
 * In reset ``seq_state`` is ``ST_IDLE``.

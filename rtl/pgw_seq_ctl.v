@@ -573,15 +573,18 @@ module pgw_seq_ctl (
           end
 
           // Start the device initialization, already stopped by an abort of this clock
+          // Its program waits for the defaults, because only the defaults are sure
+          // to decode at the set point 0 clock once the devices leave reset.
           ST_COLD: begin
             held_q <= 1'b0;
             need_init_q <= 1'b1;
-            init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
             init_stop_q <= csr_abort;
             why_q <= csr_abort ? WHY_SOFT : WHY_NONE;
             seq_step <= PGW_STEP_DEVINIT;
-            state_q <= ST_INIT;
+            own_dly_valid_q <= 1'b1;
+            own_dly_op_q <= PGW_DLY_DEFAULTS;
+            state_q <= ST_INIT_DFLT;
           end
 
           // Run a short command program, then continue
@@ -672,7 +675,7 @@ module pgw_seq_ctl (
           end
 
           // Device initialization, or the reset fallback without a watchdog
-          ST_INIT: begin
+          ST_INIT_DFLT, ST_INIT: begin
             if (init_prog_q == PGW_PROG_COLD && !init_stop_q) begin
               if (restart_now) begin
                 init_stop_q <= 1'b1;
@@ -685,7 +688,17 @@ module pgw_seq_ctl (
                 why_q <= WHY_WDOG;
               end
             end
-            if (!init_busy) state_q <= ST_INIT_DRAIN;
+
+            // Start the program once the defaults are in
+            if (state_q == ST_INIT_DFLT) begin
+              if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
+              if (!own_dly_valid_q && !dly_pend) begin
+                init_go_q <= 1'b1;
+                state_q   <= ST_INIT;
+              end
+            end else if (!init_busy) begin
+              state_q <= ST_INIT_DRAIN;
+            end
           end
 
           ST_INIT_DRAIN: begin
@@ -825,10 +838,11 @@ module pgw_seq_ctl (
             end else begin
               held_q <= 1'b0;
               need_init_q <= 1'b1;
-              init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_FALLBACK;
               init_stop_q <= 1'b0;
-              state_q <= ST_INIT;
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              state_q <= ST_INIT_DFLT;
             end
           end
 

@@ -52,7 +52,9 @@ module pgw_seq_chk #(
     input wire seq_sw_op,
     input wire chg_q,
     input wire op_done_q,
-    input wire held_q
+    input wire held_q,
+    input wire init_go,
+    input wire [2:0] init_prog
 );
 
   localparam [2:0] OWNER_SEQ = 3'd0;
@@ -68,6 +70,9 @@ module pgw_seq_chk #(
   localparam [15:0] VALID_MARK = 16'hA5C3;
   localparam integer TIME_W = 24;
   localparam integer CLEANUP = 9;
+  localparam [2:0] PROG_COLD = 3'd0;
+  localparam [2:0] PROG_FALLBACK = 3'd1;
+  localparam [2:0] DLY_DEFAULTS = 3'd5;
 
   // Time the re-acquire with the oscillator baseline's bound
   wire [3:0] wdog_id = (seq_step_id == STEP_REACQ) ? STEP_OSC : seq_step_id;
@@ -287,6 +292,24 @@ module pgw_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_res_valid |-> seq_res_addr[7] < NUM_RANK);
 
+  // Note whether the last delay request was the defaults, with no command since
+  reg dflt_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dflt_last <= 1'b0;
+    end else begin
+      if (seq_cmd_valid && cmd_ready) dflt_last <= 1'b0;
+      if (seq_dly_req_valid && dly_req_ready) dflt_last <= (seq_dly_req_op == DLY_DEFAULTS);
+    end
+  end
+
+  // Start every device initialization with the defaults in place
+  a_init_defaults :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_go && (init_prog == PROG_COLD || init_prog == PROG_FALLBACK) |-> dflt_last && !dly_pend_q)
+  else $error("pgw_seq: a device initialization started without the defaults");
+
 
   // Keep the id of the running step for the cover points
   reg [3:0] cover_step;
@@ -407,5 +430,7 @@ bind pgw_seq pgw_seq_chk #(
     .seq_sw_op(seq_sw_op),
     .chg_q(u_ctl.chg_q),
     .op_done_q(u_ctl.op_done_q),
-    .held_q(u_ctl.held_q)
+    .held_q(u_ctl.held_q),
+    .init_go(init_go),
+    .init_prog(init_prog)
 );

@@ -28,6 +28,7 @@ localparam [ST_W-1:0] ST_OP_CODES = 5'd23;
 localparam [ST_W-1:0] ST_ZERO = 5'd24;
 localparam [ST_W-1:0] ST_ZERO_WAIT = 5'd25;
 localparam [ST_W-1:0] ST_FSP_VREF = 5'd26;
+localparam [ST_W-1:0] ST_INIT_DFLT = 5'd27;
 
 // Causes of an abort
 localparam integer WHY_W = 2;

@@ -16,8 +16,8 @@ module tb_m0017_seq_read (
   input wire init_stop_q;
   (* keep *) output wire stop_read;
 
-  wire init_state = (state_q == ST_INIT) || (state_q == ST_INIT_DRAIN);
-  wire init_after = (after_q == ST_INIT) || (after_q == ST_INIT_DRAIN);
+  wire init_state = (state_q == ST_INIT_DFLT) || (state_q == ST_INIT) || (state_q == ST_INIT_DRAIN);
+  wire init_after = (after_q == ST_INIT_DFLT) || (after_q == ST_INIT) || (after_q == ST_INIT_DRAIN);
 
   // Show the stop where the sequencer reads it or starts a program. The return
   // state counts too, because the program and delay states go on to it.

@@ -332,12 +332,42 @@ task automatic stop_eyes_off_default();
   apply_eyes();
 endtask
 
+// Give set point 0 eyes 3 to 6 taps off the default code and every set point 1 CA and CS eye a
+// centre 36 to 42 taps from it, so that no code trained at set point 1 decodes at set point 0
+task automatic stop_eyes_far();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  integer centre;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        centre = $urandom_range(3, 6);
+        if ($urandom_range(0, 1) == 0) centre = -centre;
+        add_eye(c, r, b, 0, cfg_default_code + centre, $urandom_range(40, 46), eye_vref_centre(),
+                127);
+        centre = $urandom_range(36, 42);
+        if ($urandom_range(0, 1) == 0) centre = -centre;
+        add_eye(c, r, b, 1, cfg_default_code + centre, $urandom_range(28, 34), eye_vref_centre(),
+                127);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+localparam integer STOP_EYES_NEAR = 0;
+localparam integer STOP_EYES_OFF = 1;
+localparam integer STOP_EYES_FAR = 2;
+
 // Set up with the default code of the reset value and 17 VREF(CA) rows from row_first (drawn when
 // negative, and moved clear of the initial FSP 1 VREF(CA) when off_init), then train both set
-// points with a cold start naming set point 1 and keep the stored sets. With far set, every set
-// point 1 CA and CS eye is clear of the default code, else within 6 to 14 taps of it.
+// points with a cold start naming set point 1 and keep the stored sets. Every set point 1 CA and
+// CS eye lies within 6 to 14 taps of the default code with STOP_EYES_NEAR, at least 6 taps clear
+// of it with STOP_EYES_OFF, and 36 to 42 taps from it with STOP_EYES_FAR.
 task automatic stop_train_both(input string name, input integer row_first, input bit off_init,
-                               input bit far);
+                               input integer eyes);
   /*verilator no_inline_task*/
   integer c;
   integer r;
@@ -349,8 +379,11 @@ task automatic stop_train_both(input string name, input integer row_first, input
   cfg_row_first = (row_first < 0) ? $urandom_range(0, 10) : row_first;
   cfg_row_last = cfg_row_first + 16;
   if (off_init) rev_rows_off_init();
-  if (far) stop_eyes_off_default();
-  else clk_eyes(6, 14);
+  case (eyes)
+    STOP_EYES_OFF: stop_eyes_off_default();
+    STOP_EYES_FAR: stop_eyes_far();
+    default: clk_eyes(6, 14);
+  endcase
   $display("%0s: cold start naming set point 1, default code %0d, %0d VREF(CA) rows from row %0d",
            name, cfg_default_code, row_count(), cfg_row_first);
   clk_cold_start_sp1();
@@ -359,7 +392,7 @@ task automatic stop_train_both(input string name, input integer row_first, input
   save_results(1);
 
   // The stored set point 1 codes must differ from the default code, or a hold would not matter
-  for (c = 0; c < NUM_CH && far; c = c + 1)
+  for (c = 0; c < NUM_CH && eyes != STOP_EYES_NEAR; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1)
       for (b = 0; b < EYE_BITS; b = b + 1)
         if (saved_set[c][r][1][(b < PGW_CA_W) ? PGW_SLOT_CA + b : PGW_SLOT_CS] == cfg_default_code)
@@ -395,7 +428,7 @@ task automatic test_stop_sp1_restore();
   integer c;
   integer fall;
   integer bound;
-  stop_train_both("stop_sp1_restore", -1, 1'b0, 1'b1);
+  stop_train_both("stop_sp1_restore", -1, 1'b0, STOP_EYES_OFF);
   if (!$value$plusargs("bound=%d", bound)) bound = 19;
 
   // Restore with no change, stopped by WDOG[9]
@@ -886,7 +919,7 @@ task automatic test_stop_restore_abort();
   if (!$value$plusargs("sp=%d", sp)) sp = 1;
   if (!mirror_chk_on) fail("the mirror check is off, run the row with +mirror_chk");
   clku.set_delay(16, 64);
-  stop_train_both("stop_restore_abort", 0, 1'b0, 1'b1);
+  stop_train_both("stop_restore_abort", 0, 1'b0, STOP_EYES_OFF);
   if (sp == 0) begin
     $display("stop_restore_abort: warm change to set point 0");
     clk_change(0, 0);
@@ -985,7 +1018,7 @@ task automatic test_stop_copy_step();
   if (!$value$plusargs("ch=%d", target)) target = 0;
   stop_target = target;
   clku.set_delay(24, 24);
-  stop_train_both("stop_copy_step", -1, 1'b1, 1'b0);
+  stop_train_both("stop_copy_step", -1, 1'b1, STOP_EYES_NEAR);
   if (rev_stored_apart() == 0)
     fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
   stop_run_sp = 1;
@@ -1091,6 +1124,184 @@ task automatic test_stop_copy_step();
   stop_run_from0 = 1'b0;
 endtask
 
+// Codes of the device initialization
+
+// From each RST_HI, every command clock of a rank is checked until the device has logged the
+// whole device initialization
+bit stop_init_on = 1'b0;
+integer stop_init_length = 0;
+reg [MAX_CH-1:0] stop_init_rst_hi = '0;
+reg [MAX_CH-1:0] stop_init_prev_reset_n = '0;
+integer stop_init_clocks[MAX_CH][MAX_RANK];
+integer stop_init_wrong[MAX_CH][MAX_RANK];
+integer stop_init_at_sp1[MAX_CH][MAX_RANK];
+
+always @(negedge clk) begin : stop_init_watch
+  integer c;
+  integer r;
+  integer p;
+  integer i;
+  integer k;
+  bit sent;
+  bit wrong;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (stop_init_on && stop_init_prev_reset_n[c] !== 1'b1 && phy_dfi_reset_n[c] === 1'b1)
+      stop_init_rst_hi[c] = 1'b1;
+    stop_init_prev_reset_n[c] = phy_dfi_reset_n[c];
+    if (!stop_init_on || !stop_init_rst_hi[c] || phy_dfi_reset_n[c] !== 1'b1) continue;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (tb_pkg::dev_get(c, r).cmd_log.size() >= stop_init_length) continue;
+      sent = 1'b0;
+      for (p = 0; p < PGW_PHASES; p = p + 1)
+        if (phy_dfi_cs[c*CMD_W+p*NUM_RANK+r] === 1'b1) sent = 1'b1;
+      if (!sent) continue;
+      k = c * NUM_RANK + r;
+      wrong = (phy_cs_code[k*7+:7] !== 7'(cfg_default_code));
+      for (i = 0; i < PGW_CA_W; i = i + 1)
+        if (phy_ca_code[(k*6+i)*7+:7] !== 7'(cfg_default_code)) wrong = 1'b1;
+      stop_init_clocks[c][r] = stop_init_clocks[c][r] + 1;
+      if (clk_sp_cur !== 1'b0) stop_init_at_sp1[c][r] = stop_init_at_sp1[c][r] + 1;
+      if (wrong) begin
+        if (stop_init_wrong[c][r] < 4)
+          $display("ERROR ch%0d rank%0d device initialization command at cycle %0d with CA codes %0d %0d %0d %0d %0d %0d CS %0d, DEFAULT_CODE %0d",
+                   c, r, cyc, phy_ca_code[(k*6+0)*7+:7], phy_ca_code[(k*6+1)*7+:7],
+                   phy_ca_code[(k*6+2)*7+:7], phy_ca_code[(k*6+3)*7+:7],
+                   phy_ca_code[(k*6+4)*7+:7], phy_ca_code[(k*6+5)*7+:7], phy_cs_code[k*7+:7],
+                   cfg_default_code);
+        stop_init_wrong[c][r] = stop_init_wrong[c][r] + 1;
+      end
+    end
+  end
+end
+
+task automatic stop_init_watch_begin();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer seq[$];
+  port_init_sequence(seq);
+  stop_init_length = seq.size();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    stop_init_prev_reset_n[c] = phy_dfi_reset_n[c];
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      stop_init_clocks[c][r] = 0;
+      stop_init_wrong[c][r] = 0;
+      stop_init_at_sp1[c][r] = 0;
+    end
+  end
+  stop_init_rst_hi = '0;
+  stop_init_on = 1'b1;
+endtask
+
+// Every rank must have had its device initialization at the set point 0 clock with every CA and
+// CS code at DEFAULT_CODE
+task automatic stop_init_watch_end(input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  stop_init_on = 1'b0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    check_eq($sformatf("ch%0d RST_HI seen %0s", c, when), stop_init_rst_hi[c], 1);
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      $display("stop: ch%0d rank%0d %0d command clocks of the device initialization %0s, %0d at the set point 1 clock, %0d with a code other than DEFAULT_CODE",
+               c, r, stop_init_clocks[c][r], when, stop_init_at_sp1[c][r], stop_init_wrong[c][r]);
+      if (stop_init_clocks[c][r] < stop_init_length)
+        fail($sformatf("ch%0d rank%0d only %0d command clocks for %0d commands of the device initialization %0s",
+                       c, r, stop_init_clocks[c][r], stop_init_length, when));
+      check_eq($sformatf("ch%0d rank%0d device initialization command clocks at the set point 1 clock %0s",
+                         c, r, when), stop_init_at_sp1[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device initialization command clocks with a code other than DEFAULT_CODE %0s",
+                         c, r, when), stop_init_wrong[c][r], 0);
+    end
+  end
+endtask
+
+// Count the CMD_EYE hits of every device
+task automatic stop_eye_hits(output integer hits[MAX_CH][MAX_RANK]);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  tb_pkg::tb_dev_state st;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      st = tb_pkg::dev_get(c, r);
+      hits[c][r] = st.rule_hits.exists("CMD_EYE") ? st.rule_hits["CMD_EYE"] : 0;
+    end
+endtask
+
+// Check that the device model would report set point 1's stored codes at the set point 0 clock:
+// the decode check is on and no stored CA or CS code of set point 1 lies within 3 taps of a set
+// point 0 eye, widened by the edge noise
+task automatic stop_check_armed();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  integer code;
+  integer d;
+  integer near;
+  tb_pkg::tb_dev_state st;
+  near = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      st = tb_pkg::dev_get(c, r);
+      check_eq($sformatf("ch%0d rank%0d decode check of the device model", c, r),
+               st.cmd_eye_check, 1);
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        code = saved_set[c][r][1][(b < PGW_CA_W) ? PGW_SLOT_CA + b : PGW_SLOT_CS];
+        for (d = -3; d <= 3; d = d + 1)
+          if (real'(code + d) >= st.eye_c0[0][b] - st.eye_w[0][b] * (0.5 + st.noise_pct / 100.0) &&
+              real'(code + d) <= st.eye_c0[0][b] + st.eye_w[0][b] * (0.5 + st.noise_pct / 100.0))
+            near = near + 1;
+      end
+    end
+  end
+  if (near != 0)
+    fail($sformatf("%0d stored set point 1 codes lie near a set point 0 eye, a wrong code would not show",
+                   near));
+  else
+    $display("stop: no stored set point 1 CA or CS code decodes at the set point 0 clock");
+endtask
+
+// Train both set points with set point 1's eyes far from the default code, then run a cold start
+// naming set point 1 from the set point 1 clock, or with +from=0 from the set point 0 clock after
+// a restore of set point 0. The device initialization must go out at the set point 0 clock with
+// DEFAULT_CODE on every CA and CS delay and decode, and the run must end at set point 1 with the
+// stored sets.
+task automatic test_stop_init_codes();
+  /*verilator no_inline_task*/
+  integer from;
+  integer c;
+  integer r;
+  integer plan;
+  integer hits_before[MAX_CH][MAX_RANK];
+  integer hits_after[MAX_CH][MAX_RANK];
+  string when;
+  if (!$value$plusargs("from=%d", from)) from = 1;
+  stop_train_both("stop_init_codes", -1, 1'b0, STOP_EYES_FAR);
+  stop_check_armed();
+  if (from == 0) begin
+    $display("stop_init_codes: warm change to set point 0");
+    clk_change(0, 0);
+    clk_check_restored(0, "after the change to set point 0");
+  end
+  when = $sformatf("in the cold start naming set point 1 from the set point %0d clock", from);
+  $display("stop_init_codes: cold start naming set point 1 at the set point %0d clock", from);
+  stop_eye_hits(hits_before);
+  stop_init_watch_begin();
+  stop_cold_start(1);
+  stop_init_watch_end(when);
+  stop_eye_hits(hits_after);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      check_eq($sformatf("ch%0d rank%0d commands the device could not decode %0s", c, r, when),
+               hits_after[c][r] - hits_before[c][r], 0);
+  clk_expect(1'b1, from, 1, 3, 1'b0, plan);
+  clk_check_status(plan);
+  clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
+  stop_check_recovered(1, when);
+endtask
+
 // Run a test of this file by name
 task automatic run_stop_test(input string name);
   /*verilator no_inline_task*/
@@ -1098,6 +1309,7 @@ task automatic run_stop_test(input string name);
     "stop_sp1_restore": test_stop_sp1_restore();
     "stop_restore_abort": test_stop_restore_abort();
     "stop_copy_step": test_stop_copy_step();
+    "stop_init_codes": test_stop_init_codes();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

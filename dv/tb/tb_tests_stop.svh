@@ -1302,6 +1302,177 @@ task automatic test_stop_init_codes();
   stop_check_recovered(1, when);
 endtask
 
+// Stored VREF slots of set point 0
+
+// Keep every CA and CS eye near the default code at both set points, so that either set point's
+// codes decode at the other's clock, and centre the VREF(CA) of the eyes on one row per set point
+task automatic stop_eyes_rows(input integer vref0, input integer vref1, input integer height);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        add_eye(c, r, b, 0, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(50, 60),
+                vref0, height);
+        add_eye(c, r, b, 1, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(44, 50),
+                vref1, height);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+// Check the VREF slots of set point 0's stored set and both FSP copies of every device
+task automatic stop_check_vref_slots(input integer vca0[MAX_CH][MAX_RANK], input integer vdq0,
+                                     input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  reg [31:0] vca;
+  reg [31:0] vdq;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      reg_read(results_addr(c, r, 0, PGW_SLOT_VREF_CA), vca);
+      reg_read(results_addr(c, r, 0, PGW_SLOT_VREF_DQ), vdq);
+      $display("stop_sp0_slots: ch%0d rank%0d set point 0 stores VREF(CA) %0d VREF(DQ) %0d, trained %0d %0d, set point 1 stores %0d %0d %0s",
+               c, r, vca, vdq, vca0[c][r], vdq0, saved_set[c][r][1][PGW_SLOT_VREF_CA],
+               saved_set[c][r][1][PGW_SLOT_VREF_DQ], when);
+      check_eq($sformatf("ch%0d rank%0d set point 0 slot 51 %0s", c, r, when), vca, vca0[c][r]);
+      check_eq($sformatf("ch%0d rank%0d set point 0 slot 52 %0s", c, r, when), vdq, vdq0);
+      check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(CA) %0s", c, r, when),
+               clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA), vca0[c][r]);
+      check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(DQ) %0s", c, r, when),
+               clk_dev_field(c, r, 0, tb_pkg::F_VREF_DQ), vdq0);
+      check_eq($sformatf("ch%0d rank%0d FSP 1 VREF(CA) %0s", c, r, when),
+               clk_dev_field(c, r, 1, tb_pkg::F_VREF_CA), saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d FSP 1 VREF(DQ) %0s", c, r, when),
+               clk_dev_field(c, r, 1, tb_pkg::F_VREF_DQ), saved_set[c][r][1][PGW_SLOT_VREF_DQ]);
+    end
+  end
+endtask
+
+// Train set point 0 and then set point 1 with VREF(CA) rows and VREF(DQ) boot values that differ,
+// run the FSP copy step in a warm change to set point 1 after a cold start naming set point 0,
+// then change back to set point 0 with command bus training and the VREF(DQ) sweep disabled
+// (with +retrain a retrain, else a restore). Set point 0's VREF slots and the devices' FSP 0 must
+// hold set point 0's own values.
+task automatic test_stop_sp0_slots();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer boot;
+  integer vdq[2];
+  integer vca0[MAX_CH][MAX_RANK];
+  integer apart;
+  bit retrain;
+  reg [31:0] steps;
+  string when;
+  retrain = $test$plusargs("retrain");
+
+  // Rows around the VREF(CA) that the initial lists and a device reset leave, eyes 8 rows apart
+  config_random();
+  cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
+  cfg_seed_code = cfg_default_code;
+  boot = init_list_field(1, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT);
+  if (init_list_field(0, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT) != boot ||
+      boot != VREF_CA_DEVICE_DEFAULT)
+    fail("the initial lists and the device reset leave different VREF(CA) codes");
+  vdq[0] = init_list_field(0, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
+  vdq[1] = vdq[0] - 7;
+  cfg_boot_apart = 1'b1;
+  cfg_vca_boot = boot;
+  cfg_vdq_boot = vdq[0];
+  cfg_hv_boot = cfg_hv_start;
+  cfg_vca_step = 1;
+  cfg_vca_start = boot - 8;
+  cfg_row_first = 0;
+  cfg_row_last = 16;
+  stop_eyes_rows(boot - 4, boot + 4, 12);
+  mc_init_timeout = 32'd3000000;
+  $display("stop_sp0_slots: VREF(CA) rows %0d to %0d, eyes centred at %0d (set point 0) and %0d (set point 1), VREF(DQ) boot %0d then %0d, %0s",
+           row_code(cfg_row_first), row_code(cfg_row_last), boot - 4, boot + 4, vdq[0], vdq[1],
+           retrain ? "retrain" : "restore");
+
+  // Train set point 0, keeping the VREF(CA) that each device got
+  $display("stop_sp0_slots: cold start naming set point 0");
+  cfg_sp = 0;
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(0, 1'b1);
+  save_results(0);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      vca0[c][r] = clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA);
+      check_eq($sformatf("ch%0d rank%0d stored VREF(CA) against FSP 0 after training", c, r),
+               saved_set[c][r][0][PGW_SLOT_VREF_CA], vca0[c][r]);
+    end
+
+  // Train set point 1 with the other VREF(DQ) boot value
+  cfg_vdq_boot = vdq[1];
+  reg_write(PGW_REG_VREF_DQ_MAP, vref_map_value(cfg_vdq_start, 1, vdq_boot()));
+  $display("stop_sp0_slots: cold start naming set point 1");
+  cfg_sp = 1;
+  stop_cold_start(1);
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 1);
+  save_results(1);
+  apart = 0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      if (saved_set[c][r][1][PGW_SLOT_VREF_CA] != vca0[c][r] &&
+          saved_set[c][r][1][PGW_SLOT_VREF_DQ] != vdq[0])
+        apart = apart + 1;
+  $display("stop_sp0_slots: %0d of %0d ranks store both VREF fields apart at the two set points",
+           apart, NUM_CH * NUM_RANK);
+  if (apart != NUM_CH * NUM_RANK) fail("a rank stores a VREF field alike at both set points");
+
+  // Cold start naming set point 0 from the set point 1 clock
+  $display("stop_sp0_slots: cold start naming set point 0");
+  cfg_sp = 0;
+  stop_cold_start(0);
+  stop_check_recovered(0, "after the cold start naming set point 0");
+
+  // Warm change to set point 1, which runs the FSP copy step
+  when = "after the warm change to set point 1";
+  $display("stop_sp0_slots: warm change to set point 1");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  port_clear();
+  rev_watch_clear();
+  request_init_all(1);
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1) stop_check_restored(c, 1, when);
+  rev_check_first_switch({NUM_CH{1'b1}}, when);
+  check_results_saved(0, when);
+  check_results_saved(1, when);
+
+  // Warm change to set point 0 without command bus training and the VREF(DQ) sweep
+  reg_read(PGW_REG_STEP_EN, steps);
+  steps = steps & ~32'h082;
+  reg_write(PGW_REG_STEP_EN, steps);
+  if (retrain)
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  when = $sformatf("after the warm change to set point 0 with STEP_EN 0x%03h%0s", steps,
+                   retrain ? " and RETRAIN" : "");
+  $display("stop_sp0_slots: warm change to set point 0, STEP_EN 0x%03h%0s", steps,
+           retrain ? ", RETRAIN" : "");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  port_clear();
+  request_init_all(0);
+  wait_inits();
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses %0s", pulses.size(), when));
+  port_check_ctrl(32'h1 << PGW_CTRL_TABLE_VALID, when);
+  for (c = 0; c < NUM_CH; c = c + 1) stop_check_restored(c, 0, when);
+  stop_check_vref_slots(vca0, vdq[0], when);
+  check_results_saved(0, when);
+  check_results_saved(1, when);
+  port_check_device_rules(when);
+endtask
+
 // Run a test of this file by name
 task automatic run_stop_test(input string name);
   /*verilator no_inline_task*/
@@ -1310,6 +1481,7 @@ task automatic run_stop_test(input string name);
     "stop_restore_abort": test_stop_restore_abort();
     "stop_copy_step": test_stop_copy_step();
     "stop_init_codes": test_stop_init_codes();
+    "stop_sp0_slots": test_stop_sp0_slots();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

@@ -1273,6 +1273,47 @@ a masked unscored pulse is shown only by the ``rev_cs_warm`` rows with
 ``CS_PATTERN`` 0x3F, where the device model has cleared its lanes at the
 return.
 
+``csp_mask_leave`` makes refresh leave inside a CS centering while the device
+inverts every CA bit. It trains set point 1 (``+sp``, 1 by default) cold with
+wide eyes, then retrains it warm with ``CTRL.RETRAIN`` at the MR4 rate of
+``+rate``, with ``REF_POSTPONE`` from ``+postpone`` and ``REF_PULLIN`` from
+``+pullin``. ``TRIALS`` is made odd, because with an even count every probe
+would end with the mask sequence back at 0x15 and a missing restart would not
+show. A warm retrain sends its CBT entry, its exit and the REFab of every
+leave at the step-start codes, which must therefore decode. The test instead
+moves the CA eyes of a rank 40 taps away from its step-start codes while the
+device is in CBT with CKE low and no CA code of the rank has left its
+step-start value, and puts them back when CKE rises or when the deskew
+applies its first CA code. Every CA bit of every CS centering pulse is then
+captured inverted, so every scored pulse after a captured one is masked.
+
+Every rank's pulses are replayed in the reference model, which must match
+every pulse, and every way back that starts with an unscored pulse inside the
+CS centering is printed with the masked scored pulses before and after it.
+The test fails when a captured CS centering pulse has a CA bit as sent, when
+a CS pulse carries the lanes' value, when no pulse is masked with 0x2A, when
+no way back has masked scored pulses on both sides, or when none follows an
+odd number of them, where the sequence must start again at 0x15 rather than
+go on with 0x2A. The rows run with ``+owed_chk`` and ``+mirror_chk``.
+
+=============================  ===========================  ======  ===================================
+Rows                           Runs                         Result  What was seen
+=============================  ===========================  ======  ===================================
+``csp_mask_leave``, s782       ``CS_PATTERN`` 0x3F, rate    pass    5 scored pulses per probe, 41 ways
+small, CI                      5, postpone 1, pull-in 1             back in the CS centering, 34 with
+                                                                    masked pulses on both sides after
+                                                                    an odd count, about 20 seconds
+``csp_mask_leave``, s787       ``CS_PATTERN`` 0x00, rate    pass    42 ways back in the CS centering,
+small, CI                      5, postpone 2, pull-in 1             37 after an odd count
+``csp_mask_leave``, s788       ``CS_PATTERN`` 0x3F, rate    pass    see below
+large                          5, postpone 2, pull-in 1
+=============================  ===========================  ======  ===================================
+
+The planted fault that drops the restart has not been run against these
+rows. That they would catch it is read from the logs: after each way back
+that follows an odd count the first masked pulse carries 0x15, which the
+model requires, where the fault would send 0x2A.
+
 Sequencer start and stop tests
 ------------------------------
 
@@ -1804,12 +1845,68 @@ about one clock after the switch, a wait of 25 or 26 clocks, but every
 ``WDOG[10]`` up to 35 still stops it (s1008). The bound runs from about the
 start of the gather, not from the start of the part.
 
-The set point 1 eyes of ``stop_copy_step`` lie near the default code because
-the block sends the device initialization of a cold start at the set point 1
-clock with the set point 1 codes still applied. With the eyes of
-``stop_sp1_restore`` the device model could not decode those commands at the
-set point 0 clock. The interface does not say which codes such a device
-initialization uses, so no row judges it.
+The set point 1 eyes of ``stop_copy_step`` lie within 6 to 14 taps of the
+default code, so that the set point 1 codes still decode at the set point 0
+clock. ``stop_init_codes`` judges the codes of that device initialization.
+
+``stop_init_codes`` trains both set points with set point 0's eyes 3 to 6
+taps off the default code (40 to 46 taps wide) and every set point 1 CA and
+CS eye 36 to 42 taps from it (28 to 34 taps wide). Before the run it checks
+that the device model's decode check is on and that no stored set point 1 CA
+or CS code lies within 3 taps of a set point 0 eye widened by the edge noise,
+so that a device initialization sent with set point 1's codes must be
+reported. It then marks ``CTRL.COLD_START`` and starts every channel naming
+set point 1, at the set point 1 clock or, with ``+from=0``, at the set point 0
+clock after a warm change to set point 0 (the codes at hand are then set
+point 0's). From each ``RST_HI`` until a device has logged the whole device
+initialization, every clock in which the PHY side drives CS to that rank must
+come at the set point 0 clock with every CA and CS code at ``DEFAULT_CODE``,
+and the device model must report no command that it could not decode. The
+switches and ``CLK_STATE`` must follow the reference model's plan, and every
+channel must complete without failure at set point 1 with the whole device
+initialization, no CBT pulse, the stored set's codes and VREF fields and both
+stored sets unchanged.
+
+``stop_sp0_slots`` looks for a stored set of set point 0 that takes set point
+1's VREF fields from the FSP copy step's write of the VREF mirror slots (51
+and 52). It sweeps 17 VREF(CA) rows around the value that a device reset and
+both initial lists leave (77 with the default table), with the set point 0
+eyes centred 4 codes below it and the set point 1 eyes 4 codes above, 12 codes
+high, so that the chosen rows differ. ``VREF_DQ_MAP.BOOT`` is the set point 0
+list's VREF(DQ) for the training of set point 0 and 7 less for that of set
+point 1, because the VREF(DQ) sweep is disabled and each slot 52 keeps the
+boot value. The test trains set point 0 with a cold start naming it and keeps
+the VREF(CA) that each device's FSP 0 holds, then trains set point 1 with a
+cold start naming it and requires both VREF fields to differ between the
+stored sets of every rank. A cold start naming set point 0 follows, then a
+warm change to set point 1, in which FSP 1 of every device must hold the
+stored set point 1 fields at the first request of the set point 1 clock.
+Last comes a warm change to set point 0 with ``STEP_EN`` bits 1 and 7 clear,
+a restore, or with ``+retrain`` a retrain with ``CTRL.RETRAIN`` that must
+consume the mark. Slots 51 and 52 of set point 0 must then hold the kept
+VREF(CA) and the first boot VREF(DQ), FSP 0 of every device must hold the
+same values, FSP 1 the stored set point 1 fields, and both stored sets must
+be unchanged.
+
+===========================================  ======  ================================================
+Rows                                         Result  What was seen
+===========================================  ======  ================================================
+``tb_stop_init_codes_sp1_s1012_small``       known   the device initialization went out at the set
+(CI)                                                 point 0 clock with set point 1's trained codes
+                                                     (CA 27 105 101 23 28 27, CS 22 on ch0) and the
+                                                     device model reported CS missed on every command
+``tb_stop_init_codes_sp0_s1013_small``       known   the device initialization went out with set
+(CI)                                                 point 0's trained codes (CA 60 70 68 59 60 70,
+                                                     CS 60 on ch0), which decode there but are not
+                                                     ``DEFAULT_CODE``
+``tb_stop_sp0_slots_s1014_small`` (CI)       pass    restore, about 15 seconds
+``tb_stop_sp0_slots_retrain_s1015_small``    pass    retrain with every training step disabled
+(CI)
+===========================================  ======  ================================================
+
+The two ``stop_init_codes`` rows are listed known issues until the sequencer
+takes the default codes at the start of a cold start's device
+initialization.
 
 Cover points
 ------------

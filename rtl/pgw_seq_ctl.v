@@ -282,6 +282,7 @@ module pgw_seq_ctl (
   reg train_after_q;
   reg hold_next_q;
   reg zero_stop_q;
+  reg copy_wait_load_q;
 
   // Step progress
   reg [WHY_W-1:0] why_q;
@@ -443,6 +444,7 @@ module pgw_seq_ctl (
       train_after_q <= 1'b0;
       hold_next_q <= 1'b0;
       zero_stop_q <= 1'b0;
+      copy_wait_load_q <= 1'b0;
       why_q <= WHY_NONE;
       record_we_q <= 1'b0;
       own_dly_valid_q <= 1'b0;
@@ -460,6 +462,9 @@ module pgw_seq_ctl (
       init_go_q <= 1'b0;
       store_go_write_q <= 1'b0;
       store_go_restore_q <= 1'b0;
+
+      // Delay the load of the wait's bound by a clock
+      copy_wait_load_q <= copy_wait_start;
 
       // Remember requests that arrive while busy or while tracking drains
       if (state_q != ST_IDLE || trk_eng) begin
@@ -568,15 +573,18 @@ module pgw_seq_ctl (
           end
 
           // Start the device initialization, already stopped by an abort of this clock
+          // Its program waits for the defaults, because only the defaults are sure
+          // to decode at the set point 0 clock once the devices leave reset.
           ST_COLD: begin
             held_q <= 1'b0;
             need_init_q <= 1'b1;
-            init_go_q <= 1'b1;
             init_prog_q <= PGW_PROG_COLD;
             init_stop_q <= csr_abort;
             why_q <= csr_abort ? WHY_SOFT : WHY_NONE;
             seq_step <= PGW_STEP_DEVINIT;
-            state_q <= ST_INIT;
+            own_dly_valid_q <= 1'b1;
+            own_dly_op_q <= PGW_DLY_DEFAULTS;
+            state_q <= ST_INIT_DFLT;
           end
 
           // Run a short command program, then continue
@@ -667,7 +675,7 @@ module pgw_seq_ctl (
           end
 
           // Device initialization, or the reset fallback without a watchdog
-          ST_INIT: begin
+          ST_INIT_DFLT, ST_INIT: begin
             if (init_prog_q == PGW_PROG_COLD && !init_stop_q) begin
               if (restart_now) begin
                 init_stop_q <= 1'b1;
@@ -680,7 +688,17 @@ module pgw_seq_ctl (
                 why_q <= WHY_WDOG;
               end
             end
-            if (!init_busy) state_q <= ST_INIT_DRAIN;
+
+            // Start the program once the defaults are in
+            if (state_q == ST_INIT_DFLT) begin
+              if (own_dly_valid_q && dly_req_ready) own_dly_valid_q <= 1'b0;
+              if (!own_dly_valid_q && !dly_pend) begin
+                init_go_q <= 1'b1;
+                state_q   <= ST_INIT;
+              end
+            end else if (!init_busy) begin
+              state_q <= ST_INIT_DRAIN;
+            end
           end
 
           ST_INIT_DRAIN: begin
@@ -820,10 +838,11 @@ module pgw_seq_ctl (
             end else begin
               held_q <= 1'b0;
               need_init_q <= 1'b1;
-              init_go_q <= 1'b1;
               init_prog_q <= PGW_PROG_FALLBACK;
               init_stop_q <= 1'b0;
-              state_q <= ST_INIT;
+              own_dly_valid_q <= 1'b1;
+              own_dly_op_q <= PGW_DLY_DEFAULTS;
+              state_q <= ST_INIT_DFLT;
             end
           end
 
@@ -924,7 +943,9 @@ module pgw_seq_ctl (
   assign run_retry_limit = retry_limit_q;
   assign run_reacq = reacq_q;
   assign run_borrow = borrow_q;
-  assign wd_copy = copy_wait_start || (branch_go && branch_vref);
+  // Load the bound of the wait in its second clock, the first in which STEP
+  // shows the copy step, so that both parts count from their own STEP
+  assign wd_copy = copy_wait_load_q || (branch_go && branch_vref);
   assign stat_busy = busy_q;
   assign stat_run_fail = run_fail_q;
   assign stat_chg = chg_q;

@@ -1018,7 +1018,7 @@ task automatic test_stop_copy_step();
   if (!$value$plusargs("ch=%d", target)) target = 0;
   stop_target = target;
   clku.set_delay(24, 24);
-  stop_train_both("stop_copy_step", -1, 1'b1, STOP_EYES_NEAR);
+  stop_train_both("stop_copy_step", -1, 1'b1, STOP_EYES_FAR);
   if (rev_stored_apart() == 0)
     fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
   stop_run_sp = 1;

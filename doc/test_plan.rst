@@ -1305,8 +1305,10 @@ small, CI                      5, postpone 1, pull-in 1             back in the 
                                                                     an odd count, about 20 seconds
 ``csp_mask_leave``, s787       ``CS_PATTERN`` 0x00, rate    pass    42 ways back in the CS centering,
 small, CI                      5, postpone 2, pull-in 1             37 after an odd count
-``csp_mask_leave``, s788       ``CS_PATTERN`` 0x3F, rate    pass    see below
-large                          5, postpone 2, pull-in 1
+``csp_mask_leave``, s788       ``CS_PATTERN`` 0x3F, rate    pass    7 scored pulses per probe, 148
+large                          5, postpone 2, pull-in 1             ways back in the CS centering, 117
+                                                                    after an odd count, about 150
+                                                                    seconds
 =============================  ===========================  ======  ===================================
 
 The planted fault that drops the restart has not been run against these
@@ -1807,8 +1809,8 @@ entry. At set point 1 a cold start naming set point 0 comes first and one
 naming set point 1 follows, both judged as in ``stop_sp1_restore``.
 
 ``stop_copy_step`` starts cold naming set point 1 with both set points
-stored, the set point 1 eyes within 6 to 14 taps of the default code and a
-clock switch of 24 clocks. With ``+mode=abort`` it writes ``ABORT`` for one
+stored, the eyes of ``stop_init_codes`` (every set point 1 CA and CS eye
+36 to 42 taps from the default code) and a clock switch of 24 clocks. With ``+mode=abort`` it writes ``ABORT`` for one
 channel (``+ch``) at each offset from four clocks before the copy step to its
 end, timed from the fall for the wait at the set point 1 clock and from the
 RST_HI of the device initialization for the write. The last three clocks
@@ -1844,10 +1846,6 @@ issues. In a change from the set point 1 clock ``CH_STATE.STEP`` shows 12 from
 about one clock after the switch, a wait of 25 or 26 clocks, but every
 ``WDOG[10]`` up to 35 still stops it (s1008). The bound runs from about the
 start of the gather, not from the start of the part.
-
-The set point 1 eyes of ``stop_copy_step`` lie within 6 to 14 taps of the
-default code, so that the set point 1 codes still decode at the set point 0
-clock. ``stop_init_codes`` judges the codes of that device initialization.
 
 ``stop_init_codes`` trains both set points with set point 0's eyes 3 to 6
 taps off the default code (40 to 46 taps wide) and every set point 1 CA and
@@ -1891,22 +1889,25 @@ be unchanged.
 ===========================================  ======  ================================================
 Rows                                         Result  What was seen
 ===========================================  ======  ================================================
-``tb_stop_init_codes_sp1_s1012_small``       known   the device initialization went out at the set
-(CI)                                                 point 0 clock with set point 1's trained codes
-                                                     (CA 27 105 101 23 28 27, CS 22 on ch0) and the
-                                                     device model reported CS missed on every command
-``tb_stop_init_codes_sp0_s1013_small``       known   the device initialization went out with set
-(CI)                                                 point 0's trained codes (CA 60 70 68 59 60 70,
-                                                     CS 60 on ch0), which decode there but are not
-                                                     ``DEFAULT_CODE``
+``tb_stop_init_codes_sp1_s1012_small``       pass    22 command clocks of the device initialization
+(CI)                                                 per rank, every one at ``DEFAULT_CODE``
+``tb_stop_init_codes_sp0_s1013_small``       pass    as s1012, from the set point 0 clock
+(CI)
+``tb_stop_init_codes_sp1_s1016_large``       pass    about 75 seconds
 ``tb_stop_sp0_slots_s1014_small`` (CI)       pass    restore, about 15 seconds
 ``tb_stop_sp0_slots_retrain_s1015_small``    pass    retrain with every training step disabled
 (CI)
 ===========================================  ======  ================================================
 
-The two ``stop_init_codes`` rows are listed known issues until the sequencer
-takes the default codes at the start of a cold start's device
-initialization.
+On the RTL before the sequencer took the default codes at the start of every
+device initialization, both ``stop_init_codes`` rows failed. From the set
+point 1 clock the device initialization went out at the set point 0 clock
+with set point 1's trained codes (CA 27 105 101 23 28 27 and CS 22 on ch0 in
+s1012) and the device model reported a missed CS on every command. From the
+set point 0 clock it went out with set point 0's trained codes (CA 60 70 68
+59 60 70 and CS 60 on ch0 in s1013), which decode there but are not
+``DEFAULT_CODE``. The ``stop_copy_step`` rows kept their set point 1 eyes
+within 6 to 14 taps of the default code until then.
 
 Cover points
 ------------

@@ -1371,7 +1371,7 @@ task automatic test_stop_sp0_slots();
   string when;
   retrain = $test$plusargs("retrain");
 
-  // Rows around the VREF(CA) that the initial lists and a device reset leave, eyes 8 rows apart
+  // Sweep rows around the VREF(CA) that the initial lists and a device reset leave, eyes 8 apart
   config_random();
   cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
   cfg_seed_code = cfg_default_code;
@@ -1427,13 +1427,13 @@ task automatic test_stop_sp0_slots();
            apart, NUM_CH * NUM_RANK);
   if (apart != NUM_CH * NUM_RANK) fail("a rank stores a VREF field alike at both set points");
 
-  // Cold start naming set point 0 from the set point 1 clock
+  // Start cold naming set point 0 from the set point 1 clock
   $display("stop_sp0_slots: cold start naming set point 0");
   cfg_sp = 0;
   stop_cold_start(0);
   stop_check_recovered(0, "after the cold start naming set point 0");
 
-  // Warm change to set point 1, which runs the FSP copy step
+  // Change warm to set point 1, which runs the FSP copy step
   when = "after the warm change to set point 1";
   $display("stop_sp0_slots: warm change to set point 1");
   clear_irq();
@@ -1448,7 +1448,7 @@ task automatic test_stop_sp0_slots();
   check_results_saved(0, when);
   check_results_saved(1, when);
 
-  // Warm change to set point 0 without command bus training and the VREF(DQ) sweep
+  // Change warm to set point 0 without command bus training and the VREF(DQ) sweep
   reg_read(PGW_REG_STEP_EN, steps);
   steps = steps & ~32'h082;
   reg_write(PGW_REG_STEP_EN, steps);

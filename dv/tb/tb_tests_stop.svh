@@ -332,12 +332,42 @@ task automatic stop_eyes_off_default();
   apply_eyes();
 endtask
 
+// Give set point 0 eyes 3 to 6 taps off the default code and every set point 1 CA and CS eye a
+// centre 36 to 42 taps from it, so that no code trained at set point 1 decodes at set point 0
+task automatic stop_eyes_far();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  integer centre;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        centre = $urandom_range(3, 6);
+        if ($urandom_range(0, 1) == 0) centre = -centre;
+        add_eye(c, r, b, 0, cfg_default_code + centre, $urandom_range(40, 46), eye_vref_centre(),
+                127);
+        centre = $urandom_range(36, 42);
+        if ($urandom_range(0, 1) == 0) centre = -centre;
+        add_eye(c, r, b, 1, cfg_default_code + centre, $urandom_range(28, 34), eye_vref_centre(),
+                127);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+localparam integer STOP_EYES_NEAR = 0;
+localparam integer STOP_EYES_OFF = 1;
+localparam integer STOP_EYES_FAR = 2;
+
 // Set up with the default code of the reset value and 17 VREF(CA) rows from row_first (drawn when
 // negative, and moved clear of the initial FSP 1 VREF(CA) when off_init), then train both set
-// points with a cold start naming set point 1 and keep the stored sets. With far set, every set
-// point 1 CA and CS eye is clear of the default code, else within 6 to 14 taps of it.
+// points with a cold start naming set point 1 and keep the stored sets. Every set point 1 CA and
+// CS eye lies within 6 to 14 taps of the default code with STOP_EYES_NEAR, at least 6 taps clear
+// of it with STOP_EYES_OFF, and 36 to 42 taps from it with STOP_EYES_FAR.
 task automatic stop_train_both(input string name, input integer row_first, input bit off_init,
-                               input bit far);
+                               input integer eyes);
   /*verilator no_inline_task*/
   integer c;
   integer r;
@@ -349,8 +379,11 @@ task automatic stop_train_both(input string name, input integer row_first, input
   cfg_row_first = (row_first < 0) ? $urandom_range(0, 10) : row_first;
   cfg_row_last = cfg_row_first + 16;
   if (off_init) rev_rows_off_init();
-  if (far) stop_eyes_off_default();
-  else clk_eyes(6, 14);
+  case (eyes)
+    STOP_EYES_OFF: stop_eyes_off_default();
+    STOP_EYES_FAR: stop_eyes_far();
+    default: clk_eyes(6, 14);
+  endcase
   $display("%0s: cold start naming set point 1, default code %0d, %0d VREF(CA) rows from row %0d",
            name, cfg_default_code, row_count(), cfg_row_first);
   clk_cold_start_sp1();
@@ -359,7 +392,7 @@ task automatic stop_train_both(input string name, input integer row_first, input
   save_results(1);
 
   // The stored set point 1 codes must differ from the default code, or a hold would not matter
-  for (c = 0; c < NUM_CH && far; c = c + 1)
+  for (c = 0; c < NUM_CH && eyes != STOP_EYES_NEAR; c = c + 1)
     for (r = 0; r < NUM_RANK; r = r + 1)
       for (b = 0; b < EYE_BITS; b = b + 1)
         if (saved_set[c][r][1][(b < PGW_CA_W) ? PGW_SLOT_CA + b : PGW_SLOT_CS] == cfg_default_code)
@@ -395,7 +428,7 @@ task automatic test_stop_sp1_restore();
   integer c;
   integer fall;
   integer bound;
-  stop_train_both("stop_sp1_restore", -1, 1'b0, 1'b1);
+  stop_train_both("stop_sp1_restore", -1, 1'b0, STOP_EYES_OFF);
   if (!$value$plusargs("bound=%d", bound)) bound = 19;
 
   // Restore with no change, stopped by WDOG[9]
@@ -886,7 +919,7 @@ task automatic test_stop_restore_abort();
   if (!$value$plusargs("sp=%d", sp)) sp = 1;
   if (!mirror_chk_on) fail("the mirror check is off, run the row with +mirror_chk");
   clku.set_delay(16, 64);
-  stop_train_both("stop_restore_abort", 0, 1'b0, 1'b1);
+  stop_train_both("stop_restore_abort", 0, 1'b0, STOP_EYES_OFF);
   if (sp == 0) begin
     $display("stop_restore_abort: warm change to set point 0");
     clk_change(0, 0);
@@ -985,7 +1018,7 @@ task automatic test_stop_copy_step();
   if (!$value$plusargs("ch=%d", target)) target = 0;
   stop_target = target;
   clku.set_delay(24, 24);
-  stop_train_both("stop_copy_step", -1, 1'b1, 1'b0);
+  stop_train_both("stop_copy_step", -1, 1'b1, STOP_EYES_FAR);
   if (rev_stored_apart() == 0)
     fail("no stored set point 1 VREF(CA) differs from the initial value, a copy would not show");
   stop_run_sp = 1;
@@ -1091,6 +1124,355 @@ task automatic test_stop_copy_step();
   stop_run_from0 = 1'b0;
 endtask
 
+// Codes of the device initialization
+
+// From each RST_HI, every command clock of a rank is checked until the device has logged the
+// whole device initialization
+bit stop_init_on = 1'b0;
+integer stop_init_length = 0;
+reg [MAX_CH-1:0] stop_init_rst_hi = '0;
+reg [MAX_CH-1:0] stop_init_prev_reset_n = '0;
+integer stop_init_clocks[MAX_CH][MAX_RANK];
+integer stop_init_wrong[MAX_CH][MAX_RANK];
+integer stop_init_at_sp1[MAX_CH][MAX_RANK];
+
+always @(negedge clk) begin : stop_init_watch
+  integer c;
+  integer r;
+  integer p;
+  integer i;
+  integer k;
+  bit sent;
+  bit wrong;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    if (stop_init_on && stop_init_prev_reset_n[c] !== 1'b1 && phy_dfi_reset_n[c] === 1'b1)
+      stop_init_rst_hi[c] = 1'b1;
+    stop_init_prev_reset_n[c] = phy_dfi_reset_n[c];
+    if (!stop_init_on || !stop_init_rst_hi[c] || phy_dfi_reset_n[c] !== 1'b1) continue;
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      if (tb_pkg::dev_get(c, r).cmd_log.size() >= stop_init_length) continue;
+      sent = 1'b0;
+      for (p = 0; p < PGW_PHASES; p = p + 1)
+        if (phy_dfi_cs[c*CMD_W+p*NUM_RANK+r] === 1'b1) sent = 1'b1;
+      if (!sent) continue;
+      k = c * NUM_RANK + r;
+      wrong = (phy_cs_code[k*7+:7] !== 7'(cfg_default_code));
+      for (i = 0; i < PGW_CA_W; i = i + 1)
+        if (phy_ca_code[(k*6+i)*7+:7] !== 7'(cfg_default_code)) wrong = 1'b1;
+      stop_init_clocks[c][r] = stop_init_clocks[c][r] + 1;
+      if (clk_sp_cur !== 1'b0) stop_init_at_sp1[c][r] = stop_init_at_sp1[c][r] + 1;
+      if (wrong) begin
+        if (stop_init_wrong[c][r] < 4)
+          $display("ERROR ch%0d rank%0d device initialization command at cycle %0d with CA codes %0d %0d %0d %0d %0d %0d CS %0d, DEFAULT_CODE %0d",
+                   c, r, cyc, phy_ca_code[(k*6+0)*7+:7], phy_ca_code[(k*6+1)*7+:7],
+                   phy_ca_code[(k*6+2)*7+:7], phy_ca_code[(k*6+3)*7+:7],
+                   phy_ca_code[(k*6+4)*7+:7], phy_ca_code[(k*6+5)*7+:7], phy_cs_code[k*7+:7],
+                   cfg_default_code);
+        stop_init_wrong[c][r] = stop_init_wrong[c][r] + 1;
+      end
+    end
+  end
+end
+
+task automatic stop_init_watch_begin();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer seq[$];
+  port_init_sequence(seq);
+  stop_init_length = seq.size();
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    stop_init_prev_reset_n[c] = phy_dfi_reset_n[c];
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      stop_init_clocks[c][r] = 0;
+      stop_init_wrong[c][r] = 0;
+      stop_init_at_sp1[c][r] = 0;
+    end
+  end
+  stop_init_rst_hi = '0;
+  stop_init_on = 1'b1;
+endtask
+
+// Every rank must have had its device initialization at the set point 0 clock with every CA and
+// CS code at DEFAULT_CODE
+task automatic stop_init_watch_end(input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  stop_init_on = 1'b0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    check_eq($sformatf("ch%0d RST_HI seen %0s", c, when), stop_init_rst_hi[c], 1);
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      $display("stop: ch%0d rank%0d %0d command clocks of the device initialization %0s, %0d at the set point 1 clock, %0d with a code other than DEFAULT_CODE",
+               c, r, stop_init_clocks[c][r], when, stop_init_at_sp1[c][r], stop_init_wrong[c][r]);
+      if (stop_init_clocks[c][r] < stop_init_length)
+        fail($sformatf("ch%0d rank%0d only %0d command clocks for %0d commands of the device initialization %0s",
+                       c, r, stop_init_clocks[c][r], stop_init_length, when));
+      check_eq($sformatf("ch%0d rank%0d device initialization command clocks at the set point 1 clock %0s",
+                         c, r, when), stop_init_at_sp1[c][r], 0);
+      check_eq($sformatf("ch%0d rank%0d device initialization command clocks with a code other than DEFAULT_CODE %0s",
+                         c, r, when), stop_init_wrong[c][r], 0);
+    end
+  end
+endtask
+
+// Count the CMD_EYE hits of every device
+task automatic stop_eye_hits(output integer hits[MAX_CH][MAX_RANK]);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  tb_pkg::tb_dev_state st;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      st = tb_pkg::dev_get(c, r);
+      hits[c][r] = st.rule_hits.exists("CMD_EYE") ? st.rule_hits["CMD_EYE"] : 0;
+    end
+endtask
+
+// Check that the device model would report set point 1's stored codes at the set point 0 clock:
+// the decode check is on and no stored CA or CS code of set point 1 lies within 3 taps of a set
+// point 0 eye, widened by the edge noise
+task automatic stop_check_armed();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  integer code;
+  integer d;
+  integer near;
+  tb_pkg::tb_dev_state st;
+  near = 0;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      st = tb_pkg::dev_get(c, r);
+      check_eq($sformatf("ch%0d rank%0d decode check of the device model", c, r),
+               st.cmd_eye_check, 1);
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        code = saved_set[c][r][1][(b < PGW_CA_W) ? PGW_SLOT_CA + b : PGW_SLOT_CS];
+        for (d = -3; d <= 3; d = d + 1)
+          if (real'(code + d) >= st.eye_c0[0][b] - st.eye_w[0][b] * (0.5 + st.noise_pct / 100.0) &&
+              real'(code + d) <= st.eye_c0[0][b] + st.eye_w[0][b] * (0.5 + st.noise_pct / 100.0))
+            near = near + 1;
+      end
+    end
+  end
+  if (near != 0)
+    fail($sformatf("%0d stored set point 1 codes lie near a set point 0 eye, a wrong code would not show",
+                   near));
+  else
+    $display("stop: no stored set point 1 CA or CS code decodes at the set point 0 clock");
+endtask
+
+// Train both set points with set point 1's eyes far from the default code, then run a cold start
+// naming set point 1 from the set point 1 clock, or with +from=0 from the set point 0 clock after
+// a restore of set point 0. The device initialization must go out at the set point 0 clock with
+// DEFAULT_CODE on every CA and CS delay and decode, and the run must end at set point 1 with the
+// stored sets.
+task automatic test_stop_init_codes();
+  /*verilator no_inline_task*/
+  integer from;
+  integer c;
+  integer r;
+  integer plan;
+  integer hits_before[MAX_CH][MAX_RANK];
+  integer hits_after[MAX_CH][MAX_RANK];
+  string when;
+  if (!$value$plusargs("from=%d", from)) from = 1;
+  stop_train_both("stop_init_codes", -1, 1'b0, STOP_EYES_FAR);
+  stop_check_armed();
+  if (from == 0) begin
+    $display("stop_init_codes: warm change to set point 0");
+    clk_change(0, 0);
+    clk_check_restored(0, "after the change to set point 0");
+  end
+  when = $sformatf("in the cold start naming set point 1 from the set point %0d clock", from);
+  $display("stop_init_codes: cold start naming set point 1 at the set point %0d clock", from);
+  stop_eye_hits(hits_before);
+  stop_init_watch_begin();
+  stop_cold_start(1);
+  stop_init_watch_end(when);
+  stop_eye_hits(hits_after);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      check_eq($sformatf("ch%0d rank%0d commands the device could not decode %0s", c, r, when),
+               hits_after[c][r] - hits_before[c][r], 0);
+  clk_expect(1'b1, from, 1, 3, 1'b0, plan);
+  clk_check_status(plan);
+  clk_check_switches(clk_plan_switches(plan), clk_plan_sp(plan));
+  stop_check_recovered(1, when);
+endtask
+
+// Stored VREF slots of set point 0
+
+// Keep every CA and CS eye near the default code at both set points, so that either set point's
+// codes decode at the other's clock, and centre the VREF(CA) of the eyes on one row per set point
+task automatic stop_eyes_rows(input integer vref0, input integer vref1, input integer height);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer b;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      for (b = 0; b < EYE_BITS; b = b + 1) begin
+        add_eye(c, r, b, 0, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(50, 60),
+                vref0, height);
+        add_eye(c, r, b, 1, cfg_default_code - 3 + $urandom_range(0, 6), $urandom_range(44, 50),
+                vref1, height);
+      end
+    end
+  end
+  apply_eyes();
+endtask
+
+// Check the VREF slots of set point 0's stored set and both FSP copies of every device
+task automatic stop_check_vref_slots(input integer vca0[MAX_CH][MAX_RANK], input integer vdq0,
+                                     input string when);
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  reg [31:0] vca;
+  reg [31:0] vdq;
+  for (c = 0; c < NUM_CH; c = c + 1) begin
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      reg_read(results_addr(c, r, 0, PGW_SLOT_VREF_CA), vca);
+      reg_read(results_addr(c, r, 0, PGW_SLOT_VREF_DQ), vdq);
+      $display("stop_sp0_slots: ch%0d rank%0d set point 0 stores VREF(CA) %0d VREF(DQ) %0d, trained %0d %0d, set point 1 stores %0d %0d %0s",
+               c, r, vca, vdq, vca0[c][r], vdq0, saved_set[c][r][1][PGW_SLOT_VREF_CA],
+               saved_set[c][r][1][PGW_SLOT_VREF_DQ], when);
+      check_eq($sformatf("ch%0d rank%0d set point 0 slot 51 %0s", c, r, when), vca, vca0[c][r]);
+      check_eq($sformatf("ch%0d rank%0d set point 0 slot 52 %0s", c, r, when), vdq, vdq0);
+      check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(CA) %0s", c, r, when),
+               clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA), vca0[c][r]);
+      check_eq($sformatf("ch%0d rank%0d FSP 0 VREF(DQ) %0s", c, r, when),
+               clk_dev_field(c, r, 0, tb_pkg::F_VREF_DQ), vdq0);
+      check_eq($sformatf("ch%0d rank%0d FSP 1 VREF(CA) %0s", c, r, when),
+               clk_dev_field(c, r, 1, tb_pkg::F_VREF_CA), saved_set[c][r][1][PGW_SLOT_VREF_CA]);
+      check_eq($sformatf("ch%0d rank%0d FSP 1 VREF(DQ) %0s", c, r, when),
+               clk_dev_field(c, r, 1, tb_pkg::F_VREF_DQ), saved_set[c][r][1][PGW_SLOT_VREF_DQ]);
+    end
+  end
+endtask
+
+// Train set point 0 and then set point 1 with VREF(CA) rows and VREF(DQ) boot values that differ,
+// run the FSP copy step in a warm change to set point 1 after a cold start naming set point 0,
+// then change back to set point 0 with command bus training and the VREF(DQ) sweep disabled
+// (with +retrain a retrain, else a restore). Set point 0's VREF slots and the devices' FSP 0 must
+// hold set point 0's own values.
+task automatic test_stop_sp0_slots();
+  /*verilator no_inline_task*/
+  integer c;
+  integer r;
+  integer boot;
+  integer vdq[2];
+  integer vca0[MAX_CH][MAX_RANK];
+  integer apart;
+  bit retrain;
+  reg [31:0] steps;
+  string when;
+  retrain = $test$plusargs("retrain");
+
+  // Sweep rows around the VREF(CA) that the initial lists and a device reset leave, eyes 8 apart
+  config_random();
+  cfg_default_code = PGW_RST_DEFAULT_CODE[6:0];
+  cfg_seed_code = cfg_default_code;
+  boot = init_list_field(1, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT);
+  if (init_list_field(0, tb_pkg::F_VREF_CA, VREF_CA_DEVICE_DEFAULT) != boot ||
+      boot != VREF_CA_DEVICE_DEFAULT)
+    fail("the initial lists and the device reset leave different VREF(CA) codes");
+  vdq[0] = init_list_field(0, tb_pkg::F_VREF_DQ, VREF_CA_DEVICE_DEFAULT);
+  vdq[1] = vdq[0] - 7;
+  cfg_boot_apart = 1'b1;
+  cfg_vca_boot = boot;
+  cfg_vdq_boot = vdq[0];
+  cfg_hv_boot = cfg_hv_start;
+  cfg_vca_step = 1;
+  cfg_vca_start = boot - 8;
+  cfg_row_first = 0;
+  cfg_row_last = 16;
+  stop_eyes_rows(boot - 4, boot + 4, 12);
+  mc_init_timeout = 32'd3000000;
+  $display("stop_sp0_slots: VREF(CA) rows %0d to %0d, eyes centred at %0d (set point 0) and %0d (set point 1), VREF(DQ) boot %0d then %0d, %0s",
+           row_code(cfg_row_first), row_code(cfg_row_last), boot - 4, boot + 4, vdq[0], vdq[1],
+           retrain ? "retrain" : "restore");
+
+  // Train set point 0, keeping the VREF(CA) that each device got
+  $display("stop_sp0_slots: cold start naming set point 0");
+  cfg_sp = 0;
+  cold_start_all(1'b0);
+  wait_inits();
+  check_trained(0, 1'b1);
+  save_results(0);
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1) begin
+      vca0[c][r] = clk_dev_field(c, r, 0, tb_pkg::F_VREF_CA);
+      check_eq($sformatf("ch%0d rank%0d stored VREF(CA) against FSP 0 after training", c, r),
+               saved_set[c][r][0][PGW_SLOT_VREF_CA], vca0[c][r]);
+    end
+
+  // Train set point 1 with the other VREF(DQ) boot value
+  cfg_vdq_boot = vdq[1];
+  reg_write(PGW_REG_VREF_DQ_MAP, vref_map_value(cfg_vdq_start, 1, vdq_boot()));
+  $display("stop_sp0_slots: cold start naming set point 1");
+  cfg_sp = 1;
+  stop_cold_start(1);
+  clk_check_cold_sp1({NUM_CH{1'b1}}, 1);
+  save_results(1);
+  apart = 0;
+  for (c = 0; c < NUM_CH; c = c + 1)
+    for (r = 0; r < NUM_RANK; r = r + 1)
+      if (saved_set[c][r][1][PGW_SLOT_VREF_CA] != vca0[c][r] &&
+          saved_set[c][r][1][PGW_SLOT_VREF_DQ] != vdq[0])
+        apart = apart + 1;
+  $display("stop_sp0_slots: %0d of %0d ranks store both VREF fields apart at the two set points",
+           apart, NUM_CH * NUM_RANK);
+  if (apart != NUM_CH * NUM_RANK) fail("a rank stores a VREF field alike at both set points");
+
+  // Start cold naming set point 0 from the set point 1 clock
+  $display("stop_sp0_slots: cold start naming set point 0");
+  cfg_sp = 0;
+  stop_cold_start(0);
+  stop_check_recovered(0, "after the cold start naming set point 0");
+
+  // Change warm to set point 1, which runs the FSP copy step
+  when = "after the warm change to set point 1";
+  $display("stop_sp0_slots: warm change to set point 1");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  port_clear();
+  rev_watch_clear();
+  request_init_all(1);
+  wait_inits();
+  for (c = 0; c < NUM_CH; c = c + 1) stop_check_restored(c, 1, when);
+  rev_check_first_switch({NUM_CH{1'b1}}, when);
+  check_results_saved(0, when);
+  check_results_saved(1, when);
+
+  // Change warm to set point 0 without command bus training and the VREF(DQ) sweep
+  reg_read(PGW_REG_STEP_EN, steps);
+  steps = steps & ~32'h082;
+  reg_write(PGW_REG_STEP_EN, steps);
+  if (retrain)
+    reg_write(PGW_REG_CTRL, (32'h1 << PGW_CTRL_TABLE_VALID) | (32'h1 << PGW_CTRL_RETRAIN));
+  when = $sformatf("after the warm change to set point 0 with STEP_EN 0x%03h%0s", steps,
+                   retrain ? " and RETRAIN" : "");
+  $display("stop_sp0_slots: warm change to set point 0, STEP_EN 0x%03h%0s", steps,
+           retrain ? ", RETRAIN" : "");
+  clear_irq();
+  clear_monitor(1'b0);
+  clk_log_clear();
+  port_clear();
+  request_init_all(0);
+  wait_inits();
+  if (pulses.size() != 0) fail($sformatf("%0d CBT pulses %0s", pulses.size(), when));
+  port_check_ctrl(32'h1 << PGW_CTRL_TABLE_VALID, when);
+  for (c = 0; c < NUM_CH; c = c + 1) stop_check_restored(c, 0, when);
+  stop_check_vref_slots(vca0, vdq[0], when);
+  check_results_saved(0, when);
+  check_results_saved(1, when);
+  port_check_device_rules(when);
+endtask
+
 // Run a test of this file by name
 task automatic run_stop_test(input string name);
   /*verilator no_inline_task*/
@@ -1098,6 +1480,8 @@ task automatic run_stop_test(input string name);
     "stop_sp1_restore": test_stop_sp1_restore();
     "stop_restore_abort": test_stop_restore_abort();
     "stop_copy_step": test_stop_copy_step();
+    "stop_init_codes": test_stop_init_codes();
+    "stop_sp0_slots": test_stop_sp0_slots();
     default: fail($sformatf("unknown test '%0s'", name));
   endcase
 endtask

@@ -182,6 +182,9 @@ module pgw_seq_ref (
   reg own_sent_q;
   reg entered_q;
   reg tick_near_q;
+  reg [QTR_W-1:0] quarter_q;
+  reg [QTR_W+1:0] span_q;
+  reg window_q;
   reg [NUM_RANK*WEIGHT_W-1:0] weight_q;
   reg [NUM_RANK-1:0] read_due_q;
   reg [NUM_RANK*COUNT_W-1:0] count_next;
@@ -202,16 +205,15 @@ module pgw_seq_ref (
   // Leave the fall out of the tick, because every register that a tick moves
   // gives the fall priority, and the controller's input would otherwise run
   // through the count's adders
-  wire tick = (timer_q >= quarter);
+  wire tick = (timer_q >= quarter_q);
 
   // Find a tick that would fall before the controller gets the channel back.
   // The hand-back waits past it, because the last class gap (at most T_RFCAB)
   // still runs after the sequencer ends and a tick there would leave a refresh
   // owed. A quarter too short for the gap gets no such wait.
   wire [QTR_W+1:0] span = {2'b00, rfcab[QTR_W-1:0]} + HAND_GUARD;
-  wire [QTR_W+1:0] near_end = {2'b00, timer_q} + span;
-  wire window = {2'b00, quarter} > span + HAND_GUARD;
-  wire tick_near = window & (near_end >= {2'b00, quarter});
+  wire [QTR_W+1:0] near_end = {2'b00, timer_q} + span_q;
+  wire tick_near = window_q & (near_end >= {2'b00, quarter_q});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +222,18 @@ module pgw_seq_ref (
       asked_q <= 1'b0;
       timer_q <= {QTR_W{1'b0}};
       tick_near_q <= 1'b0;
+      quarter_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
+      span_q <= {(QTR_W + 2) {1'b0}};
+      window_q <= 1'b0;
     end else begin
       tick_near_q  <= tick_near;
+
+      // Register the set point's interval and gap, which the clock select
+      // reaches late in every channel; they change only at a switch
+      quarter_q <= quarter;
+      span_q <= span;
+      window_q <= {2'b00, quarter} > span + HAND_GUARD;
+
       init_start_q <= mc_dfi_init_start;
       init_fall_q  <= init_fall;
       if (init_fall || !seq_warm) asked_q <= 1'b0;

@@ -193,8 +193,10 @@ module pgw_seq_ref (
   reg [NUM_RANK-1:0] known_next;
   reg [NUM_RANK-1:0] give_back_q;
   reg [NUM_RANK-1:0] give_back_next;
-  reg [UNREAD_W+WEIGHT_W-1:0] surplus_q;
-  reg [UNREAD_W+WEIGHT_W-1:0] surplus_next;
+  reg [UNREAD_W+WEIGHT_W-1:0] back_x2_q;
+  reg [UNREAD_W+WEIGHT_W-1:0] back_x3_q;
+  reg [UNREAD_W+WEIGHT_W-1:0] back_x2_next;
+  reg [UNREAD_W+WEIGHT_W-1:0] back_x3_next;
 
   // Find the start of a run and the ticks
   wire init_fall = init_start_q & ~mc_dfi_init_start;
@@ -362,7 +364,9 @@ module pgw_seq_ref (
   // Keep each rank's owed count in quarters. The surplus of an MR4 read is
   // taken back a clock after the read returns, because the read data comes
   // straight from the PHY's samples and the count's adders would follow it in
-  // one clock.
+  // one clock. Both surpluses that the rate can choose are kept, and the
+  // rank's new weight selects one in that later clock, so the read data
+  // reaches only the weight.
   wire ref_sent = send_go & ~sel_read_q;
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
@@ -371,11 +375,13 @@ module pgw_seq_ref (
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x2;
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x3;
   reg [UNREAD_W+WEIGHT_W-1:0] surplus;
+  reg [WEIGHT_W-1:0] rank_weight;
   reg mine;
   integer k;
 
   always @* begin
-    surplus_next = surplus_q;
+    back_x2_next = back_x2_q;
+    back_x3_next = back_x3_q;
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
       held = $signed(count_view[k*COUNT_W+:COUNT_W]);
@@ -386,18 +392,20 @@ module pgw_seq_ref (
       // Pay one refresh in the next clock's view, never past the pull-in limit
       pay_next[k] = ref_sent && mine && phy_dfi_reset_n;
 
-      // Take back the surplus of the ticks weighed as 4 before MR4 returned.
-      // Form the surplus of a 1x and a 2x rate ahead of the read data, which
-      // then only selects one, because that data arrives late in the clock.
+      // Take back the surplus of the ticks weighed as 4 before MR4 returned
       unread = unread_q[k*UNREAD_W+:UNREAD_W];
       if (grow && !known_q[k] && !(&unread)) unread = unread + 1'b1;
       unread_x2 = {{(WEIGHT_W - 1) {1'b0}}, unread, 1'b0};
       unread_x3 = unread_x2 + {{WEIGHT_W{1'b0}}, unread};
-      surplus = (rate_weight == WEIGHT_1X) ? unread_x3 :
-          ((rate_weight == WEIGHT_2X) ? unread_x2 : {(UNREAD_W + WEIGHT_W) {1'b0}});
-      if (read_back && mine) surplus_next = surplus;
+      if (read_back && mine) begin
+        back_x2_next = unread_x2;
+        back_x3_next = unread_x3;
+      end
+      rank_weight = weight_q[k*WEIGHT_W+:WEIGHT_W];
+      surplus = (rank_weight == WEIGHT_1X) ? back_x3_q :
+          ((rank_weight == WEIGHT_2X) ? back_x2_q : {(UNREAD_W + WEIGHT_W) {1'b0}});
       if (give_back_q[k]) begin
-        held = (held - $signed({1'b0, surplus_q}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus_q});
+        held = (held - $signed({1'b0, surplus}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus});
       end
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
       if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};
@@ -439,7 +447,8 @@ module pgw_seq_ref (
       unread_q <= {NUM_RANK * UNREAD_W{1'b0}};
       known_q <= {NUM_RANK{1'b0}};
       give_back_q <= {NUM_RANK{1'b0}};
-      surplus_q <= {(UNREAD_W + WEIGHT_W) {1'b0}};
+      back_x2_q <= {(UNREAD_W + WEIGHT_W) {1'b0}};
+      back_x3_q <= {(UNREAD_W + WEIGHT_W) {1'b0}};
       pay_q <= {NUM_RANK{1'b0}};
     end else begin
       count_q <= count_next;
@@ -448,7 +457,8 @@ module pgw_seq_ref (
       unread_q <= unread_next;
       known_q <= known_next;
       give_back_q <= give_back_next;
-      surplus_q <= surplus_next;
+      back_x2_q <= back_x2_next;
+      back_x3_q <= back_x3_next;
       pay_q <= pay_next;
     end
   end

@@ -383,7 +383,11 @@ point. The tests are listed in the test plan under the release tests.
        ``CS_PATTERN`` drawn and set to 0x00 and 0x3F (``rel_refresh_cs00``,
        ``rel_refresh_cs3f``): every pulse, the unscored one included, is
        matched to the reference model, and the replay prints the phase of
-       every leave.
+       every leave. Since the pull-in before every entry no such leave falls
+       in the coarse part of a CS search there (``rel_refresh_leaves``, a
+       listed known failure), so ``leave_search`` runs with ``REF_PULLIN`` 1
+       and 3 and fails unless ways back fall in the coarse, binary and linear
+       parts of both a CS and a CA search, at set point 0 and 1, both builds.
    * - A watchdog expiry at a row outside the eye drives that row's VREF(CA)
        in the cleanup, so the exit is not decoded, or a retrain at set point
        1 restores set point 0's VREF(CA) into FSP 1.
@@ -405,8 +409,11 @@ point. The tests are listed in the test plan under the release tests.
      - ``rel_store_abort``: aborts of every channel at clocks spread over
        the end of a retrain, each followed by a restore. Every rank's stored
        set must equal one whole set of the two eye placements, and the PHY
-       codes after the restore must equal it. A ``dfi_init_start`` in the
-       same window is not tested.
+       codes after the restore must equal it. ``leave_store_abort`` finds
+       the clocks of the write from the result store unit's ``store_busy``
+       and lands an abort, and in other runs a rise of ``dfi_init_start``,
+       in every clock of it (257 clocks in the small build, a spread in the
+       CI row and the large row), each followed by a restore of one whole set.
 
 Review of the refresh pull-in and the VREF commit rules
 -------------------------------------------------------
@@ -438,9 +445,11 @@ the FSP copy write as a step of its own.
      - ``ref_cbt`` and ``ref_wl`` at 1x, 2x and 4x with limits 2, 4 and 8,
        ``ref_fallback`` and ``ref_stopped``, both builds, with the owed
        checker failing past either limit and on anything but zero at
-       ``dfi_init_complete``. ``ref_stopped_s7612`` (pull-in limit 2) still
-       hands back two owed after a restore stopped at the set point 1 clock,
-       and ``ref_sp_change_s742_large`` owes 3 against 2 (known issues).
+       ``dfi_init_complete``. A restore at the set point 1 clock applies the
+       CA and CS codes of every rank first and opens refresh then, so
+       ``ref_sp_change_s742_large`` (4x, limit 2) stays within the limit, and
+       a restore stopped there holds the devices in reset, which clears the
+       count (``ref_stopped_s7612``, pull-in limit 2).
    * - A warm change from set point 0 to 1 at four times the rate with a
        limit of 4. Each channel dropped CKE at count 0, and the barrier wait
        and switch took about 5.2 tREFI.
@@ -488,10 +497,12 @@ the FSP copy write as a step of its own.
        device's VREF(CA) after the cleanup checked. ``dly_unit`` and
        ``seq_res_unit``: commits, restores of the step's copy and boot
        loads against a model in every clock, and each field write of a
-       restore committing in its issue clock. A restore stopped between its
-       apply and its VREF field writes is not tested, because neither a
-       restore bound nor an abort stops it there (``rev_vref_restore``, a
-       listed known failure).
+       restore committing in its issue clock. An abort and the restore bound
+       stop a restore before its next request, so ``rev_vref_restore`` stops
+       one between its apply and its VREF field writes (an abort in s737 and
+       the large s755, the bound in s747) and then aborts the next CBT step
+       in mid-sweep, and ``stop_restore_abort`` aborts restores at every
+       clock with the mirrors compared with the devices.
 
 Findings of the CS probe tests
 ------------------------------
@@ -521,7 +532,12 @@ before the fix.
        itself whenever its complement equalled the lanes, failed
        ``tb_cbt_far_eye_s91_small``, whose CA eyes at set point 1 all lie
        outside the step-start codes, so that the device captures every CA
-       bit inverted, and was replaced.
+       bit inverted, and was replaced. Pulses that carried the lanes' value
+       remained while the lanes had not yet changed, so every CS pulse now
+       reads the lanes first and, when its pattern equals them, carries the
+       pattern XOR 0x15, or for scored pulses in a row 0x15 and 0x2A in turn,
+       so that no captured pulse can reproduce the lanes whichever CA bits
+       the device inverts.
      - ``cbt_cs_lockout_cs00`` and ``cbt_cs_lockout_cs3f`` (CS eye centred
        at codes 34 to 36, 40 to 44 taps wide). On the RTL before the fix the
        0x00 row fails all 8 trainings with this lock-out. The 0x3F row fails
@@ -529,7 +545,13 @@ before the fix.
        model's lanes read zero after entry and 0x3F cannot lock there. The
        reference model's self-test misses the priming pulse with the lanes
        at the pattern, for 0x00 and 0x3F, and runs the CS centering with
-       every CA bit captured inverted.
+       every CA bit captured inverted. ``rev_cs_cold`` and ``rev_cs_warm``
+       (s775 to s780, with a missed unscored pulse) count every CS pulse that
+       carries the lanes' value, ``csp_patterns`` runs CS centering over a
+       spread of patterns with a missed priming pulse and inverted CA bits,
+       and ``csp_mask_leave`` makes ways back inside a CS centering with every
+       CA bit inverted, which catches a planted copy that does not restart
+       the mask sequence. Each fails on the RTL before the mask rule.
    * - With 30 taps of CA skew and an eye narrow at the boot VREF(CA), a CA
        bit at the step-start code sits at the edge of its eye and flips from
        one capture to the next. A captured CS pulse then fails the rule that
@@ -600,9 +622,10 @@ VREF mirror and the CS lock-out, whose rows are in the sections above.
      - Low
      - ``pgw_cbt_mode`` holds CBT's mode entry, exit, cleanup and refresh
        leave, and ``pgw_seq_stat`` holds the sequencer's run status and the
-       choice of each failure's error code. ``pgw_seq`` keeps the step
-       order, and with the copy step and the read gate retrain it still holds
-       about 660 lines of logic, above the split size (a known issue).
+       choice of each failure's error code. The step order moved into
+       ``pgw_seq_ctl`` (about 530 lines of logic), and ``pgw_seq`` keeps the
+       unit instances and the merges of the command and delay-register
+       sources (about 330).
      - Each split proved equal to the module before it at its ports with
        the equivalence checker (``tools/equiv_split.sh``), with one and with
        two ranks.
@@ -699,3 +722,75 @@ before its fix, and each test fails there.
        start on every channel.
      - ``ref_borrowed``, both builds, at 1x and 4x, with the owed checker
        armed and the recovering cold start checked.
+
+Findings of the restore and initialization tests
+------------------------------------------------
+
+These findings came from a reading of the restore paths and from the stop
+tests written for them. Each failing case was run on the RTL before its fix,
+and each test fails there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Both set points are trained with set point 1's CA and CS eyes away
+       from ``DEFAULT_CODE``. A restore of set point 1 at its own clock is
+       stopped by ``WDOG[9]`` before it applies its codes. The run completes
+       with every CA and CS code at ``DEFAULT_CODE``, the devices out of
+       reset at FSP-OP 1, and the controller's next WR and REFab reach
+       devices that cannot decode them, so their data is lost.
+     - High
+     - At the set point 1 clock a run never hands the defaults over. A
+       restore stopped there, by its bound or an abort, drives the devices
+       into reset and completes with the reset held code, keeping the
+       stored set and the trained flag. The device reset clears the owed
+       refresh count.
+     - ``stop_sp1_restore`` (CI small, large in ``make regress``), with
+       controller traffic after the stop and recovering cold starts, and
+       ``restore_watchdog``, ``ref_stopped``, ``port_seq_restore_stop`` and
+       ``rel_warm_stopped`` at the set point 1 clock.
+   * - An ``ABORT`` written while ``CH_STATE.STEP`` shows the restore was
+       ignored, and the restore bound ended a restore only before its next
+       slot read, so no stop landed between its apply and its VREF field
+       writes.
+     - Medium
+     - An abort and the bound stop a restore before its next command or
+       delay request. At the set point 0 clock the run takes the defaults
+       and completes aborted, at the set point 1 clock it holds the devices.
+     - ``stop_restore_abort``: an abort at every clock of a restore at each
+       set point (a spread in CI, every clock in ``make regress``), with the
+       mirrors compared with the devices and the next CBT step aborted in
+       mid-sweep.
+   * - A cold start that names set point 1 at the set point 1 clock sent
+       the device initialization at the set point 0 clock with set point 1's
+       trained CA and CS codes, which the devices missed.
+     - High
+     - Every device initialization takes the defaults before its first
+       command.
+     - ``stop_init_codes`` from both clocks, both builds: every command of
+       the initialization must carry ``DEFAULT_CODE`` at the set point 0
+       clock. A bound checker requires the defaults before every
+       initialization.
+   * - The bound ``WDOG[10]`` of the copy step's wait for the set point 0
+       clock was loaded a clock before ``CH_STATE.STEP`` showed 13.
+     - Low
+     - The bound loads in the first clock that shows 13, as the write's
+       does.
+     - ``stop_copy_step`` stops both parts by an abort and by ``WDOG[10]``
+       at every clock. Its wait rows (s1008 and s1009) still fail, because
+       the test expects one bound to separate the wait from the later
+       write, which shares it (a listed known failure).
+   * - The FSP copy step writes set point 1's VREF fields into the delay
+       unit's VREF slots, which hold set point 0's values then, so a later
+       result set of set point 0 could store them.
+     - Low
+     - No sequence was found that writes set point 0's set after a copy
+       without restoring or training it first. No change.
+     - ``stop_sp0_slots`` with and without a retrain that writes the set
+       with every training step disabled: the stored slots 51 and 52 of set
+       point 0 must hold set point 0's own values.

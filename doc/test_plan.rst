@@ -1832,7 +1832,18 @@ must be stopped by a bound shorter than its part and not by a longer one,
 within three clocks, because the switch is shown up to two clocks late and
 because the channels' writes share the results store's port, so one
 channel's stop moves the end of another's write by up to two clocks (seen in
-s1011). A stopped channel must
+s1011).
+
+In a cold start at the set point 1 clock the same ``WDOG[10]`` bounds the
+write that follows the device initialization, so the wait rows also time the
+write from the ``RST_HI`` in runs without a stop and judge each part by its
+own length. A channel is taken to have stopped in the write when
+``phy_dfi_reset_n`` rose in the run and in the wait when it did not. Within
+the same three clocks, a bound shorter than the wait must stop the wait, a
+bound from the wait's length up to the write's must pass the wait and stop
+the write, and a bound at or above both must stop neither. With ``+spread``
+every bound within four clocks of either part's length of a channel is run as
+well. A stopped channel must
 complete with ``ERR`` 9, ``FAIL_STEP`` 13, ``ABORTED`` per cause and its
 devices in reset at the last switch. A rank whose devices left reset in the
 run must have received the device initialization and then either no command or
@@ -1850,12 +1861,12 @@ s1004 and s1005 of every offset, ``tb_stop_copy_step_abort_s1006_small``,
 ``tb_stop_copy_step_write_s1010_small`` (CI, spread) with the rows s1007,
 s1009 and s1011 of every offset or bound.
 
-The wait rows of ``stop_copy_step`` (s1008 and s1009) are listed known
-issues. In a change from the set point 1 clock ``CH_STATE.STEP`` shows 12 from
-3 to 5 clocks after the fall, 15 up to clock 13 and 13 from clock 14 until
-about one clock after the switch, a wait of 25 or 26 clocks, but every
-``WDOG[10]`` up to 35 still stops it (s1008). The bound runs from about the
-start of the gather, not from the start of the part.
+In s1008 and s1009 the wait shows 13 for 25 or 26 clocks and the write for 36
+(ch0) or 39 (ch1) clocks. Bounds up to 25 stop the wait of both channels, and
+bounds from 26 stop the write up to one clock below its length. A channel
+whose wait was read as 25 clocks is therefore stopped by a bound of 25, which
+"FSP copy step" in Pungwe-CBT units lets pass. The difference is one clock and
+within the tolerance.
 
 ``stop_init_codes`` trains both set points with set point 0's eyes 3 to 6
 taps off the default code (40 to 46 taps wide) and every set point 1 CA and

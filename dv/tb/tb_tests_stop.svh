@@ -1004,13 +1004,17 @@ task automatic test_stop_copy_step();
   integer len;
   integer tol;
   integer part_len[MAX_CH];
+  integer write_len[MAX_CH];
   integer t;
   integer offsets[$];
+  integer picked[$];
   integer kind;
   integer pass;
   string mode;
   string part;
   string when;
+  bit pick;
+  bit past;
   reg [NUM_CH-1:0] held;
   reg [31:0] v;
   if (!$value$plusargs("mode=%s", mode)) mode = "abort";
@@ -1092,8 +1096,43 @@ task automatic test_stop_copy_step();
     if (first < 0) fail($sformatf("ch%0d never showed the copy step", c));
     if (part_len[c] > len) len = part_len[c];
   end
+
+  // Time the write that follows the wait from the RST_HI of the device initialization. The same
+  // WDOG[10] bounds it, so a bound that passes the wait can still stop the write.
+  if (part == "wait") begin
+    stop_measure(STOP_ANCHOR_RSTHI, {NUM_CH{1'b1}});
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      first = stop_first(STOP_ANCHOR_RSTHI, c, PGW_STEP_COPY);
+      last = stop_run_end(STOP_ANCHOR_RSTHI, c, first);
+      write_len[c] = last - first + 1;
+      $display("stop_copy_step: ch%0d write part from clock %0d after the RST_HI, %0d clocks", c,
+               first, write_len[c]);
+      if (first < 0) begin
+        fail($sformatf("ch%0d never showed the copy step after the RST_HI", c));
+        write_len[c] = 0;
+      end
+      if (write_len[c] > len) len = write_len[c];
+    end
+  end
+
+  // Pick the bounds, adding every bound near a part's length to a spread
   if (!$value$plusargs("wdog_hi=%d", b)) b = len + tol + 4;
   stop_offsets(STOP_ANCHOR_FALL, 0, 1, b, offsets);
+  if (part == "wait") begin
+    picked = offsets;
+    offsets.delete();
+    for (k = 1; k <= b; k = k + 1) begin
+      pick = 1'b0;
+      for (i = 0; i < picked.size(); i = i + 1) if (picked[i] == k) pick = 1'b1;
+      for (c = 0; c < NUM_CH; c = c + 1)
+        if ((k >= part_len[c] - tol - 1 && k <= part_len[c] + tol + 1) ||
+            (k >= write_len[c] - tol - 1 && k <= write_len[c] + tol + 1))
+          pick = 1'b1;
+      if (pick) offsets.push_back(k);
+    end
+    $display("stop_copy_step: %0d bounds with those near the parts' lengths", offsets.size());
+  end
+
   for (i = 0; i < offsets.size(); i = i + 1) begin
     b = offsets[i];
     when = $sformatf("with WDOG[10] %0d", b);
@@ -1107,16 +1146,35 @@ task automatic test_stop_copy_step();
       reg_read(ch_reg(c, PGW_REG_CH_STATE), v);
       $display("stop_copy_step: WDOG[10] %0d, ch%0d part of %0d clocks, CH_STATE 0x%08h (%0s)", b,
                c, part_len[c], v, stop_state_text(v));
-      if (v[10]) begin
-        held[c] = 1'b1;
-        if (b > part_len[c] + tol)
-          fail($sformatf("ch%0d stopped by a bound of %0d clocks on a part of %0d", c, b,
-                         part_len[c]));
-        stop_check_held(c, 1, PGW_STEP_COPY, 1'b0, when);
-        stop_check_copy_mrws(c, when);
-      end else if (b < part_len[c] - tol) begin
+      if (v[10]) held[c] = 1'b1;
+      if (part == "wait") begin
+        // Tell the parts apart by the RST_HI of the device initialization, which a stopped wait skips
+        past = (stop_rst_hi[c] > 0);
+        $display("stop_copy_step: WDOG[10] %0d, ch%0d wait of %0d and write of %0d clocks, %0s", b,
+                 c, part_len[c], write_len[c],
+                 !v[10] ? "not stopped" : past ? "stopped in the write" : "stopped in the wait");
+        if (v[10] && !past && b > part_len[c] + tol)
+          fail($sformatf("ch%0d stopped in the wait by a bound of %0d clocks on a wait of %0d", c,
+                         b, part_len[c]));
+        if (!(v[10] && !past) && b < part_len[c] - tol)
+          fail($sformatf("ch%0d not stopped in the wait by a bound of %0d clocks on a wait of %0d",
+                         c, b, part_len[c]));
+        if (v[10] && past && b > write_len[c] + tol)
+          fail($sformatf("ch%0d stopped in the write by a bound of %0d clocks on a write of %0d",
+                         c, b, write_len[c]));
+        if (!v[10] && b < write_len[c] - tol)
+          fail($sformatf("ch%0d not stopped in the write by a bound of %0d clocks on a write of %0d",
+                         c, b, write_len[c]));
+      end else if (v[10] && b > part_len[c] + tol) begin
+        fail($sformatf("ch%0d stopped by a bound of %0d clocks on a part of %0d", c, b,
+                       part_len[c]));
+      end else if (!v[10] && b < part_len[c] - tol) begin
         fail($sformatf("ch%0d not stopped by a bound of %0d clocks on a part of %0d", c, b,
                        part_len[c]));
+      end
+      if (v[10]) begin
+        stop_check_held(c, 1, PGW_STEP_COPY, 1'b0, when);
+        stop_check_copy_mrws(c, when);
       end
     end
     stop_copy_others(held, when);

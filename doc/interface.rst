@@ -392,7 +392,9 @@ same way. It raises ``mc_dfi_init_complete`` only when no rank owes a refresh
 and no rank is still ahead, so after a pull-in it waits until the credit has
 run out, which takes at most ``REF_PULLIN`` refresh intervals. You take over
 the refresh schedule from that clock. A device reset clears the count, because
-the devices then hold no data. The block does not count the time for which the
+the devices then hold no data, and from the reset to ``mc_dfi_init_complete``
+the postponement limit does not apply (a device initialization sends no
+REFab). The rank is still handed back at zero. The block does not count the time for which the
 clock is stopped in a switch.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running

@@ -1457,7 +1457,8 @@ nominal rate) and takes 4 off for each REFab to the rank with CKE high. A
 pulled-in REFab makes the count negative. The checker fails
 
 * in the first clock in which a rank owes more than ``REF_POSTPONE`` whole
-  refreshes,
+  refreshes, before any device reset of the run (a reset clears the count,
+  and the devices then hold no data until the run hands them back),
 * in the first clock in which a rank is ahead by more than ``REF_PULLIN``
   whole refreshes (entry 0xB3),
 * when ``dfi_init_complete`` rises with a whole refresh owed or a whole

@@ -209,7 +209,8 @@ module pgw_owed_chk #(
           if (exact[c][r] > exact_max[c][r]) exact_max[c][r] = exact[c][r];
 
           // Fail in the first clock past either limit
-          if (!cold[c] && owed_of(count[c][r]) > limit() && !over_reported[c][r]) begin
+          // Hold the limit only while the devices keep data, which they lose at a reset
+          if (!cold[c] && !reset_seen[c] && owed_of(count[c][r]) > limit() && !over_reported[c][r]) begin
             $error("pgw_owed_chk: ch%0d rank%0d owes %0d/4 tREFI at cycle %0d, more than the limit of %0d REFab",
                    c, r, count[c][r], cycle, limit());
             over_reported[c][r] = 1'b1;

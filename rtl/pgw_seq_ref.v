@@ -164,8 +164,9 @@ module pgw_seq_ref (
 
   // Scale the limits to quarters
   wire signed [SUM_W-1:0] limit_quarters = $signed({5'd0, postpone, 2'd0});
-  wire signed [COUNT_W-1:0] pull_floor = -$signed({4'd0, pullin, 2'd0});
-  wire signed [COUNT_W-1:0] pull_short = pull_floor + ONE_REF;
+  wire signed [COUNT_W-1:0] pull_floor_next = -$signed({4'd0, pullin, 2'd0});
+  reg signed [COUNT_W-1:0] pull_floor_q;
+  reg signed [COUNT_W-1:0] pull_short_q;
 
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
@@ -225,15 +226,20 @@ module pgw_seq_ref (
       timer_q <= {QTR_W{1'b0}};
       tick_near_q <= 1'b0;
       quarter_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
+      pull_floor_q <= {COUNT_W{1'b0}};
+      pull_short_q <= ONE_REF;
       span_q <= {(QTR_W + 2) {1'b0}};
       window_q <= 1'b0;
     end else begin
       tick_near_q  <= tick_near;
 
       // Register the set point's interval and gap, which the clock select
-      // reaches late in every channel; they change only at a switch
+      // reaches late in every channel, and the pull-in floor. They change only
+      // at a switch or a table write, which waits until every channel is idle.
       quarter_q <= quarter;
       span_q <= span;
+      pull_floor_q <= pull_floor_next;
+      pull_short_q <= pull_floor_next + ONE_REF;
       window_q <= {2'b00, quarter} > span + HAND_GUARD;
 
       init_start_q <= mc_dfi_init_start;
@@ -275,7 +281,7 @@ module pgw_seq_ref (
       wire signed [SUM_W-1:0] at_return = count + way_back;
       assign cke_high[r] = phy_dfi_cke[r];
       assign owes[r] = (count >= ONE_REF);
-      assign short[r] = (count >= pull_short);
+      assign short[r] = (count >= pull_short_q);
       assign ahead[r] = (count < 0) & cke_high[r];
       assign urgent[r] = seq_warm & (at_return >= limit_quarters);
       assign want_read[r] = read_due_q[r] & cke_high[r];
@@ -368,7 +374,7 @@ module pgw_seq_ref (
   generate
     for (v = 0; v < NUM_RANK; v = v + 1) begin : g_view
       wire signed [COUNT_W-1:0] stored = $signed(count_q[v*COUNT_W+:COUNT_W]);
-      wire signed [COUNT_W-1:0] paid = (stored - ONE_REF < pull_floor) ? pull_floor : stored - ONE_REF;
+      wire signed [COUNT_W-1:0] paid = (stored - ONE_REF < pull_floor_q) ? pull_floor_q : stored - ONE_REF;
       assign count_view[v*COUNT_W+:COUNT_W] = init_fall_q ? {COUNT_W{1'b0}} : (pay_q[v] ? paid : stored);
     end
   endgenerate
@@ -417,7 +423,7 @@ module pgw_seq_ref (
       surplus = (rank_weight == WEIGHT_1X) ? back_x3_q :
           ((rank_weight == WEIGHT_2X) ? back_x2_q : {(UNREAD_W + WEIGHT_W) {1'b0}});
       if (give_back_q[k]) begin
-        held = (held - $signed({1'b0, surplus}) < pull_floor) ? pull_floor : held - $signed({1'b0, surplus});
+        held = (held - $signed({1'b0, surplus}) < pull_floor_q) ? pull_floor_q : held - $signed({1'b0, surplus});
       end
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
       if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};

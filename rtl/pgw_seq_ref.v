@@ -114,11 +114,13 @@ module pgw_seq_ref (
   localparam integer QTR_W = PGW_TBL_W - 2;
   localparam integer COUNT_W = 10;
   localparam integer SUM_W = COUNT_W + 1;
+  localparam integer WIDE_W = COUNT_W + 2;
   localparam integer WEIGHT_W = 3;
   localparam integer POST_W = 4;
   localparam integer UNREAD_W = 6;
   localparam signed [COUNT_W-1:0] COUNT_MAX = 10'sd255;
   localparam signed [COUNT_W-1:0] ONE_REF = 10'sd4;
+  localparam signed [WIDE_W-1:0] ONE_WIDE = 12'sd4;
   localparam [WEIGHT_W-1:0] WEIGHT_1X = 3'd1;
   localparam [WEIGHT_W-1:0] WEIGHT_2X = 3'd2;
   localparam [WEIGHT_W-1:0] WEIGHT_4X = 3'd4;
@@ -389,6 +391,11 @@ module pgw_seq_ref (
   wire read_back = rsp_mine & sel_read_q;
   wire grow = tick & seq_warm;
   reg signed [COUNT_W-1:0] held;
+  reg signed [COUNT_W-1:0] base;
+  reg lower;
+  reg signed [WIDE_W-1:0] grown;
+  reg signed [WIDE_W-1:0] taken;
+  reg signed [WIDE_W-1:0] sum;
   reg [UNREAD_W-1:0] unread;
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x2;
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x3;
@@ -402,10 +409,8 @@ module pgw_seq_ref (
     back_x3_next = back_x3_q;
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
-      held = $signed(count_view[k*COUNT_W+:COUNT_W]);
-
-      // Grow by the rank's weight up to the ceiling
-      if (grow) held = (held > COUNT_MAX - 10'sd4) ? COUNT_MAX : held + $signed({7'd0, weight_q[k*WEIGHT_W+:WEIGHT_W]});
+      base = init_fall_q ? {COUNT_W{1'b0}} : $signed(count_q[k*COUNT_W+:COUNT_W]);
+      lower = pay_q[k] && !init_fall_q;
 
       // Pay one refresh in the next clock's view, never past the pull-in limit
       pay_next[k] = ref_sent && mine && phy_dfi_reset_n;
@@ -422,10 +427,23 @@ module pgw_seq_ref (
       rank_weight = weight_q[k*WEIGHT_W+:WEIGHT_W];
       surplus = (rank_weight == WEIGHT_1X) ? back_x3_q :
           ((rank_weight == WEIGHT_2X) ? back_x2_q : {(UNREAD_W + WEIGHT_W) {1'b0}});
-      if (give_back_q[k]) begin
-        held = (held - $signed({1'b0, surplus}) < pull_floor_q) ? pull_floor_q : held - $signed({1'b0, surplus});
-      end
       give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
+
+      // Add the tick and take off the paid refresh and the surplus in one sum,
+      // which is then held between the pull-in floor and the ceiling. A single
+      // sum keeps the count's loop to one adder. It differs from applying the
+      // three in turn only within four quarters of the ceiling, which no run
+      // reaches below the postponement limit.
+      grown = grow ? {{(WIDE_W - WEIGHT_W) {1'b0}}, rank_weight} : {WIDE_W{1'b0}};
+      taken = (lower ? $signed(ONE_WIDE) : {WIDE_W{1'b0}}) +
+          (give_back_q[k] ? $signed({{(WIDE_W - UNREAD_W - WEIGHT_W) {1'b0}}, surplus}) :
+          {WIDE_W{1'b0}});
+      sum = $signed({{(WIDE_W - COUNT_W) {base[COUNT_W-1]}}, base}) + grown - taken;
+      if (sum > $signed({{(WIDE_W - COUNT_W) {1'b0}}, COUNT_MAX})) held = COUNT_MAX;
+      else if ((lower || give_back_q[k]) &&
+               (sum < $signed({{(WIDE_W - COUNT_W) {pull_floor_q[COUNT_W-1]}}, pull_floor_q})))
+        held = pull_floor_q;
+      else held = sum[COUNT_W-1:0];
       if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
 

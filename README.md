@@ -254,19 +254,20 @@ seeds, one run per row.
   drift past 127 in 1 ms. Their write eyes are centred again on the trained
   codes, so they measure tracking after the full sequence, not write DQ
   accuracy.
-- Until the feedback lanes first change after a priming or unscored pulse,
-  the scored CS pulses alternate between `CS_PATTERN` and its complement, so
-  while they are missed every other one carries the value that the lanes
-  hold. The `rev_cs_cold` and `rev_cs_warm` rows count each such pulse as a
-  failure (56 to 83 a small run) and are listed known failures, although CS
-  trains within 2 taps in each of them. The first captured
-  pulse can then read as a fail, so the first probe inside the CS eye after
-  such a pulse can count one pass short, and with `N` = `T`, as in the
-  default configuration, that probe fails. A rule that never sends the
-  lanes' value cannot train CS when the device captures every CA bit
-  inverted, as in `cbt_far_eye`, where such a rule failed
-  `tb_cbt_far_eye_s91_small`, because the one pattern it may send then
-  reproduces the lanes.
+- Every CS pulse reads the feedback lanes first and, when its pattern
+  equals them, carries it XOR a mask. The device model clears its lanes at
+  every CBT entry, so a priming or unscored pulse needs the mask only with
+  `CS_PATTERN` 0x3F there, and the mask 0x2A is used only when the device
+  inverts every CA bit. Once a priming pulse is masked, the search runs on
+  the masked pattern and its complement instead of `CS_PATTERN`. The rule
+  keeps the lock-out away only while the device inverts the same CA bits at
+  every capture. If the inverted bits turn into their complement after a
+  pass, every later pulse reads as a miss. No test makes that case.
+  `tb_rev_cs_warm_s741_small`, `s742_small`, `s759_large` and `s760_large`
+  are listed known failures because their refresh leaves no longer fall
+  where the CS centering sits at a missed CS code, so the lock-out case they
+  ask for is not reached. The rows s775 to s780 reach it with a shorter
+  postponement limit and narrower CS eyes, and pass.
 - `tb_cbt_cs_range_s344_large` is a listed known failure with 30 of 32 eyes
   within target. Both misses are CS eyes centred near an end of the range
   (true centres 104 and 21, trained 101 and 24). Eyes 56 to 64 taps wide
@@ -281,42 +282,24 @@ seeds, one run per row.
   table's `REF_BACK_CBT` and `REF_BACK_WL` give the way back's length in
   tREFI for the leave rule. The table must keep `4*REF_BACK` below
   `REF_POSTPONE + REF_PULLIN`, or a step leaves its mode at every boundary.
-- Refresh stays closed while a restore runs at the set point 1 clock, and
-  such a restore has no pull-in of its own. A restore stopped by its bound
-  there pays nothing owed before it ends and relies on the credit that the
-  change's pull-in left. With `REF_PULLIN` 2 the credit runs out and
-  `tb_ref_stopped_s7612_small` hands two REFab back owed (a listed known
-  failure). The interface promises a hand-back at zero, and the unit
-  specification's refresh guarantee leaves this case out, so the two
-  documents disagree here. After such a stopped restore the channel also
-  enters MC at the set point 1 clock with the default codes, which need not
-  decode there.
-- The watchdog rows of the FSP copy step (`rev_fsp_copy` with
-  `+copy_wdog`) use a bound of 2 clocks, so no expiry falls inside a rank's
-  write, and its abort rows stop one channel after rank 0's VREF(CA) write
-  only. The device-reset fallback clears the trained flags of both set
-  points, so a change to set point 1 after it is refused with the untrained
-  code, and `rev_fsp_fallback` checks the cold start that follows. No copy
-  write after the fallback is reached.
-- No stop lands between a restore's apply and its VREF(CA) field write. A
-  restore bound ends the restore only before its next slot read (a bound one
-  clock shorter stops the apply as well), an `ABORT` written while
-  `CH_STATE` shows the restore step is ignored, and a new
-  `mc_dfi_init_start` lets the field write out before the run restarts. So
-  `rev_vref_restore` cannot make the case that the commit at the field write
-  fixes, and its rows are listed known failures. The interface does not say
-  whether `ABORT` stops a restore.
+- The device-reset fallback clears the trained flags of both set points,
+  so a change to set point 1 after it is refused with the untrained code,
+  and `rev_fsp_fallback` checks the cold start that follows. No copy write
+  after the fallback is reached. `stop_copy_step` judges each part of the
+  copy step by its own length within 3 clocks. A channel whose wait was read
+  as 25 clocks is still stopped by a bound of 25, one clock off the rule.
 - An attempt of a borrowed CBT step that is retried inside CBT takes the
   defaults and loads the boot VREF(CA), and leaves the VREF(CA) mirror of FSP
   copy 1 as it was. When the failed attempt had already loaded its chosen
   row, the mirror holds that row until the next attempt commits its own or
   the last cleanup restores the snapshot. No test stops a step in that
   window.
-- The write of set point 1's stored VREF fields into FSP copy 1 also writes
-  them into the VREF slots 51 and 52 of `pgw_dly`, which hold set point 0's
-  codes at that time. A result set of set point 0 written later without
-  command bus training or the VREF(DQ) sweep would store set point 1's
-  values. This was found by reading the design and is not tested.
+- The FSP copy step also writes set point 1's VREF fields into the VREF
+  slots 51 and 52 of `pgw_dly`, which hold set point 0's codes at that
+  time. No sequence was found that writes a result set of set point 0
+  after a copy without restoring or training it first, and `stop_sp0_slots`
+  (with a retrain that writes the set with every training step disabled)
+  reads set point 0's own values back.
 - The testbench compares every VREF mirror with the devices' mode registers
   at each `dfi_init_complete` only in runs with `+mirror_chk`, which 16 small
   rows of restores, cleanups, aborts and cold starts set. Where a test
@@ -324,15 +307,16 @@ seeds, one run per row.
   keeps its reset value while the mirror holds `BOOT`, and the check counts
   the field apart instead of failing it. Most tests draw such `BOOT` values
   for VREF(DQ) and for the VREF(CA) of FSP copy 1.
-- A warm set-point change waits at each barrier with CKE high and pulls in
-  once every gathered channel has arrived. At four times the nominal rate
-  with a limit of 2, the large build's switch and restore at set point 1
-  still use up the credit, and ranks owe 3 (`tb_ref_sp_change_s742_large`,
-  a listed known failure).
-- The pull-in at a CBT entry now covers the coarse part of the CS search,
-  so no refresh leave falls there, and `rel_refresh_leaves`, which asks for
-  a way back inside the coarse part of a CS search, is a listed known
-  failure in both builds.
+- `tb_ref_sp_change_s742_large` (a warm change to set point 1 at four times
+  the nominal rate with a limit of 2) meets the limit exactly, with 2 owed
+  (2.40 by the testbench's exact count).
+- The pull-in at a CBT entry covers the coarse part of the CS search with
+  the default pull-in limit, so `rel_refresh_leaves`, which asks for a way
+  back inside it, is a listed known failure in both builds.
+  `leave_search` makes ways back in every part of a CS and a CA search with
+  `REF_PULLIN` 1 and 3. With `REF_PULLIN` 1 and `REF_POSTPONE` 2 the table
+  breaks the rule on `REF_BACK` above, and the unit leaves CBT after every
+  probe that follows a way back.
 - The boot VREF is the `BOOT` field of each map register, so `START` may lie
   below it and the swept rows can bracket the eye. The CBT rows
   `cbt_accuracy_edge` and `cbt_accuracy_boot` sweep VREF(CA) from below the
@@ -376,21 +360,21 @@ seeds, one run per row.
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
   ready rule, and the command engine proofs leave out the reset hold.
-- The large build misses setup in synthesis by 8.5 ps on 14 endpoints, from
-  the tracking command unit's rank select into the first stage of the
-  tracking offset pipeline, which now takes the count and baseline without
-  an operand register so that a window program ends within its worst-case
-  length. The small build meets the clock (+46.0 ps). Two attempts were made
-  on the paths of this release: the owed counts of the refresh unit first
-  missed by 129.4 ps in the large build, then by 9.6 ps after the MR4
-  surplus moved a clock later, and met the clock (+101.5 ps) once the fall
-  of `mc_dfi_init_start` and the sent REFab were taken out of the count's
-  adders, but the small build then missed by 93.9 ps on the same paths, and
-  the last change, which closed the small build, moved the large build's
-  worst path to the tracking pipeline. Synthesis aims at an 80 ps margin and
-  trades all slack it is given for area, so the worst paths move with small
-  edits of unrelated RTL. Each figure comes from one run of `make synth`.
-  Hold at the fast corner before layout is -48.7 ps with ideal clocks.
+- Synthesis aims at an 80 ps margin and trades the rest of the slack for
+  area, so the worst paths move with small edits of unrelated RTL. The large
+  build met the clock on the released RTL by 27.0 ps, with 63 endpoints
+  inside the margin, after three changes of the refresh unit's owed count in
+  this release, whose runs missed by 4.1, 91.7 and 66.4 ps on the way. The
+  owed count now takes its tick, its paid refresh and the MR4 surplus in one
+  sum held between the pull-in floor and the ceiling of 255 quarters, which
+  differs from taking them in turn only within four quarters of the
+  ceiling. That change and the registered interval and pull-in floor were
+  checked by simulation (the refresh, leave, race and stop rows of both
+  builds and the refresh unit's bench), not by a proof. The MR4 surplus
+  select was proved equal to the version before it by induction in a
+  run outside the repository. Each figure comes from one run of `make
+  synth`. Hold at the fast corner before layout is -48.7 ps with ideal
+  clocks.
 - The command engine reads the table entry of a held wait in every clock
   after the take, so a wait that is held across a change of `clk_sp` counts
   against the entry of the new set point, where it used to keep the entry of
@@ -403,27 +387,16 @@ seeds, one run per row.
   version before it found none in 4.5 million clocks and about 1.15 million
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
-- The large build was not laid out, checked for equivalence or simulated as
-  a netlist on the released RTL, because its synthesis misses setup (above).
-  On the RTL before this release's mends it routed and met setup and hold at
-  both corners, once the router's timing repair after detailed route was
-  added, and its routed netlist was proved equal to that RTL. The clock tree
-  adds about 470 ps at WC, so hold repair against the 40 ps minimum input
-  delay puts buffer chains of up to about 870 ps on the input paths. The
-  equivalence job runs with the control rule off, because the checker finds
-  no partner for the reset synchronizer's register under it, so glitches on
-  the clock and reset trees are not checked, and it takes the RTL's unknown
-  values as free. The netlist simulation is untimed, leaves out the checkers
-  bound into RTL modules, and refuses rows that read nets inside a channel
-  (`+mirror_chk` and `race_trk_len`). It checks every control output, and
-  leaves out the data outputs that a valid, enable, select or `pready`
-  qualifies.
-- `make regress` was not run in full on the released tree. The rows run on
-  it or on the merged branches before the last refresh-unit timing changes
-  are the CI set (in the CI run above), the small rows of every refresh,
-  restore, port, race, write-leveling, cleanup and set-point test after
-  those changes, and, on the branches, the large rows of the port, race and
-  refresh tests and the rows that each mend touched.
+- @@LAYOUT_ITEM@@ The equivalence job runs with the control rule off,
+  because the checker finds no partner for the reset synchronizer's
+  register under it, so glitches on the clock and reset trees are not
+  checked, and it takes the RTL's unknown values as free. The netlist
+  simulation is untimed, leaves out the checkers bound into RTL modules, and
+  refuses rows that read nets inside a channel (`+mirror_chk` and
+  `race_trk_len`). It checks every control output, and leaves out the data
+  outputs that a valid, enable, select or `pready` qualifies. No ECO or
+  metal-change script or patch exists for either build.
+- @@REGRESS_ITEM@@
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.
@@ -448,52 +421,39 @@ seeds, one run per row.
   would be taken for such a leave. No test makes one.
 - A controller command that addresses both ranks in one phase gets rank 0's
   CA codes in the PHY model. The tests send commands to one rank at a time.
-- `pgw_seq` holds about 680 lines of logic after its run status moved into
-  `pgw_seq_stat`, above the split size of about 600, because the FSP copy
-  step, the read gate retrain inside a re-acquire run, the reset holds of a
-  stopped initialization and the barrier wait of a warm change went into its
-  step order after the split. It was not split again.
-- `rel_store_abort` writes `ABORT` for every channel at once, around the
-  earliest and the latest end of the channels' steps, 44 clocks apart in the
-  small build and 140 in the large. Each restore after it equals one whole
-  stored set, but the test does not show that an abort fell inside a
-  channel's result store write.
+- `rel_store_abort` writes `ABORT` for every channel at once. The store
+  write test `leave_store_abort` stops one channel at a time while the others
+  are idle, so aborts that meet several channels' writes at once are not
+  covered, and every clock of the write was run only in the small build
+  (257 clocks, for aborts and for starts). An abort 1 or 2 clocks before the
+  write and a start 1 clock before it still stored the new set.
 - A change to set point 1 that gathers a warm channel and a cold channel
   that needs the borrowed CBT step is given up at the gather. No proof
   covers that rule, which `ref_borrowed` tests in simulation.
-- An `ABORT` written in the first clocks after the fall of
-  `mc_dfi_init_start`, before the first step of a warm run has started, is
-  ignored and the run goes on (seen 5 and 6 clocks after the fall in
-  `race_wl_abort`), while `CH_STATE` already shows the channel busy. The
-  interface does not say what an abort does before a step runs.
+- An `ABORT` written after the fall of `mc_dfi_init_start` and before the
+  first step of a warm run starts is ignored, as the interface says for an
+  abort while `CH_STATE.STEP` shows 12 or 15. Software that wants to stop
+  such a run writes `ABORT` again once the step shows.
 - The read gate retrain after a far re-acquire runs only where `STEP_EN[3]`
   is set, which only the `trk_regate` rows do among the tracking rows. A
   stop, an abort or a watchdog expiry inside that retrain, a retrain that
   fails and a second re-acquire that is still too far are not tested, and
   `CH_STEP_STATUS` does not show step 3 as passed after such a retrain.
+- The restore that a warm retrain at the set point 1 clock runs first when
+  its CA and CS codes are not all trained there, and the reset hold at the
+  start of a change to set point 0 in that state, are kept as guards. Since
+  a stopped restore at that clock holds the devices, no path that reaches
+  them was found, and no simulation row runs them.
+- `csp_mask_leave` moves a rank's CA eyes 40 taps away only while the
+  device is in CBT with CKE low, because the entry, exit and REFab of every
+  leave go out at the step-start codes and must decode there.
 - Every row that `dv/tests/tests.txt` lists as `known` runs and fails for
   the reason given here.
   - `tb_rel_refresh_leaves_s718_small`, `tb_rel_refresh_leaves_s719_large`:
     no way back falls inside the coarse part of a CS search (above).
-  - `tb_ref_sp_change_s742_large`: 3 owed at set point 1 at four times the
-    rate, limit 2 (above).
-  - `tb_ref_stopped_s7612_small`: two REFab owed at the hand-back after a
-    restore stopped at the set point 1 clock with `REF_PULLIN` 2 (above).
   - `tb_cbt_cs_range_s344_large`: 30 of 32 eyes, two CS eyes near the ends
     of the range (above).
-  - `tb_rev_vref_restore_s737_small`, `tb_rev_vref_restore_s747_small`,
-    `tb_rev_vref_restore_s755_large`: no stop lands between the apply and
-    the VREF(CA) write (above).
-  - `tb_rev_cs_cold_s739_small`, `tb_rev_cs_cold_s740_small`,
-    `tb_rev_cs_cold_s757_large`, `tb_rev_cs_cold_s758_large`,
-    `tb_rev_cs_warm_s741_small`, `tb_rev_cs_warm_s742_small`,
-    `tb_rev_cs_warm_s759_large`, `tb_rev_cs_warm_s760_large`: 56 to 337 CS
-    pulses carry the pattern that the lanes hold (above). CS trains within 2
-    taps in each.
-  One planted fault of `dv/mutants/mutants.tsv` is listed as known. M0382
-  (the way back from a refresh leave writes the VREF(CA) slot back with a
-  mask of 0) survives `tb_restore_s121_large`, which killed it before the
-  pull-in, because the pull-in before every CBT entry leaves no refresh leave
-  after the search has written that slot in that row. Sixteen refresh rows
-  with CBT leaves in both builds pass with the fault too. No test kills it
-  and no proof was tried.
+  - `tb_rev_cs_warm_s741_small`, `tb_rev_cs_warm_s742_small`,
+    `tb_rev_cs_warm_s759_large`, `tb_rev_cs_warm_s760_large`: the lock-out
+    case is not reached (above).
+  No planted fault of `dv/mutants/mutants.tsv` is listed as known.

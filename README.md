@@ -161,18 +161,18 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate, and the refresh rows at 1x, 2x and 4x with `REF_POSTPONE` 2, 4 and 8 | at most 24/4 tREFI owed (small) and 26/4 (large) over the passing refresh rows, at most 35/4 ahead against a pull-in limit of 8, and every rank between -3/4 and 3/4 at `dfi_init_complete` (owed checker, in quarters of tREFI) | at most `REF_POSTPONE` owed in every clock, none owed at `dfi_init_complete` | `make test` (the small `dqt_refresh_4x`, `rel_refresh`, `ref_cbt`, `ref_wl` and `ref_sp_change` rows) and `make regress` (the other `ref_` rows and `tb_dqt_refresh_4x_s611_large`) |
+| Warm retrain at four times the nominal refresh rate, and the refresh rows at 1x, 2x and 4x with `REF_POSTPONE` 2, 4 and 8 | at most 26/4 tREFI owed in both builds over the passing refresh, leave, race and stop rows, at most 32/4 ahead against a pull-in limit of 8, and every rank between 0 and 3/4 at `dfi_init_complete` (owed checker, in quarters of tREFI) | at most `REF_POSTPONE` owed in every clock, none owed at `dfi_init_complete` | `make test` (the small `dqt_refresh_4x`, `rel_refresh`, `ref_cbt`, `ref_wl`, `ref_sp_change` and `leave_search` rows) and `make regress` (the other `ref_` and `leave_` rows and `tb_dqt_refresh_4x_s611_large`) |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured before this release's change of the window program. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | -8.5 ps on 14 endpoints (synthesis estimate, ideal clocks), from the tracking command unit's rank select into the first stage of the tracking offset pipeline (26 cells), a known issue. The run before the last two changes of the refresh unit gave +101.5 ps | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +46.0 ps, no failing endpoint (synthesis estimate, ideal clocks), from `clk_sp` into the refresh unit's hand-back timer (32 cells) | no negative slack | `make synth-small` |
-| Cells and registers | 350,301 and 73,837 (large), 172,696 and 37,556 (small) | | `make synth-large`, `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | +27.0 ps, no failing endpoint, 63 endpoints inside the 80 ps margin (synthesis estimate, ideal clocks), from the refresh unit's registered interval into its owed count (36 cells) | no negative slack | `make synth-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | +45.9 ps, no failing endpoint (synthesis estimate, ideal clocks) | no negative slack | `make synth-small` |
+| Cells and registers | 351,675 and 74,080 (large), 174,789 and 37,672 (small) | | `make synth-large`, `make synth-small` |
 | Layout at 1876 ps, WC and BC, whole build | small, released RTL: every net routed (242,305), no router DRC violation, worst setup +96.9 ps (WC) and +493.5 ps (BC), worst hold +71.5 ps (WC) and +7.9 ps (BC), 59.5% utilization. Large: not laid out on the released RTL, because its synthesis misses setup (known issue). On the RTL before this release's mends, with the same scripts, the large build routed every net with no violation, setup +5.8 ps (WC) and +468.7 ps (BC), hold +61.4 ps (WC) and +7.9 ps (BC), 62.2% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed netlists against their RTL, and the small synthesized netlist from unknown values | small, released RTL: equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the netlist with every control output known in all 56,836 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included. Large: equivalent on the RTL before this release's mends, not run on the released RTL | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
-| Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split and the mode control of `pgw_cbt` are proved with one and with two ranks, and a planted change of the failed-step rule was found unequal | proved equal | `tools/equiv_split.sh` |
+| Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 79 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free), 1 known survivor (M0382, known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.7% (6,340 of 6,628), branches 93.7% (3,176 of 3,391), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |

@@ -59,11 +59,14 @@ The current release contains:
 - device initialization on a cold start and on every start whose devices
   have not completed one since their last reset, and a sequencer with a cycle
   watchdog on every step, retries, software abort, cleanup and a device-reset
-  fallback. A stopped device initialization, and a failure after the
-  operating switch with no stored set to restore, hold the devices in reset,
+  fallback. Every device initialization runs with the default codes. A
+  stopped device initialization, and at the set point 1 clock a failure with
+  no stored set or a restore stopped by its bound or by an abort, hold the
+  devices in reset, so no run hands over codes that do not decode,
 - two-dimensional command bus training of every rank: CS centering with
-  pulses that alternate a pattern and its complement, held on CA over the
-  pulse's slot, and pass on any changed feedback bit, per-bit deskew of the
+  pulses that alternate a pattern and its complement, never the value that
+  the feedback lanes hold, held on CA over the pulse's slot, and pass on any
+  changed feedback bit, per-bit deskew of the
   six CA bits, a VREF(CA) sweep on one composite lane at a common offset
   from rows that may start below the boot VREF(CA), the eye job, the chosen
   VREF(CA), per-bit re-centering and CS re-centering at the chosen row, with
@@ -93,8 +96,9 @@ The current release contains:
   `REF_PULLIN` before every entry into CBT or write-leveling mode and before
   the operating switch, the mode left for refresh when the owed count plus
   the way back would reach `REF_POSTPONE`, channels that wait at a barrier of
-  a warm change with CKE high and refreshing, and each rank handed back at
-  zero before `dfi_init_complete`,
+  a warm change with CKE high and refreshing, refresh inside a restore at
+  the set point 1 clock once the CA and CS codes of every rank are applied,
+  and each rank handed back at zero before `dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
   per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)

@@ -21,8 +21,8 @@ WATCHED_NETS = (
     "eye_res_max",
     "eye_res_no_eye",
 )
-# The testbench's mirror check and the race tests' window timer read these
-# channel nets, which the flat netlist does not keep. The wrapper declares them
+# The testbench's mirror check, the race tests' window timer and the store
+# write test read these channel nets, which the flat netlist does not keep. The wrapper declares them
 # undriven so that the testbench builds, and gls.sh refuses a row that turns the
 # mirror check on or times the tracking windows.
 MIRROR_STUB = [
@@ -51,6 +51,22 @@ MIRROR_STUB_MODULES = [
     "  ) u_dly ();",
     "",
     "  pgw_gls_trk_nets u_trk ();",
+    "",
+    "  pgw_gls_seq_nets u_seq ();",
+    "",
+    "endmodule",
+    "",
+    "module pgw_gls_seq_nets ();",
+    "",
+    "  pgw_gls_res_nets u_res ();",
+    "",
+    "endmodule",
+    "",
+    "module pgw_gls_res_nets ();",
+    "",
+    "  wire store_go_write;",
+    "  wire store_go_restore;",
+    "  wire store_busy;",
     "",
     "endmodule",
     "",

@@ -174,8 +174,8 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Worst setup slack at 1876 ps, slow corner, large build | +27.0 ps, no failing endpoint, 63 endpoints inside the 80 ps margin (synthesis estimate, ideal clocks), from the refresh unit's registered interval into its owed count (36 cells) | no negative slack | `make synth-large` |
 | Worst setup slack at 1876 ps, slow corner, small build | +45.9 ps, no failing endpoint (synthesis estimate, ideal clocks) | no negative slack | `make synth-small` |
 | Cells and registers | 351,675 and 74,080 (large), 174,789 and 37,672 (small) | | `make synth-large`, `make synth-small` |
-| Layout at 1876 ps, WC and BC, whole build | small, released RTL: every net routed (242,305), no router DRC violation, worst setup +96.9 ps (WC) and +493.5 ps (BC), worst hold +71.5 ps (WC) and +7.9 ps (BC), 59.5% utilization. Large: not laid out on the released RTL, because its synthesis misses setup (known issue). On the RTL before this release's mends, with the same scripts, the large build routed every net with no violation, setup +5.8 ps (WC) and +468.7 ps (BC), hold +61.4 ps (WC) and +7.9 ps (BC), 62.2% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
-| Routed netlists against their RTL, and the small synthesized netlist from unknown values | small, released RTL: equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the netlist with every control output known in all 56,836 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included. Large: equivalent on the RTL before this release's mends, not run on the released RTL | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
+| Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (245,014 small, 512,762 large), no router DRC violation. Small: worst setup +111.3 ps (WC) and +510.7 ps (BC), worst hold +56.5 ps (WC) and +6.9 ps (BC), 59.5% utilization. Large: worst setup +56.1 ps (WC) and +396.0 ps (BC), worst hold +65.8 ps (WC) and +8.8 ps (BC), 61.1% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
+| Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: both routed netlists equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 79 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free), 1 known survivor (M0382, known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.7% (6,340 of 6,628), branches 93.7% (3,176 of 3,391), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
@@ -391,7 +391,10 @@ seeds, one run per row.
   version before it found none in 4.5 million clocks and about 1.15 million
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
-- @@LAYOUT_ITEM@@ The equivalence job runs with the control rule off,
+- Both builds were laid out, proved equal and the small netlist simulated on
+  the released RTL. The clock tree adds about 470 ps at WC, so hold repair
+  against the 40 ps minimum input delay puts buffer chains on the input
+  paths. The equivalence job runs with the control rule off,
   because the checker finds no partner for the reset synchronizer's
   register under it, so glitches on the clock and reset trees are not
   checked, and it takes the RTL's unknown values as free. The netlist

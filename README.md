@@ -392,9 +392,10 @@ seeds, one run per row.
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
 - Both builds were laid out, proved equal and the small netlist simulated on
-  the released RTL. The clock tree adds about 470 ps at WC, so hold repair
-  against the 40 ps minimum input delay puts buffer chains on the input
-  paths. The equivalence job runs with the control rule off,
+  the released RTL. In an earlier layout of the large build the clock tree
+  added about 470 ps at WC, so that hold repair against the 40 ps minimum
+  input delay put buffer chains on the input paths. That was not measured
+  again on this layout. The equivalence job runs with the control rule off,
   because the checker finds no partner for the reset synchronizer's
   register under it, so glitches on the clock and reset trees are not
   checked, and it takes the RTL's unknown values as free. The netlist

@@ -177,10 +177,10 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (245,014 small, 512,762 large), no router DRC violation. Small: worst setup +111.3 ps (WC) and +510.7 ps (BC), worst hold +56.5 ps (WC) and +6.9 ps (BC), 59.5% utilization. Large: worst setup +56.1 ps (WC) and +396.0 ps (BC), worst hold +65.8 ps (WC) and +8.8 ps (BC), 61.1% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: both routed netlists equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
-| Planted faults in the table (deliberate test bugs) | 110: 79 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free), 1 known survivor (M0382, known issue) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.7% (6,340 of 6,628), branches 93.7% (3,176 of 3,391), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
+| Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,415 of 6,719), branches 93.4% (3,210 of 3,436), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 13:47 and 82:15 processor-minutes on 8 cores, test step 59:51 (287 passed, 0 failed, 4 known rows ran and failed as listed), planted faults 9:48, coverage 9:09, proofs 3:04. Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 26:01 and 128:19 processor-minutes on 8 cores, with the regression running beside it, test step 105:05 (307 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 11:26, coverage 8:23, proofs 2:56. Not measured on two cores or on an idle machine | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI

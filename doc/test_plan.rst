@@ -905,13 +905,11 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 272 of the 630 rows, and in the last run of ``bash .ci/run`` its rows used 8,193 processor seconds.
-The table above comes from an earlier run of 251 rows. The CI set held 262 rows and used 10,586 seconds
-before this split, on a loaded machine. In the two runs of the previous release the whole run used 145:57 and 147:24
-processor-minutes and the test step 110:20 and 114:02. The last run used
-183:38, above its 170, and its test step 136:54, above its 100. This is a listed
-known issue. Held to two cores, with the regression running on the other six,
-the previous release's run took 83:36 and 163:13 processor-minutes, within CI's limit. The same
+The CI set holds 309 of the 716 rows. The table above comes from an earlier
+run of 251 rows. In the CI run of this release, made while the regression ran
+on the same eight cores, the whole run used 128:19 processor-minutes and the
+test step 105:05, above its 100. The run of the release before, on an idle
+machine, used 82:15 and 59:51. The same
 row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
 11.9 and 8.8 seconds), so a figure of one run is no better than a few minutes.
 Every top-level row also spends about 3 processor seconds in the simulator's

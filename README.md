@@ -404,6 +404,11 @@ seeds, one run per row.
   `race_trk_len`). It checks every control output, and leaves out the data
   outputs that a valid, enable, select or `pready` qualifies. No ECO or
   metal-change script or patch exists for either build.
+- The test step of the CI run used 105:05 processor-minutes, above its 100,
+  in a run made while the regression ran on the same eight cores. The run
+  of the previous release on an idle machine used 59:51, and this release
+  adds about 20 CI rows. The step was not measured again on an idle machine
+  or on two cores.
 - @@REGRESS_ITEM@@
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench

@@ -1052,6 +1052,7 @@ module pgw_chan (
       .seq_ref_open(seq_ref_open),
       .seq_ref_pull(seq_ref_pull),
       .ref_idle(ref_idle),
+      .ref_busy(ref_busy),
       .ref_pulled(ref_pulled)
   );
 

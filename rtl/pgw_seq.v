@@ -101,6 +101,7 @@ module pgw_seq (
     seq_ref_open,
     seq_ref_pull,
     ref_idle,
+    ref_busy,
     ref_pulled
 );
 
@@ -246,6 +247,7 @@ module pgw_seq (
   output wire seq_ref_open;
   output wire seq_ref_pull;
   input wire ref_idle;
+  input wire ref_busy;
   input wire ref_pulled;
 
   wire init_busy;
@@ -484,6 +486,7 @@ module pgw_seq (
       .seq_ref_open(seq_ref_open),
       .seq_ref_pull(seq_ref_pull),
       .ref_idle(ref_idle),
+      .ref_busy(ref_busy),
       .ref_pulled(ref_pulled)
   );
 

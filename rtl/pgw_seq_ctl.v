@@ -110,6 +110,7 @@ module pgw_seq_ctl (
     seq_ref_open,
     seq_ref_pull,
     ref_idle,
+    ref_busy,
     ref_pulled
 );
 
@@ -248,6 +249,7 @@ module pgw_seq_ctl (
   output wire seq_ref_open;
   output wire seq_ref_pull;
   input wire ref_idle;
+  input wire ref_busy;
   input wire ref_pulled;
 
   reg [ST_W-1:0] state_q;
@@ -325,6 +327,13 @@ module pgw_seq_ctl (
   wire dflt_pend = own_dly_valid_q && (own_dly_op_q == PGW_DLY_DEFAULTS);
   wire ref_codes_ok = !clk_sp || (keep_sp1_all && !dflt_pend);
 
+  // Close refresh once a restore at the set point 1 clock is stopped, and take
+  // the defaults only after the refresh unit's last command has gone out, so
+  // that none of its commands meets the default codes there
+  wire restore_stopped = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q &&
+      store_stop_q;
+  wire stop_ref_wait = restore_stopped && clk_sp && ref_busy;
+
   // Allow refresh in a warm run outside the operating switch and the reset fallback.
   // The wait for the operating switch keeps CKE high and refreshes, and pulls
   // refresh in once every channel of the change has arrived.
@@ -332,7 +341,8 @@ module pgw_seq_ctl (
   wire op_arrived = (state_q == ST_OP_ENTER) && !held_q;
   wire ref_shut = op_program || (state_q == ST_OP_CODES) || (state_q == ST_OP_WAIT) ||
       (state_q == ST_FSP_VREF) ||
-      (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK);
+      (state_q == ST_OP_EXIT) || (state_q == ST_KILL) || (state_q == ST_FALLBACK) ||
+      (restore_stopped && clk_sp);
   assign seq_warm = busy_q && !cold_q;
   assign seq_ref_open = seq_warm && !held_q && !ref_shut && ref_codes_ok;
   assign seq_ref_pull = op_arrived && clk_sw_drop;
@@ -368,7 +378,7 @@ module pgw_seq_ctl (
   wire restore_stop = ((state_q == ST_STORE) || (state_q == ST_STORE_DRAIN)) && !store_write_q &&
       !store_stop_q && (csr_abort || wd_expired);
   assign restore_hold = (state_q == ST_STORE_DRAIN) && engines_idle && !store_write_q &&
-      store_stop_q && clk_sp;
+      store_stop_q && clk_sp && !ref_busy;
   assign end_now = restart_now || ref_idle;
 
   // Stop the FSP copy step on an abort or its own bound
@@ -860,7 +870,7 @@ module pgw_seq_ctl (
               store_stop_q <= 1'b1;
               why_q <= csr_abort ? WHY_SOFT : WHY_WDOG;
             end
-            if (engines_idle && !reacq_wait) begin
+            if (engines_idle && !reacq_wait && !stop_ref_wait) begin
               seq_step <= PGW_STEP_IDLE;
               if (store_write_q) begin
                 trained_q[sp_q] <= 1'b1;

@@ -766,6 +766,16 @@ and each test fails there.
        set point (a spread in CI, every clock in ``make regress``), with the
        mirrors compared with the devices and the next CBT step aborted in
        mid-sweep.
+   * - An abort 517 clocks after the start of a restore at the set point 1
+       clock, in its wait before the re-acquire, met an MR4 read that the
+       refresh unit had taken. The read reached the devices after the
+       defaults, at the set point 1 clock, just before the reset hold.
+     - Medium
+     - A stopped restore at the set point 1 clock closes refresh and takes
+       the defaults only once the refresh unit's command has gone out.
+     - ``stop_restore_abort`` at every clock (``tb_stop_restore_abort_sp1_s1004_small``,
+       which failed in the release regression before the fix), with the
+       checker of commands at untrained codes.
    * - A cold start that names set point 1 at the set point 1 clock sent
        the device initialization at the set point 0 clock with set point 1's
        trained CA and CS codes, which the devices missed.

@@ -657,8 +657,11 @@ re-acquire, stops the run in the same way. A restore that follows a failed
 training keeps that training's error code and failed step instead, and an
 abort still sets ``ABORTED``.
 
-At the set point 1 clock the defaults do not decode, so after the defaults
-request the sequencer drives the devices into reset with ``RST_LO`` and ends
+At the set point 1 clock the defaults do not decode. From the clock after
+``store_stop`` rises the sequencer closes refresh, and it takes the defaults
+request only once ``ref_busy`` is low, so that no command of the refresh unit
+reaches the devices with the defaults. After the defaults request it drives
+the devices into reset with ``RST_LO`` and ends
 the run with the reset held code, keeping the failed step. The device reset
 clears the refresh count, so such a run hands every rank back at zero. The
 sequencer does not retry a restore, and the stored set and the trained flag

@@ -409,7 +409,13 @@ seeds, one run per row.
   of the previous release on an idle machine used 59:51, and this release
   adds about 20 CI rows. The step was not measured again on an idle machine
   or on two cores.
-- @@REGRESS_ITEM@@
+- `make regress` ran every one of the 716 rows once on the RTL before the
+  last change: 708 passed, the 7 listed known rows failed as listed, and
+  `tb_stop_restore_abort_sp1_s1004_small` failed (an MR4 read at the default
+  codes before the hold of a stopped restore). After the fix of that case
+  the 39 rows of the stop, restore, refresh-stop and sequencer unit tests
+  were run again and pass, and the CI set ran in the CI run. The other
+  regression rows were not run again on the released RTL.
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.

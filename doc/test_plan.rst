@@ -906,9 +906,10 @@ Total                                  251    6,826
 =====================================  =====  =========
 
 The CI set holds 309 of the 716 rows. The table above comes from an earlier
-run of 251 rows. In the CI run of this release, made while the regression ran
+run of 251 rows. In a CI run of this release, made while the regression ran
 on the same eight cores, the whole run used 128:19 processor-minutes and the
-test step 105:05, above its 100. The run of the release before, on an idle
+test step 105:05, above its 100. The run on the released tree, with a layout
+beside it, used 110:26 and 87:06. The run of the release before, on an idle
 machine, used 82:15 and 59:51. The same
 row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
 11.9 and 8.8 seconds), so a figure of one run is no better than a few minutes.

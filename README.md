@@ -171,16 +171,16 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured before this release's change of the window program. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | +27.0 ps, no failing endpoint, 63 endpoints inside the 80 ps margin (synthesis estimate, ideal clocks), from the refresh unit's registered interval into its owed count (36 cells) | no negative slack | `make synth-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | +45.9 ps, no failing endpoint (synthesis estimate, ideal clocks) | no negative slack | `make synth-small` |
-| Cells and registers | 351,675 and 74,080 (large), 174,789 and 37,672 (small) | | `make synth-large`, `make synth-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | released RTL: -28.3 ps on 10 endpoints (synthesis estimate, ideal clocks), from the refresh unit's interval register, which synthesis shares between channels, into another channel's owed count (35 cells), a known issue. The RTL before the last change gave +27.0 ps with no failing endpoint | no negative slack | synthesis step of `make pnr-large`, and `make synth-large` on the RTL before |
+| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +23.7 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before the last change gave +45.9 ps | no negative slack | synthesis step of `make pnr-small`, and `make synth-small` on the RTL before |
+| Cells and registers | 351,290 and 74,080 (large), 173,900 and 37,670 (small), released RTL | | synthesis step of `make pnr-large` and `make pnr-small` |
 | Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (245,014 small, 512,762 large), no router DRC violation. Small: worst setup +111.3 ps (WC) and +510.7 ps (BC), worst hold +56.5 ps (WC) and +6.9 ps (BC), 59.5% utilization. Large: worst setup +56.1 ps (WC) and +396.0 ps (BC), worst hold +65.8 ps (WC) and +8.8 ps (BC), 61.1% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: both routed netlists equivalent (macros compared at their pins), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,415 of 6,719), branches 93.4% (3,210 of 3,436), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 26:01 and 128:19 processor-minutes on 8 cores, with the regression running beside it, test step 105:05 (307 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 11:26, coverage 8:23, proofs 2:56. Not measured on two cores or on an idle machine | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 16:42 and 110:26 processor-minutes on 8 cores, with the large layout running beside it, test step 87:06 (307 passed, 0 failed, 2 known rows ran and failed as listed), coverage 8:42, proofs 2:45. Its planted-fault step failed on two table rows whose lines the last change had moved, and `make mutants-ci` passed in the same clone once they were pointed at their lines (80 killed, 28 equivalent, 2 waived). Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run`, `make mutants-ci` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -404,11 +404,11 @@ seeds, one run per row.
   `race_trk_len`). It checks every control output, and leaves out the data
   outputs that a valid, enable, select or `pready` qualifies. No ECO or
   metal-change script or patch exists for either build.
-- The test step of the CI run used 105:05 processor-minutes, above its 100,
-  in a run made while the regression ran on the same eight cores. The run
-  of the previous release on an idle machine used 59:51, and this release
-  adds about 20 CI rows. The step was not measured again on an idle machine
-  or on two cores.
+- An earlier CI run of this release, made while the regression ran on the
+  same eight cores, used 128:19 processor-minutes and 105:05 in its test
+  step, above the step's 100. The run on the released tree, with only the
+  large layout beside it, used 110:26 and 87:06. Neither was measured on an
+  idle machine or on two cores.
 - `make regress` ran every one of the 716 rows once on the RTL before the
   last change: 708 passed, the 7 listed known rows failed as listed, and
   `tb_stop_restore_abort_sp1_s1004_small` failed (an MR4 read at the default

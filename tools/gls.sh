@@ -36,14 +36,8 @@ case " $plusargs " in
     ;;
 esac
 case " $plusargs " in
-  *" +test=leave_store_abort "*)
-    echo "ERROR: $test times the result store write inside a channel, which the netlist does not keep"
-    exit 2
-    ;;
-esac
-case " $plusargs " in
-  *" +test=race_trk_len "*)
-    echo "ERROR: $test times the tracking windows inside a channel, which the netlist does not keep"
+  *" +test=race_trk_len "* | *" +test=leave_store_abort "*)
+    echo "ERROR: $test times a unit inside a channel (tracking windows or the result store write), which the netlist does not keep"
     exit 2
     ;;
 esac

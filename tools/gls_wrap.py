@@ -22,9 +22,10 @@ WATCHED_NETS = (
     "eye_res_no_eye",
 )
 # The testbench's mirror check, the race tests' window timer and the store
-# write test read these channel nets, which the flat netlist does not keep. The wrapper declares them
-# undriven so that the testbench builds, and gls.sh refuses a row that turns the
-# mirror check on or times the tracking windows.
+# write test read these channel nets, which the flat netlist does not keep. The
+# wrapper declares them undriven so that the testbench builds, and gls.sh
+# refuses a row that turns the mirror check on, times the tracking windows or
+# times the store write.
 MIRROR_STUB = [
     "  // Channel nets of the mirror check, left undriven",
     "  genvar ch;",

@@ -378,7 +378,8 @@ the reset held code. This covers a failed run with no stored set of set point
 1, and a restore of set point 1 that is stopped by its bound ``WDOG[9]`` or by a
 software abort, whether it is the restore of a start without a change, of the
 work after a change, or of a failed training. The stored set and the trained
-flag stay valid, so you recover the channel with a cold start.
+flag stay valid, so you recover the channel as after any reset hold: a cold
+start that names set point 0, then a start that names set point 1.
 
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
@@ -615,7 +616,9 @@ untrained set point above 0 and is not a cold start. It completes at the
 clock's set point without a command, with ``CH_STATE.ERR`` = 8 (untrained)
 and the failed interrupt. A cold start that names set point 1 while the clock
 runs at set point 1 is not refused. It runs as a change through set point 0
-(see "Set-point changes").
+(see "Set-point changes"). Such a change gathers only cold starts: a channel in
+MC or with a warm start keeps the gather waiting until the change gives up, and
+the warm start runs after it.
 
 A refused initialization and a gathered channel of an abandoned change report
 ``FAIL_STEP`` = 12 and leave every step status at not run (or disabled).

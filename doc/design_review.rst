@@ -804,3 +804,86 @@ and each test fails there.
      - ``stop_sp0_slots`` with and without a retrain that writes the set
        with every training step disabled: the stored slots 51 and 52 of set
        point 0 must hold set point 0's own values.
+
+Findings of the restart tests
+-----------------------------
+
+These findings came from the restart tests and the refresh unit's proofs. Each
+row that names a fix was run on the RTL before it and fails there, unless the
+row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A warm retrain at four times the nominal refresh rate is restarted for
+       1 to 6 clocks while a rank in CBT owes 4 REFab. The fall cleared the
+       count, so the 4 REFab were never sent and the rank was handed back
+       owing them, with the controller free to postpone 8 more. A restart
+       after a pull-in handed the rank back up to 9 REFab ahead.
+     - High
+     - A restart hands nothing over. The refresh unit clears its counts,
+       weights and MR4 state only at a fall that hands the channel over, and
+       the count and its timer run on through the restart.
+     - ``carry_warm_cbt``, ``carry_sp_change``, ``again_warm`` and
+       ``midchange_sp``, with the owed checker counting across restarts. The
+       refresh unit's bench and the proof ``ref_carry``.
+   * - A cold start restarted inside CBT after its device initialization
+       runs again as a warm start. The ticks of the old run's cleanup were
+       not counted, so the rank was handed back owing one REFab.
+     - Medium
+     - After a cold run the count runs from the restart's fall until the
+       sequencer accepts the new run.
+     - ``carry_cold_init`` and ``redo_cold_step`` at the three rates.
+   * - A restart whose new start is refused, or whose change gives up at the
+       gather, completed at once while the rank owed refreshes or was ahead.
+     - Medium
+     - Such a run still waits for ``ref_idle``, so it pays the count or waits
+       out the credit. The interface says so.
+     - ``redo_refused`` (owing and ahead) and ``midchange_abandon``.
+   * - A command that the block issues in the clock in which
+       ``mc_dfi_init_start`` first reads high goes out, although the
+       interface said the block sends no command while the signal is high. A
+       read burst issued then keeps its second enable clock.
+     - Low
+     - None in the RTL, which cannot see the rise before the clock edge. The
+       interface now allows the command and its data enables in the clock of
+       the rise only.
+     - The controller model and the command engine's checker fail any
+       command from the clock after the rise on. ``carry_warm_cbt`` s2003
+       and s2004 and ``again_warm`` s2151 and s2173 send one in the clock of
+       the rise.
+   * - A restart during the reset fallback's device initialization was
+       described as making the new run cold. The fallback runs its
+       initialization to its end, so the new run is warm.
+     - Low
+     - The interface and the unit specification now say that the fallback's
+       initialization is not stopped by a restart.
+     - ``carry_warm_cold``, run on the RTL with the rule in force only.
+   * - The interface counted a warm start as gathered for every set-point
+       change, while a change through set point 0 gathers only cold starts.
+     - Low
+     - The interface now says that such a change gathers only cold starts
+       and that a warm start runs after the change gives up.
+     - ``rel_cold_again`` with ``+mc_ch`` covers a channel in MC. No row
+       covers a warm start that meets such a change.
+   * - A channel restarted before the operating switch of a warm change to
+       set point 1 waits after the switch until the whole change has ended,
+       with set point 0's codes at the set point 1 clock, so refresh stays
+       closed. While another channel waits out the credit of a rank at the
+       nominal rate, a rank of the restarted channel at four times the rate
+       owes up to 19 REFab.
+     - High
+     - Not fixed. It happens on the RTL before the count change as well.
+     - ``tb_midchange_sp_s2307_large`` and ``tb_midchange_sp_s2311_large``,
+       known failures.
+   * - ``CH_STATE.STEP`` reads 15 while a warm channel waits at the operating
+       switch's barrier for a cold channel of the change, where the
+       interface gives 12.
+     - Low
+     - Not fixed.
+     - ``tb_midchange_sp_s2315_small``, a known failure.

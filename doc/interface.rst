@@ -344,7 +344,9 @@ block asks the clock unit for the set point that the initialization names.
    is in progress (an update window), it finishes that command first and
    accepts afterwards, even if ``mc_dfi_init_start`` has fallen by then.
 3. While ``mc_dfi_init_start`` stays high, the block sends no command on the
-   channel.
+   channel from the clock after the rise on. A command that the block issues
+   in the clock of the rise, before it can see the rise, still goes out with
+   the read and write data enables that belong to it.
 4. The controller lowers ``mc_dfi_init_start``. The request then reaches the
    channel's sequencer, and the channel counts as gathered for a set-point
    change.
@@ -384,19 +386,30 @@ start that names set point 0, then a start that names set point 1.
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
 rate that it reads from MR4 at the start, as the unit specification describes.
-You hand each rank over at the fall of ``mc_dfi_init_start`` with its refresh
-current, with no refresh postponed or pulled in, because the block counts from
-zero there. Before the block puts a rank into CBT or write-leveling mode, and
-before it drops CKE for the operating switch of a change, it pulls refresh in
-until the rank is ``REF_PULLIN`` REFab ahead. It hands every rank back the
-same way. It raises ``mc_dfi_init_complete`` only when no rank owes a refresh
-and no rank is still ahead, so after a pull-in it waits until the credit has
-run out, which takes at most ``REF_PULLIN`` refresh intervals. You take over
-the refresh schedule from that clock. A device reset clears the count, because
-the devices then hold no data, and from the reset to ``mc_dfi_init_complete``
-the postponement limit does not apply (a device initialization sends no
-REFab). The rank is still handed back at zero. The block does not count the time for which the
+You hand each rank over at the fall of ``mc_dfi_init_start`` that follows its
+rise outside INIT, with its refresh current (no refresh postponed or pulled
+in), because the block counts from zero there. Before the block puts a rank
+into CBT or write-leveling mode, and before it drops CKE for the operating
+switch of a change, it pulls refresh in until the rank is ``REF_PULLIN`` REFab
+ahead. It hands every rank back the same way. It raises
+``mc_dfi_init_complete`` only when no rank owes a refresh and no rank is still
+ahead, so after a pull-in it waits until the credit has run out, which takes
+at most ``REF_PULLIN`` refresh intervals. You take over the refresh schedule
+from that clock. A device reset clears the count, because the devices then
+hold no data, and from the reset to ``mc_dfi_init_complete`` the postponement
+limit does not apply (a device initialization sends no REFab). The rank is
+still handed back at zero. The block does not count the time for which the
 clock is stopped in a switch.
+
+A restart (see below) hands nothing over, because you cannot refresh while the
+block holds the channel. The block counts on through it, so whatever a rank
+owes or is ahead at the restart's fall is still owed or ahead afterwards. When
+the run that starts over is a cold start and the new run is warm, the block
+counts from the restart's fall, also while the old run still cleans up. A run
+after a restart that the block refuses, or that ends with an abandoned change,
+therefore still sends the REFab owed, or waits out the credit, before it
+completes. The block sends no REFab while ``mc_dfi_init_start`` is high, so
+keep a restart's pulse short.
 
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
@@ -408,7 +421,11 @@ ended, unless the block refuses it, which it does after the operating switch.
 Before the operating switch of a change to set point 1, the abort
 leaves the channel with its devices in reset, as any abort there does. A
 restart before the device initialization has completed makes the new run a
-cold start again.
+cold start again. The device initialization of the reset fallback is the
+exception: a restart does not stop it, so it runs to its end and the new run
+is warm. A rise from the clock in which the sequencer has finished
+the run on is no restart. The block then completes the run, raises
+``mc_dfi_init_complete`` for one clock and accepts the new initialization.
 
 Set points and the clock
 ------------------------

@@ -905,12 +905,11 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 309 of the 716 rows. The table above comes from an earlier
-run of 251 rows. In a CI run of this release, made while the regression ran
-on the same eight cores, the whole run used 128:19 processor-minutes and the
-test step 105:05, above its 100. The run on the released tree, with a layout
-beside it, used 110:26 and 87:06. The run of the release before, on an idle
-machine, used 82:15 and 59:51. The same
+The CI set holds 333 of the 801 rows. The table above comes from an earlier
+run of 251 rows. The CI run of this release, on an idle eight-core machine,
+used 78:34 processor-minutes and 60:44 in the test step. A run of an earlier
+release made while the regression ran on the same cores used 128:19 and
+105:05, above the test step's 100. The same
 row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
 11.9 and 8.8 seconds), so a figure of one run is no better than a few minutes.
 Every top-level row also spends about 3 processor seconds in the simulator's
@@ -1448,8 +1447,13 @@ Refresh in warm runs
 A warm run starts with every rank's refresh current and must hand every rank
 back the same way. ``pgw_owed_chk``, which a row turns on with ``+owed_chk``,
 checks this from the DFI side. In the first clock in which
-``dfi_init_start`` is low after being high it sets each rank's count to zero.
-It then counts in quarters of ``T_REFI`` at the set point that the clock runs
+``dfi_init_start`` is low after a rise outside INIT it sets each rank's count
+to zero. A rise while the run is open and before ``dfi_init_complete`` is a
+restart, and the count and its quarter timer go on through it, except that
+after a cold run the count starts at the restart's fall. The checker decides
+whether the run after a restart is cold from the start rules (the cold-start
+mark written over APB and a device initialization that has not completed),
+never from the design. It counts in quarters of ``T_REFI`` at the set point that the clock runs
 at, adds the weight of the device's MR4 refresh-rate field at each quarter
 tick (1 at the nominal rate or slower, 2 at twice and 4 at four times the
 nominal rate) and takes 4 off for each REFab to the rank with CKE high. A
@@ -1461,7 +1465,8 @@ pulled-in REFab makes the count negative. The checker fails
 * in the first clock in which a rank is ahead by more than ``REF_PULLIN``
   whole refreshes (entry 0xB3),
 * when ``dfi_init_complete`` rises with a whole refresh owed or a whole
-  refresh of credit left.
+  refresh of credit left,
+* on a REFab while ``dfi_init_start`` is high, past the clock of its rise.
 
 Whole refreshes are rounded toward zero. The block weighs every tick as 4
 until its MR4 value has returned, so at the nominal and twice the nominal rate
@@ -1930,6 +1935,107 @@ set point 0 clock it went out with set point 0's trained codes (CA 60 70 68
 ``DEFAULT_CODE``. The ``stop_copy_step`` rows kept their set point 1 eyes
 within 6 to 14 taps of the default code until then.
 
+Restart tests
+-------------
+
+A restart raises ``dfi_init_start`` again while the channel is in INIT and
+the run has not finished. These tests restart runs at chosen points and judge
+the refresh count across the restart with ``pgw_owed_chk`` (every row has
+``+owed_chk``) and with a count of their own, which follows the interface's
+warm-start refresh paragraphs from the ports and the device models. Each test
+fails unless its case was reached, for example a rank owing the asked number
+of REFab in CBT at the restart's fall. The controller model fails any command
+of the block from the clock after a rise on while ``dfi_init_start`` stays
+high, and the device models' refresh check now carries a rank's state across a
+restart's fall.
+
+==========================  ==========================================================
+Test                        What it shows
+==========================  ==========================================================
+``carry_warm_cbt``          a warm retrain at set point 0 restarted for 1 to 6 clocks
+                            while a rank is in CBT owing ``+owed`` REFab (1, 4 and 8
+                            with ``REF_POSTPONE`` 12), or just after the entry's
+                            pull-in (``+ahead``, at every rate). The REFab owed at the
+                            fall must still be paid and every rank handed back at zero.
+                            The CH_STATE, the devices out of CBT, the stored set and
+                            the PHY codes after the restore are checked as well
+``carry_cold_init``         a cold start restarted inside CBT after its device
+                            initialization, so that the new run is warm and the count
+                            runs from the restart's fall, through about 200 clocks of
+                            the old run's cleanup
+``carry_sp_change``         a warm change to set point 1 in which one channel restarts
+                            right after its first REFab. No rank may end more than
+                            ``REF_PULLIN`` ahead after the operating switch's pull-in
+``carry_warm_cold``         a warm retrain that ends in the reset fallback after a
+                            cleanup timeout, restarted 1 to 8 clocks after the
+                            fallback's second ``RST_HI``. The fallback's device
+                            initialization must run to its end and the new run must
+                            be warm, refresh and hand back at zero
+``again_warm``              restarts of warm runs in every training step (CBT, write
+                            leveling, read gate, read and write DQ, both VREF sweeps),
+                            in a plain restore and a restore with re-acquire, in a
+                            credit wait before ``dfi_init_complete``, two and three
+                            restarts in one run, and pulses of 1 to 6 clocks or one
+                            that outlasts the cleanup, with the rank owing, at zero,
+                            ahead or pulled in, at the nominal, twice and four times
+                            the nominal rate, while the other channel runs its own
+                            warm run
+``redo_cold_devinit``       a restart inside a cold start's device initialization,
+                            after which the new run is cold again and no REFab goes
+                            out
+``redo_cold_step``          a cold start restarted in CBT, write leveling, read gate
+                            or read DQ after its device initialization, at the three
+                            rates
+``redo_mark``               a write of ``CTRL.COLD_START`` during a warm run, which is
+                            refused, so the run after a restart stays warm
+``redo_refused``            a restart whose new start names an untrained set point 1,
+                            with the rank owing or ahead. The refused run must still
+                            hand the rank back at zero
+``redo_finish``             rises in every clock from a few clocks before the run
+                            finishes up to ``dfi_init_complete``. From the clock of the
+                            sequencer's finish on a rise is no restart,
+                            ``dfi_init_complete`` is high for one clock and the count
+                            of the next run starts at zero. The test takes the
+                            finish clock from the sequencer's done signal inside the
+                            channel, which the ports do not show
+``redo_abort``              a restart in the cleanup of a software abort and in the
+                            restore after it
+``redo_wdog``               a restart after a restore stopped by ``WDOG[9]``
+``redo_credit``             a restart while the rank waits out its credit
+``midchange_sp``            one channel restarted in each phase of a warm change to
+                            set point 1 (gather, the barrier wait with CKE high, the
+                            operating switch's pull-in, the restore after the switch,
+                            right after its first REFab) and in a change to set point
+                            0, at rates that differ per rank in the large build. The
+                            other channels' counts must be left alone, and the
+                            restarted channel must complete after the switch with the
+                            stored set's codes
+``midchange_abandon``       a restart in a change that gives up at the gather, with a
+                            REFab owed or credit left at the restart's fall. The run
+                            must still pay or wait out the count before it completes
+==========================  ==========================================================
+
+The rows are numbered by seed, 2001 to 2042 for ``carry_``, 2111 to 2193 for
+``again_``, 2201 to 2270 for ``redo_`` and 2301 to 2315 for ``midchange_``.
+One or two small rows of each test are in the CI set, with
+``tb_midchange_sp_s2301_large``, and the rest are regression rows. On the RTL
+before the count was kept across a restart, every row of a case with a
+non-zero count at the restart's fall failed, and the rows that restart at zero
+passed. Three rows are known failures: ``tb_midchange_sp_s2307_large`` and
+``tb_midchange_sp_s2311_large``, where a restarted channel waits after the
+operating switch for the end of the change with refresh closed and a rank at
+four times the rate owes more than ``REF_POSTPONE``, and
+``tb_midchange_sp_s2315_small``, where ``CH_STATE.STEP`` reads 15 instead of
+12 while a channel waits at the operating switch's barrier.
+
+The refresh unit's bench (``seq_ref_unit`` rows 1 to 8, both builds) drives
+``dfi_init_restart`` and ``seq_init_accept`` as ``pgw_dfi`` and the sequencer do,
+with restarts of warm and cold runs, falls on a tick, a paid REFab or an MR4
+response, gaps before the accept and a second restart before it, and matches
+its reference model of the count in every clock. It fails on copies of the
+unit with ``dfi_init_restart`` tied low, ``seq_init_accept`` tied low, or
+either one clock late (the late accept in four of the eight rows).
+
 Cover points
 ------------
 
@@ -1956,6 +2062,8 @@ Cover points
   VREF(DQ) probe (``kill_dqt``).
 * REFab in a warm retrain at four times the nominal rate, none in a cold
   start, and a write-leveling leave for refresh.
+* A restart's fall while the refresh count runs with a rank owing or ahead
+  (``c_restart_fall`` in ``pgw_seq_ref_chk``).
 
 Coverage
 --------
@@ -2135,58 +2243,100 @@ and logs to ``build/formal``. A proof passes only when SymbiYosys reports a
 pass. A failed assertion, an undecided result, a time-out, a missing tool or
 a task that does not build fails the run. A proof listed as ``known`` is run
 and reported without failing the run, and a ``known`` proof that passes fails
-the run until its row is changed. No proof is listed as ``known``.
+the run until its row is changed. Two proofs of the refresh unit are listed as
+``known`` (see below).
 
 Every proof in the table is complete. PDR found an invariant, or k-induction
 closed at the depth given, so each property holds for every input sequence of
 any length that keeps to the assumptions. Run times are wall-clock on a shared
-eight-core machine with two proofs at a time. The whole run of 39 proofs took
-325 seconds and used 339 processor seconds by the solvers' own count.
+eight-core machine with two proofs at a time. In the CI run on eight cores
+the whole list of 45 proofs took 32 seconds and 3:41 processor-minutes.
 
-==================  ===============  ===============================================  ==========  ==================  ========
-Proof               Unit             Property                                         Size        Engine              Run time
-==================  ===============  ===============================================  ==========  ==================  ========
-``dfi_mux_stage``   ``pgw_dfi_mux``  The PHY bus is the controller's bus of the        one rank    k-induction, 20     9 s
-                                     previous clock in MC and the engine's bus of
-                                     the previous clock otherwise, read data passes
-                                     in one clock, a block read never returns to
-                                     the controller, and the bus is idle in reset
-``dfi_mux_reads``   ``pgw_dfi_mux``  While the controller has read phases in flight   one rank    k-induction, 6      3 s
-                                     and no block read is out, every PHY return
-                                     reaches the controller in the next clock,
-                                     outside MC with none in flight nothing does,
-                                     and no valid phase is invented
-``dly_window``      ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
-                                     in the previous clock
-``dly_limit_*``     ``pgw_dly``      While an apply with step limit is in flight,     one rank    PDR                 7-20 s
-                                     and in the clock after its answer, a write DQ
-                                     code moves by at most ``STEP_LIMIT`` in a clock
-``dly_total_*``     ``pgw_dly``      The same for the whole move since the request    one rank    PDR                 36 s
-                                     was taken
-``dly_port``        ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
-                                     without an accepted request
-``seq_arb_small``   ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
-                                     held while asked for, none new during a          channels
-                                     change, a grant whenever one is asked for and
-                                     none is blocked, and no waiting channel passed
-                                     over ``NUM_CH`` times
-``seq_arb_large``   ``pgw_seq_arb``  As ``seq_arb_small``                             four        PDR                 2 s
-                                                                                      channels
-``edge_bound``      ``pgw_edge``     No lane is probed more than ``B`` times in a     two lanes   k-induction, 8      3 s
-                                     search, a search issues at most ``B`` probes,
-                                     and every probe holds only enabled lanes of a
-                                     running search
-``csr_apb``         ``pgw_csr``      ``pready`` only in an access phase, so one       two         PDR                 4 s
-                                     response per transfer, ``pslverr`` only with     channels,
-                                     ``pready``, a write with no wait state, a        one rank
-                                     register read with exactly one, a row-store
-                                     read with exactly two, a results read with at
-                                     least two and a map read with at least three
-``eye_queue``       ``pgw_eye``      A channel is locked exactly while its job is     two         k-induction, 6      3 s
-                                     queued or running, a done pulse ends only a      channels
-                                     job that was accepted and not cancelled, and
-                                     at most one done comes in a clock
-==================  ===============  ===============================================  ==========  ==================  ========
+====================  ===============  ===============================================  ==========  ==================  ========
+Proof                 Unit             Property                                         Size        Engine              Run time
+====================  ===============  ===============================================  ==========  ==================  ========
+``dfi_mux_stage``     ``pgw_dfi_mux``  The PHY bus is the controller's bus of the        one rank    k-induction, 20     9 s
+                                       previous clock in MC and the engine's bus of
+                                       the previous clock otherwise, read data passes
+                                       in one clock, a block read never returns to
+                                       the controller, and the bus is idle in reset
+``dfi_mux_reads``     ``pgw_dfi_mux``  While the controller has read phases in flight   one rank    k-induction, 6      3 s
+                                       and no block read is out, every PHY return
+                                       reaches the controller in the next clock,
+                                       outside MC with none in flight nothing does,
+                                       and no valid phase is invented
+``dly_window``        ``pgw_dly``      No PHY code changes unless the window was open   one rank    PDR                 25 s
+                                       in the previous clock
+``dly_limit_*``       ``pgw_dly``      While an apply with step limit is in flight,     one rank    PDR                 7-20 s
+                                       and in the clock after its answer, a write DQ
+                                       code moves by at most ``STEP_LIMIT`` in a clock
+``dly_total_*``       ``pgw_dly``      The same for the whole move since the request    one rank    PDR                 36 s
+                                       was taken
+``dly_port``          ``pgw_dly``      One request at a time, and no response           one rank    PDR                 3 s
+                                       without an accepted request
+``seq_arb_small``     ``pgw_seq_arb``  At most one grant, only to an asking channel,    two         PDR                 2 s
+                                       held while asked for, none new during a          channels
+                                       change, a grant whenever one is asked for and
+                                       none is blocked, and no waiting channel passed
+                                       over ``NUM_CH`` times
+``seq_arb_large``     ``pgw_seq_arb``  As ``seq_arb_small``                             four        PDR                 2 s
+                                                                                        channels
+``edge_bound``        ``pgw_edge``     No lane is probed more than ``B`` times in a     two lanes   k-induction, 8      3 s
+                                       search, a search issues at most ``B`` probes,
+                                       and every probe holds only enabled lanes of a
+                                       running search
+``csr_apb``           ``pgw_csr``      ``pready`` only in an access phase, so one       two         PDR                 4 s
+                                       response per transfer, ``pslverr`` only with     channels,
+                                       ``pready``, a write with no wait state, a        one rank
+                                       register read with exactly one, a row-store
+                                       read with exactly two, a results read with at
+                                       least two and a map read with at least three
+``eye_queue``         ``pgw_eye``      A channel is locked exactly while its job is     two         k-induction, 6      3 s
+                                       queued or running, a done pulse ends only a      channels
+                                       job that was accepted and not cancelled, and
+                                       at most one done comes in a clock
+``ref_carry``         ``pgw_seq_ref``  At a restart's fall each rank's count becomes    two ranks   k-induction, 2      2 s
+                                       the count before with that clock's tick (if
+                                       the count runs), paid REFab and MR4 surplus
+                                       taken in turn, while it is below 251, and at
+                                       every other fall it is zero in the next clock.
+                                       Weights and MR4 state are kept at a restart's
+                                       fall and reset at a hand-over, and the timer
+                                       is kept at a restart's fall when the count
+                                       runs
+``ref_one_sum``       ``pgw_seq_ref``  With each weight at 1, 2 or 4 and the count      two ranks   k-induction, 1      1 s
+                                       below 251, the one-sum update equals the tick,
+                                       the paid REFab and the surplus taken in turn,
+                                       each held at the ceiling and the pull-in floor
+``ref_bounds``        ``pgw_seq_ref``  The stored count and the count that the          two ranks   k-induction, 2      1 s
+                                       arbiter reads stay between ``-4*REF_PULLIN``
+                                       and 255
+``ref_step_pullin``   ``pgw_seq_ref``  With ``REF_PULLIN`` of 1 or more, the update     two ranks   k-induction, 3      2 s
+                                       in every clock equals the three taken in turn
+                                       while the count is below 251
+====================  ===============  ===============================================  ==========  ==================  ========
+
+The refresh unit's proofs take the table entries that the unit reads as
+constant from reset, ``dfi_init_restart`` and ``seq_init_accept`` as one-clock
+pulses (a restart pulse only after a clock with ``mc_dfi_init_start`` high),
+and no command taken while ``mc_dfi_init_start`` is high. Their model of the
+weights and the MR4 surplus follows the arbiter's commands at the port, and the
+tick is the unit's own timer compare. Each proof fails on a copy of the unit
+with the count cleared at every fall, the timer, the weights or the MR4 state
+reset at every fall, the floor dropped from the sum or from the arbiter's read,
+the surplus doubled or the ceiling at 256.
+
+Two further proofs fail and are listed as ``known``. ``ref_carry_ceiling`` is
+``ref_carry`` without its limit of 251. In 76 clocks from reset it reaches a
+restart's fall at a count of 255 that meets the give-back of 63 ticks weighed
+as 4, where the one-sum update gives 67 and the in-turn rule 66. The RTL
+keeps the single sum on purpose, and no run reaches the ceiling below the
+postponement limit. ``ref_step`` is ``ref_step_pullin`` with ``REF_PULLIN`` 0
+allowed. The arbiter then takes a REFab in the clock of a hand-over, which
+lands at a count of 0, is held at the floor and takes the next tick of 4 with
+it. That needs refresh open at a hand-over, which the sequencer does not allow
+(no warm run is open when the controller hands the channel over), but no proof
+of the whole channel shows it.
 
 There is one ``dly_limit`` proof for each of the 18 write DQ and DBI lanes,
 ``dly_limit_dq0`` to ``dly_limit_dq15``, ``dly_limit_dbi0`` and

@@ -509,7 +509,8 @@ completes.
 
 Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run
-at once with the untrained code, without a command. Every other request raises
+at once with the untrained code, without a command other than the refresh
+that a restart left owed (see "End of a run"). Every other request raises
 ``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
 shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start,
 and ``seq_join_borrow`` with a join whose run needs the borrowed CBT step.
@@ -640,7 +641,8 @@ and ``pgw_dfi`` owes no response, and it ignores every response meant for the
 killed unit. Then it restores the snapshot and runs the device
 initialization of step 1, whose program here begins with an extra ``RST_LO``
 for ``T_INIT1`` and ``RST_HI``. It clears the trained flags of both set points
-and ends the run as failed with the cleanup timeout code.
+and ends the run as failed with the cleanup timeout code. A restart during
+this initialization takes effect once it has ended, so the new run is warm.
 
 The FSP copy step runs under ``WDOG[10]`` as described below.
 
@@ -946,12 +948,24 @@ The unit keeps one quarter timer per channel and one signed count per rank, in
 quarters of a refresh interval. A quarter is ``Q = floor(T_REFI / 4)`` clocks
 (0 acts as 1), with ``T_REFI`` of the set point that the clock runs at. In the
 first clock in which ``mc_dfi_init_start`` is low after being high, the timer
-and every count are zero. In each later clock the timer advances by one, and a
-clock in which it reaches ``Q`` is a tick, after which it starts again from
-zero. Clocks for which the DFI clock is stopped in a switch are not counted.
+and every count are zero, unless that fall ends a restart. A restart is a rise
+that ``pgw_dfi`` reports as ``dfi_init_restart``, which it does in INIT before
+the sequencer has finished the run. At a restart's fall the counts, the
+weights and the ticks weighed as 4 are kept, and the timer is kept as well
+when the count runs in that clock. Otherwise the timer starts again from zero
+there. In each later clock the timer advances by one, and a clock in which it
+reaches ``Q`` is a tick, after which it starts again from zero. Clocks for
+which the DFI clock is stopped in a switch are not counted.
 
-At each tick of a warm run the count of every rank grows by the weight of the
-rank's refresh rate, and each REFab sent to the rank lowers it by 4. The rank
+The count runs in every clock of a warm run (``seq_warm``). Across a restart it
+also runs from ``dfi_init_restart`` on when the run that starts over is warm,
+and from the restart's fall on when it is cold, up to the clock in which the
+sequencer accepts the new run. From then on it runs only if the new run is
+warm. A new cold run therefore keeps the count until its device reset clears
+it.
+
+At each tick while the count runs, the count of every rank grows by the weight
+of the rank's refresh rate, and each REFab sent to the rank lowers it by 4. The rank
 owes ``floor(count / 4)`` refreshes while the count is positive and is ahead
 while it is negative. The count saturates at 255, never falls below
 ``-4*A``, where ``A`` is ``REF_PULLIN`` (entry 0xB3, 8 for LPDDR4), and is held
@@ -970,14 +984,15 @@ field ``F_REF_RATE``.
 The block never stretches the interval beyond ``4*Q``, which every device
 state allows. At the first tick of a warm run, before any REFab, the unit
 reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
-weights for the run. The pull-in of an operating switch reads them as well
+weights for the run. It reads them again at the first tick of a warm run after
+a restart's fall, and keeps the old weights until the values return. The pull-in of an operating switch reads them as well
 when the first tick has not yet come, because after a change to set point 1
 refresh opens before the restore has applied the read codes. A run shorter than ``Q``, such as a plain restore,
 therefore sends no command of the unit. Until a rank's value has returned,
 its weight is 4, so the first tick always makes one refresh owed. In the
 clock after the value returns, the unit takes back the surplus of every tick
 that it weighed as 4 before (up to 63 ticks), so the count then follows the rank's weight from
-the start of the run. A device reset drops the ticks before it from that
+the hand-over. A device reset drops the ticks before it from that
 surplus, because the count was cleared. The
 value is taken from the response as ``f = (data >> lowest) & mask``, with
 the field descriptor's lowest bit and width. Keep the temperature steady
@@ -1065,7 +1080,7 @@ End of a run
 ~~~~~~~~~~~~
 
 Before ``mc_dfi_init_complete`` rises, the sequencer waits until
-``ref_idle`` is high. ``ref_idle`` is high when the arbiter no longer holds
+``ref_idle`` is high, also in a refused run and after ``clk_fail``. ``ref_idle`` is high when the arbiter no longer holds
 the port, no rank with its CKE high owes a refresh or still has its MR4 value
 to read, no such rank is ahead, and no tick falls within ``T_RFCAB + 16``
 clocks. The last condition keeps a tick out of the class gap that still runs
@@ -1076,18 +1091,22 @@ that needs no command. A restore with re-acquire waits for ``ref_idle`` before
 the re-acquire, so that the offset is measured on the devices as the
 controller gets them. The controller thus gets the devices back at zero. A
 run that starts over because ``mc_dfi_init_start`` rose again does not wait,
-and its refresh count starts again from zero at the next fall.
+and its count goes on into the new run as described under "Owed count".
 
 Guarantee
 ~~~~~~~~~
 
-Count as above from the fall of ``mc_dfi_init_start`` of a warm start, with
-each rank's weight taken from its MR4 field at each tick. A rank then owes at
-most ``P`` refreshes and is at most ``A`` ahead in every clock of the run, and
-its count lies between -3 and 3 quarters when ``mc_dfi_init_complete`` rises.
-The first bound holds as long as the table's ``B`` covers the way backs and a
-leave of CBT takes fewer than ``Q`` clocks. A warm run never waits through a borrowed CBT step,
-because the coordinator gives up a change that would gather it with one. The testbench checks these bounds on every warm
+Count as above from the fall of ``mc_dfi_init_start`` that hands a warm start
+over, on through every restart (from its fall when the run that starts over is
+cold), with each rank's weight taken from its MR4 field at each tick. A rank
+then owes at most ``P`` refreshes and is at most ``A`` ahead in every clock of
+the run, and its count lies between -3 and 3 quarters when
+``mc_dfi_init_complete`` rises. The first bound holds as long as the table's
+``B`` covers the way backs, a leave of CBT takes fewer than ``Q`` clocks and a
+restart's pulse is short, because no REFab goes out while
+``mc_dfi_init_start`` is high. A warm run never waits through a borrowed CBT
+step, because the coordinator gives up a change that would gather it with one.
+The testbench checks these bounds on every warm
 start of the refresh tests.
 
 Ports
@@ -1100,6 +1119,8 @@ Port                       Dir    Width        Description
 ``clk_sp``                 in     1            set point that the clock runs at
 ``clk_sw_busy``            in     1            a switch is in flight
 ``mc_dfi_init_start``      in     1            controller's initialization request
+``dfi_init_restart``       in     1            ``pgw_dfi`` took a rise as a restart
+``seq_init_accept``        in     1            the sequencer accepts a run
 ``seq_warm``               in     1            a warm run is in progress
 ``seq_ref_open``           in     1            the sequencer allows a command of the arbiter
 ``seq_own_eng``            in     1            the sequencer holds the engines itself

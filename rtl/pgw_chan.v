@@ -827,6 +827,8 @@ module pgw_chan (
       .clk_sp(clk_sp),
       .clk_sw_busy(clk_sw_busy),
       .mc_dfi_init_start(mc_dfi_init_start),
+      .dfi_init_restart(dfi_init_restart),
+      .seq_init_accept(chan_init_accept),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
       .seq_own_eng(seq_owner == PGW_OWNER_SEQ),

@@ -7,6 +7,8 @@ module pgw_seq_ref (
     clk_sp,
     clk_sw_busy,
     mc_dfi_init_start,
+    dfi_init_restart,
+    seq_init_accept,
     seq_warm,
     seq_ref_open,
     seq_own_eng,
@@ -59,6 +61,8 @@ module pgw_seq_ref (
   input wire clk_sp;
   input wire clk_sw_busy;
   input wire mc_dfi_init_start;
+  input wire dfi_init_restart;
+  input wire seq_init_accept;
 
   // Sequencer state
   input wire seq_warm;
@@ -167,12 +171,21 @@ module pgw_seq_ref (
   // Scale the limits to quarters
   wire signed [SUM_W-1:0] limit_quarters = $signed({5'd0, postpone, 2'd0});
   wire signed [COUNT_W-1:0] pull_floor_next = -$signed({4'd0, pullin, 2'd0});
-  reg signed [COUNT_W-1:0] pull_floor_q;
-  reg signed [COUNT_W-1:0] pull_short_q;
+
+  // Keep a copy of the set point's registers in every channel. Each channel
+  // loads the same values, and one copy shared by all channels would put the
+  // far channels' count loops behind a single long net.
+  (* keep *) reg [QTR_W-1:0] quarter_q;
+  (* keep *) reg [QTR_W-1:0] lead_q;
+  (* keep *) reg window_q;
+  (* keep *) reg signed [COUNT_W-1:0] pull_floor_q;
+  (* keep *) reg signed [COUNT_W-1:0] pull_short_q;
 
   reg [ARB_W-1:0] arb_q;
   reg init_start_q;
-  reg init_fall_q;
+  reg restart_q;
+  reg carry_q;
+  reg hand_fall_q;
   reg [NUM_RANK-1:0] pay_q;
   reg [NUM_RANK-1:0] pay_next;
   wire [NUM_RANK*COUNT_W-1:0] count_view;
@@ -185,9 +198,6 @@ module pgw_seq_ref (
   reg own_sent_q;
   reg entered_q;
   reg tick_near_q;
-  reg [QTR_W-1:0] quarter_q;
-  reg [QTR_W+1:0] span_q;
-  reg window_q;
   reg [NUM_RANK*WEIGHT_W-1:0] weight_q;
   reg [NUM_RANK-1:0] read_due_q;
   reg [NUM_RANK*COUNT_W-1:0] count_next;
@@ -204,8 +214,15 @@ module pgw_seq_ref (
   reg [UNREAD_W+WEIGHT_W-1:0] back_x2_next;
   reg [UNREAD_W+WEIGHT_W-1:0] back_x3_next;
 
-  // Find the start of a run and the ticks
+  // Find the start of a run and the ticks. A restart's fall hands nothing
+  // over, because the controller cannot refresh while the block holds the
+  // channel, so the count runs on from a warm run into the next one. After a
+  // cold run it runs from the restart's fall.
   wire init_fall = init_start_q & ~mc_dfi_init_start;
+  wire restart_fall = init_fall & (restart_q | dfi_init_restart);
+  wire hand_fall = init_fall & ~restart_fall;
+  wire count_run = seq_warm | carry_q;
+  wire timer_zero = hand_fall | (restart_fall & ~count_run);
 
   // Leave the fall out of the tick, because every register that a tick moves
   // gives the fall priority, and the controller's input would otherwise run
@@ -215,40 +232,50 @@ module pgw_seq_ref (
   // Find a tick that would fall before the controller gets the channel back.
   // The hand-back waits past it, because the last class gap (at most T_RFCAB)
   // still runs after the sequencer ends and a tick there would leave a refresh
-  // owed. A quarter too short for the gap gets no such wait.
+  // owed. A quarter too short for the gap gets no such wait. The timer is
+  // compared with the quarter less the gap, which is exact whenever the window
+  // is open, because the gap is then shorter than the quarter, and keeps the
+  // adder out of the timer's path.
   wire [QTR_W+1:0] span = {2'b00, rfcab[QTR_W-1:0]} + HAND_GUARD;
-  wire [QTR_W+1:0] near_end = {2'b00, timer_q} + span_q;
-  wire tick_near = window_q & (near_end >= {2'b00, quarter_q});
+  wire [QTR_W-1:0] lead = quarter - span[QTR_W-1:0];
+  wire tick_near = window_q & (timer_q >= lead_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_start_q <= 1'b0;
-      init_fall_q <= 1'b0;
+      restart_q <= 1'b0;
+      carry_q <= 1'b0;
+      hand_fall_q <= 1'b0;
       asked_q <= 1'b0;
       timer_q <= {QTR_W{1'b0}};
       tick_near_q <= 1'b0;
       quarter_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
       pull_floor_q <= {COUNT_W{1'b0}};
       pull_short_q <= ONE_REF;
-      span_q <= {(QTR_W + 2) {1'b0}};
+      lead_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
       window_q <= 1'b0;
     end else begin
-      tick_near_q  <= tick_near;
+      tick_near_q <= tick_near;
 
-      // Register the set point's interval and gap, which the clock select
-      // reaches late in every channel, and the pull-in floor. They change only
-      // at a switch or a table write, which waits until every channel is idle.
+      // Register the set point's interval and the timer's lead on the gap,
+      // which the clock select reaches late in every channel, and the pull-in
+      // floor. They change only at a switch or a table write, which waits until
+      // every channel is idle.
       quarter_q <= quarter;
-      span_q <= span;
+      lead_q <= lead;
       pull_floor_q <= pull_floor_next;
       pull_short_q <= pull_floor_next + ONE_REF;
       window_q <= {2'b00, quarter} > span + HAND_GUARD;
 
       init_start_q <= mc_dfi_init_start;
-      init_fall_q  <= init_fall;
+      hand_fall_q <= hand_fall;
+      if (init_fall) restart_q <= 1'b0;
+      else if (dfi_init_restart) restart_q <= 1'b1;
+      if (hand_fall || seq_init_accept) carry_q <= 1'b0;
+      else if (restart_fall || (dfi_init_restart && seq_warm)) carry_q <= 1'b1;
       if (init_fall || !seq_warm) asked_q <= 1'b0;
       else if (tick || seq_ref_pull) asked_q <= 1'b1;
-      if (init_fall || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
+      if (timer_zero || tick) timer_q <= {{(QTR_W - 1) {1'b0}}, 1'b1};
       else timer_q <= timer_q + 1'b1;
     end
   end
@@ -368,7 +395,7 @@ module pgw_seq_ref (
   wire [2:0] rate = rate_shifted[2:0] & rate_mask;
   wire [WEIGHT_W-1:0] rate_weight = (rate <= 3'd3) ? WEIGHT_1X : ((rate == 3'd4) ? WEIGHT_2X : WEIGHT_4X);
 
-  // Read every count as zero in the clock after the fall instead of clearing
+  // Read every count as zero in the clock after a hand-over instead of clearing
   // it at the fall, and take a sent REFab off in the clock after it is sent,
   // to keep the controller's input and the engine's ready out of the count's
   // adders. Every reader sees the same count as with both applied at once.
@@ -377,7 +404,7 @@ module pgw_seq_ref (
     for (v = 0; v < NUM_RANK; v = v + 1) begin : g_view
       wire signed [COUNT_W-1:0] stored = $signed(count_q[v*COUNT_W+:COUNT_W]);
       wire signed [COUNT_W-1:0] paid = (stored - ONE_REF < pull_floor_q) ? pull_floor_q : stored - ONE_REF;
-      assign count_view[v*COUNT_W+:COUNT_W] = init_fall_q ? {COUNT_W{1'b0}} : (pay_q[v] ? paid : stored);
+      assign count_view[v*COUNT_W+:COUNT_W] = hand_fall_q ? {COUNT_W{1'b0}} : (pay_q[v] ? paid : stored);
     end
   endgenerate
 
@@ -389,13 +416,16 @@ module pgw_seq_ref (
   // reaches only the weight.
   wire ref_sent = send_go & ~sel_read_q;
   wire read_back = rsp_mine & sel_read_q;
-  wire grow = tick & seq_warm;
+  wire grow = tick & count_run;
   reg signed [COUNT_W-1:0] held;
   reg signed [COUNT_W-1:0] base;
   reg lower;
   reg signed [WIDE_W-1:0] grown;
   reg signed [WIDE_W-1:0] taken;
-  reg signed [WIDE_W-1:0] sum;
+  reg signed [WIDE_W-1:0] sum_still;
+  reg signed [WIDE_W-1:0] sum_grown;
+  reg signed [COUNT_W-1:0] held_still;
+  reg signed [COUNT_W-1:0] held_grown;
   reg [UNREAD_W-1:0] unread;
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x2;
   reg [UNREAD_W+WEIGHT_W-1:0] unread_x3;
@@ -404,13 +434,26 @@ module pgw_seq_ref (
   reg mine;
   integer k;
 
+  // Hold a sum between the pull-in floor and the ceiling
+  function signed [COUNT_W-1:0] clamp;
+    input signed [WIDE_W-1:0] value;
+    input floored;
+    input signed [COUNT_W-1:0] low;
+    begin
+      if (value > $signed({{(WIDE_W - COUNT_W) {1'b0}}, COUNT_MAX})) clamp = COUNT_MAX;
+      else if (floored && (value < $signed({{(WIDE_W - COUNT_W) {low[COUNT_W-1]}}, low})))
+        clamp = low;
+      else clamp = value[COUNT_W-1:0];
+    end
+  endfunction
+
   always @* begin
     back_x2_next = back_x2_q;
     back_x3_next = back_x3_q;
     for (k = 0; k < NUM_RANK; k = k + 1) begin
       mine = (NUM_RANK == 1) || (sel_rank_q == k[0]);
-      base = init_fall_q ? {COUNT_W{1'b0}} : $signed(count_q[k*COUNT_W+:COUNT_W]);
-      lower = pay_q[k] && !init_fall_q;
+      base = hand_fall_q ? {COUNT_W{1'b0}} : $signed(count_q[k*COUNT_W+:COUNT_W]);
+      lower = pay_q[k] && !hand_fall_q;
 
       // Pay one refresh in the next clock's view, never past the pull-in limit
       pay_next[k] = ref_sent && mine && phy_dfi_reset_n;
@@ -427,30 +470,31 @@ module pgw_seq_ref (
       rank_weight = weight_q[k*WEIGHT_W+:WEIGHT_W];
       surplus = (rank_weight == WEIGHT_1X) ? back_x3_q :
           ((rank_weight == WEIGHT_2X) ? back_x2_q : {(UNREAD_W + WEIGHT_W) {1'b0}});
-      give_back_next[k] = read_back && mine && !init_fall && phy_dfi_reset_n;
+      give_back_next[k] = read_back && mine && !hand_fall && phy_dfi_reset_n;
 
       // Add the tick and take off the paid refresh and the surplus in one sum,
       // which is then held between the pull-in floor and the ceiling. A single
       // sum keeps the count's loop to one adder. It differs from applying the
       // three in turn only within four quarters of the ceiling, which no run
-      // reaches below the postponement limit.
-      grown = grow ? {{(WIDE_W - WEIGHT_W) {1'b0}}, rank_weight} : {WIDE_W{1'b0}};
+      // reaches below the postponement limit. The sum is formed and held both
+      // with and without the tick, and the tick picks one at the end, so the
+      // timer's compare does not run through the adder.
+      grown = {{(WIDE_W - WEIGHT_W) {1'b0}}, rank_weight};
       taken = (lower ? $signed(ONE_WIDE) : {WIDE_W{1'b0}}) +
           (give_back_q[k] ? $signed({{(WIDE_W - UNREAD_W - WEIGHT_W) {1'b0}}, surplus}) :
           {WIDE_W{1'b0}});
-      sum = $signed({{(WIDE_W - COUNT_W) {base[COUNT_W-1]}}, base}) + grown - taken;
-      if (sum > $signed({{(WIDE_W - COUNT_W) {1'b0}}, COUNT_MAX})) held = COUNT_MAX;
-      else if ((lower || give_back_q[k]) &&
-               (sum < $signed({{(WIDE_W - COUNT_W) {pull_floor_q[COUNT_W-1]}}, pull_floor_q})))
-        held = pull_floor_q;
-      else held = sum[COUNT_W-1:0];
+      sum_still = $signed({{(WIDE_W - COUNT_W) {base[COUNT_W-1]}}, base}) - taken;
+      sum_grown = $signed({{(WIDE_W - COUNT_W) {base[COUNT_W-1]}}, base}) + grown - taken;
+      held_still = clamp(sum_still, lower || give_back_q[k], pull_floor_q);
+      held_grown = clamp(sum_grown, lower || give_back_q[k], pull_floor_q);
+      held = grow ? held_grown : held_still;
       if (!phy_dfi_reset_n) held = {COUNT_W{1'b0}};
       count_next[k*COUNT_W+:COUNT_W] = held;
 
       // Count the ticks weighed before MR4 returned
       known_next[k] = known_q[k];
       unread_next[k*UNREAD_W+:UNREAD_W] = unread;
-      if (init_fall) begin
+      if (hand_fall) begin
         known_next[k] = 1'b0;
         unread_next[k*UNREAD_W+:UNREAD_W] = {UNREAD_W{1'b0}};
       end else if (read_back && mine) begin
@@ -461,7 +505,7 @@ module pgw_seq_ref (
       end
 
       weight_next[k*WEIGHT_W+:WEIGHT_W] = weight_q[k*WEIGHT_W+:WEIGHT_W];
-      if (init_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
+      if (hand_fall) weight_next[k*WEIGHT_W+:WEIGHT_W] = WEIGHT_4X;
       else if (read_back && mine) weight_next[k*WEIGHT_W+:WEIGHT_W] = rate_weight;
 
       // Ask for MR4 at the first tick, so that a short restore sends nothing.

@@ -541,10 +541,12 @@ module pgw_dfi_chk (
     (own_init || own_upd) && mc_dfi_init_start |-> !accept)
   else $error("pgw_dfi_chk: command accepted while init start is high");
 
+  // A read burst issued in the clock of the rise keeps its second enable clock
   a_hold_bus :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       own_init && mc_dfi_init_start
-  ) |-> (phy_dfi_cs == '0) && (phy_dfi_rddata_en == '0))
+  ) |-> (phy_dfi_cs == '0) && ((phy_dfi_rddata_en == '0) ||
+      (!$past(mc_dfi_init_start, 2) && ($past(phy_dfi_rddata_en) != '0))))
   else $error("pgw_dfi_chk: block command on the bus while init start is high");
 
   a_hold_levels :

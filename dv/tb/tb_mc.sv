@@ -548,6 +548,7 @@ module tb_mc #(
   reg                      reset_dropped;
   reg                      prev_complete;
   reg                      prev_phy_reset_n;
+  integer                  start_clocks;
   reg                      reset_seen = 1'b0;
 
   // Set by a test to take a run that completes with RESET_n low as a hold too, for a hold whose
@@ -564,6 +565,7 @@ module tb_mc #(
     prev_phyupd_req = 1'b0;
     prev_ctrlupd_ack = 1'b0;
     prev_ctrlupd_req = 1'b0;
+    start_clocks = 0;
   end
 
   // Judge nothing before the first reset. Under Verilator a clock edge at time 0 can come before
@@ -578,6 +580,7 @@ module tb_mc #(
       reset_dropped = 1'b0;
       prev_complete = 1'b0;
       prev_phy_reset_n = 1'b0;
+      start_clocks = 0;
     end else if (reset_seen) begin
       // Take a run that put the devices into reset and ended with them there as a reset hold,
       // which lasts until reset is released again. A run that sends no command keeps the hold.
@@ -657,9 +660,13 @@ module tb_mc #(
         if (mc_dfi_init_complete !== 1'b0) fail("mc_dfi_init_complete high in RESET");
       end
 
-      // No command while init_start is high in INIT
-      if (mc_dfi_init_start && !mc_dfi_init_complete && phy_dfi_cs !== '0)
-        fail($sformatf("phy_dfi_cs %b while init_start is high in INIT", phy_dfi_cs));
+      // No command while init_start is high in INIT, past the clock of the rise. The block
+      // issued the command of that clock before it could see the rise.
+      if (mc_dfi_init_start === 1'b1 && start_clocks != 0 && mc_dfi_init_complete !== 1'b1 &&
+          phy_dfi_cs !== '0)
+        fail($sformatf("phy_dfi_cs %b while init_start is high in INIT, %0d clocks after the rise",
+                       phy_dfi_cs, start_clocks));
+      start_clocks = (mc_dfi_init_start === 1'b1) ? start_clocks + 1 : 0;
 
       // Update handshakes
       if (mc_dfi_ctrlupd_ack === 1'b1 && !prev_ctrlupd_ack && !prev_ctrlupd_req)

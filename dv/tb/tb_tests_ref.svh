@@ -5,10 +5,13 @@ localparam integer REF_TBL_PULLIN = 'hB3;
 
 // Device refresh check
 
-// Arm the device model's check at every fall of init_start and end it at init_complete
+// Arm the device model's check at the fall of init_start that hands a warm start over and end it
+// at init_complete. A restart hands nothing over, so the devices' refresh state carries across it.
 bit ref_dev_on = 1'b0;
 reg [NUM_CH-1:0] ref_start_prev = '0;
 reg [NUM_CH-1:0] ref_complete_prev = '0;
+reg [NUM_CH-1:0] ref_run_open = '0;
+reg [NUM_CH-1:0] ref_restart = '0;
 integer ref_reset_falls[MAX_CH] = '{default: 0};
 reg [NUM_CH-1:0] ref_reset_prev = '1;
 
@@ -16,23 +19,52 @@ always @(negedge clk) begin : ref_dev_watch
   integer c;
   integer r;
   tb_dq_pkg::tb_dq_state state;
-  if (ref_dev_on && rst_n) begin
+  if (!rst_n) begin
+    ref_run_open = '0;
+    ref_restart = '0;
+  end else begin
     for (c = 0; c < NUM_CH; c = c + 1) begin
-      if (ref_start_prev[c] === 1'b1 && mc_dfi_init_start[c] === 1'b0) begin
-        for (r = 0; r < NUM_RANK; r = r + 1) begin
-          state = tb_dq_pkg::dq_get(c, r);
-          state.ref_arm(0.0, tb_pkg::dev_get(c, r).cycle);
-          state.ref_limit_check = 1'b1;
-        end
-      end
+
+      // Take a rise before the run has completed as a restart
+      if (ref_start_prev[c] !== 1'b1 && mc_dfi_init_start[c] === 1'b1)
+        ref_restart[c] = ref_run_open[c] && mc_dfi_init_complete[c] !== 1'b1;
+
+      // End the run at init_complete, also in a pulse whose rise then was no restart
       if (ref_complete_prev[c] !== 1'b1 && mc_dfi_init_complete[c] === 1'b1) begin
-        for (r = 0; r < NUM_RANK; r = r + 1) begin
-          $display("ref: ch%0d rank%0d device model at init_complete: %0d REFab, at most %0.2f owed by exact clocks",
-                   c, r, tb_dq_pkg::dq_get(c, r).ref_count, tb_dq_pkg::dq_get(c, r).ref_owed_max);
-          tb_dq_pkg::dq_get(c, r).ref_end(tb_pkg::dev_get(c, r).cycle);
+        if (ref_dev_on) begin
+          for (r = 0; r < NUM_RANK; r = r + 1) begin
+            $display("ref: ch%0d rank%0d device model at init_complete: %0d REFab, at most %0.2f owed by exact clocks",
+                     c, r, tb_dq_pkg::dq_get(c, r).ref_count, tb_dq_pkg::dq_get(c, r).ref_owed_max);
+            tb_dq_pkg::dq_get(c, r).ref_end(tb_pkg::dev_get(c, r).cycle);
+          end
         end
+        ref_run_open[c] = 1'b0;
+        ref_restart[c] = 1'b0;
       end
-      if (ref_reset_prev[c] === 1'b1 && phy_dfi_reset_n[c] === 1'b0) begin
+
+      // Arm at a hand-over. At a restart's fall keep an armed rank, and arm a rank that a cold
+      // run has brought out of reset, because the block counts for it from this fall.
+      if (ref_start_prev[c] === 1'b1 && mc_dfi_init_start[c] !== 1'b1) begin
+        for (r = 0; r < NUM_RANK && ref_dev_on; r = r + 1) begin
+          state = tb_dq_pkg::dq_get(c, r);
+          if (!ref_restart[c]) begin
+            state.ref_arm(0.0, tb_pkg::dev_get(c, r).cycle);
+            state.ref_limit_check = 1'b1;
+          end else if (state.ref_armed) begin
+            $display("ref: ch%0d rank%0d device model carries %0.2f owed, %0d/4 tREFI across the restart",
+                     c, r, state.ref_owed, state.ref_quarters);
+          end else if (phy_dfi_reset_n[c] === 1'b1) begin
+            $display("ref: ch%0d rank%0d device model armed at the restart's fall", c, r);
+            state.ref_arm(0.0, tb_pkg::dev_get(c, r).cycle);
+            state.ref_limit_check = 1'b1;
+          end
+        end
+        if (!ref_restart[c]) ref_run_open[c] = 1'b1;
+        ref_restart[c] = 1'b0;
+      end
+
+      // Count the device resets
+      if (ref_dev_on && ref_reset_prev[c] === 1'b1 && phy_dfi_reset_n[c] === 1'b0) begin
         ref_reset_falls[c] = ref_reset_falls[c] + 1;
         $display("ref: ch%0d device reset at cycle %0d", c, cyc);
       end

@@ -981,6 +981,10 @@ module tb_top #(
   `include "tb_tests_leave.svh"
   `include "tb_tests_csp.svh"
   `include "tb_tests_stop.svh"
+  `include "tb_tests_again.svh"
+  `include "tb_tests_carry.svh"
+  `include "tb_tests_redo.svh"
+  `include "tb_tests_midchange.svh"
 
   // Run the selected test
   initial begin : main
@@ -1026,6 +1030,10 @@ module tb_top #(
     else if (test_name.len() > 6 && test_name.substr(0, 5) == "leave_") run_leave_test(test_name);
     else if (test_name.len() > 4 && test_name.substr(0, 3) == "csp_") run_csp_test(test_name);
     else if (test_name.len() > 5 && test_name.substr(0, 4) == "stop_") run_stop_test(test_name);
+    else if (test_name.len() > 6 && test_name.substr(0, 5) == "again_") run_again_test(test_name);
+    else if (test_name.len() > 6 && test_name.substr(0, 5) == "carry_") run_carry_test(test_name);
+    else if (test_name.len() > 5 && test_name.substr(0, 4) == "redo_") run_redo_test(test_name);
+    else if (test_name.len() > 10 && test_name.substr(0, 9) == "midchange_") run_midchange_test(test_name);
     else run_test(test_name);
     finish_test();
   end

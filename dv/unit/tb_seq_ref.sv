@@ -10,7 +10,7 @@ module tb_seq_ref #(
   `include "pgw_defs.vh"
   `include "pgw_table.vh"
 
-  localparam integer RUNS = 12;
+  localparam integer RUNS = 16;
   localparam integer RUN_CLOCKS = 30000;
   localparam integer MRR_LATENCY = 12;
   localparam integer T_RFCAB = 20;
@@ -35,6 +35,8 @@ module tb_seq_ref #(
   reg [PGW_TBL_BUS_W-1:0] table_bus;
   reg clk_sp;
   reg mc_init_start;
+  reg dfi_restart;
+  reg seq_accept;
   reg seq_warm;
   reg seq_ref_open;
   reg seq_ref_pull;
@@ -45,7 +47,7 @@ module tb_seq_ref #(
   reg [PGW_OP_W-1:0] own_op;
   reg [5:0] own_addr;
   reg [7:0] own_data;
-  reg eng_ready;
+  reg eng_ready_q;
   reg eng_rsp;
   reg [15:0] eng_data;
   reg eng_idle;
@@ -75,6 +77,13 @@ module tb_seq_ref #(
   wire ref_entry_wait;
   wire ref_busy;
 
+  // Engine ready, which pgw_dfi holds low from the clock after a rise of the request
+  reg init_start_d;
+  bit eng_hold;
+  longint eng_force_at;
+  wire eng_ready = (cyc == eng_force_at) || (eng_ready_q && !(mc_init_start && init_start_d) &&
+                                              !(eng_hold && ref_busy && ref_op == PGW_OP_REFAB));
+
   pgw_seq_ref #(
       .NUM_RANK(NUM_RANK)
   ) dut (
@@ -84,6 +93,8 @@ module tb_seq_ref #(
       .clk_sp(clk_sp),
       .clk_sw_busy(1'b0),
       .mc_dfi_init_start(mc_init_start),
+      .dfi_init_restart(dfi_restart),
+      .seq_init_accept(seq_accept),
       .seq_warm(seq_warm),
       .seq_ref_open(seq_ref_open),
       .seq_own_eng(seq_own_eng),
@@ -188,6 +199,30 @@ module tb_seq_ref #(
   bit init_prev;
   int owed_max;
 
+  // Restart state of the reference: the count runs on from a restart until the next accept
+  bit carry;
+  bit restart_seen;
+  bit run_warm_model;
+  bit warm_tick_fall;
+  bit warm_tick_run;
+  bit held_over;
+  int fall_entries;
+  int restart_falls;
+  int handover_falls;
+
+  // Count the cases that the restarts must reach
+  int falls_on_tick;
+  int falls_on_refab;
+  int falls_on_mr4;
+  int falls_in_carry;
+  int accepts_on_tick;
+  int accepts_before_tick;
+  int short_pulses;
+  int long_pulses;
+  int cold_restarts;
+  int warm_restarts;
+  int cold_after_warm;
+
   // Mode entry from the field descriptors
   function automatic bit mode_entry(input [PGW_OP_W-1:0] op, input [5:0] addr, input [7:0] data);
     reg [PGW_TBL_W-1:0] cbt;
@@ -221,6 +256,9 @@ module tb_seq_ref #(
   always @(posedge clk) begin
     rsp_t r;
     bit   init_fall;
+    bit   restart_fall;
+    bit   run_now;
+    bit   timer_zero;
     bit   tick;
     int   k;
     bit   popped;
@@ -228,14 +266,19 @@ module tb_seq_ref #(
     eng_data <= 16'd0;
     popped = 1'b0;
     if (rst_n) begin
+      // A fall ends a restart when pgw_dfi reported its rise, at the latest in the fall clock
       init_fall = init_prev && !mc_init_start;
-      tick = !init_fall && (timer >= quarter());
+      restart_fall = init_fall && (restart_seen || dfi_restart);
+      run_now = seq_warm || carry || (dfi_restart && run_warm_model);
+      timer_zero = init_fall && !(restart_fall && run_now);
+      tick = !timer_zero && (timer >= quarter());
 
       // A mode entry reaches the engine only once no rank needs a REFab of the
       // pull-in; a tick after that does not call it back
       if (ref_valid && !ref_busy && !entry_shown && mode_entry(ref_op, ref_addr, ref_data) &&
           seq_warm && seq_ref_open && reset_pin && !mc_init_start) begin
         entries++;
+        fall_entries++;
         for (k = 0; k < NUM_RANK; k++) begin
           if (cke[k] === 1'b1 && count_low(k) - 4 >= -4 * pullin)
             fail($sformatf("mode entry passed on with rank %0d at %0d quarters, pull-in limit %0d", k,
@@ -254,12 +297,13 @@ module tb_seq_ref #(
         // and the surplus goes in the clock after that
         case (mr4_stage[k])
           1: begin
-            capture_tick[k] = tick && seq_warm;
+            capture_tick[k] = tick && run_now;
             weight[k] = weight_of(rate[k]);
             mr4_stage[k] = 2;
           end
           2: begin
             ref_count[k] -= surplus[k] * (4 - weight[k]);
+            surplus[k] = 0;
             mr4_stage[k] = 3;
           end
           default: ;
@@ -280,7 +324,7 @@ module tb_seq_ref #(
             refs[ref_rank]++;
             gap_until <= cyc + T_RFCAB;
           end else if (ref_op == PGW_OP_MRR) begin
-            mrrs[ref_rank]++;
+            if (!held_over) mrrs[ref_rank]++;
             if (ref_addr != 6'd4) fail($sformatf("MR4 read of address %0d", ref_addr));
           end else begin
             fail($sformatf("arbiter operation %0d", ref_op));
@@ -291,6 +335,8 @@ module tb_seq_ref #(
           owner_sent++;
         end
       end
+
+      if (ref_valid && eng_ready && ref_busy) held_over = 1'b0;
 
       // Return the oldest response when due
       if (rsp_q.size() > 0 && rsp_q[0].due <= cyc) begin
@@ -303,9 +349,9 @@ module tb_seq_ref #(
       end
 
       // Keep the reference count
-      timer = (init_fall || tick) ? 1 : timer + 1;
+      timer = (timer_zero || tick) ? 1 : timer + 1;
       for (k = 0; k < NUM_RANK; k++) begin
-        if (tick && seq_warm) begin
+        if (tick && run_now) begin
           ref_count[k] += weight[k];
           if (weight[k] == 4 && mr4_stage[k] < 3 && surplus[k] < 63) surplus[k]++;
         end
@@ -317,28 +363,103 @@ module tb_seq_ref #(
           ref_count[k] = 0;
           surplus[k] = 0;
         end
-        if (init_fall) begin
+        if (init_fall && !restart_fall) begin
           ref_count[k] = 0;
           weight[k] = 4;
           surplus[k] = 0;
           mr4_stage[k] = 0;
         end
+        // Read MR4 again after a restart, keeping the weight until it returns
+        if (restart_fall && mr4_stage[k] == 3) mr4_stage[k] = 0;
         if (ref_count[k] / 4 > owed_max) owed_max = ref_count[k] / 4;
         if (ref_count[k] < owed_min) owed_min = ref_count[k];
       end
+
+      // Track the ticks and MR4 reads since the last fall and the last accept
+      if (tick && seq_warm) begin
+        warm_tick_fall = 1'b1;
+        warm_tick_run  = 1'b1;
+      end
+      if (init_fall) begin
+        for (k = 0; k < NUM_RANK; k++) begin
+          if (mrrs[k] > 1) fail($sformatf("rank %0d: %0d MR4 reads before a fall", k, mrrs[k]));
+          mrrs[k] = 0;
+        end
+        warm_tick_fall = 1'b0;
+        fall_entries = 0;
+        // A read that waits through the fall belongs to the run before it
+        held_over = ref_valid && ref_busy && !eng_ready;
+        if (restart_fall) restart_falls++;
+        else handover_falls++;
+      end
+      if (seq_accept) warm_tick_run = 1'b0;
+      if (restart_fall && tick && run_now) falls_on_tick++;
+      if (restart_fall && ref_valid && eng_ready && ref_busy && ref_op == PGW_OP_REFAB)
+        falls_on_refab++;
+      if (restart_fall && eng_rsp && eng_rsp_mine) falls_on_mr4++;
+      if (restart_fall && carry) falls_in_carry++;
+      if (seq_accept && carry && tick) accepts_on_tick++;
+      if (seq_accept && carry && timer >= quarter()) accepts_before_tick++;
+
+      // Run the count from a warm restart's report or a restart's fall to the next accept
+      if (seq_accept) carry = 1'b0;
+      if (dfi_restart && run_warm_model) carry = 1'b1;
+      if (restart_fall) carry = 1'b1;
+      if (init_fall && !restart_fall) carry = 1'b0;
+      if (dfi_restart) restart_seen = 1'b1;
+      if (init_fall) restart_seen = 1'b0;
       init_prev = mc_init_start;
     end
     eng_idle <= (rsp_q.size() == 0) && !popped;
   end
 
   always @(posedge clk) begin
-    eng_ready <= (cyc + 1 >= gap_until) && (below(3) != 0);
+    eng_ready_q <= (cyc + 1 >= gap_until) && (below(3) != 0);
+  end
+
+  // Report a rise in INIT as a restart in the next clock, as pgw_dfi does
+  reg in_init;
+  reg seq_finish;
+  always @(posedge clk) begin
+    init_start_d <= mc_init_start;
+    dfi_restart  <= 1'b0;
+    if (rst_n) begin
+      if (mc_init_start && !init_start_d) begin
+        if (in_init) dfi_restart <= 1'b1;
+        in_init <= 1'b1;
+      end else if (seq_finish) begin
+        in_init <= 1'b0;
+      end
+    end
   end
 
   // Compare the unit's refresh state with the reference count
   function automatic int back_of();
     return own_wlvl ? back_wl : back_cbt;
   endfunction
+
+  // Print the reference and the unit's outputs per clock between +trace_from and +trace_to
+  longint trace_from;
+  longint trace_to;
+  initial begin
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
+  end
+
+  always @(negedge clk) begin
+    string ranks;
+    int k;
+    if (cyc >= trace_from && cyc <= trace_to) begin
+      ranks = "";
+      for (k = 0; k < NUM_RANK; k++)
+        ranks = {ranks, $sformatf(" rank %0d count %0d weight %0d mr4 %0d surplus %0d", k,
+                                  ref_count[k], weight[k], mr4_stage[k], surplus[k])};
+      $display("trace %0d: start %0d restart %0d accept %0d warm %0d open %0d carry %0d timer %0d%0s due %0d urgent %0d idle %0d cmd %0d/%0d busy %0d ready %0d rsp %0d",
+               cyc, mc_init_start, dfi_restart, seq_accept, seq_warm, seq_ref_open, carry, timer,
+               ranks, ref_due, ref_urgent, ref_idle, ref_valid, ref_op, ref_busy, eng_ready,
+               eng_rsp);
+    end
+  end
 
   always @(negedge clk) begin
     int k;
@@ -451,12 +572,190 @@ module tb_seq_ref #(
     if (rst_n && owner_on) owner_step();
   end
 
-  // One run from the fall of the initialization request to the completion
-  task automatic run(input bit warm, input int clocks, input bit modes, input bit force_pull);
-    int k;
-    int sent;
-    bit pulled;
+  // Restarts
+  localparam integer ALIGN_NONE = 0;
+  localparam integer ALIGN_TICK = 1;
+  localparam integer ALIGN_REFAB = 2;
+  localparam integer ALIGN_MR4 = 3;
+  localparam integer SHORT_PULSE = 6;
+  localparam integer PLAN_QUARTERS = 6;
+  localparam integer REFAB_QUARTERS = 40;
+  localparam integer CLEANUP_MAX = 30;
+
+  bit chain_warm;
+  int align_turn;
+  bit reset_done;
+  bit bound_waived;
+  longint held_from;
+  longint held_most;
+
+
+  // Return at the clock edge after which new values show in clock t
+  task automatic to_clock(input longint t);
+    do @(posedge clk); while (cyc + 1 < t);
+    if (cyc + 1 != t) fail($sformatf("stimulus slipped past clock %0d", t));
+  endtask
+
+  // First tick of the reference timer at or after clock from, seen from a falling edge
+  function automatic longint next_tick(input longint from);
+    longint t;
+    t = cyc + ((timer >= quarter()) ? 0 : quarter() - timer);
+    while (t < from) t += quarter();
+    return t;
+  endfunction
+
+  // Stop the owner as the sequencer does when it aborts a step
+  task automatic kill_owner();
+    owner_on = 1'b0;
+    mode_left = 1'b0;
+    probe_open = 1'b0;
+    own_valid <= 1'b0;
+    edge_valid <= 1'b0;
+    own_prb_ready <= 1'b0;
+    prb_rsp <= 1'b0;
+    own_hold <= 1'b0;
+    seq_own_eng <= 1'b1;
+    seq_ref_open <= 1'b0;
+    seq_ref_pull <= 1'b0;
+  endtask
+
+  task automatic device_reset();
+    int hold;
+    hold = between(8, 80);
+    $display("run: device reset for %0d clocks", hold);
+    reset_pin <= 1'b0;
+    repeat (hold) @(posedge clk);
+    reset_pin <= 1'b1;
+    reset_done = 1'b1;
+  endtask
+
+  // Raise the request again in INIT, with the fall placed on a tick, on a
+  // REFab that the engine takes or on an MR4 response when asked
+  task automatic restart(input int align, input int pulse, input int cleanup);
+    longint rise;
+    longint fall;
+    longint clean_end;
+    longint stop;
+    longint t;
+    longint give_up;
+    longint answer;
+    bit found;
+    string how;
+    @(negedge clk);
+    rise = cyc + 1 + below(3);
+    how = "at random";
+    give_up = cyc + PLAN_QUARTERS * quarter();
+    case (align)
+      ALIGN_TICK: begin
+        rise = next_tick(cyc + 1 + pulse) - pulse;
+        how = "on a tick";
+      end
+      ALIGN_REFAB: begin
+        // Hold the engine until a REFab waits, then let it go in the fall clock
+        eng_hold = 1'b1;
+        found = 1'b0;
+        give_up = cyc + REFAB_QUARTERS * quarter();
+        while (!found && cyc < give_up) begin
+          @(negedge clk);
+          found = ref_valid && ref_busy && ref_op == PGW_OP_REFAB && !eng_ready;
+        end
+        rise = cyc + 1;
+        if (found) begin
+          if (rise + pulse < gap_until) rise = gap_until - pulse;
+          eng_force_at = rise + pulse;
+          how = "on a REFab";
+        end else begin
+          eng_hold = 1'b0;
+          how = "at random, no REFab waited";
+        end
+      end
+      ALIGN_MR4: begin
+        found = 1'b0;
+        while (!found && cyc < give_up) begin
+          @(negedge clk);
+          found = rsp_q.size() > 0 && rsp_q[0].mrr && rsp_q[0].mine && rsp_q[0].due > cyc;
+        end
+        rise = cyc + 1;
+        if (found) begin
+          answer = rsp_q[0].due + 1;
+          if (pulse > answer - cyc - 1) pulse = int'(answer - cyc - 1);
+          rise = answer - pulse;
+          how = "on an MR4 response";
+        end else begin
+          how = "at random, no MR4 read came";
+        end
+      end
+      default: ;
+    endcase
+    fall = rise + pulse;
+    clean_end = rise + 2 + cleanup;
+    stop = fall > clean_end ? fall : clean_end;
+    if (held_from < 0) held_from = rise;
+    if (chain_warm) warm_restarts++;
+    else cold_restarts++;
+    if (pulse <= SHORT_PULSE) short_pulses++;
+    else long_pulses++;
+    $display("restart: %0s run, rise in clock %0d, %0d clocks high, cleanup %0d, fall %0s",
+             chain_warm ? "warm" : "cold", rise, pulse, cleanup, how);
+
+    for (t = rise; t <= stop; t++) begin
+      to_clock(t);
+      if (t == rise) mc_init_start <= 1'b1;
+      if (t == rise + 2) kill_owner();
+      if (t == clean_end) begin
+        seq_warm <= 1'b0;
+        seq_ref_open <= 1'b0;
+      end
+      if (t == fall) mc_init_start <= 1'b0;
+    end
+    eng_hold = 1'b0;
+  endtask
+
+  // Accept a run as the sequencer does, gap clocks after the call, or on the next tick
+  task automatic accept(input bit warm, input int gap, input bit on_tick, input bit modes);
+    longint at;
+    @(negedge clk);
+    at = cyc + 1 + gap;
+    // Place the accept on a tick or in the clock before one
+    if (on_tick) begin
+      at = next_tick(at + 1);
+      if (below(2) == 0) at = at - 1;
+    end
+    to_clock(at);
+    seq_accept <= 1'b1;
+    to_clock(at + 1);
+    seq_accept <= 1'b0;
+    seq_warm <= warm;
+    seq_ref_open <= warm;
+    if (held_from >= 0) begin
+      if (at - held_from > held_most) held_most = at - held_from;
+      held_from = -1;
+      if (chain_warm && !warm) cold_after_warm++;
+    end
     warm_run = warm;
+    run_warm_model = warm;
+    chain_warm = warm;
+    reset_done = warm;
+    $display("run: %0s run accepted in clock %0d", warm ? "warm" : "cold", at);
+
+    // Hand the engines to a step
+    to_clock(at + 3);
+    seq_own_eng <= 1'b0;
+    owner_on = 1'b1;
+    own_hold <= 1'b0;
+    mode_left = modes;
+  endtask
+
+  // One start from the hand-over at a fall of the initialization request,
+  // through its restarts, to the completion
+  task automatic run(input bit warm, input int clocks, input int restarts_wanted, input bit modes,
+                     input bit force_pull);
+    int k;
+    int r;
+    int sent;
+    int align;
+    bit pulled;
+    bit next_warm;
     for (k = 0; k < NUM_RANK; k++) begin
       rate[k] = below(8);
       refs[k] = 0;
@@ -477,23 +776,50 @@ module tb_seq_ref #(
     owed_min = 0;
     entries = 0;
     arb_cmds = 0;
-    $display("run: %0s, %0d clocks, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d, pull-in %0d",
-             warm ? "warm" : "cold", clocks, clk_sp, postpone, pullin, back_cbt, back_wl, rate, modes,
-             force_pull);
+    held_from = -1;
+    held_most = 0;
+    chain_warm = warm;
+    $display("run: %0s, %0d clocks, %0d restarts, set point %0d, P %0d, A %0d, B %0d/%0d, MR4 rates %p, training mode %0d, pull-in %0d",
+             warm ? "warm" : "cold", clocks, restarts_wanted, clk_sp, postpone, pullin, back_cbt,
+             back_wl, rate, modes, force_pull);
+
+    // Hand the channel over
     mc_init_start <= 1'b1;
     seq_own_eng <= 1'b1;
-    repeat (3) @(posedge clk);
+    repeat (between(1, 6)) @(posedge clk);
     mc_init_start <= 1'b0;
-    repeat (2) @(posedge clk);
-    seq_warm <= warm;
-    seq_ref_open <= warm;
-    repeat (2) @(posedge clk);
+    accept(warm, between(1, 8), 1'b0, modes);
 
-    // Hand the engines to a step
-    seq_own_eng <= 1'b0;
-    owner_on = 1'b1;
-    own_hold <= 1'b0;
-    mode_left = modes;
+    for (r = 0; r < restarts_wanted; r++) begin
+      // A cold run restarted after its device reset may start over warm
+      if (!chain_warm && below(2) == 0) begin
+        repeat (between(0, quarter())) @(posedge clk);
+        device_reset();
+      end
+      if (!chain_warm) begin
+        align = below(2);
+      end else if (r == 0 && below(2) == 0) begin
+        align = ALIGN_MR4;
+      end else begin
+        align = align_turn % 3;
+        align_turn++;
+      end
+      if (align != ALIGN_MR4) repeat (between(quarter() / 2, 6 * quarter())) @(posedge clk);
+      restart(align, below(4) == 0 ? between(SHORT_PULSE + 1, 2 * quarter()) :
+              between(1, SHORT_PULSE), between(0, CLEANUP_MAX));
+
+      // Restart again before the sequencer takes the new run
+      if (below(5) == 0) begin
+        repeat (between(0, 4)) @(posedge clk);
+        restart(below(2), between(1, SHORT_PULSE), 0);
+      end
+      next_warm = (chain_warm || reset_done) && below(3) != 0;
+      accept(next_warm, below(4) == 0 ? between(9, 40) : between(0, 8), below(3) == 0, modes);
+    end
+    if (!chain_warm) begin
+      repeat (between(0, quarter())) @(posedge clk);
+      device_reset();
+    end
     repeat (clocks) @(posedge clk);
 
     // Finish as the sequencer does, then wait until the owner is quiet
@@ -510,7 +836,7 @@ module tb_seq_ref #(
 
     // Pull refresh in as before an operating switch. What ref_pulled shows in a
     // warm run without a pull request is left open, so it is checked only here
-    pulled = warm && (force_pull || (clocks > quarter() && below(2) == 0));
+    pulled = chain_warm && (force_pull || (clocks > quarter() && below(2) == 0));
     if (pulled) begin
       seq_ref_pull <= 1'b1;
       @(posedge clk);
@@ -539,22 +865,37 @@ module tb_seq_ref #(
     end
     seq_warm <= 1'b0;
     seq_ref_open <= 1'b0;
+    seq_finish <= 1'b1;
+    @(posedge clk);
+    seq_finish <= 1'b0;
     while (own_valid || rsp_q.size() > 0) @(posedge clk);
     repeat (4) @(posedge clk);
+
+    // MR4 is read at the first tick of the run, or at a pull-in that comes first.
+    // A tick only in the cleanup after a restart's fall leaves the read open.
     sent = 0;
     for (k = 0; k < NUM_RANK; k++) begin
       sent = sent + refs[k];
-      if (warm && (clocks > quarter() || pulled) && mrrs[k] != 1)
+      if (chain_warm && (warm_tick_run || pulled) && mrrs[k] != 1)
         fail($sformatf("rank %0d: %0d MR4 reads in a warm run", k, mrrs[k]));
-      if (clocks < quarter() / 2 && !pulled && mrrs[k] != 0)
-        fail($sformatf("rank %0d: MR4 read in a run shorter than a quarter", k));
+      if (!warm_tick_fall && !pulled && fall_entries == 0 && mrrs[k] != 0)
+        fail($sformatf("rank %0d: %0d MR4 reads with no tick since the fall", k, mrrs[k]));
+      if (mrrs[k] > 1) fail($sformatf("rank %0d: %0d MR4 reads in one run", k, mrrs[k]));
     end
-    if (owed_max > postpone) fail($sformatf("%0d refreshes owed, limit %0d", owed_max, postpone));
+
+    // A restart that holds refresh off for long can leave more owed, so the
+    // bound on the owed count is then not checked
+    bound_waived = held_most > quarter() / 2;
+    if (bound_waived)
+      $display("run: owed bound not checked, a restart held refresh off for %0d clocks", held_most);
+    else if (owed_max > postpone)
+      fail($sformatf("%0d refreshes owed, limit %0d", owed_max, postpone));
     if (owed_min < -4 * pullin)
       fail($sformatf("%0d quarters ahead, limit %0d", -owed_min, 4 * pullin));
     if (owner_answered != owner_sent)
       fail($sformatf("owner sent %0d commands and got %0d responses", owner_sent, owner_answered));
-    if (modes && warm && clocks > 4 * quarter() && entries == 0) fail("no mode entry in a training run");
+    if (modes && chain_warm && clocks > 4 * quarter() && entries == 0)
+      fail("no mode entry in a training run");
     $display("run: REFab %p, MR4 reads %p, most owed %0d, most ahead %0d, mode entries %0d, arbiter commands %0d",
              refs, mrrs, owed_max, -owed_min, entries, arb_cmds);
   endtask
@@ -577,6 +918,11 @@ module tb_seq_ref #(
     table_bus[(PGW_TBL_FIELD+PGW_F_WRLEV)*PGW_TBL_W+:PGW_TBL_W] = 24'h001000 | (WRLEV_BIT << 8) | WRLEV_ADDR;
     clk_sp = 1'b0;
     mc_init_start = 1'b0;
+    init_start_d = 1'b0;
+    dfi_restart = 1'b0;
+    seq_accept = 1'b0;
+    seq_finish = 1'b0;
+    in_init = 1'b0;
     seq_warm = 1'b0;
     seq_ref_open = 1'b0;
     seq_ref_pull = 1'b0;
@@ -587,7 +933,9 @@ module tb_seq_ref #(
     own_op = PGW_OP_MPC;
     own_addr = 6'd0;
     own_data = 8'd0;
-    eng_ready = 1'b0;
+    eng_ready_q = 1'b0;
+    eng_hold = 1'b0;
+    eng_force_at = -1;
     eng_rsp = 1'b0;
     eng_data = 16'd0;
     eng_idle = 1'b1;
@@ -602,6 +950,13 @@ module tb_seq_ref #(
     owner_answered = 0;
     timer = 0;
     init_prev = 1'b0;
+    carry = 1'b0;
+    restart_seen = 1'b0;
+    run_warm_model = 1'b0;
+    warm_tick_fall = 1'b0;
+    warm_tick_run = 1'b0;
+    held_over = 1'b0;
+    fall_entries = 0;
     owner_on = 1'b0;
     probe_open = 1'b0;
     for (k = 0; k < NUM_RANK; k++) begin
@@ -624,12 +979,25 @@ module tb_seq_ref #(
 
     // A cold run sends nothing, nor does a warm run shorter than a quarter. A
     // pull-in ahead of the first tick reads MR4 first.
-    run(1'b0, RUN_CLOCKS / 4, 1'b0, 1'b0);
-    run(1'b1, 20, 1'b0, 1'b0);
-    run(1'b1, 20, 1'b0, 1'b1);
+    run(1'b0, RUN_CLOCKS / 4, 0, 1'b0, 1'b0);
+    run(1'b1, 20, 0, 1'b0, 1'b0);
+    run(1'b1, 20, 0, 1'b0, 1'b1);
     for (n = 0; n < RUNS; n++) begin
-      run(1'b1, between(RUN_CLOCKS / 2, RUN_CLOCKS), n % 2 == 1, 1'b0);
+      run(n % 4 != 2, between(RUN_CLOCKS / 4, RUN_CLOCKS / 2), n % 4 == 0 ? 0 : between(1, 3),
+          n % 2 == 1, 1'b0);
     end
+
+    // Fail a run whose restarts missed a case
+    $display("tb_seq_ref: restarts of %0d warm and %0d cold runs, %0d short and %0d long pulses, %0d cold runs after a warm one",
+             warm_restarts, cold_restarts, short_pulses, long_pulses, cold_after_warm);
+    $display("tb_seq_ref: %0d restart falls and %0d hand-overs, falls on a tick %0d, a REFab %0d, an MR4 response %0d, a running count %0d, accepts on a tick %0d",
+             restart_falls, handover_falls, falls_on_tick, falls_on_refab, falls_on_mr4,
+             falls_in_carry, accepts_on_tick);
+    $display("tb_seq_ref: %0d accepts in the clock before a tick", accepts_before_tick);
+    if (warm_restarts == 0 || cold_restarts == 0 || long_pulses == 0 || cold_after_warm == 0 ||
+        falls_on_tick == 0 || falls_on_refab == 0 || falls_on_mr4 == 0 || falls_in_carry == 0 ||
+        accepts_on_tick == 0 || accepts_before_tick == 0)
+      fail("restarts missed a case");
 
     if (errors == 0) begin
       $display("TEST PASSED");

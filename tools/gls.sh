@@ -36,8 +36,8 @@ case " $plusargs " in
     ;;
 esac
 case " $plusargs " in
-  *" +test=race_trk_len "* | *" +test=leave_store_abort "*)
-    echo "ERROR: $test times a unit inside a channel (tracking windows or the result store write), which the netlist does not keep"
+  *" +test=race_trk_len "* | *" +test=leave_store_abort "* | *" +test=redo_finish "*)
+    echo "ERROR: $test times a unit inside a channel (tracking windows, the result store write or the sequencer's finish), which the netlist does not keep"
     exit 2
     ;;
 esac

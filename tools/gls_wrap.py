@@ -21,11 +21,12 @@ WATCHED_NETS = (
     "eye_res_max",
     "eye_res_no_eye",
 )
-# The testbench's mirror check, the race tests' window timer and the store
-# write test read these channel nets, which the flat netlist does not keep. The
-# wrapper declares them undriven so that the testbench builds, and gls.sh
-# refuses a row that turns the mirror check on, times the tracking windows or
-# times the store write.
+# The testbench's mirror check, the race tests' window timer, the store write
+# test and the restart test at the run's finish read these channel nets, which
+# the flat netlist does not keep. The wrapper declares them undriven so that
+# the testbench builds, and gls.sh refuses a row that turns the mirror check
+# on, times the tracking windows or the store write, or waits for the
+# sequencer's finish.
 MIRROR_STUB = [
     "  // Channel nets of the mirror check, left undriven",
     "  genvar ch;",
@@ -58,6 +59,8 @@ MIRROR_STUB_MODULES = [
     "endmodule",
     "",
     "module pgw_gls_seq_nets ();",
+    "",
+    "  wire seq_init_done;",
     "",
     "  pgw_gls_res_nets u_res ();",
     "",

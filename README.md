@@ -98,7 +98,8 @@ The current release contains:
   the way back would reach `REF_POSTPONE`, channels that wait at a barrier of
   a warm change with CKE high and refreshing, refresh inside a restore at
   the set point 1 clock once the CA and CS codes of every rank are applied,
-  and each rank handed back at zero before `dfi_init_complete`,
+  a count that runs on through a restart of `dfi_init_start`, and each rank
+  handed back at zero before `dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
   per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
@@ -165,22 +166,22 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | DQ training, read and write DQ and DBI codes within 2 taps of the device model's true centres, host read VREF and VREF(DQ) within one row of the widest composite row | read 864 of 864, write 720 of 720, host read VREF 28 of 28, VREF(DQ) 36 of 36, write DQS 72 of 72, gate 72 of 72, and in the row with command bus training at set point 0 CA and CS 28 of 28 and VREF(CA) 4 of 4, with 30 taps of skew, 5% edge noise and, in the accuracy rows, the host read VREF and VREF(DQ) sweeps starting 24 rows below their boot values | 95% of seeded eyes | `make test` (`tb_dqt_accuracy_s521_large` and the `dqt_island` rows) and `make regress` (the small `dqt_accuracy`, `dqt_accuracy_mixed`, `dqt_accuracy_cbt_sp0` and `rel_dqt_accuracy_boot` rows) |
 | DQ training against the C reference model (codes and VREF of every calibration and read-FIFO trial, deskews, row stores, eye jobs, filtered map of the last job, re-centering, codes, result slots) | equal in every passing DQ row | bit for bit | `make test` and `make regress`, every `dqt_*` row |
 | Full training, cold start that names set point 1 with every step on every channel (both set points trained), default test table | 1,472,051 DFI clocks (large), 764,235 (small) | at most 2,000,000 | `make test` (large) and `make regress` (small), `dqt_budget` rows |
-| Warm retrain at four times the nominal refresh rate, and the refresh rows at 1x, 2x and 4x with `REF_POSTPONE` 2, 4 and 8 | at most 26/4 tREFI owed in both builds over the passing refresh, leave, race and stop rows, at most 32/4 ahead against a pull-in limit of 8, and every rank between 0 and 3/4 at `dfi_init_complete` (owed checker, in quarters of tREFI) | at most `REF_POSTPONE` owed in every clock, none owed at `dfi_init_complete` | `make test` (the small `dqt_refresh_4x`, `rel_refresh`, `ref_cbt`, `ref_wl`, `ref_sp_change` and `leave_search` rows) and `make regress` (the other `ref_` and `leave_` rows and `tb_dqt_refresh_4x_s611_large`) |
+| Warm retrain at four times the nominal refresh rate, the refresh rows at 1x, 2x and 4x with `REF_POSTPONE` 2, 4 and 8, and the restart rows | over the 158 passing rows that arm the owed checker, in quarters of tREFI: at most 29/4 owed and 32/4 ahead in the 76 rows that keep the table's limits of 8, the rows that write their own limits within them (36/4 owed against a postponement limit of 12, 45/4 ahead against a pull-in limit of 12), and every rank between 0 and 3/4 at `dfi_init_complete`, restarts included | at most `REF_POSTPONE` owed in every clock, none owed at `dfi_init_complete` | `make regress`, every row with `+owed_chk` (the CI set holds the small `dqt_refresh_4x`, `rel_refresh`, `ref_cbt`, `ref_wl`, `ref_sp_change`, `leave_search` and restart rows) |
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured before this release's change of the window program. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | released RTL: -28.3 ps on 10 endpoints (synthesis estimate, ideal clocks), from the refresh unit's interval register, which synthesis shares between channels, into another channel's owed count (35 cells), a known issue. The RTL before the last change gave +27.0 ps with no failing endpoint | no negative slack | synthesis step of `make pnr-large`, and `make synth-large` on the RTL before |
-| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +23.7 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before the last change gave +45.9 ps | no negative slack | synthesis step of `make pnr-small`, and `make synth-small` on the RTL before |
-| Cells and registers | 351,290 and 74,080 (large), 173,900 and 37,670 (small), released RTL | | synthesis step of `make pnr-large` and `make pnr-small` |
-| Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (248,256 small, 498,224 large), no router DRC violation. Small: worst setup +150.4 ps (WC) and +466.8 ps (BC), worst hold +59.6 ps (WC) and +5.9 ps (BC), 60.2% utilization. Large, laid out from the netlist whose synthesis estimate misses by 28.3 ps (`PNR_SKIP_SYNTH=1`): worst setup +84.3 ps (WC) and +487.9 ps (BC), worst hold +60.6 ps (WC) and +9.2 ps (BC), 60.0% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
-| Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: the small routed netlist equivalent (macros compared at their pins), the large one equivalent as well, and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
-| Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control) | each proved equal to the module before it at its ports. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
+| Worst setup slack at 1876 ps, slow corner, large build | released RTL: +23.0 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before this release's timing change of the refresh unit gave -154.4 ps on 6 endpoints | no negative slack | synthesis step of `make pnr-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +155.1 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before the timing change gave +36.7 ps | no negative slack | synthesis step of `make pnr-small` |
+| Cells and registers | 351,935 and 74,289 (large), 174,415 and 37,749 (small), released RTL | | synthesis step of `make pnr-large` and `make pnr-small` |
+| Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (242,301 small, 507,528 large), no router DRC violation. Small: worst setup +106.0 ps (WC) and +501.8 ps (BC), worst hold +63.9 ps (WC) and +7.6 ps (BC), 59.1% utilization. Large: worst setup +41.5 ps (WC) and +360.2 ps (BC), worst hold +71.0 ps (WC) and +7.8 ps (BC), 60.9% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
+| Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: the small routed netlist equivalent (macros compared at their pins, 59 s), the large one equivalent as well (136 s), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
+| Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control), and the timing change of `pgw_seq_ref` | each proved equal to the module before it at its ports. The `pgw_seq_ref` change is proved with one and two ranks against the unit with the restart change, and a planted change of one compare in it ended undecided after 504 s rather than unequal. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
-| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,415 of 6,719), branches 93.4% (3,210 of 3,436), 59 of 59 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
-| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, and the step runner's step bound and input rules | 39 of 39 proved, 35 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue) | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 16:42 and 110:26 processor-minutes on 8 cores, with the large layout running beside it, test step 87:06 (307 passed, 0 failed, 2 known rows ran and failed as listed), coverage 8:42, proofs 2:45. Its planted-fault step failed on two table rows whose lines the last change had moved, and `make mutants-ci` passed in the same clone once they were pointed at their lines (80 killed, 28 equivalent, 2 waived). Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run`, `make mutants-ci` |
+| Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,427 of 6,731), branches 93.4% (3,216 of 3,442), 60 of 60 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
+| SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, the step runner's step bound and input rules, and the refresh count's carry across a restart, its one-sum update and its bounds | 43 of 43 required proofs proved, 39 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue), and the 2 proofs listed as known fail as listed | every proof complete | `make formal` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | 11:10 and 78:34 processor-minutes on 8 cores with nothing else running, test step 60:44 (331 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 8:09 (80 killed, 28 equivalent, 2 waived), coverage 6:55, proofs 2:29. Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
@@ -364,26 +365,26 @@ seeds, one run per row.
   with the table entries below 4), `dfi_switch_safe` (16 clocks) and
   `dfi_switch_busy` (24 clocks). The coordinator proofs assume the channel's
   ready rule, and the command engine proofs leave out the reset hold.
-- The large build misses setup in synthesis on the released RTL by 28.3 ps
-  on 10 endpoints, from the refresh unit's registered interval, which
-  synthesis shares between the channels, into another channel's owed count.
-  The small build meets the clock (+23.7 ps). Synthesis aims at an 80 ps
-  margin and trades the rest of the slack for area, so the worst paths move
-  with small edits of unrelated RTL. The large build's runs of this release
-  missed by 4.1, 91.7 and 66.4 ps during three changes of the refresh unit's
-  owed count, met the clock by 27.0 ps after the third, and missed again
-  after the last change, which only closes refresh in a stopped restore.
-  `make pnr-large` refuses a layout after such a miss, so the large build
-  was laid out from that netlist with `PNR_SKIP_SYNTH=1`, and the router's
-  repair met setup and hold at both corners (measured results). The owed count takes its tick, its paid refresh and the
-  MR4 surplus in one sum held between the pull-in floor and the ceiling of
-  255 quarters, which differs from taking them in turn only within four
-  quarters of the ceiling. That change and the registered interval and
-  pull-in floor were checked by simulation (the refresh, leave, race and
-  stop rows of both builds and the refresh unit's bench), not by a proof.
-  The MR4 surplus select was proved equal to the version before it by
-  induction in a run outside the repository. Hold at the fast corner before
-  layout is -48.7 ps with ideal clocks.
+- The large build meets setup in synthesis by 23.0 ps and the small build
+  by 155.1 ps. Synthesis aims at an 80 ps margin and trades the rest of the
+  slack for area, so the worst paths move with small edits of unrelated RTL,
+  and the large build's margin is thin. The refresh unit's set point
+  registers carry the `keep` attribute, so that every channel has its own,
+  and a synthesis tool that ignores the attribute may share them between
+  the channels again. The worst large paths run through the tracking unit
+  and the command engine. Hold at the fast corner
+  before layout is -48.7 ps with ideal clocks.
+- The owed count takes its tick, its paid refresh and the MR4 surplus in one
+  sum held between the pull-in floor and the ceiling of 255 quarters. The
+  proof `ref_one_sum` shows that this equals taking them in turn while the
+  count is below 251, and `ref_carry_ceiling`, a listed known failure,
+  reaches a restart's fall at a count of 255 where the two differ by one
+  quarter. No run comes near the ceiling below the postponement limit. The
+  proof `ref_step`, also a listed known failure, shows that with
+  `REF_PULLIN` 0 a REFab taken in the clock of a hand-over would be lost
+  from the count. The sequencer never opens refresh at a hand-over, but no
+  proof of the whole channel shows it. The unit's proofs take the table as
+  constant from reset.
 - The command engine reads the table entry of a held wait in every clock
   after the take, so a wait that is held across a change of `clk_sp` counts
   against the entry of the new set point, where it used to keep the entry of
@@ -397,8 +398,7 @@ seeds, one run per row.
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
 - Both builds were laid out and proved equal, and the small netlist
-  simulated, on the released RTL (the large one from its netlist of the
-  synthesis step, above). In an earlier layout of the large build the clock tree
+  simulated, on the released RTL. In an earlier layout of the large build the clock tree
   added about 470 ps at WC, so that hold repair against the 40 ps minimum
   input delay put buffer chains on the input paths. That was not measured
   again on this layout. The equivalence job runs with the control rule off,
@@ -406,22 +406,20 @@ seeds, one run per row.
   register under it, so glitches on the clock and reset trees are not
   checked, and it takes the RTL's unknown values as free. The netlist
   simulation is untimed, leaves out the checkers bound into RTL modules, and
-  refuses rows that read nets inside a channel (`+mirror_chk` and
-  `race_trk_len`). It checks every control output, and leaves out the data
+  refuses rows that read nets inside a channel (`+mirror_chk`,
+  `race_trk_len`, `leave_store_abort` and `redo_finish`). It checks every control output, and leaves out the data
   outputs that a valid, enable, select or `pready` qualifies. No ECO or
   metal-change script or patch exists for either build.
-- An earlier CI run of this release, made while the regression ran on the
-  same eight cores, used 128:19 processor-minutes and 105:05 in its test
-  step, above the step's 100. The run on the released tree, with only the
-  large layout beside it, used 110:26 and 87:06. Neither was measured on an
-  idle machine or on two cores.
-- `make regress` ran every one of the 716 rows once on the RTL before the
-  last change: 708 passed, the 7 listed known rows failed as listed, and
-  `tb_stop_restore_abort_sp1_s1004_small` failed (an MR4 read at the default
-  codes before the hold of a stopped restore). After the fix of that case
-  the 39 rows of the stop, restore, refresh-stop and sequencer unit tests
-  were run again and pass, and the CI set ran in the CI run. The other
-  regression rows were not run again on the released RTL.
+- The processor time of CI grows with the machine's load. A run of an
+  earlier release on a loaded machine used 128 processor-minutes, with 105
+  in the test step, above the step's 100.
+- `make regress` ran every one of the 801 rows once on the released RTL,
+  in three runs of the runner one after the other: 791 passed and the 10
+  listed known rows failed as listed. The 27 longest rows ran on the
+  testbench before its last two changes (the owed checker's rule for the
+  reset fallback and the restart rows inside changes). Of those rows only
+  the known row `tb_rel_refresh_leaves_s719_large` arms the owed checker,
+  and it failed for its listed reason.
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.
@@ -481,4 +479,42 @@ seeds, one run per row.
   - `tb_rev_cs_warm_s741_small`, `tb_rev_cs_warm_s742_small`,
     `tb_rev_cs_warm_s759_large`, `tb_rev_cs_warm_s760_large`: the lock-out
     case is not reached (above).
-  No planted fault of `dv/mutants/mutants.tsv` is listed as known.
+  - `tb_midchange_sp_s2307_large`, `tb_midchange_sp_s2311_large`: a rank
+    owes more than `REF_POSTPONE` after a restart inside a change (below).
+  - `tb_midchange_sp_s2315_small`: `CH_STATE.STEP` reads 15 at a barrier
+    (below).
+  No planted fault of `dv/mutants/mutants.tsv` is listed as known. The
+  proofs `ref_step` and `ref_carry_ceiling` of `dv/formal/proofs.txt` are
+  listed as known (above).
+- A channel restarted before the operating switch of a warm change to set
+  point 1 goes through the switch, ends its old run and waits in its new run
+  until the whole change has ended. At the set point 1 clock it still holds
+  set point 0's codes then, so refresh stays closed. While another channel
+  of the change waits out the credit of a rank at the nominal rate, a rank
+  of the restarted channel at four times the rate was seen to owe 19 REFab,
+  against the limit of 8 (`tb_midchange_sp_s2307_large` and
+  `tb_midchange_sp_s2311_large`, also failing on the RTL before this
+  release). With equal rates the worst seen was 5. This can lose data at
+  high temperature, and it is not fixed. Do not restart a channel inside a
+  change to set point 1.
+- `CH_STATE.STEP` reads 15 instead of 12 while a warm channel waits at the
+  operating switch's barrier for a cold channel of the same change
+  (`tb_midchange_sp_s2315_small`, also seen in `tb_midchange_sp_s2305_large`).
+- Whether a channel restarted during the gather of a change joins that
+  change or waits for its end depends on where in the gather the restart
+  falls. Both were seen (`tb_midchange_sp_s2304_large` joined,
+  `tb_midchange_sp_s2310_large` waited), and the specification does not say
+  which is meant. Both rows check only that the channel completes after the
+  switch with its refresh handed back at zero.
+- The restart tests judge refresh with the owed checker and with counts of
+  their own taken from the ports. `carry_warm_cbt` takes the owed amount at
+  the restart's fall from the owed checker, so its own bound is not
+  independent of it. `redo_finish` takes the clock in which the sequencer
+  finishes from a signal inside the channel, because the ports do not show
+  it. The owed checker decides the temperature of the run after a restart
+  from the start rules and the ports, and a restart between the fallback's
+  two device resets is covered by its rule but reached by no row. The
+  controller model checks for commands while `mc_dfi_init_start` is high
+  only in INIT, not in MC or inside an update window. The refresh unit
+  relies on `seq_warm` staying high in the clock of a one-clock restart
+  pulse, which the sequencer keeps but no proof shows.

@@ -209,6 +209,12 @@ module pgw_seq_ref_chk #(
       (hand_fall || (restart_fall && !runs)) |=> (timer_q == {{(QTR_W - 1) {1'b0}}, 1'b1}))
   else $error("pgw_seq_ref: quarter timer not restarted at a fall");
 
+  // Grow the count in every clock only while it runs
+  a_grow_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) grow == (tick && runs))
+  else $error("pgw_seq_ref: count grows %0d with tick %0d, warm %0d, carry %0d", $sampled(grow), $sampled(tick),
+              $sampled(seq_warm), $sampled(carry));
+
   genvar r;
   generate
     for (r = 0; r < NUM_RANK; r = r + 1) begin : g_count

@@ -349,7 +349,8 @@ block asks the clock unit for the set point that the initialization names.
    the read and write data enables that belong to it.
 4. The controller lowers ``mc_dfi_init_start``. The request then reaches the
    channel's sequencer, and the channel counts as gathered for a set-point
-   change.
+   change. A change through set point 0 gathers only cold starts (see
+   "Initializations without a change").
 5. When the initialization names the set point that the clock runs at and no
    change is running, the channel works on its own. Otherwise it takes part
    in a set-point change as described in "Set points and the clock".
@@ -386,9 +387,9 @@ start that names set point 0, then a start that names set point 1.
 In a warm start (any initialization that is not a cold start) the block
 refreshes the devices itself, with REFab at ``T_REFI`` scaled by the refresh
 rate that it reads from MR4 at the start, as the unit specification describes.
-You hand each rank over at the fall of ``mc_dfi_init_start`` that follows its
-rise outside INIT, with its refresh current (no refresh postponed or pulled
-in), because the block counts from zero there. Before the block puts a rank
+You hand each rank over at every fall of ``mc_dfi_init_start`` that does not
+end a restart, with its refresh current (no refresh postponed or pulled in),
+because the block counts from zero there. Before the block puts a rank
 into CBT or write-leveling mode, and before it drops CKE for the operating
 switch of a change, it pulls refresh in until the rank is ``REF_PULLIN`` REFab
 ahead. It hands every rank back the same way. It raises
@@ -401,16 +402,6 @@ limit does not apply (a device initialization sends no REFab). The rank is
 still handed back at zero. The block does not count the time for which the
 clock is stopped in a switch.
 
-A restart (see below) hands nothing over, because you cannot refresh while the
-block holds the channel. The block counts on through it, so whatever a rank
-owes or is ahead at the restart's fall is still owed or ahead afterwards. When
-the run that starts over is a cold start and the new run is warm, the block
-counts from the restart's fall, also while the old run still cleans up. A run
-after a restart that the block refuses, or that ends with an abandoned change,
-therefore still sends the REFab owed, or waits out the credit, before it
-completes. The block sends no REFab while ``mc_dfi_init_start`` is high, so
-keep a restart's pulse short.
-
 If ``mc_dfi_init_start`` rises again while the channel is in INIT, the running
 step is aborted and cleaned up at the clock it runs at, and the sequence above
 starts over at step 2. A channel that takes part in a change stays in it
@@ -421,11 +412,21 @@ ended, unless the block refuses it, which it does after the operating switch.
 Before the operating switch of a change to set point 1, the abort
 leaves the channel with its devices in reset, as any abort there does. A
 restart before the device initialization has completed makes the new run a
-cold start again. The device initialization of the reset fallback is the
-exception: a restart does not stop it, so it runs to its end and the new run
-is warm. A rise from the clock in which the sequencer has finished
-the run on is no restart. The block then completes the run, raises
-``mc_dfi_init_complete`` for one clock and accepts the new initialization.
+cold start again. A restart does not stop the device initialization of the
+reset fallback, which runs to its end, so the new run is warm. A rise in or
+after the clock in which the sequencer finishes the run is no restart. The
+block then completes the run, raises ``mc_dfi_init_complete`` for one clock
+and accepts the new initialization.
+
+A restart hands nothing over, because you cannot refresh while the block
+holds the channel. The block counts on through it, so whatever a rank owes or
+is ahead at the restart's fall is still owed or ahead afterwards. When the run
+that starts over is a cold start and the new run is warm, the block counts
+from the restart's fall, also while the old run still cleans up. A run after a
+restart that the block refuses, or that ends with an abandoned change,
+therefore still sends the REFab owed, or waits out the credit, before it
+completes. The block sends no REFab while ``mc_dfi_init_start`` is high, so
+keep a restart's pulse short.
 
 Set points and the clock
 ------------------------
@@ -480,11 +481,12 @@ refresh in, write FSP-OP and drop CKE.
    every channel is gathered for ``s`` or is in RESET. If that takes longer
    than ``T_SKEW`` plus ``T_PHYUPD_RESP`` plus ``BLACKOUT_LIMIT`` clocks from
    the start of the change, the change is abandoned. Every gathered channel
-   then completes at once at the old set point, without a command, with the
-   clock error code and the failed interrupt. A change to set point 1 is also
-   abandoned in this way, once every channel is gathered or in RESET, when it
-   gathers a warm start together with a channel that needs the borrowed
-   command bus training of phase 3. The warm channel could not refresh its
+   then completes at the old set point with the clock error code and the
+   failed interrupt. It sends no command other than the refresh that a
+   restart left owed. A change to set point 1 is also abandoned in this way,
+   once every channel is gathered or in RESET, when it gathers a warm start
+   together with a channel that needs the borrowed command bus training of
+   phase 3. The warm channel could not refresh its
    devices through that phase, which lasts far longer than the refresh
    interval. Each channel consumed its ``CTRL.COLD_START`` and
    ``CTRL.RETRAIN`` marks when it accepted the initialization, so the
@@ -538,9 +540,9 @@ refresh in, write FSP-OP and drop CKE.
    start to set point 0, initializes its devices and trains. It then raises
    ``mc_dfi_init_complete`` on its own. No channel raises it before the
    operating switch. A channel whose devices were left in reset completes with
-   the reset held code. To recover it, software runs a cold start that names
-   set point 0, and then, if it wants set point 1, a cold start that names
-   set point 1.
+   the reset held code. To recover it, you run a cold start that names set
+   point 0 and then, if you want set point 1, a start that names set point 1.
+   That start must be a cold start while set point 1 is untrained.
 
 Any failure or abort before the operating switch of a change to set point 1
 leaves the channel unable to reach set point 1. This covers the device
@@ -555,9 +557,8 @@ While a channel's devices are held in reset, ``phy_dfi_reset_n`` and every
 ``phy_dfi_cke`` bit of the channel stay low in every ownership state, MC
 included, whatever the controller drives. Every other signal passes as
 described under DFI ownership. The hold starts with the ``RST_LO`` of the hold
-and ends when the next device initialization (a cold start) starts. A run that
-completes without a command (a refused initialization or an abandoned change)
-starts no hold.
+and ends when the next device initialization (a cold start) starts. A refused
+initialization and an abandoned change start no hold.
 
 The change ends when every channel of the change has completed. The block
 counts every switch time from the change of ``clk_sp_req`` to the first clock
@@ -630,12 +631,13 @@ cleanup restores those codes before the exit.
 
 The block refuses one kind of initialization at once: one that names an
 untrained set point above 0 and is not a cold start. It completes at the
-clock's set point without a command, with ``CH_STATE.ERR`` = 8 (untrained)
-and the failed interrupt. A cold start that names set point 1 while the clock
-runs at set point 1 is not refused. It runs as a change through set point 0
-(see "Set-point changes"). Such a change gathers only cold starts: a channel in
-MC or with a warm start keeps the gather waiting until the change gives up, and
-the warm start runs after it.
+clock's set point with ``CH_STATE.ERR`` = 8 (untrained) and the failed
+interrupt, and sends no command other than the refresh that a restart left
+owed. A cold start that names set point 1 while the clock runs at set point 1
+is not refused. It runs as a change through set point 0 (see "Set-point
+changes"). Such a change gathers only cold starts. A channel in MC or with a
+warm start keeps the gather waiting until the change gives up, and the warm
+start runs after it.
 
 A refused initialization and a gathered channel of an abandoned change report
 ``FAIL_STEP`` = 12 and leave every step status at not run (or disabled).

@@ -509,13 +509,13 @@ completes.
 
 Before it joins the coordinator, the sequencer refuses an initialization that
 names an untrained set point above 0 outside a cold start. It completes the run
-at once with the untrained code, without a command other than the refresh
-that a restart left owed (see "End of a run"). Every other request raises
+with the untrained code and sends no command other than the refresh that a
+restart left owed (see "End of a run"). Every other request raises
 ``seq_join`` with the named set point until ``clk_go``, and ``CH_STATE.STEP``
 shows 12 meanwhile. ``seq_join_cold`` is high with the join of a cold start,
 and ``seq_join_borrow`` with a join whose run needs the borrowed CBT step.
-A ``clk_fail`` pulse while it waits completes the run at once with the clock
-code.
+A ``clk_fail`` pulse while it waits ends the run with the clock code, as
+described under "End of a run".
 
 On ``clk_go`` with ``clk_chg`` low, the run is the sequence above. On
 ``clk_go`` with ``clk_chg`` high, the run is a change to the named set point
@@ -898,8 +898,8 @@ The gather timer starts with the change and expires after ``T_SKEW`` plus
 ``T_PHYUPD_RESP`` of the set point the clock runs at plus ``BLACKOUT_LIMIT``
 clocks. On expiry the coordinator pulses ``clk_fail`` to every joined channel
 of the target, sets ``CLK_STATE.ERR``, counts the change as abandoned and
-returns to phase 0. Each of those channels completes at once without a
-command.
+returns to phase 0. Each of those channels ends its run without a command
+other than the refresh that a restart left owed.
 
 A sequencer raises ``chan_join_borrow`` while it joins for set point 1 with a
 cold start that will run the borrowed CBT step. When every channel has joined
@@ -985,18 +985,19 @@ The block never stretches the interval beyond ``4*Q``, which every device
 state allows. At the first tick of a warm run, before any REFab, the unit
 reads ``F_REF_RATE`` of rank 0 and then rank 1 with one MRR each and keeps the
 weights for the run. It reads them again at the first tick of a warm run after
-a restart's fall, and keeps the old weights until the values return. The pull-in of an operating switch reads them as well
-when the first tick has not yet come, because after a change to set point 1
-refresh opens before the restore has applied the read codes. A run shorter than ``Q``, such as a plain restore,
-therefore sends no command of the unit. Until a rank's value has returned,
-its weight is 4, so the first tick always makes one refresh owed. In the
-clock after the value returns, the unit takes back the surplus of every tick
-that it weighed as 4 before (up to 63 ticks), so the count then follows the rank's weight from
-the hand-over. A device reset drops the ticks before it from that
-surplus, because the count was cleared. The
-value is taken from the response as ``f = (data >> lowest) & mask``, with
-the field descriptor's lowest bit and width. Keep the temperature steady
-through a run, because MR4 is not read again until the next warm start.
+a restart's fall, and keeps the old weights until the values return. The
+pull-in of an operating switch reads them as well when the first tick has not
+yet come, because after a change to set point 1 refresh opens before the
+restore has applied the read codes. A run shorter than ``Q``, such as a plain
+restore, therefore sends no command of the unit. From a hand-over until a
+rank's value has returned, its weight is 4, so the first tick always makes one
+refresh owed. In the clock after the value returns, the unit takes back the
+surplus of every tick that it weighed as 4 before (up to 63 ticks), so the
+count then follows the rank's weight from the hand-over. A device reset drops
+the ticks before it from that surplus, because the count was cleared. The
+value is taken from the response as ``f = (data >> lowest) & mask``, with the
+field descriptor's lowest bit and width. Keep the temperature steady through a
+run, because MR4 is read again only after the next hand-over or restart.
 
 When REFab goes out
 ~~~~~~~~~~~~~~~~~~~
@@ -1080,12 +1081,12 @@ End of a run
 ~~~~~~~~~~~~
 
 Before ``mc_dfi_init_complete`` rises, the sequencer waits until
-``ref_idle`` is high, also in a refused run and after ``clk_fail``. ``ref_idle`` is high when the arbiter no longer holds
-the port, no rank with its CKE high owes a refresh or still has its MR4 value
-to read, no such rank is ahead, and no tick falls within ``T_RFCAB + 16``
-clocks. The last condition keeps a tick out of the class gap that still runs
-after the sequencer has ended, and it is left out when ``Q`` is at most
-``T_RFCAB + 32``. While the codes do not fit the clock, refresh is closed and
+``ref_idle`` is high, also in a refused run and after ``clk_fail``.
+``ref_idle`` is high when the arbiter has let the port go, no rank with its
+CKE high owes a refresh or still has its MR4 value to read, no such rank is
+ahead, and no tick falls within ``T_RFCAB + 16`` clocks. The last condition
+keeps a tick out of the class gap that still runs after the sequencer has
+ended, and it is left out when ``Q`` is at most ``T_RFCAB + 32``. While the codes do not fit the clock, refresh is closed and
 the sequencer pays nothing, but it still waits until no rank is ahead, because
 that needs no command. A restore with re-acquire waits for ``ref_idle`` before
 the re-acquire, so that the offset is measured on the devices as the
@@ -1106,8 +1107,8 @@ the run, and its count lies between -3 and 3 quarters when
 restart's pulse is short, because no REFab goes out while
 ``mc_dfi_init_start`` is high. A warm run never waits through a borrowed CBT
 step, because the coordinator gives up a change that would gather it with one.
-The testbench checks these bounds on every warm
-start of the refresh tests.
+The testbench checks these bounds on every warm start of the refresh and
+restart tests.
 
 Ports
 ~~~~~

@@ -533,7 +533,7 @@ before the fix.
        ``tb_cbt_far_eye_s91_small``, whose CA eyes at set point 1 all lie
        outside the step-start codes, so that the device captures every CA
        bit inverted, and was replaced. Pulses that carried the lanes' value
-       remained while the lanes had not yet changed, so every CS pulse now
+       remained while the lanes had not yet changed, so every CS pulse
        reads the lanes first and, when its pattern equals them, carries the
        pattern XOR 0x15, or for scored pulses in a row 0x15 and 0x2A in turn,
        so that no captured pulse can reproduce the lanes whichever CA bits
@@ -602,7 +602,7 @@ VREF mirror and the CS lock-out, whose rows are in the sections above.
        time a cold start that named set point 1 at its own clock left FSP 1
        at the boot VREF values before the operating switch.
      - Medium
-     - The FSP copy write, now the copy step, writes the stored fields
+     - The FSP copy write, which is the copy step, writes the stored fields
        before the switch. The rows pass on the current RTL, and the small
        row, which the earlier change of status missed, is a passing row.
      - The three ``sp_untrained`` rows, run on the current RTL.
@@ -614,7 +614,7 @@ VREF mirror and the CS lock-out, whose rows are in the sections above.
      - Every such row was run. Those that pass are passing rows.
        ``rel_trk_residual_full_s722_large`` failed on the testbench's wait
        for training, which was shorter than the full sequence of the large
-       build, and now waits three million clocks. Every row that stays
+       build. The wait is three million clocks. Every row that stays
        ``known`` has its own line in the known issues.
      - The rows themselves, in ``make regress``.
    * - ``pgw_cbt.v`` and ``pgw_seq.v`` held about 750 and 720 lines of
@@ -810,7 +810,8 @@ Findings of the restart tests
 
 These findings came from the restart tests and the refresh unit's proofs. Each
 row that names a fix was run on the RTL before it and fails there, unless the
-row says otherwise.
+row says otherwise. There, every restart row with a non-zero count at the
+restart's fall failed, and the rows that restart at zero passed.
 
 .. list-table::
    :header-rows: 1
@@ -851,8 +852,8 @@ row says otherwise.
        read burst issued then keeps its second enable clock.
      - Low
      - None in the RTL, which cannot see the rise before the clock edge. The
-       interface now allows the command and its data enables in the clock of
-       the rise only.
+       interface allows the command and its data enables in the clock of the
+       rise only.
      - The controller model and the command engine's checker fail any
        command from the clock after the rise on. ``carry_warm_cbt`` s2003
        and s2004 and ``again_warm`` s2151 and s2173 send one in the clock of
@@ -861,16 +862,26 @@ row says otherwise.
        described as making the new run cold. The fallback runs its
        initialization to its end, so the new run is warm.
      - Low
-     - The interface and the unit specification now say that the fallback's
-       initialization is not stopped by a restart.
+     - The interface and the unit specification say that a restart does not
+       stop the fallback's initialization.
      - ``carry_warm_cold``, run on the RTL with the rule in force only.
    * - The interface counted a warm start as gathered for every set-point
        change, while a change through set point 0 gathers only cold starts.
      - Low
-     - The interface now says that such a change gathers only cold starts
-       and that a warm start runs after the change gives up.
+     - The interface says that such a change gathers only cold starts and
+       that a warm start runs after the change gives up.
      - ``rel_cold_again`` with ``+mc_ch`` covers a channel in MC. No row
        covers a warm start that meets such a change.
+   * - The interface recovered a channel left in reset at the set point 1
+       clock with one cold start. With another channel in MC, that cold start
+       runs as a change through set point 0 and gives up.
+     - Low
+     - The interface gives the recovery of any reset hold: a cold start that
+       names set point 0, then a start that names set point 1.
+     - ``port_seq_restore_stop`` and ``rel_warm_stopped`` recover every
+       channel of the block in this way. No row recovers one channel while
+       another stays in MC. The fix is to the interface alone, so no row
+       fails before it.
    * - A channel restarted before the operating switch of a warm change to
        set point 1 waits after the switch until the whole change has ended,
        with set point 0's codes at the set point 1 clock, so refresh stays
@@ -878,7 +889,7 @@ row says otherwise.
        nominal rate, a rank of the restarted channel at four times the rate
        owes up to 19 REFab.
      - High
-     - Not fixed. It happens on the RTL before the count change as well.
+     - Not fixed. The rows failed on the RTL before the count change as well.
      - ``tb_midchange_sp_s2307_large`` and ``tb_midchange_sp_s2311_large``,
        known failures.
    * - ``CH_STATE.STEP`` reads 15 while a warm channel waits at the operating

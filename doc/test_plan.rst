@@ -293,8 +293,8 @@ The 115 top-level rows run by the simulator were run two at a time on a shared
 8-core machine whose load average stayed between 17 and 22. They took 1,441
 seconds of wall time in all, and the longest row, the large ``skew30`` row,
 took 78 seconds. At eight jobs that is about three minutes if the jobs do not
-slow each other down, which was not measured. Earlier runs at higher loads
-took up to three times as long, so the figures move with the load.
+slow each other down, which was not measured. Runs at higher loads took up to
+three times as long, so the figures move with the load.
 
 Tracking tests
 --------------
@@ -843,8 +843,8 @@ large refresh row ``tb_dqt_refresh_4x_s611_large`` runs in ``make regress``
 only, because it used about 8 processor-minutes of a CI run that was over
 its budget, and its figure comes from there.
 
-``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` had a large row only.
-Each now has a small row of the same seed and plusargs
+``rel_refresh_4x_cbt_owed`` and ``trk_ctrlupd_cbt`` each have a small row
+with the seed and plusargs of their large row
 (``tb_rel_refresh_4x_cbt_owed_s713_small`` and
 ``tb_trk_ctrlupd_cbt_s331_small``), and the large rows run in ``make
 regress``. The small refresh row is in the CI set. The small control-update
@@ -905,12 +905,10 @@ Unit and model testbenches             38     68
 Total                                  251    6,826
 =====================================  =====  =========
 
-The CI set holds 333 of the 801 rows. The table above comes from an earlier
-run of 251 rows. The CI run of this release, on an idle eight-core machine,
-used 78:34 processor-minutes and 60:44 in the test step. A run of an earlier
-release made while the regression ran on the same cores used 128:19 and
-105:05, above the test step's 100. The same
-row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
+The CI set holds 333 of the 801 rows. The table above comes from a run of
+251 rows and was not measured again for the present set. The README gives
+the processor time of the last CI run, which grows with the machine's load.
+The same row can differ by a quarter between two runs (``tb_cbt_2d_sp0_s14_small`` took
 11.9 and 8.8 seconds), so a figure of one run is no better than a few minutes.
 Every top-level row also spends about 3 processor seconds in the simulator's
 build before it runs, about 10 minutes over the set.
@@ -1193,9 +1191,9 @@ s760 large                                 centering), so the lock-out case is n
 s778 small, s779 and s780 large            large row with 15 and 16 missed
 =================================  ======  ====================================================
 
-The ``rev_cs`` rows were run again on the RTL that masks CS pulses, and
-the table gives those runs. On the RTL before it, s739 to s742 failed on CS
-pulses that carried the lanes' value. ``rev_vref_warm`` passes
+The table gives runs of the ``rev_cs`` rows on the RTL that masks CS pulses.
+On RTL without the mask, s739 to s742 failed on CS pulses that carried the
+lanes' value. ``rev_vref_warm`` passes
 on this RTL, so it does not show the fault of the chosen row that is not
 committed.
 
@@ -1250,8 +1248,8 @@ point 1 shows no missed priming pulse in a missed-priming case or no CS
 pulse captured with inverted CA bits in an inverted case. It prints the
 masked pulses that the model expected with each mask.
 
-The rows below were run on the RTL that masks CS pulses. On the RTL before
-it, s771 and s773 failed with an earlier draw of the inverted bits, on CS
+The rows below were run on the RTL that masks CS pulses. On RTL without the
+mask, s771 and s773 failed with another draw of the inverted bits, on CS
 pulses that carried the lanes' value: ``CS_PATTERN`` 0x00 after a missed
 priming pulse, 0x3F on lanes at zero, and every pattern with all six CA bits
 inverted.
@@ -1447,10 +1445,11 @@ Refresh in warm runs
 A warm run starts with every rank's refresh current and must hand every rank
 back the same way. ``pgw_owed_chk``, which a row turns on with ``+owed_chk``,
 checks this from the DFI side. In the first clock in which
-``dfi_init_start`` is low after a rise outside INIT it sets each rank's count
-to zero. A rise while the run is open and before ``dfi_init_complete`` is a
-restart, and the count and its quarter timer go on through it, except that
-after a cold run the count starts at the restart's fall. The checker decides
+``dfi_init_start`` is low after a rise outside an open run it sets each rank's
+count to zero. A rise while the run is open is a restart, unless
+``dfi_init_complete`` rises before its fall, and the count and its quarter
+timer go on through it, except that after a cold run the count starts at the
+restart's fall. The checker decides
 whether the run after a restart is cold from the start rules (the cold-start
 mark written over APB and a device initialization that has not completed),
 never from the design. It counts in quarters of ``T_REFI`` at the set point that the clock runs
@@ -1925,8 +1924,8 @@ Rows                                         Result  What was seen
 (CI)
 ===========================================  ======  ================================================
 
-On the RTL before the sequencer took the default codes at the start of every
-device initialization, both ``stop_init_codes`` rows failed. From the set
+On RTL that kept the codes at hand at the start of a device initialization,
+both ``stop_init_codes`` rows failed. From the set
 point 1 clock the device initialization went out at the set point 0 clock
 with set point 1's trained codes (CA 27 105 101 23 28 27 and CS 22 on ch0 in
 s1012) and the device model reported a missed CS on every command. From the
@@ -1946,7 +1945,7 @@ warm-start refresh paragraphs from the ports and the device models. Each test
 fails unless its case was reached, for example a rank owing the asked number
 of REFab in CBT at the restart's fall. The controller model fails any command
 of the block from the clock after a rise on while ``dfi_init_start`` stays
-high, and the device models' refresh check now carries a rank's state across a
+high, and the device models' refresh check carries a rank's state across a
 restart's fall.
 
 ==========================  ==========================================================
@@ -2018,10 +2017,8 @@ Test                        What it shows
 The rows are numbered by seed, 2001 to 2042 for ``carry_``, 2111 to 2193 for
 ``again_``, 2201 to 2270 for ``redo_`` and 2301 to 2315 for ``midchange_``.
 One or two small rows of each test are in the CI set, with
-``tb_midchange_sp_s2301_large``, and the rest are regression rows. On the RTL
-before the count was kept across a restart, every row of a case with a
-non-zero count at the restart's fall failed, and the rows that restart at zero
-passed. Three rows are known failures: ``tb_midchange_sp_s2307_large`` and
+``tb_midchange_sp_s2301_large``, and the rest are regression rows. Three rows
+are known failures: ``tb_midchange_sp_s2307_large`` and
 ``tb_midchange_sp_s2311_large``, where a restarted channel waits after the
 operating switch for the end of the change with refresh closed and a rank at
 four times the rate owes more than ``REF_POSTPONE``, and
@@ -2148,17 +2145,13 @@ A run cut by that limit is neither a kill nor a survivor and fails the step.
 The faults proved equivalent or waived are planted but not run, and CI takes
 the clean runs of the named rows from its test step.
 
-The table has 110 rows: 80 killed, 28 proved equivalent and 2 waived. Four
-rows came back into it in this release. M0053 and M0054 had survived before
-the training unit was rewritten, and the rewrite removed their lines, so they
-now plant their original faults on the step-start clears of the training
-step's mode control (``pgw_cbt_mode`` since its split from ``pgw_cbt``) that
-do the same job. M0104 and M0106 had left the table when their lines of
-``pgw_seq_clk`` moved, before they were ever run, and they now plant their
-original faults on the status line that holds both fields. M0018 and M0029
-stay out, because the rewrite removed their logic and neither had survived
-(M0018 was killed and M0029 proved equivalent). M0003 never built. No row was
-redrawn or rewritten.
+The table has 110 rows: 80 killed, 28 proved equivalent and 2 waived. M0053
+and M0054 plant their original faults on the step-start clears of the
+training step's mode control (``pgw_cbt_mode``), which do the job of the lines
+that they were drawn on. M0104 and M0106 plant theirs on the status line of
+``pgw_seq_clk`` that holds both fields. M0018 and M0029 are left out, because
+the RTL holds no logic for them (M0018 was killed and M0029 proved equivalent
+while it did). M0003 never built. No row was redrawn or rewritten.
 
 M0380 to M0382 are new. M0380 marks the lanes as never changed after a
 priming pulse, so that every CS pulse alternates, and
@@ -2486,12 +2479,12 @@ k-induction at depth 12. ``dfi_switch_safe`` did not reach depth 24 in 110
 seconds, so it stays at 16.
 
 ``seq_clk_order`` assumes that the clock runs at set point 0 at reset, and
-``seq_clk_settle`` and ``seq_clk_bound`` drop that assumption. On the
-coordinator before its latest change, ``seq_clk_settle`` failed in four
-clocks: with the clock at set point 1 at reset, ``clk_sp`` still read 0 in
+``seq_clk_settle`` and ``seq_clk_bound`` drop that assumption. The
+coordinator ends a gather only while no switch is in flight, and the proof
+passes. A coordinator without that rule failed ``seq_clk_settle`` in four
+clocks. With the clock at set point 1 at reset, ``clk_sp`` still read 0 in
 the first clock after reset, a join that named 1 started a change, and
-``clk_go`` followed while ``clk_sw_busy`` was high. The coordinator now ends
-a gather only while no switch is in flight, and the proof passes.
+``clk_go`` followed while ``clk_sw_busy`` was high.
 
 ================  =================================================================
 Unit              Assumptions
@@ -2572,15 +2565,15 @@ Proof                    Unit             Property                              
 =======================  ===============  ==========================================  ==============  ==================  ========
 
 The run times are processor seconds of the solvers. ``seq_rules_entry`` is
-bounded, so it holds only for runs of 22 clocks from reset. On the sequencer
-before its latest change it failed at clock 20. Its trace was a retrain
+bounded, so it holds only for runs of 22 clocks from reset. In a retrain
 (``RETRAIN`` set, no change) of a trained set point at the set point 1 clock
-while ``seq_ca_trained`` did not mark every rank. ``ST_BRANCH`` raised
+while ``seq_ca_trained`` does not mark every rank, the sequencer restores
+first, and both the proof and ``tb_rel_warm_stopped_s707_small`` pass. A
+sequencer that went straight to the training there failed the proof at clock
+20 and fired ``a_run_entry`` in that row. Its ``ST_BRANCH`` raised
 ``run_clear`` and ``wd_clean`` for the restore but moved to ``ST_STEP_NEXT``
 without ``run_load``, so the runner went on from the step that the last run
-left and the run wrote a result set without training. The same fault made
-``a_run_entry`` fire in ``tb_rel_warm_stopped_s707_small``. The sequencer now
-restores first in that case, and both the proof and the row pass.
+left and the run wrote a result set without training.
 
 PDR on the ``seq_run_bound`` wrapper without the helper assertions (the task
 ``small`` of ``pgw_seq_run.sby``) proves the same properties for ``WDOG``
@@ -2627,7 +2620,7 @@ clocks past its last restart, bound 4254"), and ``a_wdog_bound`` of
 ``pgw_seq_chk`` fires as well. On the same copy ``seq_run_bound`` fails in its
 base case at clock 5 on a helper assertion, the task ``small`` fails at clock 8
 through ``a_clean_bound``, and with ``a_clean_bound`` left out of a copy of the
-wrapper it fails at clock 11 through ``a_step_bound``. Earlier, a copy of
+wrapper it fails at clock 11 through ``a_step_bound``. A copy of
 ``pgw_step_bound_chk`` with a bound of 10 clocks fired in
 ``tb_watchdog_worst_s61_small``.
 
@@ -2680,33 +2673,25 @@ blackout checks                the tracking residual and the blackout limit
                                are compared with their targets, and an empty
                                judged set fails
 ``pgw_owed_chk``               The owed count is compared with                  No change
-                               ``REF_POSTPONE`` in every clock, but one REFab
-                               may still be owed at ``dfi_init_complete``,
-                               where the unit specification says none
+                               ``REF_POSTPONE`` in every clock, and a whole
+                               refresh owed or ahead at ``dfi_init_complete``
+                               fails
 Eye job length                 Printed, with "about 20,000" as its target,      No change
                                which gives no limit to compare with
 =============================  ===============================================  ==========================
 
-``finish_test`` now stops the controller's traffic, waits up to 256 clocks for
+``finish_test`` stops the controller's traffic, waits up to 256 clocks for
 every read phase that the controller issued in MC to return, and fails each
 channel that still owes one. A copy of ``pgw_dfi_mux`` that returns reads to
 the controller only in MC (``rd_to_mc`` without the term for reads still in
-flight) passes ``tb_trk_pre_ack_read_s323_small`` with the testbench before
-this change and fails it after ("ch0: 96 controller read phases never
-returned"). Both runs went through ``dv/run_tests.py --root`` on a copy
+flight) passed ``tb_trk_pre_ack_read_s323_small`` with a ``finish_test``
+that did not wait for the reads and failed it with this one ("ch0: 96
+controller read phases never returned"). Both runs went through ``dv/run_tests.py --root`` on a copy
 outside the repository, as the planted faults do. The planted faults for the
 step bound checker are given under "Step bound proofs".
 
-The changed ``finish_test`` and ``pgw_step_bound_chk`` passed together in 109
-rows of the CI set, and the listed known failure
-``tb_rel_warm_stopped_s707_small`` failed as before, now also through
-``a_run_entry``. The rows were ``tb_passthrough_s22_small``,
-``tb_init_after_traffic_s201_small``, 22 tracking rows, most with controller
-traffic, the ``watchdog_worst`` and ``abort_worst`` rows, and the CI rows of
-aborts, watchdogs, kills, cleanup time-outs, restores, set-point changes and
-the ``rel_`` tests. The other 142 rows of the
-CI set and the regression rows were not run with them. The checkers were
-compiled under Verilator for lint only and not run in a coverage row.
+The checkers were compiled under Verilator for lint only and not run in a
+coverage row.
 
 Planned with the remaining units
 --------------------------------

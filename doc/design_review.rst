@@ -898,3 +898,13 @@ restart's fall failed, and the rows that restart at zero passed.
      - Low
      - Not fixed.
      - ``tb_midchange_sp_s2315_small``, a known failure.
+   * - A planted copy of the refresh unit that kept the count running into
+       a cold run after a restart passed the ``carry_`` rows, and the unit
+       checker did not fire, because it compared its model of whether the
+       count runs only at a restart's fall.
+     - Low
+     - The unit checker compares in every clock whether the count grows
+       with its own model (``a_grow_runs``). The fault is a deliberate test
+       bug on a copy, not a change of the design.
+     - The planted copy fails ``tb_carry_cold_init_s2021_small`` and
+       ``tb_redo_cold_s2201_small`` on ``a_grow_runs``.

@@ -1946,7 +1946,10 @@ fails unless its case was reached, for example a rank owing the asked number
 of REFab in CBT at the restart's fall. The controller model fails any command
 of the block from the clock after a rise on while ``dfi_init_start`` stays
 high, and the device models' refresh check carries a rank's state across a
-restart's fall.
+restart's fall. The refresh unit's checker (``pgw_seq_ref_chk``) keeps its own
+model of whether the count runs and fails any clock in which the count grows
+against it, as well as any count, weight or MR4 state not kept at a restart's
+fall.
 
 ==========================  ==========================================================
 Test                        What it shows

@@ -32,7 +32,7 @@ Production timing values come from the JEDEC LPDDR4 specification.
 
 ## Features
 
-The current release contains:
+The block contains:
 
 - DFI ownership per channel (reset, initialization, pass-through, update
   window) with a registered one-clock mux in both directions and read returns
@@ -98,8 +98,8 @@ The current release contains:
   the way back would reach `REF_POSTPONE`, channels that wait at a barrier of
   a warm change with CKE high and refreshing, refresh inside a restore at
   the set point 1 clock once the CA and CS codes of every rank are applied,
-  a count that runs on through a restart of `dfi_init_start`, and each rank
-  handed back at zero before `dfi_init_complete`,
+  a count that runs on through a restart of `mc_dfi_init_start`, and each
+  rank handed back at zero before `mc_dfi_init_complete`,
 - PRBS7, PRBS15, PRBS23, walking-one and fixed read-calibration patterns with
   per-bit compare, on single words or BL16 pairs,
 - a per-lane edge search (coarse, binary, linear with hysteresis, probe bound)
@@ -159,7 +159,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107), CS alone 246 of 246 at the chosen row, on the CS pass rule before this release's change. With the changed rule the large row gives 64 of 64 and CS 64 of 64, `cbt_cs_narrow_skew30` 16 of 16 (small) and 32 of 32 (large), `cbt_cs_lockout` 8 of 8 for each pattern, the CI twins of five of the small rows 32 of 32 and `tb_cbt_accuracy_s303_small` 48 of 48, while the other small rows were not run again | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
+| 2-D CBT, CA and CS codes within 2 taps and VREF(CA) row within one row of the device model's true centres | 64 of 64 seeded eyes in the large row and 176 of 176 in the seven small rows (elliptical, mixed-shape, 30 taps of skew, eye centres 3 to 6 rows above the boot VREF(CA) with the rows starting below it, the boot value apart from the rows, CS eyes across codes 20 to 107), CS alone 246 of 246 at the chosen row, on a CS pass rule other than the released one. With the released rule the large row gives 64 of 64 and CS 64 of 64, `cbt_cs_narrow_skew30` 16 of 16 (small) and 32 of 32 (large), `cbt_cs_lockout` 8 of 8 for each pattern, the CI twins of five of the small rows 32 of 32 and `tb_cbt_accuracy_s303_small` 48 of 48, while the other small rows were not run on it | 95% of seeded eyes | `make test` (`tb_cbt_accuracy_s301_large`) and `make regress` (the small `cbt_accuracy`, `cbt_skew30`, `cbt_accuracy_edge`, `cbt_accuracy_boot` and `cbt_cs_range` rows) |
 | 2-D CBT against the C reference model (pulses, row stores, eye results, filtered map of the last job, codes, result slots) | equal in every passing top-level test | bit for bit | `make test` and `make regress`, every top-level CBT row |
 | Eye engine against the C reference model (every job result and the whole filtered map) | equal in every job | bit for bit | `make test`, `eye_unit` rows |
 | Write leveling and read gate, write DQS and gate within 2 taps of the device model's edges | write DQS 96 of 96 and gate 96 of 96 in the large row, 76 of 76 each in the five small rows (5% edge noise, set points 0 and 1, 5 and 8 trials) | 95% of seeded eyes | `make test` and `make regress`, `wl_accuracy` rows |
@@ -170,13 +170,13 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Eye job length, from the pick to the result | 18,825 DFI clocks | about 20,000 | `make test`, `eye_unit` rows |
 | CBT per rank, 64 VREF(CA) rows, default table, eye jobs queued | 95,040 to 151,330 DFI clocks at set point 0, 191,925 to 295,812 at set point 1 with the waits at the borrowed clock's two barriers | at most 400,000 per rank and set point | `make test` and `make regress`, `cbt_budget` rows |
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
-| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured before this release's change of the window program. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
+| Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured on a window program other than the released one. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | released RTL: +23.0 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before this release's timing change of the refresh unit gave -154.4 ps on 6 endpoints | no negative slack | synthesis step of `make pnr-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +155.1 ps, no failing endpoint (synthesis estimate, ideal clocks). The RTL before the timing change gave +36.7 ps | no negative slack | synthesis step of `make pnr-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | released RTL: +23.0 ps, no failing endpoint (synthesis estimate, ideal clocks). | no negative slack | synthesis step of `make pnr-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +155.1 ps, no failing endpoint (synthesis estimate, ideal clocks). | no negative slack | synthesis step of `make pnr-small` |
 | Cells and registers | 351,935 and 74,289 (large), 174,415 and 37,749 (small), released RTL | | synthesis step of `make pnr-large` and `make pnr-small` |
 | Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (242,301 small, 507,528 large), no router DRC violation. Small: worst setup +106.0 ps (WC) and +501.8 ps (BC), worst hold +63.9 ps (WC) and +7.6 ps (BC), 59.1% utilization. Large: worst setup +41.5 ps (WC) and +360.2 ps (BC), worst hold +71.0 ps (WC) and +7.8 ps (BC), 60.9% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
-| Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: the small routed netlist equivalent (macros compared at their pins, 59 s), the large one equivalent as well (136 s), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
+| Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: the small routed netlist equivalent (macros compared at their pins, 95 s on 2 threads), the large one equivalent as well (160 s on 3 threads), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
 | Module splits of `pgw_csr`, `pgw_seq` (its run status into `pgw_seq_stat`, then its step order into `pgw_seq_ctl`) and `pgw_cbt` (its commands and lanes, then its mode control), and the timing change of `pgw_seq_ref` | each proved equal to the module before it at its ports. The `pgw_seq_ref` change is proved with one and two ranks against the unit with the restart change, and a planted change of one compare in it ended undecided after 504 s rather than unequal. The run status split, the step order split and the mode control of `pgw_cbt` are proved with one and with two ranks, the step order split also against the sequencer with this release's mends, and a planted one-line change of each of the two sequencer splits was found unequal | proved equal | `tools/equiv_split.sh` |
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,427 of 6,731), branches 93.4% (3,216 of 3,442), 60 of 60 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
@@ -197,7 +197,7 @@ seeds, one run per row.
   lands on an island across a gap narrower than `S` is taken as the eye's
   edge, and the centre moves by half of the gap and island. The large
   `cbt_island` row showed it at `k` = 1 (a CA bit 4 taps off, with the
-  reference model matching every pulse), so the test now draws `k` from 4
+  reference model matching every pulse), so the test draws `k` from 4
   to 7, above its longest island of 3 codes.
 - `sp_stop` keeps its stopped channel out of the reference model's replay.
   The replay itself follows every attempt of a borrowed step, also the
@@ -269,7 +269,7 @@ seeds, one run per row.
   every capture. If the inverted bits turn into their complement after a
   pass, every later pulse reads as a miss. No test makes that case.
   `tb_rev_cs_warm_s741_small`, `s742_small`, `s759_large` and `s760_large`
-  are listed known failures because their refresh leaves no longer fall
+  are listed known failures because their refresh leaves do not fall
   where the CS centering sits at a missed CS code, so the lock-out case they
   ask for is not reached. The rows s775 to s780 reach it with a shorter
   postponement limit and narrower CS eyes, and pass.
@@ -387,10 +387,10 @@ seeds, one run per row.
   constant from reset.
 - The command engine reads the table entry of a held wait in every clock
   after the take, so a wait that is held across a change of `clk_sp` counts
-  against the entry of the new set point, where it used to keep the entry of
-  its take clock. Whether any test holds a wait across such a change was not
-  checked. This change and the load of free write-FIFO entries have no
-  complete proof against the command engine before them, because the
+  against the entry of the new set point, not the entry of its take clock.
+  Whether any test holds a wait across such a change was not
+  checked. This held-wait rule and the load of free write-FIFO entries have
+  no complete proof against the command engine without them, because the
   equivalence checker and a property check both ended undecided. A bounded
   check of every output found no difference in the first 5 clocks after
   reset, and a random lockstep simulation of each change against the
@@ -398,10 +398,9 @@ seeds, one run per row.
   commands. The table was held constant between resets for the wait change
   and redrawn every few hundred clocks for the write-FIFO change.
 - Both builds were laid out and proved equal, and the small netlist
-  simulated, on the released RTL. In an earlier layout of the large build the clock tree
-  added about 470 ps at WC, so that hold repair against the 40 ps minimum
-  input delay put buffer chains on the input paths. That was not measured
-  again on this layout. The equivalence job runs with the control rule off,
+  simulated, on the released RTL. The clock tree delay of these layouts was
+  not measured, and hold repair against the 40 ps minimum input delay can
+  put buffer chains on the input paths. The equivalence job runs with the control rule off,
   because the checker finds no partner for the reset synchronizer's
   register under it, so glitches on the clock and reset trees are not
   checked, and it takes the RTL's unknown values as free. The netlist
@@ -410,9 +409,8 @@ seeds, one run per row.
   `race_trk_len`, `leave_store_abort` and `redo_finish`). It checks every control output, and leaves out the data
   outputs that a valid, enable, select or `pready` qualifies. No ECO or
   metal-change script or patch exists for either build.
-- The processor time of CI grows with the machine's load. A run of an
-  earlier release on a loaded machine used 128 processor-minutes, with 105
-  in the test step, above the step's 100.
+- The processor time of CI grows with the machine's load, and on a loaded
+  machine the test step can exceed its budget of 100 processor-minutes.
 - `make regress` ran every one of the 801 rows once on the released RTL,
   in three runs of the runner one after the other: 791 passed and the 10
   listed known rows failed as listed. The 27 longest rows ran on the
@@ -518,3 +516,8 @@ seeds, one run per row.
   only in INIT, not in MC or inside an update window. The refresh unit
   relies on `seq_warm` staying high in the clock of a one-clock restart
   pulse, which the sequencer keeps but no proof shows.
+- No row starts a channel warm while a cold start at the set point 1 clock
+  runs as a change through set point 0, so the rule that such a change
+  gathers only cold starts is tested only with a channel in MC
+  (`rel_cold_again` with `+mc_ch`). No row recovers one channel from a
+  reset hold at the set point 1 clock while another stays in MC.

@@ -411,13 +411,10 @@ seeds, one run per row.
   metal-change script or patch exists for either build.
 - The processor time of CI grows with the machine's load, and on a loaded
   machine the test step can exceed its budget of 100 processor-minutes.
-- `make regress` ran every one of the 801 rows once on the released RTL,
-  in three runs of the runner one after the other: 791 passed and the 10
-  listed known rows failed as listed. The 27 longest rows ran on the
-  testbench before its last two changes (the owed checker's rule for the
-  reset fallback and the restart rows inside changes). Of those rows only
-  the known row `tb_rel_refresh_leaves_s719_large` arms the owed checker,
-  and it failed for its listed reason.
+- `make regress` ran every one of the 801 rows once on the released RTL
+  and testbench, in one run of the runner with 7 rows at a time (50:26 and
+  351 processor-minutes): 791 passed and the 10 listed known rows failed as
+  listed.
 - Under Verilator a clock edge can come at time 0, before the reset edge,
   while the block's registers still hold random values, so the testbench
   monitors start at the first reset.

@@ -181,7 +181,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,427 of 6,731), branches 93.4% (3,216 of 3,442), 60 of 60 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, the step runner's step bound and input rules, and the refresh count's carry across a restart, its one-sum update and its bounds | 43 of 43 required proofs proved, 39 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue), and the 2 proofs listed as known fail as listed | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | 11:10 and 78:34 processor-minutes on 8 cores with nothing else running, test step 60:44 (331 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 8:09 (80 killed, 28 equivalent, 2 waived), coverage 6:55, proofs 2:29. Not measured on two cores | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | on two cores (`taskset -c 0,1`) with nothing else running: 42:59 and 84:39 processor-minutes, test step 65:06 (331 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 8:57 (80 killed, 28 equivalent, 2 waived), coverage 7:39, proofs 2:39. | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI

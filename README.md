@@ -172,8 +172,8 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Tracking residual, write DQ and read DQS against the device model's true centres, 1 ms at one tap per 16 us, 8 us period, every rank of every channel | at most 1.56 taps over 51 runs, and 1.42 taps in 600 us after the full sequence | within 2 taps | `make test` and `make regress`, `trk_*` and `rel_trk_residual_full` rows |
 | Tracking blackout, longest update window at the DFI, worst case over all tracking runs | 57 DFI clocks (large), 61 (small, the stretched `T_MRR` row), measured on a window program other than the released one. Every tracking and `race_` row of this release passes the check of the 64-clock limit in every window, and `race_trk_len` times every program against `W - 4` | at most 64 | `make test`, every `trk_*` run prints `blackout: chN max M clocks` |
 | Tracking codes against the C reference model after every window | equal after every window of every run | bit for bit | `make test`, `trk_*` rows |
-| Worst setup slack at 1876 ps, slow corner, large build | released RTL: +23.0 ps, no failing endpoint (synthesis estimate, ideal clocks). | no negative slack | synthesis step of `make pnr-large` |
-| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +155.1 ps, no failing endpoint (synthesis estimate, ideal clocks). | no negative slack | synthesis step of `make pnr-small` |
+| Worst setup slack at 1876 ps, slow corner, large build | released RTL: +23.0 ps, no failing endpoint (synthesis estimate, ideal clocks) | no negative slack | synthesis step of `make pnr-large` |
+| Worst setup slack at 1876 ps, slow corner, small build | released RTL: +155.1 ps, no failing endpoint (synthesis estimate, ideal clocks) | no negative slack | synthesis step of `make pnr-small` |
 | Cells and registers | 351,935 and 74,289 (large), 174,415 and 37,749 (small), released RTL | | synthesis step of `make pnr-large` and `make pnr-small` |
 | Layout at 1876 ps, WC and BC, whole build | released RTL, both builds: every net routed (242,301 small, 507,528 large), no router DRC violation. Small: worst setup +106.0 ps (WC) and +501.8 ps (BC), worst hold +63.9 ps (WC) and +7.6 ps (BC), 59.1% utilization. Large: worst setup +41.5 ps (WC) and +360.2 ps (BC), worst hold +71.0 ps (WC) and +7.8 ps (BC), 60.9% utilization | every net routed, no DRC violation, no negative setup or hold slack | `make pnr-small`, `make pnr-large` |
 | Routed netlists against their RTL, and the small synthesized netlist from unknown values | released RTL: the small routed netlist equivalent (macros compared at their pins, 95 s on 2 threads), the large one equivalent as well (160 s on 3 threads), and `tb_cbt_2d_sp0_s14_small` passes on the small netlist with every control output known in all 56,840 clocks after reset, `phy_dfi_cs`, `phy_train_dq_oe`, `phy_train_dqs` and the PHY code outputs included | proved equal, test passes | `make equiv-small`, `make equiv-large`, `make gls` |
@@ -181,7 +181,7 @@ of a figure in `make regress` or as a shortened twin (the test plan's section
 | Planted faults in the table (deliberate test bugs) | 110: 80 killed, 28 proved equivalent, 2 waived (M0055 and M0250, which shift only latencies that the specification leaves free) | every fault killed, proved equivalent or (at most two) waived | `make mutants-ci`, `dv/mutants/equiv` |
 | Line and branch coverage of the RTL under Verilator, merged over the rows of `dv/tests/coverage.txt` | lines 95.5% (6,427 of 6,731), branches 93.4% (3,216 of 3,442), 60 of 60 cover points hit | 90% of lines and of branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs at small sizes: DFI pass-through and ownership, read returns, delay codes only in a window and within the step limit, edge probe bound, stagger arbiter, APB responses, eye queue, the set-point coordinator's barrier, target and phase rules, the command engine's switch with CKE low, the step runner's step bound and input rules, and the refresh count's carry across a restart, its one-sum update and its bounds | 43 of 43 required proofs proved, 39 complete (k-induction or PDR) and 4 bounded at 16 to 40 clocks (known issue), and the 2 proofs listed as known fail as listed | every proof complete | `make formal` |
-| CI run, `bash .ci/run` from a clean clone with an empty HOME | on two cores (`taskset -c 0,1`) with nothing else running: 42:59 and 84:39 processor-minutes, test step 65:06 (331 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 8:57 (80 killed, 28 equivalent, 2 waived), coverage 7:39, proofs 2:39. | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
+| CI run, `bash .ci/run` from a clean clone with an empty HOME | on two cores (`taskset -c 0,1`) with nothing else running: 42:59 and 84:39 processor-minutes, test step 65:06 (331 passed, 0 failed, 2 known rows ran and failed as listed), planted faults 8:57 (80 killed, 28 equivalent, 2 waived), coverage 7:39, proofs 2:39 | at most 170 processor-minutes, test step at most 100, under 100 minutes on two cores | `CI=true HOME=$(mktemp -d) bash .ci/run` |
 
 The power-up waits of the default test table are shortened. With production
 values (200 us, 2 ms and 2 us) a cold start takes about 1.17 million more DFI
